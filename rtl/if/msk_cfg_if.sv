@@ -1,0 +1,163 @@
+// Configuration from the register block
+
+interface msk_cfg_if #(
+  parameter int unsigned NUM_CORES = 64,
+  parameter int unsigned NUM_RAILS = 8,
+  parameter int unsigned NUM_EVENTS = 16
+);
+  import msk_pkg::*;
+
+  // Global
+  logic loop_en;
+  logic loop_started;
+  policy_e policy;
+  level_t init_level;
+
+  // Estimation tables, active bank
+  coef_t [NUM_EVENTS-1:0] coef;
+  freq_t [NUM_LEVELS-1:0] level_freq;
+  freq_t [NUM_LEVELS-1:0] level_freq_inv;
+  leak_t [LEAK_ENTRIES-1:0] leak_grid;
+  logic [RET_FRAC_W-1:0] ret_frac;
+
+  // Thermal manager
+  logic [FILT_SHIFT_W-1:0] filt_shift;
+  temp_t trip_limit;
+  level_t trip_level;
+  temp_t crit_limit;
+  level_t hot_level;
+  timer_t hot_hold;
+
+  // Capping loop
+  budget_t pkg_limit;
+  rail_current_t [NUM_RAILS-1:0] rail_limit;
+  temp_t therm_limit;
+  gain_t kp_pkg;
+  gain_t ki_pkg;
+  gain_t kp_rail;
+  gain_t ki_rail;
+  gain_t kp_therm;
+  gain_t ki_therm;
+  budget_t pkg_max;
+  budget_t rail_max;
+  power_t core_max;
+
+  // Allocator
+  activity_t wake_activity;
+  activity_t min_activity;
+
+  // Sequencer
+  clk_code_t [NUM_LEVELS-1:0] op_clk_code;
+  vcode_t [NUM_LEVELS-1:0] op_vmin;
+  slew_t slew_step;
+  timer_t settle;
+  timer_t vreg_timeout;
+  timer_t clk_timeout;
+  level_t [NUM_CORES-1:0] sw_floor;
+  level_t [NUM_CORES-1:0] sw_ceiling;
+  logic [NUM_RAILS-1:0] vreg_fault_clr;
+  logic [NUM_CORES-1:0] clk_fault_clr;
+
+  modport regs(
+    output loop_en,
+    output loop_started,
+    output policy,
+    output init_level,
+    output coef,
+    output level_freq,
+    output level_freq_inv,
+    output leak_grid,
+    output ret_frac,
+    output filt_shift,
+    output trip_limit,
+    output trip_level,
+    output crit_limit,
+    output hot_level,
+    output hot_hold,
+    output pkg_limit,
+    output rail_limit,
+    output therm_limit,
+    output kp_pkg,
+    output ki_pkg,
+    output kp_rail,
+    output ki_rail,
+    output kp_therm,
+    output ki_therm,
+    output pkg_max,
+    output rail_max,
+    output core_max,
+    output wake_activity,
+    output min_activity,
+    output op_clk_code,
+    output op_vmin,
+    output slew_step,
+    output settle,
+    output vreg_timeout,
+    output clk_timeout,
+    output sw_floor,
+    output sw_ceiling,
+    output vreg_fault_clr,
+    output clk_fault_clr
+  );
+
+  modport est(
+    input coef,
+    input level_freq,
+    input level_freq_inv,
+    input leak_grid,
+    input ret_frac
+  );
+
+  modport therm(
+    input filt_shift,
+    input trip_limit,
+    input trip_level,
+    input crit_limit,
+    input hot_level,
+    input hot_hold
+  );
+
+  modport cap(
+    input loop_en,
+    input pkg_limit,
+    input rail_limit,
+    input therm_limit,
+    input kp_pkg,
+    input ki_pkg,
+    input kp_rail,
+    input ki_rail,
+    input kp_therm,
+    input ki_therm,
+    input pkg_max,
+    input rail_max,
+    input core_max
+  );
+
+  modport alloc(
+    input loop_en,
+    input policy,
+    input level_freq,
+    input level_freq_inv,
+    input leak_grid,
+    input op_vmin,
+    input wake_activity,
+    input min_activity,
+    input sw_floor,
+    input sw_ceiling
+  );
+
+  modport seq(
+    input loop_en,
+    input init_level,
+    input op_clk_code,
+    input op_vmin,
+    input slew_step,
+    input settle,
+    input vreg_timeout,
+    input clk_timeout,
+    input sw_floor,
+    input sw_ceiling,
+    input vreg_fault_clr,
+    input clk_fault_clr
+  );
+endinterface
