@@ -31,35 +31,35 @@ All formats are unsigned fixed point unless marked signed. They are defined
 once, in ``msk_pkg``, and every register field, interface signal and test uses
 them.
 
-=========================  =====  ==================================================
-Quantity                   Bits   Meaning of one code
-=========================  =====  ==================================================
-Activity sample            4      core clocks in one PMU cycle in which the event fired
-Window count               12     sum of 256 activity samples (cannot saturate)
-Event coefficient          16     2^-16 W per event per PMU cycle at Vref (UQ0.16)
-Activity term              24     2^-16 W at Vref
-Core power, leakage        24     2^-16 W (saturating)
-Core current               24     2^-16 A (saturating)
-Rail power                 27     2^-16 W
-Rail current               27     2^-16 A
-Package power, budget      30     2^-16 W
-Regulator voltage code     8      5 mV, V = code x 5 mV
-Rail voltage               16     25 uV, one regulator code is 200 rail codes
-Vref                       --     32768 rail codes (0.8192 V)
-Scale (V/Vref)^2           16     UQ2.14
-Reciprocal voltage         23     2^-20 per volt (UQ3.20)
-Leakage grid entry         16     2^-12 W
-Retention fraction         8      1/256
-Temperature                10     0.25 C, code 0 is -40 C
-Level frequency            16     core clocks per PMU cycle, UQ4.12
-Level frequency reciprocal 16     UQ1.15
-Clock-generator code       8      opaque to the block, from the op-point table
-Droop code                 4      0 no droop, 15 deepest
-Timer                      16     clk cycles
-Slew step                  12     rail codes per cycle, UQ4.8
-PI gain                    16     UQ8.8
-Energy counter             64     2^-16 W x 1 cycle (carried fraction below)
-=========================  =====  ==================================================
+==========================  =====  =====================================================
+Quantity                    Bits   Meaning of one code
+==========================  =====  =====================================================
+Activity sample             4      core clocks in one PMU cycle in which the event fired
+Window count                12     sum of 256 activity samples (cannot saturate)
+Event coefficient           16     2^-16 W per event per PMU cycle at Vref (UQ0.16)
+Activity term               24     2^-16 W at Vref
+Core power, leakage         24     2^-16 W (saturating)
+Core current                24     2^-16 A (saturating)
+Rail power                  27     2^-16 W
+Rail current                27     2^-16 A
+Package power, budget       30     2^-16 W
+Regulator voltage code      8      5 mV, V = code x 5 mV
+Rail voltage                16     25 uV, one regulator code is 200 rail codes
+Vref                        --     32768 rail codes (0.8192 V)
+Scale (V/Vref)^2            16     UQ2.14
+Reciprocal voltage          23     2^-20 per volt (UQ3.20)
+Leakage grid entry          16     2^-12 W
+Retention fraction          8      1/256
+Temperature                 10     0.25 C, code 0 is -40 C
+Level frequency             16     core clocks per PMU cycle, UQ4.12
+Level frequency reciprocal  16     UQ1.15
+Clock-generator code        8      opaque to the block, from the op-point table
+Droop code                  4      0 no droop, 15 deepest
+Timer                       16     clk cycles
+Slew step                   12     rail codes per cycle, UQ4.8
+PI gain                     16     UQ8.8
+Energy counter              64     2^-16 W x 1 cycle (carried fraction below)
+==========================  =====  =====================================================
 
 Ports
 -----
@@ -117,8 +117,8 @@ Reset
 ``rst_n`` is synchronous and active low. The integrator synchronizes it to
 ``clk``. While it is low, no port completes a transfer: ``pready`` is low,
 every request output is low and every acknowledge input is ignored. Reset
-leaves the cores running: ``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso``,
-``ret_save``, ``ret_restore``, ``clk_stretch`` and ``issue_throttle`` low, and
+leaves a powered core running (``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso``
+low), ``ret_save``, ``ret_restore``, ``clk_stretch`` and ``issue_throttle`` low, and
 the control loop disabled. ``crit_shutdown`` is low.
 
 After reset every handshake channel waits until its acknowledge input has been
@@ -184,3 +184,562 @@ Interface              Producer                    Contents
 ``msk_cfg_if``         register block              configuration and active table bank
 ``msk_status_if``      every unit                  events and faults for status registers
 =====================  ==========================  ==============================================
+
+Register map
+------------
+
+The register block is an APB4 slave with 16-bit byte addresses and 32-bit
+registers on word-aligned addresses. It holds the configuration of every unit,
+the double-buffered estimation tables, the sticky status with its interrupt
+enables, and read access to the results of every unit. The C header
+``rtl/include/msk_pmu_regs.h`` and the tables below are generated from one
+description, ``rtl/regs/msk_regmap.py``, so you should change a register there
+and regenerate both.
+
+Access types
+~~~~~~~~~~~~
+
+======  ==================================================================
+Access  Meaning
+======  ==================================================================
+RW      read and write
+RO      read only, writes to the field are ignored
+RWL     read and write until the loop is first enabled, then locked
+W1C     read, a write of 1 clears the bit, a write of 0 has no effect
+WO      a write of 1 acts once, reads return 0
+======  ==================================================================
+
+PSTRB applies to every writable field. A byte lane whose strobe is 0 is left
+as it is, and a write with every strobe at 0 completes without a change.
+Reserved bits read 0 and ignore writes. In the small build, bits that stand
+for a rail or core that does not exist read 0 and ignore writes, and array
+entries past the build's count are unmapped. Reset values of RO fields that
+follow a unit's signal are the values read while that signal is 0.
+
+Transfers
+~~~~~~~~~
+
+Every register outside the observation spaces completes with no wait state.
+Its read data is the register's value in the setup cycle, and a write takes
+effect on the clock edge that completes the transfer, so the next transfer
+already sees it. Reads of the per-core and per-rail observation spaces take
+exactly 2 wait states: PREADY is high in the third access cycle. Their data is
+sampled in the first access cycle.
+
+A transfer ends in PSLVERR, with no wait state and with no change to any
+register, in these cases:
+
+- the address is not word aligned (PADDR[1:0] is not 0);
+- the address is unmapped, which includes every reserved space below;
+- a write has PPROT[0] = 0 (unprivileged);
+- a write goes to a register with no writable field, such as ``ID`` or any
+  observation register;
+- a write goes to ``OP_POINT`` after the loop has started, or changes
+  ``CTRL.INIT_LEVEL`` after the loop has started (a byte lane 1 write of
+  the value already held is accepted);
+- a write to ``CTRL`` with PSTRB[0] = 1 sets ``POLICY`` to any value but 0;
+- a write to ``CTRL`` with PSTRB[0] = 1 sets ``LOOP_EN`` while
+  ``STATUS.OP_TABLE_OK`` is 0.
+
+Reads are allowed at any PPROT. PREADY is low while ``rst_n`` is low. A
+transfer that is under way when reset is asserted is dropped and its write
+has no effect. The master may start a transfer in the first cycle after reset,
+and a transfer whose access phase is the first cycle after reset is treated as
+if that cycle were its setup phase.
+
+Loop enable and locking
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``STATUS.LOOP_STARTED`` (``cfg.loop_started``) is set by the first accepted
+write that sets ``CTRL.LOOP_EN`` and stays set until reset. Clearing
+``LOOP_EN`` stops the capping loop but leaves ``LOOP_STARTED`` set. From then
+on the op-point table and ``CTRL.INIT_LEVEL`` are locked. A write that sets
+``LOOP_EN`` and changes ``INIT_LEVEL`` in one transfer is accepted with the
+new level.
+
+The op-point table is monotonic when, for every level l from 1 to 15,
+``CLK_CODE[l] >= CLK_CODE[l-1]`` and ``VMIN[l] >= VMIN[l-1]``.
+``STATUS.OP_TABLE_OK`` shows this for the table as it stands. An enabling
+write against a table that is not monotonic ends in PSLVERR and leaves the
+loop disabled and not started. Only ``POLICY`` = 0 (equal share) is built.
+Any other value ends in PSLVERR and leaves ``CTRL`` unchanged.
+
+Estimation tables
+~~~~~~~~~~~~~~~~~
+
+The event coefficients, the per-level frequency table, the retention fraction
+and the leakage grid are held in two banks. The estimator and the allocator
+always see the active bank (``TABLE_CTRL.ACTIVE_BANK``), and software writes
+and reads the other one, the shadow bank. After reset bank 0 is active and
+both banks hold the reset values.
+
+To load new tables, you write the shadow bank and then write 1 to
+``TABLE_CTRL.SWAP``. ``SWAP_PENDING`` is set from the next cycle. On the
+closing edge of the next window (the edge that ends a cycle with
+``est.window_close`` high) a pending swap flips ``ACTIVE_BANK`` and clears
+``SWAP_PENDING``. The flipped bank is on ``cfg`` from the cycle after that
+edge, which is the bank the estimator uses for the window that just closed. A
+second swap request while one is pending has no further effect.
+
+Note that the swap exchanges the banks and copies nothing. After a swap the
+shadow bank holds the tables that were active before it, so you must write
+every entry you want changed again before the next swap.
+
+Status and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+The trip, critical, external-hot and floored bits are sticky. A bit is set on
+the edge that ends any cycle in which its source is high (a one-cycle pulse
+for ``trip_set``, ``critical_set`` and ``ext_hot_set``, and every cycle of a
+floored level for ``pkg_floored``, ``rail_floored`` and ``thermal_floored``),
+and is cleared only by a write of 1 or by reset. The summary bits of
+``IRQ_STATUS`` marked RO are the OR of their detail registers and are cleared
+through those registers.
+
+The regulator and clock-generator fault bits are not held in the register
+block. They read the sequencer's own flags (``status.vreg_timeout``,
+``status.vreg_stray``, ``status.clk_timeout``, ``status.clk_stray``). A write
+of 1 to either fault bit of a channel drives that channel's
+``cfg.vreg_fault_clr`` or ``cfg.clk_fault_clr`` high for the one cycle in
+which the write completes. The sequencer then clears both flags of the
+channel, and re-issues the request that timed out.
+
+``irq`` is registered. It is high in cycle t+1 when any bit of ``IRQ_STATUS``
+is set together with its ``IRQ_ENABLE`` bit in cycle t, and it is low during
+and right after reset.
+
+Software and hardware on one register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases below have one defined outcome each. "Same cycle" means that the
+APB transfer completes on the same clock edge as the hardware event.
+
+============================================  ==================================================================
+Case                                          Outcome
+============================================  ==================================================================
+W1C write and a hardware set, same cycle      the set wins and the bit stays 1
+Fault W1C write and a new fault, same cycle   the sequencer keeps the fault, the bit reads 1 afterwards
+Shadow-bank write and a swap, same cycle      the write lands in the new shadow bank (the bank active until the swap)
+SWAP write in the closing cycle               the swap is applied at that close, ``SWAP_PENDING`` never reads 1
+SWAP write in the cycle after the close       the swap waits for the next close
+Read of ``TABLE_CTRL`` in a swap cycle        returns the state of the setup cycle, before the swap
+Lock write and the first enable               cannot meet, because transfers are serial: an ``OP_POINT`` write
+                                              completed before the enabling write is accepted and checked for
+                                              monotonicity, and one after it ends in PSLVERR
+Observation read during a ``window_done``     returns the value of the first access cycle, old or new bank whole
+Snapshot request and a window close           reserved for the telemetry unit: an increment of the request cycle
+                                              is in the next snapshot, never lost
+============================================  ==================================================================
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. regmap-begin: identification-and-control
+
+==========  ================  =======  ============  ======  =======  ====================================================
+Offset      Register          Bits     Field         Access  Reset    Meaning
+==========  ================  =======  ============  ======  =======  ====================================================
+``0x0000``  ``ID``            [15:0]   VERSION       RO      0x100    register map version 1.0
+``0x0000``  ``ID``            [31:16]  MAGIC         RO      0x4D53   block identifier
+``0x0004``  ``BUILD``         [7:0]    CORES         RO      64 / 16  NUM_CORES
+``0x0004``  ``BUILD``         [15:8]   RAILS         RO      8 / 2    NUM_RAILS
+``0x0004``  ``BUILD``         [23:16]  EVENTS        RO      16 / 8   NUM_EVENTS
+``0x0004``  ``BUILD``         [31:24]  LEVELS        RO      16       operating levels per core
+``0x0008``  ``CTRL``          [0]      LOOP_EN       RW      0        capping loop enable (cfg.loop_en)
+``0x0008``  ``CTRL``          [6:4]    POLICY        RW      0        allocation policy, only 0 (equal share) is accepted
+``0x0008``  ``CTRL``          [11:8]   INIT_LEVEL    RWL     0        level set on every core by the first enable
+``0x000C``  ``STATUS``        [0]      LOOP_STARTED  RO      0        1 from the first write that sets LOOP_EN until reset
+``0x000C``  ``STATUS``        [1]      INIT_DONE     RO      0        sequencer initialization done (opstate.init_done)
+``0x000C``  ``STATUS``        [2]      OP_TABLE_OK   RO      1        op-point table is monotonic
+``0x0010``  ``TABLE_CTRL``    [0]      SWAP          WO      0        1 requests a bank swap at the next window close
+``0x0010``  ``TABLE_CTRL``    [8]      SWAP_PENDING  RO      0        swap requested and not yet applied
+``0x0010``  ``TABLE_CTRL``    [9]      ACTIVE_BANK   RO      0        bank in use by the estimator and allocator
+``0x0014``  ``WINDOW_COUNT``  [31:0]   COUNT         RO      0        window closes since reset, wraps
+``0x0018``  ``PERIOD_COUNT``  [31:0]   COUNT         RO      0        control periods since reset, wraps
+``0x001C``  ``PKG_POWER``     [29:0]   POWER         RO      0        committed package power, 2^-16 W
+``0x0020``  ``PKG_GRANT``     [29:0]   GRANT         RO      0        package grant of the capping loop, 2^-16 W
+==========  ================  =======  ============  ======  =======  ====================================================
+
+.. regmap-end
+
+The ``ID`` word reads 0x4D530100. ``WINDOW_COUNT`` counts cycles with
+``est.window_close`` high and ``PERIOD_COUNT`` counts cycles with
+``status.period_tick`` high.
+
+Interrupts and status
+~~~~~~~~~~~~~~~~~~~~~
+
+.. regmap-begin: interrupts-and-status
+
+==================  ====================  ======  =============  ======  =====  ========================================================
+Offset              Register              Bits    Field          Access  Reset  Meaning
+==================  ====================  ======  =============  ======  =====  ========================================================
+``0x0040``          ``IRQ_STATUS``        [0]     TRIP           RO      0      a TRIP bit is set
+``0x0040``          ``IRQ_STATUS``        [1]     CRITICAL       W1C     0      critical temperature seen (status.critical_set)
+``0x0040``          ``IRQ_STATUS``        [2]     EXT_HOT        W1C     0      external hot seen (status.ext_hot_set)
+``0x0040``          ``IRQ_STATUS``        [3]     PKG_FLOORED    W1C     0      package scope floored (budget.pkg_floored)
+``0x0040``          ``IRQ_STATUS``        [4]     RAIL_FLOORED   RO      0      a RAIL_FLOORED bit is set
+``0x0040``          ``IRQ_STATUS``        [5]     THERM_FLOORED  RO      0      a THERM_FLOORED bit is set
+``0x0040``          ``IRQ_STATUS``        [6]     VREG_TIMEOUT   RO      0      a VREG_FAULT.TIMEOUT bit is set
+``0x0040``          ``IRQ_STATUS``        [7]     VREG_STRAY     RO      0      a VREG_FAULT.STRAY bit is set
+``0x0040``          ``IRQ_STATUS``        [8]     CLK_TIMEOUT    RO      0      a CLK_TIMEOUT bit is set
+``0x0040``          ``IRQ_STATUS``        [9]     CLK_STRAY      RO      0      a CLK_STRAY bit is set
+``0x0044``          ``IRQ_ENABLE``        [0]     TRIP           RW      0      enable of IRQ_STATUS.TRIP
+``0x0044``          ``IRQ_ENABLE``        [1]     CRITICAL       RW      0      enable of IRQ_STATUS.CRITICAL
+``0x0044``          ``IRQ_ENABLE``        [2]     EXT_HOT        RW      0      enable of IRQ_STATUS.EXT_HOT
+``0x0044``          ``IRQ_ENABLE``        [3]     PKG_FLOORED    RW      0      enable of IRQ_STATUS.PKG_FLOORED
+``0x0044``          ``IRQ_ENABLE``        [4]     RAIL_FLOORED   RW      0      enable of IRQ_STATUS.RAIL_FLOORED
+``0x0044``          ``IRQ_ENABLE``        [5]     THERM_FLOORED  RW      0      enable of IRQ_STATUS.THERM_FLOORED
+``0x0044``          ``IRQ_ENABLE``        [6]     VREG_TIMEOUT   RW      0      enable of IRQ_STATUS.VREG_TIMEOUT
+``0x0044``          ``IRQ_ENABLE``        [7]     VREG_STRAY     RW      0      enable of IRQ_STATUS.VREG_STRAY
+``0x0044``          ``IRQ_ENABLE``        [8]     CLK_TIMEOUT    RW      0      enable of IRQ_STATUS.CLK_TIMEOUT
+``0x0044``          ``IRQ_ENABLE``        [9]     CLK_STRAY      RW      0      enable of IRQ_STATUS.CLK_STRAY
+``0x0048``          ``RAIL_FLOORED``      [7:0]   RAIL           W1C     0      bit r: rail r floored (budget.rail_floored)
+``0x004C``          ``VREG_FAULT``        [7:0]   TIMEOUT        W1C     0      bit r: regulator timeout of rail r
+``0x004C``          ``VREG_FAULT``        [15:8]  STRAY          W1C     0      bit r: stray regulator acknowledge of rail r
+``0x0050 + 0x4 w``  ``TRIP[w]``           [31:0]  CORE           W1C     0      bit i: core 32w + i tripped (status.trip_set)
+``0x0058 + 0x4 w``  ``THERM_FLOORED[w]``  [31:0]  CORE           W1C     0      bit i: core 32w + i thermal scope floored
+``0x0060 + 0x4 w``  ``CLK_TIMEOUT[w]``    [31:0]  CORE           W1C     0      bit i: clock-generator timeout of core 32w + i
+``0x0068 + 0x4 w``  ``CLK_STRAY[w]``      [31:0]  CORE           W1C     0      bit i: stray clock-generator acknowledge of core 32w + i
+==================  ====================  ======  =============  ======  =====  ========================================================
+
+====================  ==========================  ======
+Register              Entries                     Stride
+====================  ==========================  ======
+``TRIP[w]``           NUM_CORES / 32, rounded up  0x4
+``THERM_FLOORED[w]``  NUM_CORES / 32, rounded up  0x4
+``CLK_TIMEOUT[w]``    NUM_CORES / 32, rounded up  0x4
+``CLK_STRAY[w]``      NUM_CORES / 32, rounded up  0x4
+====================  ==========================  ======
+
+.. regmap-end
+
+Thermal manager
+~~~~~~~~~~~~~~~
+
+The reset values keep every limit above the highest temperature code, so no
+core trips until you program the limits.
+
+.. regmap-begin: thermal-manager
+
+==========  ================  =======  =====  ======  =====  =================================================
+Offset      Register          Bits     Field  Access  Reset  Meaning
+==========  ================  =======  =====  ======  =====  =================================================
+``0x0080``  ``THERM_FILTER``  [2:0]    SHIFT  RW      2      filter shift k (cfg.filt_shift)
+``0x0084``  ``THERM_TRIP``    [9:0]    LIMIT  RW      0x3FF  trip limit, temperature code (cfg.trip_limit)
+``0x0084``  ``THERM_TRIP``    [19:16]  LEVEL  RW      0      cap of a tripped core (cfg.trip_level)
+``0x0088``  ``THERM_CRIT``    [9:0]    LIMIT  RW      0x3FF  critical limit, temperature code (cfg.crit_limit)
+``0x008C``  ``THERM_HOT``     [3:0]    LEVEL  RW      0      cap while external hot is active (cfg.hot_level)
+``0x008C``  ``THERM_HOT``     [31:16]  HOLD   RW      0      external hot hold, cycles (cfg.hot_hold)
+==========  ================  =======  =====  ======  =====  =================================================
+
+.. regmap-end
+
+Capping loop
+~~~~~~~~~~~~
+
+.. regmap-begin: capping-loop
+
+==================  =====================  =======  =====  ======  ==========  =========================================================
+Offset              Register               Bits     Field  Access  Reset       Meaning
+==================  =====================  =======  =====  ======  ==========  =========================================================
+``0x00A0``          ``CAP_PKG_LIMIT``      [29:0]   LIMIT  RW      0x3FFFFFFF  package power limit, 2^-16 W (cfg.pkg_limit)
+``0x00A4``          ``CAP_THERM_LIMIT``    [9:0]    LIMIT  RW      0x3FF       thermal control limit, temperature code (cfg.therm_limit)
+``0x00A8``          ``CAP_PKG_GAIN``       [15:0]   KP     RW      0           proportional gain, UQ8.8
+``0x00A8``          ``CAP_PKG_GAIN``       [31:16]  KI     RW      0           integral gain, UQ8.8
+``0x00AC``          ``CAP_RAIL_GAIN``      [15:0]   KP     RW      0           proportional gain, UQ8.8
+``0x00AC``          ``CAP_RAIL_GAIN``      [31:16]  KI     RW      0           integral gain, UQ8.8
+``0x00B0``          ``CAP_THERM_GAIN``     [15:0]   KP     RW      0           proportional gain, UQ8.8
+``0x00B0``          ``CAP_THERM_GAIN``     [31:16]  KI     RW      0           integral gain, UQ8.8
+``0x00B4``          ``CAP_PKG_MAX``        [29:0]   MAX    RW      0x3FFFFFFF  package output maximum, 2^-16 W (cfg.pkg_max)
+``0x00B8``          ``CAP_RAIL_MAX``       [29:0]   MAX    RW      0x3FFFFFFF  rail output maximum, 2^-16 W (cfg.rail_max)
+``0x00BC``          ``CAP_CORE_MAX``       [23:0]   MAX    RW      0xFFFFFF    core output maximum, 2^-16 W (cfg.core_max)
+``0x00C0 + 0x4 r``  ``CAP_RAIL_LIMIT[r]``  [26:0]   LIMIT  RW      0x7FFFFFF   rail current limit, 2^-16 A (cfg.rail_limit)
+==================  =====================  =======  =====  ======  ==========  =========================================================
+
+=====================  =========  ======
+Register               Entries    Stride
+=====================  =========  ======
+``CAP_RAIL_LIMIT[r]``  NUM_RAILS  0x4
+=====================  =========  ======
+
+.. regmap-end
+
+Budget allocator
+~~~~~~~~~~~~~~~~
+
+.. regmap-begin: budget-allocator
+
+==========  =======================  ======  ========  ======  =====  =============================================================
+Offset      Register                 Bits    Field     Access  Reset  Meaning
+==========  =======================  ======  ========  ======  =====  =============================================================
+``0x00E0``  ``ALLOC_WAKE_ACTIVITY``  [23:0]  ACTIVITY  RW      0      activity term of a gated or idle core (cfg.wake_activity)
+``0x00E4``  ``ALLOC_MIN_ACTIVITY``   [23:0]  ACTIVITY  RW      0      activity below which a core counts as idle (cfg.min_activity)
+==========  =======================  ======  ========  ======  =====  =============================================================
+
+.. regmap-end
+
+Operating-point sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Byte b of ``SEQ_SW_LIMIT[w]`` holds the software floor (bits [3:0]) and
+ceiling (bits [7:4]) of core 4w + b. ``OP_POINT[l]`` gives the clock code and
+minimum regulator code of level l.
+
+.. regmap-begin: operating-point-sequencer
+
+==================  ====================  =======  ========  ======  ======  ===================================================
+Offset              Register              Bits     Field     Access  Reset   Meaning
+==================  ====================  =======  ========  ======  ======  ===================================================
+``0x0100``          ``SEQ_SLEW``          [11:0]   STEP      RW      0x100   rail codes per cycle, UQ4.8 (cfg.slew_step)
+``0x0104``          ``SEQ_SETTLE``        [15:0]   CYCLES    RW      64      settle time after a slew (cfg.settle)
+``0x0108``          ``SEQ_VREG_TIMEOUT``  [15:0]   CYCLES    RW      0x1000  regulator handshake timeout (cfg.vreg_timeout)
+``0x010C``          ``SEQ_CLK_TIMEOUT``   [15:0]   CYCLES    RW      0x1000  clock-generator handshake timeout (cfg.clk_timeout)
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [3:0]    FLOOR0    RW      0       software floor of core 4w + 0
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [7:4]    CEIL0     RW      15      software ceiling of core 4w + 0
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [11:8]   FLOOR1    RW      0       software floor of core 4w + 1
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [15:12]  CEIL1     RW      15      software ceiling of core 4w + 1
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [19:16]  FLOOR2    RW      0       software floor of core 4w + 2
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [23:20]  CEIL2     RW      15      software ceiling of core 4w + 2
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [27:24]  FLOOR3    RW      0       software floor of core 4w + 3
+``0x0140 + 0x4 w``  ``SEQ_SW_LIMIT[w]``   [31:28]  CEIL3     RW      15      software ceiling of core 4w + 3
+``0x0180 + 0x4 l``  ``OP_POINT[l]``       [7:0]    CLK_CODE  RWL     0       clock-generator code of level l (cfg.op_clk_code)
+``0x0180 + 0x4 l``  ``OP_POINT[l]``       [15:8]   VMIN      RWL     0       minimum regulator code of level l (cfg.op_vmin)
+==================  ====================  =======  ========  ======  ======  ===================================================
+
+===================  =============  ======
+Register             Entries        Stride
+===================  =============  ======
+``SEQ_SW_LIMIT[w]``  NUM_CORES / 4  0x4
+``OP_POINT[l]``      NUM_LEVELS     0x4
+===================  =============  ======
+
+.. regmap-end
+
+Estimation tables
+~~~~~~~~~~~~~~~~~
+
+Reads and writes reach the shadow bank. Entry i of ``EST_LEAK`` is grid point
+i = 9 vi + ti (see :doc:`estimator`).
+
+.. regmap-begin: estimation-tables
+
+==================  ================  =======  ========  ======  =====  =====================================================
+Offset              Register          Bits     Field     Access  Reset  Meaning
+==================  ================  =======  ========  ======  =====  =====================================================
+``0x0200 + 0x4 e``  ``EST_COEF[e]``   [15:0]   COEF      RW      0      event coefficient, UQ0.16 (cfg.coef)
+``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [15:0]   FREQ      RW      0      level frequency, UQ4.12 (cfg.level_freq)
+``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [31:16]  FREQ_INV  RW      0      its reciprocal, UQ1.15 (cfg.level_freq_inv)
+``0x0280``          ``EST_RET_FRAC``  [7:0]    FRAC      RW      0      retention fraction of leakage, 1/256 (cfg.ret_frac)
+``0x0300 + 0x4 i``  ``EST_LEAK[i]``   [15:0]   LEAK      RW      0      leakage grid entry 9 vi + ti, 2^-12 W (cfg.leak_grid)
+==================  ================  =======  ========  ======  =====  =====================================================
+
+===============  ============  ======
+Register         Entries       Stride
+===============  ============  ======
+``EST_COEF[e]``  NUM_EVENTS    0x4
+``EST_FREQ[l]``  NUM_LEVELS    0x4
+``EST_LEAK[i]``  LEAK_ENTRIES  0x4
+===============  ============  ======
+
+.. regmap-end
+
+Per-core observation
+~~~~~~~~~~~~~~~~~~~~
+
+Core c has eight words at 0x4000 + 0x20 c. Reads take 2 wait states.
+
+.. regmap-begin: per-core-observation
+
+===================  ========================  =======  =========  ======  =====  ===============================================
+Offset               Register                  Bits     Field      Access  Reset  Meaning
+===================  ========================  =======  =========  ======  =====  ===============================================
+``0x4000 + 0x20 c``  ``CORE_POWER[c]``         [23:0]   POWER      RO      0      power, 2^-16 W (est.power)
+``0x4004 + 0x20 c``  ``CORE_CURRENT[c]``       [23:0]   CURRENT    RO      0      current, 2^-16 A (est.current)
+``0x4008 + 0x20 c``  ``CORE_ACTIVITY[c]``      [23:0]   ACTIVITY   RO      0      activity term, 2^-16 W at Vref (est.activity)
+``0x400C + 0x20 c``  ``CORE_LEAKAGE[c]``       [23:0]   LEAKAGE    RO      0      leakage, 2^-16 W (est.leakage)
+``0x4010 + 0x20 c``  ``CORE_TEMP[c]``          [9:0]    TEMP       RO      0      filtered temperature (temp.temp)
+``0x4010 + 0x20 c``  ``CORE_TEMP[c]``          [16]     TRIP       RO      0      trip state (temp.trip)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [3:0]    LEVEL      RO      0      level in force (opstate.level)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [7:4]    CEILING    RO      0      frequency ceiling (opstate.ceiling)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [11:8]   COMMITTED  RO      0      committed target (opstate.committed)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [15:12]  TARGET     RO      0      allocated target (target.level)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [18:16]  REASON     RO      0      binding limit, limit_e (target.reason)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [23:20]  EST_LEVEL  RO      0      level of the committed window (est.level)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [24]     GATED      RO      0      gated in the committed window (est.gated)
+``0x4014 + 0x20 c``  ``CORE_LEVEL[c]``         [28]     FAULT      RO      0      clock channel faulted (opstate.core_fault)
+``0x4018 + 0x20 c``  ``CORE_BUDGET[c]``        [23:0]   BUDGET     RO      0      allocated budget, 2^-16 W (target.budget)
+``0x401C + 0x20 c``  ``CORE_THERM_BUDGET[c]``  [23:0]   BUDGET     RO      0      thermal budget, 2^-16 W (budget.thermal_budget)
+===================  ========================  =======  =========  ======  =====  ===============================================
+
+========================  =========  ======
+Register                  Entries    Stride
+========================  =========  ======
+``CORE_POWER[c]``         NUM_CORES  0x20
+``CORE_CURRENT[c]``       NUM_CORES  0x20
+``CORE_ACTIVITY[c]``      NUM_CORES  0x20
+``CORE_LEAKAGE[c]``       NUM_CORES  0x20
+``CORE_TEMP[c]``          NUM_CORES  0x20
+``CORE_LEVEL[c]``         NUM_CORES  0x20
+``CORE_BUDGET[c]``        NUM_CORES  0x20
+``CORE_THERM_BUDGET[c]``  NUM_CORES  0x20
+========================  =========  ======
+
+.. regmap-end
+
+Per-rail observation
+~~~~~~~~~~~~~~~~~~~~
+
+Rail r has eight words at 0x5000 + 0x20 r. Reads take 2 wait states.
+
+.. regmap-begin: per-rail-observation
+
+===================  ===================  ======  ========  ======  =====  ==============================================
+Offset               Register             Bits    Field     Access  Reset  Meaning
+===================  ===================  ======  ========  ======  =====  ==============================================
+``0x5000 + 0x20 r``  ``RAIL_POWER[r]``    [26:0]  POWER     RO      0      power, 2^-16 W (est.rail_power)
+``0x5004 + 0x20 r``  ``RAIL_CURRENT[r]``  [26:0]  CURRENT   RO      0      current, 2^-16 A (est.rail_current)
+``0x5008 + 0x20 r``  ``RAIL_VAVG[r]``     [15:0]  VAVG      RO      0      window-average voltage, 25 uV (est.rail_vavg)
+``0x500C + 0x20 r``  ``RAIL_SCALE[r]``    [15:0]  SCALE     RO      0      (V/Vref)^2, UQ2.14 (est.rail_scale)
+``0x5010 + 0x20 r``  ``RAIL_VFORCE[r]``   [15:0]  VFORCE    RO      0      voltage in force, 25 uV (opstate.vforce)
+``0x5014 + 0x20 r``  ``RAIL_VCODE[r]``    [7:0]   SETPOINT  RO      0      regulator set point (opstate.setpoint)
+``0x5014 + 0x20 r``  ``RAIL_VCODE[r]``    [15:8]  VFLOOR    RO      0      voltage floor (opstate.vfloor)
+``0x5014 + 0x20 r``  ``RAIL_VCODE[r]``    [16]    FAULT     RO      0      regulator channel faulted (opstate.rail_fault)
+``0x5018 + 0x20 r``  ``RAIL_BUDGET[r]``   [29:0]  BUDGET    RO      0      rail budget, 2^-16 W (budget.rail_budget)
+``0x501C + 0x20 r``  ``RAIL_RECIP[r]``    [22:0]  RECIP     RO      0      reciprocal voltage, UQ3.20 (est.rail_recip)
+===================  ===================  ======  ========  ======  =====  ==============================================
+
+===================  =========  ======
+Register             Entries    Stride
+===================  =========  ======
+``RAIL_POWER[r]``    NUM_RAILS  0x20
+``RAIL_CURRENT[r]``  NUM_RAILS  0x20
+``RAIL_VAVG[r]``     NUM_RAILS  0x20
+``RAIL_SCALE[r]``    NUM_RAILS  0x20
+``RAIL_VFORCE[r]``   NUM_RAILS  0x20
+``RAIL_VCODE[r]``    NUM_RAILS  0x20
+``RAIL_BUDGET[r]``   NUM_RAILS  0x20
+``RAIL_RECIP[r]``    NUM_RAILS  0x20
+===================  =========  ======
+
+.. regmap-end
+
+Reserved spaces
+~~~~~~~~~~~~~~~
+
+The registers below belong to the rail model, droop response, ramp limiter,
+idle-state unit, telemetry and the allocation policies other than equal share.
+Their layout is fixed here so that software and tests can be written ahead.
+
+.. note::
+
+   Until its unit is built, every access to these registers ends in PSLVERR.
+   The telemetry words (0x6000 to 0x7FFF) will be read through the
+   observation mux with its 2 wait states. When the units land, ``IRQ_STATUS``
+   gains summary bits from bit 10 upward for droop escalation, ramp and idle
+   faults.
+
+.. regmap-begin: reserved-for-units-to-come
+
+===================  =========================  =======  =========  ======  =========  ====================================================
+Offset               Register                   Bits     Field      Access  Reset      Meaning
+===================  =========================  =======  =========  ======  =========  ====================================================
+``0x0800 + 0x40 r``  ``RM_A11[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0804 + 0x40 r``  ``RM_A12[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0808 + 0x40 r``  ``RM_A21[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x080C + 0x40 r``  ``RM_A22[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0810 + 0x40 r``  ``RM_B1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0814 + 0x40 r``  ``RM_B2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0818 + 0x40 r``  ``RM_C1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x081C + 0x40 r``  ``RM_C2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0820 + 0x40 r``  ``RM_D1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0824 + 0x40 r``  ``RM_D2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
+``0x0A00``           ``RM_HORIZON``             [7:0]    STEPS      RW      0          droop prediction horizon, 8-cycle steps
+``0x0A40``           ``DROOP_STRETCH``          [3:0]    THRESHOLD  RW      15         droop code that raises clock stretch
+``0x0A40``           ``DROOP_STRETCH``          [11:8]   RELEASE    RW      15         droop code below which stretch is released
+``0x0A44``           ``DROOP_THROTTLE``         [3:0]    THRESHOLD  RW      15         droop code that raises issue throttle
+``0x0A44``           ``DROOP_THROTTLE``         [11:8]   RELEASE    RW      15         droop code below which throttle may be released
+``0x0A48``           ``DROOP_PERSIST``          [15:0]   CYCLES     RW      0xFFFF     persistence time per escalation step
+``0x0A4C``           ``DROOP_RELEASE``          [15:0]   CYCLES     RW      0xFFFF     release time per level
+``0x0A80``           ``RAMP_CONCURRENT``        [3:0]    MAX        RW      8          cores ramping at once per rail
+``0x0A84``           ``RAMP_BUCKET``            [26:0]   SIZE       RW      0x7FFFFFF  token bucket size, 2^-16 A
+``0x0A88``           ``RAMP_REFILL``            [23:0]   RATE       RW      0xFFFFFF   refill per cycle, 2^-16 A
+``0x0A8C``           ``RAMP_TIME``              [15:0]   CYCLES     RW      0          slot hold time of a grant
+``0x0AC0 + 0x4 l``   ``RAMP_STEP[l]``           [23:0]   CURRENT    RW      0          worst-case current step to level l, 2^-16 A
+``0x0B00``           ``IDLE_TIMEOUT``           [15:0]   CYCLES     RW      0x1000     acknowledge timeout of every idle handshake
+``0x0B04``           ``IDLE_WAKE``              [3:0]    LEVEL      RW      0          wake level
+``0x0B40``           ``POL_COUNT``              [5:0]    COUNT      RW      1          cores moved per period (power and gradient policies)
+``0x0B44``           ``POL_HYBRID``             [15:0]   GAIN       RW      0          set-point trim per rail code of margin, UQ8.8
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [3:0]    CLASS0     RW      0          priority class of core 8w + 0
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [7:4]    CLASS1     RW      0          priority class of core 8w + 1
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [11:8]   CLASS2     RW      0          priority class of core 8w + 2
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [15:12]  CLASS3     RW      0          priority class of core 8w + 3
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [19:16]  CLASS4     RW      0          priority class of core 8w + 4
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [23:20]  CLASS5     RW      0          priority class of core 8w + 5
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [27:24]  CLASS6     RW      0          priority class of core 8w + 6
+``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [31:28]  CLASS7     RW      0          priority class of core 8w + 7
+``0x6000``           ``TEL_CTRL``               [0]      SNAPSHOT   WO      0          1 copies every counter into the snapshot
+``0x6100 + 0x8 c``   ``TEL_CORE_ENERGY_LO[c]``  [31:0]   ENERGY     RO      0          snapshot energy bits [31:0], 2^-16 W x cycle
+``0x6104 + 0x8 c``   ``TEL_CORE_ENERGY_HI[c]``  [31:0]   ENERGY     RO      0          snapshot energy bits [63:32], 2^-16 W x cycle
+``0x6300 + 0x8 r``   ``TEL_RAIL_ENERGY_LO[r]``  [31:0]   ENERGY     RO      0          snapshot energy bits [31:0], 2^-16 W x cycle
+``0x6304 + 0x8 r``   ``TEL_RAIL_ENERGY_HI[r]``  [31:0]   ENERGY     RO      0          snapshot energy bits [63:32], 2^-16 W x cycle
+``0x6800 + 0x20 c``  ``TEL_RES_ACTIVE_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x6804 + 0x20 c``  ``TEL_RES_ACTIVE_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x6808 + 0x20 c``  ``TEL_RES_CGATED_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x680C + 0x20 c``  ``TEL_RES_CGATED_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x6810 + 0x20 c``  ``TEL_RES_PGATED_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x6814 + 0x20 c``  ``TEL_RES_PGATED_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7000 + 0x40 c``  ``TEL_THR_PKG_LO[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x7004 + 0x40 c``  ``TEL_THR_PKG_HI[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7008 + 0x40 c``  ``TEL_THR_RAIL_LO[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x700C + 0x40 c``  ``TEL_THR_RAIL_HI[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7010 + 0x40 c``  ``TEL_THR_THERM_LO[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x7014 + 0x40 c``  ``TEL_THR_THERM_HI[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7018 + 0x40 c``  ``TEL_THR_DROOP_LO[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x701C + 0x40 c``  ``TEL_THR_DROOP_HI[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7020 + 0x40 c``  ``TEL_THR_HOT_LO[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x7024 + 0x40 c``  ``TEL_THR_HOT_HI[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+``0x7028 + 0x40 c``  ``TEL_THR_RAMP_LO[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
+``0x702C + 0x40 c``  ``TEL_THR_RAMP_HI[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
+===================  =========================  =======  =========  ======  =========  ====================================================
+
+=========================  =============  ======
+Register                   Entries        Stride
+=========================  =============  ======
+``RM_A11[r]``              NUM_RAILS      0x40
+``RM_A12[r]``              NUM_RAILS      0x40
+``RM_A21[r]``              NUM_RAILS      0x40
+``RM_A22[r]``              NUM_RAILS      0x40
+``RM_B1[r]``               NUM_RAILS      0x40
+``RM_B2[r]``               NUM_RAILS      0x40
+``RM_C1[r]``               NUM_RAILS      0x40
+``RM_C2[r]``               NUM_RAILS      0x40
+``RM_D1[r]``               NUM_RAILS      0x40
+``RM_D2[r]``               NUM_RAILS      0x40
+``RAMP_STEP[l]``           NUM_LEVELS     0x4
+``POL_CLASS[w]``           NUM_CORES / 8  0x4
+``TEL_CORE_ENERGY_LO[c]``  NUM_CORES      0x8
+``TEL_CORE_ENERGY_HI[c]``  NUM_CORES      0x8
+``TEL_RAIL_ENERGY_LO[r]``  NUM_RAILS      0x8
+``TEL_RAIL_ENERGY_HI[r]``  NUM_RAILS      0x8
+``TEL_RES_ACTIVE_LO[c]``   NUM_CORES      0x20
+``TEL_RES_ACTIVE_HI[c]``   NUM_CORES      0x20
+``TEL_RES_CGATED_LO[c]``   NUM_CORES      0x20
+``TEL_RES_CGATED_HI[c]``   NUM_CORES      0x20
+``TEL_RES_PGATED_LO[c]``   NUM_CORES      0x20
+``TEL_RES_PGATED_HI[c]``   NUM_CORES      0x20
+``TEL_THR_PKG_LO[c]``      NUM_CORES      0x40
+``TEL_THR_PKG_HI[c]``      NUM_CORES      0x40
+``TEL_THR_RAIL_LO[c]``     NUM_CORES      0x40
+``TEL_THR_RAIL_HI[c]``     NUM_CORES      0x40
+``TEL_THR_THERM_LO[c]``    NUM_CORES      0x40
+``TEL_THR_THERM_HI[c]``    NUM_CORES      0x40
+``TEL_THR_DROOP_LO[c]``    NUM_CORES      0x40
+``TEL_THR_DROOP_HI[c]``    NUM_CORES      0x40
+``TEL_THR_HOT_LO[c]``      NUM_CORES      0x40
+``TEL_THR_HOT_HI[c]``      NUM_CORES      0x40
+``TEL_THR_RAMP_LO[c]``     NUM_CORES      0x40
+``TEL_THR_RAMP_HI[c]``     NUM_CORES      0x40
+=========================  =============  ======
+
+.. regmap-end

@@ -1,0 +1,987 @@
+// Register block testbench
+
+module msk_regblock_tb
+  import msk_pkg::*;
+  import msk_regmap_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    parameter int unsigned NUM_EVENTS = 16,
+    parameter string BUILD_NAME = "large"
+);
+
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned RANDOM_TRANSFERS = 20_000;
+  localparam int unsigned FLAG_WRITABLE = 1;
+  localparam int unsigned FLAG_SLOW = 2;
+  localparam int unsigned FLAG_TABLE = 4;
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] rw;
+    logic [31:0] lock;
+    logic [31:0] w1c;
+    logic [31:0] wo;
+    logic [31:0] flags;
+  } entry_t;
+
+  logic clk;
+  logic rst_n;
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  msk_cfg_if #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
+  ) cfg ();
+  msk_status_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) status ();
+  msk_est_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) est ();
+  msk_temp_if #(.NUM_CORES(NUM_CORES)) temp ();
+  msk_budget_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) budget ();
+  msk_target_if #(.NUM_CORES(NUM_CORES)) target ();
+  msk_opstate_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) opstate ();
+
+  msk_regblock #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .status(status),
+      .est(est),
+      .temp(temp),
+      .budget(budget),
+      .target(target),
+      .opstate(opstate)
+  );
+
+  // Clock and watchdog
+  int unsigned cycle_count;
+  int unsigned error_count;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle_count);
+      $finish;
+    end
+  end
+
+  // Count fault-clear pulses
+  int unsigned vreg_clear_count[NUM_RAILS];
+  int unsigned clk_clear_count [NUM_CORES];
+
+  always @(posedge clk) begin
+    for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
+      if (cfg.vreg_fault_clr[rail]) vreg_clear_count[rail]++;
+    end
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      if (cfg.clk_fault_clr[core]) clk_clear_count[core]++;
+    end
+  end
+
+  function automatic void fail(input string message);
+    error_count++;
+    $display("ERROR (cycle %0d): %s", cycle_count, message);
+  endfunction
+
+  function automatic void check(input logic [31:0] seen, input logic [31:0] expected,
+                                input string what);
+    if (seen !== expected) begin
+      fail($sformatf("%s: expected 0x%08x, seen 0x%08x", what, expected, seen));
+    end
+  endfunction
+
+  // Expectation table from the register description
+  entry_t entries[$];
+  int entry_index[int];
+
+  task automatic load_table();
+    string build_dir;
+    string path;
+    logic [223:0] rows[0:4095];
+    int unsigned count;
+    if (!$value$plusargs("build_dir=%s", build_dir)) begin
+      $display("TEST FAILED: +build_dir not given");
+      $finish;
+    end
+    path = {build_dir, "/regs/regs_", BUILD_NAME, ".hex"};
+    for (int row = 0; row < 4096; row++) rows[row] = 'x;
+    $readmemh(path, rows);
+    if ($isunknown(rows[0])) begin
+      $display("TEST FAILED: cannot read %s", path);
+      $finish;
+    end
+    count = rows[0][223:192];
+    for (int unsigned row = 1; row <= count; row++) begin
+      entry_t entry;
+      {entry.addr, entry.reset, entry.rw, entry.lock, entry.w1c, entry.wo, entry.flags} = {
+        rows[row][207:192],
+        rows[row][191:160],
+        rows[row][159:128],
+        rows[row][127:96],
+        rows[row][95:64],
+        rows[row][63:32],
+        rows[row][31:0]
+      };
+      entry_index[int'(entry.addr)] = entries.size();
+      entries.push_back(entry);
+    end
+    $display("loaded %0d registers from %s", entries.size(), path);
+  endtask
+
+  // Register model
+  logic [31:0] model_value[int];
+  logic [31:0] model_bank[2][int];
+  bit model_active;
+  bit model_pending;
+  bit model_started;
+  int unsigned model_windows;
+  int unsigned model_periods;
+
+  function automatic bit mapped(input logic [15:0] addr);
+    return entry_index.exists(int'(addr));
+  endfunction
+
+  function automatic entry_t entry_of(input logic [15:0] addr);
+    return entries[entry_index[int'(addr)]];
+  endfunction
+
+  function automatic void model_reset();
+    model_value.delete();
+    model_bank[0].delete();
+    model_bank[1].delete();
+    foreach (entries[index]) begin
+      model_value[int'(entries[index].addr)]   = entries[index].reset;
+      model_bank[0][int'(entries[index].addr)] = entries[index].reset;
+      model_bank[1][int'(entries[index].addr)] = entries[index].reset;
+    end
+    model_active  = 0;
+    model_pending = 0;
+    model_started = 0;
+    model_windows = 0;
+    model_periods = 0;
+  endfunction
+
+  function automatic bit model_table_ok();
+    for (int level = 1; level < 16; level++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      low  = model_value[int'(ADDR_OP_POINT)+4*(level-1)];
+      high = model_value[int'(ADDR_OP_POINT)+4*level];
+      if (high[7:0] < low[7:0] || high[15:8] < low[15:8]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Expected error of a transfer, from the access rules of the map
+  function automatic bit model_error(input bit write, input logic [15:0] addr,
+                                     input logic [31:0] data, input logic [3:0] strb,
+                                     input logic [2:0] prot);
+    entry_t entry;
+    logic [31:0] ctrl;
+    if (addr[1:0] != 0 || !mapped(addr)) return 1;
+    if (!write) return 0;
+    entry = entry_of(addr);
+    if ((entry.flags & FLAG_WRITABLE) == 0 || !prot[0]) return 1;
+    if (entry.lock != 0 && model_started && addr != ADDR_CTRL) return 1;
+    if (addr == ADDR_CTRL) begin
+      ctrl = model_value[int'(ADDR_CTRL)];
+      if (strb[0] && data[6:4] != 0) return 1;
+      if (strb[0] && data[0] && !model_table_ok()) return 1;
+      if (model_started && strb[1] && data[11:8] != ctrl[11:8]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Observation words from the driven inputs, laid out as in the map
+  function automatic logic [31:0] core_word(input int core, input int field);
+    case (field)
+      0: return 32'(est.power[core]);
+      1: return 32'(est.current[core]);
+      2: return 32'(est.activity[core]);
+      3: return 32'(est.leakage[core]);
+      4: return 32'(temp.temp[core]) | (32'(temp.trip[core]) << 16);
+      5:
+      return 32'(opstate.level[core]) | (32'(opstate.ceiling[core]) << 4) |
+          (32'(opstate.committed[core]) << 8) | (32'(target.level[core]) << 12) |
+          (32'(target.reason[core]) << 16) | (32'(est.level[core]) << 20) |
+          (32'(est.gated[core]) << 24) | (32'(opstate.core_fault[core]) << 28);
+      6: return 32'(target.budget[core]);
+      default: return 32'(budget.thermal_budget[core]);
+    endcase
+  endfunction
+
+  function automatic logic [31:0] rail_word(input int rail, input int field);
+    case (field)
+      0: return 32'(est.rail_power[rail]);
+      1: return 32'(est.rail_current[rail]);
+      2: return 32'(est.rail_vavg[rail]);
+      3: return 32'(est.rail_scale[rail]);
+      4: return 32'(opstate.vforce[rail]);
+      5:
+      return 32'(opstate.setpoint[rail]) | (32'(opstate.vfloor[rail]) << 8) |
+          (32'(opstate.rail_fault[rail]) << 16);
+      6: return 32'(budget.rail_budget[rail]);
+      default: return 32'(est.rail_recip[rail]);
+    endcase
+  endfunction
+
+  // Expected read value while every status input is idle
+  function automatic logic [31:0] model_read(input logic [15:0] addr);
+    entry_t entry;
+    entry = entry_of(addr);
+    if (addr >= 16'h4000 && addr < 16'h5000) begin
+      return core_word(int'(addr[13:5]), int'(addr[4:2]));
+    end
+    if (addr >= 16'h5000 && addr < 16'h6000) begin
+      return rail_word(int'(addr[11:5]), int'(addr[4:2]));
+    end
+    if ((entry.flags & FLAG_TABLE) != 0) return model_bank[!model_active][int'(addr)];
+    case (addr)
+      ADDR_TABLE_CTRL: return (32'(model_pending) << 8) | (32'(model_active) << 9);
+      ADDR_STATUS:
+      return 32'(model_started) | (32'(opstate.init_done) << 1) | (32'(model_table_ok()) << 2);
+      ADDR_WINDOW_COUNT: return model_windows;
+      ADDR_PERIOD_COUNT: return model_periods;
+      ADDR_PKG_POWER: return 32'(est.pkg_power);
+      ADDR_PKG_GRANT: return 32'(budget.pkg_grant);
+      default: return model_value[int'(addr)] & ~entry.w1c & ~entry.wo;
+    endcase
+  endfunction
+
+  // Apply a completed write to the model, on the edge given by close
+  function automatic void model_write(input logic [15:0] addr, input logic [31:0] data,
+                                      input logic [3:0] strb, input bit close);
+    entry_t entry;
+    logic [31:0] mask;
+    bit swap_request;
+    bit swap_now;
+    int bank;
+    entry = entry_of(addr);
+    mask = strobe_mask(strb) & entry.rw;
+    swap_request = (addr == ADDR_TABLE_CTRL) && strb[0] && data[0];
+    swap_now = close && (model_pending || swap_request);
+    if ((entry.flags & FLAG_TABLE) != 0) begin
+      bank = swap_now ? int'(model_active) : int'(!model_active);
+      model_bank[bank][int'(addr)] = (model_bank[bank][int'(addr)] & ~mask) | (data & mask);
+    end else begin
+      model_value[int'(addr)] = (model_value[int'(addr)] & ~mask) | (data & mask);
+    end
+    if (addr == ADDR_CTRL && model_value[int'(ADDR_CTRL)][0]) model_started = 1;
+    if (swap_now) begin
+      model_active  = !model_active;
+      model_pending = 0;
+    end else if (swap_request) begin
+      model_pending = 1;
+    end
+  endfunction
+
+  function automatic void model_edge(input bit close);
+    if (close && model_pending) begin
+      model_active  = !model_active;
+      model_pending = 0;
+    end
+  endfunction
+
+  // Hardware events placed in the cycle in which a transfer completes
+  bit random_close;
+  bit hook_close;
+  int hook_trip;
+  int hook_rail;
+
+  task automatic idle_cycle();
+    bit close;
+    close = random_close && ($urandom_range(0, 15) == 0);
+    est.window_close = close;
+    @(negedge clk);
+    est.window_close = 1'b0;
+    if (close) model_windows++;
+    model_edge(close);
+  endtask
+
+  // One APB transfer, stepped at negedges and checked against the model
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
+                     output bit error, output int waits);
+    bit close;
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = addr;
+    pwrite = write;
+    pwdata = data;
+    pstrb = strb;
+    pprot = prot;
+    idle_cycle();
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      idle_cycle();
+      waits++;
+      if (waits > 8) begin
+        fail($sformatf("no PREADY for 0x%04x", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    error = pslverr;
+
+    // Completion cycle
+    close = hook_close || (random_close && ($urandom_range(0, 15) == 0));
+    est.window_close = close;
+    if (hook_trip >= 0) status.trip_set[hook_trip] = 1'b1;
+    if (hook_rail >= 0) budget.rail_floored[hook_rail] = 1'b1;
+    if (write && !error) begin
+      model_write(addr, data, strb, close);
+    end else begin
+      model_edge(close);
+    end
+    if (close) model_windows++;
+    @(negedge clk);
+    est.window_close = 1'b0;
+    if (hook_trip >= 0) status.trip_set[hook_trip] = 1'b0;
+    if (hook_rail >= 0) budget.rail_floored[hook_rail] = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data,
+                           input bit expect_error = 0, input logic [3:0] strb = 4'hF,
+                           input logic [2:0] prot = 3'b001);
+    logic [31:0] rdata;
+    bit error;
+    int waits;
+    bit predicted;
+    predicted = model_error(1, addr, data, strb, prot);
+    if (predicted != expect_error) begin
+      fail($sformatf("model and test disagree on the error of a write to 0x%04x", addr));
+    end
+    apb(1, addr, data, strb, prot, rdata, error, waits);
+    if (error != expect_error) begin
+      fail($sformatf(
+           "write 0x%04x = 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
+           addr,
+           data,
+           strb,
+           prot,
+           error,
+           expect_error
+           ));
+    end
+    if (waits != 0) fail($sformatf("write 0x%04x took %0d wait states", addr, waits));
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output logic [31:0] rdata,
+                          input bit expect_error = 0);
+    bit error;
+    int waits;
+    int expected_waits;
+    expected_waits = 0;
+    if (!expect_error && ((entry_of(addr).flags & FLAG_SLOW) != 0)) expected_waits = 2;
+    apb(0, addr, 32'h0, 4'h0, 3'b000, rdata, error, waits);
+    if (error != expect_error) begin
+      fail($sformatf("read 0x%04x: PSLVERR %0d, expected %0d", addr, error, expect_error));
+    end
+    if (waits != expected_waits) begin
+      fail($sformatf("read 0x%04x took %0d wait states, expected %0d", addr, waits, expected_waits
+           ));
+    end
+  endtask
+
+  task automatic read_check(input logic [15:0] addr, input string what);
+    logic [31:0] expected;
+    logic [31:0] rdata;
+    expected = model_read(addr);
+    read_reg(addr, rdata);
+    check(rdata, expected, $sformatf("%s read 0x%04x", what, addr));
+  endtask
+
+  // Idle inputs
+  task automatic clear_inputs();
+    est.window_close = 1'b0;
+    est.window_done = 1'b0;
+    est.activity = '0;
+    est.leakage = '0;
+    est.power = '0;
+    est.current = '0;
+    est.level = '0;
+    est.gated = '0;
+    est.rail_power = '0;
+    est.rail_current = '0;
+    est.rail_vavg = '0;
+    est.rail_scale = '0;
+    est.rail_recip = '0;
+    est.pkg_power = '0;
+    status.trip_set = '0;
+    status.critical_set = 1'b0;
+    status.ext_hot_set = 1'b0;
+    status.vreg_timeout = '0;
+    status.vreg_stray = '0;
+    status.clk_timeout = '0;
+    status.clk_stray = '0;
+    status.period_tick = 1'b0;
+    status.targets_valid = 1'b0;
+    temp.temp = '0;
+    temp.trip = '0;
+    temp.ext_hot = 1'b0;
+    temp.critical = 1'b0;
+    budget.valid = 1'b0;
+    budget.pkg_grant = '0;
+    budget.rail_budget = '0;
+    budget.thermal_budget = '0;
+    budget.pkg_floored = 1'b0;
+    budget.rail_floored = '0;
+    budget.thermal_floored = '0;
+    budget.pkg_saturated = 1'b0;
+    budget.rail_saturated = '0;
+    budget.thermal_saturated = '0;
+    budget.pred_valid = 1'b0;
+    budget.pkg_pred_delta = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) budget.rail_pred_delta[rail] = '0;
+    target.valid  = 1'b0;
+    target.level  = '0;
+    target.budget = '0;
+    for (int core = 0; core < NUM_CORES; core++) target.reason[core] = LIMIT_NONE;
+    opstate.level = '0;
+    opstate.ceiling = '0;
+    opstate.committed = '0;
+    opstate.core_fault = '0;
+    opstate.setpoint = '0;
+    opstate.vfloor = '0;
+    opstate.vforce = '0;
+    opstate.rail_fault = '0;
+    opstate.init_done = 1'b0;
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (pready !== 1'b0) fail("PREADY high during reset");
+      if (irq !== 1'b0) fail("irq high during reset");
+    end
+    rst_n = 1'b1;
+    model_reset();
+  endtask
+
+  // Reset values and wait states of every register
+  task automatic test_reset_values();
+    $display("test: reset values of %0d registers", entries.size());
+    foreach (entries[index]) begin
+      logic [31:0] rdata;
+      read_reg(entries[index].addr, rdata);
+      check(rdata, entries[index].reset, $sformatf("reset value of 0x%04x", entries[index].addr));
+    end
+  endtask
+
+  // Every unmapped or unaligned address ends in PSLVERR
+  task automatic test_unmapped();
+    int unsigned count;
+    logic [31:0] rdata;
+    count = 0;
+    $display("test: unmapped word addresses");
+    for (int unsigned addr = 0; addr < 32'h10000; addr += 4) begin
+      if (!mapped(16'(addr))) begin
+        read_reg(16'(addr), rdata, 1);
+        if (addr % 64 == 0) write_reg(16'(addr), 32'hFFFF_FFFF, 1);
+        count++;
+      end
+    end
+    $display("  %0d unmapped words refused", count);
+    $display("test: unaligned addresses");
+    for (int unsigned offset = 1; offset < 4; offset++) begin
+      read_reg(16'(ADDR_CTRL + offset), rdata, 1);
+      write_reg(16'(ADDR_THERM_FILTER + offset), 32'h5, 1);
+      read_check(ADDR_THERM_FILTER, "unaligned write left");
+    end
+  endtask
+
+  // Access type and strobes of every register
+  task automatic test_access_types();
+    $display("test: access types and byte strobes");
+    foreach (entries[index]) begin
+      entry_t entry;
+      logic [31:0] pattern;
+      logic [3:0] strb;
+      entry = entries[index];
+      if (entry.addr == ADDR_CTRL || entry.addr == ADDR_TABLE_CTRL) continue;
+      if ((entry.flags & FLAG_WRITABLE) == 0) begin
+        write_reg(entry.addr, 32'hFFFF_FFFF, 1);
+        read_check(entry.addr, "read-only after write");
+        continue;
+      end
+      for (int round = 0; round < 4; round++) begin
+        pattern = $urandom();
+        strb = (round == 0) ? 4'hF : 4'($urandom());
+        write_reg(entry.addr, pattern, 0, strb);
+        read_check(entry.addr, "after strobed write");
+      end
+      write_reg(entry.addr, ~model_read(entry.addr), 1, 4'hF, 3'b000);
+      read_check(entry.addr, "after unprivileged write");
+      write_reg(entry.addr, entry.reset, 0);
+      read_check(entry.addr, "after restore");
+    end
+  endtask
+
+  // Configuration outputs follow the registers
+  task automatic test_cfg_outputs();
+    $display("test: configuration outputs");
+    write_reg(ADDR_CAP_PKG_LIMIT, 32'h1234_5678);
+    check(32'(cfg.pkg_limit), 32'h1234_5678, "cfg.pkg_limit");
+    write_reg(ADDR_CAP_THERM_GAIN, 32'hABCD_0123);
+    check(32'(cfg.kp_therm), 32'h0123, "cfg.kp_therm");
+    check(32'(cfg.ki_therm), 32'hABCD, "cfg.ki_therm");
+    write_reg(ADDR_THERM_TRIP, 32'h000A_0155);
+    check(32'(cfg.trip_limit), 32'h155, "cfg.trip_limit");
+    check(32'(cfg.trip_level), 32'hA, "cfg.trip_level");
+    write_reg(ADDR_THERM_HOT, 32'h0777_0003);
+    check(32'(cfg.hot_hold), 32'h0777, "cfg.hot_hold");
+    check(32'(cfg.hot_level), 32'h3, "cfg.hot_level");
+    write_reg(16'(ADDR_CAP_RAIL_LIMIT + 4 * (NUM_RAILS - 1)), 32'h0123_4567);
+    check(32'(cfg.rail_limit[NUM_RAILS-1]), 32'h0123_4567, "cfg.rail_limit");
+    write_reg(16'(ADDR_SEQ_SW_LIMIT + 4), 32'h9A31_C2D5);
+    check(32'(cfg.sw_floor[4]), 32'h5, "cfg.sw_floor[4]");
+    check(32'(cfg.sw_ceiling[4]), 32'hD, "cfg.sw_ceiling[4]");
+    check(32'(cfg.sw_floor[7]), 32'hA, "cfg.sw_floor[7]");
+    check(32'(cfg.sw_ceiling[7]), 32'h9, "cfg.sw_ceiling[7]");
+    check(32'(cfg.sw_ceiling[0]), 32'hF, "cfg.sw_ceiling[0] at reset");
+    write_reg(16'(ADDR_OP_POINT + 4 * 15), 32'h0000_C8F0);
+    check(32'(cfg.op_clk_code[15]), 32'hF0, "cfg.op_clk_code[15]");
+    check(32'(cfg.op_vmin[15]), 32'hC8, "cfg.op_vmin[15]");
+  endtask
+
+  // Loop enable, policy and the op-point lock
+  task automatic test_lock();
+    logic [31:0] rdata;
+    $display("test: loop enable, policy and lock");
+    for (int level = 0; level < 16; level++) begin
+      write_reg(16'(ADDR_OP_POINT + 4 * level), 32'(level * 16 + ((level * 3) << 8)));
+    end
+    write_reg(16'(ADDR_OP_POINT + 4 * 7), 32'h0000_0505);
+    read_check(ADDR_STATUS, "non-monotonic table");
+    write_reg(ADDR_CTRL, 32'h0000_0301, 1);
+    if (cfg.loop_en || cfg.loop_started) fail("loop enabled with a non-monotonic table");
+    write_reg(16'(ADDR_OP_POINT + 4 * 7), 32'(7 * 16 + (21 << 8)));
+    read_check(ADDR_STATUS, "monotonic table");
+    write_reg(ADDR_CTRL, 32'h0000_0321, 1);
+    write_reg(ADDR_CTRL, 32'h0000_0020, 1);
+    read_check(ADDR_CTRL, "CTRL after refused policy");
+    write_reg(ADDR_CTRL, 32'h0000_0500, 0, 4'b0010);
+    check(32'(cfg.init_level), 32'h5, "cfg.init_level before start");
+    write_reg(ADDR_CTRL, 32'h0000_0301);
+    if (!cfg.loop_en || !cfg.loop_started) fail("loop not enabled");
+    check(32'(cfg.init_level), 32'h3, "cfg.init_level set with the enable");
+    read_check(ADDR_STATUS, "started");
+    write_reg(16'(ADDR_OP_POINT + 4 * 3), 32'h0000_3030, 1);
+    read_check(16'(ADDR_OP_POINT + 4 * 3), "locked op point");
+    write_reg(ADDR_CTRL, 32'h0000_0401, 1);
+    write_reg(ADDR_CTRL, 32'h0000_0400, 1, 4'b0010);
+    write_reg(ADDR_CTRL, 32'h0000_0300);
+    if (cfg.loop_en || !cfg.loop_started) fail("loop disable changed loop_started");
+    write_reg(ADDR_CTRL, 32'h0000_0001, 0, 4'b0001);
+    read_check(ADDR_CTRL, "CTRL after lane-0 enable");
+    read_reg(ADDR_STATUS, rdata);
+    if (rdata[0] !== 1'b1) fail("LOOP_STARTED cleared");
+  endtask
+
+  // Double-buffered tables against the window close
+  task automatic pulse_close();
+    est.window_close = 1'b1;
+    @(negedge clk);
+    est.window_close = 1'b0;
+    model_windows++;
+    model_edge(1);
+  endtask
+
+  task automatic test_swap();
+    logic [15:0] coef0;
+    logic [15:0] coef1;
+    coef0 = ADDR_EST_COEF;
+    coef1 = 16'(ADDR_EST_COEF + 4);
+    $display("test: table swap at the window close");
+    write_reg(coef0, 32'h0000_1111);
+    check(32'(cfg.coef[0]), 32'h0, "active coef before swap");
+    write_reg(ADDR_TABLE_CTRL, 32'h1);
+    read_check(ADDR_TABLE_CTRL, "pending");
+    repeat (3) idle_cycle();
+    check(32'(cfg.coef[0]), 32'h0, "active coef while pending");
+    pulse_close();
+    read_check(ADDR_TABLE_CTRL, "after close");
+    check(32'(cfg.coef[0]), 32'h1111, "active coef after swap");
+    read_check(coef0, "shadow after swap");
+    pulse_close();
+    read_check(ADDR_TABLE_CTRL, "close without request");
+
+    $display("test: swap written in the closing cycle");
+    hook_close = 1;
+    write_reg(ADDR_TABLE_CTRL, 32'h1);
+    hook_close = 0;
+    read_check(ADDR_TABLE_CTRL, "swap in closing cycle");
+    check(32'(cfg.coef[0]), 32'h0, "active coef after closing-cycle swap");
+
+    $display("test: shadow write on the swap edge");
+    write_reg(coef1, 32'h0000_2222);
+    write_reg(ADDR_TABLE_CTRL, 32'h1);
+    hook_close = 1;
+    write_reg(coef1, 32'h0000_3333);
+    hook_close = 0;
+    check(32'(cfg.coef[1]), 32'h2222, "active coef after swap edge");
+    read_check(coef1, "shadow written on swap edge");
+    write_reg(ADDR_TABLE_CTRL, 32'h1);
+    pulse_close();
+    check(32'(cfg.coef[1]), 32'h3333, "write on swap edge reaches the next bank");
+    write_reg(16'(ADDR_EST_FREQ + 4 * 2), 32'hAAAA_5555);
+    write_reg(16'(ADDR_EST_LEAK + 4 * 80), 32'h0000_7777);
+    write_reg(ADDR_EST_RET_FRAC, 32'h0000_0042);
+    write_reg(ADDR_TABLE_CTRL, 32'h1);
+    pulse_close();
+    check(32'(cfg.level_freq[2]), 32'h5555, "cfg.level_freq");
+    check(32'(cfg.level_freq_inv[2]), 32'hAAAA, "cfg.level_freq_inv");
+    check(32'(cfg.leak_grid[80]), 32'h7777, "cfg.leak_grid");
+    check(32'(cfg.ret_frac), 32'h42, "cfg.ret_frac");
+  endtask
+
+  // Sticky status, W1C and interrupts
+  task automatic test_status();
+    logic [31:0] rdata;
+    int core;
+    int rail;
+    core = NUM_CORES - 3;
+    rail = NUM_RAILS - 1;
+    $display("test: sticky status and W1C");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0000_0001);
+    status.trip_set[core] = 1'b1;
+    @(negedge clk);
+    status.trip_set[core] = 1'b0;
+    read_reg(16'(ADDR_TRIP + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "TRIP word after set");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h1, "IRQ_STATUS.TRIP");
+    if (irq !== 1'b1) fail("irq low with TRIP enabled");
+
+    $display("test: W1C against a set in the same cycle");
+    hook_trip = core;
+    write_reg(16'(ADDR_TRIP + 4 * (core / 32)), 32'h1 << (core % 32));
+    hook_trip = -1;
+    read_reg(16'(ADDR_TRIP + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "TRIP kept by the same-cycle set");
+    write_reg(16'(ADDR_TRIP + 4 * (core / 32)), 32'h1 << (core % 32), 0, 4'h0);
+    read_reg(16'(ADDR_TRIP + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "TRIP kept by a strobe-less clear");
+    write_reg(16'(ADDR_TRIP + 4 * (core / 32)), 32'h1 << (core % 32));
+    read_reg(16'(ADDR_TRIP + 4 * (core / 32)), rdata);
+    check(rdata, 32'h0, "TRIP cleared");
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high after clear");
+
+    budget.rail_floored[rail] = 1'b1;
+    @(negedge clk);
+    write_reg(ADDR_RAIL_FLOORED, 32'hFF);
+    read_reg(ADDR_RAIL_FLOORED, rdata);
+    check(rdata, 32'h1 << rail, "RAIL_FLOORED held by its level");
+    budget.rail_floored[rail] = 1'b0;
+    write_reg(ADDR_RAIL_FLOORED, 32'hFF);
+    read_reg(ADDR_RAIL_FLOORED, rdata);
+    check(rdata, 32'h0, "RAIL_FLOORED cleared");
+    hook_rail = rail;
+    write_reg(ADDR_RAIL_FLOORED, 32'hFF);
+    hook_rail = -1;
+    read_reg(ADDR_RAIL_FLOORED, rdata);
+    check(rdata, 32'h1 << rail, "RAIL_FLOORED set on the clear edge");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h10, "IRQ_STATUS.RAIL_FLOORED");
+    write_reg(ADDR_RAIL_FLOORED, 32'hFF);
+
+    status.critical_set = 1'b1;
+    status.ext_hot_set = 1'b1;
+    budget.pkg_floored = 1'b1;
+    budget.thermal_floored[core] = 1'b1;
+    @(negedge clk);
+    status.critical_set = 1'b0;
+    status.ext_hot_set = 1'b0;
+    budget.pkg_floored = 1'b0;
+    budget.thermal_floored[core] = 1'b0;
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h2E, "IRQ_STATUS after critical, hot and floored");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0000_0004);
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq low with EXT_HOT enabled");
+    write_reg(ADDR_IRQ_STATUS, 32'h0000_000E);
+    write_reg(16'(ADDR_THERM_FLOORED + 4 * (core / 32)), 32'hFFFF_FFFF);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS cleared");
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high after clearing EXT_HOT");
+
+    $display("test: fault bits and their clear pulses");
+    status.vreg_timeout[rail] = 1'b1;
+    status.clk_stray[core] = 1'b1;
+    read_reg(ADDR_VREG_FAULT, rdata);
+    check(rdata, 32'h1 << rail, "VREG_FAULT.TIMEOUT");
+    read_reg(16'(ADDR_CLK_STRAY + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "CLK_STRAY");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h240, "IRQ_STATUS fault summaries");
+    for (int index = 0; index < NUM_RAILS; index++) vreg_clear_count[index] = 0;
+    for (int index = 0; index < NUM_CORES; index++) clk_clear_count[index] = 0;
+    write_reg(ADDR_VREG_FAULT, 32'h1 << (8 + rail));
+    write_reg(16'(ADDR_CLK_TIMEOUT + 4 * (core / 32)), 32'h1 << (core % 32));
+    for (int index = 0; index < NUM_RAILS; index++) begin
+      check(vreg_clear_count[index], (index == rail) ? 1 : 0, $sformatf(
+            "vreg_fault_clr pulses of rail %0d", index));
+    end
+    for (int index = 0; index < NUM_CORES; index++) begin
+      check(clk_clear_count[index], (index == core) ? 1 : 0, $sformatf(
+            "clk_fault_clr pulses of core %0d", index));
+    end
+    status.vreg_timeout = '0;
+    status.clk_stray = '0;
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Observation spaces and counters
+  task automatic test_observation();
+    $display("test: observation reads and counters");
+    for (int core = 0; core < NUM_CORES; core++) begin
+      est.power[core] = 24'(32'h10_0000 + core * 32'h1357);
+      est.current[core] = 24'(32'h20_0000 + core * 32'h2468);
+      est.activity[core] = 24'(32'h30_0000 + core * 32'h1111);
+      est.leakage[core] = 24'(32'h40_0000 + core * 32'h0101);
+      est.level[core] = 4'(core + 1);
+      est.gated[core] = core[0];
+      temp.temp[core] = 10'(core * 13);
+      temp.trip[core] = core[1];
+      opstate.level[core] = 4'(core);
+      opstate.ceiling[core] = 4'(core + 2);
+      opstate.committed[core] = 4'(core + 3);
+      opstate.core_fault[core] = core[2];
+      target.level[core] = 4'(core + 5);
+      target.reason[core] = limit_e'(core % 5);
+      target.budget[core] = 24'(32'h50_0000 + core * 32'h77);
+      budget.thermal_budget[core] = 24'(32'h60_0000 + core * 32'h99);
+    end
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      est.rail_power[rail] = 27'(32'h400_0000 + rail * 32'h12345);
+      est.rail_current[rail] = 27'(32'h500_0000 + rail * 32'h23456);
+      est.rail_vavg[rail] = 16'(32'h8000 + rail * 32'h111);
+      est.rail_scale[rail] = 16'(32'h4000 + rail * 32'h222);
+      est.rail_recip[rail] = 23'(32'h50_0000 + rail * 32'h333);
+      opstate.vforce[rail] = 16'(32'h9000 + rail * 32'h444);
+      opstate.setpoint[rail] = 8'(rail * 17);
+      opstate.vfloor[rail] = 8'(rail * 5);
+      opstate.rail_fault[rail] = rail[0];
+      budget.rail_budget[rail] = 30'(32'h1000_0000 + rail * 32'h5555);
+    end
+    est.pkg_power = 30'h2ABC_DEF1;
+    budget.pkg_grant = 30'h1234_5678;
+    opstate.init_done = 1'b1;
+    foreach (entries[index]) begin
+      if ((entries[index].flags & FLAG_SLOW) != 0) read_check(entries[index].addr, "observation");
+    end
+    read_check(ADDR_PKG_POWER, "package power");
+    read_check(ADDR_PKG_GRANT, "package grant");
+    read_check(ADDR_STATUS, "init done");
+    repeat (5) pulse_close();
+    repeat (3) begin
+      status.period_tick = 1'b1;
+      @(negedge clk);
+      status.period_tick = 1'b0;
+      model_periods++;
+    end
+    read_check(ADDR_WINDOW_COUNT, "window count");
+    read_check(ADDR_PERIOD_COUNT, "period count");
+  endtask
+
+  // Reset in mid-transfer and an access in the first cycle after reset
+  task automatic test_reset_traffic();
+    logic [31:0] rdata;
+    $display("test: reset in mid-traffic");
+    write_reg(ADDR_THERM_FILTER, 32'h5);
+
+    // Reset during the access phase of a write
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = ADDR_SEQ_SETTLE;
+    pwrite = 1'b1;
+    pwdata = 32'h0000_BEEF;
+    pstrb = 4'hF;
+    pprot = 3'b001;
+    rst_n = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    if (pready !== 1'b0) fail("PREADY high in the first reset cycle");
+    reset_dut(3);
+    check(32'(cfg.settle), RESET_SEQ_SETTLE, "cfg.settle after reset during a write");
+    check(32'(cfg.filt_shift), RESET_THERM_FILTER, "cfg.filt_shift after reset");
+
+    // Access phase in the first cycle after reset
+    psel = 1'b1;
+    penable = 1'b1;
+    paddr = ADDR_ID;
+    pwrite = 1'b0;
+    @(negedge clk);
+    if (pready !== 1'b1) fail("access in the first cycle after reset not answered");
+    check(prdata, RESET_ID, "ID read in the first cycle after reset");
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+
+    // Reset during an observation read
+    psel = 1'b1;
+    penable = 1'b0;
+    paddr = ADDR_CORE_POWER;
+    pwrite = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    reset_dut(2);
+
+    // Setup in the first cycle after reset
+    write_reg(ADDR_CAP_CORE_MAX, 32'h0000_4321);
+    read_check(ADDR_CAP_CORE_MAX, "first access after reset");
+    read_reg(ADDR_TABLE_CTRL, rdata);
+    check(rdata, 32'h0, "TABLE_CTRL after reset");
+  endtask
+
+  // Random traffic against the model
+  task automatic test_random();
+    int unsigned errors_seen;
+    $display("test: %0d random transfers", RANDOM_TRANSFERS);
+    random_close = 1;
+    errors_seen  = 0;
+    for (int unsigned count = 0; count < RANDOM_TRANSFERS; count++) begin
+      logic [15:0] addr;
+      logic [31:0] data;
+      logic [3:0] strb;
+      logic [2:0] prot;
+      logic [31:0] rdata;
+      logic [31:0] expected;
+      bit expect_error;
+      bit error;
+      int waits;
+      bit write;
+      if ($urandom_range(0, 9) == 0) begin
+        addr = 16'($urandom());
+      end else if ($urandom_range(0, 3) == 0) begin
+        addr = ($urandom_range(0, 1) == 1) ? ADDR_CTRL : ADDR_TABLE_CTRL;
+      end else begin
+        addr = entries[$urandom_range(0, entries.size()-1)].addr;
+      end
+      write = $urandom_range(0, 1) == 1;
+      data  = $urandom();
+      if (addr == ADDR_CTRL && $urandom_range(0, 1) == 1) data[6:4] = 0;
+      strb = 4'($urandom());
+      prot = 3'($urandom());
+      if ($urandom_range(0, 3) != 0) prot[0] = 1'b1;
+      expect_error = model_error(write, addr, data, strb, prot);
+      expected = (!write && !expect_error) ? model_read(addr) : 32'h0;
+      apb(write, addr, data, strb, prot, rdata, error, waits);
+      if (error != expect_error) begin
+        fail($sformatf(
+             "random %s 0x%04x data 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
+             write ? "write" : "read",
+             addr,
+             data,
+             strb,
+             prot,
+             error,
+             expect_error
+             ));
+      end
+      if (!write && !expect_error) check(rdata, expected, $sformatf("random read 0x%04x", addr));
+      if (error) errors_seen++;
+      if (count % 5000 == 4999) begin
+        $display("  %0d transfers, %0d ended in PSLVERR, %0d errors so far", count + 1,
+                 errors_seen, error_count);
+      end
+    end
+    random_close = 0;
+    foreach (entries[index]) read_check(entries[index].addr, "final sweep");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    paddr = '0;
+    pwrite = 1'b0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    hook_close = 0;
+    hook_trip = -1;
+    hook_rail = -1;
+    random_close = 0;
+    error_count = 0;
+    clear_inputs();
+    load_table();
+    $display("build %s: %0d cores, %0d rails, %0d events", BUILD_NAME, NUM_CORES, NUM_RAILS,
+             NUM_EVENTS);
+    @(negedge clk);
+    reset_dut(4);
+    test_reset_values();
+    test_unmapped();
+    test_access_types();
+    test_cfg_outputs();
+    test_lock();
+    test_swap();
+    test_status();
+    test_observation();
+    test_reset_traffic();
+    test_random();
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+rtl/pkg/msk_pkg.sv
+rtl/regs/msk_regmap_pkg.sv
+rtl/if/msk_cfg_if.sv
+rtl/if/msk_status_if.sv
+rtl/if/msk_est_if.sv
+rtl/if/msk_temp_if.sv
+rtl/if/msk_budget_if.sv
+rtl/if/msk_target_if.sv
+rtl/if/msk_opstate_if.sv
+rtl/regs/msk_regs_apb.sv
+rtl/regs/msk_regs_config.sv
+rtl/regs/msk_regs_tables.sv
+rtl/regs/msk_regs_status.sv
+rtl/regs/msk_regs_obs.sv
+rtl/regs/msk_regblock.sv
+rtl/checkers/msk_regblock_chk.sv
+dv/unit/regs/msk_regblock_tb.sv
+dv/unit/regs/msk_regblock_tb_large.sv
+dv/unit/regs/msk_regblock_tb_small.sv

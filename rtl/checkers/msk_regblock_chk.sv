@@ -1,0 +1,200 @@
+// Register block checker
+
+module msk_regblock_chk
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic [9:0] irq_status,
+    input logic [9:0] irq_enable,
+    input logic loop_en,
+    input logic loop_started,
+    input logic op_table_ok,
+    input clk_code_t [NUM_LEVELS-1:0] op_clk_code,
+    input vcode_t [NUM_LEVELS-1:0] op_vmin,
+    input logic window_close,
+    input logic swap_pending,
+    input logic active_bank,
+    input logic [NUM_CORES-1:0] trip,
+    input logic [NUM_CORES-1:0] trip_set,
+    input logic [NUM_RAILS-1:0] rail_floored,
+    input logic [NUM_RAILS-1:0] rail_floored_set,
+    input logic write_valid
+);
+
+  // Track the cycle after reset and the access cycles of a transfer
+  logic armed_q;
+  logic [3:0] wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+      wait_q  <= '0;
+    end else begin
+      armed_q <= 1'b1;
+      if (psel && penable && !pready) begin
+        wait_q <= wait_q + 4'd1;
+      end else if (pready) begin
+        wait_q <= '0;
+      end
+    end
+  end
+
+  // Reset
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq);
+
+  // APB master rules
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed_q && psel && !penable |=> psel && penable);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed_q && psel && penable && !pready |=>
+      psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  // APB slave rules
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel);
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  a_bounded_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= 4'd2);
+  a_write_on_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> pready && pwrite && !pslverr);
+
+  // Loop lock
+  a_started_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      loop_started
+  ) |-> loop_started);
+  a_enable_means_started :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_en |-> loop_started);
+  a_start_with_good_table :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $rose(
+      loop_started
+  ) |-> op_table_ok);
+  a_table_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      loop_started
+  ) |-> $stable(
+      op_clk_code
+  ) && $stable(
+      op_vmin
+  ));
+
+  // Bank swap only on a window close
+  a_bank_flips_on_close :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && (active_bank != $past(
+      active_bank
+  )) |-> $past(
+      window_close
+  ) && $past(
+      swap_pending
+  ) || $past(
+      window_close
+  ) && $past(
+      write_valid
+  ));
+  a_pending_clears_on_close :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $fell(
+      swap_pending
+  ) |-> $past(
+      window_close
+  ) && (active_bank != $past(
+      active_bank
+  )));
+
+  // Sticky bits, a set wins over a clear
+  a_trip_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      rst_n
+  ) |-> ($past(
+      trip_set
+  ) & ~trip) == '0);
+  a_trip_clears_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      rst_n
+  ) && (($past(
+      trip
+  ) & ~trip) != '0) |-> $past(
+      write_valid
+  ));
+  a_rail_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      rst_n
+  ) |-> ($past(
+      rail_floored_set
+  ) & ~rail_floored) == '0);
+  a_rail_clears_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      rst_n
+  ) && (($past(
+      rail_floored
+  ) & ~rail_floored) != '0) |-> $past(
+      write_valid
+  ));
+
+  // Interrupt follows enabled status one cycle later
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
+      rst_n
+  ) |-> irq == |($past(
+      irq_status
+  ) & $past(
+      irq_enable
+  )));
+
+endmodule
+
+bind msk_regblock msk_regblock_chk #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+) u_msk_regblock_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .irq_status(u_status.irq_status),
+    .irq_enable(u_status.irq_enable_q),
+    .loop_en(u_config.loop_en_q),
+    .loop_started(u_config.loop_started_q),
+    .op_table_ok(u_config.op_table_ok),
+    .op_clk_code(u_config.op_clk_code_q),
+    .op_vmin(u_config.op_vmin_q),
+    .window_close(est.window_close),
+    .swap_pending(u_tables.pending_q),
+    .active_bank(u_tables.active_q),
+    .trip(u_status.trip_q),
+    .trip_set(status.trip_set),
+    .rail_floored(u_status.rail_floored_q),
+    .rail_floored_set(budget.rail_floored),
+    .write_valid(write_valid)
+);

@@ -1,0 +1,360 @@
+// Register block configuration registers
+
+module msk_regs_config
+  import msk_pkg::*;
+  import msk_regmap_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    parameter int unsigned WORD_W = APB_ADDR_W - 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Setup-cycle lookup
+    input logic [WORD_W-1:0] lookup_word,
+    // Only the CTRL fields are checked before a write
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [APB_DATA_W-1:0] lookup_wdata,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [APB_DATA_W-1:0] lookup_mask,
+    output logic lookup_hit,
+    output logic lookup_readonly,
+    output logic lookup_refused,
+    output logic [APB_DATA_W-1:0] lookup_rdata,
+
+    // Write commit
+    input logic write_valid,
+    input logic [WORD_W-1:0] write_word,
+    input logic [APB_DATA_W-1:0] write_data,
+    input logic [APB_DATA_W-1:0] write_mask,
+
+    input logic init_done,
+
+    msk_cfg_if.regs cfg
+);
+
+  localparam int unsigned LIMIT_WORDS = NUM_CORES / 4;
+  localparam int unsigned RAIL_INDEX_W = $clog2(MAX_RAILS);
+  localparam int unsigned LIMIT_INDEX_W = $clog2(MAX_CORES / 4);
+
+  // Word addresses
+  localparam logic [WORD_W-1:0] W_CTRL = WORD_W'(ADDR_CTRL >> 2);
+  localparam logic [WORD_W-1:0] W_STATUS = WORD_W'(ADDR_STATUS >> 2);
+  localparam logic [WORD_W-1:0] W_THERM_FILTER = WORD_W'(ADDR_THERM_FILTER >> 2);
+  localparam logic [WORD_W-1:0] W_THERM_TRIP = WORD_W'(ADDR_THERM_TRIP >> 2);
+  localparam logic [WORD_W-1:0] W_THERM_CRIT = WORD_W'(ADDR_THERM_CRIT >> 2);
+  localparam logic [WORD_W-1:0] W_THERM_HOT = WORD_W'(ADDR_THERM_HOT >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_PKG_LIMIT = WORD_W'(ADDR_CAP_PKG_LIMIT >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_THERM_LIMIT = WORD_W'(ADDR_CAP_THERM_LIMIT >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_PKG_GAIN = WORD_W'(ADDR_CAP_PKG_GAIN >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_RAIL_GAIN = WORD_W'(ADDR_CAP_RAIL_GAIN >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_THERM_GAIN = WORD_W'(ADDR_CAP_THERM_GAIN >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_PKG_MAX = WORD_W'(ADDR_CAP_PKG_MAX >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_RAIL_MAX = WORD_W'(ADDR_CAP_RAIL_MAX >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_CORE_MAX = WORD_W'(ADDR_CAP_CORE_MAX >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_RAIL_LIMIT = WORD_W'(ADDR_CAP_RAIL_LIMIT >> 2);
+  localparam logic [WORD_W-1:0] W_ALLOC_WAKE = WORD_W'(ADDR_ALLOC_WAKE_ACTIVITY >> 2);
+  localparam logic [WORD_W-1:0] W_ALLOC_MIN = WORD_W'(ADDR_ALLOC_MIN_ACTIVITY >> 2);
+  localparam logic [WORD_W-1:0] W_SEQ_SLEW = WORD_W'(ADDR_SEQ_SLEW >> 2);
+  localparam logic [WORD_W-1:0] W_SEQ_SETTLE = WORD_W'(ADDR_SEQ_SETTLE >> 2);
+  localparam logic [WORD_W-1:0] W_SEQ_VREG_TIMEOUT = WORD_W'(ADDR_SEQ_VREG_TIMEOUT >> 2);
+  localparam logic [WORD_W-1:0] W_SEQ_CLK_TIMEOUT = WORD_W'(ADDR_SEQ_CLK_TIMEOUT >> 2);
+  localparam logic [WORD_W-1:0] W_SEQ_SW_LIMIT = WORD_W'(ADDR_SEQ_SW_LIMIT >> 2);
+  localparam logic [WORD_W-1:0] W_OP_POINT = WORD_W'(ADDR_OP_POINT >> 2);
+
+  // CTRL fields
+  localparam int unsigned POLICY_LSB = 4;
+  localparam int unsigned INIT_LEVEL_LSB = 8;
+
+  // Control
+  logic loop_en_q;
+  logic loop_started_q;
+  policy_e policy_q;
+  level_t init_level_q;
+
+  // Thermal manager
+  logic [FILT_SHIFT_W-1:0] filt_shift_q;
+  temp_t trip_limit_q;
+  level_t trip_level_q;
+  temp_t crit_limit_q;
+  level_t hot_level_q;
+  timer_t hot_hold_q;
+
+  // Capping loop
+  budget_t pkg_limit_q;
+  temp_t therm_limit_q;
+  gain_t [5:0] gain_q;
+  budget_t pkg_max_q;
+  budget_t rail_max_q;
+  power_t core_max_q;
+  rail_current_t [NUM_RAILS-1:0] rail_limit_q;
+
+  // Allocator
+  activity_t wake_activity_q;
+  activity_t min_activity_q;
+
+  // Sequencer
+  slew_t slew_step_q;
+  timer_t settle_q;
+  timer_t vreg_timeout_q;
+  timer_t clk_timeout_q;
+  logic [LIMIT_WORDS-1:0][APB_DATA_W-1:0] sw_limit_q;
+  clk_code_t [NUM_LEVELS-1:0] op_clk_code_q;
+  vcode_t [NUM_LEVELS-1:0] op_vmin_q;
+
+  logic op_table_ok;
+
+  // Register images
+  logic [APB_DATA_W-1:0] ctrl_image;
+  logic [APB_DATA_W-1:0] status_image;
+  logic [APB_DATA_W-1:0] therm_trip_image;
+  logic [APB_DATA_W-1:0] therm_hot_image;
+  logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] op_image;
+
+  assign ctrl_image = APB_DATA_W'({init_level_q, 1'b0, policy_q, 3'b000, loop_en_q});
+  assign status_image = APB_DATA_W'({op_table_ok, init_done, loop_started_q});
+  assign therm_trip_image = APB_DATA_W'({trip_level_q, 6'b0, trip_limit_q});
+  assign therm_hot_image = {hot_hold_q, 12'b0, hot_level_q};
+
+  always_comb begin
+    for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
+      op_image[level] = APB_DATA_W'({op_vmin_q[level], op_clk_code_q[level]});
+    end
+  end
+
+  // Check the op-point table
+  always_comb begin
+    op_table_ok = 1'b1;
+    for (int unsigned level = 1; level < NUM_LEVELS; level++) begin
+      if ((op_clk_code_q[level] < op_clk_code_q[level-1]) ||
+          (op_vmin_q[level] < op_vmin_q[level-1])) begin
+        op_table_ok = 1'b0;
+      end
+    end
+  end
+
+  // Decode arrays
+  function automatic logic rail_array(input logic [WORD_W-1:0] word);
+    return (word[WORD_W-1:RAIL_INDEX_W] == W_CAP_RAIL_LIMIT[WORD_W-1:RAIL_INDEX_W]) &&
+        (32'(word[RAIL_INDEX_W-1:0]) < NUM_RAILS);
+  endfunction
+
+  function automatic logic limit_array(input logic [WORD_W-1:0] word);
+    return (word[WORD_W-1:LIMIT_INDEX_W] == W_SEQ_SW_LIMIT[WORD_W-1:LIMIT_INDEX_W]) &&
+        (32'(word[LIMIT_INDEX_W-1:0]) < LIMIT_WORDS);
+  endfunction
+
+  // The level bits select the entry and take no part in the decode
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic op_array(input logic [WORD_W-1:0] word);
+    return word[WORD_W-1:LEVEL_W] == W_OP_POINT[WORD_W-1:LEVEL_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Read a register image by word address
+  function automatic logic [APB_DATA_W:0] image(input logic [WORD_W-1:0] word);
+    logic [RAIL_INDEX_W-1:0] rail;
+    logic [LIMIT_INDEX_W-1:0] limit;
+    level_t level;
+    rail  = word[RAIL_INDEX_W-1:0];
+    limit = word[LIMIT_INDEX_W-1:0];
+    level = word[LEVEL_W-1:0];
+    case (word)
+      W_CTRL: return {1'b1, ctrl_image};
+      W_STATUS: return {1'b1, status_image};
+      W_THERM_FILTER: return {1'b1, APB_DATA_W'(filt_shift_q)};
+      W_THERM_TRIP: return {1'b1, therm_trip_image};
+      W_THERM_CRIT: return {1'b1, APB_DATA_W'(crit_limit_q)};
+      W_THERM_HOT: return {1'b1, therm_hot_image};
+      W_CAP_PKG_LIMIT: return {1'b1, APB_DATA_W'(pkg_limit_q)};
+      W_CAP_THERM_LIMIT: return {1'b1, APB_DATA_W'(therm_limit_q)};
+      W_CAP_PKG_GAIN: return {1'b1, gain_q[1], gain_q[0]};
+      W_CAP_RAIL_GAIN: return {1'b1, gain_q[3], gain_q[2]};
+      W_CAP_THERM_GAIN: return {1'b1, gain_q[5], gain_q[4]};
+      W_CAP_PKG_MAX: return {1'b1, APB_DATA_W'(pkg_max_q)};
+      W_CAP_RAIL_MAX: return {1'b1, APB_DATA_W'(rail_max_q)};
+      W_CAP_CORE_MAX: return {1'b1, APB_DATA_W'(core_max_q)};
+      W_ALLOC_WAKE: return {1'b1, APB_DATA_W'(wake_activity_q)};
+      W_ALLOC_MIN: return {1'b1, APB_DATA_W'(min_activity_q)};
+      W_SEQ_SLEW: return {1'b1, APB_DATA_W'(slew_step_q)};
+      W_SEQ_SETTLE: return {1'b1, APB_DATA_W'(settle_q)};
+      W_SEQ_VREG_TIMEOUT: return {1'b1, APB_DATA_W'(vreg_timeout_q)};
+      W_SEQ_CLK_TIMEOUT: return {1'b1, APB_DATA_W'(clk_timeout_q)};
+      default: begin
+        if (rail_array(word)) begin
+          return {1'b1, APB_DATA_W'(rail_limit_q[rail])};
+        end else if (limit_array(word)) begin
+          return {1'b1, sw_limit_q[limit]};
+        end else if (op_array(word)) begin
+          return {1'b1, op_image[level]};
+        end
+        return '0;
+      end
+    endcase
+  endfunction
+
+  assign {lookup_hit, lookup_rdata} = image(lookup_word);
+  assign lookup_readonly = lookup_word == W_STATUS;
+
+  // Refuse writes that break a lock or name an unbuilt policy
+  logic ctrl_lookup;
+  logic policy_refused;
+  logic enable_refused;
+  logic init_refused;
+
+  assign ctrl_lookup = lookup_word == W_CTRL;
+  assign policy_refused = lookup_mask[0] && (lookup_wdata[POLICY_LSB+:3] != 3'(POLICY_EQUAL));
+  assign enable_refused = lookup_mask[0] && lookup_wdata[0] && !op_table_ok;
+  assign init_refused = loop_started_q && lookup_mask[INIT_LEVEL_LSB] &&
+      (lookup_wdata[INIT_LEVEL_LSB+:LEVEL_W] != init_level_q);
+  assign lookup_refused = (ctrl_lookup && (policy_refused || enable_refused || init_refused)) ||
+      (op_array(
+      lookup_word
+  ) && loop_started_q);
+
+  // Merge the write into the image of its register, whose hit bit is not needed here
+  // verilator lint_off UNUSEDSIGNAL
+  logic [APB_DATA_W:0] write_image;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [APB_DATA_W-1:0] write_next;
+  logic [RAIL_INDEX_W-1:0] write_rail;
+  logic [LIMIT_INDEX_W-1:0] write_limit;
+  level_t write_level;
+
+  assign write_image = image(write_word);
+  assign write_next  = (write_image[APB_DATA_W-1:0] & ~write_mask) | (write_data & write_mask);
+  assign write_rail  = write_word[RAIL_INDEX_W-1:0];
+  assign write_limit = write_word[LIMIT_INDEX_W-1:0];
+  assign write_level = write_word[LEVEL_W-1:0];
+
+  // Commit writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_en_q <= 1'b0;
+      loop_started_q <= 1'b0;
+      policy_q <= POLICY_EQUAL;
+      init_level_q <= level_t'(RESET_CTRL >> INIT_LEVEL_LSB);
+      filt_shift_q <= FILT_SHIFT_W'(RESET_THERM_FILTER);
+      trip_limit_q <= TEMP_W'(RESET_THERM_TRIP);
+      trip_level_q <= LEVEL_W'(RESET_THERM_TRIP >> 16);
+      crit_limit_q <= TEMP_W'(RESET_THERM_CRIT);
+      hot_level_q <= LEVEL_W'(RESET_THERM_HOT);
+      hot_hold_q <= TIMER_W'(RESET_THERM_HOT >> 16);
+      pkg_limit_q <= BUDGET_W'(RESET_CAP_PKG_LIMIT);
+      therm_limit_q <= TEMP_W'(RESET_CAP_THERM_LIMIT);
+      gain_q[0] <= GAIN_W'(RESET_CAP_PKG_GAIN);
+      gain_q[1] <= GAIN_W'(RESET_CAP_PKG_GAIN >> 16);
+      gain_q[2] <= GAIN_W'(RESET_CAP_RAIL_GAIN);
+      gain_q[3] <= GAIN_W'(RESET_CAP_RAIL_GAIN >> 16);
+      gain_q[4] <= GAIN_W'(RESET_CAP_THERM_GAIN);
+      gain_q[5] <= GAIN_W'(RESET_CAP_THERM_GAIN >> 16);
+      pkg_max_q <= BUDGET_W'(RESET_CAP_PKG_MAX);
+      rail_max_q <= BUDGET_W'(RESET_CAP_RAIL_MAX);
+      core_max_q <= POWER_W'(RESET_CAP_CORE_MAX);
+      for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
+        rail_limit_q[rail] <= RAIL_CURRENT_W'(RESET_CAP_RAIL_LIMIT);
+      end
+      wake_activity_q <= ACTIVITY_W'(RESET_ALLOC_WAKE_ACTIVITY);
+      min_activity_q <= ACTIVITY_W'(RESET_ALLOC_MIN_ACTIVITY);
+      slew_step_q <= SLEW_W'(RESET_SEQ_SLEW);
+      settle_q <= TIMER_W'(RESET_SEQ_SETTLE);
+      vreg_timeout_q <= TIMER_W'(RESET_SEQ_VREG_TIMEOUT);
+      clk_timeout_q <= TIMER_W'(RESET_SEQ_CLK_TIMEOUT);
+      for (int unsigned word = 0; word < LIMIT_WORDS; word++) begin
+        sw_limit_q[word] <= RESET_SEQ_SW_LIMIT;
+      end
+      for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
+        op_clk_code_q[level] <= CLK_CODE_W'(RESET_OP_POINT);
+        op_vmin_q[level] <= VCODE_W'(RESET_OP_POINT >> 8);
+      end
+    end else if (write_valid) begin
+      case (write_word)
+        W_CTRL: begin
+          loop_en_q <= write_next[0];
+          policy_q <= policy_e'(write_next[POLICY_LSB+:3]);
+          init_level_q <= write_next[INIT_LEVEL_LSB+:LEVEL_W];
+          if (write_next[0]) begin
+            loop_started_q <= 1'b1;
+          end
+        end
+        W_THERM_FILTER: filt_shift_q <= write_next[FILT_SHIFT_W-1:0];
+        W_THERM_TRIP: begin
+          trip_limit_q <= write_next[TEMP_W-1:0];
+          trip_level_q <= write_next[16+:LEVEL_W];
+        end
+        W_THERM_CRIT: crit_limit_q <= write_next[TEMP_W-1:0];
+        W_THERM_HOT: begin
+          hot_level_q <= write_next[LEVEL_W-1:0];
+          hot_hold_q  <= write_next[16+:TIMER_W];
+        end
+        W_CAP_PKG_LIMIT: pkg_limit_q <= write_next[BUDGET_W-1:0];
+        W_CAP_THERM_LIMIT: therm_limit_q <= write_next[TEMP_W-1:0];
+        W_CAP_PKG_GAIN: {gain_q[1], gain_q[0]} <= write_next;
+        W_CAP_RAIL_GAIN: {gain_q[3], gain_q[2]} <= write_next;
+        W_CAP_THERM_GAIN: {gain_q[5], gain_q[4]} <= write_next;
+        W_CAP_PKG_MAX: pkg_max_q <= write_next[BUDGET_W-1:0];
+        W_CAP_RAIL_MAX: rail_max_q <= write_next[BUDGET_W-1:0];
+        W_CAP_CORE_MAX: core_max_q <= write_next[POWER_W-1:0];
+        W_ALLOC_WAKE: wake_activity_q <= write_next[ACTIVITY_W-1:0];
+        W_ALLOC_MIN: min_activity_q <= write_next[ACTIVITY_W-1:0];
+        W_SEQ_SLEW: slew_step_q <= write_next[SLEW_W-1:0];
+        W_SEQ_SETTLE: settle_q <= write_next[TIMER_W-1:0];
+        W_SEQ_VREG_TIMEOUT: vreg_timeout_q <= write_next[TIMER_W-1:0];
+        W_SEQ_CLK_TIMEOUT: clk_timeout_q <= write_next[TIMER_W-1:0];
+        default: begin
+          if (rail_array(write_word)) begin
+            rail_limit_q[write_rail] <= write_next[RAIL_CURRENT_W-1:0];
+          end
+          if (limit_array(write_word)) begin
+            sw_limit_q[write_limit] <= write_next;
+          end
+          if (op_array(write_word)) begin
+            op_clk_code_q[write_level] <= write_next[CLK_CODE_W-1:0];
+            op_vmin_q[write_level] <= write_next[CLK_CODE_W+:VCODE_W];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Drive the configuration
+  assign cfg.loop_en = loop_en_q;
+  assign cfg.loop_started = loop_started_q;
+  assign cfg.policy = policy_q;
+  assign cfg.init_level = init_level_q;
+  assign cfg.filt_shift = filt_shift_q;
+  assign cfg.trip_limit = trip_limit_q;
+  assign cfg.trip_level = trip_level_q;
+  assign cfg.crit_limit = crit_limit_q;
+  assign cfg.hot_level = hot_level_q;
+  assign cfg.hot_hold = hot_hold_q;
+  assign cfg.pkg_limit = pkg_limit_q;
+  assign cfg.rail_limit = rail_limit_q;
+  assign cfg.therm_limit = therm_limit_q;
+  assign cfg.kp_pkg = gain_q[0];
+  assign cfg.ki_pkg = gain_q[1];
+  assign cfg.kp_rail = gain_q[2];
+  assign cfg.ki_rail = gain_q[3];
+  assign cfg.kp_therm = gain_q[4];
+  assign cfg.ki_therm = gain_q[5];
+  assign cfg.pkg_max = pkg_max_q;
+  assign cfg.rail_max = rail_max_q;
+  assign cfg.core_max = core_max_q;
+  assign cfg.wake_activity = wake_activity_q;
+  assign cfg.min_activity = min_activity_q;
+  assign cfg.slew_step = slew_step_q;
+  assign cfg.settle = settle_q;
+  assign cfg.vreg_timeout = vreg_timeout_q;
+  assign cfg.clk_timeout = clk_timeout_q;
+  assign cfg.op_clk_code = op_clk_code_q;
+  assign cfg.op_vmin = op_vmin_q;
+
+  always_comb begin
+    for (int unsigned core = 0; core < NUM_CORES; core++) begin
+      cfg.sw_floor[core]   = sw_limit_q[core>>2][(core&3)*8+:LEVEL_W];
+      cfg.sw_ceiling[core] = sw_limit_q[core>>2][(core&3)*8+4+:LEVEL_W];
+    end
+  end
+
+endmodule
