@@ -1,0 +1,18 @@
+rtl/pkg/msk_pkg.sv
+rtl/if/msk_budget_if.sv
+rtl/if/msk_cap_if.sv
+rtl/if/msk_cfg_if.sv
+rtl/if/msk_est_if.sv
+rtl/if/msk_idle_if.sv
+rtl/if/msk_opstate_if.sv
+rtl/if/msk_railstate_if.sv
+rtl/if/msk_ramp_if.sv
+rtl/if/msk_status_if.sv
+rtl/if/msk_target_if.sv
+rtl/if/msk_temp_if.sv
+rtl/common/msk_sync2.sv
+rtl/therm/msk_thermal.sv
+rtl/checkers/msk_thermal_chk.sv
+dv/unit/therm/tb_therm.sv
+dv/unit/therm/tb_therm_large.sv
+dv/unit/therm/tb_therm_small.sv
