@@ -1,0 +1,185 @@
+// Thermal manager
+
+module msk_thermal
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input temp_t [NUM_CORES-1:0] temp_code,
+    input logic [NUM_CORES-1:0] temp_valid,
+    input logic ext_hot_async,
+    output logic crit_shutdown,
+    msk_cfg_if.therm cfg,
+    msk_temp_if.thermal temp,
+    msk_cap_if.source cap,
+    msk_status_if.therm status
+);
+
+  localparam int unsigned FILT_W = TEMP_W + TEMP_FILT_FRAC;
+
+  logic [NUM_CORES-1:0][FILT_W-1:0] filt_q;
+  logic [NUM_CORES-1:0][FILT_W-1:0] filt_next;
+  logic [NUM_CORES-1:0] sampled_q;
+  temp_t [NUM_CORES-1:0] filt_temp;
+
+  logic [NUM_CORES-1:0] trip_now;
+  logic [NUM_CORES-1:0] trip_q;
+  logic [NUM_CORES-1:0] trip_set_q;
+
+  logic [NUM_CORES-1:0] crit_hit;
+  logic crit_q;
+  logic critical_set_q;
+
+  logic hot_sync;
+  timer_t hold_q;
+  logic hot_active;
+  logic hot_q;
+  logic ext_hot_set_q;
+
+  level_t [NUM_CORES-1:0] cap_q;
+
+  // Filter update
+  // Because x << 8 is a multiple of 2^k, y + ((X - y) >>> k) equals
+  // (x << (8 - k)) + y - ceil(y / 2^k), which needs no shift after the adder.
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      logic [FILT_W-1:0] target;
+      logic [FILT_W-1:0] scaled_target;
+      logic [FILT_W-1:0] scaled_state;
+      logic [FILT_W-1:0] remainder_mask;
+      logic round_up;
+      target = {temp_code[c], {TEMP_FILT_FRAC{1'b0}}};
+      scaled_target = target >> cfg.filt_shift;
+      scaled_state = filt_q[c] >> cfg.filt_shift;
+      remainder_mask = ~({FILT_W{1'b1}} << cfg.filt_shift);
+      round_up = |(filt_q[c] & remainder_mask);
+      if (!sampled_q[c]) begin
+        filt_next[c] = target;
+      end else begin
+        filt_next[c] = scaled_target + filt_q[c] + ~scaled_state + FILT_W'(!round_up);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filt_q <= '0;
+      sampled_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (temp_valid[c]) begin
+          filt_q[c] <= filt_next[c];
+          sampled_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      filt_temp[c] = filt_q[c][FILT_W-1:TEMP_FILT_FRAC];
+    end
+  end
+
+  // Trip compare
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      trip_now[c] = filt_temp[c] >= cfg.trip_limit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trip_q <= '0;
+      trip_set_q <= '0;
+    end else begin
+      trip_q <= trip_now;
+      trip_set_q <= trip_now & ~trip_q;
+    end
+  end
+
+  // Critical shutdown
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      crit_hit[c] = temp_valid[c] && (temp_code[c] >= cfg.crit_limit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      crit_q <= 1'b0;
+      critical_set_q <= 1'b0;
+    end else begin
+      crit_q <= crit_q | (|crit_hit);
+      critical_set_q <= (|crit_hit) & ~crit_q;
+    end
+  end
+
+  // External hot
+  msk_sync2 #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_hot_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(ext_hot_async),
+      .q(hot_sync)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else if (hot_sync) begin
+      hold_q <= cfg.hot_hold;
+    end else if (hold_q != '0) begin
+      hold_q <= hold_q - 1'b1;
+    end
+  end
+
+  assign hot_active = hot_sync || (hold_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hot_q <= 1'b0;
+      ext_hot_set_q <= 1'b0;
+    end else begin
+      hot_q <= hot_active;
+      ext_hot_set_q <= hot_active & ~hot_q;
+    end
+  end
+
+  // Level caps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cap_q <= {NUM_CORES{level_t'(TOP_LEVEL)}};
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        level_t trip_cap;
+        level_t hot_cap;
+        trip_cap = trip_now[c] ? cfg.trip_level : level_t'(TOP_LEVEL);
+        hot_cap  = hot_active ? cfg.hot_level : level_t'(TOP_LEVEL);
+        if (crit_q) begin
+          cap_q[c] <= '0;
+        end else if (trip_cap < hot_cap) begin
+          cap_q[c] <= trip_cap;
+        end else begin
+          cap_q[c] <= hot_cap;
+        end
+      end
+    end
+  end
+
+  // Outputs
+  assign temp.temp = filt_temp;
+  assign temp.trip = trip_q;
+  assign temp.ext_hot = hot_q;
+  assign temp.critical = crit_q;
+  assign crit_shutdown = crit_q;
+  assign cap.cap = cap_q;
+  assign status.trip_set = trip_set_q;
+  assign status.critical_set = critical_set_q;
+  assign status.ext_hot_set = ext_hot_set_q;
+
+endmodule
