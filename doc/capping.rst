@@ -1,0 +1,230 @@
+Capping loop
+============
+
+The capping loop (``msk_capping_loop``) runs one PI controller per limit every
+control period of 450 cycles. There are ``NUM_SCOPES = 1 + NUM_RAILS +
+NUM_CORES`` controllers, one for package power, one for the current of each
+rail and one for the temperature of each core. Each controller turns the error between its limit and its
+measurement into a power budget for its scope. The allocator then splits the
+package grant among the cores and holds every core inside its rail budget and
+its thermal budget, so the tightest limit wins.
+
+All controllers share one pipeline. One controller enters it per cycle, so the
+results of a period are ready a fixed number of cycles after the period
+starts. Budgets are in units of 2^-16 W and gains are UQ8.8.
+
+Ports
+-----
+
+=============  ===========================  ==========================================================
+Port           Modport                      Use
+=============  ===========================  ==========================================================
+``clk``        --                           clock
+``rst_n``      --                           synchronous reset, active low
+``cfg``        ``msk_cfg_if.cap``           enable, limits, gains, output ranges
+``est``        ``msk_est_if.consumer``      ``pkg_power`` and ``rail_current`` of the committed bank
+``temp``       ``msk_temp_if.consumer``     filtered temperature ``temp`` per core
+``budget``     ``msk_budget_if.capping``    results and ``valid`` out, allocator flags and predictor terms in
+``status``     ``msk_status_if.cap``        ``period_tick``
+=============  ===========================  ==========================================================
+
+Configuration
+-------------
+
+=================  =====  ======================================================
+Field              Bits   Use
+=================  =====  ======================================================
+``loop_en``        1      runs the period timer and the controllers
+``pkg_limit``      30     package power limit, 2^-16 W
+``rail_limit[r]``  27     current limit of rail r, 2^-16 A
+``therm_limit``    10     core temperature limit, 0.25 C codes
+``kp_pkg``         16     package proportional gain, UQ8.8, W per W
+``ki_pkg``         16     package integral gain per period, UQ8.8, W per W
+``kp_rail``        16     rail proportional gain, UQ8.8, W per A
+``ki_rail``        16     rail integral gain per period, UQ8.8, W per A
+``kp_therm``       16     thermal proportional gain, UQ8.8, W per C
+``ki_therm``       16     thermal integral gain per period, UQ8.8, W per C
+``pkg_max``        30     top of the package grant, 2^-16 W
+``rail_max``       30     top of every rail budget, 2^-16 W
+``core_max``       24     top of every core thermal budget, 2^-16 W
+=================  =====  ======================================================
+
+Results
+-------
+
+======================  =====  ===================================================
+Signal                  Bits   Meaning
+======================  =====  ===================================================
+``pkg_grant``           30     package budget, 0 to ``pkg_max``
+``rail_budget[r]``      30     power budget of rail r, 0 to ``rail_max``
+``thermal_budget[c]``   24     power budget of core c, 0 to ``core_max``
+``valid``               1      one-cycle pulse, every result of the period is ready
+======================  =====  ===================================================
+
+Period timing
+-------------
+
+The period timer runs while ``loop_en`` is 1 and is cleared while it is 0.
+If ``loop_en`` rises in cycle n, the first period starts in cycle n+1, and
+every further period starts 450 cycles after the one before. The start cycle
+is marked by ``status.period_tick``. It is never high while ``loop_en`` is 0.
+
+Everything a period uses is latched at the end of its start cycle:
+``est.pkg_power``, ``est.rail_current``, ``temp.temp``, the allocator flags,
+the predictor terms and every configuration field above. A change to any of
+them after the start cycle acts from the next period.
+
+Controllers enter the pipeline one per cycle, in scope order, from cycle
+T+1, where T is the start cycle. Scope 0 is the package, scope ``1 + r`` is
+rail r and scope ``1 + NUM_RAILS + c`` is core c. Results are written into
+the result registers as they leave the pipeline, and ``budget.valid`` is
+high in cycle ``T + NUM_SCOPES + 10``.
+
+======  ==============  ====================================  ====================
+Build   ``NUM_SCOPES``  ``budget.valid`` after the start      Share of the period
+======  ==============  ====================================  ====================
+Large   73              83 cycles                             18%
+Small   19              29 cycles                             6%
+======  ==============  ====================================  ====================
+
+Between the start cycle and ``budget.valid`` the results change one scope at a
+time. Outside that stretch they are stable. The allocator latches them on
+``budget.valid``, and its own 200 cycles end at most 283 cycles after the
+start, well inside the period.
+
+If ``loop_en`` falls, the evaluation in flight is dropped and no
+``budget.valid`` follows. ``budget.valid`` is never high while ``loop_en``
+is 0. Results that had already left the pipeline keep their new values and
+the others keep their old ones, so you must not use the results of a period
+that ended without ``budget.valid``. After reset every result is 0.
+
+Measurements and errors
+-----------------------
+
+Let ``d_pkg`` and ``d_rail[r]`` be ``budget.pkg_pred_delta`` and
+``budget.rail_pred_delta[r]`` as latched at the start, or 0 if
+``budget.pred_valid`` has not been high in any cycle from the rise of
+``loop_en`` up to and including the start cycle. The errors are signed
+integers:
+
+.. code-block:: none
+
+   e_pkg     = pkg_limit      - (pkg_power       + d_pkg)          2^-16 W
+   e_rail[r] = rail_limit[r]  - (rail_current[r] + d_rail[r])      2^-16 A
+   e_core[c] = therm_limit    - temp[c]                            0.25 C
+
+The error of every scope fits in 32 bits signed, so no error saturates.
+
+PI arithmetic
+-------------
+
+Each scope s keeps an integrator ``I[s]`` in budget units and two flags from
+its previous output, ``high[s]`` (the output sum was at or above its max) and
+``low[s]`` (the output sum was at or below 0). ``max`` is ``pkg_max``,
+``rail_max`` or ``core_max`` of the scope. ``kp`` and ``ki`` are the scope's
+gains. ``>>>`` is an arithmetic shift (floor).
+
+.. code-block:: none
+
+   package and rails:   p = (kp * e) >>> 8          step = (ki * e) >>> 8
+   cores:               p = (kp * e) << 6           step = (ki * e) << 6
+
+   block_up   = saturated[s] or high[s]
+   block_down = floored[s]   or low[s]
+   step'      = 0     if step > 0 and block_up
+              = 0     if step < 0 and block_down
+              = step  otherwise
+
+   I[s]   = min(max(I[s] + step', 0), max)
+   u      = p + I[s]                                 with the new I[s]
+   out[s] = min(max(u, 0), max)
+   high[s] = (u >= max)
+   low[s]  = (u <= 0)
+
+``saturated[s]`` and ``floored[s]`` are the allocator's flags for the scope
+(``budget.pkg_saturated``, ``rail_saturated[r]``, ``thermal_saturated[c]``
+and the matching ``*_floored``), as latched at the start.
+
+The products are exact. The shift of 6 for cores follows from the units: an
+error of one code is 0.25 C, a gain code is 2^-8 W/C and a budget code is
+2^-16 W, so the product is scaled by 0.25 x 2^-8 x 2^16 = 2^6. A thermal gain
+of 1.0 (256) thus gives 1 W per degree.
+
+Anti-windup
+-----------
+
+The integrator is held inside the output range, and an integration step is
+dropped only when it would push the scope further into saturation. Upward
+steps are dropped while the previous output was at max or while the
+allocator reports the scope saturated (nothing left to spend). Downward steps
+are dropped while the previous output was at 0 or while the allocator reports
+the scope floored. A step toward the range is never dropped. For example,
+when a package limit below the sum of the floor powers is raised again, the
+first period after the raise integrates upward even with ``kp_pkg = 0``,
+because the floored flag blocks only downward steps. The output then rises by
+``(ki_pkg * e) >>> 8`` per period until the error is gone or max is reached.
+
+Enable and start values
+-----------------------
+
+While ``loop_en`` is 0 the controllers do not run. In the first period after
+``loop_en`` rises, every integrator starts at its scope's max (as latched at
+that start) and ``high`` and ``low`` read 0, so the first periods never
+starve the cores. An integrator that rises above max in that period is
+clamped back to it. From the second period on, the integrators and flags of
+the previous period are used. Note that a first period dropped because
+``loop_en`` fell does not count, and the next enable starts from max again.
+
+Loop delay
+----------
+
+A result takes effect in a committed estimate only after the steps below.
+The numbers count from the start cycle T of the period that produced it.
+
+=========================================  ===========================================
+Step                                       Cycles
+=========================================  ===========================================
+Capping result (large build)               83
+Allocation                                 at most 200
+Sequencing                                 regulator slew and settle, clock relock
+Rest of the window in which it acts        at most 255
+The first whole window at the new level    256
+Estimate commit after the window close     at most 160
+=========================================  ===========================================
+
+Without sequencing time this is 954 cycles, a little over two periods. An
+estimate is measured at the first period start after its commit. With
+sequencing under about 200 cycles, the window in which the change acts is
+therefore measured two periods later, and the first whole window at the new
+level three periods later. For the package and rail scopes, the allocator's predictor terms add
+the change from the levels in force during the estimated window to the
+targets already committed. The measurement then reflects the committed
+targets from the next period on, and the delay drops out of the loop. The
+thermal scopes have no predictor, because core temperatures change far more
+slowly than a period.
+
+Pipeline
+--------
+
+The stages below fix the timing of results, so they are listed for
+reference. Each stage holds at most one carry-propagate add or one
+compare-select. Each multiply takes one 16-bit half of the 32-bit error and
+one 8-bit half of a gain, so every product is at most 17 x 9 bits. Stage 6
+saturates p and step to the 31-bit signed range. This never changes a
+result, because max is below 2^30 and every clamp that follows is to
+[0, max].
+
+=====  ===========================================================
+Stage  Work in cycle ``T + 1 + s + stage`` for scope s
+=====  ===========================================================
+0      select the scope's latched operands
+1      error
+2      eight partial products, error halves times gain halves
+3      add the partial products of each error half
+4      join the halves, scale to budget units
+5      saturate p and step, drop a blocked step
+6      add the step to the integrator
+7      clamp the integrator
+8      write the integrator back, add the proportional term
+9      clamp the output, write the result and flags
+=====  ===========================================================

@@ -1,0 +1,544 @@
+// Capping loop unit testbench
+
+module msk_cap_tb
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
+);
+
+  localparam int NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
+  localparam int LATENCY = NUM_SCOPES + 10;
+  localparam int PERIOD = 450;
+  localparam longint WATT = 65536;
+  localparam int MAX_CYCLES = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  msk_cfg_if #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(8)
+  ) cfg ();
+
+  msk_est_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) est ();
+
+  msk_temp_if #(.NUM_CORES(NUM_CORES)) temp ();
+
+  msk_budget_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) budget ();
+
+  msk_status_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) status ();
+
+  msk_capping_loop #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .est(est),
+      .temp(temp),
+      .budget(budget),
+      .status(status)
+  );
+
+  // Reference model state
+  longint model_integ[NUM_SCOPES];
+  bit model_high[NUM_SCOPES];
+  bit model_low[NUM_SCOPES];
+  longint pend_integ[NUM_SCOPES];
+  bit pend_high[NUM_SCOPES];
+  bit pend_low[NUM_SCOPES];
+  longint expect_out[NUM_SCOPES];
+  bit model_fresh = 1'b1;
+  bit model_pred_seen = 1'b0;
+
+  // Timing tracker
+  longint cycle = 0;
+  longint next_start = -1;
+  longint due = -1;
+  bit prev_en = 1'b0;
+  bit stable = 1'b0;
+  longint held_out[NUM_SCOPES];
+
+  int branch_count[8];
+  int errors = 0;
+  int periods_checked = 0;
+  int ticks_seen = 0;
+  string test_name;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
+  function automatic longint clamp(longint value, longint top);
+    if (value < 0) return 0;
+    if (value > top) return top;
+    return value;
+  endfunction
+
+  function automatic longint dut_out(int s);
+    if (s == 0) return longint'(budget.pkg_grant);
+    if (s < 1 + NUM_RAILS) return longint'(budget.rail_budget[s-1]);
+    return longint'(budget.thermal_budget[s-1-NUM_RAILS]);
+  endfunction
+
+  // Evaluate every scope from the inputs of the start cycle
+  function automatic void model_period(bit use_pred);
+    for (int s = 0; s < NUM_SCOPES; s++) begin
+      longint limit, meas, delta, kp, ki, top, e, p, step, integ, sum;
+      bit thermal, saturated, floored, block_up, block_down;
+      thermal = 0;
+      if (s == 0) begin
+        limit = longint'(cfg.pkg_limit);
+        meas = longint'(est.pkg_power);
+        delta = use_pred ? longint'(budget.pkg_pred_delta) : 0;
+        kp = longint'(cfg.kp_pkg);
+        ki = longint'(cfg.ki_pkg);
+        top = longint'(cfg.pkg_max);
+        saturated = budget.pkg_saturated;
+        floored = budget.pkg_floored;
+      end else if (s < 1 + NUM_RAILS) begin
+        limit = longint'(cfg.rail_limit[s-1]);
+        meas = longint'(est.rail_current[s-1]);
+        delta = use_pred ? longint'(budget.rail_pred_delta[s-1]) : 0;
+        kp = longint'(cfg.kp_rail);
+        ki = longint'(cfg.ki_rail);
+        top = longint'(cfg.rail_max);
+        saturated = budget.rail_saturated[s-1];
+        floored = budget.rail_floored[s-1];
+      end else begin
+        thermal = 1;
+        limit = longint'(cfg.therm_limit);
+        meas = longint'(temp.temp[s-1-NUM_RAILS]);
+        delta = 0;
+        kp = longint'(cfg.kp_therm);
+        ki = longint'(cfg.ki_therm);
+        top = longint'(cfg.core_max);
+        saturated = budget.thermal_saturated[s-1-NUM_RAILS];
+        floored = budget.thermal_floored[s-1-NUM_RAILS];
+      end
+      e = limit - (meas + delta);
+      if (thermal) begin
+        p = kp * e * 64;
+        step = ki * e * 64;
+      end else begin
+        p = (kp * e) >>> 8;
+        step = (ki * e) >>> 8;
+      end
+      if (p >= 64'sh4000_0000 || p < -64'sh4000_0000) branch_count[6]++;
+      if (step >= 64'sh4000_0000 || step < -64'sh4000_0000) branch_count[7]++;
+      integ = model_fresh ? top : model_integ[s];
+      block_up = saturated || (!model_fresh && model_high[s]);
+      block_down = floored || (!model_fresh && model_low[s]);
+      if (step > 0 && block_up) begin
+        step = 0;
+        branch_count[0]++;
+      end
+      if (step < 0 && block_down) begin
+        step = 0;
+        branch_count[1]++;
+      end
+      if (integ + step > top) branch_count[2]++;
+      if (integ + step < 0) branch_count[3]++;
+      integ = clamp(integ + step, top);
+      sum   = p + integ;
+      if (sum > top) branch_count[4]++;
+      if (sum < 0) branch_count[5]++;
+      pend_integ[s] = integ;
+      pend_high[s]  = sum >= top;
+      pend_low[s]   = sum <= 0;
+      expect_out[s] = clamp(sum, top);
+    end
+  endfunction
+
+  // Check period timing, results and stability every cycle
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (!cfg.loop_en) begin
+        if (status.period_tick) fail("period_tick while the loop is disabled");
+        if (budget.valid) fail("valid while the loop is disabled");
+        next_start = -1;
+        due = -1;
+        stable = 0;
+        model_fresh = 1;
+        model_pred_seen = 0;
+      end else begin
+        bit expect_tick;
+        if (!prev_en) next_start = cycle + 1;
+        expect_tick = (cycle == next_start);
+        if (status.period_tick !== expect_tick) begin
+          fail($sformatf("period_tick %0b, expected %0b", status.period_tick, expect_tick));
+        end
+        if (budget.valid !== (cycle == due)) begin
+          fail($sformatf("valid %0b in cycle %0d, expected in cycle %0d", budget.valid, cycle, due
+               ));
+        end
+        if (cycle == due) begin
+          for (int s = 0; s < NUM_SCOPES; s++) begin
+            if (dut_out(s) != expect_out[s]) begin
+              fail($sformatf("scope %0d result %0d, expected %0d", s, dut_out(s), expect_out[s]));
+            end
+            model_integ[s] = pend_integ[s];
+            model_high[s] = pend_high[s];
+            model_low[s] = pend_low[s];
+            held_out[s] = dut_out(s);
+          end
+          model_fresh = 0;
+          stable = 1;
+          periods_checked++;
+        end else if (stable) begin
+          for (int s = 0; s < NUM_SCOPES; s++) begin
+            if (dut_out(s) != held_out[s])
+              fail($sformatf("scope %0d result changed outside evaluation", s));
+          end
+        end
+        if (expect_tick) begin
+          model_period(model_pred_seen || budget.pred_valid);
+          due = cycle + longint'(LATENCY);
+          next_start = cycle + longint'(PERIOD);
+          stable = 0;
+          ticks_seen++;
+        end
+        if (budget.pred_valid) model_pred_seen = 1;
+      end
+    end
+    prev_en = rst_n && cfg.loop_en;
+  end
+
+  // Stimulus helpers
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_valid();
+    do @(posedge clk); while (budget.valid !== 1'b1);
+    @(negedge clk);
+  endtask
+
+  task automatic set_defaults();
+    cfg.loop_en   = 0;
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
+    cfg.therm_limit = temp_t'(460);
+    cfg.kp_pkg = 16'd128;
+    cfg.ki_pkg = 16'd64;
+    cfg.kp_rail = 16'd128;
+    cfg.ki_rail = 16'd64;
+    cfg.kp_therm = 16'd256;
+    cfg.ki_therm = 16'd64;
+    cfg.pkg_max = budget_t'(200 * WATT);
+    cfg.rail_max = budget_t'(40 * WATT);
+    cfg.core_max = power_t'(8 * WATT);
+    est.pkg_power = pkg_power_t'(80 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++)
+      est.rail_current[r] = rail_current_t'(15 * WATT + longint'(r) * 1000);
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400 + c);
+    budget.pkg_floored = 0;
+    budget.pkg_saturated = 0;
+    budget.rail_floored = '0;
+    budget.rail_saturated = '0;
+    budget.thermal_floored = '0;
+    budget.thermal_saturated = '0;
+    budget.pred_valid = 0;
+    budget.pkg_pred_delta = '0;
+    for (int r = 0; r < NUM_RAILS; r++) budget.rail_pred_delta[r] = '0;
+  endtask
+
+  // Package plant: power moves halfway to the grant each period, not below a floor
+  longint plant_floor = 0;
+
+  task automatic plant_step();
+    longint power;
+    power = longint'(est.pkg_power);
+    power = power + (longint'(budget.pkg_grant) - power) / 2;
+    if (power < plant_floor) power = plant_floor;
+    est.pkg_power = pkg_power_t'(power);
+    budget.pkg_floored = longint'(budget.pkg_grant) < plant_floor;
+  endtask
+
+  task automatic run_plant(int periods);
+    for (int k = 0; k < periods; k++) begin
+      wait_valid();
+      plant_step();
+    end
+  endtask
+
+  function automatic void check_near(string what, longint value, longint target, longint tolerance);
+    longint diff;
+    diff = value - target;
+    if (diff < 0) diff = -diff;
+    if (diff > tolerance)
+      fail($sformatf("%s: %0d, expected %0d within %0d", what, value, target, tolerance));
+  endfunction
+
+  // Tests
+  task automatic test_period();
+    $display("period: enable and count three periods");
+    cfg.loop_en = 1;
+    repeat (3) wait_valid();
+    $display("period: disable during an evaluation");
+    wait_cycles(PERIOD - LATENCY + 5);
+    cfg.loop_en = 0;
+    wait_cycles(LATENCY + 20);
+    $display("period: re-enable after a short gap");
+    cfg.loop_en = 1;
+    wait_cycles(3);
+    cfg.loop_en = 0;
+    wait_cycles(1);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    $display("period: disable in the cycle of the last result");
+    wait_cycles(PERIOD - 1);
+    wait_cycles(LATENCY - 1);
+    cfg.loop_en = 0;
+    wait_cycles(5);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    if (ticks_seen < 9) fail($sformatf("only %0d period starts seen", ticks_seen));
+  endtask
+
+  task automatic test_step();
+    $display("step: package limit 100 W");
+    cfg.loop_en = 1;
+    run_plant(40);
+    check_near("package power at 100 W", longint'(est.pkg_power), 100 * WATT, WATT);
+    $display("step: package limit 60 W, rail and thermal limits lowered");
+    cfg.pkg_limit = budget_t'(60 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(12 * WATT);
+    cfg.therm_limit = temp_t'(380);
+    run_plant(40);
+    check_near("package power at 60 W", longint'(est.pkg_power), 60 * WATT, 3 * WATT / 5);
+    $display("step: package limit 120 W");
+    cfg.pkg_limit   = budget_t'(120 * WATT);
+    cfg.therm_limit = temp_t'(500);
+    run_plant(40);
+    check_near("package power at 120 W", longint'(est.pkg_power), 120 * WATT, 6 * WATT / 5);
+  endtask
+
+  task automatic test_windup_high();
+    longint held_grant;
+    $display("windup high: limit far above the measurement");
+    cfg.pkg_limit = budget_t'(190 * WATT);
+    est.pkg_power = pkg_power_t'(50 * WATT);
+    cfg.kp_pkg = 16'd512;
+    cfg.loop_en = 1;
+    repeat (10) wait_valid();
+    if (longint'(budget.pkg_grant) != 200 * WATT) fail("package grant not at max");
+    $display("windup high: limit drops below the measurement");
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    wait_valid();
+    wait_valid();
+    if (longint'(budget.pkg_grant) >= 200 * WATT) fail("package grant still at max after the drop");
+    $display("windup high: saturated flag holds the integrator with kp = 0");
+    cfg.kp_pkg = 16'd0;
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    budget.pkg_saturated = 1;
+    wait_valid();
+    wait_valid();
+    held_grant = longint'(budget.pkg_grant);
+    repeat (5) wait_valid();
+    if (longint'(budget.pkg_grant) != held_grant) fail("integrator moved up while saturated");
+    $display("windup high: saturated flag does not hold a decrease");
+    cfg.pkg_limit = budget_t'(10 * WATT);
+    wait_valid();
+    wait_valid();
+    if (longint'(budget.pkg_grant) >= held_grant)
+      fail("integrator held a decrease while saturated");
+  endtask
+
+  task automatic test_windup_low();
+    longint held;
+    int periods;
+    $display("floored: kp = 0, limit 100 W, floor sum 60 W");
+    cfg.kp_pkg  = 16'd0;
+    cfg.ki_pkg  = 16'd64;
+    plant_floor = 60 * WATT;
+    cfg.loop_en = 1;
+    run_plant(40);
+    check_near("package power at 100 W", longint'(est.pkg_power), 100 * WATT, WATT);
+    $display("floored: limit 40 W, below the floor sum");
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    periods = 0;
+    while (!budget.pkg_floored && periods < 40) begin
+      run_plant(1);
+      periods++;
+    end
+    if (!budget.pkg_floored) fail("package never floored");
+    run_plant(2);
+    held = longint'(budget.pkg_grant);
+    run_plant(10);
+    if (longint'(budget.pkg_grant) != held) fail("integrator moved down while floored");
+    if (held <= 0) fail("floored grant wound down to 0");
+    $display("floored: limit back to 100 W");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    run_plant(1);
+    if (longint'(budget.pkg_grant) <= held)
+      fail("first period after the raise did not integrate upward");
+    periods = 1;
+    while (longint'(est.pkg_power) < 99 * WATT && periods < 20) begin
+      run_plant(1);
+      periods++;
+    end
+    $display("floored: recovered in %0d periods", periods);
+    if (periods >= 20) fail("no recovery from the floor within 20 periods");
+    $display("low side: limit 0 drives the grant to 0, then recovers");
+    plant_floor = 0;
+    cfg.kp_pkg = 16'd64;
+    cfg.pkg_limit = '0;
+    run_plant(60);
+    if (budget.pkg_grant != '0) fail("grant not at 0 with a zero limit");
+    cfg.pkg_limit = budget_t'(50 * WATT);
+    run_plant(1);
+    if (budget.pkg_grant == '0) fail("grant stuck at 0 after the limit rose");
+  endtask
+
+  task automatic test_pred();
+    longint without;
+    $display("predictor: deltas ignored held_grant the first pred_valid");
+    cfg.kp_pkg = 16'd256;
+    cfg.ki_pkg = 16'd0;
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    est.pkg_power = pkg_power_t'(160 * WATT);
+    budget.pkg_pred_delta = 31'(-30 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++)
+      budget.rail_pred_delta[r] = 28'(-2 * WATT * longint'(r) - 2 * WATT);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    without = longint'(budget.pkg_grant);
+    $display("predictor: pred_valid pulse");
+    budget.pred_valid = 1;
+    wait_cycles(1);
+    budget.pred_valid = 0;
+    repeat (2) wait_valid();
+    if (longint'(budget.pkg_grant) - without != 30 * WATT) begin
+      fail($sformatf("delta changed the grant by %0d", longint'(budget.pkg_grant) - without));
+    end
+    $display("predictor: re-enable forgets the deltas");
+    cfg.loop_en = 0;
+    wait_cycles(10);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    if (longint'(budget.pkg_grant) != without)
+      fail("delta used after re-enable without pred_valid");
+    $display("predictor: pred_valid in the start cycle");
+    cfg.loop_en = 0;
+    wait_cycles(1);
+    cfg.loop_en = 1;
+    wait_cycles(1);
+    budget.pred_valid = 1;
+    wait_cycles(1);
+    budget.pred_valid = 0;
+    wait_valid();
+    if (longint'(budget.pkg_grant) == without) fail("pred_valid in the start cycle ignored");
+  endtask
+
+  // Draw each corner on its own so that they also meet
+  function automatic bit one_in(int count);
+    return $urandom_range(1, count) == 1;
+  endfunction
+
+  task automatic randomize_inputs();
+    cfg.pkg_limit = one_in(4) ? budget_t'($urandom) : budget_t'($urandom_range(0, 32'(300 * WATT)));
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'($urandom);
+    cfg.therm_limit = temp_t'($urandom);
+    cfg.kp_pkg = one_in(4) ? '0 : gain_t'($urandom);
+    cfg.ki_pkg = one_in(3) ? '0 : gain_t'($urandom);
+    cfg.kp_rail = one_in(4) ? gain_t'($urandom) : gain_t'($urandom_range(0, 1024));
+    cfg.ki_rail = one_in(3) ? '0 : gain_t'($urandom_range(0, 256));
+    cfg.kp_therm = gain_t'($urandom);
+    cfg.ki_therm = gain_t'($urandom_range(0, 512));
+    cfg.pkg_max = one_in(3) ? '1 : budget_t'($urandom_range(0, 32'(400 * WATT)));
+    cfg.rail_max = budget_t'($urandom);
+    cfg.core_max = one_in(4) ? '0 : power_t'($urandom);
+    est.pkg_power = pkg_power_t'($urandom);
+    for (int r = 0; r < NUM_RAILS; r++) est.rail_current[r] = rail_current_t'($urandom);
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'($urandom);
+    budget.pkg_floored   = $urandom_range(0, 3) == 0;
+    budget.pkg_saturated = $urandom_range(0, 3) == 0;
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      budget.rail_floored[r] = $urandom_range(0, 3) == 0;
+      budget.rail_saturated[r] = $urandom_range(0, 3) == 0;
+      budget.rail_pred_delta[r] = 28'($urandom);
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      budget.thermal_floored[c]   = $urandom_range(0, 3) == 0;
+      budget.thermal_saturated[c] = $urandom_range(0, 3) == 0;
+    end
+    budget.pkg_pred_delta = 31'($urandom);
+    budget.pred_valid = $urandom_range(0, 30) == 0;
+  endtask
+
+  task automatic test_random();
+    $display("random: 160 rounds of random inputs, gains and enables");
+    for (int k = 0; k < 160; k++) begin
+      int gap;
+      gap = $urandom_range(1, PERIOD - 1);
+      randomize_inputs();
+      wait_cycles(1);
+      budget.pred_valid = 0;
+      if ($urandom_range(0, 9) == 0) cfg.loop_en = !cfg.loop_en;
+      else cfg.loop_en = 1;
+      wait_cycles(gap);
+      if (k % 40 == 39) $display("random: %0d of 160, %0d periods checked", k + 1, periods_checked);
+    end
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    $display(
+        "random: steps blocked up %0d, down %0d, integrator clamped high %0d, low %0d, output clamped high %0d, low %0d",
+        branch_count[0], branch_count[1], branch_count[2], branch_count[3], branch_count[4],
+        branch_count[5]);
+    $display("random: terms beyond 2^30, proportional %0d, integral %0d", branch_count[6],
+             branch_count[7]);
+    for (int b = 0; b < 8; b++) begin
+      if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    $display("capping loop tb: %0d cores, %0d rails, test %s", NUM_CORES, NUM_RAILS, test_name);
+    set_defaults();
+    rst_n = 0;
+    wait_cycles(5);
+    rst_n = 1;
+    wait_cycles(3);
+    case (test_name)
+      "period": test_period();
+      "step": test_step();
+      "windup_high": test_windup_high();
+      "windup_low": test_windup_low();
+      "pred": test_pred();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_cycles(2);
+    if (periods_checked == 0) fail("no period was checked");
+    $display("%0d periods checked against the model, %0d errors", periods_checked, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Stop a hung test
+  initial begin
+    repeat (MAX_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", MAX_CYCLES);
+    $finish;
+  end
+
+endmodule

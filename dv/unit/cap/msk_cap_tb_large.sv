@@ -1,0 +1,8 @@
+// Capping loop testbench, large build
+
+module msk_cap_tb_large;
+  msk_cap_tb #(
+      .NUM_CORES(64),
+      .NUM_RAILS(8)
+  ) u_tb ();
+endmodule

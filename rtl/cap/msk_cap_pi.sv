@@ -1,0 +1,318 @@
+// Capping PI pipeline
+
+module msk_cap_pi
+  import msk_pkg::*;
+#(
+    parameter int unsigned SCOPE_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic in_valid,
+    input logic [SCOPE_W-1:0] in_scope,
+    input logic in_thermal,
+    input budget_t in_limit,
+    input budget_t in_meas,
+    input logic signed [PKG_POWER_W:0] in_delta,
+    input gain_t in_kp,
+    input gain_t in_ki,
+    input budget_t in_max,
+    input budget_t in_integ,
+    input logic in_block_up,
+    input logic in_block_down,
+
+    output logic integ_valid,
+    output logic [SCOPE_W-1:0] integ_scope,
+    output budget_t integ_value,
+
+    output logic out_valid,
+    output logic [SCOPE_W-1:0] out_scope,
+    output budget_t out_value,
+    output logic out_high,
+    output logic out_low
+);
+
+  localparam int unsigned ERR_W = BUDGET_W + 2;
+  localparam int unsigned ERR_HALF_W = ERR_W / 2;
+  localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
+  localparam int unsigned PART_W = ERR_HALF_W + GAIN_HALF_W;
+  localparam int unsigned PAIR_W = PART_W + GAIN_HALF_W + 1;
+  localparam int unsigned PROD_W = ERR_W + GAIN_W;
+  localparam int unsigned SCALED_W = PROD_W - GAIN_FRAC;
+  localparam int unsigned TERM_W = BUDGET_W + 1;
+  localparam int unsigned SUM_W = BUDGET_W + 2;
+  localparam int unsigned THERM_SHIFT = 6;
+  localparam int unsigned DEPTH = 9;
+
+  typedef logic signed [ERR_W-1:0] err_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // Partial products of one gain
+  typedef struct packed {
+    logic [PART_W-1:0] low_low;
+    logic [PART_W-1:0] low_high;
+    logic signed [PART_W:0] high_low;
+    logic signed [PART_W:0] high_high;
+  } parts_t;
+
+  logic [DEPTH-1:0] valid_q;
+  logic [DEPTH-1:0][SCOPE_W-1:0] scope_q;
+
+  // Stage 1 operands
+  logic s1_thermal;
+  budget_t s1_limit;
+  budget_t s1_meas;
+  logic signed [PKG_POWER_W:0] s1_delta;
+  gain_t s1_kp;
+  gain_t s1_ki;
+  budget_t s1_max;
+  budget_t s1_integ;
+  logic s1_block_up;
+  logic s1_block_down;
+
+  // Stage 2 error
+  err_t s2_err;
+  logic s2_thermal;
+  gain_t s2_kp;
+  gain_t s2_ki;
+  budget_t s2_max;
+  budget_t s2_integ;
+  logic s2_block_up;
+  logic s2_block_down;
+
+  // Stage 3 partial products
+  parts_t s3_prop;
+  parts_t s3_step;
+  logic s3_thermal;
+  budget_t s3_max;
+  budget_t s3_integ;
+  logic s3_block_up;
+  logic s3_block_down;
+
+  // Stage 4 pair sums
+  logic [PAIR_W-2:0] s4_prop_low;
+  pair_t s4_prop_high;
+  logic [PAIR_W-2:0] s4_step_low;
+  pair_t s4_step_high;
+  logic s4_thermal;
+  budget_t s4_max;
+  budget_t s4_integ;
+  logic s4_block_up;
+  logic s4_block_down;
+
+  // Stage 5 scaled terms
+  scaled_t s5_prop;
+  scaled_t s5_step;
+  budget_t s5_max;
+  budget_t s5_integ;
+  logic s5_block_up;
+  logic s5_block_down;
+
+  // Stage 6 saturated terms
+  term_t s6_prop;
+  term_t s6_step;
+  budget_t s6_max;
+  budget_t s6_integ;
+
+  // Stage 7 integrator sum
+  sum_t s7_sum;
+  term_t s7_prop;
+  budget_t s7_max;
+
+  // Stage 8 clamped integrator
+  budget_t s8_integ;
+  term_t s8_prop;
+  budget_t s8_max;
+
+  // Stage 9 output sum
+  sum_t s9_sum;
+  budget_t s9_max;
+
+  prod_t prop_product;
+  prod_t step_product;
+  scaled_t prop_scaled;
+  scaled_t step_scaled;
+  term_t prop_term;
+  term_t step_term;
+
+  function automatic parts_t multiply(err_t err, gain_t gain);
+    parts_t parts;
+    logic [ERR_HALF_W-1:0] err_low;
+    logic signed [ERR_HALF_W-1:0] err_high;
+    logic [GAIN_HALF_W-1:0] gain_low;
+    logic [GAIN_HALF_W-1:0] gain_high;
+    err_low = err[ERR_HALF_W-1:0];
+    err_high = err[ERR_W-1:ERR_HALF_W];
+    gain_low = gain[GAIN_HALF_W-1:0];
+    gain_high = gain[GAIN_W-1:GAIN_HALF_W];
+    parts.low_low = err_low * gain_low;
+    parts.low_high = err_low * gain_high;
+    parts.high_low = err_high * $signed({1'b0, gain_low});
+    parts.high_high = err_high * $signed({1'b0, gain_high});
+    return parts;
+  endfunction
+
+  // Saturating to 31 bits never changes a result, because every clamp
+  // below is to a range inside [0, 2^30 - 1].
+  function automatic term_t saturate(scaled_t value);
+    logic fits;
+    fits = (value[SCALED_W-1:TERM_W-1] == '0) || (value[SCALED_W-1:TERM_W-1] == '1);
+    if (fits) return term_t'(value);
+    if (value[SCALED_W-1]) return {1'b1, {(TERM_W - 1) {1'b0}}};
+    return {1'b0, {(TERM_W - 1) {1'b1}}};
+  endfunction
+
+  // Advance valids and scope tags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[DEPTH-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scope_q <= {scope_q[DEPTH-2:0], in_scope};
+  end
+
+  // Stage 1: register operands
+  always_ff @(posedge clk) begin
+    s1_thermal <= in_thermal;
+    s1_limit <= in_limit;
+    s1_meas <= in_meas;
+    s1_delta <= in_delta;
+    s1_kp <= in_kp;
+    s1_ki <= in_ki;
+    s1_max <= in_max;
+    s1_integ <= in_integ;
+    s1_block_up <= in_block_up;
+    s1_block_down <= in_block_down;
+  end
+
+  // Stage 2: error as one three-operand sum
+  always_ff @(posedge clk) begin
+    s2_err <= err_t'({2'b00, s1_limit}) - err_t'({2'b00, s1_meas}) - err_t'(s1_delta);
+    s2_thermal <= s1_thermal;
+    s2_kp <= s1_kp;
+    s2_ki <= s1_ki;
+    s2_max <= s1_max;
+    s2_integ <= s1_integ;
+    s2_block_up <= s1_block_up;
+    s2_block_down <= s1_block_down;
+  end
+
+  // Stage 3: error halves times gain halves
+  always_ff @(posedge clk) begin
+    s3_prop <= multiply(s2_err, s2_kp);
+    s3_step <= multiply(s2_err, s2_ki);
+    s3_thermal <= s2_thermal;
+    s3_max <= s2_max;
+    s3_integ <= s2_integ;
+    s3_block_up <= s2_block_up;
+    s3_block_down <= s2_block_down;
+  end
+
+  // Stage 4: add the partial products of each error half
+  always_ff @(posedge clk) begin
+    s4_prop_low <= (PAIR_W - 1)'(s3_prop.low_low) + ((PAIR_W - 1)'(s3_prop.low_high) << GAIN_HALF_W);
+    s4_prop_high <= pair_t'(s3_prop.high_low) + (pair_t'(s3_prop.high_high) <<< GAIN_HALF_W);
+    s4_step_low <= (PAIR_W - 1)'(s3_step.low_low) + ((PAIR_W - 1)'(s3_step.low_high) << GAIN_HALF_W);
+    s4_step_high <= pair_t'(s3_step.high_low) + (pair_t'(s3_step.high_high) <<< GAIN_HALF_W);
+    s4_thermal <= s3_thermal;
+    s4_max <= s3_max;
+    s4_integ <= s3_integ;
+    s4_block_up <= s3_block_up;
+    s4_block_down <= s3_block_down;
+  end
+
+  // Stage 5: join the halves and scale to budget units
+  assign prop_product = (prod_t'(s4_prop_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_prop_low});
+  assign step_product = (prod_t'(s4_step_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_step_low});
+
+  // Temperature errors are in quarter degrees against gains in W/C, so they
+  // move up by 6 bits where package and rail terms move down by 8.
+  assign prop_scaled = s4_thermal ? scaled_t'(prop_product <<< THERM_SHIFT)
+                                  : scaled_t'(prop_product >>> GAIN_FRAC);
+  assign step_scaled = s4_thermal ? scaled_t'(step_product <<< THERM_SHIFT)
+                                  : scaled_t'(step_product >>> GAIN_FRAC);
+
+  always_ff @(posedge clk) begin
+    s5_prop <= prop_scaled;
+    s5_step <= step_scaled;
+    s5_max <= s4_max;
+    s5_integ <= s4_integ;
+    s5_block_up <= s4_block_up;
+    s5_block_down <= s4_block_down;
+  end
+
+  // Stage 6: saturate, drop a step toward further saturation
+  assign prop_term = saturate(s5_prop);
+
+  always_comb begin
+    step_term = saturate(s5_step);
+    if (s5_step[SCALED_W-1] ? s5_block_down : s5_block_up) begin
+      step_term = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s6_prop  <= prop_term;
+    s6_step  <= step_term;
+    s6_max   <= s5_max;
+    s6_integ <= s5_integ;
+  end
+
+  // Stage 7: integrate
+  always_ff @(posedge clk) begin
+    s7_sum  <= sum_t'({1'b0, s6_integ}) + sum_t'(s6_step);
+    s7_prop <= s6_prop;
+    s7_max  <= s6_max;
+  end
+
+  // Stage 8: clamp the integrator
+  always_ff @(posedge clk) begin
+    if (s7_sum[SUM_W-1]) begin
+      s8_integ <= '0;
+    end else if (s7_sum > sum_t'({1'b0, s7_max})) begin
+      s8_integ <= s7_max;
+    end else begin
+      s8_integ <= budget_t'(s7_sum);
+    end
+    s8_prop <= s7_prop;
+    s8_max  <= s7_max;
+  end
+
+  // Stage 9: proportional plus integral
+  always_ff @(posedge clk) begin
+    s9_sum <= sum_t'(s8_prop) + sum_t'({1'b0, s8_integ});
+    s9_max <= s8_max;
+  end
+
+  // Clamp the output
+  always_comb begin
+    out_high = s9_sum >= sum_t'({1'b0, s9_max});
+    out_low  = s9_sum[SUM_W-1] || (s9_sum == '0);
+    if (s9_sum[SUM_W-1]) begin
+      out_value = '0;
+    end else if (out_high) begin
+      out_value = s9_max;
+    end else begin
+      out_value = budget_t'(s9_sum);
+    end
+  end
+
+  assign integ_valid = valid_q[7];
+  assign integ_scope = scope_q[7];
+  assign integ_value = s8_integ;
+
+  assign out_valid   = valid_q[8];
+  assign out_scope   = scope_q[8];
+
+endmodule

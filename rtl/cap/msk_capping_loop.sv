@@ -1,0 +1,329 @@
+// Capping loop
+
+module msk_capping_loop
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    msk_cfg_if.cap cfg,
+    msk_est_if.consumer est,
+    msk_temp_if.consumer temp,
+    msk_budget_if.capping budget,
+    msk_status_if.cap status
+);
+
+  localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
+  localparam int unsigned SCOPE_W = $clog2(NUM_SCOPES);
+  localparam int unsigned RAIL_BASE = 1;
+  localparam int unsigned CORE_BASE = 1 + NUM_RAILS;
+  localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
+  localparam int unsigned CORE_IDX_W = $clog2(NUM_CORES);
+  localparam logic [SCOPE_W-1:0] LAST_SCOPE = SCOPE_W'(NUM_SCOPES - 1);
+
+  typedef logic signed [PKG_POWER_W:0] delta_t;
+
+  logic loop_en;
+  logic start;
+
+  // Period snapshot
+  budget_t snap_pkg_meas;
+  delta_t snap_pkg_delta;
+  rail_current_t [NUM_RAILS-1:0] snap_rail_meas;
+  delta_t [NUM_RAILS-1:0] snap_rail_delta;
+  temp_t [NUM_CORES-1:0] snap_temp;
+  logic snap_pkg_floored;
+  logic snap_pkg_saturated;
+  logic [NUM_RAILS-1:0] snap_rail_floored;
+  logic [NUM_RAILS-1:0] snap_rail_saturated;
+  logic [NUM_CORES-1:0] snap_core_floored;
+  logic [NUM_CORES-1:0] snap_core_saturated;
+  budget_t snap_pkg_limit;
+  rail_current_t [NUM_RAILS-1:0] snap_rail_limit;
+  temp_t snap_therm_limit;
+  gain_t snap_kp_pkg;
+  gain_t snap_ki_pkg;
+  gain_t snap_kp_rail;
+  gain_t snap_ki_rail;
+  gain_t snap_kp_therm;
+  gain_t snap_ki_therm;
+  budget_t snap_pkg_max;
+  budget_t snap_rail_max;
+  power_t snap_core_max;
+  logic use_pred;
+
+  // Loop state
+  logic pred_seen_q;
+  logic fresh_q;
+  logic busy_q;
+  logic [SCOPE_W-1:0] issue_q;
+  budget_t [NUM_SCOPES-1:0] integ_q;
+  logic [NUM_SCOPES-1:0] high_q;
+  logic [NUM_SCOPES-1:0] low_q;
+  logic valid_q;
+
+  // Results
+  budget_t pkg_grant_q;
+  budget_t [NUM_RAILS-1:0] rail_budget_q;
+  power_t [NUM_CORES-1:0] thermal_budget_q;
+
+  // Issue operands
+  logic [RAIL_IDX_W-1:0] rail_idx;
+  logic [CORE_IDX_W-1:0] core_idx;
+  logic is_rail;
+  logic is_core;
+  logic op_thermal;
+  budget_t op_limit;
+  budget_t op_meas;
+  delta_t op_delta;
+  gain_t op_kp;
+  gain_t op_ki;
+  budget_t op_max;
+  budget_t op_integ;
+  logic op_block_up;
+  logic op_block_down;
+
+  logic integ_valid;
+  logic [SCOPE_W-1:0] integ_scope;
+  budget_t integ_value;
+  logic out_valid;
+  logic [SCOPE_W-1:0] out_scope;
+  budget_t out_value;
+  logic out_high;
+  logic out_low;
+
+  assign loop_en = cfg.loop_en;
+
+  // Period timer
+  msk_cap_period u_period (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(loop_en),
+      .start(start)
+  );
+
+  // Track the first predictor update since enable
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pred_seen_q <= 1'b0;
+    end else if (!loop_en) begin
+      pred_seen_q <= 1'b0;
+    end else if (budget.pred_valid) begin
+      pred_seen_q <= 1'b1;
+    end
+  end
+
+  assign use_pred = pred_seen_q || budget.pred_valid;
+
+  // Latch measurements and settings at the period start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snap_pkg_meas <= '0;
+      snap_pkg_delta <= '0;
+      snap_rail_meas <= '0;
+      snap_rail_delta <= '0;
+      snap_temp <= '0;
+      snap_pkg_floored <= 1'b0;
+      snap_pkg_saturated <= 1'b0;
+      snap_rail_floored <= '0;
+      snap_rail_saturated <= '0;
+      snap_core_floored <= '0;
+      snap_core_saturated <= '0;
+      snap_pkg_limit <= '0;
+      snap_rail_limit <= '0;
+      snap_therm_limit <= '0;
+      snap_kp_pkg <= '0;
+      snap_ki_pkg <= '0;
+      snap_kp_rail <= '0;
+      snap_ki_rail <= '0;
+      snap_kp_therm <= '0;
+      snap_ki_therm <= '0;
+      snap_pkg_max <= '0;
+      snap_rail_max <= '0;
+      snap_core_max <= '0;
+    end else if (start) begin
+      snap_pkg_meas  <= est.pkg_power;
+      snap_pkg_delta <= use_pred ? budget.pkg_pred_delta : '0;
+      snap_rail_meas <= est.rail_current;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        snap_rail_delta[r] <= use_pred ? delta_t'(budget.rail_pred_delta[r]) : '0;
+      end
+      snap_temp <= temp.temp;
+      snap_pkg_floored <= budget.pkg_floored;
+      snap_pkg_saturated <= budget.pkg_saturated;
+      snap_rail_floored <= budget.rail_floored;
+      snap_rail_saturated <= budget.rail_saturated;
+      snap_core_floored <= budget.thermal_floored;
+      snap_core_saturated <= budget.thermal_saturated;
+      snap_pkg_limit <= cfg.pkg_limit;
+      snap_rail_limit <= cfg.rail_limit;
+      snap_therm_limit <= cfg.therm_limit;
+      snap_kp_pkg <= cfg.kp_pkg;
+      snap_ki_pkg <= cfg.ki_pkg;
+      snap_kp_rail <= cfg.kp_rail;
+      snap_ki_rail <= cfg.ki_rail;
+      snap_kp_therm <= cfg.kp_therm;
+      snap_ki_therm <= cfg.ki_therm;
+      snap_pkg_max <= cfg.pkg_max;
+      snap_rail_max <= cfg.rail_max;
+      snap_core_max <= cfg.core_max;
+    end
+  end
+
+  // Issue one scope per cycle after the start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b0;
+      issue_q <= '0;
+    end else if (!loop_en) begin
+      busy_q  <= 1'b0;
+      issue_q <= '0;
+    end else if (start) begin
+      busy_q  <= 1'b1;
+      issue_q <= '0;
+    end else if (busy_q) begin
+      busy_q  <= issue_q != LAST_SCOPE;
+      issue_q <= issue_q + 1'b1;
+    end
+  end
+
+  // Select the issued scope's operands
+  assign is_rail  = (issue_q >= SCOPE_W'(RAIL_BASE)) && (issue_q < SCOPE_W'(CORE_BASE));
+  assign is_core  = issue_q >= SCOPE_W'(CORE_BASE);
+  assign rail_idx = RAIL_IDX_W'(issue_q - SCOPE_W'(RAIL_BASE));
+  assign core_idx = CORE_IDX_W'(issue_q - SCOPE_W'(CORE_BASE));
+
+  always_comb begin
+    op_thermal = 1'b0;
+    op_limit = snap_pkg_limit;
+    op_meas = snap_pkg_meas;
+    op_delta = snap_pkg_delta;
+    op_kp = snap_kp_pkg;
+    op_ki = snap_ki_pkg;
+    op_max = snap_pkg_max;
+    op_block_up = snap_pkg_saturated;
+    op_block_down = snap_pkg_floored;
+    if (is_rail) begin
+      op_limit = BUDGET_W'(snap_rail_limit[rail_idx]);
+      op_meas = BUDGET_W'(snap_rail_meas[rail_idx]);
+      op_delta = snap_rail_delta[rail_idx];
+      op_kp = snap_kp_rail;
+      op_ki = snap_ki_rail;
+      op_max = snap_rail_max;
+      op_block_up = snap_rail_saturated[rail_idx];
+      op_block_down = snap_rail_floored[rail_idx];
+    end else if (is_core) begin
+      op_thermal = 1'b1;
+      op_limit = BUDGET_W'(snap_therm_limit);
+      op_meas = BUDGET_W'(snap_temp[core_idx]);
+      op_delta = '0;
+      op_kp = snap_kp_therm;
+      op_ki = snap_ki_therm;
+      op_max = BUDGET_W'(snap_core_max);
+      op_block_up = snap_core_saturated[core_idx];
+      op_block_down = snap_core_floored[core_idx];
+    end
+
+    // Start the first period from max with no saturation history
+    if (fresh_q) begin
+      op_integ = op_max;
+    end else begin
+      op_integ = integ_q[issue_q];
+      op_block_up = op_block_up || high_q[issue_q];
+      op_block_down = op_block_down || low_q[issue_q];
+    end
+  end
+
+  // PI pipeline
+  msk_cap_pi #(
+      .SCOPE_W(SCOPE_W)
+  ) u_pi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(!loop_en),
+      .in_valid(busy_q),
+      .in_scope(issue_q),
+      .in_thermal(op_thermal),
+      .in_limit(op_limit),
+      .in_meas(op_meas),
+      .in_delta(op_delta),
+      .in_kp(op_kp),
+      .in_ki(op_ki),
+      .in_max(op_max),
+      .in_integ(op_integ),
+      .in_block_up(op_block_up),
+      .in_block_down(op_block_down),
+      .integ_valid(integ_valid),
+      .integ_scope(integ_scope),
+      .integ_value(integ_value),
+      .out_valid(out_valid),
+      .out_scope(out_scope),
+      .out_value(out_value),
+      .out_high(out_high),
+      .out_low(out_low)
+  );
+
+  // Store integrators
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integ_q <= '0;
+    end else if (integ_valid) begin
+      integ_q[integ_scope] <= integ_value;
+    end
+  end
+
+  // Store results and saturation history
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pkg_grant_q <= '0;
+      rail_budget_q <= '0;
+      thermal_budget_q <= '0;
+      high_q <= '0;
+      low_q <= '0;
+    end else if (out_valid) begin
+      high_q[out_scope] <= out_high;
+      low_q[out_scope]  <= out_low;
+      if (out_scope == '0) begin
+        pkg_grant_q <= out_value;
+      end
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (out_scope == SCOPE_W'(RAIL_BASE + r)) begin
+          rail_budget_q[r] <= out_value;
+        end
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (out_scope == SCOPE_W'(CORE_BASE + c)) begin
+          thermal_budget_q[c] <= POWER_W'(out_value);
+        end
+      end
+    end
+  end
+
+  // Flag the period's results
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= loop_en && out_valid && (out_scope == LAST_SCOPE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b1;
+    end else if (!loop_en) begin
+      fresh_q <= 1'b1;
+    end else if (valid_q) begin
+      fresh_q <= 1'b0;
+    end
+  end
+
+  assign budget.valid = valid_q && loop_en;
+  assign budget.pkg_grant = pkg_grant_q;
+  assign budget.rail_budget = rail_budget_q;
+  assign budget.thermal_budget = thermal_budget_q;
+  assign status.period_tick = start;
+
+endmodule

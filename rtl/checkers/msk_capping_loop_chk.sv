@@ -1,0 +1,96 @@
+// Capping loop checker
+
+module msk_capping_loop_chk
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic loop_en,
+    input logic start,
+    input logic valid,
+    input logic busy,
+    input budget_t pkg_grant,
+    input budget_t [NUM_RAILS-1:0] rail_budget,
+    input power_t [NUM_CORES-1:0] thermal_budget,
+    input budget_t [NUM_RAILS+NUM_CORES:0] integ,
+    input budget_t pkg_max,
+    input budget_t rail_max,
+    input power_t core_max
+);
+
+  localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
+  localparam int unsigned LATENCY = NUM_SCOPES + 10;
+
+  logic [15:0] since_start;
+
+  // Count cycles since the last period start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_start <= '1;
+    end else if (start) begin
+      since_start <= 16'd1;
+    end else if (since_start != '1) begin
+      since_start <= since_start + 1'b1;
+    end
+  end
+
+  // Period and result timing
+  period_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !loop_en)
+    start |=> !start [* PERIOD_CYCLES - 1] ##1 start);
+
+  valid_follows_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !loop_en) start |-> ##LATENCY valid);
+
+  valid_has_start :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> since_start == 16'(LATENCY));
+
+  valid_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |=> !valid);
+
+  idle_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) !loop_en |-> !start && !valid);
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  // Results and integrators inside their ranges
+  pkg_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid |-> pkg_grant <= pkg_max && integ[0] <= pkg_max);
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    rail_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> rail_budget[r] <= rail_max && integ[1+r] <= rail_max);
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    core_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid |-> thermal_budget[c] <= core_max && integ[1+NUM_RAILS+c] <= BUDGET_W'(core_max));
+  end
+
+endmodule
+
+bind msk_capping_loop msk_capping_loop_chk #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+) u_capping_loop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .loop_en(loop_en),
+    .start(start),
+    .valid(valid_q && loop_en),
+    .busy(busy_q),
+    .pkg_grant(pkg_grant_q),
+    .rail_budget(rail_budget_q),
+    .thermal_budget(thermal_budget_q),
+    .integ(integ_q),
+    .pkg_max(snap_pkg_max),
+    .rail_max(snap_rail_max),
+    .core_max(snap_core_max)
+);
