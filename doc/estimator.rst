@@ -53,6 +53,11 @@ The tables are those of the bank active in the cycle after the closing edge.
    rail_current[r] = sum over the rail's cores of I[c]
    pkg_power       = sum over all cores of P[c]
 
+The bank also carries, per core, ``level``, the core's acknowledged level
+(``opstate.level``) in the closing cycle, and ``gated``, which is 1 when
+``powered[c]`` is below 256. Reset clears the bank to zero, and the first
+window after reset is a full window of 256 cycles.
+
 ``Lvt`` always lies between the smallest and largest of the four corner
 entries, so it is a non-negative 16-bit value. The grid's voltage axis has
 points at 0x4000 + 4096 k rail codes (0.4096 V plus 0.1024 V steps, k = 0 to 8)
@@ -86,3 +91,151 @@ specification's bound on the dynamic term's error is
 fixed-point form. During a slew, s varies linearly in V over part of the
 window and the same bound holds with s1 and s2 the scales at the window's
 first and last cycles.
+
+Window counters
+---------------
+
+The window counter is an 8-bit counter that runs freely from reset, and
+``window_close`` is a flop that is high while the counter reads 255. Each core
+has a 12-bit counter per event and a 9-bit powered-cycle counter. Both add the
+current cycle's sample, so on the closing edge the snapshot is loaded with the
+count plus the closing cycle's sample and the counters restart from zero. The
+core's filtered temperature and ``opstate.level`` are captured in the same
+snapshot. The snapshot holds until the next closing edge, which is after the
+estimate has been committed.
+
+The voltage in force is registered before it is squared, and the square has a
+pipeline stage of its own. The sum of voltages therefore trails the window by
+one cycle and the sum of squares by two, and each is closed by a delayed copy
+of ``window_close``. Both pipeline registers are reset to zero, so the first
+window after reset counts exactly its own 256 cycles. Note that ``v2sum`` is
+always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
+never acts.
+
+Schedule
+--------
+
+Cycle numbers below count from the closing cycle (cycle 0). They were read
+from simulation of both builds and do not depend on the data.
+
+==========================================================  ===========  ===========
+Step                                                        Large build  Small build
+==========================================================  ===========  ===========
+Snapshot valid                                              1            1
+``Vavg`` valid, dividers and leakage start                  2            2
+Leakage results written, one core per cycle                 13 to 76     13 to 28
+Lanes step through the snapshot                             3 to 130     11 to 26
+Cores enter the core pipeline                               21 to 140    21 to 36
+Reciprocals valid                                           26           26
+Current of the last core                                    150          46
+``window_done`` high, new bank visible                      152          48
+==========================================================  ===========  ===========
+
+The lanes start as early as the reciprocals allow. The first core reaches the
+reciprocal stage ``NUM_EVENTS + 8`` cycles after the lanes start, and the
+dividers finish 26 cycles after the close, so the lanes wait 2 cycles in the
+large build and 10 cycles in the small build.
+
+Multiply lanes
+--------------
+
+Lane ``k`` owns cores ``k * NUM_CORES / 8`` to ``(k + 1) * NUM_CORES / 8 - 1``.
+All eight lanes step through their cores in the same order, one event per
+cycle, with the event index as the inner loop. The coefficient of the current
+event is read once into a register that every lane shares. A lane has three
+stages: it selects the count from the snapshot, multiplies it by the
+coefficient (16 x 12 bits) and adds the product into a 32-bit sum. After the
+core's last event it places ``A = sum >> 8`` in its result register, which
+holds until the lane finishes its next core ``NUM_EVENTS`` cycles later.
+
+Core pipeline
+-------------
+
+One pipeline computes power and current for every core, one core per cycle.
+When the lanes finish a core, their results are passed to it in lane order over
+eight cycles. This is why a build must have at least 8 events per core. A core
+enters the pipeline with index ``{lane, core in lane}``.
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+0      register ``A`` and select ``S`` of the core's rail
+1      ``A[23:12] * S`` and ``A[11:0] * S``
+2      join the two products (40 bits) and shift by 14
+3      saturate ``Pdyn`` to 24 bits and fetch the core's leakage
+4      add the leakage
+5      saturate ``P`` and select ``R`` of the rail
+6      four partial products of ``P * R``, 12 bits by at most 12 bits
+7      add the two middle products, place the outer products side by side
+8      add the middle sum at weight 2^12 and shift by 20
+9      saturate ``I`` to 24 bits
+=====  ==================================================================
+
+Power is added to its rail and package sums as it leaves stage 5, and current
+to its rail sum as it leaves stage 9. Each rail and the package have an adder
+of their own.
+
+Leakage
+-------
+
+The leakage of every core is computed in a ten-stage pipeline that takes one
+core per cycle, starting when ``Vavg`` is valid. It takes the cores in the
+order in which the lanes finish them, so each core's leakage is stored before
+the core pipeline reads it. The stages are: clamp of ``Vavg`` and selection of
+``T`` and the powered count, cell index, the four corner reads together with
+``(256 - powered) * ret_frac``, the voltage differences and ``w``, the two
+voltage products, the voltage interpolation, the temperature difference, the
+temperature product, the temperature interpolation and ``Lvt * w``. Each
+multiply has its own stage, and every signed product fits in 18 x 18 bits.
+
+Reciprocal
+----------
+
+Each rail has a restoring divider that produces one quotient bit per cycle, 23
+cycles in all. It starts with the divisor ``max(Vavg, 10000)`` and the partial
+remainder ``41943040000 >> 23 = 5000``. Because 5000 is below the smallest
+divisor, the quotient fits in 23 bits. The 23 dividend bits brought down are
+the low bits of 41943040000, which are all zero.
+
+Result bank
+-----------
+
+The result bank is committed one cycle after the current of the last core has
+been added to its rail. Every field of the bank and ``window_done`` are loaded
+on the same clock edge, so in the cycle in which ``window_done`` is high the
+bank already holds the new window. The bank then holds until the next commit.
+The field ``gated`` is set when the powered count is below 256, and ``level``
+is the level captured in the closing cycle.
+
+Reset clears the bank to zero, and it reads zero until the first commit after
+reset. A reset during an estimate discards that estimate, so no
+``window_done`` is raised for its window. The first window after reset starts
+in the first cycle with ``rst_n`` high.
+
+Checks
+------
+
+The bound checker ``msk_power_estimator_chk`` is attached in simulation and
+raises an error on any of the following.
+
+==============================  =============================================================
+Assertion                       Rule
+==============================  =============================================================
+``a_close_period``              ``window_close`` is high every 256 cycles
+``a_done_after_close``          ``window_done`` is raised only for a closed, uncommitted window
+``a_done_in_time``              ``window_done`` is raised within 160 cycles of the close
+``a_done_before_next_close``    every window is committed before the next one closes
+``a_done_single``               ``window_done`` is high for one cycle
+``a_bank_stable``               no bank field changes in a cycle without ``window_done``
+``a_lane_overrun``              a lane result is passed on before the lane overwrites it
+``a_lanes_done``                the lanes have finished before the snapshot is reloaded
+``a_recip_ready``               a reciprocal is read only after this window's division
+``a_leak_ready``                a core's leakage is read only after this window's value is stored
+==============================  =============================================================
+
+The smoke test in ``dv/unit/est_smoke`` runs both builds against an
+independent model of the arithmetic above. It covers per-cycle random voltage,
+ramps, voltages outside the leakage grid and below 10000, partly and fully
+gated cores, table changes on closing edges, saturation of power and current
+and a reset during an estimate. It measures 152 cycles from close to
+``window_done`` in the large build and 48 in the small build.
