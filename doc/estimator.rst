@@ -204,13 +204,11 @@ The result bank is committed one cycle after the current of the last core has
 been added to its rail. Every field of the bank and ``window_done`` are loaded
 on the same clock edge, so in the cycle in which ``window_done`` is high the
 bank already holds the new window. The bank then holds until the next commit.
-The field ``gated`` is set when the powered count is below 256, and ``level``
-is the level captured in the closing cycle.
 
-Reset clears the bank to zero, and it reads zero until the first commit after
-reset. A reset during an estimate discards that estimate, so no
-``window_done`` is raised for its window. The first window after reset starts
-in the first cycle with ``rst_n`` high.
+A reset during an estimate discards that estimate, so no ``window_done`` is
+raised for its window and the bank reads zero until the first commit after
+reset. The first window after reset starts in the first cycle with ``rst_n``
+high.
 
 Checks
 ------
