@@ -1,0 +1,124 @@
+# Synthesis and timing of one build
+
+# Fetch a required setting
+proc require_env {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "synth: $name is not set"
+    exit 2
+  }
+  return $::env($name)
+}
+
+# Read a file list as the simulators do, with paths from the repository root
+proc read_file_list {path} {
+  set handle [open $path r]
+  set words {}
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {^\s*#.*$} $line {} line
+    lappend words {*}$line
+  }
+  close $handle
+
+  set index 0
+  while {$index < [llength $words]} {
+    set word [lindex $words $index]
+    incr index
+    if {$word eq "-f"} {
+      read_file_list [lindex $words $index]
+      incr index
+    } elseif {[regexp {^-G(\w+)=(.*)$} $word -> name value]} {
+      dict set ::list_params $name $value
+    } elseif {[regexp {^\+incdir\+(.*)$} $word -> dirs]} {
+      lappend ::list_dirs {*}[split [string trimright $dirs +] +]
+    } elseif {[string match {[-+]*} $word]} {
+      puts stderr "synth: $path: option $word is not understood"
+      exit 2
+    } else {
+      lappend ::list_sources $word
+    }
+  }
+}
+
+set file_list [require_env SYNTH_FILE_LIST]
+set sdc_file [require_env SYNTH_SDC]
+set out_dir [require_env SYNTH_OUT_DIR]
+set top [require_env SYNTH_TOP]
+set libs [require_env SYNTH_LIBS]
+set reset_port [require_env SYNTH_RESET]
+set dont_use {}
+if {[info exists ::env(SYNTH_DONT_USE)]} {
+  set dont_use $::env(SYNTH_DONT_USE)
+}
+set threads 1
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set threads $::env(SYNTH_THREADS)
+}
+file mkdir $out_dir
+
+# Load the slow corner
+puts "synth: libraries: [llength $libs] files"
+read_liberty {*}$libs
+if {[llength $dont_use] > 0} {
+  set_dont_use $dont_use
+}
+
+# Name the sources and the build parameters
+set ::list_sources {}
+set ::list_params [dict create]
+set ::list_dirs {}
+read_file_list $file_list
+puts "synth: $file_list: [llength $::list_sources] sources"
+set read_options [list -top $top -ignore_assertions]
+dict for {name value} $::list_params {
+  puts "synth: parameter $name = $value"
+  lappend read_options -parameter $name=$value
+}
+foreach dir [lsort -unique $::list_dirs] {
+  lappend read_options -include $dir
+}
+read_rtl {*}$read_options {*}$::list_sources
+
+# Constrain
+set_thread_count $threads
+set_reset_inputs $reset_port
+read_sdc $sdc_file
+
+# Build
+puts "synth: synthesizing $top on $threads threads"
+synthesize
+write_netlist $out_dir/$top.v
+
+# Report
+report_results > $out_dir/results.txt
+report_checks -path_count 20 > $out_dir/paths.txt
+report_estimate > $out_dir/estimate.txt
+report_cell_usage > $out_dir/cells.txt
+
+# Collect the figures
+proc first_match {path pattern} {
+  set handle [open $path r]
+  set text [read $handle]
+  close $handle
+  if {[regexp -line $pattern $text -> value]} {
+    return $value
+  }
+  return ""
+}
+set cells [first_match $out_dir/results.txt {^cells\s+(\d+)}]
+set estimate_slack [first_match $out_dir/estimate.txt {^Path .* slack (-?[0-9.]+)}]
+set ideal_slack [worst_slack -max]
+
+# Judge the timing
+if {$ideal_slack >= 1e29 || $estimate_slack eq ""} {
+  puts "synth: $top: $cells cells, no timed path"
+  puts "synth: FAILED, nothing was timed"
+  exit 1
+}
+puts [format "synth: %s: %s cells, worst setup slack %.1f ps with layout estimate, %.1f ps with ideal clocks" \
+  $top $cells $estimate_slack $ideal_slack]
+if {$estimate_slack < 0 || $ideal_slack < 0} {
+  puts "synth: FAILED, negative slack (paths in $out_dir/estimate.txt and paths.txt)"
+  exit 1
+}
+puts "synth: timing met"

@@ -1,0 +1,29 @@
+# Tool commands of the flow
+
+# Elaboration check
+# Chip rules refuse latches, combinational loops, undriven and multiply
+# driven nets. A clock-gate wrapper holds the PDK's latch, so it is left as a
+# black box once CLOCK_GATE_MODULE names it.
+CLOCK_GATE_MODULE ?=
+ELAB_OPTIONS := --rules chip --no-latches \
+	$(if $(CLOCK_GATE_MODULE),--blackbox $(CLOCK_GATE_MODULE))
+elab_command = gatesyn lint --top $(1) $(ELAB_OPTIONS) -f $(2)
+
+# Synthesis and timing
+# --no-guess stops the run where the tool would drop or default anything,
+# such as an SDC line it cannot apply.
+synth_command = \
+	SYNTH_TOP=$(1) \
+	SYNTH_FILE_LIST=$(2) \
+	SYNTH_SDC=$(3) \
+	SYNTH_OUT_DIR=$(4) \
+	SYNTH_LIBS="$(SLOW_LIB_FILES)" \
+	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
+	SYNTH_RESET=$(RESET_PORT) \
+	SYNTH_THREADS=$(NPROC) \
+	gatesyn --no-guess --run-record $(4)/run.json tools/synth.tcl
+
+# Simulators for make test SIM=<name>
+# Placeholders are filled in by dv/run_tests.py for every test.
+SIM_COMMAND_poppy := poppy sim -f {filelist} +incdir+{incdir} --top {top} \
+	--seed {seed} --cache {work} {plusargs}
