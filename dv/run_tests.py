@@ -1,0 +1,489 @@
+#!/usr/bin/env python3
+"""Mudskipper-PMU test runner."""
+
+import argparse
+import json
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import zlib
+from concurrent.futures import ThreadPoolExecutor, wait
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
+PASS_MARKER = "TEST PASSED"
+VERILATOR_OPTIONS = [
+    "--binary", "--assert", "--timing", "-Wno-fatal",
+    "--x-initial", "unique", "--x-assign", "unique", "-O2",
+]
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+
+
+@dataclass
+class Test:
+    name: str
+    kind: str
+    testlist: Path
+    line: int
+    filelist: str = ""
+    top: str = ""
+    script: str = ""
+    args: list = field(default_factory=list)
+    error: str = ""
+    outcome: str = ""
+    status: str = ""
+    reason: str = ""
+    seconds: float = 0.0
+
+    @property
+    def seed(self):
+        return (zlib.crc32(self.name.encode()) & 0x7FFFFFFF) or 1
+
+
+class Console:
+    """Serializes progress lines from worker threads."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+
+    def say(self, text):
+        with self.lock:
+            print(text, flush=True)
+
+
+def sanitize(text):
+    return re.sub(r"[^A-Za-z0-9]+", "_", text).strip("_")
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def parse_testlist(path):
+    tests = []
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        try:
+            words = shlex.split(raw, comments=True)
+        except ValueError as error:
+            words = ["?", f"{relative(path)}:{number}", str(error)]
+        if not words:
+            continue
+        kind = words[0]
+        name = words[1] if len(words) > 1 else f"{relative(path)}:{number}"
+        test = Test(name=name, kind=kind, testlist=path, line=number)
+        if kind == "sv" and len(words) >= 4:
+            test.filelist, test.top = words[2], words[3]
+            test.args = words[4:]
+            bad = [word for word in test.args if not word.startswith("+")]
+            if bad:
+                test.error = f"not a plusarg: {' '.join(bad)}"
+        elif kind == "py" and len(words) >= 3:
+            test.script = words[2]
+            test.args = words[3:]
+        else:
+            test.error = f"malformed line {number} of {relative(path)}"
+        tests.append(test)
+    return tests
+
+
+def discover(dv_dir):
+    testlists = sorted(dv_dir.rglob("testlist"), key=lambda p: str(p))
+    return testlists, [t for path in testlists for t in parse_testlist(path)]
+
+
+def check_files(tests):
+    seen = {}
+    for test in tests:
+        if test.name in seen:
+            test.error = test.error or (
+                f"name also used in {relative(seen[test.name].testlist)}")
+        seen.setdefault(test.name, test)
+        needed = test.filelist if test.kind == "sv" else test.script
+        if needed and not (ROOT / needed).is_file():
+            test.error = test.error or f"missing file {needed}"
+
+
+def read_known_issues(path):
+    issues, problems = {}, []
+    if not path.is_file():
+        return issues, problems
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            problems.append(f"{relative(path)}:{number}: no reason given")
+            continue
+        issues[parts[0]] = parts[1]
+    return issues, problems
+
+
+def kill_group(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run_command(command, log_path, timeout, env=None):
+    """Runs a command from the repository root into a log.
+
+    Returns the exit code, the log text and whether the limit was hit.
+    """
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(str(word) for word in command) + "\n")
+        log.flush()
+        process = subprocess.Popen(
+            [str(word) for word in command], cwd=ROOT, env=env,
+            stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
+            start_new_session=True)
+        timed_out = False
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            timed_out = True
+            kill_group(process)
+            process.wait()
+        if timed_out:
+            log.write(f"\nrunner: wall-clock limit of {timeout} s reached\n")
+    return process.returncode, log_path.read_text(errors="replace"), timed_out
+
+
+class Runner:
+    def __init__(self, options):
+        self.options = options
+        self.console = Console()
+        self.build_dir = options.build_dir.resolve()
+        self.log_dir = self.build_dir / "logs"
+        self.coverage_dir = self.build_dir / "coverage"
+        self.binaries = {}
+        self.compile_errors = {}
+        self.compiles = {}
+        self.finished = 0
+        self.total = 0
+        self.count_lock = threading.Lock()
+
+    def model_dir(self, filelist, top):
+        suffix = "_cov" if self.options.coverage else ""
+        return self.build_dir / (sanitize(f"{filelist}_{top}") + suffix)
+
+    def compile_pair(self, pair, jobs):
+        filelist, top = pair
+        model = self.model_dir(filelist, top)
+        incdir = relative(ROOT / Path(filelist).parent)
+        command = ["verilator", *VERILATOR_OPTIONS, "-j", str(jobs)]
+        if self.options.coverage:
+            command += COVERAGE_OPTIONS
+        command += [f"+incdir+{incdir}", "-f", filelist,
+                    "--top-module", top, "--Mdir", relative(model)]
+        log_path = self.log_dir / f"compile.{model.name}.log"
+        self.console.say(f"compile  {filelist} {top}")
+        start = time.monotonic()
+        rc, _, timed_out = run_command(
+            command, log_path, self.options.compile_timeout)
+        seconds = time.monotonic() - start
+        binary = model / f"V{top}"
+        if rc == 0 and not timed_out and binary.is_file():
+            self.binaries[pair] = binary
+            self.console.say(
+                f"compiled {filelist} {top} ({seconds:.1f} s)")
+        else:
+            why = "timed out" if timed_out else f"exit {rc}"
+            self.compile_errors[pair] = (
+                f"compile failed ({why}), see {relative(log_path)}")
+            self.console.say(f"COMPILE FAILED {filelist} {top} ({why}), "
+                             f"log {relative(log_path)}")
+
+    def start_compiles(self, tests):
+        """Starts every compile at once; tests wait only for their own."""
+        pairs = sorted({(t.filelist, t.top) for t in tests
+                        if t.kind == "sv" and not t.error})
+        self.compiles = {}
+        if not pairs or self.options.sim_command:
+            return None
+        workers = max(1, min(len(pairs), self.options.jobs))
+        jobs = max(2, self.options.jobs // workers)
+        pool = ThreadPoolExecutor(max_workers=workers)
+        for pair in pairs:
+            self.compiles[pair] = pool.submit(self.compile_pair, pair, jobs)
+        return pool
+
+    def sim_command(self, test):
+        values = {
+            "filelist": test.filelist,
+            "top": test.top,
+            "seed": str(test.seed),
+            "incdir": relative(ROOT / Path(test.filelist).parent),
+            "build_dir": str(self.build_dir),
+            "work": str(self.build_dir / "sim" / sanitize(test.name)),
+        }
+        plusargs = test.args + [f"+build_dir={self.build_dir}"]
+        command = []
+        for word in shlex.split(self.options.sim_command):
+            if word == "{plusargs}":
+                command += plusargs
+            else:
+                command.append(word.format(**values))
+        Path(values["work"]).mkdir(parents=True, exist_ok=True)
+        return command
+
+    def sv_command(self, test):
+        pair = (test.filelist, test.top)
+        if self.options.sim_command:
+            return self.sim_command(test), None
+        if pair in self.compile_errors:
+            return None, self.compile_errors[pair]
+        if pair not in self.binaries:
+            return None, "compile did not finish"
+        command = [self.binaries[pair], *test.args,
+                   "+verilator+rand+reset+2",
+                   f"+verilator+seed+{test.seed}",
+                   f"+build_dir={self.build_dir}"]
+        if self.options.coverage:
+            data = self.coverage_dir / f"{sanitize(test.name)}.dat"
+            command.append(f"+verilator+coverage+file+{data}")
+        return command, None
+
+    def run_test(self, test):
+        self.console.say(f"start    {test.name}")
+        start = time.monotonic()
+        try:
+            self.execute(test)
+        except Exception as error:  # a runner fault must still fail the test
+            test.outcome, test.reason = "error", f"runner fault: {error!r}"
+        test.seconds = time.monotonic() - start
+        self.classify(test)
+        with self.count_lock:
+            self.finished += 1
+            count = f"[{self.finished}/{self.total}]"
+        detail = f" ({test.reason})" if test.status != "PASS" else ""
+        self.console.say(f"{test.status:<8} {test.name} "
+                         f"{test.seconds:.1f} s {count}{detail}")
+
+    def execute(self, test):
+        log_path = self.log_dir / f"{test.name}.log"
+        env = dict(os.environ)
+        env["MSK_BUILD_DIR"] = str(self.build_dir)
+        env["PYTHONPATH"] = os.pathsep.join(
+            filter(None, [str(ROOT), env.get("PYTHONPATH", "")]))
+
+        if test.error:
+            test.outcome, test.reason = "error", test.error
+        elif test.kind == "py":
+            command = [sys.executable, test.script, *test.args]
+            rc, _, timed_out = run_command(
+                command, log_path, self.options.timeout, env)
+            self.judge(test, rc, None, timed_out)
+        else:
+            command, problem = self.sv_command(test)
+            if problem:
+                test.outcome, test.reason = "build-error", problem
+            else:
+                rc, text, timed_out = run_command(
+                    command, log_path, self.options.timeout, env)
+                self.judge(test, rc, text, timed_out)
+
+    def judge(self, test, rc, text, timed_out):
+        if timed_out:
+            test.outcome = "timeout"
+            test.reason = f"wall-clock limit of {self.options.timeout} s"
+        elif rc != 0:
+            test.outcome, test.reason = "fail", f"exit {rc}"
+        elif text is not None:
+            markers = [m for m in FAIL_MARKERS if m in text]
+            if markers:
+                test.outcome = "fail"
+                test.reason = f"printed {markers[0]}"
+            elif PASS_MARKER not in text:
+                test.outcome = "fail"
+                test.reason = f"printed no {PASS_MARKER}"
+            else:
+                test.outcome = "pass"
+        else:
+            test.outcome = "pass"
+
+    def classify(self, test):
+        known = self.options.known_issues.get(test.name)
+        if test.outcome == "pass":
+            test.status = "XPASS" if known else "PASS"
+            if known:
+                test.reason = "listed as a known issue but passed"
+        elif known:
+            test.status = "XFAIL"
+            test.reason = f"{test.reason}; known issue: {known}"
+        else:
+            test.status = "FAIL"
+
+    def run_testlist(self, pool, tests):
+        # Keep py tests in order against their neighbours, since they write
+        # inputs for later tests or check what earlier ones wrote.
+        stage = []
+        for test in tests + [None]:
+            if test is None or test.kind == "py":
+                if stage:
+                    wait([self.compiles[(t.filelist, t.top)] for t in stage
+                          if (t.filelist, t.top) in self.compiles])
+                    wait([pool.submit(self.run_test, t) for t in stage])
+                    stage = []
+                if test is not None:
+                    pool.submit(self.run_test, test).result()
+            else:
+                stage.append(test)
+
+    def run_all(self, tests):
+        self.total = len(tests)
+        by_list = {}
+        for test in tests:
+            by_list.setdefault(test.testlist, []).append(test)
+        with ThreadPoolExecutor(max_workers=self.options.jobs) as pool:
+            drivers = [threading.Thread(target=self.run_testlist,
+                                        args=(pool, group))
+                       for group in by_list.values()]
+            for driver in drivers:
+                driver.start()
+            for driver in drivers:
+                driver.join()
+
+    def merge_coverage(self):
+        data = sorted(self.coverage_dir.glob("*.dat"))
+        data = [path for path in data if path.name != "merged.dat"]
+        if not data:
+            self.console.say("coverage: no coverage data written")
+            return False
+        merged = self.coverage_dir / "merged.dat"
+        command = ["verilator_coverage", "--write", merged,
+                   "--write-info", self.coverage_dir / "merged.info", *data]
+        rc, text, _ = run_command(command, self.log_dir / "coverage.log",
+                                  self.options.timeout)
+        annotated = self.coverage_dir / "annotated"
+        shutil.rmtree(annotated, ignore_errors=True)
+        command = ["verilator_coverage", "--annotate", annotated, merged]
+        rc2, text2, _ = run_command(
+            command, self.log_dir / "coverage_annotate.log",
+            self.options.timeout)
+        for line in text2.splitlines():
+            if re.match(r"\s*(line|branch)\s*:", line):
+                self.console.say(f"coverage: {line.strip()}")
+        self.console.say(f"coverage: merged into {relative(merged)}, "
+                         f"annotated sources in {relative(annotated)}")
+        return rc == 0 and rc2 == 0
+
+
+def write_results(path, tests):
+    rows = [{"name": t.name, "kind": t.kind,
+             "testlist": relative(t.testlist), "outcome": t.outcome,
+             "status": t.status, "reason": t.reason,
+             "seconds": round(t.seconds, 2)} for t in tests]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(json.dumps(rows, indent=2) + "\n")
+
+
+def parse_arguments():
+    parser = argparse.ArgumentParser(
+        description="Runs every testlist under dv/.")
+    parser.add_argument("-k", dest="patterns", action="append", default=[],
+                        metavar="PATTERN",
+                        help="run tests whose name matches this regular "
+                             "expression (repeatable)")
+    parser.add_argument("--list", action="store_true",
+                        help="list the selected tests and stop")
+    parser.add_argument("--timeout", type=float, default=600.0,
+                        help="wall-clock limit per test in seconds")
+    parser.add_argument("--compile-timeout", type=float, default=1800.0,
+                        help="wall-clock limit per compile in seconds")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                        help="tests run at once")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and merge "
+                             "the results")
+    parser.add_argument("--sim-command",
+                        default=os.environ.get("MSK_SIM_COMMAND", ""),
+                        help="command that compiles and runs one test, with "
+                             "{filelist} {top} {seed} {incdir} {build_dir} "
+                             "{work} and {plusargs}; Verilator if empty")
+    parser.add_argument("--build-dir", type=Path,
+                        default=ROOT / "build" / "test")
+    parser.add_argument("--known-issues", type=Path,
+                        default=ROOT / "dv" / "known_issues.txt")
+    parser.add_argument("--no-known-issues", action="store_true",
+                        help="judge every test on its own result")
+    return parser.parse_args()
+
+
+def main():
+    options = parse_arguments()
+    options.jobs = max(1, options.jobs)
+    if options.coverage and options.sim_command:
+        print("coverage needs Verilator; leave out the simulator command")
+        return 2
+
+    testlists, tests = discover(ROOT / "dv")
+    check_files(tests)
+    if options.patterns:
+        tests = [t for t in tests
+                 if any(re.search(p, t.name) for p in options.patterns)]
+    if options.list:
+        for test in tests:
+            target = (f"{test.filelist} {test.top}" if test.kind == "sv"
+                      else test.script)
+            print(f"{test.kind}  {test.name:<32} {target}  "
+                  f"({relative(test.testlist)})")
+        print(f"{len(tests)} tests in {len(testlists)} testlists")
+        return 0
+
+    known, problems = ({}, []) if options.no_known_issues else \
+        read_known_issues(options.known_issues)
+    options.known_issues = known
+    for problem in problems:
+        print(f"known issues: {problem}")
+    if not tests:
+        print("no tests selected")
+        print("0 passed, 0 failed")
+        return 1
+
+    print(f"{len(tests)} tests from {len(testlists)} testlists, "
+          f"{options.jobs} at once, seeds fixed by test name", flush=True)
+    runner = Runner(options)
+    shutil.rmtree(runner.log_dir, ignore_errors=True)
+    if options.coverage:
+        shutil.rmtree(runner.coverage_dir, ignore_errors=True)
+        runner.coverage_dir.mkdir(parents=True)
+    compile_pool = runner.start_compiles(tests)
+    runner.run_all(tests)
+    if compile_pool:
+        compile_pool.shutdown()
+    write_results(runner.build_dir / "results.json", tests)
+
+    coverage_ok = runner.merge_coverage() if options.coverage else True
+    passed = [t for t in tests if t.status == "PASS"]
+    failed = [t for t in tests if t.status not in ("PASS", "XFAIL")]
+    expected = [t for t in tests if t.status == "XFAIL"]
+    print("\nSummary")
+    for test in tests:
+        if test.status != "PASS":
+            print(f"  {test.status:<6} {test.name}: {test.reason}")
+    if expected:
+        print(f"{len(expected)} expected failures (known issues)")
+    if not options.patterns:
+        names = {t.name for t in tests}
+        for name in sorted(set(known) - names):
+            print(f"known issues: {name} is in no testlist")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or problems or not coverage_ok else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

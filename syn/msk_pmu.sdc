@@ -1,0 +1,32 @@
+# Mudskipper-PMU timing constraints
+
+# Clock
+# ASAP7 libraries count time in picoseconds.
+set clock_period 2222
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 60 [get_clocks clk]
+
+# Port groups
+set clock_port [get_ports clk]
+set data_inputs [delete_from_list [all_inputs] $clock_port]
+set data_outputs [all_outputs]
+
+# Input budget
+# Every input is launched by a flop in a neighbouring block, whose clock-to-q
+# and wiring may take 30 % of the cycle. The minimum is a fast flop on a short
+# wire. rst_n is synchronous, so it is timed like any other input and has no
+# false path. ext_hot_async feeds the first synchronizer flop directly and
+# meets the same budget without an exception.
+set_input_delay -clock clk -max 660 $data_inputs
+set_input_delay -clock clk -min 25 $data_inputs
+
+# Output budget
+# Every output is captured by a flop in a neighbouring block, which keeps 30 %
+# of the cycle for its wiring and setup. The negative minimum is the hold time
+# of that flop with no wire delay in front of it.
+set_output_delay -clock clk -max 660 $data_outputs
+set_output_delay -clock clk -min -20 $data_outputs
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
