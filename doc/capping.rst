@@ -4,10 +4,10 @@ Capping loop
 The capping loop (``msk_capping_loop``) runs one PI controller per limit every
 control period of 450 cycles. There are ``NUM_SCOPES = 1 + NUM_RAILS +
 NUM_CORES`` controllers, one for package power, one for the current of each
-rail and one for the temperature of each core. Each controller turns the error between its limit and its
-measurement into a power budget for its scope. The allocator then splits the
-package grant among the cores and holds every core inside its rail budget and
-its thermal budget, so the tightest limit wins.
+rail and one for the temperature of each core. Each controller turns the error
+between its limit and its measurement into a power budget for its scope. The
+allocator then splits the package grant among the cores and holds every core
+inside its rail budget and its thermal budget, so the tightest limit wins.
 
 All controllers share one pipeline. One controller enters it per cycle, so the
 results of a period are ready a fixed number of cycles after the period
@@ -206,13 +206,15 @@ slowly than a period.
 Pipeline
 --------
 
-The stages below fix the timing of results, so they are listed for
-reference. Each stage holds at most one carry-propagate add or one
-compare-select. Each multiply takes one 16-bit half of the 32-bit error and
-one 8-bit half of a gain, so every product is at most 17 x 9 bits. Stage 6
-saturates p and step to the 31-bit signed range. This never changes a
-result, because max is below 2^30 and every clamp that follows is to
-[0, max].
+The stages below fix the timing of results, so they are listed for reference.
+Each stage holds at most one carry-propagate add or one compare-select. The
+32-bit adds of stages 1, 6 and 8 are split into two 16-bit halves that are
+added side by side, and the carry out of the lower half selects the upper sum,
+because a 32-bit ripple adder does not fit the cycle at the slow corner. Each
+multiply takes one 16-bit half of the 32-bit error and one 8-bit half of a
+gain, so every product is at most 17 x 9 bits. Stage 5 saturates p and step to
+the 31-bit signed range. This never changes a result, because max is below
+2^30 and every clamp that follows is to [0, max].
 
 =====  ===========================================================
 Stage  Work in cycle ``T + 1 + s + stage`` for scope s

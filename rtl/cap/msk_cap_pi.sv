@@ -42,6 +42,7 @@ module msk_cap_pi
   localparam int unsigned SCALED_W = PROD_W - GAIN_FRAC;
   localparam int unsigned TERM_W = BUDGET_W + 1;
   localparam int unsigned SUM_W = BUDGET_W + 2;
+  localparam int unsigned HALF_W = SUM_W / 2;
   localparam int unsigned THERM_SHIFT = 6;
   localparam int unsigned DEPTH = 9;
 
@@ -63,7 +64,7 @@ module msk_cap_pi
   logic [DEPTH-1:0] valid_q;
   logic [DEPTH-1:0][SCOPE_W-1:0] scope_q;
 
-  // Stage 1 operands
+  // Operand registers
   logic s1_thermal;
   budget_t s1_limit;
   budget_t s1_meas;
@@ -75,7 +76,7 @@ module msk_cap_pi
   logic s1_block_up;
   logic s1_block_down;
 
-  // Stage 2 error
+  // Error registers
   err_t s2_err;
   logic s2_thermal;
   gain_t s2_kp;
@@ -85,7 +86,7 @@ module msk_cap_pi
   logic s2_block_up;
   logic s2_block_down;
 
-  // Stage 3 partial products
+  // Partial product registers
   parts_t s3_prop;
   parts_t s3_step;
   logic s3_thermal;
@@ -94,7 +95,7 @@ module msk_cap_pi
   logic s3_block_up;
   logic s3_block_down;
 
-  // Stage 4 pair sums
+  // Pair sum registers
   logic [PAIR_W-2:0] s4_prop_low;
   pair_t s4_prop_high;
   logic [PAIR_W-2:0] s4_step_low;
@@ -105,7 +106,7 @@ module msk_cap_pi
   logic s4_block_up;
   logic s4_block_down;
 
-  // Stage 5 scaled terms
+  // Scaled term registers
   scaled_t s5_prop;
   scaled_t s5_step;
   budget_t s5_max;
@@ -113,23 +114,23 @@ module msk_cap_pi
   logic s5_block_up;
   logic s5_block_down;
 
-  // Stage 6 saturated terms
+  // Saturated term registers
   term_t s6_prop;
   term_t s6_step;
   budget_t s6_max;
   budget_t s6_integ;
 
-  // Stage 7 integrator sum
+  // Integrator sum registers
   sum_t s7_sum;
   term_t s7_prop;
   budget_t s7_max;
 
-  // Stage 8 clamped integrator
+  // Clamped integrator registers
   budget_t s8_integ;
   term_t s8_prop;
   budget_t s8_max;
 
-  // Stage 9 output sum
+  // Output sum registers
   sum_t s9_sum;
   budget_t s9_max;
 
@@ -157,6 +158,38 @@ module msk_cap_pi
     return parts;
   endfunction
 
+  // The synthesized adders ripple, and a 32-bit ripple misses the cycle at the
+  // slow corner. Add the halves side by side and pick the upper half by the
+  // lower carry.
+  function automatic sum_t split_add(sum_t left, sum_t right, logic carry_in);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high_no_carry;
+    logic [HALF_W-1:0] high_carry;
+    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]} + (HALF_W + 1)'(carry_in);
+    high_no_carry = left[SUM_W-1:HALF_W] + right[SUM_W-1:HALF_W];
+    high_carry = left[SUM_W-1:HALF_W] + right[SUM_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carry : high_no_carry, low[HALF_W-1:0]};
+  endfunction
+
+  // Reduce limit - meas - delta to two rows, then one split add. The two
+  // increments of the negations go in as bit 0 of the carry row and as the
+  // carry in.
+  function automatic err_t error(budget_t limit, budget_t meas, logic signed [PKG_POWER_W:0] delta);
+    err_t row_limit;
+    err_t row_meas;
+    err_t row_delta;
+    err_t row_sum;
+    logic [ERR_W-2:0] majority;
+    err_t row_carry;
+    row_limit = err_t'({2'b00, limit});
+    row_meas = ~err_t'({2'b00, meas});
+    row_delta = ~err_t'(delta);
+    row_sum = row_limit ^ row_meas ^ row_delta;
+    majority = (ERR_W - 1)'((row_limit & row_meas) | (row_limit & row_delta) | (row_meas & row_delta));
+    row_carry = {majority, 1'b1};
+    return err_t'(split_add(sum_t'(row_sum), sum_t'(row_carry), 1'b1));
+  endfunction
+
   // Saturating to 31 bits never changes a result, because every clamp
   // below is to a range inside [0, 2^30 - 1].
   function automatic term_t saturate(scaled_t value);
@@ -182,7 +215,7 @@ module msk_cap_pi
     scope_q <= {scope_q[DEPTH-2:0], in_scope};
   end
 
-  // Stage 1: register operands
+  // Register the selected operands
   always_ff @(posedge clk) begin
     s1_thermal <= in_thermal;
     s1_limit <= in_limit;
@@ -196,9 +229,9 @@ module msk_cap_pi
     s1_block_down <= in_block_down;
   end
 
-  // Stage 2: error as one three-operand sum
+  // Stage 1: error
   always_ff @(posedge clk) begin
-    s2_err <= err_t'({2'b00, s1_limit}) - err_t'({2'b00, s1_meas}) - err_t'(s1_delta);
+    s2_err <= error(s1_limit, s1_meas, s1_delta);
     s2_thermal <= s1_thermal;
     s2_kp <= s1_kp;
     s2_ki <= s1_ki;
@@ -208,7 +241,7 @@ module msk_cap_pi
     s2_block_down <= s1_block_down;
   end
 
-  // Stage 3: error halves times gain halves
+  // Stage 2: error halves times gain halves
   always_ff @(posedge clk) begin
     s3_prop <= multiply(s2_err, s2_kp);
     s3_step <= multiply(s2_err, s2_ki);
@@ -219,7 +252,7 @@ module msk_cap_pi
     s3_block_down <= s2_block_down;
   end
 
-  // Stage 4: add the partial products of each error half
+  // Stage 3: add the partial products of each error half
   always_ff @(posedge clk) begin
     s4_prop_low <= (PAIR_W - 1)'(s3_prop.low_low) + ((PAIR_W - 1)'(s3_prop.low_high) << GAIN_HALF_W);
     s4_prop_high <= pair_t'(s3_prop.high_low) + (pair_t'(s3_prop.high_high) <<< GAIN_HALF_W);
@@ -232,7 +265,7 @@ module msk_cap_pi
     s4_block_down <= s3_block_down;
   end
 
-  // Stage 5: join the halves and scale to budget units
+  // Stage 4: join the halves and scale to budget units
   assign prop_product = (prod_t'(s4_prop_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_prop_low});
   assign step_product = (prod_t'(s4_step_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_step_low});
 
@@ -252,7 +285,7 @@ module msk_cap_pi
     s5_block_down <= s4_block_down;
   end
 
-  // Stage 6: saturate, drop a step toward further saturation
+  // Stage 5: saturate, drop a step toward further saturation
   assign prop_term = saturate(s5_prop);
 
   always_comb begin
@@ -269,14 +302,14 @@ module msk_cap_pi
     s6_integ <= s5_integ;
   end
 
-  // Stage 7: integrate
+  // Stage 6: integrate
   always_ff @(posedge clk) begin
-    s7_sum  <= sum_t'({1'b0, s6_integ}) + sum_t'(s6_step);
+    s7_sum  <= split_add(sum_t'({1'b0, s6_integ}), sum_t'(s6_step), 1'b0);
     s7_prop <= s6_prop;
     s7_max  <= s6_max;
   end
 
-  // Stage 8: clamp the integrator
+  // Stage 7: clamp the integrator
   always_ff @(posedge clk) begin
     if (s7_sum[SUM_W-1]) begin
       s8_integ <= '0;
@@ -289,13 +322,13 @@ module msk_cap_pi
     s8_max  <= s7_max;
   end
 
-  // Stage 9: proportional plus integral
+  // Stage 8: proportional plus integral
   always_ff @(posedge clk) begin
-    s9_sum <= sum_t'(s8_prop) + sum_t'({1'b0, s8_integ});
+    s9_sum <= split_add(sum_t'(s8_prop), sum_t'({1'b0, s8_integ}), 1'b0);
     s9_max <= s8_max;
   end
 
-  // Clamp the output
+  // Stage 9: clamp the output
   always_comb begin
     out_high = s9_sum >= sum_t'({1'b0, s9_max});
     out_low  = s9_sum[SUM_W-1] || (s9_sum == '0);

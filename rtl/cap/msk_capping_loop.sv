@@ -310,6 +310,7 @@ module msk_capping_loop
     end
   end
 
+  // Mark the first period after enable
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fresh_q <= 1'b1;

@@ -106,20 +106,61 @@ module msk_regs_config
   logic op_table_ok;
 
   // Register images
-  logic [APB_DATA_W-1:0] ctrl_image;
-  logic [APB_DATA_W-1:0] status_image;
-  logic [APB_DATA_W-1:0] therm_trip_image;
-  logic [APB_DATA_W-1:0] therm_hot_image;
-  logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] op_image;
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] ctrl;
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] therm_filter;
+    logic [APB_DATA_W-1:0] therm_trip;
+    logic [APB_DATA_W-1:0] therm_crit;
+    logic [APB_DATA_W-1:0] therm_hot;
+    logic [APB_DATA_W-1:0] cap_pkg_limit;
+    logic [APB_DATA_W-1:0] cap_therm_limit;
+    logic [APB_DATA_W-1:0] cap_pkg_gain;
+    logic [APB_DATA_W-1:0] cap_rail_gain;
+    logic [APB_DATA_W-1:0] cap_therm_gain;
+    logic [APB_DATA_W-1:0] cap_pkg_max;
+    logic [APB_DATA_W-1:0] cap_rail_max;
+    logic [APB_DATA_W-1:0] cap_core_max;
+    logic [APB_DATA_W-1:0] alloc_wake;
+    logic [APB_DATA_W-1:0] alloc_min;
+    logic [APB_DATA_W-1:0] seq_slew;
+    logic [APB_DATA_W-1:0] seq_settle;
+    logic [APB_DATA_W-1:0] seq_vreg_timeout;
+    logic [APB_DATA_W-1:0] seq_clk_timeout;
+    logic [NUM_RAILS-1:0][APB_DATA_W-1:0] rail_limit;
+    logic [LIMIT_WORDS-1:0][APB_DATA_W-1:0] sw_limit;
+    logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] op_point;
+  } images_t;
 
-  assign ctrl_image = APB_DATA_W'({init_level_q, 1'b0, policy_q, 3'b000, loop_en_q});
-  assign status_image = APB_DATA_W'({op_table_ok, init_done, loop_started_q});
-  assign therm_trip_image = APB_DATA_W'({trip_level_q, 6'b0, trip_limit_q});
-  assign therm_hot_image = {hot_hold_q, 12'b0, hot_level_q};
+  images_t images;
 
   always_comb begin
+    images.ctrl = APB_DATA_W'({init_level_q, 1'b0, policy_q, 3'b000, loop_en_q});
+    images.status = APB_DATA_W'({op_table_ok, init_done, loop_started_q});
+    images.therm_filter = APB_DATA_W'(filt_shift_q);
+    images.therm_trip = APB_DATA_W'({trip_level_q, 6'b0, trip_limit_q});
+    images.therm_crit = APB_DATA_W'(crit_limit_q);
+    images.therm_hot = {hot_hold_q, 12'b0, hot_level_q};
+    images.cap_pkg_limit = APB_DATA_W'(pkg_limit_q);
+    images.cap_therm_limit = APB_DATA_W'(therm_limit_q);
+    images.cap_pkg_gain = {gain_q[1], gain_q[0]};
+    images.cap_rail_gain = {gain_q[3], gain_q[2]};
+    images.cap_therm_gain = {gain_q[5], gain_q[4]};
+    images.cap_pkg_max = APB_DATA_W'(pkg_max_q);
+    images.cap_rail_max = APB_DATA_W'(rail_max_q);
+    images.cap_core_max = APB_DATA_W'(core_max_q);
+    images.alloc_wake = APB_DATA_W'(wake_activity_q);
+    images.alloc_min = APB_DATA_W'(min_activity_q);
+    images.seq_slew = APB_DATA_W'(slew_step_q);
+    images.seq_settle = APB_DATA_W'(settle_q);
+    images.seq_vreg_timeout = APB_DATA_W'(vreg_timeout_q);
+    images.seq_clk_timeout = APB_DATA_W'(clk_timeout_q);
+    for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
+      images.rail_limit[rail] = APB_DATA_W'(rail_limit_q[rail]);
+    end
+    images.sw_limit = sw_limit_q;
     for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
-      op_image[level] = APB_DATA_W'({op_vmin_q[level], op_clk_code_q[level]});
+      images.op_point[level] = APB_DATA_W'({op_vmin_q[level], op_clk_code_q[level]});
     end
   end
 
@@ -152,8 +193,10 @@ module msk_regs_config
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Read a register image by word address
-  function automatic logic [APB_DATA_W:0] image(input logic [WORD_W-1:0] word);
+  // Read a register image by word address. The images come in as an argument
+  // so that a continuous assignment of the result follows every register.
+  function automatic logic [APB_DATA_W:0] image(input logic [WORD_W-1:0] word,
+                                                input images_t state);
     logic [RAIL_INDEX_W-1:0] rail;
     logic [LIMIT_INDEX_W-1:0] limit;
     level_t level;
@@ -161,40 +204,40 @@ module msk_regs_config
     limit = word[LIMIT_INDEX_W-1:0];
     level = word[LEVEL_W-1:0];
     case (word)
-      W_CTRL: return {1'b1, ctrl_image};
-      W_STATUS: return {1'b1, status_image};
-      W_THERM_FILTER: return {1'b1, APB_DATA_W'(filt_shift_q)};
-      W_THERM_TRIP: return {1'b1, therm_trip_image};
-      W_THERM_CRIT: return {1'b1, APB_DATA_W'(crit_limit_q)};
-      W_THERM_HOT: return {1'b1, therm_hot_image};
-      W_CAP_PKG_LIMIT: return {1'b1, APB_DATA_W'(pkg_limit_q)};
-      W_CAP_THERM_LIMIT: return {1'b1, APB_DATA_W'(therm_limit_q)};
-      W_CAP_PKG_GAIN: return {1'b1, gain_q[1], gain_q[0]};
-      W_CAP_RAIL_GAIN: return {1'b1, gain_q[3], gain_q[2]};
-      W_CAP_THERM_GAIN: return {1'b1, gain_q[5], gain_q[4]};
-      W_CAP_PKG_MAX: return {1'b1, APB_DATA_W'(pkg_max_q)};
-      W_CAP_RAIL_MAX: return {1'b1, APB_DATA_W'(rail_max_q)};
-      W_CAP_CORE_MAX: return {1'b1, APB_DATA_W'(core_max_q)};
-      W_ALLOC_WAKE: return {1'b1, APB_DATA_W'(wake_activity_q)};
-      W_ALLOC_MIN: return {1'b1, APB_DATA_W'(min_activity_q)};
-      W_SEQ_SLEW: return {1'b1, APB_DATA_W'(slew_step_q)};
-      W_SEQ_SETTLE: return {1'b1, APB_DATA_W'(settle_q)};
-      W_SEQ_VREG_TIMEOUT: return {1'b1, APB_DATA_W'(vreg_timeout_q)};
-      W_SEQ_CLK_TIMEOUT: return {1'b1, APB_DATA_W'(clk_timeout_q)};
+      W_CTRL: return {1'b1, state.ctrl};
+      W_STATUS: return {1'b1, state.status};
+      W_THERM_FILTER: return {1'b1, state.therm_filter};
+      W_THERM_TRIP: return {1'b1, state.therm_trip};
+      W_THERM_CRIT: return {1'b1, state.therm_crit};
+      W_THERM_HOT: return {1'b1, state.therm_hot};
+      W_CAP_PKG_LIMIT: return {1'b1, state.cap_pkg_limit};
+      W_CAP_THERM_LIMIT: return {1'b1, state.cap_therm_limit};
+      W_CAP_PKG_GAIN: return {1'b1, state.cap_pkg_gain};
+      W_CAP_RAIL_GAIN: return {1'b1, state.cap_rail_gain};
+      W_CAP_THERM_GAIN: return {1'b1, state.cap_therm_gain};
+      W_CAP_PKG_MAX: return {1'b1, state.cap_pkg_max};
+      W_CAP_RAIL_MAX: return {1'b1, state.cap_rail_max};
+      W_CAP_CORE_MAX: return {1'b1, state.cap_core_max};
+      W_ALLOC_WAKE: return {1'b1, state.alloc_wake};
+      W_ALLOC_MIN: return {1'b1, state.alloc_min};
+      W_SEQ_SLEW: return {1'b1, state.seq_slew};
+      W_SEQ_SETTLE: return {1'b1, state.seq_settle};
+      W_SEQ_VREG_TIMEOUT: return {1'b1, state.seq_vreg_timeout};
+      W_SEQ_CLK_TIMEOUT: return {1'b1, state.seq_clk_timeout};
       default: begin
         if (rail_array(word)) begin
-          return {1'b1, APB_DATA_W'(rail_limit_q[rail])};
+          return {1'b1, state.rail_limit[rail]};
         end else if (limit_array(word)) begin
-          return {1'b1, sw_limit_q[limit]};
+          return {1'b1, state.sw_limit[limit]};
         end else if (op_array(word)) begin
-          return {1'b1, op_image[level]};
+          return {1'b1, state.op_point[level]};
         end
         return '0;
       end
     endcase
   endfunction
 
-  assign {lookup_hit, lookup_rdata} = image(lookup_word);
+  assign {lookup_hit, lookup_rdata} = image(lookup_word, images);
   assign lookup_readonly = lookup_word == W_STATUS;
 
   // Refuse writes that break a lock or name an unbuilt policy
@@ -222,7 +265,7 @@ module msk_regs_config
   logic [LIMIT_INDEX_W-1:0] write_limit;
   level_t write_level;
 
-  assign write_image = image(write_word);
+  assign write_image = image(write_word, images);
   assign write_next  = (write_image[APB_DATA_W-1:0] & ~write_mask) | (write_data & write_mask);
   assign write_rail  = write_word[RAIL_INDEX_W-1:0];
   assign write_limit = write_word[LIMIT_INDEX_W-1:0];

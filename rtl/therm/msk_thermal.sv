@@ -18,6 +18,7 @@ module msk_thermal
 );
 
   localparam int unsigned FILT_W = TEMP_W + TEMP_FILT_FRAC;
+  localparam int unsigned HALF_W = FILT_W / 2;
 
   logic [NUM_CORES-1:0][FILT_W-1:0] filt_q;
   logic [NUM_CORES-1:0][FILT_W-1:0] filt_next;
@@ -40,6 +41,20 @@ module msk_thermal
 
   level_t [NUM_CORES-1:0] cap_q;
 
+  // The synthesized adders ripple, and the shift in front leaves too little
+  // of the cycle for an 18-bit ripple. Add the halves side by side and pick
+  // the upper half by the lower carry.
+  function automatic logic [FILT_W-1:0] split_add(logic [FILT_W-1:0] left, logic [FILT_W-1:0] right,
+                                                  logic carry_in);
+    logic [HALF_W:0] low;
+    logic [FILT_W-HALF_W-1:0] high_no_carry;
+    logic [FILT_W-HALF_W-1:0] high_carry;
+    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]} + (HALF_W + 1)'(carry_in);
+    high_no_carry = left[FILT_W-1:HALF_W] + right[FILT_W-1:HALF_W];
+    high_carry = left[FILT_W-1:HALF_W] + right[FILT_W-1:HALF_W] + 1'b1;
+    return {low[HALF_W] ? high_carry : high_no_carry, low[HALF_W-1:0]};
+  endfunction
+
   // Filter update
   // Because x << 8 is a multiple of 2^k, y + ((X - y) >>> k) equals
   // (x << (8 - k)) + y - ceil(y / 2^k), which needs no shift after the adder.
@@ -47,18 +62,25 @@ module msk_thermal
     for (int c = 0; c < NUM_CORES; c++) begin
       logic [FILT_W-1:0] target;
       logic [FILT_W-1:0] scaled_target;
-      logic [FILT_W-1:0] scaled_state;
+      logic [FILT_W-1:0] inverted_state;
       logic [FILT_W-1:0] remainder_mask;
+      logic [FILT_W-1:0] row_sum;
+      logic [FILT_W-2:0] majority;
       logic round_up;
       target = {temp_code[c], {TEMP_FILT_FRAC{1'b0}}};
       scaled_target = target >> cfg.filt_shift;
-      scaled_state = filt_q[c] >> cfg.filt_shift;
+      inverted_state = ~(filt_q[c] >> cfg.filt_shift);
       remainder_mask = ~({FILT_W{1'b1}} << cfg.filt_shift);
       round_up = |(filt_q[c] & remainder_mask);
+
+      // Reduce three rows to two, the rounding bit goes in as the carry
+      row_sum = scaled_target ^ filt_q[c] ^ inverted_state;
+      majority = (FILT_W - 1)'((scaled_target & filt_q[c]) | (scaled_target & inverted_state) |
+                               (filt_q[c] & inverted_state));
       if (!sampled_q[c]) begin
         filt_next[c] = target;
       end else begin
-        filt_next[c] = scaled_target + filt_q[c] + ~scaled_state + FILT_W'(!round_up);
+        filt_next[c] = split_add(row_sum, {majority, 1'b0}, !round_up);
       end
     end
   end

@@ -447,6 +447,59 @@ module msk_cap_tb
     if (longint'(budget.pkg_grant) == without) fail("pred_valid in the start cycle ignored");
   endtask
 
+  // Errors and sums on both sides of the 16-bit carry boundary of every adder
+  task automatic test_carry();
+    longint errors_list[] = '{
+        65535,
+        65536,
+        65537,
+        -65535,
+        -65536,
+        -65537,
+        131071,
+        -131072,
+        (1 << 24) - 1,
+        -(1 << 24),
+        (1 << 30) - 1,
+        -(1 << 30) + 3
+    };
+    $display("carry: unit gains, %0d errors around the carry boundaries", errors_list.size());
+    cfg.pkg_limit = budget_t'(1 << 29);
+    cfg.pkg_max = budget_t'((1 << 30) - 1);
+    cfg.rail_max = budget_t'((1 << 17) + 3);
+    cfg.core_max = power_t'((1 << 20) - 1);
+    cfg.kp_pkg = 16'd256;
+    cfg.ki_pkg = 16'd256;
+    cfg.kp_rail = 16'd256;
+    cfg.ki_rail = 16'd256;
+    cfg.kp_therm = 16'd1024;
+    cfg.ki_therm = 16'd4;
+    cfg.therm_limit = temp_t'(512);
+    cfg.loop_en = 1;
+    foreach (errors_list[k]) begin
+      longint e;
+      e = errors_list[k];
+      est.pkg_power = pkg_power_t'((1 << 29) - (e >>> 1));
+      budget.pkg_pred_delta = 31'((e >>> 1) - e);
+      budget.pred_valid = 1;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        cfg.rail_limit[r]   = rail_current_t'((1 << 26) + r);
+        est.rail_current[r] = rail_current_t'((1 << 26) - (e >>> 5));
+      end
+      for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(512 - (k - 6) - (c % 3));
+      wait_valid();
+      if (k % 4 == 3)
+        $display(
+            "carry: %0d of %0d errors, %0d periods checked",
+            k + 1,
+            errors_list.size(),
+            periods_checked
+        );
+    end
+    budget.pred_valid = 0;
+    wait_valid();
+  endtask
+
   // Draw each corner on its own so that they also meet
   function automatic bit one_in(int count);
     return $urandom_range(1, count) == 1;
@@ -523,6 +576,7 @@ module msk_cap_tb
       "windup_high": test_windup_high();
       "windup_low": test_windup_low();
       "pred": test_pred();
+      "carry": test_carry();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
