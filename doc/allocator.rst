@@ -1,0 +1,313 @@
+Budget allocator
+================
+
+The budget allocator turns the capping loop's budgets into a target level and
+a budget for every core, once per control period. Only the equal-share policy
+(``POLICY_EQUAL``) is built. It follows the Greedy policy of *Power Emulation
+and DVFS for Smart-Card Multiprocessors*, section 5.3.4, made per core: the
+package grant above the cores' floor prices is shared equally among the cores
+that can still be raised, each share is clamped by the core's thermal budget
+and its rail's budget, and each budget is mapped to the highest level whose
+predicted price fits.
+
+Every core on a rail runs at the rail's voltage, which is the minimum voltage
+of the highest level on the rail. Prices are therefore always taken at a rail
+voltage, never at a core's own level alone. The allocator works in two parts.
+Grant-independent work (activity per unit frequency and the per-level voltage
+tables) starts when the estimate bank commits. The grant-dependent passes start
+on ``budget.valid`` and end with a one-cycle ``target.valid``.
+
+Interfaces
+----------
+
+=====================  ============  ===========================================================
+Interface              Modport       Signals used
+=====================  ============  ===========================================================
+``msk_cfg_if``         ``alloc``     ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``
+``msk_est_if``         ``consumer``  ``window_done``, ``activity``, ``level``, ``gated``, ``rail_recip``
+``msk_temp_if``        ``consumer``  ``temp``
+``msk_budget_if``      ``allocator`` capping result in, floored and saturated flags and predictor out
+``msk_opstate_if``     ``consumer``  ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
+``msk_cap_if`` (x3)    ``consumer``  thermal, droop and idle caps
+``msk_target_if``      ``allocator`` ``valid``, ``level``, ``budget``, ``reason``
+``msk_status_if``      ``alloc``     ``targets_valid`` (same strobe as ``target.valid``)
+=====================  ============  ===========================================================
+
+``cfg.policy`` and ``cfg.loop_en`` are not used. The register block refuses
+every policy other than ``POLICY_EQUAL``. The idle interface is connected for
+the later policies and is not used by this one.
+
+Algorithm
+---------
+
+This section fixes every result to the bit. Shifts are floor shifts of
+non-negative values, ``>>>`` is an arithmetic (floor) shift of a signed value,
+``sat(x, n)`` is ``min(x, 2^n - 1)`` and ``r(c) = c / 8`` is the rail of core
+``c``. Levels run from 0 to 15.
+
+Grant-independent work
+~~~~~~~~~~~~~~~~~~~~~~
+
+On every ``est.window_done`` the allocator computes, from the committed bank
+and the configuration in that cycle:
+
+.. code-block:: none
+
+   a[c]    = wake_activity                               if gated[c] or activity[c] < min_activity
+           = sat((activity[c] * level_freq_inv[level[c]]) >> 15, 24)   otherwise
+   v[k]    = op_vmin[k] * 200                            rail codes, k = 0..15
+   s[k]    = (v[k] * v[k]) >> 16                         UQ2.14, (v / Vref)^2
+   vl[k]   = min(max(v[k], 0x4000), 0xBFFF) - 0x4000
+   vi[k]   = vl[k][14:12],  vf[k] = vl[k][11:0]
+
+``a[c]`` is the core's activity term per core clock per PMU cycle (2^-16 W at
+Vref). ``wake_activity`` is given in that same unit, and ``min_activity`` is
+compared with the raw activity term. ``level_freq``, the leakage grid and the
+voltage tables are copied at the same time and used until the next commit.
+Before the first commit every table is zero, so every price is zero.
+
+Price
+~~~~~
+
+The price of core ``c`` at level ``l`` on a rail at the voltage of level ``k``
+(``k >= l``), with ``T`` the core's temperature latched at ``budget.valid``:
+
+.. code-block:: none
+
+   fs      = (level_freq[l] * s[k]) >> 14                UQ6.12
+   dyn     = (a[c] * fs) >> 12
+   ti, tf  = T[9:7], T[6:0]
+   Lij     = leak_grid[(vi[k] + i) * 9 + (ti + j)]       i, j in {0, 1}
+   La      = L00 + (((L10 - L00) * vf[k]) >>> 12)
+   Lb      = L01 + (((L11 - L01) * vf[k]) >>> 12)
+   Lvt     = La  + (((Lb  - La)  * tf) >>> 7)
+   P(c, l, k) = sat(dyn + (Lvt << 4), 24)                2^-16 W
+
+The leakage term is the estimator's interpolation with the rail voltage
+``v[k]`` and a fully powered core, so a core priced at the levels and voltage
+of its last window costs what the estimator measured, apart from rounding.
+
+Limits of each core
+~~~~~~~~~~~~~~~~~~~
+
+Caps, software floors and ceilings are latched at ``budget.valid``, with the
+grant, the rail budgets, the thermal budgets and the temperatures.
+
+.. code-block:: none
+
+   ce[c]   = min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
+   fl[c]   = min(sw_floor[c], ce[c])                     caps win over floors
+   flt[c]  = ceiling[c] if core_fault[c] or rail_fault[r(c)], else 0    (opstate)
+   kf[r]   = max over the rail's cores of max(fl[c], flt[c])
+   act[c]  = ce[c] > fl[c]
+
+``kf[r]`` is the voltage the rail must keep whatever the allocation. A faulted
+core or rail is charged the voltage of its tracked level, because the device
+may really be there.
+
+Floor prices and budgets
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: none
+
+   fp[c]   = P(c, fl[c], kf[r])
+   F       = sum of fp over all cores;      F[r] = sum of fp over the rail
+   n       = count of act over all cores;   n[r] = count of act over the rail
+   q(x, m) = (x * recip[m]) >> 17,  recip[m] = floor(2^17 / m),  q(x, 0) = 0
+
+   pkg limit   Lp[c] = fp[c] + (act[c] ? q(G - F, n) : 0)             if F <= G
+                     = min(fp[c], G >> log2(NUM_CORES))                if F > G
+   rail limit  Lr[c] = fp[c] + (act[c] ? q(RB[r] - F[r], n[r]) : 0)   if F[r] <= RB[r]
+                     = min(fp[c], RB[r] >> 3)                          if F[r] > RB[r]
+   B[c]        = min(sat(Lp[c], 24), sat(Lr[c], 24), TB[c])
+
+``G`` is ``budget.pkg_grant``, ``RB[r]`` is ``budget.rail_budget[r]`` and
+``TB[c]`` is ``budget.thermal_budget[c]``. Because ``recip`` rounds down, the
+shares of a scope never add up to more than its remainder. The binding limit
+of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and a tie goes to the
+narrower scope (thermal, then rail, then package).
+
+Levels
+~~~~~~
+
+Each core's level is found twice by the same two-step search, once at its own
+voltage and once at its rail's planned voltage. Each step prices three
+candidates at once. For a bound ``hi`` and a price function ``price(l)``:
+
+.. code-block:: none
+
+   lo = fl[c]
+   for stride in 4, 1:
+       next = lo
+       for j in 1, 2, 3:
+           if lo + stride * j <= hi and price(lo + stride * j) <= B[c]:
+               next = lo + stride * j
+       lo = next
+   result lo
+
+1. Own voltage: ``m[c]`` is the search with ``hi = ce[c]`` and
+   ``price(l) = P(c, l, max(l, kf[r]))``.
+2. Rail voltage: ``k[r] = max(kf[r], max over the rail of m[c])``.
+3. Rail level: ``l[c]`` is the search with ``hi = min(ce[c], k[r])`` and
+   ``price(l) = P(c, l, k[r])``.
+4. Prices: ``p[c] = P(c, l[c], k[r])``, and where ``u[c] = l[c] + 1 <=
+   min(ce[c], k[r])``, ``pu[c] = P(c, u[c], k[r])``.
+
+The search returns the highest fitting level when prices rise with level,
+which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
+are non-decreasing. A core whose level sets its rail's voltage keeps it, and
+the other cores of the rail are then priced at that voltage.
+
+Fill pass
+~~~~~~~~~
+
+The fill pass spends what the rounding down left. It never lifts a rail's
+voltage. The start index ``rot`` is 0 after reset and advances by one after
+every allocation, modulo ``NUM_CORES``.
+
+.. code-block:: none
+
+   el[c]   = u[c] <= min(ce[c], k[r]) and pu[c] <= TB[c]
+   d[c]    = max(pu[c] - p[c], 0)
+   RR[r]   = RB[r] - sum over the rail of p                 signed
+   RP      = G - sum over all cores of p                    signed
+
+   rail order:     the rail's cores j = 8r + ((rot + i) mod 8), i = 0..7
+   ra[c]   = el[c] and (sum of d[j] over el cores of the rail up to and including c
+                        in rail order) <= RR[r]
+   package order:  c = (rot + i) mod NUM_CORES, i = 0..NUM_CORES-1
+   acc[c]  = ra[c] and (sum of d[j] over ra cores up to and including c
+                        in package order) <= RP
+
+   level[c] = l[c] + acc[c]
+   pf[c]    = acc[c] ? pu[c] : p[c]
+
+A core is taken only while the running sums still fit, so a raise that does
+not fit stops the run for the cores after it in that order.
+
+Budgets out
+~~~~~~~~~~~
+
+.. code-block:: none
+
+   w[c]    = min(pf[c], B[c] + (acc[c] ? d[c] : 0), TB[c])      (24-bit saturating add)
+   fb[c]   = min(TB[c], G >> log2(NUM_CORES), RB[r] >> 3)
+   budget[c] = w[c]                 if sum of w <= G and sum of w over the rail <= RB[r]
+             = min(w[c], fb[c])     otherwise
+
+The last step is the output guard. It holds the budget rules for any input,
+and with the equal-share budgets above it never falls back unless a scope is
+floored.
+
+Reasons and flags
+~~~~~~~~~~~~~~~~~
+
+=====================  =========================================================
+Output                 Value
+=====================  =========================================================
+``reason[c]``          ``LIMIT_NONE`` if ``level[c] == ce[c]``, else ``LIMIT_FLOOR``
+                       if ``level[c] == fl[c]`` and ``pf[c] > B[c]``, else the
+                       binding limit of ``B[c]``
+``pkg_floored``        ``F > G``
+``rail_floored[r]``    ``F[r] > RB[r]``
+``thermal_floored[c]`` ``fp[c] > TB[c]``
+``pkg_saturated``      every core has ``level == ce`` and ``sum of pf <= G``
+``rail_saturated[r]``  every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]`` ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
+=====================  =========================================================
+
+The flags change in the cycle of ``target.valid`` and hold until the next one,
+so a flag stays raised for as long as its condition lasts.
+
+Predictor
+~~~~~~~~~
+
+After every commit, once ``a`` is ready, the allocator prices the change from
+the window's levels to the committed targets, with the temperatures latched at
+the last ``budget.valid``:
+
+.. code-block:: none
+
+   lw[c]   = est.level[c]
+   lc[c]   = ceiling[c] if core_fault[c] or rail_fault[r(c)], else committed[c]
+   kw[r], kc[r] = max over the rail of lw, lc
+   D[r]    = sum over the rail of (P(c, lc[c], kc[r]) - P(c, lw[c], kw[r]))
+   pkg_pred_delta     = sum over rails of D[r]
+   rail_pred_delta[r] = sign(D[r]) * sat((|D[r]| * rail_recip[r]) >> 20, 27)     2^-16 A
+
+``pred_valid`` is a one-cycle strobe in the cycle the deltas change.
+
+Schedule and latency
+--------------------
+
+The allocator runs one job at a time: the commit work (``NUM_RAILS`` + 3
+cycles), an allocation, or the predictor. A pending commit is served first,
+then a pending allocation, then the predictor. An allocation therefore uses
+``a`` from the latest commit that arrived before it started, and the predictor
+of a commit runs after any allocation that was already waiting.
+
+Prices come from 24 price pipelines (three candidates for each of the eight
+cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
+one rail per cycle. The sums over cores are pipelined adder trees with one
+adder level per cycle, and the fill pass uses pipelined prefix sums, so no
+cycle holds more than one carry-propagate add or one compare-select.
+
+The latency from ``budget.valid`` to ``target.valid``, measured in the unit
+testbench, is given below.
+
+===============================================  ===========  ===========
+Case                                             Large build  Small build
+===============================================  ===========  ===========
+Allocator idle at ``budget.valid``               130 cycles   98 cycles
+Longest seen, commit work or predictor running   156 cycles   110 cycles
+Requirement                                      200 cycles   200 cycles
+===============================================  ===========  ===========
+
+A new ``budget.valid`` must not arrive before the previous ``target.valid``.
+The control period of 450 cycles guarantees this, and the bound checker
+asserts it.
+
+Limitations
+-----------
+
+The fill pass raises a core by at most one level and never lifts a rail's
+voltage. When every core of a rail sits at the rail's planned voltage, as with
+equally busy cores, no core can be raised without charging all eight cores a
+voltage step, and up to one voltage step of the rail is left unspent. With
+sixteen equal cores at level 8 and a grant of 32.56 W in the small build, the
+targets are priced 4.5% below the grant.
+
+Budgets are shared equally and the share of a core at its ceiling is not passed
+on to other cores beyond the one-level fill pass. When a few busy cores share
+rails with many idle ones, much of the grant can stay unspent, and the capping
+loop sees the lower power and raises the grant in later periods.
+
+A core that sets its rail's voltage keeps it, even where a lower voltage would
+let more of the rail's cores run faster. A core left at its floor on such a
+rail can then be priced above its budget. Its reason is ``LIMIT_FLOOR``, but no
+floored flag is raised, because the flags compare floor prices at the rail's
+floor voltage.
+
+Verification
+------------
+
+The unit tests in ``dv/unit/alloc`` drive the interfaces directly and compare
+every target, budget, reason, flag and predictor delta with a Python model
+written from this chapter. The cases cover equal and unequal activity, a grant
+below the floor sum, a rail budget and a thermal budget below the floor, idle
+and gated cores, faulted cores and rails in the predictor, a busy core among
+idle ones on each rail, the equal-core granularity case, random cases, and
+capping results that arrive while the commit work or the predictor runs. Both
+builds pass bit-exactly.
+
+The bound checker asserts on every ``target.valid`` that the budgets fit the
+grant, every rail budget and every thermal budget, that every level lies
+between its effective floor and ceiling, and that the latency stays within 200
+cycles.
+
+The budget rules are also stated for the output guard on its own, with
+unconstrained proposed budgets and limits, in ``dv/formal/alloc_budget.sby``
+at the small build's sizes. Because the guard holds no state beyond its
+pipeline, a bounded check from reset deeper than its latency covers every
+input. The check is set to depth 12. It has not yet completed past step 9
+(over ten minutes in the solver), so the proof is open.

@@ -1,0 +1,18 @@
+// Allocator unit testbench sources
+rtl/pkg/msk_pkg.sv
+rtl/if/msk_budget_if.sv
+rtl/if/msk_cap_if.sv
+rtl/if/msk_cfg_if.sv
+rtl/if/msk_est_if.sv
+rtl/if/msk_idle_if.sv
+rtl/if/msk_opstate_if.sv
+rtl/if/msk_status_if.sv
+rtl/if/msk_target_if.sv
+rtl/if/msk_temp_if.sv
+rtl/alloc/msk_alloc_pricer.sv
+rtl/alloc/msk_alloc_railsum.sv
+rtl/alloc/msk_alloc_fill.sv
+rtl/alloc/msk_alloc_guard.sv
+rtl/alloc/msk_budget_allocator.sv
+rtl/checkers/msk_budget_allocator_chk.sv
+dv/unit/alloc/msk_alloc_tb.sv
