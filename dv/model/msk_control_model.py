@@ -1,0 +1,527 @@
+"""Control-path reference model."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+CORES_PER_RAIL = 8
+NUM_LEVELS = 16
+TOP_LEVEL = NUM_LEVELS - 1
+POWER_W = 24
+LEAK_POINTS = 9
+VRAIL_PER_VCODE = 200
+SLEW_UNIT = VRAIL_PER_VCODE * 256
+
+LIMIT_NONE = 0
+LIMIT_PACKAGE = 1
+LIMIT_RAIL = 2
+LIMIT_THERMAL = 3
+LIMIT_FLOOR = 4
+FILL_ROUNDS = 2
+
+
+def sat(value, width=POWER_W):
+    """Return ``min(value, 2**width - 1)`` for non-negative input."""
+    return min(int(value), (1 << width) - 1)
+
+
+# Capping loop
+
+
+@dataclass
+class PiScope:
+    """Integrator and saturation flags of one controller."""
+
+    integrator: int = 0
+    high: bool = False
+    low: bool = False
+
+
+def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
+            floored=False):
+    """Run one period of one controller and return its output.
+
+    ``scope`` is updated in place. ``core_scope`` selects the thermal
+    scaling (products shifted left by 6) instead of the power and current
+    scaling (products shifted right by 8).
+    """
+    if core_scope:
+        proportional = (kp * error) << 6
+        step = (ki * error) << 6
+    else:
+        proportional = (kp * error) >> 8
+        step = (ki * error) >> 8
+
+    # Drop a step only when it pushes further into saturation
+    block_up = saturated or scope.high
+    block_down = floored or scope.low
+    if (step > 0 and block_up) or (step < 0 and block_down):
+        step = 0
+
+    scope.integrator = min(max(scope.integrator + step, 0), top)
+    total = proportional + scope.integrator
+    scope.high = total >= top
+    scope.low = total <= 0
+    return min(max(total, 0), top)
+
+
+@dataclass
+class CappingConfig:
+    """Configuration fields read by the capping loop."""
+
+    pkg_limit: int
+    rail_limit: list
+    therm_limit: int
+    kp_pkg: int = 0
+    ki_pkg: int = 0
+    kp_rail: int = 0
+    ki_rail: int = 0
+    kp_therm: int = 0
+    ki_therm: int = 0
+    pkg_max: int = (1 << 30) - 1
+    rail_max: int = (1 << 30) - 1
+    core_max: int = (1 << 24) - 1
+
+
+@dataclass
+class CappingLoop:
+    """Every controller of the loop, from the first period after enable."""
+
+    num_cores: int
+    num_rails: int
+    started: bool = False
+    package: PiScope = field(default_factory=PiScope)
+    rails: list = field(default_factory=list)
+    cores: list = field(default_factory=list)
+
+    def period(self, cfg, pkg_power, rail_current, temp, flags=None,
+               pkg_delta=0, rail_delta=None):
+        """Run one period and return (grant, rail budgets, thermal budgets).
+
+        ``flags`` holds the allocator's floored and saturated flags latched
+        at the start (keys as in ``allocate``'s result); None means all 0.
+        """
+        if rail_delta is None:
+            rail_delta = [0] * self.num_rails
+        if flags is None:
+            flags = empty_flags(self.num_cores, self.num_rails)
+
+        # Start every integrator at its max in the first period
+        if not self.started:
+            self.package = PiScope(integrator=cfg.pkg_max)
+            self.rails = [PiScope(integrator=cfg.rail_max)
+                          for _ in range(self.num_rails)]
+            self.cores = [PiScope(integrator=cfg.core_max)
+                          for _ in range(self.num_cores)]
+            self.started = True
+
+        error = cfg.pkg_limit - (pkg_power + pkg_delta)
+        grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
+                        cfg.pkg_max, False, flags["pkg_saturated"],
+                        flags["pkg_floored"])
+        rails = []
+        for rail in range(self.num_rails):
+            error = cfg.rail_limit[rail] - (rail_current[rail]
+                                            + rail_delta[rail])
+            rails.append(pi_step(self.rails[rail], error, cfg.kp_rail,
+                                 cfg.ki_rail, cfg.rail_max, False,
+                                 flags["rail_saturated"][rail],
+                                 flags["rail_floored"][rail]))
+        cores = []
+        for core in range(self.num_cores):
+            error = cfg.therm_limit - temp[core]
+            cores.append(pi_step(self.cores[core], error, cfg.kp_therm,
+                                 cfg.ki_therm, cfg.core_max, True,
+                                 flags["thermal_saturated"][core],
+                                 flags["thermal_floored"][core]))
+        return grant, rails, cores
+
+
+def empty_flags(num_cores, num_rails):
+    """Allocator flags all clear."""
+    return {
+        "pkg_floored": False,
+        "rail_floored": [False] * num_rails,
+        "thermal_floored": [False] * num_cores,
+        "pkg_saturated": False,
+        "rail_saturated": [False] * num_rails,
+        "thermal_saturated": [False] * num_cores,
+    }
+
+
+# Allocator
+
+
+@dataclass
+class AllocConfig:
+    """Configuration fields read by the allocator."""
+
+    level_freq: list
+    level_freq_inv: list
+    leak_grid: list
+    op_vmin: list
+    wake_activity: int
+    min_activity: int
+    sw_floor: list
+    sw_ceiling: list
+
+
+class Pricer:
+    """Price of a core at a level on a rail at another level's voltage."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.volts = [v * VRAIL_PER_VCODE for v in cfg.op_vmin]
+        self.scale = [(v * v) >> 16 for v in self.volts]
+        clipped = [min(max(v, 0x4000), 0xBFFF) - 0x4000 for v in self.volts]
+        self.vi = [(v >> 12) & 0x7 for v in clipped]
+        self.vf = [v & 0xFFF for v in clipped]
+
+    def price(self, activity, temp, level, rail_level):
+        """P(c, l, k) in 2^-16 W."""
+        cfg = self.cfg
+        fs = (cfg.level_freq[level] * self.scale[rail_level]) >> 14
+        dynamic = (activity * fs) >> 12
+        ti = (temp >> 7) & 0x7
+        tf = temp & 0x7F
+        vi = self.vi[rail_level]
+        vf = self.vf[rail_level]
+        grid = cfg.leak_grid
+        l00 = grid[vi * LEAK_POINTS + ti]
+        l01 = grid[vi * LEAK_POINTS + ti + 1]
+        l10 = grid[(vi + 1) * LEAK_POINTS + ti]
+        l11 = grid[(vi + 1) * LEAK_POINTS + ti + 1]
+        low = l00 + (((l10 - l00) * vf) >> 12)
+        high = l01 + (((l11 - l01) * vf) >> 12)
+        leak = low + (((high - low) * tf) >> 7)
+        return sat(dynamic + (leak << 4))
+
+
+def activity_per_clock(cfg, activity, level, gated):
+    """a[c] of the grant-independent work."""
+    result = []
+    for value, lvl, off in zip(activity, level, gated):
+        if off or value < cfg.min_activity:
+            result.append(cfg.wake_activity)
+        else:
+            result.append(sat((value * cfg.level_freq_inv[lvl]) >> 15))
+    return result
+
+
+def share(amount, count):
+    """q(x, m) with the allocator's rounded-down reciprocal."""
+    if count == 0:
+        return 0
+    return (amount * ((1 << 17) // count)) >> 17
+
+
+def search(low, high, budget, price):
+    """Highest fitting level by the four-step search."""
+    for step in (8, 4, 2, 1):
+        if low + step <= high and price(low + step) <= budget:
+            low += step
+    return low
+
+
+def fill_round(level, rail_level, ceiling, thermal_budget, grant,
+               rail_budget, members, rail, price, rot):
+    """Run one fill round in place; return (new prices, starting prices)."""
+    num_cores = len(level)
+    num_rails = len(rail_budget)
+    start = [price(c, level[c], rail_level[rail[c]]) for c in range(num_cores)]
+    up_price = []
+    volt_price = []
+    for c in range(num_cores):
+        k = rail_level[rail[c]]
+        raised = min(level[c] + 1, TOP_LEVEL)
+        up_price.append(price(c, raised, max(raised, k)))
+        volt_price.append(price(c, level[c], min(k + 1, TOP_LEVEL)))
+    up_delta = [max(up_price[c] - start[c], 0) for c in range(num_cores)]
+    volt_delta = [max(volt_price[c] - start[c], 0) for c in range(num_cores)]
+    volt_sum = [sum(volt_delta[c] for c in members[r])
+                for r in range(num_rails)]
+
+    # Candidates and their charges
+    lift = [level[c] == rail_level[rail[c]] for c in range(num_cores)]
+    can = [level[c] < ceiling[c] and up_price[c] <= thermal_budget[c]
+           for c in range(num_cores)]
+    free = [any(can[c] and not lift[c] for c in members[r])
+            for r in range(num_rails)]
+    volt_ok = [all(volt_price[c] <= thermal_budget[c] for c in members[r])
+               for r in range(num_rails)]
+    eligible = [can[c] and (not lift[c] or (volt_ok[rail[c]]
+                                            and not free[rail[c]]))
+                for c in range(num_cores)]
+    charge = [up_delta[c] + volt_sum[rail[c]] - volt_delta[c] if lift[c]
+              else up_delta[c] for c in range(num_cores)]
+    rail_room = [rail_budget[r] - sum(start[c] for c in members[r])
+                 for r in range(num_rails)]
+    pkg_room = grant - sum(start)
+
+    # Rail order, then package order
+    rail_ok = [False] * num_cores
+    for r in range(num_rails):
+        running = 0
+        first = True
+        for i in range(len(members[r])):
+            c = members[r][0] + (rot + i) % len(members[r])
+            if eligible[c]:
+                running += charge[c]
+                rail_ok[c] = running <= rail_room[r] and (first
+                                                          or not lift[c])
+                first = False
+    accepted = [False] * num_cores
+    running = 0
+    for i in range(num_cores):
+        c = (rot + i) % num_cores
+        if rail_ok[c]:
+            running += charge[c]
+            accepted[c] = running <= pkg_room
+
+    # New levels, rail voltages and prices
+    lifted = [any(accepted[c] and lift[c] for c in members[r])
+              for r in range(num_rails)]
+    new_price = [up_price[c] if accepted[c]
+                 else volt_price[c] if lifted[rail[c]] else start[c]
+                 for c in range(num_cores)]
+    for c in range(num_cores):
+        level[c] += accepted[c]
+    for r in range(num_rails):
+        rail_level[r] += lifted[r]
+    return new_price, start
+
+
+def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
+             thermal_budget, rot=0):
+    """One equal-share allocation, to the bit.
+
+    Budgets are in 2^-16 W and temperatures in 0.25 C codes, and core c
+    sits on rail c // 8.
+
+    activity:  a[c] from ``activity_per_clock``
+    temp:      temperature per core latched at budget.valid
+    caps:      (thermal, droop, idle) caps per core
+    opstate:   dict with ``ceiling``, ``core_fault`` per core and
+               ``rail_fault`` per rail
+    Returns a dict with ``level``, ``budget``, ``reason`` per core and the
+    floored and saturated flags.
+    """
+    num_cores = len(activity)
+    num_rails = len(rail_budget)
+    rail = [c // CORES_PER_RAIL for c in range(num_cores)]
+    members = [[c for c in range(num_cores) if rail[c] == r]
+               for r in range(num_rails)]
+    pricer = Pricer(cfg)
+
+    def price(core, level, rail_level):
+        return pricer.price(activity[core], temp[core], level, rail_level)
+
+    # Limits of each core
+    ceiling = [min(cfg.sw_ceiling[c], caps[0][c], caps[1][c], caps[2][c])
+               for c in range(num_cores)]
+    floor = [min(cfg.sw_floor[c], ceiling[c]) for c in range(num_cores)]
+    tracked = [opstate["ceiling"][c]
+               if opstate["core_fault"][c] or opstate["rail_fault"][rail[c]]
+               else 0 for c in range(num_cores)]
+    keep = [max(max(floor[c], tracked[c]) for c in members[r])
+            for r in range(num_rails)]
+    active = [ceiling[c] > floor[c] for c in range(num_cores)]
+
+    # Floor prices and budgets
+    floor_price = [price(c, floor[c], keep[rail[c]]) for c in range(num_cores)]
+    floor_sum = sum(floor_price)
+    rail_floor = [sum(floor_price[c] for c in members[r])
+                  for r in range(num_rails)]
+    count = sum(active)
+    rail_count = [sum(active[c] for c in members[r]) for r in range(num_rails)]
+    core_shift = num_cores.bit_length() - 1
+    limits = []
+    budget = []
+    for c in range(num_cores):
+        r = rail[c]
+        if floor_sum <= grant:
+            pkg = floor_price[c] + (share(grant - floor_sum, count)
+                                    if active[c] else 0)
+        else:
+            pkg = min(floor_price[c], grant >> core_shift)
+        if rail_floor[r] <= rail_budget[r]:
+            rl = floor_price[c] + (share(rail_budget[r] - rail_floor[r],
+                                         rail_count[r]) if active[c] else 0)
+        else:
+            rl = min(floor_price[c], rail_budget[r] >> 3)
+        pkg = sat(pkg)
+        rl = sat(rl)
+        limits.append((thermal_budget[c], rl, pkg))
+        budget.append(min(pkg, rl, thermal_budget[c]))
+
+    # Levels at own voltage, then at the rail's planned voltage
+    own = [search(floor[c], ceiling[c], budget[c],
+                  lambda lvl, c=c: price(c, lvl, max(lvl, keep[rail[c]])))
+           for c in range(num_cores)]
+    rail_level = [max([keep[r]] + [own[c] for c in members[r]])
+                  for r in range(num_rails)]
+    level = []
+    for c in range(num_cores):
+        k = rail_level[rail[c]]
+        level.append(search(floor[c], min(ceiling[c], k), budget[c],
+                            lambda value, c=c, k=k: price(c, value, k)))
+
+    # Fill rounds, each raising a core by at most one level
+    first_price = None
+    final_price = None
+    for _ in range(FILL_ROUNDS):
+        final_price, first = fill_round(
+            level, rail_level, ceiling, thermal_budget, grant, rail_budget,
+            members, rail, price, rot)
+        if first_price is None:
+            first_price = first
+
+    # Budgets out, with the output guard
+    spend = [min(final_price[c],
+                 sat(budget[c] + max(final_price[c] - first_price[c], 0)),
+                 thermal_budget[c]) for c in range(num_cores)]
+    fallback = [min(thermal_budget[c], grant >> core_shift,
+                    rail_budget[rail[c]] >> 3) for c in range(num_cores)]
+    pkg_fits = sum(spend) <= grant
+    rail_fits = [sum(spend[c] for c in members[r]) <= rail_budget[r]
+                 for r in range(num_rails)]
+    out_budget = [spend[c] if pkg_fits and rail_fits[rail[c]]
+                  else min(spend[c], fallback[c]) for c in range(num_cores)]
+
+    # Reasons and flags
+    reason = []
+    for c in range(num_cores):
+        if level[c] == ceiling[c]:
+            reason.append(LIMIT_NONE)
+        elif level[c] == floor[c] and final_price[c] > budget[c]:
+            reason.append(LIMIT_FLOOR)
+        else:
+            therm, rl, pkg = limits[c]
+            smallest = min(therm, rl, pkg)
+            if therm == smallest:
+                reason.append(LIMIT_THERMAL)
+            elif rl == smallest:
+                reason.append(LIMIT_RAIL)
+            else:
+                reason.append(LIMIT_PACKAGE)
+    at_top = [level[c] == ceiling[c] for c in range(num_cores)]
+    return {
+        "level": level,
+        "budget": out_budget,
+        "reason": reason,
+        "pkg_floored": floor_sum > grant,
+        "rail_floored": [rail_floor[r] > rail_budget[r]
+                         for r in range(num_rails)],
+        "thermal_floored": [floor_price[c] > thermal_budget[c]
+                            for c in range(num_cores)],
+        "pkg_saturated": all(at_top) and sum(final_price) <= grant,
+        "rail_saturated": [all(at_top[c] for c in members[r])
+                           and sum(final_price[c] for c in members[r])
+                           <= rail_budget[r] for r in range(num_rails)],
+        "thermal_saturated": [at_top[c] and final_price[c]
+                              <= thermal_budget[c]
+                              for c in range(num_cores)],
+    }
+
+
+# Invariants
+
+
+def check_budgets(grant, rail_budget, thermal_budget, budget):
+    """Budgets fit the grant, every rail budget and every thermal budget."""
+    faults = []
+    total = sum(budget)
+    if total > grant:
+        faults.append(f"budgets sum to {total} above the grant {grant}")
+    for r, limit in enumerate(rail_budget):
+        part = sum(budget[r * CORES_PER_RAIL:(r + 1) * CORES_PER_RAIL])
+        if part > limit:
+            faults.append(f"rail {r} budgets sum to {part} above {limit}")
+    for c, (value, limit) in enumerate(zip(budget, thermal_budget)):
+        if limit is not None and value > limit:
+            faults.append(f"core {c} budget {value} above its thermal "
+                          f"budget {limit}")
+    return faults
+
+
+def check_levels(level, floor, caps):
+    """Levels within floors and caps, where caps win over floors."""
+    faults = []
+    for c, lvl in enumerate(level):
+        cap = min(cap_list[c] for cap_list in caps)
+        low = min(floor[c], cap)
+        if not low <= lvl <= cap:
+            faults.append(f"core {c} at level {lvl} outside {low}..{cap}")
+    return faults
+
+
+def slew_wait(distance, slew_step, settle):
+    """Shortest slew wait of a regulator step of ``distance`` codes."""
+    step = max(slew_step, 1)
+    return -(-distance * SLEW_UNIT // step) + settle
+
+
+def check_sequence(events, op_vmin, num_cores, slew_step, settle):
+    """Order of regulator and clock steps in an event trace.
+
+    ``events`` are (cycle, kind, index, value) tuples in time order, with
+    kind one of ``vreq`` (rail, code), ``vack`` (rail), ``creq`` (core,
+    level), ``cack`` (core) and ``reset``. A frequency raise must find its
+    rail at or above the level's minimum voltage, with the slew wait of the
+    last voltage step over. A voltage decrease must find every core of the
+    rail acknowledged at or below a level the new code serves.
+    """
+    num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
+    faults = []
+    rail_code = [None] * num_rails
+    rail_before = [0] * num_rails
+    rail_pending = [None] * num_rails
+    rail_ready_at = [0] * num_rails
+    core_level = [TOP_LEVEL] * num_cores
+    core_pending = [None] * num_cores
+    for cycle, kind, index, value in events:
+        if kind == "reset":
+            rail_code = [None] * num_rails
+            rail_before = [0] * num_rails
+            rail_pending = [None] * num_rails
+            core_level = [TOP_LEVEL] * num_cores
+            core_pending = [None] * num_cores
+        elif kind == "vreq":
+            rail_pending[index] = value
+            members = range(index * CORES_PER_RAIL,
+                            min((index + 1) * CORES_PER_RAIL, num_cores))
+            if rail_code[index] is not None and value < rail_code[index]:
+                for c in members:
+                    need = core_level[c]
+                    if core_pending[c] is not None:
+                        need = max(need, core_pending[c])
+                    if op_vmin[need] > value:
+                        faults.append(f"cycle {cycle}: rail {index} lowered "
+                                      f"to {value} with core {c} at level "
+                                      f"{need}")
+        elif kind == "vack" and rail_pending[index] is not None:
+            old = rail_code[index] if rail_code[index] is not None else 0
+            new = rail_pending[index]
+            rail_before[index] = min(old, new)
+            rail_ready_at[index] = cycle + slew_wait(abs(new - old),
+                                                     slew_step, settle)
+            rail_code[index] = new
+            rail_pending[index] = None
+        elif kind == "creq":
+            rail = index // CORES_PER_RAIL
+            if value > core_level[index]:
+                if rail_code[rail] is None:
+                    served = 0
+                elif cycle < rail_ready_at[rail]:
+                    served = rail_before[rail]
+                else:
+                    served = rail_code[rail]
+                if op_vmin[value] > served:
+                    faults.append(f"cycle {cycle}: core {index} raised to "
+                                  f"level {value} while rail {rail} is only "
+                                  f"sure of code {served}")
+            core_pending[index] = value
+        elif kind == "cack" and core_pending[index] is not None:
+            core_level[index] = core_pending[index]
+            core_pending[index] = None
+    return faults

@@ -1,0 +1,11 @@
+// Top-level testbench, large build
+-f rtl/msk_pmu_large.f
++incdir+dv/top
+dv/top/msk_tb_pkg.sv
+dv/top/msk_tb_apb.sv
+dv/top/msk_tb_vreg.sv
+dv/top/msk_tb_clkgen.sv
+dv/top/msk_tb_cores.sv
+dv/top/msk_tb_plant.sv
+dv/top/msk_tb_checks.sv
+dv/top/msk_tb.sv
