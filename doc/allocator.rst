@@ -150,8 +150,6 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
 2. Rail voltage: ``k[r] = max(kf[r], max over the rail of m[c])``.
 3. Rail level: ``l[c]`` is the search with ``hi = min(ce[c], k[r])`` and
    ``price(l) = P(c, l, k[r])``.
-4. Prices: ``p[c] = P(c, l[c], k[r])``, and where ``u[c] = l[c] + 1 <=
-   min(ce[c], k[r])``, ``pu[c] = P(c, u[c], k[r])``.
 
 The search returns the highest fitting level when prices rise with level,
 which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
@@ -161,36 +159,69 @@ the other cores of the rail are then priced at that voltage.
 Fill pass
 ~~~~~~~~~
 
-The fill pass spends what the rounding down left. It never lifts a rail's
-voltage. The start index ``rot`` is 0 after reset and advances by one after
-every allocation, modulo ``NUM_CORES``.
+The fill pass spends what the rounding down left. It runs ``FILL_ROUNDS`` = 2
+rounds, and each round raises a core by at most one level. A raise can lift its
+rail's voltage, and it is then charged the voltage step on every core of the
+rail. The levels start at ``L[c] = l[c]`` and the rail voltages at ``K[r] =
+k[r]``. Each round computes:
 
 .. code-block:: none
 
-   el[c]   = u[c] <= min(ce[c], k[r]) and pu[c] <= TB[c]
-   d[c]    = max(pu[c] - p[c], 0)
+   p[c]    = P(c, L[c], K[r])
+   pu[c]   = P(c, L'[c], max(L'[c], K[r])),    L'[c] = min(L[c] + 1, 15)
+   pv[c]   = P(c, L[c], min(K[r] + 1, 15))
+   du[c]   = max(pu[c] - p[c], 0),   dv[c] = max(pv[c] - p[c], 0)
+   V[r]    = sum over the rail of dv
+
+   lift[c] = L[c] == K[r]
+   up[c]   = L[c] < ce[c] and pu[c] <= TB[c]
+   free[r] = some core of the rail has up and not lift
+   vok[r]  = every core of the rail has pv <= TB
+   el[c]   = up[c] and (not lift[c] or (vok[r] and not free[r]))
+   d[c]    = du[c] + V[r] - dv[c]     if lift[c]
+           = du[c]                    otherwise
+
    RR[r]   = RB[r] - sum over the rail of p                 signed
    RP      = G - sum over all cores of p                    signed
+
+The charge ``d[c]`` of a lifting raise is the core's own increase plus the
+voltage step of every other core of its rail. A rail is lifted only when none
+of its cores can be raised below its voltage, and at most one core of the rail
+is raised in that round. The cores are then taken in rotating order. The start
+index ``rot`` is 0 after reset and advances by one after every allocation,
+modulo ``NUM_CORES``. It is the same in every round.
+
+.. code-block:: none
 
    rail order:     the rail's cores j = 8r + ((rot + i) mod 8), i = 0..7
    ra[c]   = el[c] and (sum of d[j] over el cores of the rail up to and including c
                         in rail order) <= RR[r]
+             and, where lift[c], c is the first el core of the rail in rail order
    package order:  c = (rot + i) mod NUM_CORES, i = 0..NUM_CORES-1
    acc[c]  = ra[c] and (sum of d[j] over ra cores up to and including c
                         in package order) <= RP
 
-   level[c] = l[c] + acc[c]
-   pf[c]    = acc[c] ? pu[c] : p[c]
-
 A core is taken only while the running sums still fit, so a raise that does
-not fit stops the run for the cores after it in that order.
+not fit stops the run for the cores after it in that order. The round ends
+with:
+
+.. code-block:: none
+
+   lifted[r] = some core of the rail has acc and lift
+   pn[c]     = pu[c] if acc[c],  else pv[c] if lifted[r],  else p[c]
+   L[c]      = L[c] + acc[c]
+   K[r]      = K[r] + lifted[r]
+
+``pn[c]`` is the price of the core at its new level and rail voltage, so the
+next round's ``p`` equals it. After the last round, ``level[c] = L[c]`` and
+``pf[c] = pn[c]``. ``p0[c]`` is ``p[c]`` of the first round.
 
 Budgets out
 ~~~~~~~~~~~
 
 .. code-block:: none
 
-   w[c]    = min(pf[c], B[c] + (acc[c] ? d[c] : 0), TB[c])      (24-bit saturating add)
+   w[c]    = min(pf[c], B[c] + max(pf[c] - p0[c], 0), TB[c])      (24-bit saturating add)
    fb[c]   = min(TB[c], G >> log2(NUM_CORES), RB[r] >> 3)
    budget[c] = w[c]                 if sum of w <= G and sum of w over the rail <= RB[r]
              = min(w[c], fb[c])     otherwise
@@ -243,14 +274,16 @@ Schedule and latency
 The allocator runs one job at a time: the commit work (``NUM_RAILS`` + 3
 cycles), an allocation, or the predictor. A pending commit is served first,
 then a pending allocation, then the predictor. An allocation therefore uses
-``a`` from the latest commit that arrived before it started, and the predictor
-of a commit runs after any allocation that was already waiting.
+``a`` from the latest commit that arrived before it started. A capping result
+that arrives while the predictor runs stops it, and the predictor starts again
+after the allocation, with the temperatures that the allocation latched.
 
 Prices come from 24 price pipelines (three candidates for each of the eight
 cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
 one rail per cycle. The sums over cores are pipelined adder trees with one
 adder level per cycle, and the fill pass uses pipelined prefix sums, so no
-cycle holds more than one carry-propagate add or one compare-select.
+cycle holds more than one carry-propagate add or one compare-select. A fill
+round is one pricing pass and one selection, 39 cycles at the large build.
 
 The latency from ``budget.valid`` to ``target.valid``, measured in the unit
 testbench, is given below.
@@ -258,8 +291,8 @@ testbench, is given below.
 ===============================================  ===========  ===========
 Case                                             Large build  Small build
 ===============================================  ===========  ===========
-Allocator idle at ``budget.valid``               130 cycles   98 cycles
-Longest seen, commit work or predictor running   156 cycles   110 cycles
+Allocator idle at ``budget.valid``               172 cycles   130 cycles
+Longest seen, commit work or predictor running   183 cycles   135 cycles
 Requirement                                      200 cycles   200 cycles
 ===============================================  ===========  ===========
 
@@ -270,23 +303,47 @@ asserts it.
 Limitations
 -----------
 
-The fill pass raises a core by at most one level and never lifts a rail's
-voltage. When every core of a rail sits at the rail's planned voltage, as with
-equally busy cores, no core can be raised without charging all eight cores a
-voltage step, and up to one voltage step of the rail is left unspent. With
-sixteen equal cores at level 8 and a grant of 32.56 W in the small build, the
-targets are priced 4.5% below the grant.
+Two fill rounds fit the latency budget at the large build, so a core gains at
+most two levels from the fill pass. With equally busy cores, the first round
+lifts one core per rail and the second raises the other cores of a lifted rail
+to the new voltage, while the package and rail budgets allow it.
 
-Budgets are shared equally and the share of a core at its ceiling is not passed
-on to other cores beyond the one-level fill pass. When a few busy cores share
-rails with many idle ones, much of the grant can stay unspent, and the capping
-loop sees the lower power and raises the grant in later periods.
+A lifting raise is accepted only where its whole charge fits, so the last
+voltage step of a rail can stay unspent. With sixteen equal cores at level 8
+and a grant of 32.56 W in the small build, a lift of one rail costs about 3.5%
+of the package. A final pass that takes one lift above the grant and then
+lowers other cores, within their floors, until every budget holds again could
+come nearer the grant. It needs at least one more pricing pass and selection
+(about 40 cycles), which does not fit the 200 cycles at the large build, so it
+is not built.
+
+Budgets are shared equally, and the share of a core at its ceiling or at its
+thermal budget is passed on only through the fill rounds, one level per round.
+When a few busy cores share rails with many idle ones, much of the grant can
+stay unspent, and the capping loop sees the lower power and raises the grant in
+later periods. In the unit case with one busy core per rail, the busy cores
+stop at their thermal budgets of 3.5 W. Without thermal budgets, each of them
+would need about twelve more levels, and so twelve rounds, to spend the grant.
 
 A core that sets its rail's voltage keeps it, even where a lower voltage would
 let more of the rail's cores run faster. A core left at its floor on such a
 rail can then be priced above its budget. Its reason is ``LIMIT_FLOOR``, but no
 floored flag is raised, because the flags compare floor prices at the rail's
 floor voltage.
+
+Spending of the grant
+---------------------
+
+The table gives the sum of the final prices ``pf`` against the grant in three
+of the unit cases, from the reference model.
+
+===============================================  ======================  ======================
+Case                                             Large build             Small build
+===============================================  ======================  ======================
+Equal activity, grant 2 W per core               127.98 W of 128 W       31.85 W of 32 W
+One busy core per rail, thermal budget 3.5 W     55.45 W of 128 W        13.81 W of 32 W
+Equal cores at level 8, grant 2.035 W per core   130.24 W of 130.24 W    32.45 W of 32.56 W
+===============================================  ======================  ======================
 
 Verification
 ------------
@@ -303,7 +360,8 @@ builds pass bit-exactly.
 The bound checker asserts on every ``target.valid`` that the budgets fit the
 grant, every rail budget and every thermal budget, that every level lies
 between its effective floor and ceiling, and that the latency stays within 200
-cycles.
+cycles. It also asserts after every fill round that a rail whose voltage was
+lifted has no other raise in that round.
 
 The budget rules are also stated for the output guard on its own, with
 unconstrained proposed budgets and limits, in ``dv/formal/alloc_budget.sby``

@@ -1,4 +1,4 @@
-// Fill pass in rotating order
+// Fill round selection in rotating order
 
 module msk_alloc_fill
   import msk_pkg::*;
@@ -6,11 +6,14 @@ module msk_alloc_fill
     parameter int unsigned NUM_CORES = 64,
     parameter int unsigned NUM_RAILS = 8,
     localparam int unsigned CORE_W = $clog2(NUM_CORES),
-    localparam int unsigned SLACK_W = BUDGET_W + 1
+    localparam int unsigned LOCAL_W = $clog2(NUM_CORES / NUM_RAILS),
+    localparam int unsigned SLACK_W = BUDGET_W + 1,
+    localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1
 ) (
     input logic clk,
     input logic [NUM_CORES-1:0] in_eligible,
-    input power_t in_delta[NUM_CORES],
+    input logic [NUM_CORES-1:0] in_lift,
+    input logic [DELTA_W-1:0] in_delta[NUM_CORES],
     input logic signed [SLACK_W-1:0] in_rail_slack[NUM_RAILS],
     input logic signed [SLACK_W-1:0] in_pkg_slack,
     input logic [CORE_W-1:0] in_rot,
@@ -18,70 +21,90 @@ module msk_alloc_fill
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
-  localparam int unsigned LOCAL_W = $clog2(PER_RAIL);
-  localparam int unsigned SUM_W = BUDGET_W;
-  localparam int unsigned LATENCY = 4 + LOCAL_W + CORE_W;
+  localparam int unsigned RAIL_W = DELTA_W + LOCAL_W;
+  localparam int unsigned SUM_W = DELTA_W + CORE_W;
+  localparam int unsigned LIFTS_W = LOCAL_W + 1;
+  localparam int unsigned PKG_IN = LOCAL_W + 1;
+  localparam int unsigned PKG_OUT = PKG_IN + 1 + CORE_W;
 
-  // Inputs carried down the pipeline
-  logic [CORE_W-1:0] rot_q[LATENCY];
-  power_t delta_q[LATENCY][NUM_CORES];
-  logic signed [SLACK_W-1:0] rail_slack_q[LATENCY][NUM_RAILS];
-  logic signed [SLACK_W-1:0] pkg_slack_q[LATENCY];
+  // Carry each input only as far as its last use
+  logic [CORE_W-1:0] rot_q[PKG_OUT+1];
+  logic [DELTA_W-1:0] delta_q[PKG_IN+1][NUM_CORES];
+  logic signed [SLACK_W-1:0] rail_slack_q[LOCAL_W+1][NUM_RAILS];
+  logic signed [SLACK_W-1:0] pkg_slack_q[PKG_OUT+1];
 
   always_ff @(posedge clk) begin
     rot_q[0] <= in_rot;
     delta_q[0] <= in_delta;
     rail_slack_q[0] <= in_rail_slack;
     pkg_slack_q[0] <= in_pkg_slack;
-    for (int s = 1; s < LATENCY; s++) begin
+    for (int s = 1; s <= PKG_OUT; s++) begin
       rot_q[s] <= rot_q[s-1];
-      delta_q[s] <= delta_q[s-1];
-      rail_slack_q[s] <= rail_slack_q[s-1];
       pkg_slack_q[s] <= pkg_slack_q[s-1];
     end
+    for (int s = 1; s <= PKG_IN; s++) delta_q[s] <= delta_q[s-1];
+    for (int s = 1; s <= LOCAL_W; s++) rail_slack_q[s] <= rail_slack_q[s-1];
   end
 
   // Rotate each rail's cores
-  logic [SUM_W-1:0] rail_sum[LOCAL_W+1][NUM_RAILS][PER_RAIL];
+  logic [RAIL_W-1:0] rail_sum[LOCAL_W+1][NUM_RAILS][PER_RAIL];
+  logic [LIFTS_W-1:0] rail_lifts[LOCAL_W+1][NUM_RAILS][PER_RAIL];
   logic rail_el[LOCAL_W+1][NUM_RAILS][PER_RAIL];
+  logic rail_lift[LOCAL_W+1][NUM_RAILS][PER_RAIL];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       for (int i = 0; i < PER_RAIL; i++) begin
         automatic logic [LOCAL_W-1:0] j = LOCAL_W'(in_rot) + LOCAL_W'(i);
-        rail_el[0][r][i] <= in_eligible[r*PER_RAIL+int'(j)];
-        rail_sum[0][r][i] <= in_eligible[r*PER_RAIL+int'(j)] ?
-            SUM_W'(in_delta[r*PER_RAIL+int'(j)]) : '0;
+        automatic logic [ CORE_W-1:0] c = CORE_W'(r * PER_RAIL + int'(j));
+        rail_el[0][r][i] <= in_eligible[c];
+        rail_lift[0][r][i] <= in_lift[c];
+        rail_sum[0][r][i] <= in_eligible[c] ? RAIL_W'(in_delta[c]) : '0;
+        rail_lifts[0][r][i] <= LIFTS_W'(in_eligible[c] && in_lift[c]);
       end
     end
   end
 
-  // Prefix sums within each rail
+  // Add up the charges and lifts within each rail
   for (genvar lv = 0; lv < LOCAL_W; lv++) begin : g_rail_prefix
     always_ff @(posedge clk) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
         for (int i = 0; i < PER_RAIL; i++) begin
-          rail_el[lv+1][r][i] <= rail_el[lv][r][i];
+          rail_el[lv+1][r][i]   <= rail_el[lv][r][i];
+          rail_lift[lv+1][r][i] <= rail_lift[lv][r][i];
           if (i >= (1 << lv)) begin
-            rail_sum[lv+1][r][i] <= rail_sum[lv][r][i] + rail_sum[lv][r][i-(1<<lv)];
+            rail_sum[lv+1][r][i]   <= rail_sum[lv][r][i] + rail_sum[lv][r][i-(1<<lv)];
+            rail_lifts[lv+1][r][i] <= rail_lifts[lv][r][i] + rail_lifts[lv][r][i-(1<<lv)];
           end else begin
-            rail_sum[lv+1][r][i] <= rail_sum[lv][r][i];
+            rail_sum[lv+1][r][i]   <= rail_sum[lv][r][i];
+            rail_lifts[lv+1][r][i] <= rail_lifts[lv][r][i];
           end
         end
       end
     end
   end
 
-  // Take the run that fits each rail
+  // Take the run that fits each rail, and only its first lift
   logic [NUM_CORES-1:0] rail_accept;
+  logic [RAIL_W:0] rail_run[NUM_RAILS][PER_RAIL];
+  logic signed [RAIL_W:0] rail_limit[NUM_RAILS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_limit[r] = (RAIL_W + 1)'(rail_slack_q[LOCAL_W][r]);
+      for (int i = 0; i < PER_RAIL; i++) rail_run[r][i] = {1'b0, rail_sum[LOCAL_W][r][i]};
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       for (int i = 0; i < PER_RAIL; i++) begin
         automatic logic [LOCAL_W-1:0] j = LOCAL_W'(rot_q[LOCAL_W]) + LOCAL_W'(i);
-        rail_accept[r*PER_RAIL+int'(j)] <= rail_el[LOCAL_W][r][i] && ($signed(
-            {1'b0, rail_sum[LOCAL_W][r][i]}
-        ) <= rail_slack_q[LOCAL_W][r]);
+        automatic logic fits;
+        automatic logic first;
+        fits  = $signed(rail_run[r][i]) <= rail_limit[r];
+        first = !rail_lift[LOCAL_W][r][i] || (rail_lifts[LOCAL_W][r][i] == LIFTS_W'(1));
+        rail_accept[r*PER_RAIL+int'(j)] <= rail_el[LOCAL_W][r][i] && fits && first;
       end
     end
   end
@@ -89,7 +112,6 @@ module msk_alloc_fill
   // Rotate the package order
   logic [SUM_W-1:0] pkg_sum[CORE_W+1][NUM_CORES];
   logic pkg_el[CORE_W+1][NUM_CORES];
-  localparam int unsigned PKG_IN = LOCAL_W + 1;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CORES; i++) begin
@@ -114,14 +136,13 @@ module msk_alloc_fill
   end
 
   // Take the run that fits the package
-  localparam int unsigned PKG_OUT = PKG_IN + 1 + CORE_W;
+  logic signed [SUM_W:0] pkg_limit;
+  assign pkg_limit = (SUM_W + 1)'(pkg_slack_q[PKG_OUT]);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CORES; i++) begin
       automatic logic [CORE_W-1:0] c = rot_q[PKG_OUT] + CORE_W'(i);
-      accept[c] <= pkg_el[CORE_W][i] && ($signed(
-          {1'b0, pkg_sum[CORE_W][i]}
-      ) <= pkg_slack_q[PKG_OUT]);
+      accept[c] <= pkg_el[CORE_W][i] && ($signed({1'b0, pkg_sum[CORE_W][i]}) <= pkg_limit);
     end
   end
 

@@ -19,7 +19,10 @@ module msk_budget_allocator_chk
     input budget_t rail_budget_l[NUM_RAILS],
     input power_t thermal_l[NUM_CORES],
     input level_t floor_l[NUM_CORES],
-    input level_t ceil_l[NUM_CORES]
+    input level_t ceil_l[NUM_CORES],
+    input logic fill_valid,
+    input logic [NUM_CORES-1:0] fill_accept,
+    input logic [NUM_CORES-1:0] fill_lift
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -43,6 +46,16 @@ module msk_budget_allocator_chk
         rail_total = rail_total + (BUDGET_W + 8)'(tgt_budget[r*PER_RAIL+j]);
       end
       rail_fits[r] = rail_total <= (BUDGET_W + 8)'(rail_budget_l[r]);
+    end
+  end
+
+  // Check that a lift is the only raise of its rail
+  logic [NUM_RAILS-1:0] lift_alone;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic logic [PER_RAIL-1:0] taken = fill_accept[r*PER_RAIL+:PER_RAIL];
+      lift_alone[r] = !(|(taken & fill_lift[r*PER_RAIL+:PER_RAIL])) || $onehot(taken);
     end
   end
 
@@ -80,6 +93,9 @@ module msk_budget_allocator_chk
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) tgt_valid |-> &level_fits);
 
+  a_lift_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> &lift_alone);
+
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !alloc_busy);
 
@@ -104,5 +120,8 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .rail_budget_l(rail_budget_l),
     .thermal_l(thermal_l),
     .floor_l(floor_l),
-    .ceil_l(ceil_l)
+    .ceil_l(ceil_l),
+    .fill_valid(fill_valid),
+    .fill_accept(fill_accept),
+    .fill_lift(fill_lift)
 );

@@ -13,6 +13,8 @@ POWER_MAX = (1 << 24) - 1
 RAIL_CURRENT_MAX = (1 << 27) - 1
 LIMIT_NONE, LIMIT_PACKAGE, LIMIT_RAIL, LIMIT_THERMAL, LIMIT_FLOOR = range(5)
 
+FILL_ROUNDS = 2
+
 BUILDS = {"large": (64, 8), "small": (16, 2)}
 
 
@@ -76,6 +78,60 @@ def search(start, high, fits, stride_list=(4, 1)):
                 best = cand
         lo = best
     return lo
+
+
+def fill_round(level, klevel, ceil, thermal, rail_budget, grant, rot, cores, rails, price):
+    """Run one fill round; return the new and old prices, levels and rail levels."""
+    rail_of = [c // PER_RAIL for c in range(cores)]
+    top = LEVELS - 1
+    p = [price(c, level[c], klevel[rail_of[c]]) for c in range(cores)]
+    pu = []
+    pv = []
+    for c in range(cores):
+        k = klevel[rail_of[c]]
+        raised = min(level[c] + 1, top)
+        pu.append(price(c, raised, max(raised, k)))
+        pv.append(price(c, level[c], min(k + 1, top)))
+    du = [max(pu[c] - p[c], 0) for c in range(cores)]
+    dv = [max(pv[c] - p[c], 0) for c in range(cores)]
+    lift_cost = [sum(dv[r * PER_RAIL:(r + 1) * PER_RAIL]) for r in range(rails)]
+    lift = [level[c] == klevel[rail_of[c]] for c in range(cores)]
+    up = [level[c] < ceil[c] and pu[c] <= thermal[c] for c in range(cores)]
+    free = [any(up[c] and not lift[c] for c in range(r * PER_RAIL, (r + 1) * PER_RAIL))
+            for r in range(rails)]
+    volt_ok = [all(pv[c] <= thermal[c] for c in range(r * PER_RAIL, (r + 1) * PER_RAIL))
+               for r in range(rails)]
+    eligible = [up[c] and (not lift[c] or (volt_ok[rail_of[c]] and not free[rail_of[c]]))
+                for c in range(cores)]
+    delta = [du[c] + lift_cost[rail_of[c]] - dv[c] if lift[c] else du[c] for c in range(cores)]
+    rail_slack = [rail_budget[r] - sum(p[r * PER_RAIL:(r + 1) * PER_RAIL]) for r in range(rails)]
+    pkg_slack = grant - sum(p)
+
+    rail_ok = [False] * cores
+    for r in range(rails):
+        run = 0
+        lifts = 0
+        for i in range(PER_RAIL):
+            c = r * PER_RAIL + (rot + i) % PER_RAIL
+            if eligible[c]:
+                run += delta[c]
+                lifts += int(lift[c])
+                rail_ok[c] = run <= rail_slack[r] and (not lift[c] or lifts == 1)
+    accept = [False] * cores
+    run = 0
+    for i in range(cores):
+        c = (rot + i) % cores
+        if rail_ok[c]:
+            run += delta[c]
+            accept[c] = run <= pkg_slack
+
+    lifted = [any(accept[c] and lift[c] for c in range(r * PER_RAIL, (r + 1) * PER_RAIL))
+              for r in range(rails)]
+    new_price = [pu[c] if accept[c] else pv[c] if lifted[rail_of[c]] else p[c]
+                 for c in range(cores)]
+    new_level = [level[c] + int(accept[c]) for c in range(cores)]
+    new_klevel = [klevel[r] + int(lifted[r]) for r in range(rails)]
+    return new_price, p, new_level, new_klevel
 
 
 def allocate(case, tables, temps, rot, cores, rails):
@@ -143,36 +199,19 @@ def allocate(case, tables, temps, rot, cores, rails):
     level = [search(floor[c], min(ceil[c], krail[rail_of[c]]),
                     lambda l, c=c: price(c, l, krail[rail_of[c]]) <= budget[c])
              for c in range(cores)]
-    p = [price(c, level[c], krail[rail_of[c]]) for c in range(cores)]
-    pu = [price(c, min(level[c] + 1, 15), krail[rail_of[c]]) for c in range(cores)]
 
-    # Fill pass
-    eligible = [level[c] < min(ceil[c], krail[rail_of[c]]) and pu[c] <= thermal[c]
-                for c in range(cores)]
-    delta = [max(pu[c] - p[c], 0) for c in range(cores)]
-    rail_slack = [rail_budget[r] - sum(p[r * PER_RAIL:(r + 1) * PER_RAIL]) for r in range(rails)]
-    pkg_slack = grant - sum(p)
-    rail_ok = [False] * cores
-    for r in range(rails):
-        run = 0
-        for i in range(PER_RAIL):
-            c = r * PER_RAIL + (rot + i) % PER_RAIL
-            if eligible[c]:
-                run += delta[c]
-                rail_ok[c] = run <= rail_slack[r]
-    accept = [False] * cores
-    run = 0
-    for i in range(cores):
-        c = (rot + i) % cores
-        if rail_ok[c]:
-            run += delta[c]
-            accept[c] = run <= pkg_slack
-
-    final_level = [level[c] + int(accept[c]) for c in range(cores)]
-    pf = [pu[c] if accept[c] else p[c] for c in range(cores)]
+    # Fill rounds
+    klevel = list(krail)
+    start_price = None
+    for _ in range(FILL_ROUNDS):
+        pf, old_price, level, klevel = fill_round(level, klevel, ceil, thermal, rail_budget,
+                                                  grant, rot, cores, rails, price)
+        if start_price is None:
+            start_price = old_price
+    final_level = level
 
     # Budgets through the guard
-    w = [min(pf[c], min(budget[c] + (delta[c] if accept[c] else 0), POWER_MAX), thermal[c])
+    w = [min(pf[c], min(budget[c] + max(pf[c] - start_price[c], 0), POWER_MAX), thermal[c])
          for c in range(cores)]
     fallback = [min(thermal[c], grant >> log_cores, rail_budget[rail_of[c]] >> 3)
                 for c in range(cores)]

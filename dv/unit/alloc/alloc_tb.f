@@ -11,7 +11,12 @@ rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
 rtl/alloc/msk_alloc_pricer.sv
 rtl/alloc/msk_alloc_railsum.sv
+rtl/alloc/msk_alloc_inputs.sv
 rtl/alloc/msk_alloc_fill.sv
+rtl/alloc/msk_alloc_round.sv
+rtl/alloc/msk_alloc_limits.sv
+rtl/alloc/msk_alloc_flags.sv
+rtl/alloc/msk_alloc_predictor.sv
 rtl/alloc/msk_alloc_guard.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/checkers/msk_budget_allocator_chk.sv

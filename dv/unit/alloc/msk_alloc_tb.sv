@@ -76,7 +76,9 @@ module msk_alloc_tb
   int stim_fd;
   int exp_fd;
 
+  // Keep the reader out of line, it is called from every unrolled loop
   function automatic longint read_value(int fd);
+    /*verilator no_inline_task*/
     longint value;
     if ($fscanf(fd, "%d", value) != 1) begin
       $display("TEST FAILED: short read from a case file");

@@ -1,0 +1,107 @@
+// Allocator final levels, reasons and flags
+
+module msk_alloc_flags
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    localparam int unsigned LOCAL_W = $clog2(NUM_CORES / NUM_RAILS),
+    localparam int unsigned CORE_W = $clog2(NUM_CORES),
+    localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W,
+    localparam int unsigned PKG_SUM_W = POWER_W + CORE_W
+) (
+    input logic clk,
+    input logic sat_capture,
+    input level_t level[NUM_CORES],
+    input logic [NUM_CORES-1:0] accept,
+    input logic [NUM_CORES-1:0] lift,
+    input power_t price[NUM_CORES],
+    input power_t price_up[NUM_CORES],
+    input power_t price_volt[NUM_CORES],
+    input power_t start_price[NUM_CORES],
+    input power_t core_budget[NUM_CORES],
+    input limit_e binding[NUM_CORES],
+    input level_t ceil_level[NUM_CORES],
+    input level_t floor_level[NUM_CORES],
+    input power_t thermal[NUM_CORES],
+    input budget_t grant,
+    input budget_t rail_budget[NUM_RAILS],
+    input logic [PKG_SUM_W-1:0] final_total,
+    input logic [RAIL_SUM_W-1:0] final_rail[NUM_RAILS],
+    output level_t final_level[NUM_CORES],
+    output power_t final_price[NUM_CORES],
+    output power_t proposed[NUM_CORES],
+    output limit_e final_reason[NUM_CORES],
+    output logic pkg_saturated,
+    output logic [NUM_RAILS-1:0] rail_saturated,
+    output logic [NUM_CORES-1:0] thermal_saturated
+);
+
+  localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
+
+  function automatic power_t sat_power(logic [BUDGET_W:0] value);
+    return (value > (BUDGET_W + 1)'({POWER_W{1'b1}})) ? {POWER_W{1'b1}} : value[POWER_W-1:0];
+  endfunction
+
+  // Find the rails lifted by the last round
+  logic [NUM_RAILS-1:0] lifted;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      lifted[r] = |(accept[r*PER_RAIL+:PER_RAIL] & lift[r*PER_RAIL+:PER_RAIL]);
+    end
+  end
+
+  // Take the final levels and prices
+  power_t rise[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      automatic power_t now = price[c];
+      if (accept[c]) now = price_up[c];
+      else if (lifted[c/PER_RAIL]) now = price_volt[c];
+      final_level[c] <= level[c] + level_t'(accept[c]);
+      final_price[c] <= now;
+      rise[c] <= (now > start_price[c]) ? now - start_price[c] : '0;
+    end
+  end
+
+  // Raise each budget by its price rise, then clip to the price
+  power_t raised[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      raised[c]   <= sat_power((BUDGET_W + 1)'(core_budget[c]) + (BUDGET_W + 1)'(rise[c]));
+      proposed[c] <= (final_price[c] < raised[c]) ? final_price[c] : raised[c];
+    end
+  end
+
+  // Give each core its reason
+  logic [NUM_CORES-1:0] at_ceiling;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      at_ceiling[c] <= final_level[c] == ceil_level[c];
+      thermal_saturated[c] <= (final_level[c] == ceil_level[c]) && (final_price[c] <= thermal[c]);
+      if (final_level[c] == ceil_level[c]) begin
+        final_reason[c] <= LIMIT_NONE;
+      end else if (final_level[c] == floor_level[c] && final_price[c] > core_budget[c]) begin
+        final_reason[c] <= LIMIT_FLOOR;
+      end else begin
+        final_reason[c] <= binding[c];
+      end
+    end
+  end
+
+  // Check saturation against the final prices
+  always_ff @(posedge clk) begin
+    if (sat_capture) begin
+      pkg_saturated <= (&at_ceiling) && (BUDGET_W'(final_total) <= grant);
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_saturated[r] <= (&at_ceiling[r*PER_RAIL+:PER_RAIL]) &&
+            (BUDGET_W'(final_rail[r]) <= rail_budget[r]);
+      end
+    end
+  end
+
+endmodule

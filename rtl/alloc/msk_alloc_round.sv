@@ -1,0 +1,116 @@
+// Allocator fill round charges
+
+module msk_alloc_round
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    localparam int unsigned LOCAL_W = $clog2(NUM_CORES / NUM_RAILS),
+    localparam int unsigned CORE_W = $clog2(NUM_CORES),
+    localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W,
+    localparam int unsigned PKG_SUM_W = POWER_W + CORE_W
+) (
+    input logic clk,
+    input logic capture,
+    input level_t level[NUM_CORES],
+    input level_t ceil_level[NUM_CORES],
+    input level_t rail_level[NUM_RAILS],
+    input power_t price[NUM_CORES],
+    input power_t price_up[NUM_CORES],
+    input power_t price_volt[NUM_CORES],
+    input power_t thermal[NUM_CORES],
+    input budget_t grant,
+    input budget_t rail_budget[NUM_RAILS],
+    input logic [PKG_SUM_W-1:0] price_total,
+    input logic [RAIL_SUM_W-1:0] price_rail[NUM_RAILS],
+    input logic [RAIL_SUM_W-1:0] step_rail[NUM_RAILS],
+    input logic [CORE_W-1:0] rot,
+    output power_t rise_volt[NUM_CORES],
+    output logic [NUM_CORES-1:0] accept,
+    output logic [NUM_CORES-1:0] lift,
+    output logic [NUM_RAILS-1:0] lifted
+);
+
+  localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
+  localparam int unsigned SLACK_W = BUDGET_W + 1;
+  localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1;
+
+  // Compare each core's candidates
+  power_t rise_up[NUM_CORES];
+  logic [NUM_CORES-1:0] can_raise;
+  logic [NUM_CORES-1:0] volt_fits;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rise_up[c] <= (price_up[c] > price[c]) ? price_up[c] - price[c] : '0;
+      rise_volt[c] <= (price_volt[c] > price[c]) ? price_volt[c] - price[c] : '0;
+      can_raise[c] <= (level[c] < ceil_level[c]) && (price_up[c] <= thermal[c]);
+      lift[c] <= level[c] >= rail_level[c/PER_RAIL];
+      volt_fits[c] <= price_volt[c] <= thermal[c];
+    end
+  end
+
+  // Lift a rail only where no core can be raised below its voltage
+  logic [NUM_RAILS-1:0] rail_free;
+  logic [NUM_RAILS-1:0] rail_volt_fits;
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_free[r] <= |(can_raise[r*PER_RAIL+:PER_RAIL] & ~lift[r*PER_RAIL+:PER_RAIL]);
+      rail_volt_fits[r] <= &volt_fits[r*PER_RAIL+:PER_RAIL];
+    end
+  end
+
+  // Take the slack and the rail voltage steps once the trees settle
+  logic signed [SLACK_W-1:0] rail_slack[NUM_RAILS];
+  logic signed [SLACK_W-1:0] pkg_slack;
+  logic [RAIL_SUM_W-1:0] lift_cost[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      pkg_slack <= $signed({1'b0, grant}) - $signed(SLACK_W'(price_total));
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_slack[r] <= $signed({1'b0, rail_budget[r]}) - $signed(SLACK_W'(price_rail[r]));
+        lift_cost[r]  <= step_rail[r];
+      end
+    end
+  end
+
+  // Charge a lifting raise with the step of every other core on its rail
+  logic [NUM_CORES-1:0] eligible;
+  logic [DELTA_W-1:0] delta[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (lift[c]) begin
+        delta[c] <= DELTA_W'(rise_up[c]) + DELTA_W'(lift_cost[c/PER_RAIL]) - DELTA_W'(rise_volt[c]);
+        eligible[c] <= can_raise[c] && rail_volt_fits[c/PER_RAIL] && !rail_free[c/PER_RAIL];
+      end else begin
+        delta[c] <= DELTA_W'(rise_up[c]);
+        eligible[c] <= can_raise[c];
+      end
+    end
+  end
+
+  msk_alloc_fill #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_fill (
+      .clk(clk),
+      .in_eligible(eligible),
+      .in_lift(lift),
+      .in_delta(delta),
+      .in_rail_slack(rail_slack),
+      .in_pkg_slack(pkg_slack),
+      .in_rot(rot),
+      .accept(accept)
+  );
+
+  // Mark the rails whose voltage was lifted
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      lifted[r] = |(accept[r*PER_RAIL+:PER_RAIL] & lift[r*PER_RAIL+:PER_RAIL]);
+    end
+  end
+
+endmodule
