@@ -110,7 +110,7 @@ module msk_alloc_fill
   end
 
   // Rotate the package order
-  logic [SUM_W-1:0] pkg_sum[CORE_W+1][NUM_CORES];
+  logic [SUM_W-1:0] pkg_sum[CORE_W][NUM_CORES];
   logic pkg_el[CORE_W+1][NUM_CORES];
 
   always_ff @(posedge clk) begin
@@ -122,7 +122,7 @@ module msk_alloc_fill
   end
 
   // Prefix sums over the package
-  for (genvar lv = 0; lv < CORE_W; lv++) begin : g_pkg_prefix
+  for (genvar lv = 0; lv < CORE_W - 1; lv++) begin : g_pkg_prefix
     always_ff @(posedge clk) begin
       for (int i = 0; i < NUM_CORES; i++) begin
         pkg_el[lv+1][i] <= pkg_el[lv][i];
@@ -135,14 +135,31 @@ module msk_alloc_fill
     end
   end
 
-  // Take the run that fits the package
-  logic signed [SUM_W:0] pkg_limit;
-  assign pkg_limit = (SUM_W + 1)'(pkg_slack_q[PKG_OUT]);
+  // Test the package limit inside the last prefix level. The limit comes off
+  // the last partial sum in the same carry-save tree, so only the sign needs
+  // a carry chain and the rotation below gets a cycle to itself.
+  localparam int unsigned LAST = CORE_W - 1;
+  localparam int unsigned ROOM_W = SUM_W + 3;
+
+  logic signed [ROOM_W-1:0] pkg_limit;
+  logic [NUM_CORES-1:0] pkg_fits;
+
+  assign pkg_limit = ROOM_W'(pkg_slack_q[PKG_OUT-1]);
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CORES; i++) begin
+      automatic logic signed [ROOM_W-1:0] room = pkg_limit - $signed(ROOM_W'(pkg_sum[LAST][i]));
+      if (i >= (1 << LAST)) room = room - $signed(ROOM_W'(pkg_sum[LAST][i-(1<<LAST)]));
+      pkg_el[CORE_W][i] <= pkg_el[LAST][i];
+      pkg_fits[i] <= !room[ROOM_W-1];
+    end
+  end
+
+  // Take the run that fits the package
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_CORES; i++) begin
       automatic logic [CORE_W-1:0] c = rot_q[PKG_OUT] + CORE_W'(i);
-      accept[c] <= pkg_el[CORE_W][i] && ($signed({1'b0, pkg_sum[CORE_W][i]}) <= pkg_limit);
+      accept[c] <= pkg_el[CORE_W][i] && pkg_fits[i];
     end
   end
 

@@ -30,8 +30,9 @@ module msk_alloc_limits
   localparam int unsigned ACTIVE_W = CORE_W + 1;
   localparam int unsigned RECIP17_W = 18;
   localparam int unsigned SHARE_SHIFT = 17;
-  localparam int unsigned HALF_B = BUDGET_W / 2;
-  localparam int unsigned PART_W = HALF_B + RECIP17_W;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned SLICE_W = BUDGET_W / PARTS;
+  localparam int unsigned PART_W = SLICE_W + RECIP17_W;
 
   typedef logic [RECIP17_W-1:0] recip17_t;
 
@@ -40,10 +41,22 @@ module msk_alloc_limits
     return (n == 0) ? '0 : recip17_t'((1 << SHARE_SHIFT) / n);
   endfunction
 
-  function automatic budget_t share_of(logic [PART_W-1:0] hi, logic [PART_W-1:0] lo);
-    automatic logic [BUDGET_W+RECIP17_W-1:0] full;
-    full = {hi, {HALF_B{1'b0}}} + (BUDGET_W + RECIP17_W)'(lo);
+  typedef logic [PARTS-1:0][PART_W-1:0] parts_t;
+
+  function automatic budget_t share_of(parts_t part);
+    automatic logic [BUDGET_W+RECIP17_W-1:0] full = '0;
+    for (int i = 0; i < PARTS; i++) begin
+      full = full + ((BUDGET_W + RECIP17_W)'(part[i]) << (i * SLICE_W));
+    end
     return BUDGET_W'(full >> SHARE_SHIFT);
+  endfunction
+
+  function automatic parts_t split_product(budget_t value, recip17_t recip);
+    parts_t part;
+    for (int i = 0; i < PARTS; i++) begin
+      part[i] = value[i*SLICE_W+:SLICE_W] * recip;
+    end
+    return part;
   endfunction
 
   function automatic power_t sat_power(logic [BUDGET_W:0] value);
@@ -86,20 +99,17 @@ module msk_alloc_limits
   end
 
   // Split the share products
-  logic [PART_W-1:0] pkg_part_hi, pkg_part_lo;
-  logic [PART_W-1:0] rail_part_hi[NUM_RAILS];
-  logic [PART_W-1:0] rail_part_lo[NUM_RAILS];
+  parts_t  pkg_part;
+  parts_t  rail_part [NUM_RAILS];
   budget_t pkg_share;
   budget_t rail_share[NUM_RAILS];
 
   always_ff @(posedge clk) begin
-    pkg_part_hi <= pkg_rem[BUDGET_W-1:HALF_B] * pkg_recip;
-    pkg_part_lo <= pkg_rem[HALF_B-1:0] * pkg_recip;
-    pkg_share   <= share_of(pkg_part_hi, pkg_part_lo);
+    pkg_part  <= split_product(pkg_rem, pkg_recip);
+    pkg_share <= share_of(pkg_part);
     for (int r = 0; r < NUM_RAILS; r++) begin
-      rail_part_hi[r] <= rail_rem[r][BUDGET_W-1:HALF_B] * rail_recip[r];
-      rail_part_lo[r] <= rail_rem[r][HALF_B-1:0] * rail_recip[r];
-      rail_share[r]   <= share_of(rail_part_hi[r], rail_part_lo[r]);
+      rail_part[r]  <= split_product(rail_rem[r], rail_recip[r]);
+      rail_share[r] <= share_of(rail_part[r]);
     end
   end
 

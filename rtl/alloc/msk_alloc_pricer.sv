@@ -31,49 +31,65 @@ module msk_alloc_pricer
   localparam int unsigned DYN_W = ACTIVITY_W + FS_W - FREQ_FRAC;
   localparam int unsigned LSUM_W = LEAK_W + 2;
 
+  localparam int unsigned TFRAC_LOW_W = 4;
+  localparam int unsigned TFRAC_HIGH_W = LEAK_TFRAC_W - TFRAC_LOW_W;
+
   logic [LATENCY-1:0] valid_q;
   logic [TAG_W-1:0] tag_q[LATENCY];
 
-  // Stage 1: table reads
+  // Stage 1: operands
   activity_t s1_activity;
-  freq_t s1_freq;
-  scale_t s1_scale;
-  logic [LEAK_VFRAC_W-1:0] s1_vfrac;
-  logic [LEAK_TFRAC_W-1:0] s1_tfrac;
-  leak_t s1_l00, s1_l01, s1_l10, s1_l11;
+  temp_t s1_temp;
+  level_t s1_level;
+  level_t s1_vlevel;
 
-  // Stage 2: frequency-scale product, voltage differences
+  // Stage 2: table reads
   activity_t s2_activity;
-  logic [FS_W-1:0] s2_fs;
-  logic signed [LEAK_W:0] s2_d0, s2_d1;
+  freq_t s2_freq;
+  scale_t s2_scale;
   logic [LEAK_VFRAC_W-1:0] s2_vfrac;
   logic [LEAK_TFRAC_W-1:0] s2_tfrac;
-  leak_t s2_l00, s2_l01;
+  leak_t s2_l00, s2_l01, s2_l10, s2_l11;
 
-  // Stage 3: partial products
-  logic [HALF_W+FS_W-1:0] s3_ph, s3_pl;
-  logic signed [LEAK_W+LEAK_VFRAC_W+1:0] s3_m0, s3_m1;
+  // Stage 3: frequency-scale product, voltage differences
+  activity_t s3_activity;
+  logic [FS_W-1:0] s3_fs;
+  logic signed [LEAK_W:0] s3_d0, s3_d1;
+  logic [LEAK_VFRAC_W-1:0] s3_vfrac;
   logic [LEAK_TFRAC_W-1:0] s3_tfrac;
   leak_t s3_l00, s3_l01;
 
-  // Stage 4 to 8
-  logic [DYN_W-1:0] s4_dyn, s5_dyn, s6_dyn, s7_dyn;
-  logic signed [LSUM_W-1:0] s4_la, s4_lb, s5_la, s6_la;
+  // Stage 4: partial products
+  logic [HALF_W+FS_W-1:0] s4_ph, s4_pl;
+  logic signed [LEAK_W+LEAK_VFRAC_W+1:0] s4_m0, s4_m1;
+  logic [LEAK_TFRAC_W-1:0] s4_tfrac;
+  leak_t s4_l00, s4_l01;
+
+  // Stage 5 to 8
+  logic [DYN_W-1:0] s5_dyn, s6_dyn, s7_dyn;
+  logic signed [LSUM_W-1:0] s5_la, s5_dt, s6_la;
+  logic [LEAK_TFRAC_W-1:0] s5_tfrac;
+  logic signed [LSUM_W+TFRAC_LOW_W:0] s6_mt_low;
+  logic signed [LSUM_W+TFRAC_HIGH_W:0] s6_mt_high;
   leak_t s7_lvt;
-  logic signed [LSUM_W-1:0] s5_dt;
-  logic [LEAK_TFRAC_W-1:0] s4_tfrac, s5_tfrac;
-  logic signed [LSUM_W+LEAK_TFRAC_W:0] s6_mt;
+
+  // Table indices, kept narrow so that no read can pass the end
+  localparam int unsigned GRID_INDEX_W = $clog2(LEAK_ENTRIES);
+  localparam int unsigned GRID_SLOTS = 1 << GRID_INDEX_W;
 
   logic [2:0] vi, ti;
   logic [LEAK_VFRAC_W+2:0] voff;
-  int unsigned row0, row1;
+  logic [GRID_INDEX_W-1:0] row0, row1;
+  leak_t [GRID_SLOTS-1:0] grid;
 
   always_comb begin
-    voff = voffset[in_vlevel];
-    vi   = voff[LEAK_VFRAC_W+2:LEAK_VFRAC_W];
-    ti   = in_temp[TEMP_W-1:LEAK_TFRAC_W];
-    row0 = int'(vi) * LEAK_POINTS + int'(ti);
-    row1 = row0 + LEAK_POINTS;
+    voff = voffset[s1_vlevel];
+    vi = voff[LEAK_VFRAC_W+2:LEAK_VFRAC_W];
+    ti = s1_temp[TEMP_W-1:LEAK_TFRAC_W];
+    row0 = GRID_INDEX_W'(vi) * GRID_INDEX_W'(LEAK_POINTS) + GRID_INDEX_W'(ti);
+    row1 = row0 + GRID_INDEX_W'(LEAK_POINTS);
+    grid = '0;
+    grid[LEAK_ENTRIES-1:0] = leak_grid;
   end
 
   // Advance valid and tag
@@ -95,51 +111,73 @@ module msk_alloc_pricer
   // Datapath
   always_ff @(posedge clk) begin
     s1_activity <= in_activity;
-    s1_freq     <= level_freq[in_level];
-    s1_scale    <= vscale[in_vlevel];
-    s1_vfrac    <= voff[LEAK_VFRAC_W-1:0];
-    s1_tfrac    <= in_temp[LEAK_TFRAC_W-1:0];
-    s1_l00      <= leak_grid[row0];
-    s1_l01      <= leak_grid[row0+1];
-    s1_l10      <= leak_grid[row1];
-    s1_l11      <= leak_grid[row1+1];
+    s1_temp <= in_temp;
+    s1_level <= in_level;
+    s1_vlevel <= in_vlevel;
 
     s2_activity <= s1_activity;
-    s2_fs       <= FS_W'((FREQ_W + SCALE_W)'(s1_freq * s1_scale) >> SCALE_FRAC);
-    s2_d0       <= $signed({1'b0, s1_l10}) - $signed({1'b0, s1_l00});
-    s2_d1       <= $signed({1'b0, s1_l11}) - $signed({1'b0, s1_l01});
-    s2_vfrac    <= s1_vfrac;
-    s2_tfrac    <= s1_tfrac;
-    s2_l00      <= s1_l00;
-    s2_l01      <= s1_l01;
+    s2_freq <= level_freq[s1_level];
+    s2_scale <= vscale[s1_vlevel];
+    s2_vfrac <= voff[LEAK_VFRAC_W-1:0];
+    s2_tfrac <= s1_temp[LEAK_TFRAC_W-1:0];
+    s2_l00 <= grid[row0];
+    s2_l01 <= grid[row0+1'b1];
+    s2_l10 <= grid[row1];
+    s2_l11 <= grid[row1+1'b1];
 
-    s3_ph       <= s2_activity[ACTIVITY_W-1:HALF_W] * s2_fs;
-    s3_pl       <= s2_activity[HALF_W-1:0] * s2_fs;
-    s3_m0       <= s2_d0 * $signed({1'b0, s2_vfrac});
-    s3_m1       <= s2_d1 * $signed({1'b0, s2_vfrac});
-    s3_tfrac    <= s2_tfrac;
-    s3_l00      <= s2_l00;
-    s3_l01      <= s2_l01;
+    s3_activity <= s2_activity;
+    s3_fs <= FS_W'((FREQ_W + SCALE_W)'(s2_freq * s2_scale) >> SCALE_FRAC);
+    s3_d0 <= $signed({1'b0, s2_l10}) - $signed({1'b0, s2_l00});
+    s3_d1 <= $signed({1'b0, s2_l11}) - $signed({1'b0, s2_l01});
+    s3_vfrac <= s2_vfrac;
+    s3_tfrac <= s2_tfrac;
+    s3_l00 <= s2_l00;
+    s3_l01 <= s2_l01;
 
-    s4_dyn      <= DYN_W'(s3_ph) + DYN_W'(s3_pl >> FREQ_FRAC);
-    s4_la       <= $signed({2'b00, s3_l00}) + LSUM_W'(s3_m0 >>> LEAK_VFRAC_W);
-    s4_lb       <= $signed({2'b00, s3_l01}) + LSUM_W'(s3_m1 >>> LEAK_VFRAC_W);
-    s4_tfrac    <= s3_tfrac;
+    s4_ph <= s3_activity[ACTIVITY_W-1:HALF_W] * s3_fs;
+    s4_pl <= s3_activity[HALF_W-1:0] * s3_fs;
+    s4_m0 <= s3_d0 * $signed({1'b0, s3_vfrac});
+    s4_m1 <= s3_d1 * $signed({1'b0, s3_vfrac});
+    s4_tfrac <= s3_tfrac;
+    s4_l00 <= s3_l00;
+    s4_l01 <= s3_l01;
 
-    s5_dyn      <= s4_dyn;
-    s5_la       <= s4_la;
-    s5_dt       <= s4_lb - s4_la;
-    s5_tfrac    <= s4_tfrac;
+    // The two corner sums and their difference come from one carry-save tree each
+    s5_dyn <= DYN_W'(s4_ph) + DYN_W'(s4_pl >> FREQ_FRAC);
+    s5_la <= $signed({2'b00, s4_l00}) + LSUM_W'(s4_m0 >>> LEAK_VFRAC_W);
+    s5_dt <= $signed(
+        {2'b00, s4_l01}
+    ) + LSUM_W'(s4_m1 >>> LEAK_VFRAC_W) - $signed(
+        {2'b00, s4_l00}
+    ) - LSUM_W'(s4_m0 >>> LEAK_VFRAC_W);
+    s5_tfrac <= s4_tfrac;
 
-    s6_dyn      <= s5_dyn;
-    s6_la       <= s5_la;
-    s6_mt       <= s5_dt * $signed({1'b0, s5_tfrac});
+    s6_dyn <= s5_dyn;
+    s6_la <= s5_la;
+    s6_mt_low <= s5_dt * $signed({1'b0, s5_tfrac[TFRAC_LOW_W-1:0]});
+    s6_mt_high <= s5_dt * $signed({1'b0, s5_tfrac[LEAK_TFRAC_W-1:TFRAC_LOW_W]});
 
-    s7_dyn      <= s6_dyn;
-    s7_lvt      <= LEAK_W'(s6_la + LSUM_W'(s6_mt >>> LEAK_TFRAC_W));
+    s7_dyn <= s6_dyn;
+    s7_lvt <= leak_at_temp(s6_la, s6_mt_low, s6_mt_high);
 
-    out_price   <= sat_price(s7_dyn, s7_lvt);
+    out_price <= sat_price(s7_dyn, s7_lvt);
   end
+
+  // Add the corner value above the fraction bits, so that the two partial
+  // products and the corner meet in one carry-save tree and the shift
+  // truncates exactly as a shift of the whole product would. The sum is
+  // kept to the result bits and the fraction bits below them.
+  localparam int unsigned TOTAL_W = LEAK_W + LEAK_TFRAC_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic leak_t leak_at_temp(logic signed [LSUM_W-1:0] corner,
+                                         logic signed [LSUM_W+TFRAC_LOW_W:0] low,
+                                         logic signed [LSUM_W+TFRAC_HIGH_W:0] high);
+    logic [TOTAL_W-1:0] total;
+    total = (TOTAL_W'(corner) << LEAK_TFRAC_W) + (TOTAL_W'(high) << TFRAC_LOW_W) + TOTAL_W'(low);
+    return total[LEAK_TFRAC_W+:LEAK_W];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic power_t sat_price(logic [DYN_W-1:0] dyn, leak_t lvt);
     logic [DYN_W:0] sum;

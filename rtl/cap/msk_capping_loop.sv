@@ -64,6 +64,22 @@ module msk_capping_loop
   logic [NUM_SCOPES-1:0] low_q;
   logic valid_q;
 
+  // Pad the loop state to every scope code, so that no read passes the end
+  localparam int unsigned SCOPE_SLOTS = 1 << SCOPE_W;
+
+  budget_t [SCOPE_SLOTS-1:0] integ_view;
+  logic [SCOPE_SLOTS-1:0] high_view;
+  logic [SCOPE_SLOTS-1:0] low_view;
+
+  always_comb begin
+    integ_view = '0;
+    integ_view[NUM_SCOPES-1:0] = integ_q;
+    high_view = '0;
+    high_view[NUM_SCOPES-1:0] = high_q;
+    low_view = '0;
+    low_view[NUM_SCOPES-1:0] = low_q;
+  end
+
   // Results
   budget_t pkg_grant_q;
   budget_t [NUM_RAILS-1:0] rail_budget_q;
@@ -230,9 +246,9 @@ module msk_capping_loop
     if (fresh_q) begin
       op_integ = op_max;
     end else begin
-      op_integ = integ_q[issue_q];
-      op_block_up = op_block_up || high_q[issue_q];
-      op_block_down = op_block_down || low_q[issue_q];
+      op_integ = integ_view[issue_q];
+      op_block_up = op_block_up || high_view[issue_q];
+      op_block_down = op_block_down || low_view[issue_q];
     end
   end
 

@@ -26,12 +26,16 @@ module msk_est_lane
     output activity_t activity
 );
 
-  localparam int unsigned PRODUCT_W = COEF_W + COUNT_W;
   localparam int unsigned ACTIVITY_SHIFT = 8;
   localparam int unsigned SUM_W = ACTIVITY_W + ACTIVITY_SHIFT;
+  localparam int unsigned COUNT_LOW_W = COUNT_W / 2;
+  localparam int unsigned COUNT_HIGH_W = COUNT_W - COUNT_LOW_W;
+  localparam int unsigned PART_W = COEF_W + COUNT_HIGH_W;
 
   count_t count_q;
-  logic [PRODUCT_W-1:0] product;
+  logic [PART_W-1:0] product_low;
+  logic [PART_W-1:0] product_high;
+  logic [SUM_W-1:0] product;
   logic [SUM_W-1:0] sum;
   logic [SUM_W-1:0] sum_next;
 
@@ -42,17 +46,21 @@ module msk_est_lane
     end
   end
 
-  // Multiply by the shared coefficient
+  // Multiply by the shared coefficient in two halves of the count
   always_ff @(posedge clk) begin
     if (multiply_en) begin
-      product <= PRODUCT_W'(count_q) * PRODUCT_W'(coef);
+      product_low  <= PART_W'(count_q[COUNT_LOW_W-1:0]) * PART_W'(coef);
+      product_high <= PART_W'(count_q[COUNT_W-1:COUNT_LOW_W]) * PART_W'(coef);
     end
   end
 
   // Accumulate over the core's events
-  // The first product bypasses the adder, so the flag selects after the
-  // carry chain instead of gating its input.
-  assign sum_next = accumulate_first ? SUM_W'(product) : sum + SUM_W'(product);
+  // The first product bypasses the running sum, and the flag selects after
+  // the carry chains instead of gating the tree input, because the flag is
+  // late and drives every lane.
+  assign product = SUM_W'(product_low) + (SUM_W'(product_high) << COUNT_LOW_W);
+  assign sum_next = accumulate_first ? product : sum + SUM_W'(product_low) +
+      (SUM_W'(product_high) << COUNT_LOW_W);
 
   always_ff @(posedge clk) begin
     if (accumulate_en) begin

@@ -38,6 +38,10 @@ module msk_regs_config
   localparam int unsigned RAIL_INDEX_W = $clog2(MAX_RAILS);
   localparam int unsigned LIMIT_INDEX_W = $clog2(MAX_CORES / 4);
 
+  // Image arrays cover every index value, so a read never passes the end
+  localparam int unsigned RAIL_SLOTS = 1 << RAIL_INDEX_W;
+  localparam int unsigned LIMIT_SLOTS = 1 << LIMIT_INDEX_W;
+
   // Word addresses
   localparam logic [WORD_W-1:0] W_CTRL = WORD_W'(ADDR_CTRL >> 2);
   localparam logic [WORD_W-1:0] W_STATUS = WORD_W'(ADDR_STATUS >> 2);
@@ -127,8 +131,8 @@ module msk_regs_config
     logic [APB_DATA_W-1:0] seq_settle;
     logic [APB_DATA_W-1:0] seq_vreg_timeout;
     logic [APB_DATA_W-1:0] seq_clk_timeout;
-    logic [NUM_RAILS-1:0][APB_DATA_W-1:0] rail_limit;
-    logic [LIMIT_WORDS-1:0][APB_DATA_W-1:0] sw_limit;
+    logic [RAIL_SLOTS-1:0][APB_DATA_W-1:0] rail_limit;
+    logic [LIMIT_SLOTS-1:0][APB_DATA_W-1:0] sw_limit;
     logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] op_point;
   } images_t;
 
@@ -155,10 +159,14 @@ module msk_regs_config
     images.seq_settle = APB_DATA_W'(settle_q);
     images.seq_vreg_timeout = APB_DATA_W'(vreg_timeout_q);
     images.seq_clk_timeout = APB_DATA_W'(clk_timeout_q);
+    images.rail_limit = '0;
     for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
       images.rail_limit[rail] = APB_DATA_W'(rail_limit_q[rail]);
     end
-    images.sw_limit = sw_limit_q;
+    images.sw_limit = '0;
+    for (int unsigned limit = 0; limit < LIMIT_WORDS; limit++) begin
+      images.sw_limit[limit] = sw_limit_q[limit];
+    end
     for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
       images.op_point[level] = APB_DATA_W'({op_vmin_q[level], op_clk_code_q[level]});
     end

@@ -36,6 +36,7 @@ module msk_regs_obs
   localparam int unsigned RAIL_W = $clog2(MAX_RAILS);
   localparam int unsigned MEMBER_W = $clog2(GROUP_CORES);
   localparam int unsigned GROUP_W = CORE_W - MEMBER_W;
+  localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
 
   localparam logic [WORD_W-1:0] W_CORE_BASE = WORD_W'(ADDR_CORE_POWER >> 2);
   localparam logic [WORD_W-1:0] W_RAIL_BASE = WORD_W'(ADDR_RAIL_POWER >> 2);
@@ -132,6 +133,13 @@ module msk_regs_obs
 
   // Stage two: pick the group
   assign valid = stage_valid_q;
-  assign rdata = stage_rail_q ? rail_word_q : group_word_q[stage_group_q];
+  logic [GROUP_SLOTS-1:0][APB_DATA_W-1:0] group_view;
+
+  always_comb begin
+    group_view = '0;
+    group_view[GROUPS-1:0] = group_word_q;
+  end
+
+  assign rdata = stage_rail_q ? rail_word_q : group_view[stage_group_q];
 
 endmodule

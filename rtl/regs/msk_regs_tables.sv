@@ -28,6 +28,8 @@ module msk_regs_tables
 
   localparam int unsigned EVENT_INDEX_W = $clog2(MAX_EVENTS);
   localparam int unsigned LEAK_INDEX_W = $clog2(LEAK_ENTRIES);
+  localparam int unsigned EVENT_SLOTS = 1 << EVENT_INDEX_W;
+  localparam int unsigned LEAK_SLOTS = 1 << LEAK_INDEX_W;
 
   localparam logic [WORD_W-1:0] W_TABLE_CTRL = WORD_W'(ADDR_TABLE_CTRL >> 2);
   localparam logic [WORD_W-1:0] W_EST_COEF = WORD_W'(ADDR_EST_COEF >> 2);
@@ -75,6 +77,17 @@ module msk_regs_tables
   assign lookup_event = lookup_word[EVENT_INDEX_W-1:0];
   assign lookup_level = lookup_word[LEVEL_W-1:0];
 
+  // Pad the shadow tables to every index value
+  coef_t [EVENT_SLOTS-1:0] coef_view;
+  leak_t [ LEAK_SLOTS-1:0] leak_view;
+
+  always_comb begin
+    coef_view = '0;
+    coef_view[NUM_EVENTS-1:0] = coef_q[shadow];
+    leak_view = '0;
+    leak_view[LEAK_ENTRIES-1:0] = leak_q[shadow];
+  end
+
   always_comb begin
     lookup_hit   = 1'b1;
     lookup_rdata = '0;
@@ -84,11 +97,11 @@ module msk_regs_tables
     end else if (lookup_word == W_EST_RET_FRAC) begin
       lookup_rdata = APB_DATA_W'(ret_frac_q[shadow]);
     end else if (coef_array(lookup_word)) begin
-      lookup_rdata = APB_DATA_W'(coef_q[shadow][lookup_event]);
+      lookup_rdata = APB_DATA_W'(coef_view[lookup_event]);
     end else if (freq_array(lookup_word)) begin
       lookup_rdata = freq_q[shadow][lookup_level];
     end else if (leak_array(lookup_word)) begin
-      lookup_rdata = APB_DATA_W'(leak_q[shadow][leak_index(lookup_word)]);
+      lookup_rdata = APB_DATA_W'(leak_view[leak_index(lookup_word)]);
     end else begin
       lookup_hit = 1'b0;
     end
@@ -127,12 +140,23 @@ module msk_regs_tables
   leak_t leak_next;
   logic [RET_FRAC_W-1:0] ret_frac_next;
 
+  // Pad the written bank as the shadow one above
+  coef_t [EVENT_SLOTS-1:0] coef_write_view;
+  leak_t [LEAK_SLOTS-1:0] leak_write_view;
+
+  always_comb begin
+    coef_write_view = '0;
+    coef_write_view[NUM_EVENTS-1:0] = coef_q[write_bank];
+    leak_write_view = '0;
+    leak_write_view[LEAK_ENTRIES-1:0] = leak_q[write_bank];
+  end
+
   assign write_event = write_word[EVENT_INDEX_W-1:0];
   assign write_level = write_word[LEVEL_W-1:0];
-  assign coef_next = (coef_q[write_bank][write_event] & ~write_mask[COEF_W-1:0]) |
+  assign coef_next = (coef_write_view[write_event] & ~write_mask[COEF_W-1:0]) |
       (write_data[COEF_W-1:0] & write_mask[COEF_W-1:0]);
   assign freq_next = (freq_q[write_bank][write_level] & ~write_mask) | (write_data & write_mask);
-  assign leak_next = (leak_q[write_bank][leak_index(
+  assign leak_next = (leak_write_view[leak_index(
       write_word
   )] & ~write_mask[LEAK_W-1:0]) | (write_data[LEAK_W-1:0] & write_mask[LEAK_W-1:0]);
   assign ret_frac_next = (ret_frac_q[write_bank] & ~write_mask[RET_FRAC_W-1:0]) |
