@@ -541,16 +541,34 @@ task automatic follow_step(int unsigned periods);
   end
 endtask
 
+// Package gains of the settling test
+// Use a pure integral gain of 0.125 W/W per period. The grant reaches the
+// estimate with a gain near 1 and a delay of one to three periods, and with
+// this gain the slowest pole stays real for each delay, so power approaches
+// a new cap without ringing.
+localparam int unsigned SETTLE_KP_PKG = 16'h0000;
+localparam int unsigned SETTLE_KI_PKG = 16'h0020;
+
 // Settling of package power after cap steps
 task automatic test_settle();
   real high_cap;
   real low_cap;
   longint unsigned step;
+  int unsigned kp;
+  int unsigned ki;
+
+  // Take the package gains, UQ8.8
+  kp = SETTLE_KP_PKG;
+  ki = SETTLE_KI_PKG;
+  void'($value$plusargs("kp_pkg=%h", kp));
+  void'($value$plusargs("ki_pkg=%h", ki));
+  $display("tb: package gains kp 0x%04h ki 0x%04h", kp, ki);
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
     bring_up(6.0 * NUM_CORES);
+    u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
     measure_full_power();
     u_apb.write(REG_CAP_PKG_MAX, watts_code(1.2 * full_watts));
     high_cap = 0.8 * full_watts;
