@@ -1,0 +1,368 @@
+Operating-point sequencer
+=========================
+
+The sequencer moves every rail's regulator and every core's clock generator
+to the operating points that the allocator and the caps ask for. On each rail
+it raises the voltage before any frequency that needs it and lowers the
+frequencies before the voltage, so the rail always serves the fastest core on
+it. It keeps a sound lower bound on each rail's voltage and a sound upper
+bound on each core's frequency, and it never issues a request that would let
+the second need more than the first.
+
+The unit is ``msk_opp_sequencer``. It contains one rail engine per rail
+(``msk_seq_rail``), one regulator channel per rail (``msk_seq_vreg_channel``)
+and one clock channel per core (``msk_seq_clk_channel``). Core ``c`` is on
+rail ``c / 8``.
+
+Effective target
+----------------
+
+Each core has a target level, which is loaded from ``target.level`` in every
+cycle in which ``target.valid`` is high. The target resets to 0 and is loaded
+with ``cfg.init_level`` in the cycle in which the initialization starts,
+unless ``target.valid`` is high in that cycle. The effective target of core
+``c`` is::
+
+   committed[c] = min(max(target[c], sw_floor[c]),
+                      sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
+
+Caps therefore win over the software floor. The effective target is
+computed in three pipeline stages. A change of a cap or of the software
+floor or ceiling is seen in ``opstate.committed`` and by the rail engines
+three cycles later, and a new target four cycles after ``target.valid``.
+
+The op-point table gives for each level a clock-generator code
+(``cfg.op_clk_code``) and a minimum regulator code (``cfg.op_vmin``). The
+table must be non-decreasing in level, because the safety rules compare
+levels and use the voltage of the highest one. The table and
+``cfg.init_level`` must not change after the first enable.
+
+Configuration
+-------------
+
+=========================  ======  =================================================
+Field                      Scope   Use
+=========================  ======  =================================================
+``loop_en``                block   first high cycle starts the initialization
+``init_level``             block   level set on every core by the initialization
+``op_clk_code[16]``        level   clock-generator code of each level
+``op_vmin[16]``            level   minimum regulator code of each level
+``slew_step``              block   modelled slew, rail codes per cycle (UQ4.8)
+``settle``                 block   cycles added after every slew
+``vreg_timeout``           block   regulator handshake timeout in cycles
+``clk_timeout``            block   clock handshake timeout in cycles
+``sw_floor``               core    software floor of the effective target
+``sw_ceiling``             core    software ceiling of the effective target
+``vreg_fault_clr``         rail    clears the rail's faults and arms a re-issue
+``clk_fault_clr``          core    clears the core's faults and arms a re-issue
+=========================  ======  =================================================
+
+Tracked state
+-------------
+
+The sequencer keeps the following state. The rules below refer to these
+names.
+
+=================  ========  ====================================================
+Name               Scope     Meaning
+=================  ========  ====================================================
+``setpoint``       rail      last code sent to the regulator
+``vfloor``         rail      lowest code the regulator may be at or heading to
+``vhigh``          rail      highest such code
+``known``          rail      the regulator output is modelled exactly
+``level``          core      last acknowledged level
+``last_req``       core      last level sent to the clock generator
+``ceiling``        core      highest level the core may be running at
+=================  ========  ====================================================
+
+When a regulator request with code ``N`` is issued, ``setpoint`` becomes
+``N``, ``vhigh`` becomes ``max(vhigh, N)`` and, if ``N`` is below
+``vfloor``, ``vfloor`` becomes ``N`` at once. An increase therefore leaves
+the floor where it was. When the slew wait of a clean handshake ends,
+``vfloor`` and ``vhigh`` both become ``N`` and ``known`` is set.
+
+When a clock request with level ``L`` is issued, ``last_req`` becomes ``L``
+and ``ceiling`` becomes ``max(ceiling, L)``. When the request is acknowledged,
+``level`` becomes ``L``. If the core's channel has no fault at that moment,
+the handshake is clean and ``ceiling`` becomes ``L`` as well.
+
+A timeout changes none of these bounds, because they already include the
+code that was in flight. The rail's floor is then the lowest and its
+``vhigh`` the highest code requested since the last clean handshake, and the
+core's ceiling is the highest level requested since then. Only a later clean
+handshake (for a rail, followed by its full slew wait) narrows them again.
+
+Every rule of the sequencer keeps this invariant once a rail has finished its
+initialization::
+
+   op_vmin[ceiling[c]] <= vfloor[c / 8]     for every core c
+
+It follows that a frequency increase to ``L`` is issued only if
+``op_vmin[max(ceiling, L)] <= vfloor``, and a voltage decrease to ``N`` only
+if ``N >= op_vmin[ceiling]`` for every core of the rail.
+
+Sequence
+--------
+
+A rail engine in normal operation waits in ``IDLE`` until its rail has work:
+a core without a clock fault whose effective target is above its
+``last_req``, or a voltage target different from ``setpoint``. It then takes a
+snapshot of its cores' effective targets (the plan) and runs these phases in
+order:
+
+#. ``FREQ_DOWN`` waits until no clock request of the rail is high and every
+   core has ``last_req`` at or below its planned level or its present
+   effective target, or has a clock fault. The decreases themselves are issued by the rule in
+   `Frequency decreases`_.
+#. ``VOLT_UP`` computes the voltage of the plan, the highest
+   ``op_vmin[min(plan[c], committed[c])]`` over cores without a clock fault.
+   If it is above ``setpoint``, the increase is issued and the phase waits
+   for the acknowledge, the slew wait and the settle time.
+#. ``FREQ_UP`` raises each core to ``min(plan[c], committed[c])`` through
+   the ramp limiter, as given in `Frequency increases`_. It ends when no core
+   has a ramp request or a clock request high and every core is at its goal,
+   faulted or blocked by the floor rule.
+#. ``VOLT_DOWN`` is skipped if ``VOLT_UP`` issued an increase, so only one of
+   the two voltage steps occurs in a sequence. Otherwise it computes the
+   highest ``op_vmin[max(committed[c], ceiling[c])]`` over the rail's cores
+   (a core with a clock fault counts with its ceiling only). If that is below
+   ``setpoint``, the decrease is issued as soon as no core of the rail has
+   ``droop_hold`` high, and the phase waits for the acknowledge, the slew
+   wait and the settle time.
+
+Each phase waits ``log2(cores per rail) + 2`` cycles (five in both builds)
+after it is entered before it acts, and so does ``IDLE`` when normal
+sequencing starts. The rail's voltage targets come
+from pipelined compare trees, and the wait lets them reflect every ceiling
+and target of the previous phase.
+
+The plan is the running sequence and the latest effective targets act as the
+queued one. A change of target in mid-sequence trims the running sequence:
+
+- pending increases go no higher than the new target, because ``FREQ_UP``
+  uses ``min(plan[c], committed[c])``;
+- decreases are issued as soon as each clock channel is idle;
+- a voltage decrease that has not been issued is recomputed every cycle, and
+  ``VOLT_DOWN`` ends without a request if the new voltage is no longer below
+  ``setpoint``.
+
+Handshakes already issued and slew waits already started run to completion.
+A target above the plan waits for the next sequence.
+
+Frequency decreases
+~~~~~~~~~~~~~~~~~~~
+
+Once a rail has finished its initialization, a core whose effective target
+is below its ``last_req`` is sent its effective target in the first cycle in
+which its clock channel is ready. This happens in any phase, mid-sequence and
+while its rail or the core itself has a fault. A cap that drops below a
+core's present level thus takes effect after one clock handshake at most.
+Decreases do not use the ramp limiter.
+
+Frequency increases
+~~~~~~~~~~~~~~~~~~~
+
+In ``FREQ_UP``, a core with goal ``G = min(plan[c], committed[c])`` above its
+``last_req`` raises ``ramp.req[c]`` with ``from_level = last_req`` and
+``to_level = G``, provided that its clock channel is ready, neither the core
+nor its rail has a fault, and ``op_vmin[max(ceiling, G)] <= vfloor``. The ramp
+request is held until ``ramp.grant[c]`` is seen high. In that cycle the clock
+request is issued with ``L = min(to_level, G)``, where ``G`` is taken again
+from the effective target of that cycle, so a cap that fell in the meantime
+is obeyed. No request is issued if ``L`` is not above ``last_req``, if the
+channel is no longer ready or if the floor rule fails for ``L``. Ramp
+requests are raised only in ``FREQ_UP`` and only for increases. A grant
+that arrives after ``FREQ_UP`` has ended only clears the ramp request.
+``FREQ_UP`` never ends in a cycle in which a ramp request is pending or
+raised.
+
+Handshakes and timeouts
+-----------------------
+
+Both channels follow the four-phase handshake of the interface
+specification. A channel is ready when its request is low, its acknowledge
+is low in the present cycle and it has no re-issue pending. The regulator
+channel is also not ready during its slew wait. An acknowledge that is high
+in a cycle in which the request is high completes the handshake. The request
+drops at the next edge and the code is held until then.
+
+``vreg_code`` carries ``setpoint``. ``clkgen_code`` carries
+``op_clk_code[last_req]``. Both hold their value after the request drops.
+
+The timeout counts the cycles in which the request is high. If the
+acknowledge is still low in the last cycle of ``cfg.vreg_timeout`` (or
+``cfg.clk_timeout``) cycles, the request drops at the following edge and the
+channel's timeout fault is set. A timeout value of 0 behaves as 1. A
+timeout also applies to the return phase: if the acknowledge stays high for
+that many cycles after the request has dropped, the timeout fault is set,
+but the handshake keeps its result.
+
+An acknowledge that rises (low in one cycle, high in the next) while the
+request is low sets the channel's stray fault. This includes a late
+acknowledge that arrives after a timeout has dropped the request. The
+acknowledge sampler resets to high, so an acknowledge that is already high
+when reset ends is not taken as stray.
+
+Faults
+------
+
+``status.vreg_timeout[r]``, ``status.vreg_stray[r]``,
+``status.clk_timeout[c]`` and ``status.clk_stray[c]`` are levels. They are
+set at the edge after the event and stay set until the matching bit of
+``cfg.vreg_fault_clr`` or ``cfg.clk_fault_clr`` is high. A set in the same
+cycle as a clear wins. ``opstate.rail_fault`` and ``opstate.core_fault`` are
+the OR of the two faults of the rail or core.
+
+While a rail has a fault, its engine starts no sequence and abandons a
+running one at once, it issues no regulator request, and no core of the rail
+is raised. Frequency decreases continue. While a core has a fault, it is not
+raised and its acknowledges are not clean, so its ceiling stays at the
+highest level requested since its last clean handshake, and the rail voltage
+is held at or above the minimum voltage of that ceiling. Its decreases
+continue.
+
+A clear that removes a fault arms a re-issue. The channel sends its last
+request again (``setpoint`` for a rail, ``last_req`` for a core) as soon as it
+is ready. A rail's re-issue is followed by the slew wait described below,
+which starts from the worst case. If the channel has issued no request
+since reset, nothing is re-issued.
+
+Slew wait and voltage in force
+------------------------------
+
+After the acknowledge of a regulator request with code ``N``, the channel
+models the regulator output. The model starts at ``vfloor`` if ``N`` is above
+``vfloor`` and at ``vhigh`` otherwise (both as they stand at the acknowledge),
+so after a timeout or reset the wait always covers the worst case. The
+remaining distance ``|N - start| x 200 x 256`` (rail codes in UQ16.8) is
+reduced by ``max(cfg.slew_step, 1)`` every cycle. When it reaches zero, the
+channel counts ``cfg.settle`` cycles, then the wait ends.
+
+For a distance of ``d`` regulator codes and a slew step ``s``, the narrowed
+bounds are seen ``ceil(d x 51200 / s) + settle + 5`` cycles after the
+acknowledge cycle. A regulator that
+slews at least ``s / 256`` rail codes per cycle from the moment it takes the
+command is therefore at ``N`` when the wait ends.
+
+``opstate.vforce`` is the modelled output in rail codes, registered once.
+While ``known`` is set, it is ``N x 200`` with the remaining distance divided
+by 256 (rounded down) subtracted for an increase or added for a decrease,
+which gives ``N x 200`` once the slew has ended. While ``known`` is clear it is ``vhigh x 200``, and before the first
+request after reset it is ``op_vmin[15] x 200``. These values err high, so the
+power estimate errs high while the regulator state is uncertain.
+
+Reset and initialization
+------------------------
+
+After reset no request is issued, every ``vfloor`` is code 0, every
+``ceiling`` and ``level`` is 15, ``known`` is clear and the fault bits are
+clear. The sequencer waits until ``cfg.loop_en`` is first seen high. That
+cycle starts the initialization, which cannot be stopped by clearing
+``cfg.loop_en`` again. Each rail then runs on its own:
+
+#. The rail requests ``op_vmin[15]``. Its slew wait starts from ``vfloor =
+   0``, so it covers the full range.
+#. When the wait has ended and ``vfloor`` is at least ``op_vmin[15]``, every
+   core of the rail is sent ``cfg.init_level``. These requests do not use the
+   ramp limiter.
+#. When every core has completed or timed out its request, or has a clock
+   fault, the rail starts normal sequencing. The first sequence lowers the
+   rail.
+
+A timeout during initialization sets the fault as usual. The initialization
+then waits until the fault is cleared and the re-issued request completes.
+``opstate.init_done`` is high once every rail has started normal sequencing.
+
+Because the regulators and clock generators keep their state through a reset
+of the block, a reset in mid-sequence is safe. The regulator may be anywhere
+at or above the lowest code it was sent, and the initialization raises it to
+the top voltage before any clock is set.
+
+Interface outputs
+-----------------
+
+=======================  ======  ==============================================
+Signal                   Scope   Value
+=======================  ======  ==============================================
+``opstate.level``        core    last acknowledged level (15 after reset)
+``opstate.ceiling``      core    ``ceiling``
+``opstate.committed``    core    effective target
+``opstate.core_fault``   core    clock timeout or stray fault
+``opstate.setpoint``     rail    ``setpoint`` (0 after reset)
+``opstate.vfloor``       rail    ``vfloor``
+``opstate.vforce``       rail    modelled regulator output in rail codes
+``opstate.rail_fault``   rail    regulator timeout or stray fault
+``opstate.init_done``    block   every rail in normal sequencing
+=======================  ======  ==============================================
+
+Verification
+------------
+
+The unit tests in ``dv/unit/seq`` run the sequencer against regulator and
+clock-generator models with slew, latency and fault modes. A voltage-safety
+checker compares, in every cycle, each rail's modelled output voltage with
+the table voltage of the level at which each of its cores really runs.
+
+=====================  ==========================================================
+Test                   Stimulus and check
+=====================  ==========================================================
+``init``               enable from reset, rails to the top voltage with a full
+                       slew, then clocks to ``init_level``, then the rails lowered
+``raise_lower``        targets raised and lowered, phase order and final state
+``cap_in_slew``        thermal cap lowered during a voltage-up slew wait, no clock
+                       request above the cap
+``vreg_no_ack``        regulator never acknowledges, timeout, only decreases,
+                       clear and re-issue
+``clk_late_ack``       clock acknowledge after its timeout while a cap decrease is
+                       pending, rail held up until clear and clean handshake
+``reset_mid``          reset during a sequence with devices keeping their state
+``stray_ack``          unprompted acknowledges on both channels, faults and
+                       re-issue after clear
+``random``             random targets, caps, droop holds and device latencies
+=====================  ==========================================================
+
+Each test runs at both builds and passes.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+The harness ``dv/formal/msk_seq_formal.sv`` drives the sequencer with free
+inputs and models the regulators and clock generators without a reset of
+their own. A device may take the presented code in any cycle in which the
+request is high and has always taken it when it acknowledges during the
+request. Its acknowledge is otherwise free, so it may acknowledge late,
+never or unprompted. A regulator moves toward its last taken code by at
+least ``max(slew_step, 1)`` and at most the remaining distance every cycle.
+The devices start in any state in which every rail is at or above the table
+voltage of each of its cores and is heading to such a code. The reset input
+is low in the first cycle and free afterwards. The configuration is constant
+and the table is non-decreasing. Run the proofs from ``dv/formal`` with
+``sby -f <file>``.
+
+The proofs use 4 cores on 2 rails (two cores per rail) and clock codes equal
+to the levels. To keep a full-range slew within reach, ``op_vmin[15]`` is at
+most 2, ``slew_step`` is at least 0xC00, ``settle`` is at most 1 and both
+timeouts are at most 3.
+
+===================  =========  ====================================================
+File                 Mode       Settings and result
+===================  =========  ====================================================
+``seq_safety``       BMC        task ``two_rails`` depth 40, task ``one_rail`` (2 cores
+                                on 1 rail) depth 50, not yet passed on this RTL
+``seq_handshake``    prove      abc pdr, not yet passed on this RTL
+``seq_cover``        cover      depth 120, not yet passed on this RTL
+===================  =========  ====================================================
+
+The first voltage decrease after the initialization can be reached at about
+step 44, so only a depth of at least 50 exercises it.
+
+``seq_safety`` asserts in every cycle that each rail's modelled voltage is
+at least ``op_vmin`` of the level at which each of its cores runs.
+``seq_handshake`` asserts that no request is high for more than its timeout
+and that a request dropped without an acknowledge leaves the timeout fault
+set, the rail floor at or below its code and the core ceiling at or above
+its level. ``seq_cover`` shows that the initialization, a frequency increase
+and a voltage decrease are reached under the same assumptions. The bound
+checker ``msk_opp_sequencer_chk`` carries the same rules as concurrent
+assertions in simulation, with the safety rule in its internal form
+(``op_vmin[ceiling] <= vfloor``).

@@ -1,0 +1,763 @@
+// Sequencer unit testbench
+
+module msk_seq_tb
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 16,
+    parameter int unsigned NUM_RAILS = 2
+);
+
+  localparam int RAIL_CORES = int'(NUM_CORES / NUM_RAILS);
+  localparam int MODE_NORMAL = 0;
+  localparam int MODE_NEVER = 1;
+  localparam int MODE_LATE = 2;
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+
+  // Table and timing used by every test
+  localparam int SLEW = 'h400;
+  localparam int SETTLE = 20;
+  localparam int VREG_TIMEOUT = 200;
+  localparam int CLK_TIMEOUT = 100;
+  localparam int INIT_LEVEL = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string test_name;
+
+  msk_cfg_if #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(8)
+  ) cfg ();
+  msk_target_if #(.NUM_CORES(NUM_CORES)) target ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) thermal_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) droop_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) idle_cap ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) ramp ();
+  msk_opstate_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) opstate ();
+  msk_status_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) status ();
+
+  logic [NUM_CORES-1:0] droop_hold;
+  vcode_t [NUM_RAILS-1:0] vreg_code;
+  logic [NUM_RAILS-1:0] vreg_req;
+  logic [NUM_RAILS-1:0] vreg_ack;
+  clk_code_t [NUM_CORES-1:0] clkgen_code;
+  logic [NUM_CORES-1:0] clkgen_req;
+  logic [NUM_CORES-1:0] clkgen_ack;
+
+  // Device controls and state
+  int vreg_mode[NUM_RAILS];
+  int vreg_latency[NUM_RAILS];
+  logic [NUM_RAILS-1:0] vreg_preset;
+  logic [7:0] vreg_preset_code[NUM_RAILS];
+  logic [NUM_RAILS-1:0] vreg_stray;
+  logic [7:0] vreg_taken[NUM_RAILS];
+  int unsigned vreg_voltage[NUM_RAILS];
+  int clk_mode[NUM_CORES];
+  int clk_latency[NUM_CORES];
+  logic [NUM_CORES-1:0] clk_preset;
+  logic [7:0] clk_preset_code[NUM_CORES];
+  logic [NUM_CORES-1:0] clk_stray;
+  logic [7:0] clk_taken[NUM_CORES];
+  int unsigned clk_unused_voltage[NUM_CORES];
+
+  // Reference state of the testbench
+  int vmin_table[NUM_LEVELS];
+  int tgt[NUM_CORES];
+  int ramp_delay[NUM_CORES];
+  int ramp_count[NUM_CORES];
+  longint grant_cycle[NUM_CORES];
+  int last_clk_req[NUM_CORES];
+  int last_vreg_req[NUM_RAILS];
+  longint req_start_v[NUM_RAILS];
+  longint req_start_c[NUM_CORES];
+  logic [NUM_RAILS-1:0] vreg_ack_seen;
+  logic [NUM_CORES-1:0] clk_ack_seen;
+  logic enabled = 1'b0;
+  logic safety_on = 1'b0;
+  int cap_watch_core = -1;
+  int cap_watch_level = 15;
+  longint cap_watch_from = 0;
+  int clk_req_count[NUM_CORES];
+  int vreg_req_count[NUM_RAILS];
+  longint init_ack_cycle[NUM_RAILS];
+  logic [NUM_CORES-1:0] init_seen;
+  logic [NUM_CORES-1:0] droop_hold_q;
+
+  // Device models
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
+    msk_seq_tb_device #(
+        .REGULATOR(1'b1)
+    ) u_vreg (
+        .clk(clk),
+        .req(vreg_req[rail]),
+        .code(vreg_code[rail]),
+        .ack(vreg_ack[rail]),
+        .mode(vreg_mode[rail]),
+        .latency(vreg_latency[rail]),
+        .slew_step(cfg.slew_step),
+        .preset(vreg_preset[rail]),
+        .preset_code(vreg_preset_code[rail]),
+        .stray(vreg_stray[rail]),
+        .taken(vreg_taken[rail]),
+        .voltage(vreg_voltage[rail])
+    );
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clkgen
+    msk_seq_tb_device #(
+        .REGULATOR(1'b0)
+    ) u_clkgen (
+        .clk(clk),
+        .req(clkgen_req[core]),
+        .code(clkgen_code[core]),
+        .ack(clkgen_ack[core]),
+        .mode(clk_mode[core]),
+        .latency(clk_latency[core]),
+        .slew_step(cfg.slew_step),
+        .preset(clk_preset[core]),
+        .preset_code(clk_preset_code[core]),
+        .stray(clk_stray[core]),
+        .taken(clk_taken[core]),
+        .voltage(clk_unused_voltage[core])
+    );
+  end
+
+  msk_opp_sequencer #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .target(target),
+      .thermal_cap(thermal_cap),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .droop_hold(droop_hold),
+      .ramp(ramp),
+      .opstate(opstate),
+      .status(status),
+      .vreg_code(vreg_code),
+      .vreg_req(vreg_req),
+      .vreg_ack(vreg_ack),
+      .clkgen_code(clkgen_code),
+      .clkgen_req(clkgen_req),
+      .clkgen_ack(clkgen_ack)
+  );
+
+  always #5 clk = ~clk;
+
+  // Clock codes are 0x20 + 4 x level
+  function automatic int code_level(logic [7:0] code);
+    if (code < 8'h20) return 0;
+    return (int'(code) - 'h20) / 4;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int expected_level(int core);
+    int level;
+    level = max2(tgt[core], int'(cfg.sw_floor[core]));
+    level = min2(level, int'(cfg.sw_ceiling[core]));
+    level = min2(level, int'(thermal_cap.cap[core]));
+    level = min2(level, int'(droop_cap.cap[core]));
+    level = min2(level, int'(idle_cap.cap[core]));
+    return level;
+  endfunction
+
+  function automatic int expected_vcode(int rail);
+    int code = 0;
+    for (int core = rail * RAIL_CORES; core < (rail + 1) * RAIL_CORES; core++) begin
+      code = max2(code, vmin_table[expected_level(core)]);
+    end
+    return code;
+  endfunction
+
+  function automatic int wait_cycles(int distance);
+    return (distance * 51200 + SLEW - 1) / SLEW + SETTLE;
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, message);
+  endtask
+
+  // Count cycles and run the watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("[%0d] ERROR watchdog expired in %s", cycle, test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Check rail voltage against every core's real clock
+  always @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int rail;
+      int level;
+      rail  = core / RAIL_CORES;
+      level = code_level(clk_taken[core]);
+      if (safety_on && vreg_voltage[rail] < 32'(vmin_table[level] * 51200)) begin
+        fail($sformatf(
+             "rail %0d at %0d/256 rail codes under core %0d level %0d (needs code %0d)",
+             rail,
+             vreg_voltage[rail],
+             core,
+             level,
+             vmin_table[level]
+             ));
+      end
+    end
+  end
+
+  // Grant ramp requests after a short delay
+  always @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      ramp.grant[core] <= 1'b0;
+      if (rst_n && ramp.req[core] && !ramp.grant[core]) begin
+        if (ramp_count[core] >= ramp_delay[core]) begin
+          ramp.grant[core]  <= 1'b1;
+          grant_cycle[core] <= cycle;
+          ramp_count[core]  <= 0;
+        end else begin
+          ramp_count[core] <= ramp_count[core] + 1;
+        end
+        if (int'(ramp.to_level[core]) <= int'(ramp.from_level[core])) begin
+          fail($sformatf(
+               "core %0d ramp request from %0d to %0d is no increase",
+               core,
+               ramp.from_level[core],
+               ramp.to_level[core]
+               ));
+        end
+      end
+    end
+  end
+
+  // Clock requests: ramp grant for increases, cap watch, init order, timeouts
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int core = 0; core < NUM_CORES; core++) last_clk_req[core] <= -1;
+      if (clkgen_req != '0) fail("clock request during reset");
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        int rail;
+        int level;
+        rail  = core / RAIL_CORES;
+        level = code_level(clkgen_code[core]);
+        if (clkgen_req[core] && (req_start_c[core] < 0)) begin
+          req_start_c[core]   <= cycle;
+          clk_ack_seen[core]  <= clkgen_ack[core];
+          clk_req_count[core] <= clk_req_count[core] + 1;
+          last_clk_req[core]  <= level;
+          if (!enabled) fail($sformatf("core %0d clock request before enable", core));
+          if ((last_clk_req[core] >= 0) && (level > last_clk_req[core])
+              && (cycle - grant_cycle[core] > 2)) begin
+            fail($sformatf("core %0d raised to %0d without a ramp grant", core, level));
+          end
+          if ((core / RAIL_CORES == cap_watch_core / RAIL_CORES) && (cap_watch_core >= 0)
+              && (cycle > cap_watch_from) && (level > cap_watch_level)) begin
+            fail($sformatf(
+                 "core %0d sent level %0d above the lowered cap %0d", core, level, cap_watch_level
+                 ));
+          end
+          if (!init_seen[core]) begin
+            init_seen[core] <= 1'b1;
+            if (level != INIT_LEVEL) fail($sformatf("core %0d first request %0d", core, level));
+            if ((init_ack_cycle[rail] < 0) || (cycle < init_ack_cycle[rail] + longint'(wait_cycles(
+                    vmin_table[15]
+                )))) begin
+              fail($sformatf("core %0d clock set before the full-range slew wait", core));
+            end
+          end
+        end else if (clkgen_req[core]) begin
+          if (clkgen_ack[core]) clk_ack_seen[core] <= 1'b1;
+        end else if (req_start_c[core] >= 0) begin
+          if (!clk_ack_seen[core] && (cycle - req_start_c[core] != longint'(CLK_TIMEOUT))) begin
+            fail($sformatf(
+                 "core %0d request dropped after %0d cycles without ack",
+                 core,
+                 cycle - req_start_c[core]
+                 ));
+          end
+          req_start_c[core] <= -1;
+        end
+      end
+    end
+  end
+
+  // Regulator requests: init code, droop hold, timeouts
+  always @(posedge clk) begin
+    droop_hold_q <= droop_hold;
+    if (!rst_n) begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) last_vreg_req[rail] <= -1;
+      if (vreg_req != '0) fail("regulator request during reset");
+    end else begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (vreg_req[rail] && (req_start_v[rail] < 0)) begin
+          req_start_v[rail] <= cycle;
+          vreg_ack_seen[rail] <= vreg_ack[rail];
+          vreg_req_count[rail] <= vreg_req_count[rail] + 1;
+          last_vreg_req[rail] <= int'(vreg_code[rail]);
+          if (!enabled) fail($sformatf("rail %0d request before enable", rail));
+          if ((last_vreg_req[rail] < 0) && (int'(vreg_code[rail]) != vmin_table[15])) begin
+            fail($sformatf("rail %0d first request code %0d", rail, vreg_code[rail]));
+          end
+          if ((last_vreg_req[rail] >= 0) && (int'(vreg_code[rail]) < last_vreg_req[rail])
+              && (droop_hold_q[rail*RAIL_CORES+:RAIL_CORES] != '0)) begin
+            fail($sformatf("rail %0d lowered during droop hold", rail));
+          end
+        end else if (vreg_req[rail]) begin
+          if (vreg_ack[rail] && !vreg_ack_seen[rail]) begin
+            vreg_ack_seen[rail] <= 1'b1;
+            if (init_ack_cycle[rail] < 0) init_ack_cycle[rail] <= cycle;
+          end
+        end else if (req_start_v[rail] >= 0) begin
+          if (!vreg_ack_seen[rail] && (cycle - req_start_v[rail] != longint'(VREG_TIMEOUT))) begin
+            fail($sformatf(
+                 "rail %0d request dropped after %0d cycles without ack",
+                 rail,
+                 cycle - req_start_v[rail]
+                 ));
+          end
+          req_start_v[rail] <= -1;
+        end
+      end
+    end
+  end
+
+  // Test steps
+  task automatic step(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic dut_reset();
+    rst_n <= 1'b0;
+    enabled = 1'b0;
+    cfg.loop_en <= 1'b0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) init_ack_cycle[rail] = -1;
+    init_seen = '0;
+    step(4);
+    rst_n <= 1'b1;
+    step(1);
+  endtask
+
+  task automatic enable();
+    enabled = 1'b1;
+    cfg.loop_en <= 1'b1;
+  endtask
+
+  task automatic wait_init();
+    longint start = cycle;
+    while (!opstate.init_done) begin
+      step(1);
+      if (cycle - start > 200_000) begin
+        fail("initialization did not finish");
+        return;
+      end
+    end
+    $display("[%0d] initialization done", cycle);
+  endtask
+
+  // Wait until no request, no ramp request and no slew for a while
+  task automatic wait_quiet();
+    int calm = 0;
+    longint start = cycle;
+    while (calm < 300) begin
+      logic busy = (vreg_req != '0) || (clkgen_req != '0) || (ramp.req != '0);
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (vreg_voltage[rail] != int'(vreg_taken[rail]) * 51200) busy = 1'b1;
+      end
+      calm = busy ? 0 : calm + 1;
+      step(1);
+      if (cycle - start > 500_000) begin
+        fail("sequencer did not settle");
+        return;
+      end
+    end
+  endtask
+
+  task automatic set_targets(int level_of[NUM_CORES]);
+    @(posedge clk);
+    for (int core = 0; core < NUM_CORES; core++) begin
+      tgt[core] = level_of[core];
+      target.level[core] <= level_t'(level_of[core]);
+    end
+    target.valid <= 1'b1;
+    @(posedge clk);
+    target.valid <= 1'b0;
+  endtask
+
+  task automatic set_all_targets(int level);
+    int level_of[NUM_CORES];
+    foreach (level_of[core]) level_of[core] = level;
+    set_targets(level_of);
+  endtask
+
+  // Compare the devices and published state with the reference
+  task automatic check_settled(string what);
+    int mismatches = 0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int level = expected_level(core);
+      if ((code_level(
+              clk_taken[core]
+          ) != level) || (int'(opstate.level[core]) != level) ||
+              (int'(opstate.committed[core]) != level)) begin
+        mismatches++;
+        fail($sformatf(
+             "%s: core %0d device level %0d published %0d expected %0d",
+             what,
+             core,
+             code_level(
+                 clk_taken[core]
+             ),
+             opstate.level[core],
+             level
+             ));
+      end
+    end
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int code = expected_vcode(rail);
+      if ((int'(vreg_taken[rail]) != code) || (int'(opstate.setpoint[rail]) != code)
+          || (int'(opstate.vfloor[rail]) != code) || (int'(opstate.vforce[rail]) != code * 200)) begin
+        mismatches++;
+        fail($sformatf(
+             "%s: rail %0d device code %0d setpoint %0d floor %0d expected %0d",
+             what,
+             rail,
+             vreg_taken[rail],
+             opstate.setpoint[rail],
+             opstate.vfloor[rail],
+             code
+             ));
+      end
+    end
+    if ((status.vreg_timeout | status.vreg_stray) != '0) fail($sformatf("%s: rail fault", what));
+    if ((status.clk_timeout | status.clk_stray) != '0) fail($sformatf("%s: core fault", what));
+    $display("[%0d] %s: settled state %s", cycle, what, (mismatches == 0) ? "matches" : "differs");
+  endtask
+
+  task automatic clear_faults();
+    @(posedge clk);
+    cfg.vreg_fault_clr <= '1;
+    cfg.clk_fault_clr  <= '1;
+    @(posedge clk);
+    cfg.vreg_fault_clr <= '0;
+    cfg.clk_fault_clr  <= '0;
+  endtask
+
+  // Put devices in a safe state that the sequencer does not know
+  task automatic preset_devices();
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int code = vmin_table[$urandom_range(15, 4)];
+      vreg_preset_code[rail] = 8'(code);
+      for (int core = rail * RAIL_CORES; core < (rail + 1) * RAIL_CORES; core++) begin
+        int level = $urandom_range(15, 0);
+        while (vmin_table[level] > code) level--;
+        clk_preset_code[core] = 8'('h20 + 4 * level);
+      end
+    end
+    vreg_preset = '1;
+    clk_preset  = '1;
+    @(posedge clk);
+    vreg_preset = '0;
+    clk_preset  = '0;
+    safety_on   = 1'b1;
+  endtask
+
+  task automatic start_up();
+    preset_devices();
+    dut_reset();
+    step(50);
+    enable();
+    wait_init();
+    wait_quiet();
+    check_settled("after init");
+  endtask
+
+  // Tests
+  task automatic test_init();
+    preset_devices();
+    dut_reset();
+    $display("[%0d] idle for 500 cycles with the loop disabled", cycle);
+    step(500);
+    if ((vreg_req_count.sum() != 0) || (clk_req_count.sum() != 0)) fail("request before enable");
+    if (opstate.ceiling[0] != 4'hF || opstate.vfloor[0] != '0) fail("reset bounds wrong");
+    enable();
+    wait_init();
+    wait_quiet();
+    check_settled("init");
+  endtask
+
+  task automatic test_raise_lower();
+    start_up();
+    for (int round = 0; round < 4; round++) begin
+      int level_of[NUM_CORES];
+      foreach (level_of[core]) level_of[core] = $urandom_range(15, 0);
+      $display("[%0d] round %0d: new targets", cycle, round);
+      set_targets(level_of);
+      wait_quiet();
+      check_settled($sformatf("round %0d", round));
+    end
+    $display("[%0d] all cores to the top level and back to 0", cycle);
+    set_all_targets(15);
+    wait_quiet();
+    check_settled("all up");
+    set_all_targets(0);
+    wait_quiet();
+    check_settled("all down");
+  endtask
+
+  task automatic test_cap_in_slew();
+    start_up();
+    set_all_targets(2);
+    wait_quiet();
+    check_settled("low start");
+    $display("[%0d] raise rail 0 to 14 and cap it at 5 during the slew wait", cycle);
+    for (int core = 0; core < RAIL_CORES; core++) tgt[core] = 14;
+    set_targets(tgt);
+    while (!(vreg_req[0] && vreg_ack[0])) step(1);
+    step(30);
+    cap_watch_core  = 0;
+    cap_watch_level = 5;
+    cap_watch_from  = cycle + 4;
+    for (int core = 0; core < RAIL_CORES; core++) thermal_cap.cap[core] <= 4'd5;
+    step(1);
+    wait_quiet();
+    check_settled("capped in slew");
+    cap_watch_core = -1;
+  endtask
+
+  task automatic test_vreg_no_ack();
+    int count_before;
+    start_up();
+    set_all_targets(3);
+    wait_quiet();
+    check_settled("low start");
+    $display("[%0d] rail 0 regulator stops acknowledging, rail 0 raised", cycle);
+    vreg_mode[0] = MODE_NEVER;
+    for (int core = 0; core < RAIL_CORES; core++) tgt[core] = 12;
+    set_targets(tgt);
+    while (!status.vreg_timeout[0]) step(1);
+    $display("[%0d] timeout reported", cycle);
+    count_before = clk_req_count.sum();
+    step(1000);
+    if (clk_req_count.sum() != count_before) fail("clock request on a timed-out rail");
+    if (opstate.rail_fault[0] !== 1'b1) fail("rail fault not published");
+    $display("[%0d] cap core 1 to level 1 while the rail is faulted", cycle);
+    thermal_cap.cap[1] <= 4'd1;
+    step(400);
+    if (code_level(clk_taken[1]) != 1) fail("decrease not issued on a faulted rail");
+    $display("[%0d] regulator repaired, fault cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    count_before = vreg_req_count[0];
+    clear_faults();
+    step(3);
+    if ((vreg_req_count[0] != count_before + 1) || (int'(vreg_code[0]) != vmin_table[12])) begin
+      fail("timed-out request not re-issued");
+    end
+    wait_quiet();
+    check_settled("after clear");
+  endtask
+
+  task automatic test_clk_late_ack();
+    start_up();
+    set_all_targets(4);
+    wait_quiet();
+    check_settled("low start");
+    $display("[%0d] core 0 clock generator turns slow, core 0 raised to 12", cycle);
+    clk_mode[0] = MODE_LATE;
+    clk_latency[0] = CLK_TIMEOUT + 60;
+    tgt[0] = 12;
+    set_targets(tgt);
+    while (!(clkgen_req[0] && code_level(clkgen_code[0]) == 12)) step(1);
+    step(40);
+    $display("[%0d] cap core 0 to 2 while its request is pending", cycle);
+    thermal_cap.cap[0] <= 4'd2;
+    while (!status.clk_timeout[0]) step(1);
+    $display("[%0d] timeout reported", cycle);
+    step(600);
+    if (code_level(clk_taken[0]) != 12) fail("late acknowledge did not land as modelled");
+    if (int'(opstate.ceiling[0]) != 12) fail($sformatf("ceiling %0d, not 12", opstate.ceiling[0]));
+    if (int'(vreg_taken[0]) < vmin_table[12]) fail("rail lowered below the ceiling");
+    step(2000);
+    if (int'(vreg_taken[0]) < vmin_table[12]) fail("rail lowered below the ceiling");
+    $display("[%0d] clock generator repaired, fault cleared", cycle);
+    clk_mode[0] = MODE_NORMAL;
+    clk_latency[0] = 20;
+    clear_faults();
+    wait_quiet();
+    check_settled("after clear");
+  endtask
+
+  task automatic test_reset_mid();
+    start_up();
+    set_all_targets(1);
+    wait_quiet();
+    $display("[%0d] raise all cores and reset during the slew wait", cycle);
+    set_all_targets(13);
+    while (!(vreg_req[NUM_RAILS-1] && vreg_ack[NUM_RAILS-1])) step(1);
+    step(100);
+    dut_reset();
+    step(20);
+    $display("[%0d] enable after reset", cycle);
+    for (int core = 0; core < NUM_CORES; core++) tgt[core] = INIT_LEVEL;
+    enable();
+    wait_init();
+    wait_quiet();
+    check_settled("after reset");
+    set_all_targets(9);
+    wait_quiet();
+    check_settled("after raise");
+  endtask
+
+  task automatic test_stray_ack();
+    int count_before;
+    start_up();
+    $display("[%0d] unprompted acknowledges on rail %0d and core 3", cycle, NUM_RAILS - 1);
+    vreg_stray[NUM_RAILS-1] <= 1'b1;
+    clk_stray[3] <= 1'b1;
+    step(1);
+    vreg_stray[NUM_RAILS-1] <= 1'b0;
+    clk_stray[3] <= 1'b0;
+    step(5);
+    if (!status.vreg_stray[NUM_RAILS-1] || !status.clk_stray[3]) fail("stray not reported");
+    count_before = vreg_req_count[NUM_RAILS-1];
+    set_all_targets(14);
+    step(3000);
+    if (vreg_req_count[NUM_RAILS-1] != count_before) fail("faulted rail started a sequence");
+    if (code_level(clk_taken[3]) != INIT_LEVEL) fail("faulted core raised");
+    $display("[%0d] clear and expect re-issue", cycle);
+    count_before = vreg_req_count[NUM_RAILS-1];
+    clear_faults();
+    step(3);
+    if (vreg_req_count[NUM_RAILS-1] != count_before + 1) fail("rail request not re-issued");
+    wait_quiet();
+    check_settled("after clear");
+  endtask
+
+  task automatic test_random();
+    start_up();
+    for (int round = 0; round < 12; round++) begin
+      int level_of[NUM_CORES];
+      foreach (level_of[core]) level_of[core] = $urandom_range(15, 0);
+      for (int core = 0; core < NUM_CORES; core++) begin
+        clk_latency[core] = $urandom_range(60, 2);
+        ramp_delay[core]  = $urandom_range(6, 0);
+      end
+      for (int rail = 0; rail < NUM_RAILS; rail++) vreg_latency[rail] = $urandom_range(40, 1);
+      $display("[%0d] round %0d", cycle, round);
+      set_targets(level_of);
+      for (int burst = 0; burst < 20; burst++) begin
+        int core = $urandom_range(NUM_CORES - 1, 0);
+        step($urandom_range(400, 1));
+        case ($urandom_range(
+            3, 0
+        ))
+          0: thermal_cap.cap[core] <= level_t'($urandom_range(15, 0));
+          1: droop_cap.cap[core] <= level_t'($urandom_range(15, 0));
+          2: cfg.sw_floor[core] <= level_t'($urandom_range(8, 0));
+          default: droop_hold[core] <= ~droop_hold[core];
+        endcase
+      end
+      droop_hold <= '0;
+      wait_quiet();
+      check_settled($sformatf("round %0d", round));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "init";
+    $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
+
+    // Reference table, configuration and idle inputs
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      vmin_table[level] = 100 + 8 * level;
+      cfg.op_vmin[level] = vcode_t'(vmin_table[level]);
+      cfg.op_clk_code[level] = clk_code_t'('h20 + 4 * level);
+    end
+    cfg.loop_en = 1'b0;
+    cfg.init_level = level_t'(INIT_LEVEL);
+    cfg.slew_step = slew_t'(SLEW);
+    cfg.settle = timer_t'(SETTLE);
+    cfg.vreg_timeout = timer_t'(VREG_TIMEOUT);
+    cfg.clk_timeout = timer_t'(CLK_TIMEOUT);
+    cfg.sw_floor = '0;
+    cfg.sw_ceiling = '1;
+    cfg.vreg_fault_clr = '0;
+    cfg.clk_fault_clr = '0;
+    target.valid = 1'b0;
+    target.level = '0;
+    target.budget = '0;
+    target.reason = '0;
+    thermal_cap.cap = '1;
+    droop_cap.cap = '1;
+    idle_cap.cap = '1;
+    ramp.grant = '0;
+    droop_hold = '0;
+    vreg_preset = '0;
+    vreg_stray = '0;
+    clk_preset = '0;
+    clk_stray = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      vreg_mode[rail] = MODE_NORMAL;
+      vreg_latency[rail] = 6;
+      vreg_preset_code[rail] = '0;
+      last_vreg_req[rail] = -1;
+      req_start_v[rail] = -1;
+      vreg_req_count[rail] = 0;
+      init_ack_cycle[rail] = -1;
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      clk_mode[core] = MODE_NORMAL;
+      clk_latency[core] = 20;
+      clk_preset_code[core] = 8'h20;
+      tgt[core] = INIT_LEVEL;
+      ramp_delay[core] = 1;
+      ramp_count[core] = 0;
+      grant_cycle[core] = -100;
+      last_clk_req[core] = -1;
+      req_start_c[core] = -1;
+      clk_req_count[core] = 0;
+    end
+    vreg_ack_seen = '0;
+    clk_ack_seen = '0;
+    init_seen = '0;
+    step(2);
+
+    case (test_name)
+      "init": test_init();
+      "raise_lower": test_raise_lower();
+      "cap_in_slew": test_cap_in_slew();
+      "vreg_no_ack": test_vreg_no_ack();
+      "clk_late_ack": test_clk_late_ack();
+      "reset_mid": test_reset_mid();
+      "stray_ack": test_stray_ack();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    step(10);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

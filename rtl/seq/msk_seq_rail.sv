@@ -1,0 +1,310 @@
+// Rail sequencing engine
+
+module msk_seq_rail
+  import msk_pkg::*;
+#(
+    parameter int unsigned RAIL_CORES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Configuration
+    input logic init_go,
+    input level_t init_level,
+    input vcode_t [NUM_LEVELS-1:0] op_vmin,
+
+    // Targets and holds of the rail's cores
+    input level_t [RAIL_CORES-1:0] committed,
+    input logic   [RAIL_CORES-1:0] droop_hold,
+
+    // Ramp limiter
+    output logic   [RAIL_CORES-1:0] ramp_req,
+    output level_t [RAIL_CORES-1:0] ramp_from,
+    output level_t [RAIL_CORES-1:0] ramp_to,
+    input  logic   [RAIL_CORES-1:0] ramp_grant,
+
+    // Clock channels
+    output logic   [RAIL_CORES-1:0] clk_issue,
+    output level_t [RAIL_CORES-1:0] clk_issue_level,
+    input  logic   [RAIL_CORES-1:0] clk_ready,
+    input  logic   [RAIL_CORES-1:0] clk_req,
+    input  level_t [RAIL_CORES-1:0] last_req,
+    input  level_t [RAIL_CORES-1:0] ceiling,
+    input  logic   [RAIL_CORES-1:0] core_fault,
+
+    // Regulator channel
+    output logic   vreg_issue,
+    output vcode_t vreg_issue_code,
+    input  logic   vreg_ready,
+    input  logic   vreg_idle,
+    input  vcode_t setpoint,
+    input  vcode_t vfloor,
+    input  logic   rail_fault,
+
+    output logic running
+);
+
+  localparam int unsigned TREE_STAGES = $clog2(RAIL_CORES);
+  localparam int unsigned HOLD_CYCLES = TREE_STAGES + 2;
+  localparam int unsigned HOLD_W = $clog2(HOLD_CYCLES + 1);
+
+  typedef enum logic [1:0] {
+    MODE_WAIT_EN,
+    MODE_INIT_VOLT,
+    MODE_INIT_CLOCK,
+    MODE_RUN
+  } mode_e;
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_FREQ_DOWN,
+    PH_VOLT_UP,
+    PH_FREQ_UP,
+    PH_VOLT_DOWN
+  } phase_e;
+
+  mode_e mode;
+  phase_e phase;
+  logic [HOLD_W-1:0] hold;
+  logic vreg_sent;
+  logic raised;
+  logic [RAIL_CORES-1:0] init_sent;
+  level_t [RAIL_CORES-1:0] plan;
+  logic [RAIL_CORES-1:0] ramp_pend;
+
+  // Per-core terms
+  level_t [RAIL_CORES-1:0] goal;
+  logic [RAIL_CORES-1:0] floor_ok_goal;
+  logic [RAIL_CORES-1:0] floor_ok_grant;
+  level_t [RAIL_CORES-1:0] grant_level;
+  logic [RAIL_CORES-1:0] raise;
+  logic [RAIL_CORES-1:0] lower;
+  logic [RAIL_CORES-1:0] grant_issue;
+  logic [RAIL_CORES-1:0] init_issue;
+
+  // Registered rail terms
+  vcode_t [RAIL_CORES-1:0] need_up;
+  vcode_t [RAIL_CORES-1:0] need_down;
+  logic [RAIL_CORES-1:0] up_want;
+  logic [RAIL_CORES-1:0] down_done;
+  logic [RAIL_CORES-1:0] up_done;
+  vcode_t volt_up;
+  vcode_t volt_down;
+  logic work;
+  logic droop_any;
+  logic hold_done;
+
+  assign droop_any = |droop_hold;
+  assign hold_done = (hold == '0);
+  assign running   = (mode == MODE_RUN);
+
+  // Per-core goals, floor checks and issue decisions
+  for (genvar core = 0; core < RAIL_CORES; core++) begin : g_core
+    level_t goal_top;
+    level_t grant_top;
+
+    assign goal[core] = (plan[core] < committed[core]) ? plan[core] : committed[core];
+    assign grant_level[core] = (ramp_to[core] < goal[core]) ? ramp_to[core] : goal[core];
+    assign goal_top = (goal[core] > ceiling[core]) ? goal[core] : ceiling[core];
+    assign grant_top = (grant_level[core] > ceiling[core]) ? grant_level[core] : ceiling[core];
+    assign floor_ok_goal[core] = (op_vmin[goal_top] <= vfloor);
+    assign floor_ok_grant[core] = (op_vmin[grant_top] <= vfloor);
+
+    assign raise[core] = running && (phase == PH_FREQ_UP) && hold_done && !ramp_pend[core]
+        && clk_ready[core] && !core_fault[core] && !rail_fault
+        && (goal[core] > last_req[core]) && floor_ok_goal[core];
+
+    assign grant_issue[core] = running && (phase == PH_FREQ_UP) && ramp_pend[core] && ramp_grant[core] && clk_ready[core]
+        && !core_fault[core] && !rail_fault && (grant_level[core] > last_req[core])
+        && floor_ok_grant[core];
+
+    assign lower[core] = running && clk_ready[core] && (committed[core] < last_req[core]);
+
+    assign init_issue[core] = (mode == MODE_INIT_CLOCK) && !init_sent[core] && clk_ready[core];
+
+    assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core];
+    assign clk_issue_level[core] = init_issue[core] ? init_level :
+        lower[core] ? committed[core] : grant_level[core];
+
+    assign ramp_req[core] = ramp_pend[core];
+
+    // Ramp requests are held until granted
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ramp_pend[core] <= 1'b0;
+        ramp_from[core] <= '0;
+        ramp_to[core]   <= '0;
+      end else if (ramp_pend[core]) begin
+        if (ramp_grant[core]) ramp_pend[core] <= 1'b0;
+      end else if (raise[core]) begin
+        ramp_pend[core] <= 1'b1;
+        ramp_from[core] <= last_req[core];
+        ramp_to[core]   <= goal[core];
+      end
+    end
+
+    // Register the voltage needs and phase flags
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_up[core]   <= '0;
+        need_down[core] <= '0;
+        up_want[core]   <= 1'b0;
+        down_done[core] <= 1'b0;
+        up_done[core]   <= 1'b0;
+      end else begin
+        need_up[core] <= core_fault[core] ? '0 : op_vmin[goal[core]];
+        if (core_fault[core] || (committed[core] <= ceiling[core])) begin
+          need_down[core] <= op_vmin[ceiling[core]];
+        end else begin
+          need_down[core] <= op_vmin[committed[core]];
+        end
+        up_want[core] <= !core_fault[core] && (committed[core] > last_req[core]);
+        down_done[core] <= !clk_req[core] && ((last_req[core] <= plan[core])
+            || (last_req[core] <= committed[core]) || core_fault[core]);
+        up_done[core] <= !ramp_pend[core] && !clk_req[core]
+            && ((goal[core] <= last_req[core]) || core_fault[core] || rail_fault
+            || !floor_ok_goal[core]);
+      end
+    end
+  end
+
+  // Rail voltage targets
+  msk_seq_max_tree #(
+      .NUM_INPUTS(RAIL_CORES),
+      .WIDTH(VCODE_W)
+  ) u_up_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(need_up),
+      .out(volt_up)
+  );
+
+  msk_seq_max_tree #(
+      .NUM_INPUTS(RAIL_CORES),
+      .WIDTH(VCODE_W)
+  ) u_down_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in(need_down),
+      .out(volt_down)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) work <= 1'b0;
+    else work <= (|up_want) || (volt_down < setpoint);
+  end
+
+  // Regulator requests
+  always_comb begin
+    vreg_issue = 1'b0;
+    vreg_issue_code = op_vmin[TOP_LEVEL];
+    if ((mode == MODE_INIT_VOLT) && !vreg_sent && vreg_ready && !rail_fault) begin
+      vreg_issue = 1'b1;
+    end else if (running && hold_done && !vreg_sent && vreg_ready && !rail_fault) begin
+      if ((phase == PH_VOLT_UP) && (volt_up > setpoint)) begin
+        vreg_issue = 1'b1;
+        vreg_issue_code = volt_up;
+      end else if ((phase == PH_VOLT_DOWN) && !raised && (volt_down < setpoint) && !droop_any) begin
+        vreg_issue = 1'b1;
+        vreg_issue_code = volt_down;
+      end
+    end
+  end
+
+  // Initialization and sequence phases
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode <= MODE_WAIT_EN;
+      phase <= PH_IDLE;
+      hold <= '0;
+      vreg_sent <= 1'b0;
+      raised <= 1'b0;
+      init_sent <= '0;
+      plan <= '0;
+    end else begin
+      if (!hold_done) hold <= hold - 1'b1;
+      if (vreg_issue) vreg_sent <= 1'b1;
+      init_sent <= init_sent | init_issue;
+
+      case (mode)
+        MODE_WAIT_EN: begin
+          if (init_go) mode <= MODE_INIT_VOLT;
+        end
+
+        MODE_INIT_VOLT: begin
+          if (vreg_sent && vreg_idle && !rail_fault && (vfloor >= op_vmin[TOP_LEVEL])) begin
+            mode <= MODE_INIT_CLOCK;
+          end
+        end
+
+        MODE_INIT_CLOCK: begin
+          if (((init_sent | core_fault) == '1) && (clk_req == '0) && (init_issue == '0)) begin
+            mode  <= MODE_RUN;
+            phase <= PH_IDLE;
+            hold  <= HOLD_W'(HOLD_CYCLES);
+          end
+        end
+
+        MODE_RUN: begin
+          case (phase)
+            PH_IDLE: begin
+              if (hold_done && work && !rail_fault && vreg_idle) begin
+                phase <= PH_FREQ_DOWN;
+                hold <= HOLD_W'(HOLD_CYCLES);
+                plan <= committed;
+                vreg_sent <= 1'b0;
+                raised <= 1'b0;
+              end
+            end
+
+            PH_FREQ_DOWN: begin
+              if (rail_fault) begin
+                phase <= PH_IDLE;
+              end else if (hold_done && (down_done == '1) && (lower == '0)) begin
+                phase <= PH_VOLT_UP;
+                hold  <= HOLD_W'(HOLD_CYCLES);
+              end
+            end
+
+            PH_VOLT_UP: begin
+              if (rail_fault) begin
+                phase <= PH_IDLE;
+              end else if (vreg_issue) begin
+                raised <= 1'b1;
+              end else if (hold_done && (vreg_sent ? vreg_idle : (volt_up <= setpoint))) begin
+                phase <= PH_FREQ_UP;
+                hold  <= HOLD_W'(HOLD_CYCLES);
+              end
+            end
+
+            PH_FREQ_UP: begin
+              if (rail_fault) begin
+                phase <= PH_IDLE;
+                // The done flags are a cycle old, so also check that nothing starts this cycle
+              end else if (hold_done && (up_done == '1) && (raise == '0) && (ramp_pend == '0)) begin
+                phase <= PH_VOLT_DOWN;
+                hold <= HOLD_W'(HOLD_CYCLES);
+                vreg_sent <= 1'b0;
+              end
+            end
+
+            PH_VOLT_DOWN: begin
+              if (rail_fault) begin
+                phase <= PH_IDLE;
+              end else if (vreg_sent) begin
+                if (vreg_idle && !vreg_issue) phase <= PH_IDLE;
+              end else if (hold_done && !vreg_issue && (raised || (volt_down >= setpoint))) begin
+                phase <= PH_IDLE;
+              end
+            end
+
+            default: phase <= PH_IDLE;
+          endcase
+        end
+
+        default: mode <= MODE_WAIT_EN;
+      endcase
+    end
+  end
+
+endmodule
