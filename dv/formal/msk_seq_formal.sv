@@ -1,0 +1,287 @@
+// Sequencer formal harness
+
+module msk_seq_formal
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned NUM_RAILS = 2,
+    parameter int unsigned VMIN_TOP = 2,
+    parameter int unsigned SLEW_MIN = 'hC00,
+    parameter int unsigned TIMEOUT_MAX = 3
+) (
+    input logic clk,
+
+    // Free inputs of the block
+    input logic rst_n,
+    input logic loop_en,
+    input logic target_valid,
+    input level_t [NUM_CORES-1:0] target_level,
+    input level_t [NUM_CORES-1:0] sw_floor,
+    input level_t [NUM_CORES-1:0] sw_ceiling,
+    input level_t [NUM_CORES-1:0] thermal_level,
+    input level_t [NUM_CORES-1:0] droop_level,
+    input level_t [NUM_CORES-1:0] idle_level,
+    input logic [NUM_CORES-1:0] droop_hold,
+    input logic [NUM_CORES-1:0] ramp_grant,
+    input logic [NUM_CORES-1:0] clk_fault_clr,
+    input logic [NUM_RAILS-1:0] vreg_fault_clr,
+
+    // Free device behaviour
+    input logic [NUM_RAILS-1:0] vreg_ack,
+    input logic [NUM_RAILS-1:0] vreg_take,
+    input logic [NUM_RAILS-1:0][VRAIL_W+SLEW_FRAC-1:0] slew_amount,
+    input logic [NUM_CORES-1:0] clkgen_ack,
+    input logic [NUM_CORES-1:0] clk_take,
+
+    // Configuration, held constant below
+    input vcode_t [NUM_LEVELS-1:0] op_vmin,
+    input level_t init_level,
+    input slew_t slew_step,
+    input timer_t settle,
+    input timer_t vreg_timeout,
+    input timer_t clk_timeout
+);
+
+  localparam int unsigned RAIL_CORES = NUM_CORES / NUM_RAILS;
+  localparam int unsigned VOLT_W = VRAIL_W + SLEW_FRAC;
+  localparam int unsigned VOLT_PER_CODE = VRAIL_PER_VCODE << SLEW_FRAC;
+
+  typedef logic [VOLT_W-1:0] volt_t;
+
+  msk_cfg_if #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(8)
+  ) cfg ();
+  msk_target_if #(.NUM_CORES(NUM_CORES)) target ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) thermal_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) droop_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) idle_cap ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) ramp ();
+  msk_opstate_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) opstate ();
+  msk_status_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) status ();
+
+  vcode_t [NUM_RAILS-1:0] vreg_code;
+  logic [NUM_RAILS-1:0] vreg_req;
+  clk_code_t [NUM_CORES-1:0] clkgen_code;
+  logic [NUM_CORES-1:0] clkgen_req;
+
+  // Clock codes equal levels, so the environment reads the level from the code
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_table
+    assign cfg.op_clk_code[level] = clk_code_t'(level);
+  end
+
+  assign cfg.loop_en = loop_en;
+  assign cfg.init_level = init_level;
+  assign cfg.op_vmin = op_vmin;
+  assign cfg.slew_step = slew_step;
+  assign cfg.settle = settle;
+  assign cfg.vreg_timeout = vreg_timeout;
+  assign cfg.clk_timeout = clk_timeout;
+  assign cfg.sw_floor = sw_floor;
+  assign cfg.sw_ceiling = sw_ceiling;
+  assign cfg.vreg_fault_clr = vreg_fault_clr;
+  assign cfg.clk_fault_clr = clk_fault_clr;
+  assign target.valid = target_valid;
+  assign target.level = target_level;
+  assign target.budget = '0;
+  assign target.reason = '0;
+  assign thermal_cap.cap = thermal_level;
+  assign droop_cap.cap = droop_level;
+  assign idle_cap.cap = idle_level;
+  assign ramp.grant = ramp_grant;
+
+  msk_opp_sequencer #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .target(target),
+      .thermal_cap(thermal_cap),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .droop_hold(droop_hold),
+      .ramp(ramp),
+      .opstate(opstate),
+      .status(status),
+      .vreg_code(vreg_code),
+      .vreg_req(vreg_req),
+      .vreg_ack(vreg_ack),
+      .clkgen_code(clkgen_code),
+      .clkgen_req(clkgen_req),
+      .clkgen_ack(clkgen_ack)
+  );
+
+  logic first = 1'b1;
+  vcode_t [NUM_LEVELS-1:0] op_vmin_q;
+  level_t init_level_q;
+  slew_t slew_step_q;
+  timer_t settle_q;
+  timer_t vreg_timeout_q;
+  timer_t clk_timeout_q;
+
+  always_ff @(posedge clk) begin
+    first <= 1'b0;
+    op_vmin_q <= op_vmin;
+    init_level_q <= init_level;
+    slew_step_q <= slew_step;
+    settle_q <= settle;
+    vreg_timeout_q <= vreg_timeout;
+    clk_timeout_q <= clk_timeout;
+  end
+
+  // Hold the configuration constant
+  always_comb begin
+    if (!first) begin
+      assume (op_vmin == op_vmin_q);
+      assume (init_level == init_level_q);
+      assume (slew_step == slew_step_q);
+      assume (settle == settle_q);
+      assume (vreg_timeout == vreg_timeout_q);
+      assume (clk_timeout == clk_timeout_q);
+    end
+  end
+
+  // Bound the configuration so that a full-range slew fits the depth
+  always_comb begin
+    if (first) assume ((vreg_req == '0) && (clkgen_req == '0));
+    assume (op_vmin[TOP_LEVEL] <= vcode_t'(VMIN_TOP));
+    assume (slew_step >= slew_t'(SLEW_MIN));
+    assume (settle <= timer_t'(1));
+    assume (vreg_timeout <= timer_t'(TIMEOUT_MAX));
+    assume (clk_timeout <= timer_t'(TIMEOUT_MAX));
+    if (first) assume (!rst_n);
+  end
+
+  for (genvar level = 1; level < NUM_LEVELS; level++) begin : g_monotonic
+    always_comb assume (op_vmin[level-1] <= op_vmin[level]);
+  end
+
+  // Regulators: take a code only while requested, slew no slower than programmed
+  volt_t  [NUM_RAILS-1:0] volt;
+  vcode_t [NUM_RAILS-1:0] vreg_taken;
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
+    volt_t goal;
+    volt_t distance;
+    volt_t step;
+    volt_t least;
+
+    assign goal = volt_t'(vreg_taken[rail]) * volt_t'(VOLT_PER_CODE);
+    assign distance = (goal > volt[rail]) ? (goal - volt[rail]) : (volt[rail] - goal);
+    assign step = (slew_step == '0) ? volt_t'(1) : volt_t'(slew_step);
+    assign least = (step < distance) ? step : distance;
+
+    always_comb begin
+      assume (slew_amount[rail] >= least);
+      assume (slew_amount[rail] <= distance);
+    end
+
+    always_ff @(posedge clk) begin
+      if (goal > volt[rail]) volt[rail] <= volt[rail] + slew_amount[rail];
+      else volt[rail] <= volt[rail] - slew_amount[rail];
+      if (vreg_req[rail] && (vreg_take[rail] || vreg_ack[rail]))
+        vreg_taken[rail] <= vreg_code[rail];
+    end
+  end
+
+  // Clock generators: relock only to a requested code
+  level_t [NUM_CORES-1:0] core_level;
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clkgen
+    localparam int unsigned RAIL = core / RAIL_CORES;
+
+    always_ff @(posedge clk) begin
+      if (clkgen_req[core] && (clk_take[core] || clkgen_ack[core])) begin
+        core_level[core] <= level_t'(clkgen_code[core]);
+      end
+    end
+
+    // Start safe but unknown to the block
+    always_comb begin
+      if (first) begin
+        assume (volt[RAIL] >= volt_t'(op_vmin[core_level[core]]) * volt_t'(VOLT_PER_CODE));
+        assume (vreg_taken[RAIL] >= op_vmin[core_level[core]]);
+      end
+    end
+
+`ifdef SEQ_SAFETY
+    // No rail is ever below the table voltage of a core's real level
+    always_comb begin
+      assert (volt[RAIL] >= volt_t'(op_vmin[core_level[core]]) * volt_t'(VOLT_PER_CODE));
+    end
+`endif
+  end
+
+`ifdef SEQ_HANDSHAKE
+  timer_t vreg_limit;
+  timer_t clk_limit;
+  logic   rst_n_q = 1'b0;
+
+  assign vreg_limit = (vreg_timeout == '0) ? timer_t'(1) : vreg_timeout;
+  assign clk_limit  = (clk_timeout == '0) ? timer_t'(1) : clk_timeout;
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  // Every request ends within its timeout, and a timeout leaves safe bounds
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg_check
+    timer_t age = '0;
+    logic   req_q = 1'b0;
+    logic   ack_q = 1'b0;
+    vcode_t code_q = '0;
+
+    always_ff @(posedge clk) begin
+      age <= (rst_n && vreg_req[rail]) ? age + timer_t'(1) : '0;
+      req_q <= vreg_req[rail];
+      ack_q <= vreg_ack[rail];
+      code_q <= vreg_code[rail];
+    end
+
+    always_comb begin
+      assert (!vreg_req[rail] || (age < vreg_limit));
+      if (rst_n && rst_n_q && req_q && !vreg_req[rail] && !ack_q) begin
+        assert (status.vreg_timeout[rail] && (opstate.vfloor[rail] <= code_q));
+      end
+    end
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clk_check
+    timer_t age = '0;
+    logic   req_q = 1'b0;
+    logic   ack_q = 1'b0;
+    level_t level_q = '0;
+
+    always_ff @(posedge clk) begin
+      age <= (rst_n && clkgen_req[core]) ? age + timer_t'(1) : '0;
+      req_q <= clkgen_req[core];
+      ack_q <= clkgen_ack[core];
+      level_q <= level_t'(clkgen_code[core]);
+    end
+
+    always_comb begin
+      assert (!clkgen_req[core] || (age < clk_limit));
+      if (rst_n && rst_n_q && req_q && !clkgen_req[core] && !ack_q) begin
+        assert (status.clk_timeout[core] && (opstate.ceiling[core] >= level_q));
+      end
+    end
+  end
+`endif
+
+`ifdef SEQ_COVER
+  // Reach initialization, a raise and a lowering of a rail
+  always_comb begin
+    cover (!first && opstate.init_done);
+    cover (!first && opstate.init_done && vreg_req[0] && (vreg_code[0] < op_vmin[TOP_LEVEL]));
+    cover (!first && opstate.init_done && (ramp.req != '0));
+  end
+`endif
+
+endmodule
