@@ -15,10 +15,51 @@ rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
 
 // Common wrappers
+rtl/common/msk_sync2.sv
 
 // Units
+rtl/regs/msk_regmap_pkg.sv
+rtl/regs/msk_regs_apb.sv
+rtl/regs/msk_regs_config.sv
+rtl/regs/msk_regs_tables.sv
+rtl/regs/msk_regs_status.sv
+rtl/regs/msk_regs_obs.sv
+rtl/regs/msk_regblock.sv
+rtl/est/msk_est_window.sv
+rtl/est/msk_est_vsum.sv
+rtl/est/msk_est_recip.sv
+rtl/est/msk_est_leakage.sv
+rtl/est/msk_est_lane.sv
+rtl/est/msk_est_core_pipe.sv
+rtl/est/msk_est_bank.sv
+rtl/est/msk_power_estimator.sv
+rtl/therm/msk_thermal.sv
+rtl/cap/msk_cap_period.sv
+rtl/cap/msk_cap_pi.sv
+rtl/cap/msk_capping_loop.sv
+rtl/alloc/msk_alloc_pricer.sv
+rtl/alloc/msk_alloc_railsum.sv
+rtl/alloc/msk_alloc_guard.sv
+rtl/alloc/msk_alloc_fill.sv
+rtl/alloc/msk_alloc_inputs.sv
+rtl/alloc/msk_alloc_limits.sv
+rtl/alloc/msk_alloc_round.sv
+rtl/alloc/msk_alloc_flags.sv
+rtl/alloc/msk_alloc_predictor.sv
+rtl/alloc/msk_budget_allocator.sv
+rtl/seq/msk_seq_max_tree.sv
+rtl/seq/msk_seq_clk_channel.sv
+rtl/seq/msk_seq_vreg_channel.sv
+rtl/seq/msk_seq_rail.sv
+rtl/seq/msk_opp_sequencer.sv
 
 // Checkers
+rtl/checkers/msk_regblock_chk.sv
+rtl/checkers/msk_power_estimator_chk.sv
+rtl/checkers/msk_thermal_chk.sv
+rtl/checkers/msk_capping_loop_chk.sv
+rtl/checkers/msk_budget_allocator_chk.sv
+rtl/checkers/msk_opp_sequencer_chk.sv
 
 // Top
 rtl/top/msk_pmu.sv

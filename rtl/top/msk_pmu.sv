@@ -25,7 +25,10 @@ module msk_pmu
 
   // Core activity and sensors
   input logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] core_activity,
+  // verilator lint_off UNUSEDSIGNAL
+  // The droop response is not built yet, so the droop codes are not read.
   input logic [NUM_CORES*DROOP_W-1:0] droop_code,
+  // verilator lint_on UNUSEDSIGNAL
   input logic [NUM_CORES*TEMP_W-1:0] temp_code,
   input logic [NUM_CORES-1:0] temp_valid,
 
@@ -39,6 +42,8 @@ module msk_pmu
   input logic [NUM_CORES-1:0] clkgen_ack,
 
   // Idle-state handshakes
+  // verilator lint_off UNUSEDSIGNAL
+  // The idle-state unit is not built yet, so its requests and acknowledges are not read.
   input logic [NUM_CORES-1:0] idle_req,
   input logic [NUM_CORES-1:0] wake_event,
   output logic [NUM_CORES-1:0] core_clk_en,
@@ -49,6 +54,7 @@ module msk_pmu
   input logic [NUM_CORES-1:0] ret_restore_ack,
   output logic [NUM_CORES-1:0] pwr_sw_on,
   input logic [NUM_CORES-1:0] pwr_good,
+  // verilator lint_on UNUSEDSIGNAL
 
   // Regulators
   output logic [NUM_RAILS*VCODE_W-1:0] vreg_code,
@@ -59,5 +65,207 @@ module msk_pmu
   input logic ext_hot_async,
   output logic crit_shutdown
 );
+
+  logic [NUM_CORES-1:0] droop_hold;
+  logic unit_pready;
+  logic [NUM_RAILS-1:0] unit_vreg_req;
+  logic [NUM_CORES-1:0] unit_clkgen_req;
+
+  // Unit interfaces
+  msk_cfg_if #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS),
+    .NUM_EVENTS(NUM_EVENTS)
+  ) cfg ();
+
+  msk_status_if #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) status ();
+
+  msk_est_if #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) est ();
+
+  msk_budget_if #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) budget ();
+
+  msk_target_if #(.NUM_CORES(NUM_CORES)) target ();
+
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) thermal_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) droop_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) idle_cap ();
+
+  msk_opstate_if #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) opstate ();
+
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) seq_ramp ();
+
+  msk_temp_if #(.NUM_CORES(NUM_CORES)) temperature ();
+
+  msk_idle_if #(.NUM_CORES(NUM_CORES)) idle ();
+
+  // Register block
+  msk_regblock #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS),
+    .NUM_EVENTS(NUM_EVENTS)
+  ) u_regblock (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pprot(pprot),
+    .prdata(prdata),
+    .pready(unit_pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .cfg(cfg),
+    .status(status),
+    .est(est),
+    .temp(temperature),
+    .budget(budget),
+    .target(target),
+    .opstate(opstate)
+  );
+
+  // Power estimator
+  msk_power_estimator #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS),
+    .NUM_EVENTS(NUM_EVENTS)
+  ) u_estimator (
+    .clk(clk),
+    .rst_n(rst_n),
+    .activity(core_activity),
+    .cfg(cfg),
+    .opstate(opstate),
+    .temp(temperature),
+    .idle(idle),
+    .est(est)
+  );
+
+  // Thermal manager
+  msk_thermal #(
+    .NUM_CORES(NUM_CORES)
+  ) u_thermal (
+    .clk(clk),
+    .rst_n(rst_n),
+    .temp_code(temp_code),
+    .temp_valid(temp_valid),
+    .ext_hot_async(ext_hot_async),
+    .crit_shutdown(crit_shutdown),
+    .cfg(cfg),
+    .temp(temperature),
+    .cap(thermal_cap),
+    .status(status)
+  );
+
+  // Capping loop
+  msk_capping_loop #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) u_capping (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .est(est),
+    .temp(temperature),
+    .budget(budget),
+    .status(status)
+  );
+
+  // Budget allocator
+  msk_budget_allocator #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) u_allocator (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .est(est),
+    .temp(temperature),
+    .budget(budget),
+    .opstate(opstate),
+    .thermal_cap(thermal_cap),
+    .droop_cap(droop_cap),
+    .idle_cap(idle_cap),
+    .idle(idle),
+    .target(target),
+    .status(status)
+  );
+
+  // Operating-point sequencer
+  msk_opp_sequencer #(
+    .NUM_CORES(NUM_CORES),
+    .NUM_RAILS(NUM_RAILS)
+  ) u_sequencer (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg(cfg),
+    .target(target),
+    .thermal_cap(thermal_cap),
+    .droop_cap(droop_cap),
+    .idle_cap(idle_cap),
+    .droop_hold(droop_hold),
+    .ramp(seq_ramp),
+    .opstate(opstate),
+    .status(status),
+    .vreg_code(vreg_code),
+    .vreg_req(unit_vreg_req),
+    .vreg_ack(vreg_ack),
+    .clkgen_code(clkgen_code),
+    .clkgen_req(unit_clkgen_req),
+    .clkgen_ack(clkgen_ack)
+  );
+
+  // Force ready and requests low in the cycles that reset is sampled low
+  // The flops only clear at the first reset edge, and a transfer must not
+  // complete at that edge.
+  assign pready = unit_pready & rst_n;
+  assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
+  assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
+
+  // Hold the droop response at rest until it is built
+  assign droop_hold = '0;
+  assign droop_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
+  assign clk_stretch = '0;
+  assign issue_throttle = '0;
+
+  // Grant every ramp request until the ramp limiter is built
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_ramp.grant <= '0;
+    end else begin
+      seq_ramp.grant <= seq_ramp.req & ~seq_ramp.grant;
+    end
+  end
+
+  // Report every core active until the idle-state unit is built
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      idle.state[core] = IDLE_ACTIVE;
+    end
+  end
+
+  assign idle.powered = '1;
+  assign idle.waking = '0;
+  assign idle_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
+
+  // Keep cores running and the idle handshakes at rest
+  assign core_clk_en = '1;
+  assign core_iso = '0;
+  assign ret_save = '0;
+  assign ret_restore = '0;
+  assign pwr_sw_on = '1;
 
 endmodule
