@@ -201,7 +201,11 @@ An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late
 acknowledge that arrives after a timeout has dropped the request. The
 acknowledge sampler resets to high, so an acknowledge that is already high
-when reset ends is not taken as stray.
+when reset ends is not taken as stray. A device that completes, after a reset
+of the block alone, a request issued before the reset raises its acknowledge
+with no request outstanding, so its channel is faulted as stray. Before the
+first enable after such a reset, you should wait for the devices' longest
+relock and slew time, then read the fault status and clear it.
 
 Faults
 ------
