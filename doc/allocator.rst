@@ -20,18 +20,18 @@ on ``budget.valid`` and end with a one-cycle ``target.valid``.
 Interfaces
 ----------
 
-=====================  ============  ===========================================================
-Interface              Modport       Signals used
-=====================  ============  ===========================================================
-``msk_cfg_if``         ``alloc``     ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``
-``msk_est_if``         ``consumer``  ``window_done``, ``activity``, ``level``, ``gated``, ``rail_recip``
-``msk_temp_if``        ``consumer``  ``temp``
-``msk_budget_if``      ``allocator`` capping result in, floored and saturated flags and predictor out
-``msk_opstate_if``     ``consumer``  ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
-``msk_cap_if`` (x3)    ``consumer``  thermal, droop and idle caps
-``msk_target_if``      ``allocator`` ``valid``, ``level``, ``budget``, ``reason``
-``msk_status_if``      ``alloc``     ``targets_valid`` (same strobe as ``target.valid``)
-=====================  ============  ===========================================================
+=====================  ==============  ===========================================================
+Interface              Modport         Signals used
+=====================  ==============  ===========================================================
+``msk_cfg_if``         ``alloc``       ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``
+``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``level``, ``gated``, ``rail_recip``
+``msk_temp_if``        ``consumer``    ``temp``
+``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags and predictor out
+``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
+``msk_cap_if`` (x3)    ``consumer``    thermal, droop and idle caps
+``msk_target_if``      ``allocator``   ``valid``, ``level``, ``budget``, ``reason``
+``msk_status_if``      ``alloc``       ``targets_valid`` (same strobe as ``target.valid``)
+=====================  ==============  ===========================================================
 
 ``cfg.policy`` and ``cfg.loop_en`` are not used. The register block refuses
 every policy other than ``POLICY_EQUAL``. The idle interface is connected for
@@ -233,19 +233,19 @@ floored.
 Reasons and flags
 ~~~~~~~~~~~~~~~~~
 
-=====================  =========================================================
-Output                 Value
-=====================  =========================================================
-``reason[c]``          ``LIMIT_NONE`` if ``level[c] == ce[c]``, else ``LIMIT_FLOOR``
-                       if ``level[c] == fl[c]`` and ``pf[c] > B[c]``, else the
-                       binding limit of ``B[c]``
-``pkg_floored``        ``F > G``
-``rail_floored[r]``    ``F[r] > RB[r]``
-``thermal_floored[c]`` ``fp[c] > TB[c]``
-``pkg_saturated``      every core has ``level == ce`` and ``sum of pf <= G``
-``rail_saturated[r]``  every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
-``thermal_saturated[c]`` ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
-=====================  =========================================================
+========================  =========================================================
+Output                    Value
+========================  =========================================================
+``reason[c]``             ``LIMIT_NONE`` if ``level[c] == ce[c]``, else ``LIMIT_FLOOR``
+                          if ``level[c] == fl[c]`` and ``pf[c] > B[c]``, else the
+                          binding limit of ``B[c]``
+``pkg_floored``           ``F > G``
+``rail_floored[r]``       ``F[r] > RB[r]``
+``thermal_floored[c]``    ``fp[c] > TB[c]``
+``pkg_saturated``         every core has ``level == ce`` and ``sum of pf <= G``
+``rail_saturated[r]``     every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]``  ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
+========================  =========================================================
 
 The flags change in the cycle of ``target.valid`` and hold until the next one,
 so a flag stays raised for as long as its condition lasts.

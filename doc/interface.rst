@@ -3,8 +3,8 @@ Mudskipper-PMU interface specification
 
 This document specifies what is seen at the ports and registers of
 ``msk_pmu``. It is written to be verified from. The arithmetic of each unit is
-given in the unit chapters (:doc:`estimator`, :doc:`thermal`, :doc:`capping`,
-:doc:`allocator`, :doc:`sequencer`), and the register map is at the end of this
+given in the unit chapters (*Power estimator*, *Thermal manager*, *Capping
+loop*, *Budget allocator* and *Operating-point sequencer*), and the register map is at the end of this
 document.
 
 Builds
@@ -129,7 +129,7 @@ The block is one reset domain. The regulators and clock generators are not
 reset with it and keep their state. After reset the block therefore assumes
 the worst case: every rail's voltage floor is regulator code 0 and every
 core's frequency ceiling is level 15 until the initialization sequence of the
-first enable has run (see :doc:`sequencer`).
+first enable has run (see the chapter *Operating-point sequencer*).
 
 A core that is power-gated when the block alone is reset must not be powered
 at once beside running cores, because the inrush would pull down the shared
@@ -147,7 +147,7 @@ and the device drops ``ack``. The code is held from the rise of ``req`` until
 ``ack`` is seen high. An acknowledge counts only while its own request is high
 and after the acknowledge was seen low. An acknowledge that rises while no
 request is outstanding is a stray acknowledge and sets the channel's fault.
-Timeouts and fault handling are specified in :doc:`sequencer`.
+Timeouts and fault handling are specified in the chapter *Operating-point sequencer*.
 
 Activity window and estimate timing
 -----------------------------------
@@ -520,7 +520,7 @@ Estimation tables
 ~~~~~~~~~~~~~~~~~
 
 Reads and writes reach the shadow bank. Entry i of ``EST_LEAK`` is grid point
-i = 9 vi + ti (see :doc:`estimator`).
+i = 9 vi + ti (see the chapter *Power estimator*).
 
 .. regmap-begin: estimation-tables
 
