@@ -363,9 +363,15 @@ between its effective floor and ceiling, and that the latency stays within 200
 cycles. It also asserts after every fill round that a rail whose voltage was
 lifted has no other raise in that round.
 
-The budget rules are also stated for the output guard on its own, with
+The budget rules are also proved for the output guard on its own, with
 unconstrained proposed budgets and limits, in ``dv/formal/alloc_budget.sby``
-at the small build's sizes. Because the guard holds no state beyond its
-pipeline, a bounded check from reset deeper than its latency covers every
-input. The check is set to depth 12. It has not yet completed past step 9
-(over ten minutes in the solver), so the proof is open.
+at the small build's sizes (16 cores, 2 rails). The proof is unbounded. It
+closes by k-induction at depth 2 with the bitwuzla solver in under three
+minutes. A sum of 16 budgets in one solver step does not finish, so the
+harness adds up the published budgets in a registered tree of its own after
+the guard and carries the guard's decisions and a delayed copy of the clamped
+sums alongside. Helper assertions tie each guard stage, each tree level and
+each delayed copy to the inputs of the same allocation, and they are proved
+together with the rules. The package and rail rules are therefore checked four
+and three cycles after the vector is published. The harness reads guard
+signals by hierarchical name, so it must follow a rename in the guard.

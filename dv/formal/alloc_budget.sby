@@ -1,15 +1,12 @@
-[tasks]
-bmc
-
 [options]
-bmc: mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang msk_pkg.sv msk_alloc_railsum.sv msk_alloc_guard.sv msk_alloc_budget_formal.sv --top msk_alloc_budget_formal
+read_slang msk_pkg.sv msk_alloc_railsum.sv msk_alloc_guard.sv msk_alloc_budget_formal.sv --top msk_alloc_budget_formal --no-implicit-memories
 prep -top msk_alloc_budget_formal
 
 [files]
