@@ -18,6 +18,9 @@ HERE = Path(__file__).resolve().parent
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator",
            "old", "new", "test", "waiver"]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__")
+PROVED = "equivalent: proved by"
+MAX_WAIVERS = 2
+RESOLVED = ("killed", "waived", "equivalent")
 PRINT_LOCK = threading.Lock()
 
 
@@ -143,7 +146,9 @@ def run_mutant(row, options, work, jobs):
     if not options.keep:
         shutil.rmtree(tree, ignore_errors=True)
     status, detail = result
-    if status == "survived" and row["waiver"]:
+    if status == "survived" and row["waiver"].startswith(PROVED):
+        status, detail = "equivalent", row["waiver"]
+    elif status == "survived" and row["waiver"]:
         status, detail = "waived", row["waiver"]
     say(f"{row['id']}  {status:<9} {detail}  "
         f"({row['file']}:{row['line']}, {time.monotonic() - start:.0f} s)")
@@ -188,6 +193,12 @@ def main():
         print(f"mutants: no table {options.table}")
         return 1
     rows = read_table(options.table)
+    waivers = [row["id"] for row in rows
+               if row["waiver"] and not row["waiver"].startswith(PROVED)]
+    if len(waivers) > MAX_WAIVERS:
+        print(f"mutants: {len(waivers)} waivers in the table "
+              f"({', '.join(waivers)}), at most {MAX_WAIVERS} allowed")
+        return 1
     if options.ids:
         rows = [row for row in rows if row["id"] in options.ids]
     else:
@@ -234,7 +245,7 @@ def main():
         counts[status] = counts.get(status, 0) + 1
     print("mutants: " + ", ".join(f"{count} {status}"
                                   for status, count in sorted(counts.items())))
-    bad = [r for r in results if r[1] not in ("killed", "waived")]
+    bad = [r for r in results if r[1] not in RESOLVED]
     for ident, status, detail in sorted(bad):
         advice = {"no-build": "take the row out of the table",
                   "line-gone": "take the row out of the table",

@@ -1,0 +1,323 @@
+#!/usr/bin/env python3
+"""Mutant equivalence proof."""
+
+import argparse
+import json
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import run
+
+ROOT = run.ROOT
+HERE = run.HERE
+FILE_LIST = "rtl/msk_pmu.f"
+SMALL_BUILD = {"NUM_CORES": 16, "NUM_RAILS": 2, "NUM_EVENTS": 8}
+SHELL = "msk_equiv_shell"
+MITER = "msk_equiv_miter"
+CHECK = "msk_equiv_check"
+ENGINES = {"pdr": "abc pdr", "kind": "smtbmc yices"}
+VERDICT_PREFIX = "equivalent: proved by"
+
+
+def say(text):
+    print(text, flush=True)
+
+
+def source_files(tree):
+    files = []
+    for line in (tree / FILE_LIST).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.endswith(".sv") and not line.startswith("rtl/checkers/"):
+            files.append(str(tree / line))
+    return files
+
+
+def module_name(path):
+    match = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.M)
+    if not match:
+        sys.exit(f"equiv: no module in {path}")
+    return match.group(1)
+
+
+def find_module(tree, name):
+    for path in source_files(tree):
+        if re.search(rf"^\s*module\s+{name}\b", Path(path).read_text(), re.M):
+            return Path(path)
+    sys.exit(f"equiv: module {name} is not in {FILE_LIST}")
+
+
+def interface_parameters(tree, name):
+    for path in source_files(tree):
+        text = Path(path).read_text()
+        match = re.search(rf"^\s*interface\s+{name}\b(.*?)\);", text,
+                          re.M | re.S)
+        if match:
+            return re.findall(r"parameter\s+[\w\s]*?(\w+)\s*=", match.group(1))
+    sys.exit(f"equiv: interface {name} is not in {FILE_LIST}")
+
+
+def strip_comments(text):
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def shell_text(tree, module):
+    """Wraps the module in a portless shell whose nets carry its port names."""
+    text = strip_comments(find_module(tree, module).read_text())
+    header = re.search(rf"\bmodule\s+{module}\b(.*?)\)\s*;", text, re.S)
+    if not header:
+        sys.exit(f"equiv: cannot read the header of {module}")
+    body = header.group(1)
+    imports = re.findall(r"import\s+[\w:*,\s]+;", body)
+    parameters = {}
+    ports_part = body
+    if "#(" in body:
+        start = body.index("#(")
+        depth, index = 0, start + 1
+        while True:
+            depth += {"(": 1, ")": -1}.get(body[index], 0)
+            if depth == 0:
+                break
+            index += 1
+        declarations = body[start + 2:index]
+        for match in re.finditer(
+                r"parameter\s+([^=,]*?)\s*(\w+)\s*=\s*([^,]+)", declarations):
+            kind, name, value = match.groups()
+            parameters[name] = (kind or "int", value.strip())
+        ports_part = body[index + 1:]
+    ports_part = ports_part.strip()
+    if ports_part.startswith("("):
+        ports_part = ports_part[1:]
+
+    lines = [f"module {SHELL}"] + [f"  {line}" for line in imports] + [" ();"]
+    for name, (kind, value) in parameters.items():
+        value = SMALL_BUILD.get(name, value)
+        lines.append(f"  localparam {kind} {name} = {value};")
+    for port in [part.strip() for part in ports_part.split(",")]:
+        if not port:
+            continue
+        interface = re.fullmatch(r"(\w+)\.(\w+)\s+(\w+)", port)
+        if interface:
+            if_name, _, net = interface.groups()
+            values = {}
+            for name in interface_parameters(tree, if_name):
+                if name in parameters:
+                    values[name] = name
+                elif name in SMALL_BUILD:
+                    values[name] = SMALL_BUILD[name]
+            overrides = ", ".join(f".{name}({value})"
+                                  for name, value in values.items())
+            overrides = f" #({overrides})" if overrides else ""
+            lines.append(f"  {if_name}{overrides} {net} ();")
+            continue
+        declaration = re.sub(r"^(input|output|inout)\s+", "", port)
+        lines.append(f"  {declaration};")
+    overrides = ", ".join(f".{name}({name})" for name in parameters)
+    overrides = f" #({overrides})" if overrides else ""
+    lines.append(f"  {module}{overrides} dut (.*);")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def yosys(script, log_path):
+    result = subprocess.run(["yosys", "-q", "-l", str(log_path), "-p", script],
+                            stdin=subprocess.DEVNULL, capture_output=True,
+                            text=True)
+    if result.returncode != 0:
+        tail = "\n".join(log_path.read_text().splitlines()[-15:]) \
+            if log_path.is_file() else result.stderr
+        sys.exit(f"equiv: yosys failed, log {log_path}\n{tail}")
+
+
+def classify_nets(json_path):
+    """Splits the shell's own nets into free inputs and outputs."""
+    module = json.loads(json_path.read_text())["modules"][SHELL]
+
+    # The frontend drives a variable that nothing assigns through a buffer
+    # from x, so such a net becomes a free input.
+    undriven = {}
+    for name, cell in module["cells"].items():
+        if cell["type"] == "$buf" and \
+                all(bit == "x" for bit in cell["connections"]["A"]):
+            for bit in cell["connections"]["Y"]:
+                undriven[bit] = name
+    inputs, outputs, internal = [], [], 0
+    for name, net in module["netnames"].items():
+        bits = [bit for bit in net["bits"] if isinstance(bit, int)]
+        loose = sum(1 for bit in bits if bit in undriven)
+        if name.startswith("$") or name.startswith("dut."):
+            internal += loose > 0
+            continue
+        if loose and loose != len(bits):
+            sys.exit(f"equiv: shell net {name} is partly driven")
+        (inputs if loose else outputs).append(name)
+    return sorted(inputs), sorted(outputs), internal
+
+
+def elaborate(side, tree, module, work):
+    """Writes the flattened shell of one side with free inputs as ports."""
+    folder = work / side
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "shell.sv").write_text(shell_text(tree, module))
+    (folder / "files.f").write_text("\n".join(source_files(tree)) + "\n")
+    yosys(f"read_slang -f {folder / 'files.f'} {folder / 'shell.sv'} "
+          f"--top {SHELL}; proc; write_rtlil {folder / 'raw.il'}; "
+          f"write_json {folder / 'raw.json'}", folder / "read.log")
+    inputs, outputs, internal = classify_nets(folder / "raw.json")
+    script = [f"read_rtlil {folder / 'raw.il'}"]
+    script += [f"expose -input w:{name}" for name in inputs]
+    script += [f"expose w:{name}" for name in outputs]
+    script += ["opt_clean", f"rename {SHELL} {side}",
+               f"write_rtlil {folder / (side + '.il')}"]
+    (folder / "expose.ys").write_text("\n".join(script) + "\n")
+    yosys(f"script {folder / 'expose.ys'}", folder / "expose.log")
+    return inputs, outputs, internal
+
+
+def check_text(ports):
+    """Passes every miter input out as a free input of the check."""
+    lines = [f"module {CHECK} (", "    input clk,", "    input rst_n"]
+    extra = {name: width for name, width in ports.items()
+             if name not in ("in_clk", "in_rst_n")}
+    for name, width in sorted(extra.items()):
+        lines[-1] += ","
+        lines.append(f"    input [{width - 1}:0] \\{name} ")
+    lines += [");", "  wire trigger;", "  reg started = 1'b0;", "",
+              f"  {MITER} miter ("]
+    connections = [f"      .\\{name} (\\{name} )" for name in sorted(extra)]
+    if "in_clk" in ports:
+        connections.append("      .in_clk(clk)")
+    connections += ["      .in_rst_n(rst_n)", "      .trigger(trigger)"]
+    lines.append(",\n".join(connections))
+    lines += ["  );", "",
+              "  always @(posedge clk) started <= 1'b1;", "",
+              "  always @(*) begin",
+              "    if (!started) assume (!rst_n);",
+              "    else assert (!trigger);",
+              "  end", "endmodule"]
+    return "\n".join(lines) + "\n"
+
+
+def prove(row, options):
+    work = ROOT / "build" / "mutants" / "equiv" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    tree = work / "tree"
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    problem = run.apply_mutant(tree, row)
+    if problem:
+        return "line-gone", problem, 0.0
+    module = options.scope.get(row["id"]) or module_name(ROOT / row["file"])
+    say(f"{row['id']}: {module} at the small build, "
+        f"{row['file']}:{row['line']}")
+
+    # Elaborate both sides
+    gold = elaborate("gold", ROOT, module, work)
+    gate = elaborate("gate", tree, module, work)
+    if gold[:2] != gate[:2]:
+        return "error", "the two sides expose different nets", 0.0
+    inputs, outputs, internal = gold
+    say(f"{row['id']}: {len(inputs)} free inputs, {len(outputs)} outputs "
+        f"compared, {internal} undriven inner nets")
+    if not outputs:
+        return "error", "nothing to compare", 0.0
+
+    # Build the miter
+    yosys(f"read_rtlil {work / 'gold' / 'gold.il'}; "
+          f"read_rtlil {work / 'gate' / 'gate.il'}; "
+          f"miter -equiv -flatten gold gate {MITER}; "
+          f"hierarchy -top {MITER}; write_json {work / 'miter.json'}; "
+          f"write_rtlil {work / 'miter.il'}", work / "miter.log")
+    miter = json.loads((work / "miter.json").read_text())["modules"][MITER]
+    ports = {name: len(port["bits"]) for name, port in miter["ports"].items()
+             if port["direction"] == "input"}
+    if "in_rst_n" not in ports:
+        return "error", "the module has no rst_n", 0.0
+    (work / "check.v").write_text(check_text(ports))
+
+    # Prove
+    # Memories and shifts are mapped before setundef because their
+    # out-of-range reads give x. Every x and every power-up value then reads
+    # as zero in both copies.
+    engine = ENGINES[options.engine]
+    (work / "equiv.sby").write_text(
+        f"[options]\nmode prove\ntimeout {options.timeout}\n\n"
+        f"[engines]\n{engine}\n\n"
+        f"[script]\nread_rtlil miter.il\nread_verilog -formal check.v\n"
+        f"prep -top {CHECK}\nmemory_map\ntechmap\nopt -fast\n"
+        f"setundef -zero -init\n\n"
+        f"[files]\n{work / 'miter.il'}\n{work / 'check.v'}\n")
+    say(f"{row['id']}: proving with {engine}, limit {options.timeout} s")
+    start = time.monotonic()
+    result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=work,
+                            stdin=subprocess.DEVNULL, capture_output=True,
+                            text=True)
+    elapsed = time.monotonic() - start
+    (work / "sby.log").write_text(result.stdout + result.stderr)
+    done = re.search(r"DONE \((\w+)", result.stdout)
+    status = done.group(1) if done else "CRASH"
+    if re.search(r"summary: engine_\d+ .* returned FAIL", result.stdout):
+        status = "FAIL"
+    if status == "PASS" and result.returncode == 0:
+        return "equivalent", engine, elapsed
+    if status == "FAIL":
+        traces = sorted(work.glob("equiv/engine_*/*.vcd"))
+        trace = traces[0].relative_to(ROOT) if traces else "no trace"
+        return "different", f"counterexample {trace}", elapsed
+    return "undecided", f"sby ended {status}, which is no proof", elapsed
+
+
+def record(table, ident, text):
+    lines = table.read_text().splitlines()
+    for index, line in enumerate(lines):
+        fields = line.split("\t")
+        if fields[0] == ident:
+            fields += [""] * (len(run.COLUMNS) - len(fields))
+            fields[run.COLUMNS.index("waiver")] = text
+            lines[index] = "\t".join(fields)
+    table.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Proves mutants equivalent to the original module.")
+    parser.add_argument("ids", nargs="+", help="mutant ids (M003 ...)")
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--engine", choices=sorted(ENGINES), default="pdr")
+    parser.add_argument("--timeout", type=int, default=900,
+                        help="proof limit in seconds")
+    parser.add_argument("--scope", action="append", default=[],
+                        metavar="ID=MODULE",
+                        help="prove at an enclosing module instead")
+    parser.add_argument("--record", action="store_true",
+                        help="write the verdict of a proof into the table")
+    options = parser.parse_args()
+    options.scope = dict(item.split("=", 1) for item in options.scope)
+
+    rows = {row["id"]: row for row in run.read_table(options.table)}
+    missing = [ident for ident in options.ids if ident not in rows]
+    if missing:
+        sys.exit(f"equiv: not in the table: {', '.join(missing)}")
+
+    failed = 0
+    for ident in options.ids:
+        status, detail, elapsed = prove(rows[ident], options)
+        say(f"{ident}  {status:<10} {detail} ({elapsed:.0f} s)")
+        if status != "equivalent":
+            failed += 1
+            continue
+        if options.record:
+            module = options.scope.get(ident)
+            where = f" at {module}" if module else ""
+            record(options.table, ident,
+                   f"{VERDICT_PREFIX} dv/mutants/equiv.py{where}, "
+                   f"{detail}, {elapsed:.0f} s")
+    say(f"equiv: {len(options.ids) - failed} proved, {failed} not proved")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
