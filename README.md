@@ -34,28 +34,32 @@ active-low reset.
 
 ## Features
 
-- Two builds: 64 cores, 8 rails and 16 events per core, or 16 cores, 2 rails
-  and 8 events per core.
+Built and tested in both builds:
+
 - Power estimate per core every 256-cycle window from 4-bit event counts,
-  with window-average V² scaling and leakage interpolated in voltage and
-  temperature, on eight shared multiply lanes.
-- Exact discrete second-order model of every rail, updated every 8 cycles.
-- Droop response with two thresholds and hysteresis, clock stretch within
-  two cycles, and escalation to a frequency step.
-- Ramp limiter with a per-rail limit on concurrent ramps and a current budget.
-- PI capping loops with anti-windup for package power, rail current and core
-  temperature, run every 450 cycles.
-- Budget allocator with equal-share, priority, power, gradient,
-  demand-weighted and hybrid policies, done within 200 cycles.
+  with window-average V² scaling, leakage interpolated in voltage and
+  temperature, current from the reciprocal of the window-average voltage, and
+  a result bank committed to every consumer at once, on eight shared
+  multiply lanes.
+- PI capping loops with anti-windup and a Smith predictor for package power,
+  rail current and core temperature, run every 450 cycles on one pipeline.
+- Budget allocator with the equal-share policy, rail-voltage pricing, a fill
+  pass that can lift a rail's voltage, budgets that always fit, and floored
+  flags.
 - Operating-point sequencer with regulator and clock-generator handshakes,
-  slew waits and timeouts.
-- Idle states with clock gating, power gating with retention, and inrush
-  staggering.
-- Thermal manager with filtering, trip, external hot input and critical
-  shutdown.
-- Telemetry with 64-bit energy counters that carry their fraction, residency
-  and throttle-reason counters, read as atomic snapshots.
-- APB4 register block with double-buffered estimation tables and interrupts.
+  slew waits, timeouts, faults, and voltage floors and frequency ceilings that
+  keep every rail above the table voltage of its cores.
+- Thermal manager with per-core filtering, trip, external hot input with hold
+  time, and latched critical shutdown.
+- APB4 register block with PSTRB, PPROT and PSLVERR, double-buffered
+  estimation tables swapped at window boundaries, a locked op-point table,
+  sticky status and interrupts. The C header `rtl/include/msk_pmu_regs.h` is
+  generated from the register description `rtl/regs/msk_regmap.py`.
+
+Specified but not built yet: the rail model, the droop response, the ramp
+limiter, the idle-state unit, telemetry and the allocation policies other
+than equal share (see the known issues). The specification is in `doc/`,
+starting with `doc/interface.rst`.
 
 ## Build and test
 
@@ -66,7 +70,7 @@ the step each one runs are described in [tools/README.rst](tools/README.rst).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | Target | What it does |
@@ -92,7 +96,60 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 
 ## Measured results
 
+Each figure was measured by the make target named beside it, on the tests and
+seeds that the testlists fix. The targets are the specification's.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator and top-level suites, both builds | `make test` |
+| Estimate against the float64 model | within 0.25% of full scale | worst 0.187% (large), 0.061% (small) | `make test` |
+| Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
+| Allocation latency after the capping result | 200 cycles | 183 in the unit tests, 173 at the top (large) | `make test` |
+| Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
+| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.52%, final error at most 0.79% | `make test` |
+| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.9% to -2.3%, overshoot up to 4.2%); unequal load 22 to 42 periods | `make test` |
+| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, 104 to 155 s | `make formal` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -10.0 ps by the layout estimate, -306.8 ps with ideal clocks, 764,514 cells | `make synth` |
 
 ## Known issues
+
+Each line is a missing feature, a missed target or a test that fails, with its
+reason.
+
+- The rail model, droop response, ramp limiter, idle-state unit, telemetry and
+  the allocation policies other than equal share are specified but not built.
+  Until they are, the top holds `clk_stretch` and `issue_throttle` low,
+  `core_clk_en` and `pwr_sw_on` high and `core_iso`, `ret_save` and
+  `ret_restore` low, ignores `droop_code`, `idle_req`, `wake_event` and the
+  retention and power-good acknowledges, and grants every ramp request one
+  cycle after it is raised. Their register regions end in PSLVERR, and
+  selecting another policy ends in PSLVERR.
+- A reset of the block alone still drives every power switch on, because the
+  rule that keeps gated cores gated through reset belongs to the idle-state
+  unit.
+- `top_settle_large` fails: the two 20% first-cap steps settle in 43 and 45
+  control periods against 40. Overshoot and final error meet their targets.
+  Two gain settings were tried.
+- `top_settle_small` fails: with equally loaded cores the allocator can only
+  offer levels about 8% apart at the 20.88 W cap, so power alternates around
+  the cap and never settles within 1%. The allocator's pass that overspends by
+  one rail lift and then lowers other cores does not fit the 200-cycle budget.
+- With one busy core among idle ones on each rail, the allocator prices about
+  43% of the grant, because the fill pass raises a core by at most one level
+  per round and runs two rounds. The capping loop makes up for it by raising
+  the grant over later periods.
+- A core left at its floor on a rail whose voltage another core sets can be
+  priced above its budget without a floored flag.
+- `make synth` misses 450 MHz: -10.0 ps by the layout estimate and -306.8 ps
+  with ideal clocks, worst in the allocator's pricer and predictor products
+  and the estimator's rail-voltage accumulators. Two rounds of pipelining were
+  done; closing it needs more pipeline stages in those paths.
+- The sequencer's safety proof is bounded and its run time is long; see the
+  sequencer chapter for the depth reached.
+- Two capping-loop mutants (M011 and M014, reset values of registers that are
+  rewritten before they are read) survive their test, and their equivalence
+  proofs did not finish within 15 minutes, so the capping loop's mutants are
+  not yet in `make mutants`. Two other survivors are waived in the table with
+  their reasons.
+- Coverage, the gate-level test, layout, equivalence of the routed netlist and
+  the release flow have not been run.
