@@ -1,8 +1,8 @@
 // Capping budgets, allocator flags and predictor terms
 
 interface msk_budget_if #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
 );
   import msk_pkg::*;
 
@@ -23,53 +23,53 @@ interface msk_budget_if #(
   // Predicted change from the window's levels to the committed targets
   logic pred_valid;
   logic signed [PKG_POWER_W:0] pkg_pred_delta;
-  logic signed [RAIL_CURRENT_W:0] rail_pred_delta [NUM_RAILS];
+  logic signed [RAIL_CURRENT_W:0] rail_pred_delta[NUM_RAILS];
 
   modport capping(
-    output valid,
-    output pkg_grant,
-    output rail_budget,
-    output thermal_budget,
-    input pkg_floored,
-    input rail_floored,
-    input thermal_floored,
-    input pkg_saturated,
-    input rail_saturated,
-    input thermal_saturated,
-    input pred_valid,
-    input pkg_pred_delta,
-    input rail_pred_delta
+      output valid,
+      output pkg_grant,
+      output rail_budget,
+      output thermal_budget,
+      input pkg_floored,
+      input rail_floored,
+      input thermal_floored,
+      input pkg_saturated,
+      input rail_saturated,
+      input thermal_saturated,
+      input pred_valid,
+      input pkg_pred_delta,
+      input rail_pred_delta
   );
 
   modport allocator(
-    input valid,
-    input pkg_grant,
-    input rail_budget,
-    input thermal_budget,
-    output pkg_floored,
-    output rail_floored,
-    output thermal_floored,
-    output pkg_saturated,
-    output rail_saturated,
-    output thermal_saturated,
-    output pred_valid,
-    output pkg_pred_delta,
-    output rail_pred_delta
+      input valid,
+      input pkg_grant,
+      input rail_budget,
+      input thermal_budget,
+      output pkg_floored,
+      output rail_floored,
+      output thermal_floored,
+      output pkg_saturated,
+      output rail_saturated,
+      output thermal_saturated,
+      output pred_valid,
+      output pkg_pred_delta,
+      output rail_pred_delta
   );
 
   modport monitor(
-    input valid,
-    input pkg_grant,
-    input rail_budget,
-    input thermal_budget,
-    input pkg_floored,
-    input rail_floored,
-    input thermal_floored,
-    input pkg_saturated,
-    input rail_saturated,
-    input thermal_saturated,
-    input pred_valid,
-    input pkg_pred_delta,
-    input rail_pred_delta
+      input valid,
+      input pkg_grant,
+      input rail_budget,
+      input thermal_budget,
+      input pkg_floored,
+      input rail_floored,
+      input thermal_floored,
+      input pkg_saturated,
+      input rail_saturated,
+      input thermal_saturated,
+      input pred_valid,
+      input pkg_pred_delta,
+      input rail_pred_delta
   );
 endinterface

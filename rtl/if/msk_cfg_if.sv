@@ -1,9 +1,9 @@
 // Configuration from the register block
 
 interface msk_cfg_if #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8,
-  parameter int unsigned NUM_EVENTS = 16
+    parameter int unsigned NUM_CORES  = 64,
+    parameter int unsigned NUM_RAILS  = 8,
+    parameter int unsigned NUM_EVENTS = 16
 );
   import msk_pkg::*;
 
@@ -59,105 +59,99 @@ interface msk_cfg_if #(
   logic [NUM_CORES-1:0] clk_fault_clr;
 
   modport regs(
-    output loop_en,
-    output loop_started,
-    output policy,
-    output init_level,
-    output coef,
-    output level_freq,
-    output level_freq_inv,
-    output leak_grid,
-    output ret_frac,
-    output filt_shift,
-    output trip_limit,
-    output trip_level,
-    output crit_limit,
-    output hot_level,
-    output hot_hold,
-    output pkg_limit,
-    output rail_limit,
-    output therm_limit,
-    output kp_pkg,
-    output ki_pkg,
-    output kp_rail,
-    output ki_rail,
-    output kp_therm,
-    output ki_therm,
-    output pkg_max,
-    output rail_max,
-    output core_max,
-    output wake_activity,
-    output min_activity,
-    output op_clk_code,
-    output op_vmin,
-    output slew_step,
-    output settle,
-    output vreg_timeout,
-    output clk_timeout,
-    output sw_floor,
-    output sw_ceiling,
-    output vreg_fault_clr,
-    output clk_fault_clr
+      output loop_en,
+      output loop_started,
+      output policy,
+      output init_level,
+      output coef,
+      output level_freq,
+      output level_freq_inv,
+      output leak_grid,
+      output ret_frac,
+      output filt_shift,
+      output trip_limit,
+      output trip_level,
+      output crit_limit,
+      output hot_level,
+      output hot_hold,
+      output pkg_limit,
+      output rail_limit,
+      output therm_limit,
+      output kp_pkg,
+      output ki_pkg,
+      output kp_rail,
+      output ki_rail,
+      output kp_therm,
+      output ki_therm,
+      output pkg_max,
+      output rail_max,
+      output core_max,
+      output wake_activity,
+      output min_activity,
+      output op_clk_code,
+      output op_vmin,
+      output slew_step,
+      output settle,
+      output vreg_timeout,
+      output clk_timeout,
+      output sw_floor,
+      output sw_ceiling,
+      output vreg_fault_clr,
+      output clk_fault_clr
   );
 
-  modport est(
-    input coef,
-    input level_freq,
-    input level_freq_inv,
-    input leak_grid,
-    input ret_frac
-  );
+  modport est(input coef, input level_freq, input level_freq_inv, input leak_grid, input ret_frac);
 
   modport therm(
-    input filt_shift,
-    input trip_limit,
-    input trip_level,
-    input crit_limit,
-    input hot_level,
-    input hot_hold
+      input filt_shift,
+      input trip_limit,
+      input trip_level,
+      input crit_limit,
+      input hot_level,
+      input hot_hold
   );
 
   modport cap(
-    input loop_en,
-    input pkg_limit,
-    input rail_limit,
-    input therm_limit,
-    input kp_pkg,
-    input ki_pkg,
-    input kp_rail,
-    input ki_rail,
-    input kp_therm,
-    input ki_therm,
-    input pkg_max,
-    input rail_max,
-    input core_max
+      input loop_en,
+      input pkg_limit,
+      input rail_limit,
+      input therm_limit,
+      input kp_pkg,
+      input ki_pkg,
+      input kp_rail,
+      input ki_rail,
+      input kp_therm,
+      input ki_therm,
+      input pkg_max,
+      input rail_max,
+      input core_max
   );
 
   modport alloc(
-    input loop_en,
-    input policy,
-    input level_freq,
-    input level_freq_inv,
-    input leak_grid,
-    input op_vmin,
-    input wake_activity,
-    input min_activity,
-    input sw_floor,
-    input sw_ceiling
+      input loop_en,
+      input policy,
+      input level_freq,
+      input level_freq_inv,
+      input leak_grid,
+      input op_vmin,
+      input wake_activity,
+      input min_activity,
+      input sw_floor,
+      input sw_ceiling
   );
 
   modport seq(
-    input loop_en,
-    input init_level,
-    input op_clk_code,
-    input op_vmin,
-    input slew_step,
-    input settle,
-    input vreg_timeout,
-    input clk_timeout,
-    input sw_floor,
-    input sw_ceiling,
-    input vreg_fault_clr,
-    input clk_fault_clr
+      input loop_en,
+      input init_level,
+      input op_clk_code,
+      input op_vmin,
+      input slew_step,
+      input settle,
+      input vreg_timeout,
+      input clk_timeout,
+      input sw_floor,
+      input sw_ceiling,
+      input vreg_fault_clr,
+      input clk_fault_clr
   );
 endinterface

@@ -1,8 +1,8 @@
 // Estimate result bank
 
 interface msk_est_if #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
 );
   import msk_pkg::*;
 
@@ -25,36 +25,36 @@ interface msk_est_if #(
   pkg_power_t pkg_power;
 
   modport producer(
-    output window_close,
-    output window_done,
-    output activity,
-    output leakage,
-    output power,
-    output current,
-    output level,
-    output gated,
-    output rail_power,
-    output rail_current,
-    output rail_vavg,
-    output rail_scale,
-    output rail_recip,
-    output pkg_power
+      output window_close,
+      output window_done,
+      output activity,
+      output leakage,
+      output power,
+      output current,
+      output level,
+      output gated,
+      output rail_power,
+      output rail_current,
+      output rail_vavg,
+      output rail_scale,
+      output rail_recip,
+      output pkg_power
   );
 
   modport consumer(
-    input window_close,
-    input window_done,
-    input activity,
-    input leakage,
-    input power,
-    input current,
-    input level,
-    input gated,
-    input rail_power,
-    input rail_current,
-    input rail_vavg,
-    input rail_scale,
-    input rail_recip,
-    input pkg_power
+      input window_close,
+      input window_done,
+      input activity,
+      input leakage,
+      input power,
+      input current,
+      input level,
+      input gated,
+      input rail_power,
+      input rail_current,
+      input rail_vavg,
+      input rail_scale,
+      input rail_recip,
+      input pkg_power
   );
 endinterface

@@ -1,7 +1,7 @@
 // Idle state of every core
 
 interface msk_idle_if #(
-  parameter int unsigned NUM_CORES = 64
+    parameter int unsigned NUM_CORES = 64
 );
   import msk_pkg::*;
 
@@ -9,15 +9,7 @@ interface msk_idle_if #(
   logic [NUM_CORES-1:0] powered;
   logic [NUM_CORES-1:0] waking;
 
-  modport idle(
-    output state,
-    output powered,
-    output waking
-  );
+  modport idle(output state, output powered, output waking);
 
-  modport consumer(
-    input state,
-    input powered,
-    input waking
-  );
+  modport consumer(input state, input powered, input waking);
 endinterface

@@ -1,8 +1,8 @@
 // Operating state published by the sequencer
 
 interface msk_opstate_if #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
 );
   import msk_pkg::*;
 
@@ -22,26 +22,26 @@ interface msk_opstate_if #(
   logic init_done;
 
   modport sequencer(
-    output level,
-    output ceiling,
-    output committed,
-    output core_fault,
-    output setpoint,
-    output vfloor,
-    output vforce,
-    output rail_fault,
-    output init_done
+      output level,
+      output ceiling,
+      output committed,
+      output core_fault,
+      output setpoint,
+      output vfloor,
+      output vforce,
+      output rail_fault,
+      output init_done
   );
 
   modport consumer(
-    input level,
-    input ceiling,
-    input committed,
-    input core_fault,
-    input setpoint,
-    input vfloor,
-    input vforce,
-    input rail_fault,
-    input init_done
+      input level,
+      input ceiling,
+      input committed,
+      input core_fault,
+      input setpoint,
+      input vfloor,
+      input vforce,
+      input rail_fault,
+      input init_done
   );
 endinterface

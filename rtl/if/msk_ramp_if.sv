@@ -1,26 +1,16 @@
 // Ramp request and grant from one requester class
 
 interface msk_ramp_if #(
-  parameter int unsigned NUM_CORES = 64
+    parameter int unsigned NUM_CORES = 64
 );
   import msk_pkg::*;
 
-  logic [NUM_CORES-1:0] req;
+  logic   [NUM_CORES-1:0] req;
   level_t [NUM_CORES-1:0] from_level;
   level_t [NUM_CORES-1:0] to_level;
-  logic [NUM_CORES-1:0] grant;
+  logic   [NUM_CORES-1:0] grant;
 
-  modport requester(
-    output req,
-    output from_level,
-    output to_level,
-    input grant
-  );
+  modport requester(output req, output from_level, output to_level, input grant);
 
-  modport limiter(
-    input req,
-    input from_level,
-    input to_level,
-    output grant
-  );
+  modport limiter(input req, input from_level, input to_level, output grant);
 endinterface

@@ -1,8 +1,8 @@
 // Status events to the register block
 
 interface msk_status_if #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
 );
   import msk_pkg::*;
 
@@ -22,35 +22,22 @@ interface msk_status_if #(
   logic targets_valid;
 
   modport regs(
-    input trip_set,
-    input critical_set,
-    input ext_hot_set,
-    input vreg_timeout,
-    input vreg_stray,
-    input clk_timeout,
-    input clk_stray,
-    input period_tick,
-    input targets_valid
+      input trip_set,
+      input critical_set,
+      input ext_hot_set,
+      input vreg_timeout,
+      input vreg_stray,
+      input clk_timeout,
+      input clk_stray,
+      input period_tick,
+      input targets_valid
   );
 
-  modport therm(
-    output trip_set,
-    output critical_set,
-    output ext_hot_set
-  );
+  modport therm(output trip_set, output critical_set, output ext_hot_set);
 
-  modport seq(
-    output vreg_timeout,
-    output vreg_stray,
-    output clk_timeout,
-    output clk_stray
-  );
+  modport seq(output vreg_timeout, output vreg_stray, output clk_timeout, output clk_stray);
 
-  modport cap(
-    output period_tick
-  );
+  modport cap(output period_tick);
 
-  modport alloc(
-    output targets_valid
-  );
+  modport alloc(output targets_valid);
 endinterface

@@ -1,7 +1,7 @@
 // Allocated targets, one full vector per control period
 
 interface msk_target_if #(
-  parameter int unsigned NUM_CORES = 64
+    parameter int unsigned NUM_CORES = 64
 );
   import msk_pkg::*;
 
@@ -10,17 +10,7 @@ interface msk_target_if #(
   power_t [NUM_CORES-1:0] budget;
   limit_e [NUM_CORES-1:0] reason;
 
-  modport allocator(
-    output valid,
-    output level,
-    output budget,
-    output reason
-  );
+  modport allocator(output valid, output level, output budget, output reason);
 
-  modport consumer(
-    input valid,
-    input level,
-    input budget,
-    input reason
-  );
+  modport consumer(input valid, input level, input budget, input reason);
 endinterface

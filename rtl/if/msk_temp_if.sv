@@ -1,7 +1,7 @@
 // Filtered temperatures and thermal events
 
 interface msk_temp_if #(
-  parameter int unsigned NUM_CORES = 64
+    parameter int unsigned NUM_CORES = 64
 );
   import msk_pkg::*;
 
@@ -10,17 +10,7 @@ interface msk_temp_if #(
   logic ext_hot;
   logic critical;
 
-  modport thermal(
-    output temp,
-    output trip,
-    output ext_hot,
-    output critical
-  );
+  modport thermal(output temp, output trip, output ext_hot, output critical);
 
-  modport consumer(
-    input temp,
-    input trip,
-    input ext_hot,
-    input critical
-  );
+  modport consumer(input temp, input trip, input ext_hot, input critical);
 endinterface

@@ -3,67 +3,67 @@
 module msk_pmu
   import msk_pkg::*;
 #(
-  parameter int unsigned NUM_CORES = 64,
-  parameter int unsigned NUM_RAILS = 8,
-  parameter int unsigned NUM_EVENTS = 16
+    parameter int unsigned NUM_CORES  = 64,
+    parameter int unsigned NUM_RAILS  = 8,
+    parameter int unsigned NUM_EVENTS = 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 slave
-  input logic [APB_ADDR_W-1:0] paddr,
-  input logic psel,
-  input logic penable,
-  input logic pwrite,
-  input logic [APB_DATA_W-1:0] pwdata,
-  input logic [APB_STRB_W-1:0] pstrb,
-  input logic [2:0] pprot,
-  output logic [APB_DATA_W-1:0] prdata,
-  output logic pready,
-  output logic pslverr,
-  output logic irq,
+    // APB4 slave
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [2:0] pprot,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic pready,
+    output logic pslverr,
+    output logic irq,
 
-  // Core activity and sensors
-  input logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] core_activity,
-  // verilator lint_off UNUSEDSIGNAL
-  // The droop response is not built yet, so the droop codes are not read.
-  input logic [NUM_CORES*DROOP_W-1:0] droop_code,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic [NUM_CORES*TEMP_W-1:0] temp_code,
-  input logic [NUM_CORES-1:0] temp_valid,
+    // Core activity and sensors
+    input logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] core_activity,
+    // verilator lint_off UNUSEDSIGNAL
+    // The droop response is not built yet, so the droop codes are not read.
+    input logic [NUM_CORES*DROOP_W-1:0] droop_code,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_CORES*TEMP_W-1:0] temp_code,
+    input logic [NUM_CORES-1:0] temp_valid,
 
-  // Droop response
-  output logic [NUM_CORES-1:0] clk_stretch,
-  output logic [NUM_CORES-1:0] issue_throttle,
+    // Droop response
+    output logic [NUM_CORES-1:0] clk_stretch,
+    output logic [NUM_CORES-1:0] issue_throttle,
 
-  // Clock generators
-  output logic [NUM_CORES*CLK_CODE_W-1:0] clkgen_code,
-  output logic [NUM_CORES-1:0] clkgen_req,
-  input logic [NUM_CORES-1:0] clkgen_ack,
+    // Clock generators
+    output logic [NUM_CORES*CLK_CODE_W-1:0] clkgen_code,
+    output logic [NUM_CORES-1:0] clkgen_req,
+    input logic [NUM_CORES-1:0] clkgen_ack,
 
-  // Idle-state handshakes
-  // verilator lint_off UNUSEDSIGNAL
-  // The idle-state unit is not built yet, so its requests and acknowledges are not read.
-  input logic [NUM_CORES-1:0] idle_req,
-  input logic [NUM_CORES-1:0] wake_event,
-  output logic [NUM_CORES-1:0] core_clk_en,
-  output logic [NUM_CORES-1:0] core_iso,
-  output logic [NUM_CORES-1:0] ret_save,
-  input logic [NUM_CORES-1:0] ret_save_ack,
-  output logic [NUM_CORES-1:0] ret_restore,
-  input logic [NUM_CORES-1:0] ret_restore_ack,
-  output logic [NUM_CORES-1:0] pwr_sw_on,
-  input logic [NUM_CORES-1:0] pwr_good,
-  // verilator lint_on UNUSEDSIGNAL
+    // Idle-state handshakes
+    // verilator lint_off UNUSEDSIGNAL
+    // The idle-state unit is not built yet, so its requests and acknowledges are not read.
+    input  logic [NUM_CORES-1:0] idle_req,
+    input  logic [NUM_CORES-1:0] wake_event,
+    output logic [NUM_CORES-1:0] core_clk_en,
+    output logic [NUM_CORES-1:0] core_iso,
+    output logic [NUM_CORES-1:0] ret_save,
+    input  logic [NUM_CORES-1:0] ret_save_ack,
+    output logic [NUM_CORES-1:0] ret_restore,
+    input  logic [NUM_CORES-1:0] ret_restore_ack,
+    output logic [NUM_CORES-1:0] pwr_sw_on,
+    input  logic [NUM_CORES-1:0] pwr_good,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Regulators
-  output logic [NUM_RAILS*VCODE_W-1:0] vreg_code,
-  output logic [NUM_RAILS-1:0] vreg_req,
-  input logic [NUM_RAILS-1:0] vreg_ack,
+    // Regulators
+    output logic [NUM_RAILS*VCODE_W-1:0] vreg_code,
+    output logic [NUM_RAILS-1:0] vreg_req,
+    input logic [NUM_RAILS-1:0] vreg_ack,
 
-  // Thermal
-  input logic ext_hot_async,
-  output logic crit_shutdown
+    // Thermal
+    input  logic ext_hot_async,
+    output logic crit_shutdown
 );
 
   logic [NUM_CORES-1:0] droop_hold;
@@ -73,24 +73,24 @@ module msk_pmu
 
   // Unit interfaces
   msk_cfg_if #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS),
-    .NUM_EVENTS(NUM_EVENTS)
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
   ) cfg ();
 
   msk_status_if #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) status ();
 
   msk_est_if #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) est ();
 
   msk_budget_if #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) budget ();
 
   msk_target_if #(.NUM_CORES(NUM_CORES)) target ();
@@ -100,8 +100,8 @@ module msk_pmu
   msk_cap_if #(.NUM_CORES(NUM_CORES)) idle_cap ();
 
   msk_opstate_if #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) opstate ();
 
   msk_ramp_if #(.NUM_CORES(NUM_CORES)) seq_ramp ();
@@ -112,120 +112,120 @@ module msk_pmu
 
   // Register block
   msk_regblock #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS),
-    .NUM_EVENTS(NUM_EVENTS)
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
   ) u_regblock (
-    .clk(clk),
-    .rst_n(rst_n),
-    .paddr(paddr),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .pwdata(pwdata),
-    .pstrb(pstrb),
-    .pprot(pprot),
-    .prdata(prdata),
-    .pready(unit_pready),
-    .pslverr(pslverr),
-    .irq(irq),
-    .cfg(cfg),
-    .status(status),
-    .est(est),
-    .temp(temperature),
-    .budget(budget),
-    .target(target),
-    .opstate(opstate)
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(unit_pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .cfg(cfg),
+      .status(status),
+      .est(est),
+      .temp(temperature),
+      .budget(budget),
+      .target(target),
+      .opstate(opstate)
   );
 
   // Power estimator
   msk_power_estimator #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS),
-    .NUM_EVENTS(NUM_EVENTS)
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
   ) u_estimator (
-    .clk(clk),
-    .rst_n(rst_n),
-    .activity(core_activity),
-    .cfg(cfg),
-    .opstate(opstate),
-    .temp(temperature),
-    .idle(idle),
-    .est(est)
+      .clk(clk),
+      .rst_n(rst_n),
+      .activity(core_activity),
+      .cfg(cfg),
+      .opstate(opstate),
+      .temp(temperature),
+      .idle(idle),
+      .est(est)
   );
 
   // Thermal manager
   msk_thermal #(
-    .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES)
   ) u_thermal (
-    .clk(clk),
-    .rst_n(rst_n),
-    .temp_code(temp_code),
-    .temp_valid(temp_valid),
-    .ext_hot_async(ext_hot_async),
-    .crit_shutdown(crit_shutdown),
-    .cfg(cfg),
-    .temp(temperature),
-    .cap(thermal_cap),
-    .status(status)
+      .clk(clk),
+      .rst_n(rst_n),
+      .temp_code(temp_code),
+      .temp_valid(temp_valid),
+      .ext_hot_async(ext_hot_async),
+      .crit_shutdown(crit_shutdown),
+      .cfg(cfg),
+      .temp(temperature),
+      .cap(thermal_cap),
+      .status(status)
   );
 
   // Capping loop
   msk_capping_loop #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) u_capping (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cfg(cfg),
-    .est(est),
-    .temp(temperature),
-    .budget(budget),
-    .status(status)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .est(est),
+      .temp(temperature),
+      .budget(budget),
+      .status(status)
   );
 
   // Budget allocator
   msk_budget_allocator #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) u_allocator (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cfg(cfg),
-    .est(est),
-    .temp(temperature),
-    .budget(budget),
-    .opstate(opstate),
-    .thermal_cap(thermal_cap),
-    .droop_cap(droop_cap),
-    .idle_cap(idle_cap),
-    .idle(idle),
-    .target(target),
-    .status(status)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .est(est),
+      .temp(temperature),
+      .budget(budget),
+      .opstate(opstate),
+      .thermal_cap(thermal_cap),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .idle(idle),
+      .target(target),
+      .status(status)
   );
 
   // Operating-point sequencer
   msk_opp_sequencer #(
-    .NUM_CORES(NUM_CORES),
-    .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
   ) u_sequencer (
-    .clk(clk),
-    .rst_n(rst_n),
-    .cfg(cfg),
-    .target(target),
-    .thermal_cap(thermal_cap),
-    .droop_cap(droop_cap),
-    .idle_cap(idle_cap),
-    .droop_hold(droop_hold),
-    .ramp(seq_ramp),
-    .opstate(opstate),
-    .status(status),
-    .vreg_code(vreg_code),
-    .vreg_req(unit_vreg_req),
-    .vreg_ack(vreg_ack),
-    .clkgen_code(clkgen_code),
-    .clkgen_req(unit_clkgen_req),
-    .clkgen_ack(clkgen_ack)
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .target(target),
+      .thermal_cap(thermal_cap),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .droop_hold(droop_hold),
+      .ramp(seq_ramp),
+      .opstate(opstate),
+      .status(status),
+      .vreg_code(vreg_code),
+      .vreg_req(unit_vreg_req),
+      .vreg_ack(vreg_ack),
+      .clkgen_code(clkgen_code),
+      .clkgen_req(unit_clkgen_req),
+      .clkgen_ack(clkgen_ack)
   );
 
   // Force ready and requests low in the cycles that reset is sampled low
