@@ -244,6 +244,7 @@ def allocate(case, tables, temps, rot, cores, rails):
                            for r in range(rails)],
         "thermal_saturated": [int(at_ceiling[c] and pf[c] <= thermal[c]) for c in range(cores)],
         "price": pf,
+        "rail_floor_price": rail_fp,
         "floor": floor,
         "ceil": ceil,
     }
@@ -370,6 +371,12 @@ def make_cases(cores, rails, seed):
     # Capping results that meet the commit work at different points
     for i, delay in enumerate((0, 5, 14, 20, 30, 45)):
         add("overlap_%d" % i, mode=1, grant_delay=delay, check_pred=0)
+
+    # Set each rail budget exactly at its floor sum, which is not floored
+    add("rail_at_floor", sw_floor=[int(x) for x in rng.integers(3, 9, cores)],
+        rail_budget=[(1 << 30) - 1] * rails)
+    probe = allocate(cases[-1], Tables(cases[-1]), cases[-1]["temp"], 0, cores, rails)
+    cases[-1]["rail_budget"] = list(probe["rail_floor_price"])
     return cases
 
 

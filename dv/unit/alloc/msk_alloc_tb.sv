@@ -178,13 +178,51 @@ module msk_alloc_tb
 
   int max_latency = 0;
 
+  // Outputs after reset, before any capping result
+  task automatic check_reset_outputs();
+    int previous;
+    previous = errors;
+    $display("allocator %s build: outputs after reset", BUILD);
+    for (int wait_cycle = 0; wait_cycle < 100; wait_cycle++) begin
+      @(posedge clk);
+      #0.5;
+      if (target.valid !== 1'b0) check("target.valid", wait_cycle, target.valid, 0);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        check("reset level", c, target.level[c], 0);
+        check("reset budget", c, target.budget[c], 0);
+        check("reset reason", c, target.reason[c], LIMIT_NONE);
+      end
+      check("reset pkg_floored", 0, budget.pkg_floored, 0);
+      check("reset rail_floored", 0, longint'(budget.rail_floored), 0);
+    end
+    $display("allocator %s build: %0d mismatches in 100 cycles after reset", BUILD,
+             errors - previous);
+  endtask
+
   initial begin
     string dir;
+    string test_name;
     int cases;
     logic signed [PKG_POWER_W:0] pkg_pred;
     logic signed [RAIL_CURRENT_W:0] rail_pred[NUM_RAILS];
 
     if (!$value$plusargs("build_dir=%s", dir)) dir = "build/test";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "cases";
+
+    // Check the reset state alone, no case files needed
+    if (test_name == "reset") begin
+      est.window_done = 1'b0;
+      est.window_close = 1'b0;
+      budget.valid = 1'b0;
+      cfg.loop_en = 1'b1;
+      repeat (5) @(posedge clk);
+      rst_n <= 1'b1;
+      check_reset_outputs();
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d mismatches", errors);
+      $finish;
+    end
+
     stim_fd = $fopen({dir, "/alloc_", BUILD, "_stim.txt"}, "r");
     exp_fd  = $fopen({dir, "/alloc_", BUILD, "_exp.txt"}, "r");
     if (stim_fd == 0 || exp_fd == 0) begin
