@@ -3,127 +3,155 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
-failing case, and the plan was changed before the RTL was written. The last
-column names the test or run that covers the fix. A second review of the plan
-later added the cases in the second table.
+failing case, and the plan was changed before the RTL was written. A second
+review of the plan later added the cases in the second table. The last two
+columns name the tests or runs that cover each fix and their present result.
+
+A test marked "passes" is in a ``testlist`` and is expected to pass in
+``make test``. A test that fails stays in the suite and is listed in
+``dv/known_issues.txt`` and in the known issues of the README. A planned test
+waits for a unit that is not built yet and is listed under *Planned tests* in
+``dv/top/README.rst``. Proofs run in ``make formal`` and the timing run in
+``make synth``.
 
 Findings on the plan
 --------------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 7 25 20 12
 
    * - Id
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - DR-01
      - A one-bit activity sample per PMU cycle saturates once a core runs faster than the PMU. At 8 core clocks per cycle an event on one clock in eight reads the same as one on every clock, so the estimate can be off eightfold.
      - high
      - Each event is a 4-bit count of core clocks per PMU cycle, summed into 12-bit window counts. Coefficients are energy per event at Vref.
      - ``est_dr01_large``, ``est_dr01_small``
+     - passes
    * - DR-02
      - An operating point sampled once at the window close charges a mid-window change to the whole window. A change at cycle 128 with a 1.3 times V²f ratio reads 13% high.
      - medium
      - Each rail accumulates the window average of (V/Vref)² every cycle from the voltage in force, slews included. The remaining product-of-averages error is bounded in the estimator chapter.
      - ``est_dr02_large``, ``est_dr02_small``
+     - passes
    * - DR-03
      - Consumers read per-core results while the next window streams in, so a 200-cycle allocation mixes two windows and its budgets can exceed the grant.
      - medium
      - The result bank commits at once on ``window_done``, and the allocator latches its inputs when the capping result arrives.
-     - ``top_budget_sum_large``, ``top_budget_sum_small``, overlap cases of ``alloc_large`` and ``alloc_small``
+     - ``top_budget_sum_large``, ``top_budget_sum_small``, overlap cases of ``alloc_large`` and ``alloc_small``. The allocator's bound checker checks the budget sums on every period of every test. ``top_budget_sum`` reads them over APB on every other period, and the large build leaves out a rotating pair of cores.
+     - passes
    * - DR-04
      - Pricing each core at its own level's voltage ignores that every core of a rail runs at the rail's highest voltage. A rail planned at 19 W of 20 W draws about 31 W.
      - high
      - Cores are priced at the rail's resulting voltage, and a raise that lifts the rail is charged on every core of the rail.
-     - ``top_mixed_rail_large``, ``top_mixed_rail_small``, ``alloc_large``, ``alloc_small``
+     - ``top_mixed_rail_large``, ``top_mixed_rail_small``, mixed-rail case of ``alloc_large`` and ``alloc_small``, unequal-load steps of ``top_settle_large`` and ``top_settle_small``
+     - mixed-rail tests pass, ``top_settle_large`` and ``top_settle_small`` fail (known issue)
    * - DR-05
      - A running sequence raised cores to a target that a newer, lower target had already replaced.
      - high
      - A new target trims the running sequence. Pending increases are lowered, decreases are issued at once and an unissued voltage decrease is replanned.
      - ``seq_cap_in_slew_large``, ``seq_cap_in_slew_small``, ``top_cap_in_slew_small``
+     - passes
    * - DR-06
      - After a clock-generator timeout a late acknowledge was taken for the next request, a cap decrease, so the rail was lowered under a core still at the high level.
      - high
      - A timed-out request is dropped, the channel waits for acknowledge low, an acknowledge counts only while its own request is high, a stray acknowledge is a fault, and floors and ceilings stay at the worst case of every unconfirmed code.
      - ``seq_clk_late_ack_large``, ``seq_clk_late_ack_small``, ``seq_stray_ack_large``, ``seq_stray_ack_small``, ``top_clk_late_ack_small``, proofs ``seq_safety`` and ``seq_handshake``
+     - tests pass, the two proofs have not passed on the present RTL
    * - DR-07
      - A reset of the block alone left the regulators and clock generators where they were while the block trusted its reset values.
      - high
      - After reset every rail floor is code 0 and every core ceiling level 15, and the first enable runs the initialization sequence.
-     - ``seq_reset_mid_large``, ``seq_reset_mid_small``, ``top_reset_midseq_large``, ``top_reset_midseq_small``
+     - ``seq_reset_mid_large``, ``seq_reset_mid_small``, ``top_reset_midseq_large``, ``top_reset_midseq_small``, and ``top_smoke_large`` and ``top_smoke_small`` for an APB access in the first cycle after reset
+     - passes
    * - DR-08
      - With the cap below the sum of the floor prices, floor-level budgets sum above the grant, and a rail or thermal budget below its floor was undefined.
      - high
-     - Budgets always fit the grant, the rail budgets and the thermal budgets, levels never go below floors, and a floored flag is raised per scope.
-     - ``top_floor_large``, ``top_floor_small``, floor cases of ``alloc_large`` and ``alloc_small``, proof ``alloc_budget``
+     - Budgets always fit the grant, the rail budgets and the thermal budgets, levels never go below floors, and a floored flag is raised per scope. A core at its floor on a rail whose voltage another core sets can still be priced above its budget without a flag (known issue).
+     - ``top_floor_large``, ``top_floor_small``, floor cases of ``alloc_large`` and ``alloc_small`` (grant, rail budget and thermal budget below the floor), proof ``alloc_budget``
+     - tests pass, ``alloc_budget`` is proved unbounded at the small build's sizes
    * - DR-09
      - Anti-windup that stopped integration whenever the output saturated left the loop floored for ever after a cap was lowered and raised again with Kp = 0.
      - high
      - Integration is blocked only in the direction that pushes further into saturation.
-     - ``cap_windup_low_large``, ``cap_windup_low_small``, ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``
+     - ``cap_windup_low_large``, ``cap_windup_low_small`` (recovery within 20 periods), ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``. The bounded proof of recovery that the review asks for has not been written.
+     - tests pass, proof missing
    * - DR-10
      - Idle cores priced at near-zero activity were sent to the top level for free and then woke together far above the cap.
      - high
      - Gated or low-activity cores are priced at a programmable wake activity. The wake-level cap and the ramp limiter's worst-case current table belong to units not built yet.
-     - Wake-activity cases of ``alloc_large`` and ``alloc_small``. The all-cores wake test waits for the idle-state unit and the ramp limiter.
+     - Wake-activity case of ``alloc_large`` and ``alloc_small``, and ``top_wake_all`` for all cores waking at once
+     - allocator cases pass, ``top_wake_all`` planned
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high
      - The package and rail measurements add the predicted change from the window's levels to the committed targets.
      - ``cap_pred_large``, ``cap_pred_small``, ``top_settle_large``, ``top_settle_small``
+     - ``cap_pred`` passes, ``top_settle_large`` and ``top_settle_small`` fail (known issue)
    * - DR-12
      - The allocation as planned needed 250 to 330 cycles against 200.
      - medium
      - Grant-independent work is done when the estimate bank commits.
-     - Latency checks in ``alloc_large``, ``alloc_small`` and ``top_latency_large``
+     - Latency checks in ``alloc_large``, ``alloc_small`` and ``top_latency_large``, and the allocator's bound checker on every period. Only the equal-share policy is built, so the other policies are not measured.
+     - passes for equal share, other policies planned
    * - DR-13
      - Two compare-selects or adds per stage do not fit 2.222 ns.
      - medium
      - One carry-propagate add or one compare-select per stage, and carry-save trees for multi-operand sums.
      - ``make synth`` of the large build
+     - fails, worst slack -10.0 ps by the layout estimate and -306.8 ps with ideal clocks (known issue)
    * - DR-14
      - A zero-order-hold rail model is exact only for held inputs, but the regulator output ramps.
      - medium
      - First-order-hold terms for the set-point slope and eight guard bits in the state.
-     - The rail model is not built yet.
+     - A comparison with the SciPy circuit model under a voltage sequence and a lightly damped resonance, to be written with the rail model. No test is named for it yet.
+     - planned
 
 Second review
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 38 8 28 20
+   :widths: 6 30 7 25 20 12
 
    * - Case
      - Failing case
      - Severity
      - Outcome
      - Covered by
+     - Result
    * - R2-1
      - A reset of the block alone drives every power switch on at the same edge, so power-gated cores beside a running core close their switches together and the inrush pulls down the shared rail.
      - high
-     - The rule is in the specification (Reset in the interface chapter, and the idle-state chapter): during reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. The idle-state unit that implements it is not built yet.
-     - Test plan entry ``top_reset_gated`` for the idle-state unit
+     - The rule is in the specification (Reset in the interface chapter, and the idle-state chapter): during reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. The idle-state unit that implements it is not built yet, and the present top still drives every switch on during reset (known issue).
+     - ``top_reset_gated``
+     - planned
    * - R2-2
      - A stuck clock generator or regulator never delivers the saving that the predictor subtracts, and the rail is priced at a voltage it never reaches, so the loop settles with real power far above the cap.
      - high
      - The predictor and the prices use the tracked level (the frequency ceiling) of a faulted core and the tracked voltage of a faulted rail in place of the committed target until the fault is cleared.
-     - Faulted-core and faulted-rail cases of ``alloc_large`` and ``alloc_small``
+     - Faulted-core and faulted-rail case of ``alloc_large`` and ``alloc_small``
+     - passes
    * - R2-3
      - A core gated part-way through a window has its dynamic and leakage terms zeroed at the close, so most of that window's energy is lost.
      - medium
      - The dynamic term is never zeroed, because a gated core's counts are already zero. Leakage is scaled by the powered cycles of the window plus the retention fraction of the gated cycles.
      - ``est_gating_large``, ``est_gating_small``
+     - passes
    * - R2-4
      - A clock-gated core keeps its level, so a wake is charged at the wake level's current step while the core really steps at its old level.
      - high
      - The rule is in the idle-state chapter: the wake-level cap applies while a core is clock-gated, the clock is enabled only when the ceiling is within it, and a faulted clock channel charges the wake at the ceiling. The idle-state unit is not built yet.
-     - Test plan entry ``top_wake_clock_gated`` for the idle-state unit
+     - ``top_wake_clock_gated``
+     - planned
    * - R2-5
      - In the small build under uniform load the smallest raise lifts a whole rail's voltage, about 3.5% of the package, so power sits 1.7% below or above a cap between two steps.
      - medium
      - The fill pass may now lift a rail's voltage. The pass that overspends by one lift and then lowers other cores does not fit the 200-cycle budget and is open.
      - Granularity case of ``alloc_large`` and ``alloc_small``, ``top_settle_small``
+     - allocator case passes, ``top_settle_small`` fails (known issue)
