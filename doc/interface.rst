@@ -4,8 +4,9 @@ Mudskipper-PMU interface specification
 This document specifies what is seen at the ports and registers of
 ``msk_pmu``. It is written to be verified from. The arithmetic of each unit is
 given in the unit chapters (*Power estimator*, *Thermal manager*, *Capping
-loop*, *Budget allocator* and *Operating-point sequencer*), and the register map is at the end of this
-document.
+loop*, *Budget allocator* and *Operating-point sequencer*), the rules of the
+idle-state unit, which is not built yet, in *Idle states*, and the register
+map is at the end of this document.
 
 Builds
 ------
@@ -43,6 +44,8 @@ Core current                24     2^-16 A (saturating)
 Rail power                  27     2^-16 W
 Rail current                27     2^-16 A
 Package power, budget       30     2^-16 W
+Rail budget                 30     2^-16 W
+Core and thermal budget     24     2^-16 W
 Regulator voltage code      8      5 mV, V = code x 5 mV
 Rail voltage                16     25 uV, one regulator code is 200 rail codes
 Vref                        --     32768 rail codes (0.8192 V)
@@ -114,12 +117,12 @@ Port                 Dir   Width                       Description
 Reset
 -----
 
-``rst_n`` is synchronous and active low. The integrator synchronizes it to
-``clk``. While it is low, no port completes a transfer: ``pready`` is low,
-every request output is low and every acknowledge input is ignored. Reset
-leaves a powered core running (``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso``
-low), ``ret_save``, ``ret_restore``, ``clk_stretch`` and ``issue_throttle`` low, and
-the control loop disabled. ``crit_shutdown`` is low.
+``rst_n`` is synchronous and active low, and it must be synchronized to
+``clk`` outside the block. While it is low, no port completes a transfer:
+``pready`` is low, every request output is low and every acknowledge input is
+ignored. Reset leaves a powered core running (``core_clk_en`` and
+``pwr_sw_on`` high, ``core_iso`` low), ``ret_save``, ``ret_restore``,
+``clk_stretch`` and ``issue_throttle`` low, and the control loop disabled. ``crit_shutdown`` is low.
 
 After reset every handshake channel waits until its acknowledge input has been
 seen low before it raises its first request. An APB access may start in the
@@ -136,7 +139,9 @@ at once beside running cores, because the inrush would pull down the shared
 rail. While ``rst_n`` is low, ``pwr_sw_on`` and ``core_clk_en`` of each core
 follow its ``pwr_good`` input and ``core_iso`` follows its inverse, so a gated
 core stays gated and isolated. After reset such a core is woken through the
-ramp-limited wake sequence. This rule belongs to the idle-state unit.
+ramp-limited wake sequence when a wake event arrives. This rule belongs to the
+idle-state unit. Until that unit is built, the block drives ``pwr_sw_on`` and
+``core_clk_en`` high and ``core_iso`` low during reset as well.
 
 Handshakes
 ----------
@@ -160,8 +165,9 @@ copied into the snapshot and the counters restart.
 
 The estimate of a window is committed to every consumer at once, with a
 one-cycle ``window_done`` strobe, no later than 160 cycles after the closing
-cycle in the large build. The estimation tables used for it are the bank that
-is active in the cycle after the closing edge (see the register map).
+cycle in both builds. The estimation tables used for it are those of the bank
+that is active in the cycle after the closing edge (see *Estimation tables*
+below).
 
 Internal interfaces
 -------------------
@@ -302,7 +308,7 @@ block. They read the sequencer's own flags (``status.vreg_timeout``,
 of 1 to either fault bit of a channel drives that channel's
 ``cfg.vreg_fault_clr`` or ``cfg.clk_fault_clr`` high for the one cycle in
 which the write completes. The sequencer then clears both flags of the
-channel, and re-issues the request that timed out.
+channel and sends the channel's last request again, whichever fault was set.
 
 ``irq`` is registered. It is high in cycle t+1 when any bit of ``IRQ_STATUS``
 is set together with its ``IRQ_ENABLE`` bit in cycle t, and it is low during
@@ -323,6 +329,8 @@ Shadow-bank write and a swap, same cycle      the write lands in the new shadow 
 SWAP write in the closing cycle               the swap is applied at that close, ``SWAP_PENDING`` never reads 1
 SWAP write in the cycle after the close       the swap waits for the next close
 Read of ``TABLE_CTRL`` in a swap cycle        returns the state of the setup cycle, before the swap
+Configuration write and its use, same cycle   a unit that samples the field on that edge gets the old value,
+                                              because the write takes effect on the completing edge
 Lock write and the first enable               cannot meet, because transfers are serial: an ``OP_POINT`` write
                                               completed before the enabling write is accepted and checked for
                                               monotonicity, and one after it ends in PSLVERR
@@ -417,8 +425,9 @@ Register              Entries                     Stride
 Thermal manager
 ~~~~~~~~~~~~~~~
 
-The reset values keep every limit above the highest temperature code, so no
-core trips until you program the limits.
+The trip and critical limits reset to the highest temperature code (0x3FF).
+Both compares are "at or above", so until you program the limits a core trips,
+and the block shuts down, only on samples of that code.
 
 .. regmap-begin: thermal-manager
 
@@ -467,6 +476,10 @@ Register               Entries    Stride
 
 Budget allocator
 ~~~~~~~~~~~~~~~~
+
+``ALLOC_WAKE_ACTIVITY`` is an activity term per core clock per PMU cycle, the
+unit of ``a[c]`` in the chapter *Budget allocator*. ``ALLOC_MIN_ACTIVITY`` is
+compared with the window's own activity term, the value of ``CORE_ACTIVITY``.
 
 .. regmap-begin: budget-allocator
 
@@ -519,7 +532,8 @@ Register             Entries        Stride
 Estimation tables
 ~~~~~~~~~~~~~~~~~
 
-Reads and writes reach the shadow bank. Entry i of ``EST_LEAK`` is grid point
+Reads and writes reach the shadow bank. ``EST_LEAK`` holds the 9 by 9
+leakage grid, so ``LEAK_ENTRIES`` is 81, and entry i is grid point
 i = 9 vi + ti (see the chapter *Power estimator*).
 
 .. regmap-begin: estimation-tables
@@ -547,7 +561,22 @@ Register         Entries       Stride
 Per-core observation
 ~~~~~~~~~~~~~~~~~~~~
 
-Core c has eight words at 0x4000 + 0x20 c. Reads take 2 wait states.
+Core c has eight words at 0x4000 + 0x20 c. Reads take 2 wait states. After
+reset the sequencer holds every core's level and ceiling at 15, so ``CORE_LEVEL``
+reads 15 in ``LEVEL`` and ``CEILING`` until the core's first acknowledged
+clock handshake.
+
+``CORE_LEVEL.REASON`` encodes the binding limit of the allocation:
+
+=====  =================  ====================================================
+Code   Name               Meaning
+=====  =================  ====================================================
+0      ``LIMIT_NONE``     the core is at its effective ceiling
+1      ``LIMIT_PACKAGE``  the package share binds
+2      ``LIMIT_RAIL``     the rail share binds
+3      ``LIMIT_THERMAL``  the thermal budget binds
+4      ``LIMIT_FLOOR``    the core is at its floor and priced above its budget
+=====  =================  ====================================================
 
 .. regmap-begin: per-core-observation
 
@@ -590,7 +619,9 @@ Register                  Entries    Stride
 Per-rail observation
 ~~~~~~~~~~~~~~~~~~~~
 
-Rail r has eight words at 0x5000 + 0x20 r. Reads take 2 wait states.
+Rail r has eight words at 0x5000 + 0x20 r. Reads take 2 wait states. Before
+the first regulator request after reset, ``RAIL_VFORCE`` reads
+``op_vmin[15]`` x 200 rather than 0.
 
 .. regmap-begin: per-rail-observation
 
