@@ -4,7 +4,7 @@ Power estimator
 The power estimator turns each core's activity over a 256-cycle window into
 power, current, an activity term and leakage. The method is the linear power
 model of *Power Emulation and DVFS for Smart-Card Multiprocessors*, section
-2.1.1, with coefficients fitted by least squares, extended by a voltage scale
+2.1.2, with coefficients fitted by least squares, extended by a voltage scale
 and a leakage table.
 
 Arithmetic
@@ -55,8 +55,7 @@ The tables are those of the bank active in the cycle after the closing edge.
 
 The bank also carries, per core, ``level``, the core's acknowledged level
 (``opstate.level``) in the closing cycle, and ``gated``, which is 1 when
-``powered[c]`` is below 256. Reset clears the bank to zero, and the first
-window after reset is a full window of 256 cycles.
+``powered[c]`` is below 256.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
 entries, so it is a non-negative 16-bit value. The grid's voltage axis has
@@ -115,8 +114,11 @@ never acts.
 Schedule
 --------
 
-Cycle numbers below count from the closing cycle (cycle 0). They were read
-from simulation of both builds and do not depend on the data.
+Cycle numbers below count from the closing cycle (cycle 0) and do not depend
+on the data. ``make test`` measures the last row in ``est_smoke_large`` and
+``est_smoke_small``, which print the cycles from every close to
+``window_done``. The other rows were read from simulation of the same tests,
+and no test checks them.
 
 ==========================================================  ===========  ===========
 Step                                                        Large build  Small build
@@ -231,9 +233,35 @@ Assertion                       Rule
 ``a_leak_ready``                a core's leakage is read only after this window's value is stored
 ==============================  =============================================================
 
-The smoke test in ``dv/unit/est_smoke`` runs both builds against an
-independent model of the arithmetic above. It covers per-cycle random voltage,
-ramps, voltages outside the leakage grid and below 10000, partly and fully
-gated cores, table changes on closing edges, saturation of power and current
-and a reset during an estimate. It measures 152 cycles from close to
-``window_done`` in the large build and 48 in the small build.
+Verification
+------------
+
+Every test below runs in ``make test`` in both builds. The unit tests in
+``dv/unit/est`` compare every window with the reference model in
+``dv/model/msk_est_model.py``: the bank to the bit, power and current within
+0.25% of full scale of the float64 form, and the dynamic term within the
+averaging bound above. The last two comparisons are left out for a window that
+saturates or whose ``Vavg`` is below 10000. The smoke test in ``dv/unit/est_smoke`` checks the
+same arithmetic against an independent model of its own.
+
+=====================  ==================================================================
+Test                   Stimulus
+=====================  ==================================================================
+``est_model_checks``   the model against values worked by hand, the averaging identity
+                       and the float64 form
+``est_dr01``           cores at 1 to 15 clocks per PMU cycle, sparse and dense events
+``est_dr02``           level changes and voltage slews in mid-window
+``est_bank``           a different table bank for every window
+``est_gating``         power-gated cores and cores gated part-way through a window
+``est_reset``          resets in mid-window, in mid-estimate and in a closing cycle
+``est_corner``         clamps of the leakage axes and the reciprocal, and saturation
+``est_random_s1``,     random levels, slews, gating, banks and rare resets, two seeds
+``est_random_s2``
+``est_smoke``          per-cycle random voltage, ramps, voltages outside the leakage grid
+                       and below 10000, partly and fully gated cores, table changes on
+                       closing edges, saturation and a reset during an estimate
+=====================  ==================================================================
+
+``make test`` measures 152 cycles from close to ``window_done`` in the large
+build and 48 in the small build, as printed by ``est_smoke_large`` and
+``est_smoke_small``.
