@@ -236,7 +236,8 @@ Assertion                       Rule
 Verification
 ------------
 
-Every test below runs in ``make test`` in both builds. The unit tests in
+Every test below runs in ``make test``, and each testbench test runs in
+both builds (names ending in ``_large`` and ``_small``). The unit tests in
 ``dv/unit/est`` compare every window with the reference model in
 ``dv/model/msk_est_model.py``: the bank to the bit, power and current within
 0.25% of full scale of the float64 form, and the dynamic term within the

@@ -4,8 +4,9 @@ Idle states
 The idle-state unit is specified here ahead of its implementation. Until it
 is built, the top level reports every core active and powered, holds
 ``core_clk_en`` and ``pwr_sw_on`` high and ``core_iso``, ``ret_save`` and
-``ret_restore`` low, and ignores ``idle_req``, ``wake_event`` and the
-acknowledges.
+``ret_restore`` low, also during reset, and ignores ``idle_req``,
+``wake_event`` and the acknowledges. The reset rule below is therefore not met
+yet.
 
 States and sequences
 --------------------
@@ -39,5 +40,5 @@ response off. While ``rst_n`` is low, each core's ``pwr_sw_on`` and
 inverse. A core that was power-gated thus stays gated and isolated through
 the reset. After reset the unit finds such cores power-gated and brings them up
 through the normal ramp-limited wake sequence when a wake event arrives. The
-integrator still resets the gated cores' logic, because their retention state
-is not restored after a reset of the block.
+gated cores' logic must still be reset together with the block, because their
+retention state is not restored after a reset of the block.

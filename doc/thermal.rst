@@ -167,3 +167,27 @@ sample at or above ``crit_limit``          ``crit_shutdown``, ``temp.critical``,
 ``ext_hot_async`` falls (synchronous)      ``temp.ext_hot`` low at t+3+``hot_hold``
 ``trip_level`` or ``hot_level`` change     ``cap.cap`` at t+1
 =========================================  =================================
+
+Verification
+------------
+
+Every test below runs in ``make test``, and each testbench test runs in
+both builds (names ending in ``_large`` and ``_small``). The unit testbench in
+``dv/unit/therm`` drives the ports and the configuration fields cycle by cycle
+and compares, in every cycle, each core's filtered temperature, trip state,
+``trip_set`` pulse and cap, and the external hot, critical and status outputs
+with the reference model in ``dv/model/msk_thermal_model.py``.
+
+=======================  ===============================================================
+Test                     Stimulus
+=======================  ===============================================================
+``therm_model_checks``   the model against hand-worked cases of the timing above
+``therm_filter``         random samples at every shift, first samples and sparse strobes
+``therm_trip``           trip entry and exit, level changes and limit writes at a crossing
+``therm_critical``       the critical latch until reset, with cooler samples after it
+``therm_hot``            external hot pulses, holds and rises again during the hold
+``therm_hot_async``      the hot input moved off the clock edge, one cycle late accepted
+``therm_reset``          reset in mid-traffic with samples, trips, holds and critical
+``therm_random_s1``,     random traffic on every input, two seeds
+``therm_random_s2``
+=======================  ===============================================================
