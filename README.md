@@ -101,7 +101,7 @@ seeds that the testlists fix. The targets are the specification's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator and top-level suites, both builds | `make test` |
+| Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator suite and on every top-level window without a slew, both builds | `make test` |
 | Estimate against the float64 model | within 0.25% of full scale | worst 0.187% (large), 0.061% (small) | `make test` |
 | Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
 | Allocation latency after the capping result | 200 cycles | 183 in the unit tests, 173 at the top (large) | `make test` |
