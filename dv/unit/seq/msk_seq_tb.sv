@@ -11,6 +11,7 @@ module msk_seq_tb
   localparam int MODE_NORMAL = 0;
   localparam int MODE_NEVER = 1;
   localparam int MODE_LATE = 2;
+  localparam int MODE_STICKY = 3;
   localparam longint WATCHDOG_CYCLES = 3_000_000;
 
   // Table and timing used by every test
@@ -19,6 +20,13 @@ module msk_seq_tb
   localparam int VREG_TIMEOUT = 200;
   localparam int CLK_TIMEOUT = 100;
   localparam int INIT_LEVEL = 6;
+
+  // Target to clock request on a quiet rail: 4 cycles to the effective target, 1 to see the
+  // work, then three phase waits of 5 cycles, each entered on the next edge, and the ramp grant.
+  // The specification does not fix how soon an idle engine registers its work, so one more
+  // phase wait is allowed. A target that waits for a running sequence is later by four waits.
+  localparam int PHASE_WAIT = 5;
+  localparam int RAISE_LATENCY = 4 + 1 + 3 * (PHASE_WAIT + 1) + 4 + PHASE_WAIT;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,6 +64,7 @@ module msk_seq_tb
   // Device controls and state
   int vreg_mode[NUM_RAILS];
   int vreg_latency[NUM_RAILS];
+  int vreg_hold[NUM_RAILS];
   logic [NUM_RAILS-1:0] vreg_preset;
   logic [7:0] vreg_preset_code[NUM_RAILS];
   logic [NUM_RAILS-1:0] vreg_stray;
@@ -63,6 +72,7 @@ module msk_seq_tb
   int unsigned vreg_voltage[NUM_RAILS];
   int clk_mode[NUM_CORES];
   int clk_latency[NUM_CORES];
+  int clk_hold[NUM_CORES];
   logic [NUM_CORES-1:0] clk_preset;
   logic [7:0] clk_preset_code[NUM_CORES];
   logic [NUM_CORES-1:0] clk_stray;
@@ -103,6 +113,7 @@ module msk_seq_tb
         .ack(vreg_ack[rail]),
         .mode(vreg_mode[rail]),
         .latency(vreg_latency[rail]),
+        .hold(vreg_hold[rail]),
         .slew_step(cfg.slew_step),
         .preset(vreg_preset[rail]),
         .preset_code(vreg_preset_code[rail]),
@@ -122,6 +133,7 @@ module msk_seq_tb
         .ack(clkgen_ack[core]),
         .mode(clk_mode[core]),
         .latency(clk_latency[core]),
+        .hold(clk_hold[core]),
         .slew_step(cfg.slew_step),
         .preset(clk_preset[core]),
         .preset_code(clk_preset_code[core]),
@@ -683,6 +695,171 @@ module msk_seq_tb
     end
   endtask
 
+  task automatic test_init_wait();
+    int late = 0;
+    for (int core = 0; core < NUM_CORES; core++)
+      clk_latency[core] = $urandom_range(CLK_TIMEOUT - 10, 5);
+    preset_devices();
+    dut_reset();
+    step(50);
+    enable();
+    wait_init();
+    #1;
+
+    // Check every init handshake is complete when init_done rises
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (clkgen_req[core] || (int'(opstate.level[core]) != INIT_LEVEL) || (code_level(
+              clk_taken[core]
+          ) != INIT_LEVEL)) begin
+        late++;
+        fail($sformatf(
+             "core %0d at init_done: request %0b, published level %0d, device level %0d",
+             core,
+             clkgen_req[core],
+             opstate.level[core],
+             code_level(
+                 clk_taken[core]
+             )
+             ));
+      end
+    end
+    $display("[%0d] %0d cores not yet at level %0d when init_done rose", cycle, late, INIT_LEVEL);
+    wait_quiet();
+    check_settled("init");
+  endtask
+
+  task automatic test_vforce_down();
+    int high_code;
+    int low_code;
+    int span;
+    int under = 0;
+    int outside = 0;
+    longint start;
+    start_up();
+    set_all_targets(12);
+    wait_quiet();
+    check_settled("high start");
+    high_code = expected_vcode(0);
+
+    $display("[%0d] lower every core to 2 and follow rail 0 through its slew", cycle);
+    set_all_targets(2);
+    low_code = expected_vcode(0);
+    start = cycle;
+    while (!(vreg_req[0] && vreg_ack[0])) begin
+      step(1);
+      if (cycle - start > 5000) begin
+        fail("rail 0 decrease not acknowledged");
+        return;
+      end
+    end
+    if (int'(vreg_code[0]) != low_code)
+      fail($sformatf("rail 0 sent code %0d, not %0d", vreg_code[0], low_code));
+
+    // Compare the modelled output with the device, which slews at the slowest allowed rate
+    span = wait_cycles(high_code - low_code) + 10;
+    for (int i = 0; i < span; i++) begin
+      step(1);
+      #1;
+      if (longint'(opstate.vforce[0]) * 256 < longint'(vreg_voltage[0])) under++;
+      if ((int'(opstate.vforce[0]) > high_code * 200) || (int'(opstate.vforce[0]) < low_code * 200))
+        outside++;
+    end
+    if (under != 0) fail($sformatf("vforce under the falling rail voltage in %0d cycles", under));
+    if (outside != 0)
+      fail($sformatf("vforce outside codes %0d..%0d in %0d cycles", low_code, high_code, outside));
+    $display("[%0d] %0d cycles of slew checked", cycle, span);
+    wait_quiet();
+    check_settled("low end");
+  endtask
+
+  task automatic test_clk_ack_hold();
+    longint start;
+    start_up();
+    $display("[%0d] core 0 clock generator holds its acknowledge %0d cycles", cycle,
+             CLK_TIMEOUT + 40);
+    clk_mode[0] = MODE_STICKY;
+    clk_hold[0] = CLK_TIMEOUT + 40;
+    tgt[0] = 9;
+    set_targets(tgt);
+    start = cycle;
+    while (!(clkgen_req[0] && (code_level(
+        clkgen_code[0]
+    ) == 9))) begin
+      step(1);
+      if (cycle - start > 5000) begin
+        fail("core 0 not raised");
+        return;
+      end
+    end
+    while (clkgen_req[0]) step(1);
+    $display("[%0d] request dropped, acknowledge still %0b", cycle, clkgen_ack[0]);
+
+    // Wait out the held acknowledge
+    start = cycle;
+    while (clkgen_ack[0] && (cycle - start < CLK_TIMEOUT + 100)) step(1);
+    step(2);
+    if (!status.clk_timeout[0]) fail("acknowledge held past the timeout set no timeout fault");
+    if (status.clk_stray[0]) fail("held acknowledge reported as stray");
+    if (int'(opstate.level[0]) != 9)
+      fail($sformatf("core 0 published level %0d, not 9", opstate.level[0]));
+
+    $display("[%0d] clock generator repaired, fault cleared", cycle);
+    clk_mode[0] = MODE_NORMAL;
+    clear_faults();
+    wait_quiet();
+    check_settled("after clear");
+  endtask
+
+  task automatic test_idle_latency();
+    int level_of  [NUM_CORES];
+    int worst = 0;
+    int first = -1;
+    start_up();
+    foreach (level_of[core]) level_of[core] = 4;
+    level_of[0] = 10;
+    set_targets(level_of);
+    wait_quiet();
+    check_settled("base");
+
+    // Raise core 1 one level under the rail voltage, at every offset against a quiet rail
+    for (int offset = 0; offset < 40; offset++) begin
+      longint start;
+      int latency;
+      step(offset);
+      level_of[1] = 5;
+      start = cycle;
+      set_targets(level_of);
+      while (!(clkgen_req[1] && (code_level(
+          clkgen_code[1]
+      ) == 5))) begin
+        step(1);
+        if (cycle - start > 2000) break;
+      end
+      latency = int'(cycle - start);
+      if (latency > worst) worst = latency;
+
+      // Expect the same latency at every offset, since a quiet rail has no phase to finish
+      if (first < 0) first = latency;
+      else if (latency != first)
+        fail($sformatf("offset %0d: core 1 raised %0d cycles after its target, %0d at offset 0",
+                       offset, latency, first));
+      if (latency > RAISE_LATENCY) begin
+        fail($sformatf(
+             "offset %0d: core 1 raised %0d cycles after its target, limit %0d",
+             offset,
+             latency,
+             RAISE_LATENCY
+             ));
+      end
+      wait_quiet();
+      level_of[1] = 4;
+      set_targets(level_of);
+      wait_quiet();
+    end
+    $display("[%0d] longest raise latency %0d cycles, limit %0d", cycle, worst, RAISE_LATENCY);
+    check_settled("after raises");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -719,6 +896,7 @@ module msk_seq_tb
     for (int rail = 0; rail < NUM_RAILS; rail++) begin
       vreg_mode[rail] = MODE_NORMAL;
       vreg_latency[rail] = 6;
+      vreg_hold[rail] = 0;
       vreg_preset_code[rail] = '0;
       last_vreg_req[rail] = -1;
       req_start_v[rail] = -1;
@@ -728,6 +906,7 @@ module msk_seq_tb
     for (int core = 0; core < NUM_CORES; core++) begin
       clk_mode[core] = MODE_NORMAL;
       clk_latency[core] = 20;
+      clk_hold[core] = 0;
       clk_preset_code[core] = 8'h20;
       tgt[core] = INIT_LEVEL;
       ramp_delay[core] = 1;
@@ -751,6 +930,10 @@ module msk_seq_tb
       "reset_mid": test_reset_mid();
       "stray_ack": test_stray_ack();
       "random": test_random();
+      "init_wait": test_init_wait();
+      "vforce_down": test_vforce_down();
+      "clk_ack_hold": test_clk_ack_hold();
+      "idle_latency": test_idle_latency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

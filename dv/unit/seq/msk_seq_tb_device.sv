@@ -13,6 +13,7 @@ module msk_seq_tb_device #(
     // Behaviour
     input int mode,
     input int latency,
+    input int hold,
     input logic [11:0] slew_step,
     input logic preset,
     input logic [7:0] preset_code,
@@ -26,11 +27,13 @@ module msk_seq_tb_device #(
   localparam int MODE_NORMAL = 0;
   localparam int MODE_NEVER = 1;
   localparam int MODE_LATE = 2;
+  localparam int MODE_STICKY = 3;
 
   typedef enum int {
     DEV_IDLE,
     DEV_BUSY,
     DEV_ACKED,
+    DEV_HOLD,
     DEV_STRAY
   } dev_state_e;
 
@@ -79,7 +82,19 @@ module msk_seq_tb_device #(
         end
 
         DEV_ACKED: begin
-          if (!req) begin
+          if (!req && (mode == MODE_STICKY)) begin
+            count <= 1;
+            state <= DEV_HOLD;
+          end else if (!req) begin
+            ack   <= 1'b0;
+            state <= DEV_IDLE;
+          end
+        end
+
+        // Keep the acknowledge high after the request has dropped
+        DEV_HOLD: begin
+          count <= count + 1;
+          if (count >= hold) begin
             ack   <= 1'b0;
             state <= DEV_IDLE;
           end
