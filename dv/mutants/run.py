@@ -29,6 +29,14 @@ def say(text):
         print(text, flush=True)
 
 
+def cpu_count():
+    # Count only the CPUs this process may run on, so that a run pinned with
+    # taskset does not start more compiles and tests than it has cores.
+    if hasattr(os, "sched_getaffinity"):
+        return len(os.sched_getaffinity(0)) or 1
+    return os.cpu_count() or 1
+
+
 def read_table(path):
     lines = path.read_text().splitlines()
     if not lines or lines[0].split("\t") != COLUMNS:
@@ -181,7 +189,7 @@ def main():
     parser.add_argument("--id", dest="ids", action="append", default=[],
                         help="run this mutant whatever its unit (repeatable)")
     parser.add_argument("-j", "--jobs", type=int,
-                        default=max(1, (os.cpu_count() or 2) // 2),
+                        default=max(1, cpu_count() // 2),
                         help="mutants run at once")
     parser.add_argument("--timeout", type=float, default=600.0,
                         help="wall-clock limit per test in seconds")
@@ -217,11 +225,11 @@ def main():
         print(f"{row['id']}  no-test   no catching test named in the table")
     rows = [row for row in rows if test_names(row)]
     workers = max(1, min(options.jobs, len(rows) or 1))
-    jobs = max(1, (os.cpu_count() or 2) // workers)
+    jobs = max(1, cpu_count() // workers)
 
     results = [(row["id"], "no-test", "") for row in untested]
     if rows:
-        broken = baseline(rows, options, work, os.cpu_count() or 2)
+        broken = baseline(rows, options, work, cpu_count())
         runnable = []
         for row in rows:
             bad = broken.intersection(test_names(row))
