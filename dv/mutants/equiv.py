@@ -20,6 +20,7 @@ SHELL = "msk_equiv_shell"
 MITER = "msk_equiv_miter"
 CHECK = "msk_equiv_check"
 ENGINES = {"pdr": "abc pdr", "kind": "smtbmc yices"}
+SCORR = "scorr"
 VERDICT_PREFIX = "equivalent: proved by"
 
 
@@ -65,7 +66,7 @@ def strip_comments(text):
     return re.sub(r"//[^\n]*", "", text)
 
 
-def shell_text(tree, module):
+def shell_text(tree, module, build):
     """Wraps the module in a portless shell whose nets carry its port names."""
     text = strip_comments(find_module(tree, module).read_text())
     header = re.search(rf"\bmodule\s+{module}\b(.*?)\)\s*;", text, re.S)
@@ -95,7 +96,7 @@ def shell_text(tree, module):
 
     lines = [f"module {SHELL}"] + [f"  {line}" for line in imports] + [" ();"]
     for name, (kind, value) in parameters.items():
-        value = SMALL_BUILD.get(name, value)
+        value = build.get(name, value)
         lines.append(f"  localparam {kind} {name} = {value};")
     for port in [part.strip() for part in ports_part.split(",")]:
         if not port:
@@ -107,8 +108,8 @@ def shell_text(tree, module):
             for name in interface_parameters(tree, if_name):
                 if name in parameters:
                     values[name] = name
-                elif name in SMALL_BUILD:
-                    values[name] = SMALL_BUILD[name]
+                elif name in build:
+                    values[name] = build[name]
             overrides = ", ".join(f".{name}({value})"
                                   for name, value in values.items())
             overrides = f" #({overrides})" if overrides else ""
@@ -158,11 +159,11 @@ def classify_nets(json_path):
     return sorted(inputs), sorted(outputs), internal
 
 
-def elaborate(side, tree, module, work):
+def elaborate(side, tree, module, work, build):
     """Writes the flattened shell of one side with free inputs as ports."""
     folder = work / side
     folder.mkdir(parents=True, exist_ok=True)
-    (folder / "shell.sv").write_text(shell_text(tree, module))
+    (folder / "shell.sv").write_text(shell_text(tree, module, build))
     (folder / "files.f").write_text("\n".join(source_files(tree)) + "\n")
     yosys(f"read_slang -f {folder / 'files.f'} {folder / 'shell.sv'} "
           f"--top {SHELL}; proc; write_rtlil {folder / 'raw.il'}; "
@@ -211,12 +212,12 @@ def prove(row, options):
     if problem:
         return "line-gone", problem, 0.0
     module = options.scope.get(row["id"]) or module_name(ROOT / row["file"])
-    say(f"{row['id']}: {module} at the small build, "
+    say(f"{row['id']}: {module} at {build_text(options.build)}, "
         f"{row['file']}:{row['line']}")
 
     # Elaborate both sides
-    gold = elaborate("gold", ROOT, module, work)
-    gate = elaborate("gate", tree, module, work)
+    gold = elaborate("gold", ROOT, module, work, options.build)
+    gate = elaborate("gate", tree, module, work, options.build)
     if gold[:2] != gate[:2]:
         return "error", "the two sides expose different nets", 0.0
     inputs, outputs, internal = gold
@@ -242,14 +243,16 @@ def prove(row, options):
     # Memories and shifts are mapped before setundef because their
     # out-of-range reads give x. Every x and every power-up value then reads
     # as zero in both copies.
+    script = (f"[script]\nread_rtlil miter.il\nread_verilog -formal check.v\n"
+              f"prep -top {CHECK}\nmemory_map\ntechmap\nopt -fast\n"
+              f"setundef -zero -init\n\n"
+              f"[files]\n{work / 'miter.il'}\n{work / 'check.v'}\n")
+    if options.engine == SCORR:
+        return prove_scorr(row, work, script, options)
     engine = ENGINES[options.engine]
     (work / "equiv.sby").write_text(
         f"[options]\nmode prove\ntimeout {options.timeout}\n\n"
-        f"[engines]\n{engine}\n\n"
-        f"[script]\nread_rtlil miter.il\nread_verilog -formal check.v\n"
-        f"prep -top {CHECK}\nmemory_map\ntechmap\nopt -fast\n"
-        f"setundef -zero -init\n\n"
-        f"[files]\n{work / 'miter.il'}\n{work / 'check.v'}\n")
+        f"[engines]\n{engine}\n\n" + script)
     say(f"{row['id']}: proving with {engine}, limit {options.timeout} s")
     start = time.monotonic()
     result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=work,
@@ -270,6 +273,78 @@ def prove(row, options):
     return "undecided", f"sby ended {status}, which is no proof", elapsed
 
 
+def aiger_outputs(path):
+    """Reads the output literals of a binary AIGER file."""
+    with open(path, "rb") as aiger:
+        header = aiger.readline().split()
+        if len(header) < 6 or header[0] != b"aig":
+            return None
+        latches, outputs = int(header[3]), int(header[4])
+        lines = [aiger.readline() for _ in range(latches + outputs)]
+    return [line.split()[0].decode() for line in lines[latches:]]
+
+
+def prove_scorr(row, work, script, options):
+    """Proves the miter output constant by signal correspondence.
+
+    ABC's scorr proves by k-step induction which signals of the two copies
+    are equal in every reachable state and merges them. The copies are
+    equivalent when the folded miter output is left as the constant 0.
+    """
+    (work / "equiv.sby").write_text(
+        "[options]\nmode prep\nmake_model aig\n\n" + script)
+    say(f"{row['id']}: proving with scorr -F {options.frames}, "
+        f"limit {options.timeout} s")
+    start = time.monotonic()
+    result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=work,
+                            stdin=subprocess.DEVNULL, capture_output=True,
+                            text=True)
+    (work / "sby.log").write_text(result.stdout + result.stderr)
+    model = work / "equiv" / "model" / "design_aiger.aig"
+    if result.returncode != 0 or not model.is_file():
+        return "undecided", "no model was written", time.monotonic() - start
+
+    # Fold the reset assumption into the output, then sweep
+    reduced = work / "reduced.aig"
+    reduced.unlink(missing_ok=True)
+    command = (f"read_aiger {model}; fold; strash; print_stats; "
+               f"scorr -F {options.frames}; print_stats; "
+               f"write_aiger {reduced}")
+    try:
+        sweep = subprocess.run(["yosys-abc", "-c", command], cwd=work,
+                               stdin=subprocess.DEVNULL, capture_output=True,
+                               text=True, timeout=options.timeout)
+        log = sweep.stdout + sweep.stderr
+    except subprocess.TimeoutExpired:
+        log = "scorr hit the time limit\n"
+    (work / "scorr.log").write_text(log)
+    elapsed = time.monotonic() - start
+    outputs = aiger_outputs(reduced) if reduced.is_file() else None
+    if outputs == ["0"]:
+        return "equivalent", f"scorr -F {options.frames}", elapsed
+    if outputs is None:
+        return "undecided", "scorr ended without a result", elapsed
+    return "undecided", "scorr left the miter output open", elapsed
+
+
+def build_text(build):
+    if build == SMALL_BUILD:
+        return "the small build"
+    return ", ".join(f"{name}={value}" for name, value in build.items()
+                     if value != SMALL_BUILD[name])
+
+
+def parse_build(items):
+    build = dict(SMALL_BUILD)
+    for item in items:
+        name, _, value = item.partition("=")
+        if name not in SMALL_BUILD or not value.isdigit():
+            sys.exit(f"equiv: --build takes one of "
+                     f"{', '.join(SMALL_BUILD)} with a number, not {item}")
+        build[name] = int(value)
+    return build
+
+
 def record(table, ident, text):
     lines = table.read_text().splitlines()
     for index, line in enumerate(lines):
@@ -286,16 +361,24 @@ def main():
         description="Proves mutants equivalent to the original module.")
     parser.add_argument("ids", nargs="+", help="mutant ids (M003 ...)")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
-    parser.add_argument("--engine", choices=sorted(ENGINES), default="pdr")
+    parser.add_argument("--engine", choices=sorted(ENGINES) + [SCORR],
+                        default="pdr")
+    parser.add_argument("--frames", type=int, default=2,
+                        help="induction depth of the scorr engine")
     parser.add_argument("--timeout", type=int, default=900,
                         help="proof limit in seconds")
     parser.add_argument("--scope", action="append", default=[],
                         metavar="ID=MODULE",
                         help="prove at an enclosing module instead")
+    parser.add_argument("--build", action="append", default=[],
+                        metavar="NAME=VALUE",
+                        help="change a parameter of the small build, for a "
+                             "proof that does not finish there")
     parser.add_argument("--record", action="store_true",
                         help="write the verdict of a proof into the table")
     options = parser.parse_args()
     options.scope = dict(item.split("=", 1) for item in options.scope)
+    options.build = parse_build(options.build)
 
     rows = {row["id"]: row for row in run.read_table(options.table)}
     missing = [ident for ident in options.ids if ident not in rows]
@@ -312,6 +395,8 @@ def main():
         if options.record:
             module = options.scope.get(ident)
             where = f" at {module}" if module else ""
+            if options.build != SMALL_BUILD:
+                where += f" at {build_text(options.build)}"
             record(options.table, ident,
                    f"{VERDICT_PREFIX} dv/mutants/equiv.py{where}, "
                    f"{detail}, {elapsed:.0f} s")
