@@ -354,8 +354,12 @@ written from this chapter. The cases cover equal and unequal activity, a grant
 below the floor sum, a rail budget and a thermal budget below the floor, idle
 and gated cores, faulted cores and rails in the predictor, a busy core among
 idle ones on each rail, the equal-core granularity case, random cases, and
-capping results that arrive while the commit work or the predictor runs. Both
-builds pass bit-exactly.
+capping results that arrive while the commit work or the predictor runs, and
+a rail budget exactly at its floor sum, which is not floored. Both builds pass
+bit-exactly. A reset test (``alloc_reset_small`` and ``alloc_reset_large``)
+checks for 100 cycles after reset that ``target.valid`` stays low, that every
+level and budget and the package and rail floored flags read 0, and that
+every reason is ``LIMIT_NONE``.
 
 The bound checker asserts on every ``target.valid`` that the budgets fit the
 grant, every rail budget and every thermal budget, that every level lies
