@@ -216,10 +216,14 @@ def share(amount, count):
 
 
 def search(low, high, budget, price):
-    """Highest fitting level by the four-step search."""
-    for step in (8, 4, 2, 1):
-        if low + step <= high and price(low + step) <= budget:
-            low += step
+    """Level search with strides 4 and 1, three candidates per stride."""
+    for stride in (4, 1):
+        chosen = low
+        for j in (1, 2, 3):
+            candidate = low + stride * j
+            if candidate <= high and price(candidate) <= budget:
+                chosen = candidate
+        low = chosen
     return low
 
 
@@ -422,6 +426,35 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                               <= thermal_budget[c]
                               for c in range(num_cores)],
     }
+
+
+# Predictor
+
+
+def predict(cfg, activity, temp, window_level, committed, recip,
+            num_rails):
+    """Predictor deltas from the window's levels to the committed levels.
+
+    ``committed`` already holds the ceiling of a faulted core. Returns
+    (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in 2^-16 A).
+    """
+    pricer = Pricer(cfg)
+    num_cores = len(activity)
+    pkg_delta = 0
+    rail_delta = []
+    for r in range(num_rails):
+        members = range(r * CORES_PER_RAIL,
+                        min((r + 1) * CORES_PER_RAIL, num_cores))
+        rail_window = max(window_level[c] for c in members)
+        rail_committed = max(committed[c] for c in members)
+        delta = sum(pricer.price(activity[c], temp[c], committed[c],
+                                 rail_committed)
+                    - pricer.price(activity[c], temp[c], window_level[c],
+                                   rail_window) for c in members)
+        pkg_delta += delta
+        scaled = sat((abs(delta) * recip[r]) >> 20, 27)
+        rail_delta.append(-scaled if delta < 0 else scaled)
+    return pkg_delta, rail_delta
 
 
 # Invariants

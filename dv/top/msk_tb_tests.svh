@@ -2,8 +2,10 @@
 
 localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
 localparam int unsigned VALID_DELAY = NUM_SCOPES + 8;
-localparam int unsigned ALLOC_LIMIT = 200;
 localparam int unsigned ESTIMATE_LIMIT = 160;
+
+// Commit of an estimate after its window close, from the estimator's schedule
+localparam int unsigned COMMIT_DELAY = (NUM_CORES > 16) ? 152 : 48;
 
 // Watts of the whole package at full load, measured by each test
 real full_watts;
@@ -117,31 +119,64 @@ task automatic read_levels(output logic [31:0] words[]);
   u_apb.read_burst(addrs, words, sampled);
 endtask
 
-// Check grant, rail and thermal budgets against the allocated budgets of one period
-task automatic check_budgets(longint unsigned k, output bit checked);
+// Results of the last observed period, for the tests that print them
+logic [31:0] seen_grant;
+logic [31:0] seen_pkg_power;
+logic [31:0] seen_status;
+logic [31:0] seen_rail_power;
+logic [31:0] seen_rail_budget;
+
+// Random cap between 35 % and 95 % of the last estimate read
+function automatic real binding_cap_watts();
+  return real'($urandom_range(95, 35)) / 100.0 * real'(seen_pkg_power[29:0]) / 65536.0;
+endfunction
+
+// Next period to observe, so that observations run on without a gap
+longint unsigned next_period;
+
+// Read the capping results and the allocation of period k, with rail 0's
+// power for the tests that print it. Every read goes to
+// the bus log, where check_control.py compares it with the control-path model.
+// Only 62 observation reads fit between the allocation limit and the next
+// capping result, so the large build reads the budgets of 62 cores when part
+// is 0 and their level words when part is 1, leaving out a rotating pair. The
+// sums of a partial read are checked here as partial sums.
+task automatic observe_period(longint unsigned k, int unsigned part, output bit checked);
   logic [15:0] addrs[];
   logic [31:0] early[];
-  logic [31:0] late[];
   logic [31:0] late_read[];
-  bit read_mask[];
-  int unsigned read_count;
-  int unsigned skipped;
   logic [31:0] therm[];
+  logic [31:0] rail_budget[];
   longint unsigned sampled[];
   longint unsigned total;
   longint unsigned rail_total[NUM_RAILS];
   longint unsigned next_valid;
+  int unsigned read_count;
+  int unsigned first_core;
   int unsigned first_therm;
   int unsigned therm_count;
+  int unsigned core;
+  bit read_mask[NUM_CORES];
+  logic [31:0] late[NUM_CORES];
 
   checked = 1'b0;
+  next_period = k + 1;
 
   // Read the capping results while the allocation runs
-  while (cycle < period_cycle(k) + VALID_DELAY + 4) @(negedge clk);
-  addrs = new[1 + NUM_RAILS];
+  while (cycle < period_cycle(k) + CAP_RESULT_DELAY + 1) @(negedge clk);
+  if (!loop_running) return;
+  addrs = new[4 + NUM_RAILS];
   addrs[0] = REG_PKG_GRANT;
-  for (int r = 0; r < NUM_RAILS; r++) addrs[1+r] = rail_reg(r, RAIL_BUDGET);
+  addrs[1] = REG_PKG_POWER;
+  addrs[2] = REG_STATUS;
+  addrs[3] = rail_reg(0, RAIL_POWER);
+  for (int r = 0; r < NUM_RAILS; r++) addrs[4+r] = rail_reg(r, RAIL_BUDGET);
   u_apb.read_burst(addrs, early, sampled);
+  seen_grant = early[0];
+  seen_pkg_power = early[1];
+  seen_status = early[2];
+  seen_rail_power = early[3];
+  seen_rail_budget = early[4];
   therm_count = (NUM_CORES > 32) ? 32 : NUM_CORES;
   first_therm = (k % 2 == 1 && NUM_CORES > 32) ? 32 : 0;
   addrs = new[therm_count];
@@ -149,54 +184,50 @@ task automatic check_budgets(longint unsigned k, output bit checked);
     addrs[i] = core_reg(first_therm + i, CORE_THERM_BUDGET);
   u_apb.read_burst(addrs, therm, sampled);
 
-  // Read the allocated budgets once the allocation is done. Only 62 reads fit before the next
-  // allocation can land, so the large build skips a rotating pair and checks partial sums.
-  while (cycle < period_cycle(k) + VALID_DELAY + ALLOC_LIMIT + 1) @(negedge clk);
+  // Read budgets or level words once the allocation is done
+  while (cycle < period_cycle(k) + CAP_RESULT_DELAY + ALLOC_LIMIT + 1) @(negedge clk);
   read_count = (NUM_CORES > 62) ? 62 : NUM_CORES;
-  skipped = (2 * k) % NUM_CORES;
-  addrs = new[read_count];
-  foreach (addrs[i])
-    addrs[i] = core_reg((skipped + NUM_CORES - read_count + i) % NUM_CORES, CORE_BUDGET);
+  first_core = (2 * k + NUM_CORES - read_count) % NUM_CORES;
+  if (NUM_CORES > 62) addrs = new[read_count];
+  else addrs = new[2 * read_count];
+  for (int i = 0; i < int'(read_count); i++) begin
+    core = (first_core + i) % NUM_CORES;
+    if (NUM_CORES > 62) begin
+      addrs[i] = core_reg(core, part == 0 ? CORE_BUDGET : CORE_LEVEL);
+    end else begin
+      addrs[i] = core_reg(core, CORE_BUDGET);
+      addrs[read_count+i] = core_reg(core, CORE_LEVEL);
+    end
+  end
   u_apb.read_burst(addrs, late_read, sampled);
-  next_valid = period_cycle(k + 1) + VALID_DELAY;
-  if (!rst_n || sampled[read_count-1] > next_valid + 1) begin
-    $display("tb: period %0d budget reads ran past the next capping result, not checked", k);
+  next_valid = period_cycle(k + 1) + CAP_RESULT_DELAY;
+  if (!rst_n || sampled[addrs.size()-1] > next_valid) begin
+    $display("tb: period %0d allocation reads ran past the next capping result", k);
     return;
   end
-  late = new[NUM_CORES];
-  read_mask = new[NUM_CORES];
+  if (NUM_CORES > 62 && part != 0) begin
+    checked = 1'b1;
+    return;
+  end
+
+  // Compare the sums of the budgets read with the limits
   foreach (late[c]) begin
     late[c] = 0;
     read_mask[c] = 1'b0;
   end
-  foreach (late_read[i]) begin
-    late[(skipped+NUM_CORES-read_count+i)%NUM_CORES] = late_read[i];
-    read_mask[(skipped+NUM_CORES-read_count+i)%NUM_CORES] = 1'b1;
+  for (int i = 0; i < int'(read_count); i++) begin
+    late[(first_core+i)%NUM_CORES] = late_read[i];
+    read_mask[(first_core+i)%NUM_CORES] = 1'b1;
   end
-
-  // Compare sums with the limits
   total = 0;
   for (int r = 0; r < NUM_RAILS; r++) rail_total[r] = 0;
   for (int c = 0; c < core_count; c++) begin
     total += late[c][23:0];
     rail_total[c/8] += late[c][23:0];
   end
-  if (total > early[0][29:0]) begin
-    report_error($sformatf(
-                 "period %0d: budgets sum to 0x%0h above the grant 0x%0h", k, total, early[0][29:0]
-                 ));
-  end
-  for (int r = 0; r < NUM_RAILS; r++) begin
-    if (rail_total[r] > early[1+r][29:0]) begin
-      report_error($sformatf(
-                   "period %0d: rail %0d budgets sum to 0x%0h above its budget 0x%0h",
-                   k,
-                   r,
-                   rail_total[r],
-                   early[1+r][29:0]
-                   ));
-    end
-  end
+  rail_budget = new[NUM_RAILS];
+  for (int r = 0; r < NUM_RAILS; r++) rail_budget[r] = early[4+r];
+  check_sums(k, total, rail_total, early[0][29:0], rail_budget);
   for (int i = 0; i < int'(therm_count); i++) begin
     if (read_mask[first_therm+i] && late[first_therm+i][23:0] > therm[i][23:0]) begin
       report_error($sformatf(
@@ -208,19 +239,116 @@ task automatic check_budgets(longint unsigned k, output bit checked);
                    ));
     end
   end
-  if (logging) begin
-    $fdisplay(log_fd, "period %0d grant %0d", k, early[0][29:0]);
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      $fdisplay(log_fd, "railbudget %0d %0d %0d", k, r, early[1+r][29:0]);
-    end
-    for (int c = 0; c < core_count; c++) begin
-      if (read_mask[c]) $fdisplay(log_fd, "budget %0d %0d %0d", k, c, late[c][23:0]);
-    end
-    for (int i = 0; i < int'(therm_count); i++) begin
-      $fdisplay(log_fd, "thermbudget %0d %0d %0d", k, first_therm + i, therm[i][23:0]);
+  checked = 1'b1;
+endtask
+
+// Compare budget sums with the grant and the rail budgets
+function automatic void check_sums(longint unsigned k, longint unsigned total,
+                                   longint unsigned rail_total[NUM_RAILS], logic [29:0] grant,
+                                   logic [31:0] rail_budget[]);
+  if (total > grant) begin
+    report_error($sformatf("period %0d: budgets sum to 0x%0h above the grant 0x%0h", k, total,
+                           grant));
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    if (rail_total[r] > rail_budget[r][29:0]) begin
+      report_error($sformatf(
+                   "period %0d: rail %0d budgets sum to 0x%0h above its budget 0x%0h",
+                   k,
+                   r,
+                   rail_total[r],
+                   rail_budget[r][29:0]
+                   ));
     end
   end
-  checked = 1'b1;
+endfunction
+
+// Stop the loop after the allocation of period k and check complete sums on the
+// frozen results. No period starts while LOOP_EN is 0, so every capping result
+// and every budget holds until the loop is enabled again.
+task automatic check_frozen_sums(longint unsigned k);
+  logic [15:0] addrs[];
+  logic [31:0] data[];
+  logic [31:0] rail_budget[];
+  longint unsigned sampled[];
+  longint unsigned total;
+  longint unsigned rail_total[NUM_RAILS];
+
+  while (cycle < period_cycle(k) + CAP_RESULT_DELAY + ALLOC_LIMIT + 1) @(negedge clk);
+  if (cycle + 8 >= period_cycle(k + 1)) begin
+    report_error($sformatf("period %0d: too late to stop the loop before the next period", k));
+    return;
+  end
+  u_apb.write(REG_CTRL, 32'(init_level << 8));
+  $display("tb: cycle %0d loop stopped after period %0d for complete sums", cycle, k);
+
+  // Read every result of the frozen period
+  addrs = new[1 + NUM_RAILS + 2 * NUM_CORES];
+  addrs[0] = REG_PKG_GRANT;
+  for (int r = 0; r < NUM_RAILS; r++) addrs[1+r] = rail_reg(r, RAIL_BUDGET);
+  for (int c = 0; c < core_count; c++) begin
+    addrs[1+NUM_RAILS+c] = core_reg(c, CORE_BUDGET);
+    addrs[1+NUM_RAILS+NUM_CORES+c] = core_reg(c, CORE_THERM_BUDGET);
+  end
+  u_apb.read_burst(addrs, data, sampled);
+  rail_budget = new[NUM_RAILS];
+  for (int r = 0; r < NUM_RAILS; r++) rail_budget[r] = data[1+r];
+  total = 0;
+  for (int r = 0; r < NUM_RAILS; r++) rail_total[r] = 0;
+  for (int c = 0; c < core_count; c++) begin
+    total += data[1+NUM_RAILS+c][23:0];
+    rail_total[c/8] += data[1+NUM_RAILS+c][23:0];
+    if (data[1+NUM_RAILS+c][23:0] > data[1+NUM_RAILS+NUM_CORES+c][23:0]) begin
+      report_error($sformatf(
+                   "period %0d: core %0d budget 0x%0h above its thermal budget 0x%0h",
+                   k,
+                   c,
+                   data[1+NUM_RAILS+c][23:0],
+                   data[1+NUM_RAILS+NUM_CORES+c][23:0]
+                   ));
+    end
+  end
+  check_sums(k, total, rail_total, data[0][29:0], rail_budget);
+  $display("tb: period %0d complete sums %.3f W of a %.3f W grant", k, real'(total) / 65536.0,
+           real'(data[0][29:0]) / 65536.0);
+  enable_loop();
+  next_period = 0;
+endtask
+
+// Observe the next periods, alternating the large build's part
+task automatic observe_periods(int unsigned count, output int unsigned observed);
+  bit checked;
+  observed = 0;
+  for (int p = 0; p < int'(count); p++) begin
+    observe_period(next_period, next_period % 2, checked);
+    if (checked) observed++;
+  end
+endtask
+
+// Reset, program, enable, and observe every period until the initialization ends
+task automatic bring_up_observed(real cap_watts, int unsigned kp = 16'h0040,
+                                 int unsigned ki = 16'h0080);
+  longint unsigned k;
+  bit checked;
+  apply_reset();
+  u_apb.read_check(REG_ID, 32'h4D53_0100, '1, "ID in the first cycle after reset");
+  program_op_table();
+  program_defaults(cap_watts, kp, ki);
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(6.0 * NUM_CORES));
+  load_bank(BANK_CHAR);
+  enable_loop();
+  k = 0;
+  seen_status = 0;
+  while (!seen_status[STATUS_INIT_DONE] && k < 100) begin
+    observe_period(k, k % 2, checked);
+    k++;
+  end
+  next_period = k;
+  if (!seen_status[STATUS_INIT_DONE]) begin
+    report_error($sformatf("STATUS.INIT_DONE still 0 after %0d periods", k));
+  end else begin
+    $display("tb: cycle %0d sequencer initialization done, period %0d", cycle, k - 1);
+  end
 endtask
 
 // Check every core's level against its floor and caps
@@ -338,7 +466,8 @@ task automatic test_random();
   set_random_load();
   for (int r = 0; r < NUM_RAILS; r++) u_vreg.ack_latency[r] = $urandom_range(60, 4);
   for (int c = 0; c < core_count; c++) u_clkgen.relock[c] = $urandom_range(120, 10);
-  bring_up(3.0 * NUM_CORES);
+  bring_up_observed(3.0 * NUM_CORES);
+  observe_random(12);
 
   for (int w = 0; w < int'(windows); w++) begin
     read_estimate_results();
@@ -361,9 +490,26 @@ task automatic test_random();
       rst_n = 1'b0;
     end
   join
-  bring_up(2.5 * NUM_CORES);
+  bring_up_observed(2.5 * NUM_CORES);
   u_apb.read_check(REG_CAP_PKG_LIMIT, watts_code(2.5 * NUM_CORES), '1, "cap after reset");
+  observe_random(8);
   for (int w = 0; w < int'(windows) / 2; w++) read_estimate_results();
+endtask
+
+// Observe periods with random caps, limits and loads between them. The caps
+// are drawn below the estimated package power, so that the grant binds.
+task automatic observe_random(int unsigned periods);
+  int unsigned observed;
+  for (int p = 0; p < int'(periods); p++) begin
+    observe_periods(1, observed);
+    if (observed == 0) report_error("a period of the random phase was not observed");
+    if (p % 4 == 3) begin
+      set_pkg_cap(binding_cap_watts());
+      set_core_limits($urandom_range(NUM_CORES - 1, 0), $urandom_range(3, 0), $urandom_range(15, 8
+                      ));
+    end
+    if (p % 6 == 5) set_random_load();
+  end
 endtask
 
 // Expected TABLE_CTRL status bits
@@ -502,42 +648,47 @@ task automatic test_latency();
            worst, seen);
 endtask
 
-// Budget sums on every period while allocations overlap estimate commits
+// Budget sums on every period while allocations overlap estimate commits, and
+// complete sums on every tenth period with the loop stopped
 task automatic test_budget_sum();
   longint unsigned k;
   bit checked;
   int unsigned count;
   int unsigned overlapped;
+  int unsigned frozen;
   longint unsigned close_phase;
   set_random_load();
-  bring_up(2.5 * NUM_CORES);
+  bring_up_observed(2.5 * NUM_CORES);
   count = 0;
   overlapped = 0;
-  k = (cycle - period_start) / PERIOD_CYCLES + 1;
+  frozen = 0;
   for (int p = 0; p < 30; p++) begin
-    close_phase = (period_cycle(k) + VALID_DELAY) % WINDOW_CYCLES;
-    if (close_phase + ALLOC_LIMIT >= WINDOW_CYCLES || close_phase < ESTIMATE_LIMIT) overlapped++;
-    check_budgets(k, checked);
-    if (checked) count++;
-    if (p % 5 == 4) set_pkg_cap(real'($urandom_range(40, 12)) / 10.0 * NUM_CORES);
+    k = next_period;
+    close_phase = ((cycle - since_reset) + WINDOW_CYCLES - 1 + COMMIT_DELAY + WINDOW_CYCLES -
+                   (period_cycle(k) + CAP_RESULT_DELAY) % WINDOW_CYCLES) % WINDOW_CYCLES;
+    if (close_phase <= ALLOC_LIMIT) overlapped++;
+    if (p % 10 == 9) begin
+      check_frozen_sums(k);
+      frozen++;
+    end else begin
+      observe_period(k, k % 2, checked);
+      if (checked) count++;
+    end
+    if (p % 5 == 4) set_pkg_cap(binding_cap_watts());
     if (p % 7 == 3) set_random_load();
-    k += 2;
   end
-  $display("tb: budget sums checked on %0d of 30 periods, %0d of them with a commit in reach",
-           count, overlapped);
-  if (count < 25) report_error("budget sums checked on fewer than 25 periods");
+  $display("tb: %0d periods observed, %0d of them with a commit in reach, %0d frozen", count,
+           overlapped, frozen);
+  if (count < 25) report_error("fewer than 25 periods observed");
 endtask
 
 // Follow a cap step period by period, printing plant, estimate and grant
 task automatic follow_step(int unsigned periods);
-  logic [31:0] estimate;
-  logic [31:0] grant;
+  bit checked;
   for (int p = 0; p < int'(periods); p++) begin
-    wait_periods(1);
-    u_apb.read(REG_PKG_POWER, estimate);
-    u_apb.read(REG_PKG_GRANT, grant);
+    observe_period(next_period, next_period % 2, checked);
     $display("tb: period %0d plant %.2f W estimate %.2f W grant %.2f W", p, recent_watts(1),
-             real'(estimate[29:0]) / 65536.0, real'(grant[29:0]) / 65536.0);
+             real'(seen_pkg_power[29:0]) / 65536.0, real'(seen_grant[29:0]) / 65536.0);
   end
 endtask
 
@@ -567,9 +718,11 @@ task automatic test_settle();
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
-    bring_up(6.0 * NUM_CORES);
+    bring_up_observed(6.0 * NUM_CORES);
     u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
-    measure_full_power();
+    follow_step(12);
+    full_watts = recent_watts(4);
+    $display("tb: uncapped package power %.2f W", full_watts);
     u_apb.write(REG_CAP_PKG_MAX, watts_code(1.2 * full_watts));
     high_cap = 0.8 * full_watts;
     low_cap = 0.55 * full_watts;
@@ -917,18 +1070,21 @@ task automatic test_mixed_rail();
   real budgets[3];
   real grant_watts;
   real budget_watts;
+  bit checked;
   set_equal_load(160);
   u_cores.set_load(0, 256, 256, 0);
-  bring_up(6.0 * NUM_CORES);
+  bring_up_observed(6.0 * NUM_CORES);
   for (int c = 1; c < 8 && c < NUM_CORES; c++) set_core_limits(c, 0, 5);
-  measure_full_power();
+  follow_step(12);
+  full_watts = recent_watts(4);
+  $display("tb: uncapped package power %.2f W", full_watts);
 
   // Limit rail 0's current to two thirds of what it draws
   u_apb.read(rail_reg(0, RAIL_CURRENT), current);
   u_apb.write(REG_CAP_RAIL_LIMIT, current[26:0] * 2 / 3);
   u_apb.write(REG_CAP_RAIL_GAIN, {16'h0080, 16'h0040});
   set_pkg_cap(0.7 * full_watts);
-  wait_periods(40);
+  follow_step(40);
 
   // Compare each estimate with the largest budget of the periods it may reflect
   over = 0;
@@ -937,11 +1093,11 @@ task automatic test_mixed_rail();
     budgets[i] = 0.0;
   end
   for (int p = 0; p < 20; p++) begin
-    wait_period_offset(VALID_DELAY + 4);
-    u_apb.read(REG_PKG_GRANT, grant);
-    u_apb.read(rail_reg(0, RAIL_BUDGET), budget);
-    u_apb.read(rail_reg(0, RAIL_POWER), power);
-    u_apb.read(REG_PKG_POWER, pkg);
+    observe_period(next_period, next_period % 2, checked);
+    grant = seen_grant;
+    budget = seen_rail_budget;
+    power = seen_rail_power;
+    pkg = seen_pkg_power;
     grants[p%3]  = real'(grant[29:0]) / 65536.0;
     budgets[p%3] = real'(budget[29:0]) / 65536.0;
     if (p < 3) continue;

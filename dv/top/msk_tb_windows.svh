@@ -1,5 +1,9 @@
 // Window inputs, plant trace and estimate log
 
+// Capping result after the period start, and allocation limit after it
+localparam int unsigned CAP_RESULT_DELAY = 1 + NUM_RAILS + NUM_CORES + 10;
+localparam int unsigned ALLOC_LIMIT = 200;
+
 // Values the tests program
 int unsigned init_level;
 int unsigned slew_step;
@@ -37,6 +41,7 @@ int unsigned cfg_filt_shift;
 
 // Voltage in force as the sequencer models it, rebuilt from the regulator ports
 int unsigned vf_setpoint[NUM_RAILS];
+int unsigned vf_code[NUM_RAILS];
 int unsigned vf_floor[NUM_RAILS];
 int unsigned vf_high[NUM_RAILS];
 bit vf_known[NUM_RAILS];
@@ -74,6 +79,7 @@ initial begin
   for (int l = 0; l < NUM_LEVELS; l++) op_vmin_written[l] = 0;
   for (int r = 0; r < NUM_RAILS; r++) begin
     vf_setpoint[r] = 0;
+    vf_code[r] = 0;
     vf_value[r] = 0;
     vf_prev_req[r] = 1'b0;
   end
@@ -164,6 +170,13 @@ always @(posedge clk) begin
       swap_pending = 1'b1;
     end
 
+    // Log the filtered temperatures at each period start and capping result
+    if (logging && loop_running && cycle >= period_start &&
+        ((cycle - period_start) % PERIOD_CYCLES == 0 ||
+         (cycle - period_start) % PERIOD_CYCLES == CAP_RESULT_DELAY)) begin
+      log_temps();
+    end
+
     // Filter the samples of this cycle
     for (int c = 0; c < core_count; c++) begin
       if (temp_valid[c]) filter_sample(c, temp_code[c*TEMP_W+:TEMP_W]);
@@ -194,8 +207,8 @@ function automatic void step_vforce();
         vf_distance[r] = (vf_distance[r] > step) ? vf_distance[r] - step : 0;
         if (vf_distance[r] == 0) begin
           vf_ramping[r] = 1'b0;
-          vf_floor[r] = vf_setpoint[r];
-          vf_high[r] = vf_setpoint[r];
+          vf_floor[r] = vf_code[r];
+          vf_high[r] = vf_code[r];
           vf_known[r] = 1'b1;
         end
       end
@@ -209,9 +222,12 @@ function automatic void step_vforce();
         vf_acked[r] = 1'b0;
       end
 
-      // Acknowledge taken, start the modelled slew
+      // Acknowledge taken, start the modelled slew. The model follows the
+      // acknowledged code, so a new request leaves the value in force as it
+      // is until its acknowledge.
       if (vreg_req[r] && vreg_ack[r] && !vf_acked[r]) begin
         vf_acked[r] = 1'b1;
+        vf_code[r] = vf_setpoint[r];
         start = (vf_setpoint[r] > vf_floor[r]) ? vf_floor[r] : vf_high[r];
         vf_up[r] = vf_setpoint[r] > start;
         vf_distance[r] = longint'(vf_up[r] ? vf_setpoint[r] - start : start - vf_setpoint[r]) *
@@ -228,10 +244,10 @@ function automatic void step_vforce();
     if (!vf_requested[r]) vf_value[r] = op_vmin_written[TOP_LEVEL] * VRAIL_PER_VCODE;
     else if (!vf_known[r]) vf_value[r] = vf_high[r] * VRAIL_PER_VCODE;
     else if (vf_ramping[r] && vf_up[r])
-      vf_value[r] = vf_setpoint[r] * VRAIL_PER_VCODE - int'(vf_distance[r] >> 8);
+      vf_value[r] = vf_code[r] * VRAIL_PER_VCODE - int'(vf_distance[r] >> 8);
     else if (vf_ramping[r])
-      vf_value[r] = vf_setpoint[r] * VRAIL_PER_VCODE + int'(vf_distance[r] >> 8);
-    else vf_value[r] = vf_setpoint[r] * VRAIL_PER_VCODE;
+      vf_value[r] = vf_code[r] * VRAIL_PER_VCODE + int'(vf_distance[r] >> 8);
+    else vf_value[r] = vf_code[r] * VRAIL_PER_VCODE;
   end
 endfunction
 
@@ -246,6 +262,26 @@ always @(posedge clk) begin
     end
     loop_running <= pwdata[0];
   end
+end
+
+// Log every accepted APB transfer. A read is logged with its setup cycle, and
+// a transfer whose access phase is the first cycle after reset counts that
+// cycle as its setup.
+longint unsigned apb_setup_cycle;
+bit apb_was_reset;
+
+initial begin
+  apb_setup_cycle = 0;
+  apb_was_reset = 1'b1;
+end
+
+always @(posedge clk) begin
+  if (rst_n && psel && (!penable || apb_was_reset)) apb_setup_cycle = cycle;
+  if (logging && rst_n && !apb_was_reset && psel && penable && pready && !pslverr) begin
+    if (pwrite) $fdisplay(log_fd, "write %0d %0h %0h %0h", cycle, paddr, pwdata, pstrb);
+    else $fdisplay(log_fd, "read %0d %0h %0h", apb_setup_cycle, paddr, prdata);
+  end
+  apb_was_reset = !rst_n;
 end
 
 // Cycle of the k-th period start after the last enable
@@ -321,6 +357,16 @@ task automatic open_log(string test_name);
   logging = 1'b1;
   $display("tb: logging windows to %s", path);
 endtask
+
+// Write the filtered temperature of every core as the block sees it this cycle
+function automatic void log_temps();
+  string line;
+  line = $sformatf("temps %0d", cycle);
+  for (int c = 0; c < core_count; c++) begin
+    line = {line, $sformatf(" %0d", filter_state[c] >> TEMP_FILT_FRAC)};
+  end
+  $fdisplay(log_fd, "%s", line);
+endfunction
 
 // Write the inputs of one window
 function automatic void log_window(int unsigned temps[NUM_CORES]);
