@@ -106,10 +106,10 @@ seeds that the testlists fix. The targets are the specification's.
 | Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
 | Allocation latency after the capping result | 200 cycles | 183 in the unit tests, 173 at the top (large) | `make test` |
 | Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.52%, final error at most 0.79% | `make test` |
-| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.9% to -2.3%, overshoot up to 4.2%); unequal load 22 to 42 periods | `make test` |
+| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.94%, final error at most 0.78% | `make test` |
+| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.83% | `make test` |
 | Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, 104 to 155 s | `make formal` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -10.0 ps by the layout estimate, -306.8 ps with ideal clocks, 764,514 cells | `make synth` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +11.8 ps by the layout estimate, -280.4 ps with ideal clocks, 765,602 cells | `make synth` |
 
 ## Known issues
 
@@ -127,23 +127,29 @@ reason.
 - A reset of the block alone still drives every power switch on, because the
   rule that keeps gated cores gated through reset belongs to the idle-state
   unit.
-- `top_settle_large` fails: the two 20% first-cap steps settle in 43 and 45
-  control periods against 40. Overshoot and final error meet their targets.
-  Two gain settings were tried.
-- `top_settle_small` fails: with equally loaded cores the allocator can only
-  offer levels about 8% apart at the 20.88 W cap, so power alternates around
-  the cap and never settles within 1%. The allocator's pass that overspends by
-  one rail lift and then lowers other cores does not fit the 200-cycle budget.
+- `top_settle_large` fails (`make test`): the two 20% first-cap steps settle
+  in 42 and 45 control periods against 40. Overshoot and final error meet
+  their targets. Two gain settings were tried.
+- `top_settle_small` fails (`make test`): with equally loaded cores the
+  allocator can only offer levels about 8% apart at the 20.88 W cap, so power
+  alternates around the cap and never settles within 1%, and the step down
+  overshoots by 4.15%. The unequal-load first-cap step settles in 41 periods.
+  The allocator's pass that overspends by one rail lift and then lowers other
+  cores is not built, because it does not fit the 200-cycle budget.
 - With one busy core among idle ones on each rail, the allocator prices about
   43% of the grant, because the fill pass raises a core by at most one level
   per round and runs two rounds. The capping loop makes up for it by raising
   the grant over later periods.
 - A core left at its floor on a rail whose voltage another core sets can be
   priced above its budget without a floored flag.
-- `make synth` misses 450 MHz: -10.0 ps by the layout estimate and -306.8 ps
-  with ideal clocks, worst in the allocator's pricer and predictor products
-  and the estimator's rail-voltage accumulators. Two rounds of pipelining were
-  done; closing it needs more pipeline stages in those paths.
+- `make synth` misses 450 MHz with ideal clocks: -280.4 ps, worst in the
+  allocator pricer's voltage and activity products, while the layout estimate
+  meets it (+11.8 ps). Two rounds of pipelining were done on this RTL. A third
+  round, which split the pricer, predictor, share and leakage products and
+  copied high-fanout operand registers, left the ideal-clock slack at
+  -280.9 ps (worst now in the allocator's rail share products) for 10% more
+  cells, so it was not taken. Most of the remaining loss is on unbuffered
+  nets with fan-outs of 20 to 90, which the synthesis run does not buffer.
 - The sequencer's safety proof is bounded and its run time is long; see the
   sequencer chapter for the depth reached.
 - Two capping-loop mutants (M011 and M014, reset values of registers that are
