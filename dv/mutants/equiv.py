@@ -20,7 +20,7 @@ SHELL = "msk_equiv_shell"
 MITER = "msk_equiv_miter"
 CHECK = "msk_equiv_check"
 ENGINES = {"pdr": "abc pdr", "kind": "smtbmc yices"}
-SCORR = "scorr"
+ABC_ENGINES = ("scorr", "dprove")
 VERDICT_PREFIX = "equivalent: proved by"
 
 
@@ -247,8 +247,8 @@ def prove(row, options):
               f"prep -top {CHECK}\nmemory_map\ntechmap\nopt -fast\n"
               f"setundef -zero -init\n\n"
               f"[files]\n{work / 'miter.il'}\n{work / 'check.v'}\n")
-    if options.engine == SCORR:
-        return prove_scorr(row, work, script, options)
+    if options.engine in ABC_ENGINES:
+        return prove_abc(row, work, script, options)
     engine = ENGINES[options.engine]
     (work / "equiv.sby").write_text(
         f"[options]\nmode prove\ntimeout {options.timeout}\n\n"
@@ -284,17 +284,22 @@ def aiger_outputs(path):
     return [line.split()[0].decode() for line in lines[latches:]]
 
 
-def prove_scorr(row, work, script, options):
-    """Proves the miter output constant by signal correspondence.
+def prove_abc(row, work, script, options):
+    """Proves the miter with ABC's sequential equivalence commands.
 
-    ABC's scorr proves by k-step induction which signals of the two copies
-    are equal in every reachable state and merges them. The copies are
+    scorr proves by k-step induction which signals of the two copies are
+    equal in every reachable state and merges them. The copies are
     equivalent when the folded miter output is left as the constant 0.
+    dprove adds retiming, interpolation and pdr to the same sweep.
     """
     (work / "equiv.sby").write_text(
         "[options]\nmode prep\nmake_model aig\n\n" + script)
-    say(f"{row['id']}: proving with scorr -F {options.frames}, "
-        f"limit {options.timeout} s")
+    if options.engine == "scorr":
+        engine = f"scorr -F {options.frames}"
+    else:
+        # Leave a quarter of the limit to the sweeps before pdr
+        engine = f"dprove -T {max(60, options.timeout * 3 // 4)}"
+    say(f"{row['id']}: proving with {engine}, limit {options.timeout} s")
     start = time.monotonic()
     result = subprocess.run(["sby", "-f", "equiv.sby"], cwd=work,
                             stdin=subprocess.DEVNULL, capture_output=True,
@@ -304,24 +309,29 @@ def prove_scorr(row, work, script, options):
     if result.returncode != 0 or not model.is_file():
         return "undecided", "no model was written", time.monotonic() - start
 
-    # Fold the reset assumption into the output, then sweep
+    # Fold the reset assumption into the output, then prove
     reduced = work / "reduced.aig"
     reduced.unlink(missing_ok=True)
-    command = (f"read_aiger {model}; fold; strash; print_stats; "
-               f"scorr -F {options.frames}; print_stats; "
-               f"write_aiger {reduced}")
+    command = (f"read_aiger {model}; fold; strash; print_stats; {engine} -v; "
+               f"print_stats; write_aiger {reduced}")
     try:
-        sweep = subprocess.run(["yosys-abc", "-c", command], cwd=work,
+        proof = subprocess.run(["yosys-abc", "-c", command], cwd=work,
                                stdin=subprocess.DEVNULL, capture_output=True,
                                text=True, timeout=options.timeout)
-        log = sweep.stdout + sweep.stderr
+        log = proof.stdout + proof.stderr
     except subprocess.TimeoutExpired:
-        log = "scorr hit the time limit\n"
-    (work / "scorr.log").write_text(log)
+        log = "ABC hit the time limit\n"
+    (work / "abc.log").write_text(log)
     elapsed = time.monotonic() - start
+    if options.engine == "dprove":
+        if re.search(r"^Networks are equivalent\.", log, re.M):
+            return "equivalent", engine, elapsed
+        if re.search(r"^Networks are NOT EQUIVALENT", log, re.M):
+            return "different", "dprove found a counterexample", elapsed
+        return "undecided", "dprove ended without a verdict", elapsed
     outputs = aiger_outputs(reduced) if reduced.is_file() else None
     if outputs == ["0"]:
-        return "equivalent", f"scorr -F {options.frames}", elapsed
+        return "equivalent", engine, elapsed
     if outputs is None:
         return "undecided", "scorr ended without a result", elapsed
     return "undecided", "scorr left the miter output open", elapsed
@@ -361,7 +371,7 @@ def main():
         description="Proves mutants equivalent to the original module.")
     parser.add_argument("ids", nargs="+", help="mutant ids (M003 ...)")
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
-    parser.add_argument("--engine", choices=sorted(ENGINES) + [SCORR],
+    parser.add_argument("--engine", choices=sorted(ENGINES) + list(ABC_ENGINES),
                         default="pdr")
     parser.add_argument("--frames", type=int, default=2,
                         help="induction depth of the scorr engine")
