@@ -7,6 +7,7 @@ module msk_seq_formal
     parameter int unsigned NUM_RAILS = 2,
     parameter int unsigned VMIN_TOP = 2,
     parameter int unsigned SLEW_MIN = 'hC00,
+    parameter int unsigned SETTLE_MAX = 1,
     parameter int unsigned TIMEOUT_MAX = 3
 ) (
     input logic clk,
@@ -155,7 +156,7 @@ module msk_seq_formal
     if (first) assume ((vreg_req == '0) && (clkgen_req == '0));
     assume (op_vmin[TOP_LEVEL] <= vcode_t'(VMIN_TOP));
     assume (slew_step >= slew_t'(SLEW_MIN));
-    assume (settle <= timer_t'(1));
+    assume (settle <= timer_t'(SETTLE_MAX));
     assume (vreg_timeout <= timer_t'(TIMEOUT_MAX));
     assume (clk_timeout <= timer_t'(TIMEOUT_MAX));
     if (first) assume (!rst_n);
@@ -281,6 +282,149 @@ module msk_seq_formal
     cover (!first && opstate.init_done);
     cover (!first && opstate.init_done && vreg_req[0] && (vreg_code[0] < op_vmin[TOP_LEVEL]));
     cover (!first && opstate.init_done && (ramp.req != '0));
+  end
+`endif
+
+`ifdef SEQ_HELPERS
+  // State codes of the channel and rail enums, in their declared order
+  localparam int unsigned HS_IDLE = 0;
+  localparam int unsigned HS_REQ = 1;
+  localparam int unsigned WAIT_IDLE = 0;
+  localparam int unsigned WAIT_LOAD = 2;
+  localparam int unsigned WAIT_SLEW = 3;
+  localparam int unsigned WAIT_SETTLE = 4;
+  localparam int unsigned MODE_WAIT_EN = 0;
+  localparam int unsigned MODE_INIT_VOLT = 1;
+  localparam int unsigned MODE_INIT_CLOCK = 2;
+
+  // Induction helpers, proved together with the safety rule and checked from
+  // the cycle after the first reset, because the block starts in any state
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail_helper
+    logic [1:0] mode;
+    logic [1:0] hs_state;
+    logic [2:0] wait_state;
+    logic requested;
+    logic reissue;
+    logic pend_up;
+    logic model_up;
+    vcode_t setpoint;
+    vcode_t vfloor;
+    vcode_t pend_target;
+    vcode_t pend_start;
+    vcode_t model_target;
+    vcode_t distance;
+    volt_t rem;
+    volt_t floor_volt;
+    volt_t model_volt;
+
+    assign mode = u_dut.g_rail[rail].u_rail.mode;
+    assign hs_state = u_dut.g_rail[rail].u_vreg_channel.hs_state;
+    assign wait_state = u_dut.g_rail[rail].u_vreg_channel.wait_state;
+    assign requested = u_dut.g_rail[rail].u_vreg_channel.requested;
+    assign reissue = u_dut.g_rail[rail].u_vreg_channel.reissue;
+    assign pend_up = u_dut.g_rail[rail].u_vreg_channel.pend_up;
+    assign model_up = u_dut.g_rail[rail].u_vreg_channel.model_up;
+    assign setpoint = u_dut.g_rail[rail].u_vreg_channel.setpoint;
+    assign vfloor = u_dut.g_rail[rail].u_vreg_channel.vfloor;
+    assign pend_target = u_dut.g_rail[rail].u_vreg_channel.pend_target;
+    assign pend_start = u_dut.g_rail[rail].u_vreg_channel.pend_start;
+    assign model_target = u_dut.g_rail[rail].u_vreg_channel.model_target;
+    assign distance = u_dut.g_rail[rail].u_vreg_channel.distance;
+    assign rem = u_dut.g_rail[rail].u_vreg_channel.rem;
+    assign floor_volt = volt_t'(vfloor) * volt_t'(VOLT_PER_CODE);
+    assign model_volt = volt_t'(model_target) * volt_t'(VOLT_PER_CODE);
+
+    // Handshake state
+    always_comb
+      if (!first) begin
+        assert (hs_state != 2'd3);
+        assert (wait_state <= 3'(WAIT_SETTLE));
+        assert (vreg_req[rail] == (hs_state == 2'(HS_REQ)));
+        assert (!vreg_req[rail] || requested);
+        assert (!reissue || requested);
+      end
+
+    // Rail floor against the modelled regulator
+    always_comb
+      if (!first) begin
+        assert (vfloor <= setpoint);
+        assert (vreg_taken[rail] >= vfloor);
+        assert (volt[rail] >= floor_volt);
+      end
+
+    // Slew wait against the modelled regulator
+    always_comb
+      if (!first) begin
+        if (wait_state != 3'(WAIT_IDLE)) begin
+          assert (hs_state != 2'(HS_REQ));
+          assert (vreg_taken[rail] == pend_target);
+          assert (setpoint == pend_target);
+          if (pend_up)
+            assert ((pend_start == vfloor) && (pend_target > vfloor));
+            else assert (pend_target == vfloor);
+        end
+        if ((wait_state == 3'(WAIT_LOAD)) && pend_up) begin
+          assert (distance == pend_target - pend_start);
+        end
+        if ((wait_state == 3'(WAIT_SLEW)) || (wait_state == 3'(WAIT_SETTLE))) begin
+          assert ((model_target == pend_target) && (model_up == pend_up));
+        end
+        if ((wait_state == 3'(WAIT_SLEW)) && model_up) begin
+          assert (({1'b0, volt[rail]} + {1'b0, rem}) >= {1'b0, model_volt});
+        end
+        if ((wait_state == 3'(WAIT_SETTLE)) && model_up) assert (volt[rail] >= model_volt);
+      end
+
+    // Initialization steps
+    always_comb
+      if (!first) begin
+        if (mode == 2'(MODE_WAIT_EN)) begin
+          assert (!requested && (hs_state == 2'(HS_IDLE)) && (wait_state == 3'(WAIT_IDLE)));
+        end
+        if (((mode == 2'(MODE_INIT_VOLT)) || (mode == 2'(MODE_INIT_CLOCK))) && requested) begin
+          assert (setpoint == op_vmin[TOP_LEVEL]);
+        end
+        if (mode == 2'(MODE_INIT_CLOCK)) assert (vfloor >= op_vmin[TOP_LEVEL]);
+      end
+
+    for (genvar index = 0; index < RAIL_CORES; index++) begin : g_core_helper
+      localparam int unsigned CORE = rail * RAIL_CORES + index;
+
+      logic [1:0] clk_state;
+      logic clk_requested;
+      logic clk_reissue;
+      level_t last_req;
+      level_t ceiling;
+
+      assign clk_state = u_dut.g_clk[CORE].u_clk_channel.hs_state;
+      assign clk_requested = u_dut.g_clk[CORE].u_clk_channel.requested;
+      assign clk_reissue = u_dut.g_clk[CORE].u_clk_channel.reissue;
+      assign last_req = u_dut.g_clk[CORE].u_clk_channel.last_req;
+      assign ceiling = u_dut.g_clk[CORE].u_clk_channel.ceiling;
+
+      // Core ceiling against the modelled clock generator
+      always_comb
+        if (!first) begin
+          assert (clk_state != 2'd3);
+          assert (clkgen_req[CORE] == (clk_state == 2'(HS_REQ)));
+          assert (!clkgen_req[CORE] || clk_requested);
+          assert (!clk_reissue || clk_requested);
+          assert (!clk_requested || (clkgen_code[CORE] == clk_code_t'(last_req)));
+          assert (last_req <= ceiling);
+          assert (core_level[CORE] <= ceiling);
+          assert (vreg_taken[rail] >= op_vmin[core_level[CORE]]);
+        end
+
+      // Rail floor covers the ceiling once clocks are sent
+      always_comb
+        if (!first) begin
+          if ((mode == 2'(MODE_WAIT_EN)) || (mode == 2'(MODE_INIT_VOLT))) begin
+            assert (!clk_requested && (clk_state == 2'(HS_IDLE)));
+          end else begin
+            assert (op_vmin[ceiling] <= vfloor);
+          end
+        end
+    end
   end
 `endif
 
