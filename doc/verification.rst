@@ -1,0 +1,221 @@
+Verification
+============
+
+Every unit has its own testbench under ``dv/unit/``, and the top-level
+testbench in ``dv/top/`` drives ``msk_pmu`` through its ports. The tests are
+listed in a ``testlist`` in each folder, and ``dv/run_tests.py`` runs them.
+Verilator is the default simulator and also measures coverage. The team's
+own simulator runs the same tests through a command in ``tools/tools.mk``,
+and ``tools/README.rst`` names it.
+
+The figures on this page were measured on commit 405be0b.
+
+Running the tests
+-----------------
+
+===================================  ==========================================  ===========================
+Command                              Simulator                                   Output
+===================================  ==========================================  ===========================
+``make test``                        Verilator, every register random at start   ``build/test/logs/``
+``make test SIM=<name>``             the simulator ``<name>`` of ``tools.mk``     ``build/test/logs/``
+``make coverage``                    Verilator with line and branch coverage     ``build/test/coverage/``
+===================================  ==========================================  ===========================
+
+Each run also writes ``results.json`` with the outcome of every test, and
+closes with a line of the form ``N passed, N failed``. A test listed in
+``dv/known_issues.txt`` that fails is counted as an expected failure.
+
+You select tests with ``TEST_ARGS``. The Makefile hands ``TEST_ARGS`` to the
+shell without quotes, so give one ``-k`` for each pattern instead of an
+alternation in parentheses, and write ``$`` as ``$$``. The top-level tests
+read the tables and plant files that ``characterize`` and ``top_prepare``
+write, and the offline checks ``top_estimates`` and ``top_control`` read the
+logs of the tests named on their testlist line, so keep all four in a
+selection of top-level tests. The unit tests and the small build's top-level
+tests were selected as follows:
+
+.. code-block:: none
+
+   make test SIM=<name> TEST_ARGS='-k ^alloc -k ^cap -k ^est -k ^regmap \
+       -k ^regblock -k ^seq -k ^therm -k _small$$ -k ^characterize \
+       -k ^top_prepare -k ^top_estimates -k ^top_control \
+       --build-dir build/sim -j 2'
+
+Leave out ``SIM`` to run the same selection in Verilator, and replace
+``test`` by ``coverage`` to measure coverage.
+
+Results in Verilator
+--------------------
+
+The selection above, run by ``make coverage``, gave 102 passed, 0 failed and
+1 expected failure (``top_settle_small``).
+
+Results in the team's simulator
+-------------------------------
+
+The team's simulator starts every register at X, where Verilator starts it
+at a random value. It ran the selection above as follows.
+
+==========================  =====  ======  ======  =================
+Testlist                    Tests  Passed  Failed  Expected failure
+==========================  =====  ======  ======  =================
+``dv/unit/alloc``           5      5       0       0
+``dv/unit/cap``             14     14      0       0
+``dv/unit/est``             19     15      4       0
+``dv/unit/est_smoke``       2      2       0       0
+``dv/unit/regs``            4      4       0       0
+``dv/unit/seq``             24     24      0       0
+``dv/unit/therm``           18     18      0       0
+``dv/top``, small build     17     14      2       1
+Total                       103    96      6       1
+==========================  =====  ======  ======  =================
+
+In the large build, ``top_smoke_large`` and ``top_random_large`` passed. The
+offline checks of the ``top_random_large`` log, run by hand as
+``MSK_BUILD_DIR=<build folder> python3 dv/top/check_estimates.py random`` and
+the same for ``check_control.py``, passed as well. They compared 840
+estimates (784 bit-exact, worst 0.18 W from the float64 model) and 48
+allocations with the control-path model.
+
+The six failures and the expected one have two causes.
+
+==========  ======================================  ==========================================================
+Cause       Tests                                   First error
+==========  ======================================  ==========================================================
+Checker     ``est_reset_large``,                    ``a_bank_stable`` in ``msk_power_estimator_chk``: result
+            ``est_reset_small``,                    bank changed without ``window_done``
+            ``est_random_s1_large``,
+            ``est_random_s2_small``
+Testbench   ``top_floor_small``,                    recovery: package power 13.96 W is still far below the
+            ``top_floor_kp0_small``                 18.48 W cap
+Testbench   ``top_settle_small``                    an expected failure, but with an overshoot of 23.91 %
+                                                    where Verilator shows at most 4.15 %
+==========  ======================================  ==========================================================
+
+The estimator checker disables ``a_bank_stable`` with ``!out_of_reset``, a
+register loaded from ``rst_n`` at the same edge. The condition of
+``disable iff`` is evaluated with current values, so after a reset of one
+cycle the property is already enabled on the next edge, and ``$stable``
+compares the cleared bank with the bank before the reset. Verilator takes
+the sampled value and skips that edge. Moving ``out_of_reset`` from the
+``disable iff`` into the antecedent makes all four tests pass.
+
+The top-level testbench sets the core loads and the plant's event energies
+at time 0, while the initial blocks of ``msk_tb_cores`` and ``msk_tb_plant``
+set the same variables to their defaults. The team's simulator ran the
+models' initial blocks last, so every core kept the default load of 128 and
+the plant counted no event energy. The uncapped package power of the floor
+test is then 23.10 W instead of 37.96 W. The top-level tests that pass in the
+team's simulator ran with this lighter stimulus too. Declaring the defaults
+with the variables, whose initializers run before any initial block, or
+letting the test wait one time step (``#0``) before it configures the models,
+removes the race. In a copy of the testbench of commit 9d381ce with that
+wait, ``top_floor_small``, ``top_floor_kp0_small`` and ``top_random_large``
+passed, the floor test
+reported the same 30.18 W as Verilator, and ``top_settle_small`` failed on
+the same steps as in Verilator.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with ``--coverage-line`` and
+``--coverage-user``. Each test writes ``build/test/coverage/<test>.dat``, and
+the runner merges them into ``merged.dat``, an lcov file ``merged.info`` and
+annotated sources in ``annotated/``. The summary that the run prints counts
+the testbenches too (92.6 % of line points and 81.6 % of branch points for
+the selection above).
+
+Verilator counts a line point for each block of statements, each ``case``
+item and each arm of an ``if``, and a branch point for each arm of an
+``if`` and of a ``?:``. There is no separate branch option, so the branch
+figures below are these points. No RTL file or testbench contains a
+``cover`` statement, so user coverage holds no points. Toggle, expression and
+FSM coverage were not measured.
+
+A point is kept once for each testbench and build that instantiates its
+module, and is covered in that instance only if a test reaches it there. A
+block that only the unit test reaches therefore counts as missed in the
+top-level instance. To get the figures of one folder, filter the merged data
+by file name and let ``verilator_coverage`` summarize it:
+
+.. code-block:: none
+
+   cd build/test/coverage
+   for unit in regs est therm cap alloc seq top; do
+     { head -1 merged.dat; grep -a "$(printf '\001f\002rtl/%s/' $unit)" merged.dat; } > rtl_$unit.dat
+     verilator_coverage --report summary rtl_$unit.dat
+   done
+
+=================  ========================  ========================
+Folder             Line points               Branch points
+=================  ========================  ========================
+``rtl/regs``       77.6 % (270 of 348)       97.7 % (170 of 174)
+``rtl/est``        100.0 % (370 of 370)      100.0 % (410 of 410)
+``rtl/therm``      97.0 % (64 of 66)         96.7 % (58 of 60)
+``rtl/cap``        100.0 % (159 of 159)      95.0 % (114 of 120)
+``rtl/alloc``      97.8 % (637 of 651)       97.3 % (508 of 522)
+``rtl/seq``        88.7 % (189 of 213)       97.5 % (386 of 396)
+``rtl/top``        100.0 % (3 of 3)          100.0 % (2 of 2)
+``rtl/common``     100.0 % (3 of 3)          100.0 % (6 of 6)
+All of the above   93.5 % (1695 of 1813)     97.9 % (1654 of 1690)
+``rtl/checkers``   100.0 % (102 of 102)      88.4 % (129 of 146)
+=================  ========================  ========================
+
+Verilator 5.052 never counts an ``if`` arm or ``case`` item whose statement
+is a ``return`` from a function. A small module in which such a function
+returned every value showed zero counts on those points, and nonzero counts
+once the returns were replaced by assignments. The register read
+multiplexer ``image()`` in ``msk_regs_config.sv`` is written this way, so its
+72 line points are reported as missed, although the register block tests
+read every register. Without them ``rtl/regs`` covers 270 of 276 line points
+(97.8 %).
+
+The ten RTL files with the lowest coverage, outside ``rtl/checkers``, are
+listed below. "Never" marks code that no test reaches in any instance,
+"missed at the top" code that only the unit tests reach, and "missed in the
+unit tests" code that only the top-level tests reach.
+
+===============================  =============  =============  ==================================================================
+File                             Line points    Branch points  Uncovered code
+===============================  =============  =============  ==================================================================
+``regs/msk_regs_config.sv``      59.4 %         92.9 %         Register reads in ``image()`` (lines 215 to 243), not countable as
+                                                               described above. Writes of ``THERM_CRIT``, ``CAP_THERM_LIMIT``,
+                                                               ``CAP_RAIL_MAX`` and ``CAP_CORE_MAX`` (lines 337 to 349), missed
+                                                               at the top.
+``alloc/msk_alloc_inputs.sv``    92.6 %         94.4 %         Activity above its maximum (line 89), never. Table voltage below
+                                                               the leakage grid (line 116), never. Droop cap below the ceiling
+                                                               (line 142), missed at the top, where the droop unit is not built.
+                                                               Idle cap below the ceiling (line 143), never.
+``seq/msk_seq_rail.sv``          80.8 %         100.0 %        Rail fault while the frequencies are lowered (line 261) or raised
+                                                               (line 281), never. Rail fault while the voltage is raised (line
+                                                               270), missed at the top, and while it is lowered (line 292),
+                                                               missed in the unit tests. Illegal phase and mode (lines 301 and
+                                                               305), never.
+``seq/msk_seq_vreg_channel.sv``  92.0 %         95.0 %         Slew step of zero (line 84), never. Acknowledge held past the
+                                                               timeout after the request falls (line 92), never. Illegal
+                                                               handshake and wait states (lines 148 and 201), never.
+``regs/msk_regs_apb.sv``         85.7 %         100.0 %        Illegal bus state (line 134), never.
+``cap/msk_cap_pi.sv``            100.0 %        80.0 %         Both saturating returns of ``saturate()`` (lines 198 and 199), not
+                                                               countable, and unreachable because every clamp lies inside the
+                                                               range.
+``seq/msk_opp_sequencer.sv``     100.0 %        94.4 %         Software ceiling below the thermal cap (line 99), missed in the
+                                                               unit tests. Droop cap below the idle cap (line 101), missed at the
+                                                               top.
+``seq/msk_seq_clk_channel.sv``   91.7 %         98.5 %         Acknowledge held past the timeout after the request falls (line
+                                                               57), missed at the top. Illegal handshake state (line 110), never.
+``therm/msk_thermal.sv``         97.0 %         96.7 %         External hot input and its hold count-down (lines 156 to 159 and
+                                                               184) and critical shutdown (line 185), missed at the top.
+``alloc/msk_alloc_limits.sv``    100.0 %        90.0 %         Reciprocal of zero active cores (line 41), never.
+===============================  =============  =============  ==================================================================
+
+What was not run
+----------------
+
+- The large build's top-level tests in Verilator, and all of them but
+  ``top_smoke_large`` and ``top_random_large`` in the team's simulator.
+- Coverage of the large build's top-level tests. The large build is covered
+  by its unit tests only.
+- The top-level tests in the team's simulator without the time-0 race,
+  other than the four named above, which were run in a copy of the
+  testbench of commit 9d381ce.
+- Toggle, expression and FSM coverage, and any gate-level simulation.
