@@ -319,8 +319,11 @@ def prove_abc(row, work, script, options):
                                stdin=subprocess.DEVNULL, capture_output=True,
                                text=True, timeout=options.timeout)
         log = proof.stdout + proof.stderr
-    except subprocess.TimeoutExpired:
-        log = "ABC hit the time limit\n"
+    except subprocess.TimeoutExpired as error:
+        partial = error.stdout or ""
+        if isinstance(partial, bytes):
+            partial = partial.decode(errors="replace")
+        log = partial + "\nABC hit the time limit\n"
     (work / "abc.log").write_text(log)
     elapsed = time.monotonic() - start
     if options.engine == "dprove":
