@@ -105,7 +105,7 @@ module msk_power_estimator_chk
 
   // Bank holds between commits
   a_bank_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset) !window_done |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !window_done |-> $stable(
       activity
   ) && $stable(
       leakage
