@@ -283,6 +283,10 @@ module msk_tb
   // Run the test named on the command line
   initial begin
     string test_name;
+
+    // Let the models' own initial blocks set their defaults first, because
+    // the simulators order initial blocks differently
+    #0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("watchdog=%d", watchdog_limit)) begin
       $display("tb: watchdog set to %0d cycles", watchdog_limit);
