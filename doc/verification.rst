@@ -115,6 +115,16 @@ passed, the floor test
 reported the same 30.18 W as Verilator, and ``top_settle_small`` failed on
 the same steps as in Verilator.
 
+Both causes are now removed: the assertion takes ``out_of_reset`` in its
+antecedent, and the top-level test waits one time step before it configures
+the models. On the present tree the team's simulator passed every estimator
+test (``make test SIM=<name> TEST_ARGS='-k ^est'``, 21 passed, 0 failed), and
+``top_floor_small``, ``top_floor_kp0_small`` and ``top_random_small``, with
+``top_settle_small`` an expected failure as in Verilator. In Verilator the
+estimator tests and ``top_smoke_small``, ``top_floor_small`` and
+``top_random_small`` passed again with both changes. The whole selection was
+not run again in the team's simulator.
+
 Coverage
 --------
 
