@@ -109,6 +109,8 @@ seeds that the testlists fix. The targets are the specification's.
 | Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.94%, final error at most 0.78% | `make test` |
 | Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.83% | `make test` |
 | Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, 104 to 155 s | `make formal` |
+| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 27 of the table's 30 rows: 24 killed, 1 proved equivalent, 2 waived; the capping loop's 3 rows are not run | `make mutants` |
+| RTL line and branch coverage | 90% of lines and branches | 93.5% of line points and 97.9% of branch points, over the unit tests and the small build's top-level tests | `make coverage` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +11.8 ps by the layout estimate, -280.4 ps with ideal clocks, 765,602 cells | `make synth` |
 
 ## Known issues
@@ -152,10 +154,21 @@ reason.
   nets with fan-outs of 20 to 90, which the synthesis run does not buffer.
 - The sequencer's safety proof is bounded and its run time is long; see the
   sequencer chapter for the depth reached.
-- Two capping-loop mutants (M011 and M014, reset values of registers that are
-  rewritten before they are read) survive their test, and their equivalence
-  proofs did not finish within 15 minutes, so the capping loop's mutants are
-  not yet in `make mutants`. Two other survivors are waived in the table with
-  their reasons.
-- Coverage, the gate-level test, layout, equivalence of the routed netlist and
-  the release flow have not been run.
+- The capping loop's mutants are not in `make mutants`. M011 (a reset value
+  of a register that is rewritten before it is read) survives its test, and
+  no equivalence proof of it finished, the longest being 2,338 s at 2 cores
+  on 1 rail. M014 is proved equivalent only at 2 cores on 1 rail, not at the
+  small build. The mutants of the register block, estimator, thermal manager,
+  allocator and sequencer run in `make mutants`, with two survivors waived in
+  the table with their reasons.
+- The simulator named in `tools/` ran the unit tests and the small build's
+  top-level tests, and two large-build top-level tests; the other large-build
+  top-level tests were not run in it (see `doc/verification.rst`).
+- Line coverage of the RTL in `make coverage` is 93.5% (unit tests and the
+  small build's top-level tests); the uncovered code of each file is listed in
+  `doc/verification.rst`. Toggle, expression and FSM coverage were not
+  measured, and no RTL file has cover statements.
+- The large build's sequencer testbench takes 6 to 22 minutes to compile,
+  depending on the machine's load, and is the longest step of `make test`.
+- The gate-level test, layout, equivalence of the routed netlist and the
+  release flow have not been run.
