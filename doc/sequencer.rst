@@ -339,34 +339,74 @@ never or unprompted. A regulator moves toward its last taken code by at
 least ``max(slew_step, 1)`` and at most the remaining distance every cycle.
 The devices start in any state in which every rail is at or above the table
 voltage of each of its cores and is heading to such a code. The reset input
-is low in the first cycle and free afterwards. The configuration is constant
-and the table is non-decreasing. Run the proofs from ``dv/formal`` with
-``sby -f <file>``.
+is low in the first cycle and free afterwards, and so are the targets, the
+software floors and ceilings, the thermal, droop and idle caps, the droop
+holds, the ramp grants and the fault clears. The configuration is constant,
+the table is non-decreasing and every clock code equals its level.
 
-The proofs use 4 cores on 2 rails (two cores per rail) and clock codes equal
-to the levels. To keep a full-range slew within reach, ``op_vmin[15]`` is at
-most 2, ``slew_step`` is at least 0xC00, ``settle`` is at most 1 and both
-timeouts are at most 3.
-
-===================  =========  ====================================================
-File                 Mode       Settings and result
-===================  =========  ====================================================
-``seq_safety``       BMC        task ``two_rails`` depth 40, task ``one_rail`` (2 cores
-                                on 1 rail) depth 50, not yet passed on this RTL
-``seq_handshake``    prove      abc pdr, not yet passed on this RTL
-``seq_cover``        cover      depth 120, not yet passed on this RTL
-===================  =========  ====================================================
-
-The first voltage decrease after the initialization can be reached at about
-step 44, so only a depth of at least 50 exercises it.
+The harness has 4 cores on 2 rails (two cores per rail) unless a task sets
+``NUM_CORES`` and ``NUM_RAILS``. Its default configuration is bounded so that
+a full-range slew stays within the cover depth and the timeout counters stay
+small: ``op_vmin[15]`` is at most 2, ``slew_step`` is at least 0xC00,
+``settle`` is at most 1 and both timeouts are at most 3. The handshake and
+cover proofs and the safety task ``small_build`` use these bounds. The safety
+tasks ``two_rails`` and ``one_rail`` lift them, so every table code, slew
+step, settle time and timeout is covered there.
 
 ``seq_safety`` asserts in every cycle that each rail's modelled voltage is
-at least ``op_vmin`` of the level at which each of its cores runs.
+at least ``op_vmin`` of the level at which each of its cores runs. To close
+the induction, the harness adds helper assertions under ``SEQ_HELPERS``.
+They are proved together with the rule from the cycle after the first
+reset. They state that every handshake state is legal and matches its
+request output, that ``vfloor`` is at most ``setpoint`` and at most the code
+the regulator last took, that the modelled voltage is at or above ``vfloor``, that during a
+slew wait the voltage plus the remaining wait covers the target of an
+increase, and that no clock generator runs above its core's ``ceiling``.
+From the clock step of the initialization on, they also assert the
+invariant ``op_vmin[ceiling] <= vfloor``. The helpers read the channels and
+rail engines by hierarchical name, so they must follow a rename there. The
+voltage-target pipeline and the phase hold have no helpers, and the
+induction depth spans them (depth 8 with eight cores per rail).
+
 ``seq_handshake`` asserts that no request is high for more than its timeout
 and that a request dropped without an acknowledge leaves the timeout fault
 set, the rail floor at or below its code and the core ceiling at or above
-its level. ``seq_cover`` shows that the initialization, a frequency increase
-and a voltage decrease are reached under the same assumptions. The bound
-checker ``msk_opp_sequencer_chk`` carries the same rules as concurrent
-assertions in simulation, with the safety rule in its internal form
-(``op_vmin[ceiling] <= vfloor``).
+its level. ``seq_cover`` shows that the initialization, a ramp request for a
+frequency increase and a voltage decrease are reached under the same
+assumptions. The bound checker ``msk_opp_sequencer_chk`` carries the same
+rules as concurrent assertions in simulation, with the safety rule in its
+internal form (``op_vmin[ceiling] <= vfloor``).
+
+``make formal`` runs every task of every file. To run one task, use the
+following command from ``dv/formal``, with a wall-clock limit of your own::
+
+   TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
+
+The results below were measured on this RTL with that command, with the
+file, task and limit of each row. The times are wall-clock on a shared
+8-core machine with up to three solvers running.
+
+=================  ===========  ======  =================  ===============  ======================  ==========  ======
+File               Task         Mode    Depth              Engine           Result                  Run time    Limit
+=================  ===========  ======  =================  ===============  ======================  ==========  ======
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    3 min 38 s  45 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    1 min 49 s  45 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    2 min 24 s  45 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    1 min 4 s   40 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 20 s  45 min
+``seq_cover``      none         cover   120                smtbmc yices     all 3 reached, at       6 min 59 s  60 min
+                                                                            steps 11, 27 and 44
+=================  ===========  ======  =================  ===============  ======================  ==========  ======
+
+The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
+build's 16 cores on 2 rails.
+
+The unbounded safety tasks replace the bounded ones of earlier versions
+(depth 40 on two rails and 50 on one rail). With the yices solver, the
+induction step of ``two_rails`` had not finished after 33 minutes and was
+stopped, which is why the safety proof uses bitwuzla. The ``small_build``
+task over the full configuration range was also tried, and its induction
+step had not finished after 50 minutes with bitwuzla or 26 minutes with
+boolector, so that task keeps the bounded configuration. A copy of the rail
+engine whose voltage-down target ignored ``ceiling`` failed the one-rail
+induction within seconds, so the proof does notice a lost floor.
