@@ -323,6 +323,18 @@ Test                   Stimulus and check
 ``stray_ack``          unprompted acknowledges on both channels, faults and
                        re-issue after clear
 ``random``             random targets, caps, droop holds and device latencies
+``init_wait``          clock generators answer after random delays of up to 90
+                       cycles; when ``init_done`` rises every init request is
+                       complete and every core is at ``init_level``, on the
+                       device and in ``opstate.level``
+``vforce_down``        every core lowered from level 12 to 2; rail 0's
+                       ``opstate.vforce`` never drops below the falling rail
+                       voltage and stays between the two codes
+``clk_ack_hold``       a clock acknowledge held 140 cycles after its request
+                       drops; timeout fault set, no stray fault, level kept,
+                       then the fault is cleared
+``idle_latency``       core 1 raised on a quiet rail at 40 offsets; the latency
+                       is the same at every offset and at most 32 cycles
 =====================  ==========================================================
 
 Each test runs at both builds and passes.
