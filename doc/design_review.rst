@@ -1,8 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below was shown with a concrete
+The plan was reviewed against the requirements before design work. Each finding below was shown with a concrete
 failing case, and the plan was changed before the RTL was written. A second
 review of the plan later added the cases in the second table. The last two
 columns name the tests or runs that cover each fix and their present result.
@@ -62,7 +61,7 @@ Findings on the plan
      - high
      - A timed-out request is dropped, the channel waits for acknowledge low, an acknowledge counts only while its own request is high, a stray acknowledge is a fault, and floors and ceilings stay at the worst case of every unconfirmed code.
      - ``seq_clk_late_ack_large``, ``seq_clk_late_ack_small``, ``seq_stray_ack_large``, ``seq_stray_ack_small``, ``top_clk_late_ack_small``, proofs ``seq_safety`` and ``seq_handshake``
-     - tests pass, the two proofs have not passed on the present RTL
+     - tests pass, both proofs pass unbounded at 4 cores and at 16 cores on 2 rails
    * - DR-07
      - A reset of the block alone left the regulators and clock generators where they were while the block trusted its reset values.
      - high
@@ -104,7 +103,7 @@ Findings on the plan
      - medium
      - One carry-propagate add or one compare-select per stage, and carry-save trees for multi-operand sums.
      - ``make synth`` of the large build
-     - fails, worst slack -10.0 ps by the layout estimate and -306.8 ps with ideal clocks (known issue)
+     - fails, worst slack +11.8 ps by the layout estimate and -280.4 ps with ideal clocks (known issue)
    * - DR-14
      - A zero-order-hold rail model is exact only for held inputs, but the regulator output ramps.
      - medium
