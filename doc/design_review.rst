@@ -1,9 +1,10 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work. Each finding below was shown with a concrete
-failing case, and the plan was changed before the RTL was written. A second
-review of the plan later added the cases in the second table. The last two
+The plan was reviewed against the requirements before design work. Each
+finding below was shown with a concrete failing case, and the plan was
+changed before the RTL was written. A second review of the plan later added
+the cases in the second table. The last two
 columns name the tests or runs that cover each fix and their present result.
 
 A test marked "passes" is in a ``testlist`` and is expected to pass in

@@ -109,6 +109,7 @@ seeds that the testlists fix. The targets are the specification's.
 | Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.94%, final error at most 0.78% | `make test` |
 | Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.83% | `make test` |
 | Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, 104 to 155 s | `make formal` |
+| Sequencer voltage safety and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8), 1.8 to 3.6 min; handshake bound unbounded by PDR, 1 and 8.3 min | `make formal` |
 | Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 27 of the table's 30 rows: 24 killed, 1 proved equivalent, 2 waived; the capping loop's 3 rows are not run | `make mutants` |
 | RTL line and branch coverage | 90% of lines and branches | 93.5% of line points and 97.9% of branch points, over the unit tests and the small build's top-level tests | `make coverage` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +11.8 ps by the layout estimate, -280.4 ps with ideal clocks, 765,602 cells | `make synth` |
@@ -152,8 +153,13 @@ reason.
   -280.9 ps (worst now in the allocator's rail share products) for 10% more
   cells, so it was not taken. Most of the remaining loss is on unbuffered
   nets with fan-outs of 20 to 90, which the synthesis run does not buffer.
-- The sequencer's safety proof is bounded and its run time is long; see the
-  sequencer chapter for the depth reached.
+- The sequencer's handshake proof and its safety proof at the small build's
+  size hold for a bounded configuration (timeouts of at most 3 cycles, a
+  table top of at most code 2, fast slews), and the proofs set every clock
+  code equal to its level. The safety proof at 4 cores on 2 rails covers
+  every configuration.
+- No proof shows that the capping loop leaves the floor within a bound after
+  the cap is raised; only the floor tests cover it.
 - The capping loop's mutants are not in `make mutants`. M011 (a reset value
   of a register that is rewritten before it is read) survives its test, and
   no equivalence proof of it finished, the longest being 2,338 s at 2 cores
