@@ -283,10 +283,11 @@ cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
 one rail per cycle. The sums over cores are pipelined adder trees with one
 adder level per cycle, and the fill pass uses pipelined prefix sums, so no
 cycle holds more than one carry-propagate add or one compare-select. A fill
-round is one pricing pass and one selection, 39 cycles at the large build.
+round is one pricing pass and one selection.
 
 The latency from ``budget.valid`` to ``target.valid``, measured in the unit
-testbench, is given below.
+testbench by ``make test`` (``alloc_large`` and ``alloc_small``), is given
+below.
 
 ===============================================  ===========  ===========
 Case                                             Large build  Small build
@@ -335,7 +336,8 @@ Spending of the grant
 ---------------------
 
 The table gives the sum of the final prices ``pf`` against the grant in three
-of the unit cases, from the reference model.
+of the unit cases, from the reference model, as ``alloc_cases`` prints them in
+``make test``.
 
 ===============================================  ======================  ======================
 Case                                             Large build             Small build
@@ -371,7 +373,7 @@ The budget rules are also proved for the output guard on its own, with
 unconstrained proposed budgets and limits, in ``dv/formal/alloc_budget.sby``
 at the small build's sizes (16 cores, 2 rails). The proof is unbounded. It
 closes by k-induction at depth 2 with the bitwuzla solver in under three
-minutes. A sum of 16 budgets in one solver step does not finish, so the
+minutes in ``make formal``. A sum of 16 budgets in one solver step does not finish, so the
 harness adds up the published budgets in a registered tree of its own after
 the guard and carries the guard's decisions and a delayed copy of the clamped
 sums alongside. Helper assertions tie each guard stage, each tree level and
