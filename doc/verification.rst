@@ -125,6 +125,14 @@ estimator tests and ``top_smoke_small``, ``top_floor_small`` and
 ``top_random_small`` passed again with both changes. The whole selection was
 not run again in the team's simulator.
 
+Every top-level test of the large build then ran in the team's simulator on
+the present tree, with ``characterize``, ``top_prepare`` and the two offline
+checks. All nine passed and ``top_settle_large`` failed as the expected
+failure, with the same settling times as in Verilator. ``top_estimates``
+passed. ``top_control`` found no fault in any log, but failed because the
+logs of ``vreg_noack`` and ``clk_late_ack``, which run at the small build
+only, were not in that selection.
+
 Coverage
 --------
 

@@ -167,9 +167,9 @@ reason.
   small build. The mutants of the register block, estimator, thermal manager,
   allocator and sequencer run in `make mutants`, with two survivors waived in
   the table with their reasons.
-- The simulator named in `tools/` ran the unit tests and the small build's
-  top-level tests, and two large-build top-level tests; the other large-build
-  top-level tests were not run in it (see `doc/verification.rst`).
+- The simulator named in `tools/` has run every unit and top-level test, in
+  separate selections, but the whole suite has not been run in it in one
+  `make test SIM=...` (see `doc/verification.rst`).
 - Line coverage of the RTL in `make coverage` is 93.5% (unit tests and the
   small build's top-level tests); the uncovered code of each file is listed in
   `doc/verification.rst`. Toggle, expression and FSM coverage were not
