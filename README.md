@@ -158,6 +158,13 @@ reason.
   table top of at most code 2, fast slews), and the proofs set every clock
   code equal to its level. The safety proof at 4 cores on 2 rails covers
   every configuration.
+- The top-level check of capping results and allocations against the
+  reference model has gaps. The predictor's deltas cannot be read over APB
+  and the specification gives no bound on when the predictor finishes, so
+  most grants are matched to one of up to 7 candidate values, and a sign
+  error in the rail predictor deltas was not detected when planted in the
+  model. No top-level test sets a thermal limit, only one limits a rail
+  current, and periods after a device fault or a trip are not compared.
 - No proof shows that the capping loop leaves the floor within a bound after
   the cap is raised; only the floor tests cover it.
 - The capping loop's mutants are not in `make mutants`. M011 (a reset value
