@@ -131,7 +131,10 @@ checks. All nine passed and ``top_settle_large`` failed as the expected
 failure, with the same settling times as in Verilator. ``top_estimates``
 passed. ``top_control`` found no fault in any log, but failed because the
 logs of ``vreg_noack`` and ``clk_late_ack``, which run at the small build
-only, were not in that selection.
+only, were not in that selection. The small build's top-level tests, run
+again the same way (``-k ^top_.*_small$$`` with the four helper tests), gave
+16 passed, 0 failed and ``top_settle_small`` as the expected failure, and
+``top_control`` passed on their logs.
 
 Coverage
 --------

@@ -175,10 +175,10 @@ reason.
   allocator and sequencer run in `make mutants`, with two survivors waived in
   the table with their reasons.
 - The simulator named in `tools/` has run every unit and top-level test, in
-  separate selections, but not the whole suite in one `make test SIM=...`.
-  Most of the small build's top-level tests last ran in it before a start-up
-  race of the testbench was fixed, so with lighter stimulus than written
-  (see `doc/verification.rst`).
+  separate selections, and all pass there but the known issues. The whole
+  suite has not been run in it in one `make test SIM=...`, and the unit tests
+  other than the estimator's last ran in it on an earlier tree (see
+  `doc/verification.rst`).
 - Line coverage of the RTL in `make coverage` is 93.5% (unit tests and the
   small build's top-level tests); the uncovered code of each file is listed in
   `doc/verification.rst`. Toggle, expression and FSM coverage were not
