@@ -184,6 +184,13 @@ reason.
   `doc/verification.rst`. Toggle, expression and FSM coverage were not
   measured, and no RTL file has cover statements.
 - The large build's sequencer testbench takes 6 to 22 minutes to compile,
-  depending on the machine's load, and is the longest step of `make test`.
+  depending on the machine's load, and is the longest step of `make test`,
+  which brings `.ci/run` to about 21 minutes on 8 cores. Verilator unrolls
+  its 64-core loops into one function of about 415,000 lines. Compiled with
+  `--unroll-count 4` instead, which cuts the whole suite to under 6 minutes,
+  2 allocator and 20 sequencer tests fail, while the simulator in `tools/`
+  passes them; whether the cause is a fault of Verilator or a construct of
+  the RTL or testbench that simulators treat differently is not known, so
+  the option is not used.
 - The gate-level test, layout, equivalence of the routed netlist and the
   release flow have not been run.
