@@ -189,8 +189,10 @@ reason.
   its 64-core loops into one function of about 415,000 lines. Compiled with
   `--unroll-count 4` instead, which cuts the whole suite to under 6 minutes,
   2 allocator and 20 sequencer tests fail, while the simulator in `tools/`
-  passes them; whether the cause is a fault of Verilator or a construct of
-  the RTL or testbench that simulators treat differently is not known, so
-  the option is not used.
+  passes them. For the sequencer tests the cause is in the testbench: a
+  nonblocking write to one element of an interface's packed array, in a
+  loop inside a task, is lost when Verilator keeps the loop; writing the
+  whole vector at once makes two of them pass under that option. The
+  allocator failures were not examined, so the option is not used.
 - The gate-level test, layout, equivalence of the routed netlist and the
   release flow have not been run.
