@@ -58,6 +58,36 @@ interface msk_cfg_if #(
   logic [NUM_RAILS-1:0] vreg_fault_clr;
   logic [NUM_CORES-1:0] clk_fault_clr;
 
+  // Rail model, coefficients as written by software
+  logic rm_enable;
+  logic rm_apply;
+  rm_coef_t [NUM_RAILS-1:0][RM_TERMS-1:0] rm_coef;
+  logic [RM_HORIZON_W-1:0] rm_horizon;
+
+  // Droop response
+  droop_t stretch_threshold;
+  droop_t stretch_release;
+  droop_t throttle_threshold;
+  droop_t throttle_release;
+  timer_t droop_persist;
+  timer_t droop_release;
+
+  // Ramp limiter
+  logic [RAMP_CONC_W-1:0] ramp_concurrent;
+  rail_current_t ramp_bucket;
+  current_t ramp_refill;
+  timer_t ramp_time;
+  current_t [NUM_LEVELS-1:0] ramp_step;
+
+  // Idle states
+  timer_t idle_timeout;
+  level_t wake_level;
+  logic [NUM_CORES-1:0] idle_fault_clr;
+
+  // Telemetry
+  logic tel_snapshot;
+  logic [TEL_SCALE_W-1:0] tel_scale;
+
   modport regs(
       output loop_en,
       output loop_started,
@@ -97,7 +127,27 @@ interface msk_cfg_if #(
       output sw_floor,
       output sw_ceiling,
       output vreg_fault_clr,
-      output clk_fault_clr
+      output clk_fault_clr,
+      output rm_enable,
+      output rm_apply,
+      output rm_coef,
+      output rm_horizon,
+      output stretch_threshold,
+      output stretch_release,
+      output throttle_threshold,
+      output throttle_release,
+      output droop_persist,
+      output droop_release,
+      output ramp_concurrent,
+      output ramp_bucket,
+      output ramp_refill,
+      output ramp_time,
+      output ramp_step,
+      output idle_timeout,
+      output wake_level,
+      output idle_fault_clr,
+      output tel_snapshot,
+      output tel_scale
   );
 
   modport est(input coef, input level_freq, input level_freq_inv, input leak_grid, input ret_frac);
@@ -154,4 +204,28 @@ interface msk_cfg_if #(
       input vreg_fault_clr,
       input clk_fault_clr
   );
+
+  modport rail(input rm_enable, input rm_apply, input rm_coef, input rm_horizon, input op_vmin);
+
+  modport droop(
+      input stretch_threshold,
+      input stretch_release,
+      input throttle_threshold,
+      input throttle_release,
+      input droop_persist,
+      input droop_release
+  );
+
+  modport ramp(
+      input ramp_concurrent,
+      input ramp_bucket,
+      input ramp_refill,
+      input ramp_time,
+      input ramp_step,
+      input wake_level
+  );
+
+  modport idle(input loop_en, input idle_timeout, input wake_level, input idle_fault_clr);
+
+  modport tel(input tel_snapshot, input tel_scale);
 endinterface

@@ -5,12 +5,16 @@ interface msk_ramp_if #(
 );
   import msk_pkg::*;
 
+  // Held until granted; full charges the whole step of to_level (a wake or a throttle release)
   logic   [NUM_CORES-1:0] req;
   level_t [NUM_CORES-1:0] from_level;
   level_t [NUM_CORES-1:0] to_level;
+  logic   [NUM_CORES-1:0] full;
+
+  // One-cycle pulse, the request drops in the next cycle
   logic   [NUM_CORES-1:0] grant;
 
-  modport requester(output req, output from_level, output to_level, input grant);
+  modport requester(output req, output from_level, output to_level, output full, input grant);
 
-  modport limiter(input req, input from_level, input to_level, output grant);
+  modport limiter(input req, input from_level, input to_level, input full, output grant);
 endinterface

@@ -17,6 +17,15 @@ interface msk_status_if #(
   logic [NUM_CORES-1:0] clk_timeout;
   logic [NUM_CORES-1:0] clk_stray;
 
+  // Rail model overflow, one-cycle pulses
+  logic [NUM_RAILS-1:0] rm_overflow_set;
+
+  // Droop response, a one-cycle pulse on each rise of clock stretch
+  logic [NUM_CORES-1:0] droop_set;
+
+  // Idle handshake faults, held until cleared through the configuration
+  logic [NUM_CORES-1:0] idle_fault;
+
   // Period strobes
   logic period_tick;
   logic targets_valid;
@@ -30,7 +39,10 @@ interface msk_status_if #(
       input clk_timeout,
       input clk_stray,
       input period_tick,
-      input targets_valid
+      input targets_valid,
+      input rm_overflow_set,
+      input droop_set,
+      input idle_fault
   );
 
   modport therm(output trip_set, output critical_set, output ext_hot_set);
@@ -40,4 +52,10 @@ interface msk_status_if #(
   modport cap(output period_tick);
 
   modport alloc(output targets_valid);
+
+  modport rail(output rm_overflow_set);
+
+  modport droop(output droop_set);
+
+  modport idle(output idle_fault);
 endinterface

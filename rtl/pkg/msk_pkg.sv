@@ -85,6 +85,30 @@ package msk_pkg;
   localparam int unsigned GAIN_FRAC = 8;
   localparam int unsigned BUDGET_W = PKG_POWER_W;
 
+  // Rail model: coefficients Q11.20, state voltage in 2^-12 rail codes, state current in 2^-16 A
+  localparam int unsigned RM_TERMS = 10;
+  localparam int unsigned RM_COEF_W = 32;
+  localparam int unsigned RM_COEF_FRAC = 20;
+  localparam int unsigned RM_STATE_W = 32;
+  localparam int unsigned RM_VGUARD = 12;
+  localparam int unsigned RM_STEP_CYCLES = 8;
+  localparam int unsigned RM_HORIZON_W = 8;
+  localparam int unsigned VDIFF_W = VRAIL_W + 1;
+
+  // Ramp limiter
+  localparam int unsigned RAMP_CONC_W = 4;
+  localparam int unsigned RAMP_WAIT_W = 5;
+
+  // Droop response
+  localparam int unsigned ESCALATION_W = 8;
+
+  // Telemetry: energy in counter units with a carried fraction, cycle counters
+  localparam int unsigned ENERGY_FRAC_W = 16;
+  localparam int unsigned TEL_SCALE_W = 32;
+  localparam int unsigned TEL_SCALE_FRAC = 16;
+  localparam int unsigned RES_W = 48;
+  localparam int unsigned NUM_REASONS = 6;
+
   typedef logic [LEVEL_W-1:0] level_t;
   typedef logic [ACT_W-1:0] act_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -108,6 +132,32 @@ package msk_pkg;
   typedef logic [TIMER_W-1:0] timer_t;
   typedef logic [SLEW_W-1:0] slew_t;
   typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic [RM_COEF_W-1:0] rm_coef_t;
+  typedef logic [VDIFF_W-1:0] vdiff_t;
+
+  // Rail model coefficient terms in register order: state transition, load, set point, set-point slope
+  typedef enum logic [3:0] {
+    RM_A11 = 4'd0,
+    RM_A12 = 4'd1,
+    RM_A21 = 4'd2,
+    RM_A22 = 4'd3,
+    RM_B1 = 4'd4,
+    RM_B2 = 4'd5,
+    RM_C1 = 4'd6,
+    RM_C2 = 4'd7,
+    RM_D1 = 4'd8,
+    RM_D2 = 4'd9
+  } rm_term_e;
+
+  // Throttle reasons counted by telemetry
+  typedef enum logic [2:0] {
+    REASON_PKG = 3'd0,
+    REASON_RAIL = 3'd1,
+    REASON_THERM = 3'd2,
+    REASON_DROOP = 3'd3,
+    REASON_HOT = 3'd4,
+    REASON_RAMP = 3'd5
+  } reason_e;
 
   // Allocation policies
   typedef enum logic [2:0] {
