@@ -139,9 +139,11 @@ at once beside running cores, because the inrush would pull down the shared
 rail. While ``rst_n`` is low, ``pwr_sw_on`` and ``core_clk_en`` of each core
 follow its ``pwr_good`` input and ``core_iso`` follows its inverse, so a gated
 core stays gated and isolated. After reset such a core is woken through the
-ramp-limited wake sequence when a wake event arrives. This rule belongs to the
-idle-state unit. Until that unit is built, the block drives ``pwr_sw_on`` and
-``core_clk_en`` high and ``core_iso`` low during reset as well.
+ramp-limited wake sequence when a wake event arrives. The idle-state unit
+(``msk_idle_states``) applies this rule, and ``idle.state`` of such a core
+reads ``IDLE_POWER_GATED`` from the first cycle after reset. Until that unit
+is connected in the top, the block drives ``pwr_sw_on`` and ``core_clk_en``
+high and ``core_iso`` low during reset as well.
 
 Handshakes
 ----------
@@ -183,13 +185,19 @@ Interface              Producer                    Contents
 ``msk_target_if``      allocator                   target level, budget and binding limit per core
 ``msk_cap_if``         thermal, droop, idle        a level cap per core (15 when inactive)
 ``msk_opstate_if``     sequencer                   level, ceiling, committed target, rail set point, floor, voltage in force, faults
-``msk_ramp_if``        sequencer, idle, droop      ramp request with from and to level, grant
-``msk_railstate_if``   rail model                  rail voltage and predicted droop
+``msk_ramp_if``        sequencer, idle, droop      ramp request with from and to level and full step, grant
+``msk_railstate_if``   rail model                  modelled voltage, predicted droop and margin, apply pending
+``msk_droop_if``       droop response              stretch, throttle, hold, active and escalations per core
+``msk_rampstat_if``    ramp limiter                waiting per core, waiting, longest wait, slots and tokens per rail
+``msk_telread_if``     register block, telemetry   read start and word address, read data with its valid
 ``msk_temp_if``        thermal manager             filtered temperature, trip, external hot, critical
 ``msk_idle_if``        idle-state unit             idle state, powered and waking per core
 ``msk_cfg_if``         register block              configuration and active table bank
 ``msk_status_if``      every unit                  events and faults for status registers
 =====================  ==========================  ==============================================
+
+``msk_telread_if`` carries requests from the register block to the telemetry
+unit and data back, so both are named in its row.
 
 Register map
 ------------
@@ -232,11 +240,19 @@ already sees it. Reads of the per-core and per-rail observation spaces take
 exactly 2 wait states: PREADY is high in the third access cycle. Their data is
 sampled in the first access cycle.
 
+Reads of the telemetry counters (0x6010 to 0x7FFF) are answered by the
+telemetry unit. The register block sends ``start`` with the word address on
+``msk_telread_if`` in the first access cycle and completes the transfer in the
+cycle after ``valid``, so a unit latency of L cycles gives L + 1 wait states,
+at most 5. Only mapped words are sent, and every other word of that range ends
+in PSLVERR like any unmapped address.
+
 A transfer ends in PSLVERR, with no wait state and with no change to any
 register, in these cases:
 
 - the address is not word aligned (PADDR[1:0] is not 0);
-- the address is unmapped, which includes every reserved space below;
+- the address is unmapped, which includes the reserved policy registers
+  (``POL_*``);
 - a write has PPROT[0] = 0 (unprivileged);
 - a write goes to a register with no writable field, such as ``ID`` or any
   observation register;
@@ -294,9 +310,10 @@ every entry you want changed again before the next swap.
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-The trip, critical, external-hot and floored bits are sticky. A bit is set on
-the edge that ends any cycle in which its source is high (a one-cycle pulse
-for ``trip_set``, ``critical_set`` and ``ext_hot_set``, and every cycle of a
+The trip, critical, external-hot, floored, rail-model overflow and droop
+bits are sticky. A bit is set on the edge that ends any cycle in which its
+source is high (a one-cycle pulse for ``trip_set``, ``critical_set``,
+``ext_hot_set``, ``rm_overflow_set`` and ``droop_set``, and every cycle of a
 floored level for ``pkg_floored``, ``rail_floored`` and ``thermal_floored``),
 and is cleared only by a write of 1 or by reset. The summary bits of
 ``IRQ_STATUS`` marked RO are the OR of their detail registers and are cleared
@@ -309,6 +326,11 @@ of 1 to either fault bit of a channel drives that channel's
 ``cfg.vreg_fault_clr`` or ``cfg.clk_fault_clr`` high for the one cycle in
 which the write completes. The sequencer then clears both flags of the
 channel and sends the channel's last request again, whichever fault was set.
+
+``IDLE_FAULT`` works the same way. It reads the idle-state unit's
+``status.idle_fault``, and a write of 1 to bit i of word w drives
+``cfg.idle_fault_clr[32w + i]`` high for the cycle in which the write
+completes. The unit then clears the fault of that core.
 
 ``irq`` is registered. It is high in cycle t+1 when any bit of ``IRQ_STATUS``
 is set together with its ``IRQ_ENABLE`` bit in cycle t, and it is low during
@@ -335,8 +357,17 @@ Lock write and the first enable               cannot meet, because transfers are
                                               completed before the enabling write is accepted and checked for
                                               monotonicity, and one after it ends in PSLVERR
 Observation read during a ``window_done``     returns the value of the first access cycle, old or new bank whole
-Snapshot request and a window close           reserved for the telemetry unit: an increment of the request cycle
-                                              is in the next snapshot, never lost
+``IDLE_FAULT`` write and a new fault           the idle-state unit keeps the new fault, the bit reads 1 afterwards
+``RM_CTRL.APPLY`` write                       ``cfg.rm_apply`` is high in the completing cycle only, and
+                                              ``APPLY_PENDING`` reads 1 until the copy at the next frame start
+Coefficient write while an apply is pending   the write lands in the shadow set and is copied with it if it
+                                              completes before the copy
+``TEL_CTRL.SNAPSHOT`` write and a window      ``cfg.tel_snapshot`` is high in the completing cycle, and the
+commit, same cycle                            snapshot holds the counters after that edge, so the window's
+                                              increment is in it
+Telemetry read before the first snapshot      returns 0 in every word
+Telemetry read and a snapshot                 cannot meet, because transfers are serial: a read completed after
+                                              the ``SNAPSHOT`` write returns the new snapshot
 ============================================  ==================================================================
 
 Identification and control
@@ -379,9 +410,9 @@ Interrupts and status
 
 .. regmap-begin: interrupts-and-status
 
-==================  ====================  ======  =============  ======  =====  ========================================================
+==================  ====================  ======  =============  ======  =====  =====================================================================
 Offset              Register              Bits    Field          Access  Reset  Meaning
-==================  ====================  ======  =============  ======  =====  ========================================================
+==================  ====================  ======  =============  ======  =====  =====================================================================
 ``0x0040``          ``IRQ_STATUS``        [0]     TRIP           RO      0      a TRIP bit is set
 ``0x0040``          ``IRQ_STATUS``        [1]     CRITICAL       W1C     0      critical temperature seen (status.critical_set)
 ``0x0040``          ``IRQ_STATUS``        [2]     EXT_HOT        W1C     0      external hot seen (status.ext_hot_set)
@@ -392,6 +423,9 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0040``          ``IRQ_STATUS``        [7]     VREG_STRAY     RO      0      a VREG_FAULT.STRAY bit is set
 ``0x0040``          ``IRQ_STATUS``        [8]     CLK_TIMEOUT    RO      0      a CLK_TIMEOUT bit is set
 ``0x0040``          ``IRQ_STATUS``        [9]     CLK_STRAY      RO      0      a CLK_STRAY bit is set
+``0x0040``          ``IRQ_STATUS``        [10]    RM_OVERFLOW    RO      0      an RM_OVERFLOW bit is set
+``0x0040``          ``IRQ_STATUS``        [11]    DROOP          RO      0      a DROOP_STATUS bit is set
+``0x0040``          ``IRQ_STATUS``        [12]    IDLE_FAULT     RO      0      an IDLE_FAULT bit is set
 ``0x0044``          ``IRQ_ENABLE``        [0]     TRIP           RW      0      enable of IRQ_STATUS.TRIP
 ``0x0044``          ``IRQ_ENABLE``        [1]     CRITICAL       RW      0      enable of IRQ_STATUS.CRITICAL
 ``0x0044``          ``IRQ_ENABLE``        [2]     EXT_HOT        RW      0      enable of IRQ_STATUS.EXT_HOT
@@ -402,6 +436,9 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0044``          ``IRQ_ENABLE``        [7]     VREG_STRAY     RW      0      enable of IRQ_STATUS.VREG_STRAY
 ``0x0044``          ``IRQ_ENABLE``        [8]     CLK_TIMEOUT    RW      0      enable of IRQ_STATUS.CLK_TIMEOUT
 ``0x0044``          ``IRQ_ENABLE``        [9]     CLK_STRAY      RW      0      enable of IRQ_STATUS.CLK_STRAY
+``0x0044``          ``IRQ_ENABLE``        [10]    RM_OVERFLOW    RW      0      enable of IRQ_STATUS.RM_OVERFLOW
+``0x0044``          ``IRQ_ENABLE``        [11]    DROOP          RW      0      enable of IRQ_STATUS.DROOP
+``0x0044``          ``IRQ_ENABLE``        [12]    IDLE_FAULT     RW      0      enable of IRQ_STATUS.IDLE_FAULT
 ``0x0048``          ``RAIL_FLOORED``      [7:0]   RAIL           W1C     0      bit r: rail r floored (budget.rail_floored)
 ``0x004C``          ``VREG_FAULT``        [7:0]   TIMEOUT        W1C     0      bit r: regulator timeout of rail r
 ``0x004C``          ``VREG_FAULT``        [15:8]  STRAY          W1C     0      bit r: stray regulator acknowledge of rail r
@@ -409,7 +446,10 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0058 + 0x4 w``  ``THERM_FLOORED[w]``  [31:0]  CORE           W1C     0      bit i: core 32w + i thermal scope floored
 ``0x0060 + 0x4 w``  ``CLK_TIMEOUT[w]``    [31:0]  CORE           W1C     0      bit i: clock-generator timeout of core 32w + i
 ``0x0068 + 0x4 w``  ``CLK_STRAY[w]``      [31:0]  CORE           W1C     0      bit i: stray clock-generator acknowledge of core 32w + i
-==================  ====================  ======  =============  ======  =====  ========================================================
+``0x0070``          ``RM_OVERFLOW``       [7:0]   RAIL           W1C     0      bit r: a rail model step of rail r saturated (status.rm_overflow_set)
+``0x0078 + 0x4 w``  ``DROOP_STATUS[w]``   [31:0]  CORE           W1C     0      bit i: clock stretch of core 32w + i rose (status.droop_set)
+``0x0090 + 0x4 w``  ``IDLE_FAULT[w]``     [31:0]  CORE           W1C     0      bit i: idle handshake timeout of core 32w + i (status.idle_fault)
+==================  ====================  ======  =============  ======  =====  =====================================================================
 
 ====================  ==========================  ======
 Register              Entries                     Stride
@@ -418,6 +458,8 @@ Register              Entries                     Stride
 ``THERM_FLOORED[w]``  NUM_CORES / 32, rounded up  0x4
 ``CLK_TIMEOUT[w]``    NUM_CORES / 32, rounded up  0x4
 ``CLK_STRAY[w]``      NUM_CORES / 32, rounded up  0x4
+``DROOP_STATUS[w]``   NUM_CORES / 32, rounded up  0x4
+``IDLE_FAULT[w]``     NUM_CORES / 32, rounded up  0x4
 ====================  ==========================  ======
 
 .. regmap-end
@@ -558,6 +600,145 @@ Register         Entries       Stride
 
 .. regmap-end
 
+Rail model
+~~~~~~~~~~
+
+``RM_<term>[r]`` holds the shadow coefficients of rail r in the order A11,
+A12, A21, A22, B1, B2, C1, C2, D1, D2, and reads return the shadow. The rail
+model steps with its active set, which is all zero after reset. A write of 1
+to ``RM_CTRL.APPLY`` pulses ``cfg.rm_apply`` in the cycle in which the write
+completes. ``APPLY_PENDING`` is then set, and at the next frame start the rail
+model copies the shadow set of every rail into the active set at once and
+clears it. You should write every coefficient first and then apply, because a
+coefficient written after the copy waits for the next apply. ``ENABLE`` and
+``RM_HORIZON`` act at the rail model's next step.
+
+.. regmap-begin: rail-model
+
+===================  ==============  ======  =============  ======  =====  ========================================================================
+Offset               Register        Bits    Field          Access  Reset  Meaning
+===================  ==============  ======  =============  ======  =====  ========================================================================
+``0x0800 + 0x40 r``  ``RM_A11[r]``   [31:0]  COEF           RW      0      shadow coefficient A11, signed Q11.20 (cfg.rm_coef)
+``0x0804 + 0x40 r``  ``RM_A12[r]``   [31:0]  COEF           RW      0      shadow coefficient A12, signed Q11.20 (cfg.rm_coef)
+``0x0808 + 0x40 r``  ``RM_A21[r]``   [31:0]  COEF           RW      0      shadow coefficient A21, signed Q11.20 (cfg.rm_coef)
+``0x080C + 0x40 r``  ``RM_A22[r]``   [31:0]  COEF           RW      0      shadow coefficient A22, signed Q11.20 (cfg.rm_coef)
+``0x0810 + 0x40 r``  ``RM_B1[r]``    [31:0]  COEF           RW      0      shadow coefficient B1, signed Q11.20 (cfg.rm_coef)
+``0x0814 + 0x40 r``  ``RM_B2[r]``    [31:0]  COEF           RW      0      shadow coefficient B2, signed Q11.20 (cfg.rm_coef)
+``0x0818 + 0x40 r``  ``RM_C1[r]``    [31:0]  COEF           RW      0      shadow coefficient C1, signed Q11.20 (cfg.rm_coef)
+``0x081C + 0x40 r``  ``RM_C2[r]``    [31:0]  COEF           RW      0      shadow coefficient C2, signed Q11.20 (cfg.rm_coef)
+``0x0820 + 0x40 r``  ``RM_D1[r]``    [31:0]  COEF           RW      0      shadow coefficient D1, signed Q11.20 (cfg.rm_coef)
+``0x0824 + 0x40 r``  ``RM_D2[r]``    [31:0]  COEF           RW      0      shadow coefficient D2, signed Q11.20 (cfg.rm_coef)
+``0x0A00``           ``RM_HORIZON``  [7:0]   STEPS          RW      0      droop prediction horizon, 8-cycle steps (cfg.rm_horizon)
+``0x0A04``           ``RM_CTRL``     [0]     ENABLE         RW      0      rail model enable (cfg.rm_enable)
+``0x0A04``           ``RM_CTRL``     [1]     APPLY          WO      0      1 copies every shadow coefficient at the next frame start (cfg.rm_apply)
+``0x0A04``           ``RM_CTRL``     [8]     APPLY_PENDING  RO      0      apply requested and not yet taken (rail.apply_pending)
+===================  ==============  ======  =============  ======  =====  ========================================================================
+
+=============  =========  ======
+Register       Entries    Stride
+=============  =========  ======
+``RM_A11[r]``  NUM_RAILS  0x40
+``RM_A12[r]``  NUM_RAILS  0x40
+``RM_A21[r]``  NUM_RAILS  0x40
+``RM_A22[r]``  NUM_RAILS  0x40
+``RM_B1[r]``   NUM_RAILS  0x40
+``RM_B2[r]``   NUM_RAILS  0x40
+``RM_C1[r]``   NUM_RAILS  0x40
+``RM_C2[r]``   NUM_RAILS  0x40
+``RM_D1[r]``   NUM_RAILS  0x40
+``RM_D2[r]``   NUM_RAILS  0x40
+=============  =========  ======
+
+.. regmap-end
+
+Droop response
+~~~~~~~~~~~~~~
+
+The thresholds and times are read by the droop response every cycle, so a
+write acts from the cycle after it completes. Stretch and throttle are raised
+when the droop code is at or above ``THRESHOLD`` and released below
+``RELEASE``.
+
+.. regmap-begin: droop-response
+
+==========  ==================  ======  =========  ======  ======  ======================================================
+Offset      Register            Bits    Field      Access  Reset   Meaning
+==========  ==================  ======  =========  ======  ======  ======================================================
+``0x0A40``  ``DROOP_STRETCH``   [3:0]   THRESHOLD  RW      15      droop code at or above which clock stretch is raised
+``0x0A40``  ``DROOP_STRETCH``   [11:8]  RELEASE    RW      15      droop code below which clock stretch may be released
+``0x0A44``  ``DROOP_THROTTLE``  [3:0]   THRESHOLD  RW      15      droop code at or above which issue throttle is raised
+``0x0A44``  ``DROOP_THROTTLE``  [11:8]  RELEASE    RW      15      droop code below which issue throttle may be released
+``0x0A48``  ``DROOP_PERSIST``   [15:0]  CYCLES     RW      0xFFFF  stretch cycles per escalation step (cfg.droop_persist)
+``0x0A4C``  ``DROOP_RELEASE``   [15:0]  CYCLES     RW      0xFFFF  quiet cycles per release step (cfg.droop_release)
+==========  ==================  ======  =========  ======  ======  ======================================================
+
+.. regmap-end
+
+Ramp limiter
+~~~~~~~~~~~~
+
+``RAMP_STEP[l]`` is the worst-case current step of a core that enters level l.
+The limiter reads these registers every cycle, and the chapter *Ramp limiter*
+states when a change takes effect on requests already waiting.
+
+.. regmap-begin: ramp-limiter
+
+==================  ===================  ======  =======  ======  =========  ===========================================================
+Offset              Register             Bits    Field    Access  Reset      Meaning
+==================  ===================  ======  =======  ======  =========  ===========================================================
+``0x0A80``          ``RAMP_CONCURRENT``  [3:0]   MAX      RW      8          ramps at once per rail, 0 counts as 1 (cfg.ramp_concurrent)
+``0x0A84``          ``RAMP_BUCKET``      [26:0]  SIZE     RW      0x7FFFFFF  token bucket size, 2^-16 A (cfg.ramp_bucket)
+``0x0A88``          ``RAMP_REFILL``      [23:0]  RATE     RW      0xFFFFFF   refill per cycle, 2^-16 A (cfg.ramp_refill)
+``0x0A8C``          ``RAMP_TIME``        [15:0]  CYCLES   RW      0          slot hold time of a grant, 0 holds none (cfg.ramp_time)
+``0x0AC0 + 0x4 l``  ``RAMP_STEP[l]``     [23:0]  CURRENT  RW      0          worst-case current step to level l, 2^-16 A (cfg.ramp_step)
+==================  ===================  ======  =======  ======  =========  ===========================================================
+
+================  ==========  ======
+Register          Entries     Stride
+================  ==========  ======
+``RAMP_STEP[l]``  NUM_LEVELS  0x4
+================  ==========  ======
+
+.. regmap-end
+
+Idle states
+~~~~~~~~~~~
+
+``IDLE_TIMEOUT`` bounds every acknowledge wait of the idle handshakes, and
+``IDLE_WAKE`` is the level a core wakes to. The faults are in ``IDLE_FAULT``
+(see *Status and interrupts*).
+
+.. regmap-begin: idle-states
+
+==========  ================  ======  ======  ======  ======  ==============================================================
+Offset      Register          Bits    Field   Access  Reset   Meaning
+==========  ================  ======  ======  ======  ======  ==============================================================
+``0x0B00``  ``IDLE_TIMEOUT``  [15:0]  CYCLES  RW      0x1000  acknowledge timeout of every idle handshake (cfg.idle_timeout)
+``0x0B04``  ``IDLE_WAKE``     [3:0]   LEVEL   RW      0       wake level (cfg.wake_level)
+==========  ================  ======  ======  ======  ======  ==============================================================
+
+.. regmap-end
+
+Telemetry
+~~~~~~~~~
+
+A write of 1 to ``TEL_CTRL.SNAPSHOT`` pulses ``cfg.tel_snapshot`` in the cycle
+in which the write completes, and the telemetry unit copies every counter into
+its snapshot on that edge. ``TEL_SCALE`` scales the energy increment of each
+window (``est.power`` x ``TEL_SCALE``). Its reset value, 256.0, makes one
+counter code 2^-16 W x 1 cycle.
+
+.. regmap-begin: telemetry
+
+==========  =============  ======  ========  ======  =========  ===========================================================
+Offset      Register       Bits    Field     Access  Reset      Meaning
+==========  =============  ======  ========  ======  =========  ===========================================================
+``0x6000``  ``TEL_CTRL``   [0]     SNAPSHOT  WO      0          1 copies every counter into the snapshot (cfg.tel_snapshot)
+``0x6004``  ``TEL_SCALE``  [31:0]  SCALE     RW      0x1000000  energy per power code and window, UQ16.16 (cfg.tel_scale)
+==========  =============  ======  ========  ======  =========  ===========================================================
+
+.. regmap-end
+
 Per-core observation
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -655,122 +836,176 @@ Register             Entries    Stride
 
 .. regmap-end
 
+Per-core unit observation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Core c has two more words at 0x4800 + 0x20 c, with the state of the droop
+response and the idle-state unit. The other six words of each core are
+unmapped. Reads take 2 wait states.
+
+.. regmap-begin: per-core-unit-observation
+
+===================  =================  =======  ===========  ======  =====  ================================================
+Offset               Register           Bits     Field        Access  Reset  Meaning
+===================  =================  =======  ===========  ======  =====  ================================================
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      0      droop cap (droop_cap.cap)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [4]      STRETCH      RO      0      clock stretch (droop.stretch)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [5]      THROTTLE     RO      0      issue throttle (droop.throttle)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [6]      HOLD         RO      0      voltage decrease held (droop.hold)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [7]      ACTIVE       RO      0      droop response active (droop.active)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [15:8]   ESCALATIONS  RO      0      escalation steps, saturating (droop.escalations)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [1:0]    STATE        RO      0      idle state, idle_state_e (idle.state)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [4]      POWERED      RO      0      switch on and power good (idle.powered)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [5]      WAKING       RO      0      wake sequence or wake-level cap (idle.waking)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [8]      FAULT        RO      0      idle handshake fault (status.idle_fault)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [12]     RAMP_HOLD    RO      0      a ramp request of the core waits (ramp.hold)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [19:16]  CAP          RO      0      idle cap (idle_cap.cap)
+===================  =================  =======  ===========  ======  =====  ================================================
+
+=================  =========  ======
+Register           Entries    Stride
+=================  =========  ======
+``CORE_DROOP[c]``  NUM_CORES  0x20
+``CORE_IDLE[c]``   NUM_CORES  0x20
+=================  =========  ======
+
+.. regmap-end
+
+Per-rail unit observation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rail r has five more words at 0x5100 + 0x20 r, with the outputs of the rail
+model and the state of the ramp limiter. The other three words of each rail
+are unmapped. Reads take 2 wait states. ``RAIL_VDROOP`` and ``RAIL_MARGIN``
+hold 17-bit two's complement values (``vdiff_t``) sign-extended to 32 bits,
+so you can read them as signed 32-bit integers.
+
+.. regmap-begin: per-rail-unit-observation
+
+===================  ==================  =======  =======  ======  =====  ===================================================================
+Offset               Register            Bits     Field    Access  Reset  Meaning
+===================  ==================  =======  =======  ======  =====  ===================================================================
+``0x5100 + 0x20 r``  ``RAIL_VMODEL[r]``  [15:0]   VOLTAGE  RO      0      modelled voltage, 25 uV (rail.voltage)
+``0x5104 + 0x20 r``  ``RAIL_VDROOP[r]``  [31:0]   DROOP    RO      0      predicted droop, 25 uV, signed 17 bits sign-extended (rail.droop)
+``0x5108 + 0x20 r``  ``RAIL_MARGIN[r]``  [31:0]   MARGIN   RO      0      predicted margin, 25 uV, signed 17 bits sign-extended (rail.margin)
+``0x510C + 0x20 r``  ``RAMP_STATE[r]``   [4:0]    WAITING  RO      0      requests waiting (ramp.waiting)
+``0x510C + 0x20 r``  ``RAMP_STATE[r]``   [11:8]   ACTIVE   RO      0      slots in use (ramp.active)
+``0x510C + 0x20 r``  ``RAMP_STATE[r]``   [31:16]  LONGEST  RO      0      longest wait since reset, cycles (ramp.longest_wait)
+``0x5110 + 0x20 r``  ``RAMP_TOKENS[r]``  [26:0]   TOKENS   RO      0      token bucket, 2^-16 A (ramp.tokens)
+===================  ==================  =======  =======  ======  =====  ===================================================================
+
+==================  =========  ======
+Register            Entries    Stride
+==================  =========  ======
+``RAIL_VMODEL[r]``  NUM_RAILS  0x20
+``RAIL_VDROOP[r]``  NUM_RAILS  0x20
+``RAIL_MARGIN[r]``  NUM_RAILS  0x20
+``RAMP_STATE[r]``   NUM_RAILS  0x20
+``RAMP_TOKENS[r]``  NUM_RAILS  0x20
+==================  =========  ======
+
+.. regmap-end
+
+Telemetry counters
+~~~~~~~~~~~~~~~~~~
+
+The counters are read from the telemetry unit's snapshot, which a write of 1
+to ``TEL_CTRL.SNAPSHOT`` takes. Every word reads 0 until the first snapshot
+after reset. Read a 64-bit energy counter as its ``LO`` word and then its
+``HI`` word. Both come from the same snapshot, because only a ``SNAPSHOT``
+write changes it. The 48-bit cycle counters hold bits [47:32] in their ``HI``
+word. The wait states of these reads are set by the telemetry unit (see
+*Transfers* above), and every write ends in PSLVERR.
+
+.. regmap-begin: telemetry-counters
+
+===================  =========================  ======  ======  ======  =====  ================================================================
+Offset               Register                   Bits    Field   Access  Reset  Meaning
+===================  =========================  ======  ======  ======  =====  ================================================================
+``0x6010``           ``TEL_PKG_ENERGY_LO``      [31:0]  ENERGY  RO      0      package energy bits [31:0], 2^-16 W x cycle
+``0x6014``           ``TEL_PKG_ENERGY_HI``      [31:0]  ENERGY  RO      0      package energy bits [63:32], 2^-16 W x cycle
+``0x6100 + 0x8 c``   ``TEL_CORE_ENERGY_LO[c]``  [31:0]  ENERGY  RO      0      core energy bits [31:0], 2^-16 W x cycle
+``0x6104 + 0x8 c``   ``TEL_CORE_ENERGY_HI[c]``  [31:0]  ENERGY  RO      0      core energy bits [63:32], 2^-16 W x cycle
+``0x6300 + 0x8 r``   ``TEL_RAIL_ENERGY_LO[r]``  [31:0]  ENERGY  RO      0      rail energy bits [31:0], 2^-16 W x cycle
+``0x6304 + 0x8 r``   ``TEL_RAIL_ENERGY_HI[r]``  [31:0]  ENERGY  RO      0      rail energy bits [63:32], 2^-16 W x cycle
+``0x6800 + 0x20 c``  ``TEL_RES_ACTIVE_LO[c]``   [31:0]  CYCLES  RO      0      cycles active, bits [31:0]
+``0x6804 + 0x20 c``  ``TEL_RES_ACTIVE_HI[c]``   [15:0]  CYCLES  RO      0      cycles active, bits [47:32]
+``0x6808 + 0x20 c``  ``TEL_RES_CGATED_LO[c]``   [31:0]  CYCLES  RO      0      cycles clock-gated, bits [31:0]
+``0x680C + 0x20 c``  ``TEL_RES_CGATED_HI[c]``   [15:0]  CYCLES  RO      0      cycles clock-gated, bits [47:32]
+``0x6810 + 0x20 c``  ``TEL_RES_PGATED_LO[c]``   [31:0]  CYCLES  RO      0      cycles power-gated, bits [31:0]
+``0x6814 + 0x20 c``  ``TEL_RES_PGATED_HI[c]``   [15:0]  CYCLES  RO      0      cycles power-gated, bits [47:32]
+``0x7000 + 0x40 c``  ``TEL_THR_PKG_LO[c]``      [31:0]  CYCLES  RO      0      cycles throttled by package limit, bits [31:0]
+``0x7004 + 0x40 c``  ``TEL_THR_PKG_HI[c]``      [15:0]  CYCLES  RO      0      cycles throttled by package limit, bits [47:32]
+``0x7008 + 0x40 c``  ``TEL_THR_RAIL_LO[c]``     [31:0]  CYCLES  RO      0      cycles throttled by rail limit, bits [31:0]
+``0x700C + 0x40 c``  ``TEL_THR_RAIL_HI[c]``     [15:0]  CYCLES  RO      0      cycles throttled by rail limit, bits [47:32]
+``0x7010 + 0x40 c``  ``TEL_THR_THERM_LO[c]``    [31:0]  CYCLES  RO      0      cycles throttled by thermal limit, bits [31:0]
+``0x7014 + 0x40 c``  ``TEL_THR_THERM_HI[c]``    [15:0]  CYCLES  RO      0      cycles throttled by thermal limit, bits [47:32]
+``0x7018 + 0x40 c``  ``TEL_THR_DROOP_LO[c]``    [31:0]  CYCLES  RO      0      cycles throttled by droop response active, bits [31:0]
+``0x701C + 0x40 c``  ``TEL_THR_DROOP_HI[c]``    [15:0]  CYCLES  RO      0      cycles throttled by droop response active, bits [47:32]
+``0x7020 + 0x40 c``  ``TEL_THR_HOT_LO[c]``      [31:0]  CYCLES  RO      0      cycles throttled by trip, external hot or critical, bits [31:0]
+``0x7024 + 0x40 c``  ``TEL_THR_HOT_HI[c]``      [15:0]  CYCLES  RO      0      cycles throttled by trip, external hot or critical, bits [47:32]
+``0x7028 + 0x40 c``  ``TEL_THR_RAMP_LO[c]``     [31:0]  CYCLES  RO      0      cycles throttled by ramp request waiting, bits [31:0]
+``0x702C + 0x40 c``  ``TEL_THR_RAMP_HI[c]``     [15:0]  CYCLES  RO      0      cycles throttled by ramp request waiting, bits [47:32]
+===================  =========================  ======  ======  ======  =====  ================================================================
+
+=========================  =========  ======
+Register                   Entries    Stride
+=========================  =========  ======
+``TEL_CORE_ENERGY_LO[c]``  NUM_CORES  0x8
+``TEL_CORE_ENERGY_HI[c]``  NUM_CORES  0x8
+``TEL_RAIL_ENERGY_LO[r]``  NUM_RAILS  0x8
+``TEL_RAIL_ENERGY_HI[r]``  NUM_RAILS  0x8
+``TEL_RES_ACTIVE_LO[c]``   NUM_CORES  0x20
+``TEL_RES_ACTIVE_HI[c]``   NUM_CORES  0x20
+``TEL_RES_CGATED_LO[c]``   NUM_CORES  0x20
+``TEL_RES_CGATED_HI[c]``   NUM_CORES  0x20
+``TEL_RES_PGATED_LO[c]``   NUM_CORES  0x20
+``TEL_RES_PGATED_HI[c]``   NUM_CORES  0x20
+``TEL_THR_PKG_LO[c]``      NUM_CORES  0x40
+``TEL_THR_PKG_HI[c]``      NUM_CORES  0x40
+``TEL_THR_RAIL_LO[c]``     NUM_CORES  0x40
+``TEL_THR_RAIL_HI[c]``     NUM_CORES  0x40
+``TEL_THR_THERM_LO[c]``    NUM_CORES  0x40
+``TEL_THR_THERM_HI[c]``    NUM_CORES  0x40
+``TEL_THR_DROOP_LO[c]``    NUM_CORES  0x40
+``TEL_THR_DROOP_HI[c]``    NUM_CORES  0x40
+``TEL_THR_HOT_LO[c]``      NUM_CORES  0x40
+``TEL_THR_HOT_HI[c]``      NUM_CORES  0x40
+``TEL_THR_RAMP_LO[c]``     NUM_CORES  0x40
+``TEL_THR_RAMP_HI[c]``     NUM_CORES  0x40
+=========================  =========  ======
+
+.. regmap-end
+
 Reserved spaces
 ~~~~~~~~~~~~~~~
 
-The registers below belong to the rail model, droop response, ramp limiter,
-idle-state unit, telemetry and the allocation policies other than equal share.
+The registers below belong to the allocation policies other than equal share.
 Their layout is fixed here so that software and tests can be written ahead.
+Until those policies are built, every access to them ends in PSLVERR, as does
+a ``CTRL`` write that selects any policy but 0.
 
-.. note::
+.. regmap-begin: reserved-for-allocation-policies
 
-   Until its unit is built, every access to these registers ends in PSLVERR.
-   The telemetry words (0x6000 to 0x7FFF) will be read through the
-   observation mux with its 2 wait states. When the units land, ``IRQ_STATUS``
-   gains summary bits from bit 10 upward for droop escalation, ramp and idle
-   faults.
+==================  ================  =======  ======  ======  =====  ====================================================
+Offset              Register          Bits     Field   Access  Reset  Meaning
+==================  ================  =======  ======  ======  =====  ====================================================
+``0x0B40``          ``POL_COUNT``     [5:0]    COUNT   RW      1      cores moved per period (power and gradient policies)
+``0x0B44``          ``POL_HYBRID``    [15:0]   GAIN    RW      0      set-point trim per rail code of margin, UQ8.8
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [3:0]    CLASS0  RW      0      priority class of core 8w + 0
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [7:4]    CLASS1  RW      0      priority class of core 8w + 1
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [11:8]   CLASS2  RW      0      priority class of core 8w + 2
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [15:12]  CLASS3  RW      0      priority class of core 8w + 3
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [19:16]  CLASS4  RW      0      priority class of core 8w + 4
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [23:20]  CLASS5  RW      0      priority class of core 8w + 5
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [27:24]  CLASS6  RW      0      priority class of core 8w + 6
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [31:28]  CLASS7  RW      0      priority class of core 8w + 7
+==================  ================  =======  ======  ======  =====  ====================================================
 
-.. regmap-begin: reserved-for-units-to-come
-
-===================  =========================  =======  =========  ======  =========  ====================================================
-Offset               Register                   Bits     Field      Access  Reset      Meaning
-===================  =========================  =======  =========  ======  =========  ====================================================
-``0x0800 + 0x40 r``  ``RM_A11[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0804 + 0x40 r``  ``RM_A12[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0808 + 0x40 r``  ``RM_A21[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x080C + 0x40 r``  ``RM_A22[r]``              [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0810 + 0x40 r``  ``RM_B1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0814 + 0x40 r``  ``RM_B2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0818 + 0x40 r``  ``RM_C1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x081C + 0x40 r``  ``RM_C2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0820 + 0x40 r``  ``RM_D1[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0824 + 0x40 r``  ``RM_D2[r]``               [31:0]   COEF       RW      0          signed discretization term, format of the rail model
-``0x0A00``           ``RM_HORIZON``             [7:0]    STEPS      RW      0          droop prediction horizon, 8-cycle steps
-``0x0A40``           ``DROOP_STRETCH``          [3:0]    THRESHOLD  RW      15         droop code that raises clock stretch
-``0x0A40``           ``DROOP_STRETCH``          [11:8]   RELEASE    RW      15         droop code below which stretch is released
-``0x0A44``           ``DROOP_THROTTLE``         [3:0]    THRESHOLD  RW      15         droop code that raises issue throttle
-``0x0A44``           ``DROOP_THROTTLE``         [11:8]   RELEASE    RW      15         droop code below which throttle may be released
-``0x0A48``           ``DROOP_PERSIST``          [15:0]   CYCLES     RW      0xFFFF     persistence time per escalation step
-``0x0A4C``           ``DROOP_RELEASE``          [15:0]   CYCLES     RW      0xFFFF     release time per level
-``0x0A80``           ``RAMP_CONCURRENT``        [3:0]    MAX        RW      8          cores ramping at once per rail
-``0x0A84``           ``RAMP_BUCKET``            [26:0]   SIZE       RW      0x7FFFFFF  token bucket size, 2^-16 A
-``0x0A88``           ``RAMP_REFILL``            [23:0]   RATE       RW      0xFFFFFF   refill per cycle, 2^-16 A
-``0x0A8C``           ``RAMP_TIME``              [15:0]   CYCLES     RW      0          slot hold time of a grant
-``0x0AC0 + 0x4 l``   ``RAMP_STEP[l]``           [23:0]   CURRENT    RW      0          worst-case current step to level l, 2^-16 A
-``0x0B00``           ``IDLE_TIMEOUT``           [15:0]   CYCLES     RW      0x1000     acknowledge timeout of every idle handshake
-``0x0B04``           ``IDLE_WAKE``              [3:0]    LEVEL      RW      0          wake level
-``0x0B40``           ``POL_COUNT``              [5:0]    COUNT      RW      1          cores moved per period (power and gradient policies)
-``0x0B44``           ``POL_HYBRID``             [15:0]   GAIN       RW      0          set-point trim per rail code of margin, UQ8.8
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [3:0]    CLASS0     RW      0          priority class of core 8w + 0
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [7:4]    CLASS1     RW      0          priority class of core 8w + 1
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [11:8]   CLASS2     RW      0          priority class of core 8w + 2
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [15:12]  CLASS3     RW      0          priority class of core 8w + 3
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [19:16]  CLASS4     RW      0          priority class of core 8w + 4
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [23:20]  CLASS5     RW      0          priority class of core 8w + 5
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [27:24]  CLASS6     RW      0          priority class of core 8w + 6
-``0x0B80 + 0x4 w``   ``POL_CLASS[w]``           [31:28]  CLASS7     RW      0          priority class of core 8w + 7
-``0x6000``           ``TEL_CTRL``               [0]      SNAPSHOT   WO      0          1 copies every counter into the snapshot
-``0x6100 + 0x8 c``   ``TEL_CORE_ENERGY_LO[c]``  [31:0]   ENERGY     RO      0          snapshot energy bits [31:0], 2^-16 W x cycle
-``0x6104 + 0x8 c``   ``TEL_CORE_ENERGY_HI[c]``  [31:0]   ENERGY     RO      0          snapshot energy bits [63:32], 2^-16 W x cycle
-``0x6300 + 0x8 r``   ``TEL_RAIL_ENERGY_LO[r]``  [31:0]   ENERGY     RO      0          snapshot energy bits [31:0], 2^-16 W x cycle
-``0x6304 + 0x8 r``   ``TEL_RAIL_ENERGY_HI[r]``  [31:0]   ENERGY     RO      0          snapshot energy bits [63:32], 2^-16 W x cycle
-``0x6800 + 0x20 c``  ``TEL_RES_ACTIVE_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x6804 + 0x20 c``  ``TEL_RES_ACTIVE_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x6808 + 0x20 c``  ``TEL_RES_CGATED_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x680C + 0x20 c``  ``TEL_RES_CGATED_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x6810 + 0x20 c``  ``TEL_RES_PGATED_LO[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x6814 + 0x20 c``  ``TEL_RES_PGATED_HI[c]``   [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7000 + 0x40 c``  ``TEL_THR_PKG_LO[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x7004 + 0x40 c``  ``TEL_THR_PKG_HI[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7008 + 0x40 c``  ``TEL_THR_RAIL_LO[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x700C + 0x40 c``  ``TEL_THR_RAIL_HI[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7010 + 0x40 c``  ``TEL_THR_THERM_LO[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x7014 + 0x40 c``  ``TEL_THR_THERM_HI[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7018 + 0x40 c``  ``TEL_THR_DROOP_LO[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x701C + 0x40 c``  ``TEL_THR_DROOP_HI[c]``    [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7020 + 0x40 c``  ``TEL_THR_HOT_LO[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x7024 + 0x40 c``  ``TEL_THR_HOT_HI[c]``      [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-``0x7028 + 0x40 c``  ``TEL_THR_RAMP_LO[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [31:0]
-``0x702C + 0x40 c``  ``TEL_THR_RAMP_HI[c]``     [31:0]   CYCLES     RO      0          snapshot count bits [63:32]
-===================  =========================  =======  =========  ======  =========  ====================================================
-
-=========================  =============  ======
-Register                   Entries        Stride
-=========================  =============  ======
-``RM_A11[r]``              NUM_RAILS      0x40
-``RM_A12[r]``              NUM_RAILS      0x40
-``RM_A21[r]``              NUM_RAILS      0x40
-``RM_A22[r]``              NUM_RAILS      0x40
-``RM_B1[r]``               NUM_RAILS      0x40
-``RM_B2[r]``               NUM_RAILS      0x40
-``RM_C1[r]``               NUM_RAILS      0x40
-``RM_C2[r]``               NUM_RAILS      0x40
-``RM_D1[r]``               NUM_RAILS      0x40
-``RM_D2[r]``               NUM_RAILS      0x40
-``RAMP_STEP[l]``           NUM_LEVELS     0x4
-``POL_CLASS[w]``           NUM_CORES / 8  0x4
-``TEL_CORE_ENERGY_LO[c]``  NUM_CORES      0x8
-``TEL_CORE_ENERGY_HI[c]``  NUM_CORES      0x8
-``TEL_RAIL_ENERGY_LO[r]``  NUM_RAILS      0x8
-``TEL_RAIL_ENERGY_HI[r]``  NUM_RAILS      0x8
-``TEL_RES_ACTIVE_LO[c]``   NUM_CORES      0x20
-``TEL_RES_ACTIVE_HI[c]``   NUM_CORES      0x20
-``TEL_RES_CGATED_LO[c]``   NUM_CORES      0x20
-``TEL_RES_CGATED_HI[c]``   NUM_CORES      0x20
-``TEL_RES_PGATED_LO[c]``   NUM_CORES      0x20
-``TEL_RES_PGATED_HI[c]``   NUM_CORES      0x20
-``TEL_THR_PKG_LO[c]``      NUM_CORES      0x40
-``TEL_THR_PKG_HI[c]``      NUM_CORES      0x40
-``TEL_THR_RAIL_LO[c]``     NUM_CORES      0x40
-``TEL_THR_RAIL_HI[c]``     NUM_CORES      0x40
-``TEL_THR_THERM_LO[c]``    NUM_CORES      0x40
-``TEL_THR_THERM_HI[c]``    NUM_CORES      0x40
-``TEL_THR_DROOP_LO[c]``    NUM_CORES      0x40
-``TEL_THR_DROOP_HI[c]``    NUM_CORES      0x40
-``TEL_THR_HOT_LO[c]``      NUM_CORES      0x40
-``TEL_THR_HOT_HI[c]``      NUM_CORES      0x40
-``TEL_THR_RAMP_LO[c]``     NUM_CORES      0x40
-``TEL_THR_RAMP_HI[c]``     NUM_CORES      0x40
-=========================  =============  ======
+================  =============  ======
+Register          Entries        Stride
+================  =============  ======
+``POL_CLASS[w]``  NUM_CORES / 8  0x4
+================  =============  ======
 
 .. regmap-end

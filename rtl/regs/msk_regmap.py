@@ -23,6 +23,7 @@ CONSTANTS = {"NUM_LEVELS": 16, "LEAK_ENTRIES": 81}
 ID_MAGIC = 0x4D53
 ID_VERSION = 0x0100
 OBS_WAIT_STATES = 2
+TEL_WAIT_STATES_MAX = 5
 
 
 @dataclass
@@ -36,8 +37,8 @@ class Field:
     # Bits of a per-core or per-rail vector: bit i of word w is element
     # w * (msb - lsb + 1) + i, and bits of absent elements do not exist.
     elements: str = ""
-    # W1C bits that clear a fault held by the sequencer instead of a sticky
-    # bit of the register block.
+    # W1C bits that clear a fault held by its unit (sequencer or idle states)
+    # instead of a sticky bit of the register block.
     fault_clear: bool = False
 
     @property
@@ -71,6 +72,8 @@ class Register:
     slow: bool = False
     table: bool = False
     reserved: bool = False
+    # Read through the telemetry unit's port, with its own wait states
+    tel: bool = False
 
     def entries(self, build):
         if self.count is None:
@@ -180,6 +183,9 @@ def describe():
         ("VREG_STRAY", 7, "RO", "a VREG_FAULT.STRAY bit is set"),
         ("CLK_TIMEOUT", 8, "RO", "a CLK_TIMEOUT bit is set"),
         ("CLK_STRAY", 9, "RO", "a CLK_STRAY bit is set"),
+        ("RM_OVERFLOW", 10, "RO", "an RM_OVERFLOW bit is set"),
+        ("DROOP", 11, "RO", "a DROOP_STATUS bit is set"),
+        ("IDLE_FAULT", 12, "RO", "an IDLE_FAULT bit is set"),
     ]
     groups.append(("Interrupts and status", "", [
         Register("IRQ_STATUS", 0x0040, [
@@ -222,6 +228,21 @@ def describe():
                  "bit i: stray clock-generator acknowledge of core 32w + i",
                  elements="NUM_CORES", fault_clear=True),
         ], "stray clock-generator acknowledges", count=("NUM_CORES", 32), index="w"),
+        Register("RM_OVERFLOW", 0x0070, [
+            bits("RAIL", 7, 0, "W1C", 0,
+                 "bit r: a rail model step of rail r saturated (status.rm_overflow_set)",
+                 elements="NUM_RAILS"),
+        ], "rail model overflow"),
+        Register("DROOP_STATUS", 0x0078, [
+            bits("CORE", 31, 0, "W1C", 0,
+                 "bit i: clock stretch of core 32w + i rose (status.droop_set)",
+                 elements="NUM_CORES"),
+        ], "droop events", count=("NUM_CORES", 32), index="w"),
+        Register("IDLE_FAULT", 0x0090, [
+            bits("CORE", 31, 0, "W1C", 0,
+                 "bit i: idle handshake timeout of core 32w + i (status.idle_fault)",
+                 elements="NUM_CORES", fault_clear=True),
+        ], "idle handshake faults", count=("NUM_CORES", 32), index="w"),
     ]))
 
     # Thermal manager
@@ -356,6 +377,101 @@ def describe():
         ], "leakage grid", count=("LEAK_ENTRIES", 1), index="i", table=True),
     ]))
 
+    # Rail model
+    rail_terms = ["A11", "A12", "A21", "A22", "B1", "B2", "C1", "C2", "D1", "D2"]
+    rail_model = [
+        Register(f"RM_{term}", 0x0800 + 4 * number, [
+            bits("COEF", 31, 0, "RW", 0,
+                 f"shadow coefficient {term}, signed Q11.20 (cfg.rm_coef)"),
+        ], f"rail model coefficient {term}", count=("NUM_RAILS", 1), stride=0x40, index="r")
+        for number, term in enumerate(rail_terms)
+    ]
+    rail_model += [
+        Register("RM_HORIZON", 0x0A00, [
+            bits("STEPS", 7, 0, "RW", 0,
+                 "droop prediction horizon, 8-cycle steps (cfg.rm_horizon)"),
+        ], "rail model horizon"),
+        Register("RM_CTRL", 0x0A04, [
+            bits("ENABLE", 0, 0, "RW", 0, "rail model enable (cfg.rm_enable)"),
+            bits("APPLY", 1, 1, "WO", 0,
+                 "1 copies every shadow coefficient at the next frame start (cfg.rm_apply)"),
+            bits("APPLY_PENDING", 8, 8, "RO", 0,
+                 "apply requested and not yet taken (rail.apply_pending)"),
+        ], "rail model control"),
+    ]
+    groups.append(("Rail model", "", rail_model))
+
+    # Droop response
+    def droop_levels(what):
+        return [
+            bits("THRESHOLD", 3, 0, "RW", 15,
+                 f"droop code at or above which {what} is raised"),
+            bits("RELEASE", 11, 8, "RW", 15,
+                 f"droop code below which {what} may be released"),
+        ]
+
+    groups.append(("Droop response", "", [
+        Register("DROOP_STRETCH", 0x0A40, droop_levels("clock stretch"),
+                 "stretch threshold (cfg.stretch_threshold, cfg.stretch_release)"),
+        Register("DROOP_THROTTLE", 0x0A44, droop_levels("issue throttle"),
+                 "throttle threshold (cfg.throttle_threshold, cfg.throttle_release)"),
+        Register("DROOP_PERSIST", 0x0A48, [
+            bits("CYCLES", 15, 0, "RW", 0xFFFF,
+                 "stretch cycles per escalation step (cfg.droop_persist)"),
+        ], "droop persistence"),
+        Register("DROOP_RELEASE", 0x0A4C, [
+            bits("CYCLES", 15, 0, "RW", 0xFFFF,
+                 "quiet cycles per release step (cfg.droop_release)"),
+        ], "droop release time"),
+    ]))
+
+    # Ramp limiter
+    groups.append(("Ramp limiter", "", [
+        Register("RAMP_CONCURRENT", 0x0A80, [
+            bits("MAX", 3, 0, "RW", 8,
+                 "ramps at once per rail, 0 counts as 1 (cfg.ramp_concurrent)"),
+        ], "concurrent ramps"),
+        Register("RAMP_BUCKET", 0x0A84, [
+            bits("SIZE", 26, 0, "RW", 0x7FFFFFF,
+                 "token bucket size, 2^-16 A (cfg.ramp_bucket)"),
+        ], "bucket size"),
+        Register("RAMP_REFILL", 0x0A88, [
+            bits("RATE", 23, 0, "RW", 0xFFFFFF,
+                 "refill per cycle, 2^-16 A (cfg.ramp_refill)"),
+        ], "refill rate"),
+        Register("RAMP_TIME", 0x0A8C, [
+            bits("CYCLES", 15, 0, "RW", 0,
+                 "slot hold time of a grant, 0 holds none (cfg.ramp_time)"),
+        ], "ramp time"),
+        Register("RAMP_STEP", 0x0AC0, [
+            bits("CURRENT", 23, 0, "RW", 0,
+                 "worst-case current step to level l, 2^-16 A (cfg.ramp_step)"),
+        ], "worst-case current table", count=("NUM_LEVELS", 1), index="l"),
+    ]))
+
+    # Idle states
+    groups.append(("Idle states", "", [
+        Register("IDLE_TIMEOUT", 0x0B00, [
+            bits("CYCLES", 15, 0, "RW", 0x1000,
+                 "acknowledge timeout of every idle handshake (cfg.idle_timeout)"),
+        ], "idle handshake timeout"),
+        Register("IDLE_WAKE", 0x0B04, [
+            bits("LEVEL", 3, 0, "RW", 0, "wake level (cfg.wake_level)"),
+        ], "wake level"),
+    ]))
+
+    # Telemetry control
+    groups.append(("Telemetry", "", [
+        Register("TEL_CTRL", 0x6000, [
+            bits("SNAPSHOT", 0, 0, "WO", 0,
+                 "1 copies every counter into the snapshot (cfg.tel_snapshot)"),
+        ], "telemetry control"),
+        Register("TEL_SCALE", 0x6004, [
+            bits("SCALE", 31, 0, "RW", 0x01000000,
+                 "energy per power code and window, UQ16.16 (cfg.tel_scale)"),
+        ], "energy scale"),
+    ]))
+
     # Observation, per core and per rail
     core_obs = [
         ("CORE_POWER", 0x00, [bits("POWER", 23, 0, "RO", 0,
@@ -425,62 +541,99 @@ def describe():
         for name, offset, fields in rail_obs
     ]))
 
-    # Reserved for units not built yet
-    rail_terms = ["A11", "A12", "A21", "A22", "B1", "B2", "C1", "C2", "D1", "D2"]
-    reserved = [
-        Register(f"RM_{term}", 0x0800 + 4 * number, [
-            bits("COEF", 31, 0, "RW", 0,
-                 "signed discretization term, format of the rail model"),
-        ], "rail model coefficient", count=("NUM_RAILS", 1), stride=0x40, index="r", reserved=True)
-        for number, term in enumerate(rail_terms)
+    # Observation of the droop, idle, rail model and ramp units
+    unit_core_obs = [
+        ("CORE_DROOP", 0x00, [
+            bits("CAP", 3, 0, "RO", 0, "droop cap (droop_cap.cap)"),
+            bits("STRETCH", 4, 4, "RO", 0, "clock stretch (droop.stretch)"),
+            bits("THROTTLE", 5, 5, "RO", 0, "issue throttle (droop.throttle)"),
+            bits("HOLD", 6, 6, "RO", 0, "voltage decrease held (droop.hold)"),
+            bits("ACTIVE", 7, 7, "RO", 0, "droop response active (droop.active)"),
+            bits("ESCALATIONS", 15, 8, "RO", 0,
+                 "escalation steps, saturating (droop.escalations)"),
+        ]),
+        ("CORE_IDLE", 0x04, [
+            bits("STATE", 1, 0, "RO", 0, "idle state, idle_state_e (idle.state)"),
+            bits("POWERED", 4, 4, "RO", 0, "switch on and power good (idle.powered)"),
+            bits("WAKING", 5, 5, "RO", 0,
+                 "wake sequence or wake-level cap (idle.waking)"),
+            bits("FAULT", 8, 8, "RO", 0, "idle handshake fault (status.idle_fault)"),
+            bits("RAMP_HOLD", 12, 12, "RO", 0,
+                 "a ramp request of the core waits (ramp.hold)"),
+            bits("CAP", 19, 16, "RO", 0, "idle cap (idle_cap.cap)"),
+        ]),
     ]
-    reserved += [
-        Register("RM_HORIZON", 0x0A00, [
-            bits("STEPS", 7, 0, "RW", 0,
-                 "droop prediction horizon, 8-cycle steps"),
-        ], "rail model horizon", reserved=True),
-        Register("DROOP_STRETCH", 0x0A40, [
-            bits("THRESHOLD", 3, 0, "RW", 15,
-                 "droop code that raises clock stretch"),
-            bits("RELEASE", 11, 8, "RW", 15,
-                 "droop code below which stretch is released"),
-        ], "stretch threshold", reserved=True),
-        Register("DROOP_THROTTLE", 0x0A44, [
-            bits("THRESHOLD", 3, 0, "RW", 15,
-                 "droop code that raises issue throttle"),
-            bits("RELEASE", 11, 8, "RW", 15,
-                 "droop code below which throttle may be released"),
-        ], "throttle threshold", reserved=True),
-        Register("DROOP_PERSIST", 0x0A48, [
-            bits("CYCLES", 15, 0, "RW", 0xFFFF,
-                 "persistence time per escalation step"),
-        ], "droop persistence", reserved=True),
-        Register("DROOP_RELEASE", 0x0A4C, [
-            bits("CYCLES", 15, 0, "RW", 0xFFFF, "release time per level"),
-        ], "droop release time", reserved=True),
-        Register("RAMP_CONCURRENT", 0x0A80, [
-            bits("MAX", 3, 0, "RW", 8, "cores ramping at once per rail"),
-        ], "concurrent ramps", reserved=True),
-        Register("RAMP_BUCKET", 0x0A84, [
-            bits("SIZE", 26, 0, "RW", 0x7FFFFFF, "token bucket size, 2^-16 A"),
-        ], "bucket size", reserved=True),
-        Register("RAMP_REFILL", 0x0A88, [
-            bits("RATE", 23, 0, "RW", 0xFFFFFF, "refill per cycle, 2^-16 A"),
-        ], "refill rate", reserved=True),
-        Register("RAMP_TIME", 0x0A8C, [
-            bits("CYCLES", 15, 0, "RW", 0, "slot hold time of a grant"),
-        ], "ramp time", reserved=True),
-        Register("RAMP_STEP", 0x0AC0, [
-            bits("CURRENT", 23, 0, "RW", 0,
-                 "worst-case current step to level l, 2^-16 A"),
-        ], "worst-case current table", count=("NUM_LEVELS", 1), index="l", reserved=True),
-        Register("IDLE_TIMEOUT", 0x0B00, [
-            bits("CYCLES", 15, 0, "RW", 0x1000,
-                 "acknowledge timeout of every idle handshake"),
-        ], "idle handshake timeout", reserved=True),
-        Register("IDLE_WAKE", 0x0B04, [
-            bits("LEVEL", 3, 0, "RW", 0, "wake level"),
-        ], "wake level", reserved=True),
+    unit_rail_obs = [
+        ("RAIL_VMODEL", 0x00, [bits("VOLTAGE", 15, 0, "RO", 0,
+                                    "modelled voltage, 25 uV (rail.voltage)")]),
+        ("RAIL_VDROOP", 0x04, [bits("DROOP", 31, 0, "RO", 0,
+                                    "predicted droop, 25 uV, signed 17 bits "
+                                    "sign-extended (rail.droop)")]),
+        ("RAIL_MARGIN", 0x08, [bits("MARGIN", 31, 0, "RO", 0,
+                                    "predicted margin, 25 uV, signed 17 bits "
+                                    "sign-extended (rail.margin)")]),
+        ("RAMP_STATE", 0x0C, [
+            bits("WAITING", 4, 0, "RO", 0, "requests waiting (ramp.waiting)"),
+            bits("ACTIVE", 11, 8, "RO", 0, "slots in use (ramp.active)"),
+            bits("LONGEST", 31, 16, "RO", 0,
+                 "longest wait since reset, cycles (ramp.longest_wait)"),
+        ]),
+        ("RAMP_TOKENS", 0x10, [bits("TOKENS", 26, 0, "RO", 0,
+                                    "token bucket, 2^-16 A (ramp.tokens)")]),
+    ]
+    groups.append(("Per-core unit observation", "core", [
+        Register(name, 0x4800 + offset, fields, name.lower().replace("_", " "),
+                 count=("NUM_CORES", 1), stride=0x20, index="c", slow=True)
+        for name, offset, fields in unit_core_obs
+    ]))
+    groups.append(("Per-rail unit observation", "rail", [
+        Register(name, 0x5100 + offset, fields, name.lower().replace("_", " "),
+                 count=("NUM_RAILS", 1), stride=0x20, index="r", slow=True)
+        for name, offset, fields in unit_rail_obs
+    ]))
+
+    # Telemetry snapshot, read through the telemetry unit
+    counters = [
+        Register(f"TEL_PKG_ENERGY_{half}", 0x6010 + shift, [
+            bits("ENERGY", 31, 0, "RO", 0,
+                 f"package energy bits [{31 + 8 * shift}:{8 * shift}], 2^-16 W x cycle"),
+        ], "package energy snapshot", tel=True)
+        for half, shift in [("LO", 0), ("HI", 4)]
+    ]
+    for name, base, count, what in [
+        ("TEL_CORE_ENERGY", 0x6100, ("NUM_CORES", 1), "core"),
+        ("TEL_RAIL_ENERGY", 0x6300, ("NUM_RAILS", 1), "rail"),
+    ]:
+        index = what[0]
+        for half, shift in [("LO", 0), ("HI", 4)]:
+            counters.append(Register(f"{name}_{half}", base + shift, [
+                bits("ENERGY", 31, 0, "RO", 0,
+                     f"{what} energy bits [{31 + 8 * shift}:{8 * shift}], 2^-16 W x cycle"),
+            ], f"{what} energy snapshot", count=count, stride=8, index=index, tel=True))
+    residency = [("TEL_RES_ACTIVE", 0x6800, "active"),
+                 ("TEL_RES_CGATED", 0x6808, "clock-gated"),
+                 ("TEL_RES_PGATED", 0x6810, "power-gated")]
+    throttles = [("TEL_THR_PKG", 0x7000, "package limit"),
+                 ("TEL_THR_RAIL", 0x7008, "rail limit"),
+                 ("TEL_THR_THERM", 0x7010, "thermal limit"),
+                 ("TEL_THR_DROOP", 0x7018, "droop response active"),
+                 ("TEL_THR_HOT", 0x7020, "trip, external hot or critical"),
+                 ("TEL_THR_RAMP", 0x7028, "ramp request waiting")]
+    for group_list, stride, kind in [(residency, 0x20, "cycles"),
+                                     (throttles, 0x40, "cycles throttled by")]:
+        for name, base, what in group_list:
+            counters.append(Register(f"{name}_LO", base, [
+                bits("CYCLES", 31, 0, "RO", 0, f"{kind} {what}, bits [31:0]"),
+            ], f"{what} cycle snapshot", count=("NUM_CORES", 1), stride=stride,
+                index="c", tel=True))
+            counters.append(Register(f"{name}_HI", base + 4, [
+                bits("CYCLES", 15, 0, "RO", 0, f"{kind} {what}, bits [47:32]"),
+            ], f"{what} cycle snapshot", count=("NUM_CORES", 1), stride=stride,
+                index="c", tel=True))
+    groups.append(("Telemetry counters", "tel", counters))
+
+    # Reserved for the allocation policies that are not built
+    groups.append(("Reserved for allocation policies", "reserved", [
         Register("POL_COUNT", 0x0B40, [
             bits("COUNT", 5, 0, "RW", 1,
                  "cores moved per period (power and gradient policies)"),
@@ -494,36 +647,7 @@ def describe():
                  f"priority class of core 8w + {core}")
             for core in range(8)
         ], "priority classes", count=("NUM_CORES", 8), index="w", reserved=True),
-        Register("TEL_CTRL", 0x6000, [
-            bits("SNAPSHOT", 0, 0, "WO", 0,
-                 "1 copies every counter into the snapshot"),
-        ], "telemetry control", reserved=True),
-    ]
-    for name, base, count, stride in [
-        ("TEL_CORE_ENERGY", 0x6100, ("NUM_CORES", 1), 8),
-        ("TEL_RAIL_ENERGY", 0x6300, ("NUM_RAILS", 1), 8),
-    ]:
-        index = "c" if "CORE" in name else "r"
-        for half, shift in [("LO", 0), ("HI", 4)]:
-            reserved.append(Register(f"{name}_{half}", base + shift, [
-                bits("ENERGY", 31, 0, "RO", 0,
-                     f"snapshot energy bits [{31 + 8 * shift}:{8 * shift}], 2^-16 W x cycle"),
-            ], "energy snapshot", count=count, stride=stride, index=index, reserved=True))
-    counters = [("TEL_RES_ACTIVE", 0x6800), ("TEL_RES_CGATED", 0x6808),
-                ("TEL_RES_PGATED", 0x6810)]
-    counters_stride = 0x20
-    throttles = [("TEL_THR_PKG", 0x7000), ("TEL_THR_RAIL", 0x7008),
-                 ("TEL_THR_THERM", 0x7010), ("TEL_THR_DROOP", 0x7018),
-                 ("TEL_THR_HOT", 0x7020), ("TEL_THR_RAMP", 0x7028)]
-    for group_list, stride in [(counters, counters_stride), (throttles, 0x40)]:
-        for name, base in group_list:
-            for half, shift in [("LO", 0), ("HI", 4)]:
-                reserved.append(Register(f"{name}_{half}", base + shift, [
-                    bits("CYCLES", 31, 0, "RO", 0,
-                         f"snapshot count bits [{31 + 8 * shift}:{8 * shift}]"),
-                ], "cycle counter snapshot", count=("NUM_CORES", 1), stride=stride,
-                    index="c", reserved=True))
-    groups.append(("Reserved for units to come", "reserved", reserved))
+    ]))
     return groups
 
 
@@ -556,6 +680,7 @@ FLAG_SLOW = 1 << 1
 FLAG_TABLE = 1 << 2
 FLAG_FAULT = 1 << 3
 FLAG_LOCKED = 1 << 4
+FLAG_TEL = 1 << 5
 
 
 def element_mask(fld, word, build):
@@ -591,8 +716,10 @@ def word_entries(groups, build):
                     wo |= mask
             if reg.writable():
                 flags |= FLAG_WRITABLE
-            if reg.slow:
+            if reg.slow or reg.tel:
                 flags |= FLAG_SLOW
+            if reg.tel:
+                flags |= FLAG_TEL
             if reg.table:
                 flags |= FLAG_TABLE
             rows.append((reg.address(index), reset, rw, lock, w1c, wo, flags))
@@ -633,6 +760,7 @@ def c_text(groups):
         lines.append(f"#define MSK_PMU_{key} {value}u")
     lines += [
         f"#define MSK_PMU_OBS_WAIT_STATES {OBS_WAIT_STATES}u",
+        f"#define MSK_PMU_TEL_WAIT_STATES_MAX {TEL_WAIT_STATES_MAX}u",
         "",
     ]
     for title, kind, regs in groups:
@@ -716,6 +844,7 @@ def sv_text(groups):
         "",
         "  localparam int unsigned REG_ADDR_W = 16;",
         f"  localparam int unsigned OBS_WAIT_STATES = {OBS_WAIT_STATES};",
+        f"  localparam int unsigned TEL_WAIT_STATES_MAX = {TEL_WAIT_STATES_MAX};",
         f"  localparam logic [15:0] ID_MAGIC = 16'h{ID_MAGIC:04X};",
         f"  localparam logic [15:0] ID_VERSION = 16'h{ID_VERSION:04X};",
     ]
@@ -727,10 +856,10 @@ def sv_text(groups):
             lines.append(f"  localparam logic [15:0] ADDR_{reg.name} = 16'h{reg.offset:04X};")
             if reg.count is not None:
                 lines.append(f"  localparam int unsigned STRIDE_{reg.name} = {reg.stride};")
-            if kind not in ("core", "rail"):
+            if kind not in ("core", "rail", "tel"):
                 word = reset_word(reg, BUILDS["large"])
                 lines.append(f"  localparam logic [31:0] RESET_{reg.name} = 32'h{word:08X};")
-    lines += ["", "  // Reserved spaces of units to come"]
+    lines += ["", "  // Reserved spaces"]
     for reg in all_registers(groups):
         if reg.reserved:
             last = reg.address(reg.max_entries() - 1)

@@ -7,6 +7,7 @@ package msk_regmap_pkg;
 
   localparam int unsigned REG_ADDR_W = 16;
   localparam int unsigned OBS_WAIT_STATES = 2;
+  localparam int unsigned TEL_WAIT_STATES_MAX = 5;
   localparam logic [15:0] ID_MAGIC = 16'h4D53;
   localparam logic [15:0] ID_VERSION = 16'h0100;
 
@@ -51,6 +52,14 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_CLK_STRAY = 16'h0068;
   localparam int unsigned STRIDE_CLK_STRAY = 4;
   localparam logic [31:0] RESET_CLK_STRAY = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_OVERFLOW = 16'h0070;
+  localparam logic [31:0] RESET_RM_OVERFLOW = 32'h00000000;
+  localparam logic [15:0] ADDR_DROOP_STATUS = 16'h0078;
+  localparam int unsigned STRIDE_DROOP_STATUS = 4;
+  localparam logic [31:0] RESET_DROOP_STATUS = 32'h00000000;
+  localparam logic [15:0] ADDR_IDLE_FAULT = 16'h0090;
+  localparam int unsigned STRIDE_IDLE_FAULT = 4;
+  localparam logic [31:0] RESET_IDLE_FAULT = 32'h00000000;
 
   // Thermal manager
   localparam logic [15:0] ADDR_THERM_FILTER = 16'h0080;
@@ -118,6 +127,77 @@ package msk_regmap_pkg;
   localparam int unsigned STRIDE_EST_LEAK = 4;
   localparam logic [31:0] RESET_EST_LEAK = 32'h00000000;
 
+  // Rail model
+  localparam logic [15:0] ADDR_RM_A11 = 16'h0800;
+  localparam int unsigned STRIDE_RM_A11 = 64;
+  localparam logic [31:0] RESET_RM_A11 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_A12 = 16'h0804;
+  localparam int unsigned STRIDE_RM_A12 = 64;
+  localparam logic [31:0] RESET_RM_A12 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_A21 = 16'h0808;
+  localparam int unsigned STRIDE_RM_A21 = 64;
+  localparam logic [31:0] RESET_RM_A21 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_A22 = 16'h080C;
+  localparam int unsigned STRIDE_RM_A22 = 64;
+  localparam logic [31:0] RESET_RM_A22 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_B1 = 16'h0810;
+  localparam int unsigned STRIDE_RM_B1 = 64;
+  localparam logic [31:0] RESET_RM_B1 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_B2 = 16'h0814;
+  localparam int unsigned STRIDE_RM_B2 = 64;
+  localparam logic [31:0] RESET_RM_B2 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_C1 = 16'h0818;
+  localparam int unsigned STRIDE_RM_C1 = 64;
+  localparam logic [31:0] RESET_RM_C1 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_C2 = 16'h081C;
+  localparam int unsigned STRIDE_RM_C2 = 64;
+  localparam logic [31:0] RESET_RM_C2 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_D1 = 16'h0820;
+  localparam int unsigned STRIDE_RM_D1 = 64;
+  localparam logic [31:0] RESET_RM_D1 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_D2 = 16'h0824;
+  localparam int unsigned STRIDE_RM_D2 = 64;
+  localparam logic [31:0] RESET_RM_D2 = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_HORIZON = 16'h0A00;
+  localparam logic [31:0] RESET_RM_HORIZON = 32'h00000000;
+  localparam logic [15:0] ADDR_RM_CTRL = 16'h0A04;
+  localparam logic [31:0] RESET_RM_CTRL = 32'h00000000;
+
+  // Droop response
+  localparam logic [15:0] ADDR_DROOP_STRETCH = 16'h0A40;
+  localparam logic [31:0] RESET_DROOP_STRETCH = 32'h00000F0F;
+  localparam logic [15:0] ADDR_DROOP_THROTTLE = 16'h0A44;
+  localparam logic [31:0] RESET_DROOP_THROTTLE = 32'h00000F0F;
+  localparam logic [15:0] ADDR_DROOP_PERSIST = 16'h0A48;
+  localparam logic [31:0] RESET_DROOP_PERSIST = 32'h0000FFFF;
+  localparam logic [15:0] ADDR_DROOP_RELEASE = 16'h0A4C;
+  localparam logic [31:0] RESET_DROOP_RELEASE = 32'h0000FFFF;
+
+  // Ramp limiter
+  localparam logic [15:0] ADDR_RAMP_CONCURRENT = 16'h0A80;
+  localparam logic [31:0] RESET_RAMP_CONCURRENT = 32'h00000008;
+  localparam logic [15:0] ADDR_RAMP_BUCKET = 16'h0A84;
+  localparam logic [31:0] RESET_RAMP_BUCKET = 32'h07FFFFFF;
+  localparam logic [15:0] ADDR_RAMP_REFILL = 16'h0A88;
+  localparam logic [31:0] RESET_RAMP_REFILL = 32'h00FFFFFF;
+  localparam logic [15:0] ADDR_RAMP_TIME = 16'h0A8C;
+  localparam logic [31:0] RESET_RAMP_TIME = 32'h00000000;
+  localparam logic [15:0] ADDR_RAMP_STEP = 16'h0AC0;
+  localparam int unsigned STRIDE_RAMP_STEP = 4;
+  localparam logic [31:0] RESET_RAMP_STEP = 32'h00000000;
+
+  // Idle states
+  localparam logic [15:0] ADDR_IDLE_TIMEOUT = 16'h0B00;
+  localparam logic [31:0] RESET_IDLE_TIMEOUT = 32'h00001000;
+  localparam logic [15:0] ADDR_IDLE_WAKE = 16'h0B04;
+  localparam logic [31:0] RESET_IDLE_WAKE = 32'h00000000;
+
+  // Telemetry
+  localparam logic [15:0] ADDR_TEL_CTRL = 16'h6000;
+  localparam logic [31:0] RESET_TEL_CTRL = 32'h00000000;
+  localparam logic [15:0] ADDR_TEL_SCALE = 16'h6004;
+  localparam logic [31:0] RESET_TEL_SCALE = 32'h01000000;
+
   // Per-core observation
   localparam logic [15:0] ADDR_CORE_POWER = 16'h4000;
   localparam int unsigned STRIDE_CORE_POWER = 32;
@@ -154,103 +234,79 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_RAIL_RECIP = 16'h501C;
   localparam int unsigned STRIDE_RAIL_RECIP = 32;
 
-  // Reserved spaces of units to come
-  localparam logic [15:0] RSVD_RM_A11_FIRST = 16'h0800;
-  localparam logic [15:0] RSVD_RM_A11_LAST = 16'h09C0;
-  localparam logic [15:0] RSVD_RM_A12_FIRST = 16'h0804;
-  localparam logic [15:0] RSVD_RM_A12_LAST = 16'h09C4;
-  localparam logic [15:0] RSVD_RM_A21_FIRST = 16'h0808;
-  localparam logic [15:0] RSVD_RM_A21_LAST = 16'h09C8;
-  localparam logic [15:0] RSVD_RM_A22_FIRST = 16'h080C;
-  localparam logic [15:0] RSVD_RM_A22_LAST = 16'h09CC;
-  localparam logic [15:0] RSVD_RM_B1_FIRST = 16'h0810;
-  localparam logic [15:0] RSVD_RM_B1_LAST = 16'h09D0;
-  localparam logic [15:0] RSVD_RM_B2_FIRST = 16'h0814;
-  localparam logic [15:0] RSVD_RM_B2_LAST = 16'h09D4;
-  localparam logic [15:0] RSVD_RM_C1_FIRST = 16'h0818;
-  localparam logic [15:0] RSVD_RM_C1_LAST = 16'h09D8;
-  localparam logic [15:0] RSVD_RM_C2_FIRST = 16'h081C;
-  localparam logic [15:0] RSVD_RM_C2_LAST = 16'h09DC;
-  localparam logic [15:0] RSVD_RM_D1_FIRST = 16'h0820;
-  localparam logic [15:0] RSVD_RM_D1_LAST = 16'h09E0;
-  localparam logic [15:0] RSVD_RM_D2_FIRST = 16'h0824;
-  localparam logic [15:0] RSVD_RM_D2_LAST = 16'h09E4;
-  localparam logic [15:0] RSVD_RM_HORIZON_FIRST = 16'h0A00;
-  localparam logic [15:0] RSVD_RM_HORIZON_LAST = 16'h0A00;
-  localparam logic [15:0] RSVD_DROOP_STRETCH_FIRST = 16'h0A40;
-  localparam logic [15:0] RSVD_DROOP_STRETCH_LAST = 16'h0A40;
-  localparam logic [15:0] RSVD_DROOP_THROTTLE_FIRST = 16'h0A44;
-  localparam logic [15:0] RSVD_DROOP_THROTTLE_LAST = 16'h0A44;
-  localparam logic [15:0] RSVD_DROOP_PERSIST_FIRST = 16'h0A48;
-  localparam logic [15:0] RSVD_DROOP_PERSIST_LAST = 16'h0A48;
-  localparam logic [15:0] RSVD_DROOP_RELEASE_FIRST = 16'h0A4C;
-  localparam logic [15:0] RSVD_DROOP_RELEASE_LAST = 16'h0A4C;
-  localparam logic [15:0] RSVD_RAMP_CONCURRENT_FIRST = 16'h0A80;
-  localparam logic [15:0] RSVD_RAMP_CONCURRENT_LAST = 16'h0A80;
-  localparam logic [15:0] RSVD_RAMP_BUCKET_FIRST = 16'h0A84;
-  localparam logic [15:0] RSVD_RAMP_BUCKET_LAST = 16'h0A84;
-  localparam logic [15:0] RSVD_RAMP_REFILL_FIRST = 16'h0A88;
-  localparam logic [15:0] RSVD_RAMP_REFILL_LAST = 16'h0A88;
-  localparam logic [15:0] RSVD_RAMP_TIME_FIRST = 16'h0A8C;
-  localparam logic [15:0] RSVD_RAMP_TIME_LAST = 16'h0A8C;
-  localparam logic [15:0] RSVD_RAMP_STEP_FIRST = 16'h0AC0;
-  localparam logic [15:0] RSVD_RAMP_STEP_LAST = 16'h0AFC;
-  localparam logic [15:0] RSVD_IDLE_TIMEOUT_FIRST = 16'h0B00;
-  localparam logic [15:0] RSVD_IDLE_TIMEOUT_LAST = 16'h0B00;
-  localparam logic [15:0] RSVD_IDLE_WAKE_FIRST = 16'h0B04;
-  localparam logic [15:0] RSVD_IDLE_WAKE_LAST = 16'h0B04;
+  // Per-core unit observation
+  localparam logic [15:0] ADDR_CORE_DROOP = 16'h4800;
+  localparam int unsigned STRIDE_CORE_DROOP = 32;
+  localparam logic [15:0] ADDR_CORE_IDLE = 16'h4804;
+  localparam int unsigned STRIDE_CORE_IDLE = 32;
+
+  // Per-rail unit observation
+  localparam logic [15:0] ADDR_RAIL_VMODEL = 16'h5100;
+  localparam int unsigned STRIDE_RAIL_VMODEL = 32;
+  localparam logic [15:0] ADDR_RAIL_VDROOP = 16'h5104;
+  localparam int unsigned STRIDE_RAIL_VDROOP = 32;
+  localparam logic [15:0] ADDR_RAIL_MARGIN = 16'h5108;
+  localparam int unsigned STRIDE_RAIL_MARGIN = 32;
+  localparam logic [15:0] ADDR_RAMP_STATE = 16'h510C;
+  localparam int unsigned STRIDE_RAMP_STATE = 32;
+  localparam logic [15:0] ADDR_RAMP_TOKENS = 16'h5110;
+  localparam int unsigned STRIDE_RAMP_TOKENS = 32;
+
+  // Telemetry counters
+  localparam logic [15:0] ADDR_TEL_PKG_ENERGY_LO = 16'h6010;
+  localparam logic [15:0] ADDR_TEL_PKG_ENERGY_HI = 16'h6014;
+  localparam logic [15:0] ADDR_TEL_CORE_ENERGY_LO = 16'h6100;
+  localparam int unsigned STRIDE_TEL_CORE_ENERGY_LO = 8;
+  localparam logic [15:0] ADDR_TEL_CORE_ENERGY_HI = 16'h6104;
+  localparam int unsigned STRIDE_TEL_CORE_ENERGY_HI = 8;
+  localparam logic [15:0] ADDR_TEL_RAIL_ENERGY_LO = 16'h6300;
+  localparam int unsigned STRIDE_TEL_RAIL_ENERGY_LO = 8;
+  localparam logic [15:0] ADDR_TEL_RAIL_ENERGY_HI = 16'h6304;
+  localparam int unsigned STRIDE_TEL_RAIL_ENERGY_HI = 8;
+  localparam logic [15:0] ADDR_TEL_RES_ACTIVE_LO = 16'h6800;
+  localparam int unsigned STRIDE_TEL_RES_ACTIVE_LO = 32;
+  localparam logic [15:0] ADDR_TEL_RES_ACTIVE_HI = 16'h6804;
+  localparam int unsigned STRIDE_TEL_RES_ACTIVE_HI = 32;
+  localparam logic [15:0] ADDR_TEL_RES_CGATED_LO = 16'h6808;
+  localparam int unsigned STRIDE_TEL_RES_CGATED_LO = 32;
+  localparam logic [15:0] ADDR_TEL_RES_CGATED_HI = 16'h680C;
+  localparam int unsigned STRIDE_TEL_RES_CGATED_HI = 32;
+  localparam logic [15:0] ADDR_TEL_RES_PGATED_LO = 16'h6810;
+  localparam int unsigned STRIDE_TEL_RES_PGATED_LO = 32;
+  localparam logic [15:0] ADDR_TEL_RES_PGATED_HI = 16'h6814;
+  localparam int unsigned STRIDE_TEL_RES_PGATED_HI = 32;
+  localparam logic [15:0] ADDR_TEL_THR_PKG_LO = 16'h7000;
+  localparam int unsigned STRIDE_TEL_THR_PKG_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_PKG_HI = 16'h7004;
+  localparam int unsigned STRIDE_TEL_THR_PKG_HI = 64;
+  localparam logic [15:0] ADDR_TEL_THR_RAIL_LO = 16'h7008;
+  localparam int unsigned STRIDE_TEL_THR_RAIL_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_RAIL_HI = 16'h700C;
+  localparam int unsigned STRIDE_TEL_THR_RAIL_HI = 64;
+  localparam logic [15:0] ADDR_TEL_THR_THERM_LO = 16'h7010;
+  localparam int unsigned STRIDE_TEL_THR_THERM_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_THERM_HI = 16'h7014;
+  localparam int unsigned STRIDE_TEL_THR_THERM_HI = 64;
+  localparam logic [15:0] ADDR_TEL_THR_DROOP_LO = 16'h7018;
+  localparam int unsigned STRIDE_TEL_THR_DROOP_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_DROOP_HI = 16'h701C;
+  localparam int unsigned STRIDE_TEL_THR_DROOP_HI = 64;
+  localparam logic [15:0] ADDR_TEL_THR_HOT_LO = 16'h7020;
+  localparam int unsigned STRIDE_TEL_THR_HOT_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_HOT_HI = 16'h7024;
+  localparam int unsigned STRIDE_TEL_THR_HOT_HI = 64;
+  localparam logic [15:0] ADDR_TEL_THR_RAMP_LO = 16'h7028;
+  localparam int unsigned STRIDE_TEL_THR_RAMP_LO = 64;
+  localparam logic [15:0] ADDR_TEL_THR_RAMP_HI = 16'h702C;
+  localparam int unsigned STRIDE_TEL_THR_RAMP_HI = 64;
+
+  // Reserved spaces
   localparam logic [15:0] RSVD_POL_COUNT_FIRST = 16'h0B40;
   localparam logic [15:0] RSVD_POL_COUNT_LAST = 16'h0B40;
   localparam logic [15:0] RSVD_POL_HYBRID_FIRST = 16'h0B44;
   localparam logic [15:0] RSVD_POL_HYBRID_LAST = 16'h0B44;
   localparam logic [15:0] RSVD_POL_CLASS_FIRST = 16'h0B80;
   localparam logic [15:0] RSVD_POL_CLASS_LAST = 16'h0B9C;
-  localparam logic [15:0] RSVD_TEL_CTRL_FIRST = 16'h6000;
-  localparam logic [15:0] RSVD_TEL_CTRL_LAST = 16'h6000;
-  localparam logic [15:0] RSVD_TEL_CORE_ENERGY_LO_FIRST = 16'h6100;
-  localparam logic [15:0] RSVD_TEL_CORE_ENERGY_LO_LAST = 16'h62F8;
-  localparam logic [15:0] RSVD_TEL_CORE_ENERGY_HI_FIRST = 16'h6104;
-  localparam logic [15:0] RSVD_TEL_CORE_ENERGY_HI_LAST = 16'h62FC;
-  localparam logic [15:0] RSVD_TEL_RAIL_ENERGY_LO_FIRST = 16'h6300;
-  localparam logic [15:0] RSVD_TEL_RAIL_ENERGY_LO_LAST = 16'h6338;
-  localparam logic [15:0] RSVD_TEL_RAIL_ENERGY_HI_FIRST = 16'h6304;
-  localparam logic [15:0] RSVD_TEL_RAIL_ENERGY_HI_LAST = 16'h633C;
-  localparam logic [15:0] RSVD_TEL_RES_ACTIVE_LO_FIRST = 16'h6800;
-  localparam logic [15:0] RSVD_TEL_RES_ACTIVE_LO_LAST = 16'h6FE0;
-  localparam logic [15:0] RSVD_TEL_RES_ACTIVE_HI_FIRST = 16'h6804;
-  localparam logic [15:0] RSVD_TEL_RES_ACTIVE_HI_LAST = 16'h6FE4;
-  localparam logic [15:0] RSVD_TEL_RES_CGATED_LO_FIRST = 16'h6808;
-  localparam logic [15:0] RSVD_TEL_RES_CGATED_LO_LAST = 16'h6FE8;
-  localparam logic [15:0] RSVD_TEL_RES_CGATED_HI_FIRST = 16'h680C;
-  localparam logic [15:0] RSVD_TEL_RES_CGATED_HI_LAST = 16'h6FEC;
-  localparam logic [15:0] RSVD_TEL_RES_PGATED_LO_FIRST = 16'h6810;
-  localparam logic [15:0] RSVD_TEL_RES_PGATED_LO_LAST = 16'h6FF0;
-  localparam logic [15:0] RSVD_TEL_RES_PGATED_HI_FIRST = 16'h6814;
-  localparam logic [15:0] RSVD_TEL_RES_PGATED_HI_LAST = 16'h6FF4;
-  localparam logic [15:0] RSVD_TEL_THR_PKG_LO_FIRST = 16'h7000;
-  localparam logic [15:0] RSVD_TEL_THR_PKG_LO_LAST = 16'h7FC0;
-  localparam logic [15:0] RSVD_TEL_THR_PKG_HI_FIRST = 16'h7004;
-  localparam logic [15:0] RSVD_TEL_THR_PKG_HI_LAST = 16'h7FC4;
-  localparam logic [15:0] RSVD_TEL_THR_RAIL_LO_FIRST = 16'h7008;
-  localparam logic [15:0] RSVD_TEL_THR_RAIL_LO_LAST = 16'h7FC8;
-  localparam logic [15:0] RSVD_TEL_THR_RAIL_HI_FIRST = 16'h700C;
-  localparam logic [15:0] RSVD_TEL_THR_RAIL_HI_LAST = 16'h7FCC;
-  localparam logic [15:0] RSVD_TEL_THR_THERM_LO_FIRST = 16'h7010;
-  localparam logic [15:0] RSVD_TEL_THR_THERM_LO_LAST = 16'h7FD0;
-  localparam logic [15:0] RSVD_TEL_THR_THERM_HI_FIRST = 16'h7014;
-  localparam logic [15:0] RSVD_TEL_THR_THERM_HI_LAST = 16'h7FD4;
-  localparam logic [15:0] RSVD_TEL_THR_DROOP_LO_FIRST = 16'h7018;
-  localparam logic [15:0] RSVD_TEL_THR_DROOP_LO_LAST = 16'h7FD8;
-  localparam logic [15:0] RSVD_TEL_THR_DROOP_HI_FIRST = 16'h701C;
-  localparam logic [15:0] RSVD_TEL_THR_DROOP_HI_LAST = 16'h7FDC;
-  localparam logic [15:0] RSVD_TEL_THR_HOT_LO_FIRST = 16'h7020;
-  localparam logic [15:0] RSVD_TEL_THR_HOT_LO_LAST = 16'h7FE0;
-  localparam logic [15:0] RSVD_TEL_THR_HOT_HI_FIRST = 16'h7024;
-  localparam logic [15:0] RSVD_TEL_THR_HOT_HI_LAST = 16'h7FE4;
-  localparam logic [15:0] RSVD_TEL_THR_RAMP_LO_FIRST = 16'h7028;
-  localparam logic [15:0] RSVD_TEL_THR_RAMP_LO_LAST = 16'h7FE8;
-  localparam logic [15:0] RSVD_TEL_THR_RAMP_HI_FIRST = 16'h702C;
-  localparam logic [15:0] RSVD_TEL_THR_RAMP_HI_LAST = 16'h7FEC;
 
 endpackage
 
