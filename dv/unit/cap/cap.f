@@ -8,6 +8,7 @@ rtl/cap/msk_cap_period.sv
 rtl/cap/msk_cap_pi.sv
 rtl/cap/msk_capping_loop.sv
 rtl/checkers/msk_capping_loop_chk.sv
+rtl/checkers/msk_cap_pi_chk.sv
 dv/unit/cap/msk_cap_tb.sv
 dv/unit/cap/msk_cap_tb_large.sv
 dv/unit/cap/msk_cap_tb_small.sv

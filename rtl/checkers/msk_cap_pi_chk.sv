@@ -1,0 +1,102 @@
+// Capping PI checker
+
+module msk_cap_pi_chk
+  import msk_pkg::*;
+#(
+    parameter int unsigned SCOPE_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic in_valid,
+    input logic in_thermal,
+    input budget_t in_limit,
+    input budget_t in_meas,
+    input logic signed [PKG_POWER_W:0] in_delta,
+    input gain_t in_ki,
+    input budget_t in_max,
+    input budget_t in_integ,
+    input logic in_block_up,
+    input logic in_block_down,
+    input logic integ_valid,
+    input budget_t integ_value
+);
+
+  localparam int unsigned INTEG_LAG = 8;
+  localparam int unsigned WIDE_W = BUDGET_W + GAIN_W + 8;
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  wide_t error_wide;
+  logic push_up;
+  logic push_down;
+  logic step_up;
+  logic step_down;
+  wide_t step_wide;
+  budget_t start_value;
+
+  // Direction of the slot's error and its clamped starting point
+  assign error_wide = in_thermal ? wide_t'(in_limit) - wide_t'(in_meas)
+      : wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
+  assign push_up = (error_wide > 0) && !in_block_up;
+  assign push_down = (error_wide < 0) && !in_block_down;
+  assign start_value = (in_integ > in_max) ? in_max : in_integ;
+
+  // Slots whose integral step is at least one code
+  assign step_wide = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6
+      : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
+  assign step_up = push_up && (step_wide >= 1) && (in_integ < in_max);
+  assign step_down = push_down && (step_wide <= -1) && (in_integ != '0) && (in_integ <= in_max);
+
+  // Integration toward the range is never blocked, also while floored
+  integ_never_falls_up :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && push_up |-> ##INTEG_LAG integ_valid && integ_value >= $past(
+      start_value, INTEG_LAG
+  ));
+
+  integ_never_rises_down :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && push_down |-> ##INTEG_LAG integ_valid && integ_value <= $past(
+      start_value, INTEG_LAG
+  ));
+
+  integ_rises_up :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && step_up |-> ##INTEG_LAG integ_value > $past(
+      in_integ, INTEG_LAG
+  ));
+
+  integ_falls_down :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && step_down |-> ##INTEG_LAG integ_value < $past(
+      in_integ, INTEG_LAG
+  ));
+
+  integ_within_max :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid |-> ##INTEG_LAG integ_value <= $past(
+      in_max, INTEG_LAG
+  ));
+
+endmodule
+
+bind msk_cap_pi msk_cap_pi_chk #(
+    .SCOPE_W(SCOPE_W)
+) u_cap_pi_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .in_valid(in_valid),
+    .in_thermal(in_thermal),
+    .in_limit(in_limit),
+    .in_meas(in_meas),
+    .in_delta(in_delta),
+    .in_ki(in_ki),
+    .in_max(in_max),
+    .in_integ(in_integ),
+    .in_block_up(in_block_up),
+    .in_block_down(in_block_down),
+    .integ_valid(integ_valid),
+    .integ_value(integ_value)
+);
