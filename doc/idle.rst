@@ -1,44 +1,343 @@
 Idle states
 ===========
 
-The idle-state unit is specified here ahead of its implementation. Until it
-is built, the top level reports every core active and powered, holds
-``core_clk_en`` and ``pwr_sw_on`` high and ``core_iso``, ``ret_save`` and
-``ret_restore`` low, also during reset, and ignores ``idle_req``,
-``wake_event`` and the acknowledges. The reset rule below is therefore not met
-yet.
+The idle-state unit (``msk_idle_states``) gates the clock and the power of
+each core on the core's request and brings the core back on a wake event. It
+drives the clock enable, the isolation, the retention save and restore
+requests and the power switch of every core, asks the ramp limiter for a
+grant before every wake, and caps the core's level through ``msk_cap_if`` so
+that a woken core starts at the wake level. It contains one state machine per
+core (``msk_idle_core``) and runs whether or not the control loop is enabled.
+
+All timing below counts clock cycles. "In cycle t" means the value is present
+during cycle t and is sampled by the edge that ends it. A port output listed
+for a state is a flop that holds its value in every cycle of that state, so it
+changes at the edge that enters the state.
+
+Ports
+-----
+
+===================  ====  ===========================  ==============================================
+Port                 Dir   Width or modport             Description
+===================  ====  ===========================  ==============================================
+``clk``              in    1                            clock
+``rst_n``            in    1                            synchronous reset, active low
+``idle_req``         in    NUM_CORES                    core asks to idle (level)
+``wake_event``       in    NUM_CORES                    wake request (a one-cycle pulse is enough)
+``ret_save_ack``     in    NUM_CORES                    retention save acknowledge
+``ret_restore_ack``  in    NUM_CORES                    retention restore acknowledge
+``pwr_good``         in    NUM_CORES                    power-good acknowledge of the core's domain
+``core_clk_en``      out   NUM_CORES                    core clock enable
+``core_iso``         out   NUM_CORES                    isolation enable
+``ret_save``         out   NUM_CORES                    retention save request
+``ret_restore``      out   NUM_CORES                    retention restore request
+``pwr_sw_on``        out   NUM_CORES                    power switch on
+``cfg``              in    ``msk_cfg_if.idle``          ``idle_timeout``, ``wake_level``, ``idle_fault_clr``
+``opstate``          in    ``msk_opstate_if.consumer``  ``ceiling``, ``core_fault``, ``init_done``
+``temp``             in    ``msk_temp_if.consumer``     ``critical``
+``est``              in    ``msk_est_if.consumer``      ``window_close``, ``window_done``
+``idle``             out   ``msk_idle_if.idle``         ``state``, ``powered``, ``waking``
+``cap``              out   ``msk_cap_if.source``        idle cap per core
+``ramp``             out   ``msk_ramp_if.requester``    wake requests to the ramp limiter
+``status``           out   ``msk_status_if.idle``       ``idle_fault`` per core
+===================  ====  ===========================  ==============================================
+
+``cfg.loop_en`` and the other members of the consumer interfaces are not
+read.
 
 States and sequences
 --------------------
 
-Each core is active, clock-gated or power-gated with retention. Entry to power
-gating runs clock gate, isolation on, retention save with acknowledge and power
-switch off with acknowledge. Wake runs a ramp grant (inrush staggering), power
-switch on with power-good acknowledge, retention restore, isolation off and
-clock enable. Every acknowledge has a timeout, which sets a fault and leaves
-the core on the safe side of the step, powered and isolated.
+Each core is in one of the states below. The columns give the port outputs
+in every cycle of the state and the value of ``idle.state``. The unit leaves
+a state by the first row of the transition table below that applies.
 
-Wake level
-----------
+=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
+State                  clk_en      iso     sw   save  restore  ramp    ack   ``idle.state``
+=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
+``ACTIVE``             1           0       1    0     0        0       no    ``IDLE_ACTIVE``
+``CLOCK_GATED``        0           0       1    0     0        0       no    ``IDLE_CLOCK_GATED``
+``ISO_ON``             0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
+``SAVE``               0           1       1    1     0        0       yes   ``IDLE_TRANSITION``
+``SAVE_RELEASE``       0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
+``SWITCH_OFF``         0           1       0    0     0        0       yes   ``IDLE_TRANSITION``
+``POWER_GATED``        0           1       0    0     0        0       no    ``IDLE_POWER_GATED``
+``RAMP_POWER``         0           1       0    0     0        1       no    ``IDLE_TRANSITION``
+``SWITCH_ON``          0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
+``RESTORE``            0           1       1    0     1        0       yes   ``IDLE_TRANSITION``
+``RESTORE_RELEASE``    0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
+``RAMP_CLOCK``         0           0       1    0     0        1       no    ``IDLE_TRANSITION``
+``CLOCK_WAIT``         0           0       1    0     0        0       no    ``IDLE_TRANSITION``
+``FAULT_ENTRY``        0           1       1    0     0        0       no    ``IDLE_TRANSITION``
+``FAULT_WAKE``         0           1       1    0     0        0       no    ``IDLE_TRANSITION``
+=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
 
-A waking core runs at no more than the programmed wake level until one full
-active window has been estimated. The wake-level cap applies while a core is
-clock-gated as well as while it is power-gated, so the sequencer lowers a
-clock-gated core's clock to the wake level before the core is woken. The
-clock is enabled only once the core's frequency ceiling is at or below the
-wake level. When the core's clock channel is faulted, so that its ceiling
-cannot be lowered, the wake is charged to the ramp limiter at the ceiling's
-worst-case current step instead of the wake level's.
+The columns are ``core_clk_en``, ``core_iso``, ``pwr_sw_on``, ``ret_save``,
+``ret_restore`` and ``ramp.req``. States marked in the ack column are
+acknowledge waits with a timeout (see `Timeouts`_). The transitions, checked
+in the order given for each state, are:
 
-Reset of the block alone
-------------------------
+=====================  ===================================================  =====================
+State                  Condition in the cycle                               Next state
+=====================  ===================================================  =====================
+``ACTIVE``             ``idle_req`` and the request is armed                ``CLOCK_GATED``
+``CLOCK_GATED``        wake                                                 ``RAMP_CLOCK``
+``CLOCK_GATED``        ``idle_req`` high for the 256th cycle in a row       ``ISO_ON``
+``ISO_ON``             wake                                                 ``RAMP_CLOCK``
+``ISO_ON``             ``ret_save_ack`` low                                 ``SAVE``
+``SAVE``               ``ret_save_ack`` high                                ``SAVE_RELEASE``
+``SAVE_RELEASE``       ``ret_save_ack`` low and wake                        ``RAMP_CLOCK``
+``SAVE_RELEASE``       ``ret_save_ack`` low                                 ``SWITCH_OFF``
+``SWITCH_OFF``         ``pwr_good`` low                                     ``POWER_GATED``
+``POWER_GATED``        wake and no fault                                    ``RAMP_POWER``
+``RAMP_POWER``         ``ramp.grant``                                       ``SWITCH_ON``
+``SWITCH_ON``          ``pwr_good`` high and ``ret_restore_ack`` low        ``RESTORE``
+``RESTORE``            ``ret_restore_ack`` high                             ``RESTORE_RELEASE``
+``RESTORE_RELEASE``    ``ret_restore_ack`` low                              ``CLOCK_WAIT``
+``RAMP_CLOCK``         ``ramp.grant``                                       ``CLOCK_WAIT``
+``CLOCK_WAIT``         ``opstate.ceiling`` at or below the charged level    ``ACTIVE``
+``FAULT_ENTRY``        ``cfg.idle_fault_clr``                               ``CLOCK_GATED``
+``FAULT_WAKE``         ``cfg.idle_fault_clr``                               ``SWITCH_ON``
+=====================  ===================================================  =====================
 
-The power switches of a rail must never close together beside a running core,
-because the inrush would pull down the shared rail while reset holds the droop
-response off. While ``rst_n`` is low, each core's ``pwr_sw_on`` and
-``core_clk_en`` follow its ``pwr_good`` input and ``core_iso`` follows its
-inverse. A core that was power-gated thus stays gated and isolated through
-the reset. After reset the unit finds such cores power-gated and brings them up
-through the normal ramp-limited wake sequence when a wake event arrives. The
-gated cores' logic must still be reset together with the block, because their
-retention state is not restored after a reset of the block.
+Entry therefore runs, one step per edge at the earliest: clock off, then
+isolation on, then ``ret_save`` high until ``ret_save_ack``, then ``ret_save``
+low until the acknowledge falls, then the switch off until ``pwr_good`` falls.
+A wake from power gating runs the ramp request until its grant, then the
+switch on until ``pwr_good`` is high, then ``ret_restore`` high until
+``ret_restore_ack``, then ``ret_restore`` low until the acknowledge falls, then
+isolation off, then the clock on once the ceiling allows it. A wake from clock
+gating runs only the ramp request and the clock step. Isolation always drops
+at least one cycle before the clock is enabled.
+
+Both retention channels are four-phase. A request is raised only in the cycle
+after its acknowledge was seen low, which also covers an acknowledge that is
+still high after reset. It is held until the acknowledge is seen high, and the
+next step waits until the acknowledge has fallen. An acknowledge that arrives
+outside its own wait is ignored.
+
+Idle requests
+~~~~~~~~~~~~~
+
+``idle_req`` is a level. An active core is clock-gated at the edge that ends
+the first cycle in which ``idle_req`` is high and the request is armed. The
+request is disarmed whenever the core becomes active (after reset and after
+every wake), and it is armed again by a cycle in which the core is active and
+``idle_req`` is low. A core that still holds ``idle_req`` when it wakes
+therefore runs until it drops the request and raises it again.
+
+A clock-gated core moves on to power gating when ``idle_req`` has been high
+in 256 consecutive cycles of ``CLOCK_GATED``. A cycle with ``idle_req`` low
+restarts the count and leaves the core clock-gated. ``idle_req`` low never
+wakes a core. Only ``wake_event`` does.
+
+Wake events
+~~~~~~~~~~~
+
+A wake event is taken in every state other than ``ACTIVE`` and the wake
+states (``RAMP_POWER`` to ``CLOCK_WAIT`` and ``FAULT_WAKE``), and it is
+remembered until the wake starts. In the cycle in which an armed idle request
+gates the clock, a wake event of the same cycle is remembered too, so the core
+gates and wakes again at once. In the tables, "wake" means a wake event in this
+cycle or a remembered one, while ``temp.critical`` is low. A wake event in
+``ACTIVE`` or during a wake is dropped.
+
+The outcome of a wake event during entry depends on how far the entry got:
+
+- in ``CLOCK_GATED`` and ``ISO_ON`` the entry stops at once, isolation drops
+  and the core runs the wake from clock gating;
+- in ``SAVE`` and ``SAVE_RELEASE`` the save handshake is completed first,
+  then isolation drops and the core runs the wake from clock gating, and the
+  switch stays on;
+- in ``SWITCH_OFF`` the entry completes to ``POWER_GATED``, and the wake from
+  power gating starts from there, because the domain may already be
+  discharging and closing the switch again needs a ramp grant.
+
+An idle request during a wake is not taken. The wake completes, and the
+request is taken once it has been re-armed in ``ACTIVE``.
+
+Ramp requests and the clock enable
+----------------------------------
+
+Every wake, from clock gating or from power gating, raises ``ramp.req[c]``
+with ``full[c] = 1`` and ``from_level[c] = to_level[c]`` equal to the
+charged level, and holds all of them until ``ramp.grant[c]``. The request
+drops at the edge that ends the grant cycle. The charged level is taken in
+the cycle in which the wake starts:
+
+============================================================  ========================
+Condition in that cycle                                       Charged level
+============================================================  ========================
+``opstate.core_fault[c]`` high or ``opstate.init_done`` low   ``opstate.ceiling[c]``
+otherwise                                                     ``cfg.wake_level``
+============================================================  ========================
+
+The clock is enabled in ``CLOCK_WAIT`` at the edge that ends the first cycle
+in which ``opstate.ceiling[c]`` is at or below the charged level. Because the
+ceiling includes any level in flight, the core never runs above the level it
+was charged at. In normal operation the idle cap has held the core at the
+wake level since it was gated, so the sequencer has already lowered it and
+the clock is enabled in the first cycle of ``CLOCK_WAIT``. A faulted clock
+channel cannot be lowered, so its wake is charged at its ceiling and its clock
+is enabled at once. Before the sequencer has initialized (``init_done`` low)
+it has set no clock, so every wake is charged at the ceiling (level 15 after
+reset) and the wake level is not enforced. This lets the unit work with the
+control loop disabled.
+
+A clock channel that faults after a wake was charged at the wake level,
+while the ceiling is still above it, holds the core in ``CLOCK_WAIT`` until
+the fault is cleared and a clean handshake lowers the ceiling.
+
+Level changes during an idle request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An idle request is taken while the sequencer changes the core's level, that
+is while ``opstate.level`` differs from ``opstate.ceiling`` or a ramp or clock
+request of the sequencer is pending. The clock gate is placed after the clock
+generator, so gating the core does not touch the generator's handshake, which
+completes or times out as usual. Safety rests on the clock-enable rule above:
+the clock comes back only once the ceiling, which covers every level
+requested and not yet cleanly acknowledged, is at or below the charged level.
+
+Caps
+----
+
+The idle cap ``cap.cap[c]`` is registered from the state and follows it by
+one cycle:
+
+========================================================  ========================================
+State                                                     Cap
+========================================================  ========================================
+``POWER_GATED``                                           0
+``ACTIVE``, wake hold clear                               15
+``ACTIVE``, wake hold set                                 ``cfg.wake_level``
+``CLOCK_GATED``, ``ISO_ON`` to ``SWITCH_OFF``             ``cfg.wake_level``
+``FAULT_ENTRY``                                           ``cfg.wake_level``
+``RAMP_POWER`` to ``CLOCK_WAIT``, ``FAULT_WAKE``          ``min(cfg.wake_level, charged level)``
+========================================================  ========================================
+
+The wake hold is set in every cycle in which the core is not active, and it
+is cleared by the first ``est.window_done`` that follows a window in which the
+core was active in all 256 cycles, the closing cycle included
+(``est.window_close`` marks the closing cycle). The core must still be
+active when ``window_done`` arrives. A core woken in the middle of a window
+therefore keeps the wake level for the rest of that window, the whole next
+window and the estimate latency. A core that is active when reset ends starts
+with the hold clear.
+
+Interface outputs
+-----------------
+
+All outputs to other units are flops and follow the state by one cycle.
+
+=====================  =============================================================
+Signal                 Value
+=====================  =============================================================
+``idle.state[c]``      as in the state table
+``idle.powered[c]``    ``pwr_sw_on[c]`` and ``pwr_good[c]`` both high in the cycle before
+``idle.waking[c]``     a wake state (``RAMP_POWER`` to ``CLOCK_WAIT``, ``FAULT_WAKE``),
+                       or ``ACTIVE`` with the wake hold set
+``cap.cap[c]``         as in `Caps`_
+``status.idle_fault``  held fault (see `Timeouts`_), from the edge of the timeout
+=====================  =============================================================
+
+Timeouts
+--------
+
+Every acknowledge wait lasts at most ``max(cfg.idle_timeout, 1)`` cycles. If
+the condition that ends the wait has not been seen in the last of those
+cycles, the timeout takes effect at the edge that ends it: the request
+output drops, ``status.idle_fault[c]`` is set and the core goes to the state
+below, which is the safe side of the step. The fault is held until
+``cfg.idle_fault_clr[c]`` is high (a write of 1 to its ``IDLE_FAULT`` bit).
+The timeout counter restarts in the first cycle of every state.
+
+=====================  ========================================  =============================================
+Wait                   Next state                                Safe side
+=====================  ========================================  =============================================
+``ISO_ON``             ``FAULT_ENTRY``                           powered, isolated, clock off, nothing saved
+``SAVE``               ``FAULT_ENTRY``                           as above, ``ret_save`` dropped
+``SAVE_RELEASE``       ``FAULT_ENTRY``                           as above
+``SWITCH_OFF``         ``POWER_GATED``                           switch off, isolated, clock off, state saved
+``SWITCH_ON``          ``FAULT_WAKE``                            switch on, isolated, clock off
+``RESTORE``            ``FAULT_WAKE``                            as above, ``ret_restore`` dropped
+``RESTORE_RELEASE``    ``FAULT_WAKE``                            as above
+=====================  ========================================  =============================================
+
+The switch is never closed again after a ``SWITCH_OFF`` timeout, because the
+domain may be partly discharged and only a granted wake may close it. The
+other waits leave the switch as it is, so a core whose save failed is never
+switched off.
+
+A faulted core starts no new sequence until the fault is cleared. After the
+clear, a core in ``FAULT_ENTRY`` returns to ``CLOCK_GATED`` (isolation drops
+at that edge) and follows the rules of that state. A core in ``FAULT_WAKE``
+retries from ``SWITCH_ON`` without a new ramp request, because its switch has
+stayed on. A core in ``POWER_GATED`` with a fault keeps its wake events and
+starts the wake once the fault is cleared. A fault set and cleared in the
+same cycle stays set.
+
+``cfg.idle_timeout`` is read through a register, so a change applies to every
+wait, including waits in progress, from the second cycle after the change.
+The 256-cycle count of ``CLOCK_GATED`` is fixed and does not use it. The wait
+for the ramp grant has no timeout, because the ramp limiter grants every
+request within its stated bound. ``CLOCK_WAIT`` has no timeout either.
+
+Thermal events
+--------------
+
+A critical shutdown (``temp.critical``) stops every wake from starting,
+including the turn-back of an entry. The wake events are kept, and because
+the critical shutdown is latched until reset, gated cores stay gated until
+then. Entries continue, and a wake already past its start runs to its end
+with the level capped at 0 by the thermal manager. A thermal trip or external
+hot changes nothing in the unit. A core that is gated or in mid-transition
+when it trips continues its sequence, and its thermal cap lowers its ceiling
+through the sequencer, which can only let the clock come back sooner.
+
+Reset
+-----
+
+While ``rst_n`` is low, ``pwr_sw_on[c]`` and ``core_clk_en[c]`` equal
+``pwr_good[c]``, ``core_iso[c]`` equals its inverse, and ``ret_save``,
+``ret_restore`` and ``ramp.req`` are low. These outputs follow ``pwr_good``
+combinationally in every reset cycle, the first one included, so a gated core
+stays gated and isolated and a running core keeps running. At the last reset
+edge each core starts in ``ACTIVE`` if ``pwr_good[c]`` was high and in
+``POWER_GATED`` otherwise. A gated core is then woken only by a wake event
+through the ramp-limited wake sequence, which runs the retention restore like
+any other wake. The wake hold is clear, no wake is remembered, the idle
+request is disarmed and no fault is set.
+
+Registers
+---------
+
+===================  ===========  ======  ======  ============================================
+Register             Field        Access  Reset   Use
+===================  ===========  ======  ======  ============================================
+``IDLE_TIMEOUT``     CYCLES       RW      0x1000  acknowledge timeout (``cfg.idle_timeout``)
+``IDLE_WAKE``        LEVEL        RW      0       wake level (``cfg.wake_level``)
+``IDLE_FAULT[w]``    CORE         W1C     0       held fault of core 32w + i, a 1 clears it
+``IRQ_STATUS``       IDLE_FAULT   RO      0       any ``IDLE_FAULT`` bit set
+``CORE_IDLE[c]``     STATE        RO      0       ``idle.state``
+``CORE_IDLE[c]``     POWERED      RO      0       ``idle.powered``
+``CORE_IDLE[c]``     WAKING       RO      0       ``idle.waking``
+``CORE_IDLE[c]``     FAULT        RO      0       ``status.idle_fault``
+``CORE_IDLE[c]``     RAMP_HOLD    RO      0       a ramp request of the core waits
+``CORE_IDLE[c]``     CAP          RO      0       idle cap
+===================  ===========  ======  ======  ============================================
+
+The addresses are in the register map of the interface chapter.
+
+Verification
+------------
+
+The unit has a bound checker, ``msk_idle_states_chk``, with concurrent
+assertions on every core: each retention request is held until its
+acknowledge or its timeout, no request is raised before the acknowledge of
+the previous one has fallen, entry runs clock off before isolation, isolation
+before save and save before switch off, a wake runs grant before switch on,
+power good before restore, restore before isolation off and isolation off
+before clock on, the switch never closes without a wake grant after reset,
+and the outputs follow ``pwr_good`` during reset. No committed test of the
+unit exists yet.
