@@ -29,7 +29,14 @@ module msk_regblock
     msk_temp_if.consumer temp,
     msk_budget_if.monitor budget,
     msk_target_if.consumer target,
-    msk_opstate_if.consumer opstate
+    msk_opstate_if.consumer opstate,
+    msk_railstate_if.consumer rail,
+    msk_droop_if.consumer droop,
+    msk_cap_if.consumer droop_cap,
+    msk_cap_if.consumer idle_cap,
+    msk_idle_if.consumer idle,
+    msk_rampstat_if.consumer ramp,
+    msk_telread_if.regs tel
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
@@ -62,6 +69,16 @@ module msk_regblock
   logic status_writable;
   logic [APB_DATA_W-1:0] status_rdata;
   logic obs_hit;
+  logic units_hit;
+  logic [APB_DATA_W-1:0] units_rdata;
+  logic unit_obs_hit;
+  logic base_obs_valid;
+  logic [APB_DATA_W-1:0] base_obs_rdata;
+  logic unit_obs_valid;
+  logic [APB_DATA_W-1:0] unit_obs_rdata;
+  logic tel_hit;
+  logic tel_valid;
+  logic [APB_DATA_W-1:0] tel_rdata;
 
   // APB slave
   msk_regs_apb u_apb (
@@ -96,11 +113,16 @@ module msk_regblock
   );
 
   // Combine the lookups, every address hits at most one block
-  assign lookup_hit = config_hit || tables_hit || status_hit || obs_hit;
+  assign lookup_hit = config_hit || tables_hit || status_hit || units_hit || obs_hit ||
+      unit_obs_hit || tel_hit;
   assign lookup_writable = (config_hit && !config_readonly) || tables_hit ||
-      (status_hit && status_writable);
-  assign lookup_slow = obs_hit;
-  assign lookup_rdata = config_rdata | tables_rdata | status_rdata;
+      (status_hit && status_writable) || units_hit;
+  assign lookup_slow = obs_hit || unit_obs_hit || tel_hit;
+  assign lookup_rdata = config_rdata | tables_rdata | status_rdata | units_rdata;
+
+  // Slow reads, only the source that was started answers
+  assign obs_valid = base_obs_valid || unit_obs_valid || tel_valid;
+  assign obs_rdata = base_obs_rdata | unit_obs_rdata | tel_rdata;
 
   // Configuration
   msk_regs_config #(
@@ -121,6 +143,23 @@ module msk_regblock
       .write_data(write_data),
       .write_mask(write_mask),
       .init_done(opstate.init_done),
+      .cfg(cfg)
+  );
+
+  // Configuration of the rail model, droop, ramp, idle and telemetry units
+  msk_regs_units #(
+      .NUM_RAILS(NUM_RAILS)
+  ) u_units (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_word(lookup_word),
+      .lookup_hit(units_hit),
+      .lookup_rdata(units_rdata),
+      .write_valid(write_valid),
+      .write_word(write_word),
+      .write_data(write_data),
+      .write_mask(write_mask),
+      .apply_pending(rail.apply_pending),
       .cfg(cfg)
   );
 
@@ -176,13 +215,51 @@ module msk_regblock
       .lookup_hit(obs_hit),
       .start(obs_start),
       .word(obs_word),
-      .valid(obs_valid),
-      .rdata(obs_rdata),
+      .valid(base_obs_valid),
+      .rdata(base_obs_rdata),
       .est(est),
       .temp(temp),
       .budget(budget),
       .target(target),
       .opstate(opstate)
+  );
+
+  // Observation of the droop, idle, rail model and ramp units
+  msk_regs_obs_units #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_obs_units (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_word(lookup_word),
+      .lookup_hit(unit_obs_hit),
+      .start(obs_start),
+      .word(obs_word),
+      .valid(unit_obs_valid),
+      .rdata(unit_obs_rdata),
+      .idle_fault(status.idle_fault),
+      .rail(rail),
+      .droop(droop),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .idle(idle),
+      .ramp(ramp)
+  );
+
+  // Telemetry counters
+  msk_regs_telread #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_telread (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_word(lookup_word),
+      .lookup_hit(tel_hit),
+      .start(obs_start),
+      .word(obs_word),
+      .valid(tel_valid),
+      .rdata(tel_rdata),
+      .tel(tel)
   );
 
 endmodule

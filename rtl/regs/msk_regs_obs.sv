@@ -106,6 +106,7 @@ module msk_regs_obs
   assign rail_index = word[FIELD_W+:RAIL_W];
 
   logic stage_valid_q;
+  logic stage_core_q;
   logic stage_rail_q;
   logic [GROUP_W-1:0] stage_group_q;
   logic [GROUPS-1:0][APB_DATA_W-1:0] group_word_q;
@@ -114,13 +115,15 @@ module msk_regs_obs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
+      stage_core_q  <= 1'b0;
       stage_rail_q  <= 1'b0;
       stage_group_q <= '0;
       group_word_q  <= '0;
       rail_word_q   <= '0;
     end else begin
-      stage_valid_q <= start;
+      stage_valid_q <= start && (core_space(word) || rail_space(word));
       if (start) begin
+        stage_core_q  <= core_space(word);
         stage_rail_q  <= rail_space(word);
         stage_group_q <= word[FIELD_W+MEMBER_W+:GROUP_W];
         for (int unsigned group = 0; group < GROUPS; group++) begin
@@ -131,7 +134,7 @@ module msk_regs_obs
     end
   end
 
-  // Stage two: pick the group
+  // Stage two: pick the group, zero when another space was read
   assign valid = stage_valid_q;
   logic [GROUP_SLOTS-1:0][APB_DATA_W-1:0] group_view;
 
@@ -140,6 +143,7 @@ module msk_regs_obs
     group_view[GROUPS-1:0] = group_word_q;
   end
 
-  assign rdata = stage_rail_q ? rail_word_q : group_view[stage_group_q];
+  assign rdata = ({APB_DATA_W{stage_rail_q}} & rail_word_q) |
+      ({APB_DATA_W{stage_core_q}} & group_view[stage_group_q]);
 
 endmodule

@@ -37,7 +37,7 @@ module msk_regs_status
   localparam int unsigned CORE_WORDS = (NUM_CORES + 31) / 32;
   localparam int unsigned CORE_BITS = MAX_CORES;
   localparam int unsigned CORE_WORD_INDEX_W = 1;
-  localparam int unsigned IRQ_W = 10;
+  localparam int unsigned IRQ_W = 13;
   localparam int unsigned STRAY_LSB = 8;
 
   localparam logic [WORD_W-1:0] W_ID = WORD_W'(ADDR_ID >> 2);
@@ -54,6 +54,9 @@ module msk_regs_status
   localparam logic [WORD_W-1:0] W_THERM_FLOORED = WORD_W'(ADDR_THERM_FLOORED >> 2);
   localparam logic [WORD_W-1:0] W_CLK_TIMEOUT = WORD_W'(ADDR_CLK_TIMEOUT >> 2);
   localparam logic [WORD_W-1:0] W_CLK_STRAY = WORD_W'(ADDR_CLK_STRAY >> 2);
+  localparam logic [WORD_W-1:0] W_RM_OVERFLOW = WORD_W'(ADDR_RM_OVERFLOW >> 2);
+  localparam logic [WORD_W-1:0] W_DROOP_STATUS = WORD_W'(ADDR_DROOP_STATUS >> 2);
+  localparam logic [WORD_W-1:0] W_IDLE_FAULT = WORD_W'(ADDR_IDLE_FAULT >> 2);
 
   typedef enum int unsigned {
     IRQ_TRIP = 0,
@@ -65,7 +68,10 @@ module msk_regs_status
     IRQ_VREG_TIMEOUT = 6,
     IRQ_VREG_STRAY = 7,
     IRQ_CLK_TIMEOUT = 8,
-    IRQ_CLK_STRAY = 9
+    IRQ_CLK_STRAY = 9,
+    IRQ_RM_OVERFLOW = 10,
+    IRQ_DROOP = 11,
+    IRQ_IDLE_FAULT = 12
   } irq_bit_e;
 
   // Sticky status
@@ -75,6 +81,8 @@ module msk_regs_status
   logic [NUM_RAILS-1:0] rail_floored_q;
   logic [NUM_CORES-1:0] trip_q;
   logic [NUM_CORES-1:0] therm_floored_q;
+  logic [NUM_RAILS-1:0] rm_overflow_q;
+  logic [NUM_CORES-1:0] droop_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic irq_q;
   logic [31:0] window_count_q;
@@ -85,16 +93,22 @@ module msk_regs_status
   logic [CORE_BITS-1:0] therm_floored_words;
   logic [CORE_BITS-1:0] clk_timeout_words;
   logic [CORE_BITS-1:0] clk_stray_words;
+  logic [CORE_BITS-1:0] droop_words;
+  logic [CORE_BITS-1:0] idle_fault_words;
 
   always_comb begin
     trip_words = '0;
     therm_floored_words = '0;
     clk_timeout_words = '0;
     clk_stray_words = '0;
+    droop_words = '0;
+    idle_fault_words = '0;
     trip_words[NUM_CORES-1:0] = trip_q;
     therm_floored_words[NUM_CORES-1:0] = therm_floored_q;
     clk_timeout_words[NUM_CORES-1:0] = status.clk_timeout;
     clk_stray_words[NUM_CORES-1:0] = status.clk_stray;
+    droop_words[NUM_CORES-1:0] = droop_q;
+    idle_fault_words[NUM_CORES-1:0] = status.idle_fault;
   end
 
   logic [IRQ_W-1:0] irq_status;
@@ -111,6 +125,9 @@ module msk_regs_status
     irq_status[IRQ_VREG_STRAY] = |status.vreg_stray;
     irq_status[IRQ_CLK_TIMEOUT] = |status.clk_timeout;
     irq_status[IRQ_CLK_STRAY] = |status.clk_stray;
+    irq_status[IRQ_RM_OVERFLOW] = |rm_overflow_q;
+    irq_status[IRQ_DROOP] = |droop_q;
+    irq_status[IRQ_IDLE_FAULT] = |status.idle_fault;
   end
 
   // Decode per-core words, whose bases are aligned to two words
@@ -160,6 +177,7 @@ module msk_regs_status
       W_IRQ_STATUS:   lookup_rdata = APB_DATA_W'(irq_status);
       W_IRQ_ENABLE:   lookup_rdata = APB_DATA_W'(irq_enable_q);
       W_RAIL_FLOORED: lookup_rdata = APB_DATA_W'(rail_floored_q);
+      W_RM_OVERFLOW:  lookup_rdata = APB_DATA_W'(rm_overflow_q);
       W_VREG_FAULT: begin
         lookup_rdata[NUM_RAILS-1:0] = status.vreg_timeout;
         lookup_rdata[STRAY_LSB+:NUM_RAILS] = status.vreg_stray;
@@ -173,6 +191,10 @@ module msk_regs_status
           lookup_rdata = clk_timeout_words[{lookup_index, 5'd0}+:32];
         end else if (core_array(lookup_word, W_CLK_STRAY)) begin
           lookup_rdata = clk_stray_words[{lookup_index, 5'd0}+:32];
+        end else if (core_array(lookup_word, W_DROOP_STATUS)) begin
+          lookup_rdata = droop_words[{lookup_index, 5'd0}+:32];
+        end else if (core_array(lookup_word, W_IDLE_FAULT)) begin
+          lookup_rdata = idle_fault_words[{lookup_index, 5'd0}+:32];
         end else begin
           lookup_hit = 1'b0;
           lookup_writable = 1'b0;
@@ -203,6 +225,9 @@ module msk_regs_status
   logic vreg_clear;
   logic clk_timeout_clear;
   logic clk_stray_clear;
+  logic rm_overflow_clear;
+  logic droop_clear;
+  logic idle_fault_clear;
 
   assign irq_clear = write_word == W_IRQ_STATUS;
   assign rail_clear = write_word == W_RAIL_FLOORED;
@@ -211,6 +236,9 @@ module msk_regs_status
   assign vreg_clear = write_word == W_VREG_FAULT;
   assign clk_timeout_clear = core_array(write_word, W_CLK_TIMEOUT);
   assign clk_stray_clear = core_array(write_word, W_CLK_STRAY);
+  assign rm_overflow_clear = write_word == W_RM_OVERFLOW;
+  assign droop_clear = core_array(write_word, W_DROOP_STATUS);
+  assign idle_fault_clear = core_array(write_word, W_IDLE_FAULT);
 
   // Update sticky bits, a hardware set wins over a clear
   always_ff @(posedge clk) begin
@@ -221,6 +249,8 @@ module msk_regs_status
       rail_floored_q <= '0;
       trip_q <= '0;
       therm_floored_q <= '0;
+      rm_overflow_q <= '0;
+      droop_q <= '0;
       irq_enable_q <= IRQ_W'(RESET_IRQ_ENABLE);
       irq_q <= 1'b0;
       window_count_q <= '0;
@@ -235,6 +265,9 @@ module msk_regs_status
       trip_q <= (trip_q & ~(trip_clear ? core_ones[NUM_CORES-1:0] : '0)) | status.trip_set;
       therm_floored_q <= (therm_floored_q & ~(therm_clear ? core_ones[NUM_CORES-1:0] : '0)) |
           budget.thermal_floored;
+      rm_overflow_q <= (rm_overflow_q & ~(rm_overflow_clear ? ones[NUM_RAILS-1:0] : '0)) |
+          status.rm_overflow_set;
+      droop_q <= (droop_q & ~(droop_clear ? core_ones[NUM_CORES-1:0] : '0)) | status.droop_set;
       if (write_valid && (write_word == W_IRQ_ENABLE)) begin
         irq_enable_q <= (irq_enable_q & ~write_mask[IRQ_W-1:0]) |
             (write_data[IRQ_W-1:0] & write_mask[IRQ_W-1:0]);
@@ -245,9 +278,10 @@ module msk_regs_status
     end
   end
 
-  // Pulse the sequencer fault clears
+  // Pulse the fault clears of the sequencer and the idle-state unit
   assign cfg.vreg_fault_clr = vreg_clear ? (ones[NUM_RAILS-1:0] | ones[STRAY_LSB+:NUM_RAILS]) : '0;
   assign cfg.clk_fault_clr = (clk_timeout_clear || clk_stray_clear) ? core_ones[NUM_CORES-1:0] : '0;
+  assign cfg.idle_fault_clr = idle_fault_clear ? core_ones[NUM_CORES-1:0] : '0;
 
   assign irq = irq_q && rst_n;
 
