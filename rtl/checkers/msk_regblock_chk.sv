@@ -2,9 +2,11 @@
 
 module msk_regblock_chk
   import msk_pkg::*;
+  import msk_regmap_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 64,
-    parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_RAILS = 8,
+    parameter int unsigned IRQ_W = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,8 +19,8 @@ module msk_regblock_chk
     input logic pready,
     input logic pslverr,
     input logic irq,
-    input logic [9:0] irq_status,
-    input logic [9:0] irq_enable,
+    input logic [IRQ_W-1:0] irq_status,
+    input logic [IRQ_W-1:0] irq_enable,
     input logic loop_en,
     input logic loop_started,
     input logic op_table_ok,
@@ -31,8 +33,16 @@ module msk_regblock_chk
     input logic [NUM_CORES-1:0] trip_set,
     input logic [NUM_RAILS-1:0] rail_floored,
     input logic [NUM_RAILS-1:0] rail_floored_set,
-    input logic write_valid
+    input logic write_valid,
+    input logic [APB_ADDR_W-3:0] write_word,
+    input logic [1:0] write_data_low,
+    input logic [1:0] write_mask_low,
+    input logic rm_apply,
+    input logic tel_snapshot
 );
+
+  localparam logic [APB_ADDR_W-3:0] W_RM_CTRL = (APB_ADDR_W - 2)'(ADDR_RM_CTRL >> 2);
+  localparam logic [APB_ADDR_W-3:0] W_TEL_CTRL = (APB_ADDR_W - 2)'(ADDR_TEL_CTRL >> 2);
 
   // Track the cycle after reset and the access cycles of a transfer
   logic armed_q;
@@ -79,7 +89,7 @@ module msk_regblock_chk
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
   a_bounded_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= 4'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= 4'(TEL_WAIT_STATES_MAX));
   a_write_on_completion :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> pready && pwrite && !pslverr);
 
@@ -155,6 +165,24 @@ module msk_regblock_chk
       write_valid
   ));
 
+  // Apply and snapshot pulse once, on a completed write of their own bit
+  a_apply_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rm_apply |-> write_valid && (write_word == W_RM_CTRL) && write_mask_low[1] && write_data_low[1]);
+  a_apply_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && (write_word == W_RM_CTRL) && write_mask_low[1] && write_data_low[1] |-> rm_apply);
+  a_apply_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rm_apply |=> !rm_apply);
+  a_snapshot_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tel_snapshot |-> write_valid && (write_word == W_TEL_CTRL) && write_mask_low[0] && write_data_low[0]);
+  a_snapshot_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid && (write_word == W_TEL_CTRL) && write_mask_low[0] && write_data_low[0] |-> tel_snapshot);
+  a_snapshot_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) tel_snapshot |=> !tel_snapshot);
+
   // Interrupt follows enabled status one cycle later
   a_irq_registered :
   assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
@@ -196,5 +224,10 @@ bind msk_regblock msk_regblock_chk #(
     .trip_set(status.trip_set),
     .rail_floored(u_status.rail_floored_q),
     .rail_floored_set(budget.rail_floored),
-    .write_valid(write_valid)
+    .write_valid(write_valid),
+    .write_word(write_word),
+    .write_data_low(write_data[1:0]),
+    .write_mask_low(write_mask[1:0]),
+    .rm_apply(cfg.rm_apply),
+    .tel_snapshot(cfg.tel_snapshot)
 );

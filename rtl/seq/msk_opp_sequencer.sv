@@ -202,5 +202,6 @@ module msk_opp_sequencer
   assign status.vreg_stray = vreg_stray_fault;
   assign status.clk_timeout = clk_timeout_fault;
   assign status.clk_stray = clk_stray_fault;
+  assign ramp.full = '0;
 
 endmodule

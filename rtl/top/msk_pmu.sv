@@ -66,7 +66,6 @@ module msk_pmu
     output logic crit_shutdown
 );
 
-  logic [NUM_CORES-1:0] droop_hold;
   logic unit_pready;
   logic [NUM_RAILS-1:0] unit_vreg_req;
   logic [NUM_CORES-1:0] unit_clkgen_req;
@@ -105,6 +104,19 @@ module msk_pmu
   ) opstate ();
 
   msk_ramp_if #(.NUM_CORES(NUM_CORES)) seq_ramp ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) idle_ramp ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) droop_ramp ();
+
+  msk_rampstat_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) rampstat ();
+
+  msk_railstate_if #(.NUM_RAILS(NUM_RAILS)) railstate ();
+
+  msk_droop_if #(.NUM_CORES(NUM_CORES)) droop_if ();
+
+  msk_telread_if telread ();
 
   msk_temp_if #(.NUM_CORES(NUM_CORES)) temperature ();
 
@@ -135,7 +147,14 @@ module msk_pmu
       .temp(temperature),
       .budget(budget),
       .target(target),
-      .opstate(opstate)
+      .opstate(opstate),
+      .rail(railstate),
+      .droop(droop_if),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .idle(idle),
+      .ramp(rampstat),
+      .tel(telread)
   );
 
   // Power estimator
@@ -216,7 +235,7 @@ module msk_pmu
       .thermal_cap(thermal_cap),
       .droop_cap(droop_cap),
       .idle_cap(idle_cap),
-      .droop_hold(droop_hold),
+      .droop_hold(droop_if.hold),
       .ramp(seq_ramp),
       .opstate(opstate),
       .status(status),
@@ -235,22 +254,40 @@ module msk_pmu
   assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
 
-  // Hold the droop response at rest until it is built
-  assign droop_hold = '0;
+  // Hold the droop response at rest until it is integrated
   assign droop_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
-  assign clk_stretch = '0;
-  assign issue_throttle = '0;
+  assign droop_if.stretch = '0;
+  assign droop_if.throttle = '0;
+  assign droop_if.hold = '0;
+  assign droop_if.active = '0;
+  assign droop_if.escalations = '0;
+  assign clk_stretch = droop_if.stretch;
+  assign issue_throttle = droop_if.throttle;
+  assign droop_ramp.req = '0;
+  assign droop_ramp.from_level = '0;
+  assign droop_ramp.to_level = '0;
+  assign droop_ramp.full = '0;
 
-  // Grant every ramp request until the ramp limiter is built
+  // Grant every ramp request a cycle later until the ramp limiter is integrated
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seq_ramp.grant <= '0;
+      seq_ramp.grant   <= '0;
+      idle_ramp.grant  <= '0;
+      droop_ramp.grant <= '0;
     end else begin
-      seq_ramp.grant <= seq_ramp.req & ~seq_ramp.grant;
+      seq_ramp.grant   <= seq_ramp.req & ~seq_ramp.grant;
+      idle_ramp.grant  <= idle_ramp.req & ~idle_ramp.grant;
+      droop_ramp.grant <= droop_ramp.req & ~droop_ramp.grant;
     end
   end
 
-  // Report every core active until the idle-state unit is built
+  assign rampstat.hold = '0;
+  assign rampstat.waiting = '0;
+  assign rampstat.longest_wait = '0;
+  assign rampstat.active = '0;
+  assign rampstat.tokens = '0;
+
+  // Report every core active until the idle-state unit is integrated
   always_comb begin
     for (int core = 0; core < NUM_CORES; core++) begin
       idle.state[core] = IDLE_ACTIVE;
@@ -260,6 +297,11 @@ module msk_pmu
   assign idle.powered = '1;
   assign idle.waking = '0;
   assign idle_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
+  assign idle_ramp.req = '0;
+  assign idle_ramp.from_level = '0;
+  assign idle_ramp.to_level = '0;
+  assign idle_ramp.full = '0;
+  assign status.idle_fault = '0;
 
   // Keep cores running and the idle handshakes at rest
   assign core_clk_en = '1;
@@ -267,5 +309,25 @@ module msk_pmu
   assign ret_save = '0;
   assign ret_restore = '0;
   assign pwr_sw_on = '1;
+
+  // Hold the rail model outputs at 0 until it is integrated
+  assign railstate.valid = '0;
+  assign railstate.voltage = '0;
+  assign railstate.droop = '0;
+  assign railstate.margin = '0;
+  assign railstate.apply_pending = 1'b0;
+  assign status.rm_overflow_set = '0;
+  assign status.droop_set = '0;
+
+  // Answer telemetry reads with 0 a cycle later until the telemetry unit is integrated
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      telread.valid <= 1'b0;
+    end else begin
+      telread.valid <= telread.start;
+    end
+  end
+
+  assign telread.rdata = '0;
 
 endmodule
