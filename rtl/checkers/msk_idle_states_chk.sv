@@ -1,0 +1,210 @@
+// Idle-state unit checker
+
+module msk_idle_states_chk
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_CORES-1:0] ret_save,
+    input logic [NUM_CORES-1:0] ret_save_ack,
+    input logic [NUM_CORES-1:0] ret_restore,
+    input logic [NUM_CORES-1:0] ret_restore_ack,
+    input logic [NUM_CORES-1:0] pwr_sw_on,
+    input logic [NUM_CORES-1:0] pwr_good,
+    input logic [NUM_CORES-1:0] core_clk_en,
+    input logic [NUM_CORES-1:0] core_iso,
+    input logic [NUM_CORES-1:0] ramp_req,
+    input logic [NUM_CORES-1:0] ramp_grant,
+    input level_t [NUM_CORES-1:0] ramp_level,
+    input level_t [NUM_CORES-1:0] ceiling,
+    input logic [NUM_CORES-1:0] fault,
+    input timer_t timeout_limit
+);
+
+  timer_t [NUM_CORES-1:0] save_cycles;
+  timer_t [NUM_CORES-1:0] restore_cycles;
+  logic   [NUM_CORES-1:0] saved;
+  logic   [NUM_CORES-1:0] needs_restore;
+  logic   [NUM_CORES-1:0] switch_prev;
+
+  // Count the cycles each retention request has been high
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!rst_n || !ret_save[c]) save_cycles[c] <= '0;
+      else save_cycles[c] <= save_cycles[c] + TIMER_W'(1);
+      if (!rst_n || !ret_restore[c]) restore_cycles[c] <= '0;
+      else restore_cycles[c] <= restore_cycles[c] + TIMER_W'(1);
+    end
+  end
+
+  // Track a completed save and a domain that lost power
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      switch_prev[c] <= pwr_sw_on[c];
+      if (!rst_n) begin
+        saved[c] <= 1'b0;
+        needs_restore[c] <= !pwr_good[c];
+      end else begin
+        if (ret_save[c] && ret_save_ack[c]) saved[c] <= 1'b1;
+        else if (!core_iso[c] || (pwr_sw_on[c] && !switch_prev[c])) saved[c] <= 1'b0;
+        if (!pwr_sw_on[c]) needs_restore[c] <= 1'b1;
+        else if (ret_restore[c] && ret_restore_ack[c]) needs_restore[c] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    // Retention handshakes
+    save_held_until_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ret_save[c] && !ret_save_ack[c] |=> ret_save[c] || $rose(
+        fault[c]
+    ))
+    else $error("core %0d: ret_save dropped without acknowledge or timeout", c);
+
+    // A request still high was below the limit in the cycle before
+    save_within_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n) ret_save[c] && $past(
+        ret_save[c]
+    ) |-> $past(
+        save_cycles[c] < timeout_limit
+    ))
+    else $error("core %0d: ret_save held past the timeout", c);
+
+    save_after_ack_low :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ret_save[c]
+    ) |-> !$past(
+        ret_save_ack[c]
+    ))
+    else $error("core %0d: ret_save raised before its acknowledge fell", c);
+
+    restore_held_until_ack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ret_restore[c] && !ret_restore_ack[c] |=> ret_restore[c] || $rose(
+        fault[c]
+    ))
+    else $error("core %0d: ret_restore dropped without acknowledge or timeout", c);
+
+    restore_within_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n) ret_restore[c] && $past(
+        ret_restore[c]
+    ) |-> $past(
+        restore_cycles[c] < timeout_limit
+    ))
+    else $error("core %0d: ret_restore held past the timeout", c);
+
+    restore_after_ack_low :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ret_restore[c]
+    ) |-> !$past(
+        ret_restore_ack[c]
+    ))
+    else $error("core %0d: ret_restore raised before its acknowledge fell", c);
+
+    // Entry order
+    clock_off_while_isolated :
+    assert property (@(posedge clk) disable iff (!rst_n) core_iso[c] |-> !core_clk_en[c])
+    else $error("core %0d: clock enabled while isolated", c);
+
+    clock_off_before_isolation :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        core_iso[c]
+    ) |-> !$past(
+        core_clk_en[c]
+    ))
+    else $error("core %0d: isolation on in the cycle the clock stopped", c);
+
+    isolation_before_save :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ret_save[c]
+    ) |-> $past(
+        core_iso[c]
+    ) && core_iso[c])
+    else $error("core %0d: ret_save raised without isolation", c);
+
+    save_before_switch_off :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(pwr_sw_on[c]) |-> saved[c])
+    else $error("core %0d: power switch opened without a completed save", c);
+
+    // Wake order
+    grant_before_switch_on :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        pwr_sw_on[c]
+    ) |-> $past(
+        ramp_req[c] && ramp_grant[c]
+    ))
+    else $error("core %0d: power switch closed without a wake grant", c);
+
+    power_good_before_restore :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        ret_restore[c]
+    ) |-> $past(
+        pwr_sw_on[c] && pwr_good[c]
+    ))
+    else $error("core %0d: ret_restore raised before power good", c);
+
+    restore_before_isolation_off :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(core_iso[c]) |-> !needs_restore[c])
+    else $error("core %0d: isolation dropped before the restore", c);
+
+    isolation_off_before_clock :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        core_clk_en[c]
+    ) |-> !$past(
+        core_iso[c]
+    ))
+    else $error("core %0d: clock enabled in the cycle isolation dropped", c);
+
+    clock_within_charged_level :
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        core_clk_en[c]
+    ) |-> $past(
+        ceiling[c] <= ramp_level[c]
+    ))
+    else $error("core %0d: clock enabled above the charged level", c);
+
+    // Ramp request rules
+    ramp_held_until_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ramp_req[c] && !ramp_grant[c] |=> ramp_req[c] && $stable(
+        ramp_level[c]
+    ))
+    else $error("core %0d: ramp request dropped or changed before its grant", c);
+
+    ramp_drops_after_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) ramp_req[c] && ramp_grant[c] |=> !ramp_req[c])
+    else $error("core %0d: ramp request held after its grant", c);
+
+    // Outputs during reset
+    reset_follows_power_good :
+    assert property (@(posedge clk)
+      !rst_n |-> pwr_sw_on[c] == pwr_good[c] && core_clk_en[c] == pwr_good[c] &&
+        core_iso[c] == !pwr_good[c] && !ret_save[c] && !ret_restore[c] && !ramp_req[c])
+    else $error("core %0d: outputs do not follow power good during reset", c);
+  end
+
+endmodule
+
+bind msk_idle_states msk_idle_states_chk #(
+    .NUM_CORES(NUM_CORES)
+) u_idle_states_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ret_save(ret_save),
+    .ret_save_ack(ret_save_ack),
+    .ret_restore(ret_restore),
+    .ret_restore_ack(ret_restore_ack),
+    .pwr_sw_on(pwr_sw_on),
+    .pwr_good(pwr_good),
+    .core_clk_en(core_clk_en),
+    .core_iso(core_iso),
+    .ramp_req(ramp.req),
+    .ramp_grant(ramp.grant),
+    .ramp_level(ramp.to_level),
+    .ceiling(opstate.ceiling),
+    .fault(status.idle_fault),
+    .timeout_limit(timeout_limit_q)
+);
