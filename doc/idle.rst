@@ -225,6 +225,11 @@ therefore keeps the wake level for the rest of that window, the whole next
 window and the estimate latency. A core that is active when reset ends starts
 with the hold clear.
 
+Because the cap is 0 while a core is power-gated and the wake level while it
+is clock-gated, the sequencer lowers the clock of a gated core. Its
+clock-generator handshakes therefore go on while the core is gated, and the
+clock generator must answer them whatever the state of the core's power.
+
 Interface outputs
 -----------------
 
@@ -278,7 +283,8 @@ starts the wake once the fault is cleared. A fault set and cleared in the
 same cycle stays set.
 
 ``cfg.idle_timeout`` is read through a register, so a change applies to every
-wait, including waits in progress, from the second cycle after the change.
+wait, including waits in progress, one cycle after ``cfg.idle_timeout`` first
+shows it.
 The 256-cycle count of ``CLOCK_GATED`` is fixed and does not use it. The wait
 for the ramp grant has no timeout, because the ramp limiter grants every
 request within its stated bound. ``CLOCK_WAIT`` has no timeout either.
