@@ -15,6 +15,9 @@ module msk_regblock_tb
   localparam int unsigned FLAG_WRITABLE = 1;
   localparam int unsigned FLAG_SLOW = 2;
   localparam int unsigned FLAG_TABLE = 4;
+  localparam int unsigned FLAG_TEL = 32;
+  localparam logic [15:0] UNIT_CORE_BASE = 16'h4800;
+  localparam logic [15:0] UNIT_RAIL_BASE = 16'h5100;
 
   typedef struct {
     logic [15:0] addr;
@@ -63,6 +66,16 @@ module msk_regblock_tb
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS)
   ) opstate ();
+  msk_railstate_if #(.NUM_RAILS(NUM_RAILS)) railstate ();
+  msk_droop_if #(.NUM_CORES(NUM_CORES)) droop ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) droop_cap ();
+  msk_cap_if #(.NUM_CORES(NUM_CORES)) idle_cap ();
+  msk_idle_if #(.NUM_CORES(NUM_CORES)) idle ();
+  msk_rampstat_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) ramp ();
+  msk_telread_if tel ();
 
   msk_regblock #(
       .NUM_CORES (NUM_CORES),
@@ -88,7 +101,14 @@ module msk_regblock_tb
       .temp(temp),
       .budget(budget),
       .target(target),
-      .opstate(opstate)
+      .opstate(opstate),
+      .rail(railstate),
+      .droop(droop),
+      .droop_cap(droop_cap),
+      .idle_cap(idle_cap),
+      .idle(idle),
+      .ramp(ramp),
+      .tel(tel)
   );
 
   // Clock and watchdog
@@ -108,16 +128,63 @@ module msk_regblock_tb
     end
   end
 
-  // Count fault-clear pulses
+  // Count fault-clear, apply and snapshot pulses
   int unsigned vreg_clear_count[NUM_RAILS];
   int unsigned clk_clear_count [NUM_CORES];
+  int unsigned idle_clear_count[NUM_CORES];
+  int unsigned apply_count;
+  int unsigned snapshot_count;
 
   always @(posedge clk) begin
-    for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
-      if (cfg.vreg_fault_clr[rail]) vreg_clear_count[rail]++;
+    for (int unsigned index = 0; index < NUM_RAILS; index++) begin
+      if (cfg.vreg_fault_clr[index]) vreg_clear_count[index]++;
     end
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       if (cfg.clk_fault_clr[core]) clk_clear_count[core]++;
+      if (cfg.idle_fault_clr[core]) idle_clear_count[core]++;
+    end
+    if (cfg.rm_apply) apply_count++;
+    if (cfg.tel_snapshot) snapshot_count++;
+  end
+
+  // Telemetry unit stand-in: answers tel_latency cycles after start with a
+  // value of the word and the number of snapshots taken, 0 before the first
+  int unsigned tel_latency;
+  int unsigned tel_snapshots;
+  int unsigned tel_starts;
+  int unsigned tel_countdown;
+  logic [13:0] tel_word_q;
+
+  function automatic logic [31:0] tel_value(input logic [13:0] word, input int unsigned snapshots);
+    if (snapshots == 0) return 32'h0;
+    return (32'(word) * 32'h9E37_79B1) ^ (32'(snapshots) * 32'h85EB_CA6B);
+  endfunction
+
+  always @(posedge clk) begin
+    tel.valid <= 1'b0;
+    tel.rdata <= 32'hDEAD_BEEF;
+    if (!rst_n) begin
+      tel_snapshots = 0;
+      tel_countdown = 0;
+    end else begin
+      if (tel_countdown > 0) begin
+        tel_countdown--;
+        if (tel_countdown == 0) begin
+          tel.valid <= 1'b1;
+          tel.rdata <= tel_value(tel_word_q, tel_snapshots);
+        end
+      end
+      if (tel.start) begin
+        tel_starts++;
+        if (tel_countdown != 0) fail("telemetry start while a read is under way");
+        tel_word_q = tel.word;
+        tel_countdown = tel_latency - 1;
+        if (tel_latency == 1) begin
+          tel.valid <= 1'b1;
+          tel.rdata <= tel_value(tel.word, tel_snapshots);
+        end
+      end
+      if (cfg.tel_snapshot) tel_snapshots++;
     end
   end
 
@@ -179,6 +246,8 @@ module msk_regblock_tb
   bit model_started;
   int unsigned model_windows;
   int unsigned model_periods;
+  int unsigned model_applies;
+  int unsigned model_snapshots;
 
   function automatic bit mapped(input logic [15:0] addr);
     return entry_index.exists(int'(addr));
@@ -197,11 +266,13 @@ module msk_regblock_tb
       model_bank[0][int'(entries[index].addr)] = entries[index].reset;
       model_bank[1][int'(entries[index].addr)] = entries[index].reset;
     end
-    model_active  = 0;
+    model_active = 0;
     model_pending = 0;
     model_started = 0;
     model_windows = 0;
     model_periods = 0;
+    model_applies = 0;
+    model_snapshots = 0;
   endfunction
 
   function automatic bit model_table_ok();
@@ -272,15 +343,45 @@ module msk_regblock_tb
     endcase
   endfunction
 
+  function automatic logic [31:0] unit_core_word(input int core, input int field);
+    if (field == 0) begin
+      return 32'(droop_cap.cap[core]) | (32'(droop.stretch[core]) << 4) |
+          (32'(droop.throttle[core]) << 5) | (32'(droop.hold[core]) << 6) |
+          (32'(droop.active[core]) << 7) | (32'(droop.escalations[core]) << 8);
+    end
+    return 32'(idle.state[core]) | (32'(idle.powered[core]) << 4) |
+        (32'(idle.waking[core]) << 5) | (32'(status.idle_fault[core]) << 8) |
+        (32'(ramp.hold[core]) << 12) | (32'(idle_cap.cap[core]) << 16);
+  endfunction
+
+  function automatic logic [31:0] unit_rail_word(input int index, input int field);
+    case (field)
+      0: return 32'(railstate.voltage[index]);
+      1: return {{15{railstate.droop[index][16]}}, railstate.droop[index]};
+      2: return {{15{railstate.margin[index][16]}}, railstate.margin[index]};
+      3:
+      return 32'(ramp.waiting[index]) | (32'(ramp.active[index]) << 8) |
+          (32'(ramp.longest_wait[index]) << 16);
+      default: return 32'(ramp.tokens[index]);
+    endcase
+  endfunction
+
   // Expected read value while every status input is idle
   function automatic logic [31:0] model_read(input logic [15:0] addr);
     entry_t entry;
     entry = entry_of(addr);
-    if (addr >= 16'h4000 && addr < 16'h5000) begin
+    if ((entry.flags & FLAG_TEL) != 0) return tel_value(addr[15:2], model_snapshots);
+    if (addr >= 16'h4000 && addr < UNIT_CORE_BASE) begin
       return core_word(int'(addr[13:5]), int'(addr[4:2]));
     end
-    if (addr >= 16'h5000 && addr < 16'h6000) begin
+    if (addr >= UNIT_CORE_BASE && addr < 16'h5000) begin
+      return unit_core_word(int'((addr - UNIT_CORE_BASE) >> 5), int'(addr[4:2]));
+    end
+    if (addr >= 16'h5000 && addr < UNIT_RAIL_BASE) begin
       return rail_word(int'(addr[11:5]), int'(addr[4:2]));
+    end
+    if (addr >= UNIT_RAIL_BASE && addr < 16'h6000) begin
+      return unit_rail_word(int'((addr - UNIT_RAIL_BASE) >> 5), int'(addr[4:2]));
     end
     if ((entry.flags & FLAG_TABLE) != 0) return model_bank[!model_active][int'(addr)];
     case (addr)
@@ -291,6 +392,8 @@ module msk_regblock_tb
       ADDR_PERIOD_COUNT: return model_periods;
       ADDR_PKG_POWER: return 32'(est.pkg_power);
       ADDR_PKG_GRANT: return 32'(budget.pkg_grant);
+      ADDR_RM_CTRL:
+      return (model_value[int'(addr)] & entry.rw) | (32'(railstate.apply_pending) << 8);
       default: return model_value[int'(addr)] & ~entry.w1c & ~entry.wo;
     endcase
   endfunction
@@ -314,6 +417,8 @@ module msk_regblock_tb
       model_value[int'(addr)] = (model_value[int'(addr)] & ~mask) | (data & mask);
     end
     if (addr == ADDR_CTRL && model_value[int'(ADDR_CTRL)][0]) model_started = 1;
+    if (addr == ADDR_RM_CTRL && strb[0] && data[1]) model_applies++;
+    if (addr == ADDR_TEL_CTRL && strb[0] && data[0]) model_snapshots++;
     if (swap_now) begin
       model_active  = !model_active;
       model_pending = 0;
@@ -334,6 +439,8 @@ module msk_regblock_tb
   bit hook_close;
   int hook_trip;
   int hook_rail;
+  int hook_overflow;
+  int hook_droop;
 
   task automatic idle_cycle();
     bit close;
@@ -376,6 +483,8 @@ module msk_regblock_tb
     est.window_close = close;
     if (hook_trip >= 0) status.trip_set[hook_trip] = 1'b1;
     if (hook_rail >= 0) budget.rail_floored[hook_rail] = 1'b1;
+    if (hook_overflow >= 0) status.rm_overflow_set[hook_overflow] = 1'b1;
+    if (hook_droop >= 0) status.droop_set[hook_droop] = 1'b1;
     if (write && !error) begin
       model_write(addr, data, strb, close);
     end else begin
@@ -386,6 +495,8 @@ module msk_regblock_tb
     est.window_close = 1'b0;
     if (hook_trip >= 0) status.trip_set[hook_trip] = 1'b0;
     if (hook_rail >= 0) budget.rail_floored[hook_rail] = 1'b0;
+    if (hook_overflow >= 0) status.rm_overflow_set[hook_overflow] = 1'b0;
+    if (hook_droop >= 0) status.droop_set[hook_droop] = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
   endtask
@@ -423,6 +534,9 @@ module msk_regblock_tb
     int expected_waits;
     expected_waits = 0;
     if (!expect_error && ((entry_of(addr).flags & FLAG_SLOW) != 0)) expected_waits = 2;
+    if (!expect_error && ((entry_of(addr).flags & FLAG_TEL) != 0)) begin
+      expected_waits = tel_latency + 1;
+    end
     apb(0, addr, 32'h0, 4'h0, 3'b000, rdata, error, waits);
     if (error != expect_error) begin
       fail($sformatf("read 0x%04x: PSLVERR %0d, expected %0d", addr, error, expect_error));
@@ -496,6 +610,29 @@ module msk_regblock_tb
     opstate.vforce = '0;
     opstate.rail_fault = '0;
     opstate.init_done = 1'b0;
+    status.rm_overflow_set = '0;
+    status.droop_set = '0;
+    status.idle_fault = '0;
+    railstate.valid = '0;
+    railstate.voltage = '0;
+    railstate.droop = '0;
+    railstate.margin = '0;
+    railstate.apply_pending = 1'b0;
+    droop.stretch = '0;
+    droop.throttle = '0;
+    droop.hold = '0;
+    droop.active = '0;
+    droop.escalations = '0;
+    droop_cap.cap = '0;
+    idle_cap.cap = '0;
+    for (int core = 0; core < NUM_CORES; core++) idle.state[core] = IDLE_ACTIVE;
+    idle.powered = '0;
+    idle.waking = '0;
+    ramp.hold = '0;
+    ramp.waiting = '0;
+    ramp.longest_wait = '0;
+    ramp.active = '0;
+    ramp.tokens = '0;
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -509,7 +646,14 @@ module msk_regblock_tb
     end
     rst_n = 1'b1;
     model_reset();
+    apply_count = 0;
+    snapshot_count = 0;
   endtask
+
+  function automatic void check_pulse_counts(input string when);
+    check(apply_count, model_applies, $sformatf("cfg.rm_apply pulses %s", when));
+    check(snapshot_count, model_snapshots, $sformatf("cfg.tel_snapshot pulses %s", when));
+  endfunction
 
   // Reset values and wait states of every register
   task automatic test_reset_values();
@@ -786,6 +930,207 @@ module msk_regblock_tb
     write_reg(ADDR_IRQ_ENABLE, 32'h0);
   endtask
 
+  // Configuration of the new units, with the apply and snapshot pulses
+  task automatic test_unit_cfg_outputs();
+    logic [31:0] rdata;
+    int unsigned snapshots;
+    int rail;
+    rail = NUM_RAILS - 1;
+    $display("test: configuration outputs of the new units");
+    write_reg(16'(ADDR_RM_A11 + 16'h40 * rail + 4 * 9), 32'h8765_4321);
+    check(32'(cfg.rm_coef[rail][9]), 32'h8765_4321, "cfg.rm_coef D2 of the last rail");
+    write_reg(16'(ADDR_RM_A11 + 4 * 4), 32'hFFF0_0001);
+    check(32'(cfg.rm_coef[0][4]), 32'hFFF0_0001, "cfg.rm_coef B1 of rail 0");
+    write_reg(ADDR_RM_HORIZON, 32'h0000_00A5);
+    check(32'(cfg.rm_horizon), 32'hA5, "cfg.rm_horizon");
+    write_reg(ADDR_DROOP_STRETCH, 32'h0000_0A0C);
+    check(32'(cfg.stretch_threshold), 32'hC, "cfg.stretch_threshold");
+    check(32'(cfg.stretch_release), 32'hA, "cfg.stretch_release");
+    write_reg(ADDR_DROOP_THROTTLE, 32'h0000_090E);
+    check(32'(cfg.throttle_threshold), 32'hE, "cfg.throttle_threshold");
+    check(32'(cfg.throttle_release), 32'h9, "cfg.throttle_release");
+    write_reg(ADDR_DROOP_PERSIST, 32'h0000_1234);
+    check(32'(cfg.droop_persist), 32'h1234, "cfg.droop_persist");
+    write_reg(ADDR_DROOP_RELEASE, 32'h0000_4321);
+    check(32'(cfg.droop_release), 32'h4321, "cfg.droop_release");
+    write_reg(ADDR_RAMP_CONCURRENT, 32'h0000_0003);
+    check(32'(cfg.ramp_concurrent), 32'h3, "cfg.ramp_concurrent");
+    write_reg(ADDR_RAMP_BUCKET, 32'h0555_AAAA);
+    check(32'(cfg.ramp_bucket), 32'h0555_AAAA, "cfg.ramp_bucket");
+    write_reg(ADDR_RAMP_REFILL, 32'h0012_3456);
+    check(32'(cfg.ramp_refill), 32'h12_3456, "cfg.ramp_refill");
+    write_reg(ADDR_RAMP_TIME, 32'h0000_0077);
+    check(32'(cfg.ramp_time), 32'h77, "cfg.ramp_time");
+    write_reg(16'(ADDR_RAMP_STEP + 4 * 15), 32'h00AB_CDEF);
+    check(32'(cfg.ramp_step[15]), 32'hAB_CDEF, "cfg.ramp_step[15]");
+    write_reg(ADDR_IDLE_TIMEOUT, 32'h0000_0099);
+    check(32'(cfg.idle_timeout), 32'h99, "cfg.idle_timeout");
+    write_reg(ADDR_IDLE_WAKE, 32'h0000_0006);
+    check(32'(cfg.wake_level), 32'h6, "cfg.wake_level");
+    write_reg(ADDR_TEL_SCALE, 32'h0002_8000);
+    check(32'(cfg.tel_scale), 32'h0002_8000, "cfg.tel_scale");
+
+    $display("test: rail model enable, apply and apply pending");
+    write_reg(ADDR_RM_CTRL, 32'h0000_0001);
+    if (cfg.rm_enable !== 1'b1) fail("cfg.rm_enable not set");
+    check_pulse_counts("after the enable");
+    write_reg(ADDR_RM_CTRL, 32'h0000_0003);
+    check_pulse_counts("after an apply");
+    if (cfg.rm_enable !== 1'b1) fail("cfg.rm_enable lost by the apply");
+    write_reg(ADDR_RM_CTRL, 32'h0000_0002, 0, 4'b1110);
+    write_reg(ADDR_RM_CTRL, 32'h0000_0002, 1, 4'b0001, 3'b000);
+    check_pulse_counts("after a strobe-less and an unprivileged apply");
+    railstate.apply_pending = 1'b1;
+    read_check(ADDR_RM_CTRL, "RM_CTRL with an apply pending");
+    read_reg(ADDR_RM_CTRL, rdata);
+    check(rdata, 32'h0000_0101, "RM_CTRL.APPLY_PENDING and ENABLE");
+    write_reg(ADDR_RM_CTRL, 32'h0000_0100);
+    if (cfg.rm_enable !== 1'b0) fail("cfg.rm_enable not cleared");
+    railstate.apply_pending = 1'b0;
+    read_check(ADDR_RM_CTRL, "RM_CTRL after the copy");
+
+    $display("test: telemetry snapshot pulses");
+    snapshots = model_snapshots;
+    write_reg(ADDR_TEL_CTRL, 32'h0000_0001);
+    write_reg(ADDR_TEL_CTRL, 32'h0000_0000);
+    write_reg(ADDR_TEL_CTRL, 32'h0000_0001, 0, 4'b0010);
+    write_reg(ADDR_TEL_CTRL, 32'hFFFF_FFFF);
+    check_pulse_counts("after the snapshot writes");
+    check(model_snapshots - snapshots, 2, "snapshots expected by the model");
+    read_check(ADDR_TEL_CTRL, "TEL_CTRL reads 0");
+  endtask
+
+  // Sticky status, interrupts and fault clears of the new units
+  task automatic test_unit_status();
+    logic [31:0] rdata;
+    int core;
+    int index;
+    core  = NUM_CORES - 2;
+    index = NUM_RAILS - 1;
+    $display("test: rail model overflow and droop status");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0000_1C00);
+    status.rm_overflow_set[index] = 1'b1;
+    status.droop_set[core] = 1'b1;
+    @(negedge clk);
+    status.rm_overflow_set[index] = 1'b0;
+    status.droop_set[core] = 1'b0;
+    read_reg(ADDR_RM_OVERFLOW, rdata);
+    check(rdata, 32'h1 << index, "RM_OVERFLOW after set");
+    read_reg(16'(ADDR_DROOP_STATUS + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "DROOP_STATUS after set");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0000_0C00, "IRQ_STATUS.RM_OVERFLOW and DROOP");
+    if (irq !== 1'b1) fail("irq low with RM_OVERFLOW and DROOP enabled");
+
+    hook_overflow = index;
+    write_reg(ADDR_RM_OVERFLOW, 32'hFF);
+    hook_overflow = -1;
+    read_reg(ADDR_RM_OVERFLOW, rdata);
+    check(rdata, 32'h1 << index, "RM_OVERFLOW kept by the same-cycle set");
+    hook_droop = core;
+    write_reg(16'(ADDR_DROOP_STATUS + 4 * (core / 32)), 32'hFFFF_FFFF);
+    hook_droop = -1;
+    read_reg(16'(ADDR_DROOP_STATUS + 4 * (core / 32)), rdata);
+    check(rdata, 32'h1 << (core % 32), "DROOP_STATUS kept by the same-cycle set");
+    write_reg(ADDR_RM_OVERFLOW, 32'hFF, 0, 4'h0);
+    read_reg(ADDR_RM_OVERFLOW, rdata);
+    check(rdata, 32'h1 << index, "RM_OVERFLOW kept by a strobe-less clear");
+    write_reg(ADDR_RM_OVERFLOW, 32'hFF);
+    write_reg(16'(ADDR_DROOP_STATUS + 4 * (core / 32)), 32'h1 << (core % 32));
+    read_reg(ADDR_RM_OVERFLOW, rdata);
+    check(rdata, 32'h0, "RM_OVERFLOW cleared");
+    read_reg(16'(ADDR_DROOP_STATUS + 4 * (core / 32)), rdata);
+    check(rdata, 32'h0, "DROOP_STATUS cleared");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after the clears");
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high after clearing RM_OVERFLOW and DROOP");
+
+    $display("test: idle faults and their clear pulses");
+    status.idle_fault[core] = 1'b1;
+    status.idle_fault[0] = 1'b1;
+    read_reg(16'(ADDR_IDLE_FAULT + 4 * (core / 32)), rdata);
+    check(rdata, (32'h1 << (core % 32)) | ((core / 32 == 0) ? 32'h1 : 32'h0), "IDLE_FAULT");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0000_1000, "IRQ_STATUS.IDLE_FAULT");
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq low with IDLE_FAULT enabled");
+    for (int position = 0; position < NUM_CORES; position++) idle_clear_count[position] = 0;
+    write_reg(16'(ADDR_IDLE_FAULT + 4 * (core / 32)), 32'h1 << (core % 32));
+    write_reg(16'(ADDR_IDLE_FAULT + 4 * (core / 32)), 32'h1 << (core % 32), 0, 4'h0);
+    for (int position = 0; position < NUM_CORES; position++) begin
+      check(idle_clear_count[position], (position == core) ? 1 : 0, $sformatf(
+            "idle_fault_clr pulses of core %0d", position));
+    end
+    read_reg(16'(ADDR_IDLE_FAULT + 4 * (core / 32)), rdata);
+    check(32'(rdata[core%32]), 32'h1, "IDLE_FAULT held by the unit until it clears");
+    status.idle_fault = '0;
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after the unit cleared");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+  endtask
+
+  // Policy registers stay reserved and other policies are refused
+  task automatic test_policies();
+    logic [31:0] rdata;
+    $display("test: policy registers and policies other than 0");
+    for (int unsigned addr = 16'h0B40; addr < 16'h0BC0; addr += 4) begin
+      if (mapped(16'(addr))) fail($sformatf("policy address 0x%04x is mapped", addr));
+      read_reg(16'(addr), rdata, 1);
+      write_reg(16'(addr), 32'h0000_0001, 1);
+    end
+    for (int policy = 1; policy < 8; policy++) begin
+      write_reg(ADDR_CTRL, 32'(policy) << 4, 1);
+      read_check(ADDR_CTRL, "CTRL after a refused policy");
+    end
+    if (cfg.policy !== POLICY_EQUAL) fail("cfg.policy left equal share");
+  endtask
+
+  // Telemetry counters through the read port
+  task automatic test_telemetry();
+    logic [31:0] rdata;
+    int unsigned starts;
+    logic [15:0] probes[$];
+    $display("test: telemetry reads before and after a snapshot");
+    reset_dut(2);
+    probes = '{
+        ADDR_TEL_PKG_ENERGY_LO,
+        ADDR_TEL_PKG_ENERGY_HI,
+        16'(ADDR_TEL_CORE_ENERGY_HI + 8 * (NUM_CORES - 1)),
+        16'(ADDR_TEL_RAIL_ENERGY_LO + 8 * (NUM_RAILS - 1)),
+        16'(ADDR_TEL_RES_PGATED_HI + 16'h20 * (NUM_CORES - 1)),
+        16'(ADDR_TEL_THR_RAMP_HI + 16'h40 * (NUM_CORES - 1)),
+        ADDR_TEL_THR_PKG_LO
+    };
+    foreach (probes[index]) begin
+      tel_latency = 1 + (index % 4);
+      read_reg(probes[index], rdata);
+      check(rdata, 32'h0, $sformatf("telemetry 0x%04x before the first snapshot", probes[index]));
+    end
+    write_reg(ADDR_TEL_CTRL, 32'h1);
+    for (int unsigned latency = 1; latency <= 4; latency++) begin
+      tel_latency = latency;
+      foreach (probes[index])
+      read_check(probes[index], $sformatf("telemetry, latency %0d", latency));
+    end
+    write_reg(ADDR_TEL_CTRL, 32'h1);
+    foreach (probes[index]) read_check(probes[index], "telemetry after a second snapshot");
+    tel_latency = 1;
+
+    $display("test: unmapped telemetry words end in PSLVERR without a read of the unit");
+    starts = tel_starts;
+    read_reg(16'h6008, rdata, 1);
+    read_reg(16'h6018, rdata, 1);
+    read_reg(16'(ADDR_TEL_CORE_ENERGY_LO + 8 * NUM_CORES), rdata, NUM_CORES < 64);
+    read_reg(16'(ADDR_TEL_RAIL_ENERGY_LO + 8 * NUM_RAILS), rdata, 1);
+    read_reg(16'(ADDR_TEL_RES_ACTIVE_LO + 16'h18), rdata, 1);
+    read_reg(16'(ADDR_TEL_THR_PKG_LO + 16'h30), rdata, 1);
+    read_reg(16'(ADDR_TEL_THR_PKG_LO + 16'h40 * NUM_CORES), rdata, 1);
+    write_reg(ADDR_TEL_PKG_ENERGY_LO, 32'h0, 1);
+    check(tel_starts - starts, (NUM_CORES < 64) ? 0 : 1, "telemetry starts of unmapped reads");
+    check_pulse_counts("after the telemetry test");
+  endtask
+
   // Observation spaces and counters
   task automatic test_observation();
     $display("test: observation reads and counters");
@@ -819,6 +1164,29 @@ module msk_regblock_tb
       opstate.rail_fault[rail] = rail[0];
       budget.rail_budget[rail] = 30'(32'h1000_0000 + rail * 32'h5555);
     end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      droop_cap.cap[core] = 4'(15 - core);
+      droop.stretch[core] = core[0];
+      droop.throttle[core] = core[1];
+      droop.hold[core] = core[2];
+      droop.active[core] = core[3];
+      droop.escalations[core] = 8'(core * 7 + 1);
+      idle.state[core] = idle_state_e'(core % 4);
+      idle.powered[core] = core[1];
+      idle.waking[core] = core[2];
+      status.idle_fault[core] = core[3];
+      ramp.hold[core] = core[4];
+      idle_cap.cap[core] = 4'(core + 9);
+    end
+    for (int index = 0; index < NUM_RAILS; index++) begin
+      railstate.voltage[index] = 16'(32'hA000 + index * 32'h1357);
+      railstate.droop[index] = index[0] ? 17'(-(index * 100 + 3)) : 17'(index * 211 + 5);
+      railstate.margin[index] = index[1] ? 17'(-(index * 77 + 1)) : 17'(32'hFFFF - index);
+      ramp.waiting[index] = 5'(index * 3 + 1);
+      ramp.active[index] = 4'(index + 2);
+      ramp.longest_wait[index] = 16'(32'hF000 + index * 32'h111);
+      ramp.tokens[index] = 27'(32'h7FF_FFFF - index * 32'h12345);
+    end
     est.pkg_power = 30'h2ABC_DEF1;
     budget.pkg_grant = 30'h1234_5678;
     opstate.init_done = 1'b1;
@@ -837,6 +1205,7 @@ module msk_regblock_tb
     end
     read_check(ADDR_WINDOW_COUNT, "window count");
     read_check(ADDR_PERIOD_COUNT, "period count");
+    status.idle_fault = '0;
   endtask
 
   // Reset in mid-transfer and an access in the first cycle after reset
@@ -920,6 +1289,7 @@ module msk_regblock_tb
       strb = 4'($urandom());
       prot = 3'($urandom());
       if ($urandom_range(0, 3) != 0) prot[0] = 1'b1;
+      tel_latency = $urandom_range(1, 4);
       expect_error = model_error(write, addr, data, strb, prot);
       expected = (!write && !expect_error) ? model_read(addr) : 32'h0;
       apb(write, addr, data, strb, prot, rdata, error, waits);
@@ -943,7 +1313,9 @@ module msk_regblock_tb
       end
     end
     random_close = 0;
+    tel_latency  = 1;
     foreach (entries[index]) read_check(entries[index].addr, "final sweep");
+    check_pulse_counts("after random traffic");
   endtask
 
   initial begin
@@ -958,6 +1330,12 @@ module msk_regblock_tb
     hook_close = 0;
     hook_trip = -1;
     hook_rail = -1;
+    hook_overflow = -1;
+    hook_droop = -1;
+    tel_latency = 1;
+    tel_starts = 0;
+    apply_count = 0;
+    snapshot_count = 0;
     random_close = 0;
     error_count = 0;
     clear_inputs();
@@ -969,10 +1347,15 @@ module msk_regblock_tb
     test_reset_values();
     test_unmapped();
     test_access_types();
+    check_pulse_counts("after the access types");
     test_cfg_outputs();
+    test_unit_cfg_outputs();
     test_lock();
     test_swap();
     test_status();
+    test_unit_status();
+    test_policies();
+    test_telemetry();
     test_observation();
     test_reset_traffic();
     test_random();
