@@ -162,9 +162,8 @@ Equal or crossed levels are allowed, with these results:
 
 * With ``SR = ST`` stretch has no hysteresis and follows ``code >= ST`` (or
   ``code >= TT``).
-* With ``TT <= ST`` a code at or above TT raises stretch as well, so stretch
-  starts at the lower of the two thresholds and throttle always comes with
-  stretch.
+* A code at or above TT raises stretch as well as throttle, so with
+  ``TT < ST`` stretch starts at TT.
 * A release level above its threshold (``SR > ST``) adds nothing to the hold
   term, so stretch follows ``code >= min(ST, TT)`` without hysteresis. For the
   quiet rule the lower of each threshold and its release level applies.
@@ -249,7 +248,7 @@ Event in cycle t                             First cycle of the effect
 ===========================================  =============================================
 ``droop_code[c]`` at or above a threshold    ``clk_stretch``, ``issue_throttle``,
                                              ``droop_set``, ``hold``, ``active`` at t+2
-``droop_code[c]`` below the stretch levels   ``clk_stretch`` low at t+2
+``droop_code[c]`` below ST, TT and SR        ``clk_stretch`` low at t+2
 ``clk_stretch[c]`` rises (t = s)             first escalation in s+P, cap lower at s+P+1
 escalation                                   cap and ``escalations`` at t+1
 release step due                             ``ramp.req`` at t+1
