@@ -72,9 +72,9 @@ build) do nothing. Everything a step uses is sampled in cycle ``t``:
 - the active coefficients of rail ``r``.
 
 ``I[k]`` and ``V[k]`` are also stored, and the next step of the rail uses them
-as ``I[k-1]`` and ``V[k-1]``. Software sees ``V`` as the modelled regulator
-output, which ramps during a slew, and ``I`` as the committed estimate, which
-is held between windows.
+as ``I[k-1]`` and ``V[k-1]``. ``V`` is the modelled regulator output, which
+ramps during a slew, and ``I`` is the committed estimate, which is held
+between windows.
 
 Update
 ------
@@ -269,7 +269,8 @@ Assertions
 
 The bound checker ``msk_rail_model_chk`` asserts that ``rail.valid[r]``
 pulses exactly once in every 8 cycles after the first, that the outputs of a
-rail hold between its valid pulses, that an overflow pulse comes only with a
-clamped step and its valid pulse, that a step's coefficients are the active
-set of its sample cycle and the active set changes only at a copy, and that
-``apply_pending`` clears at the copy.
+rail hold between its valid pulses, that an overflow pulse comes only with
+the rail's valid pulse and a state ``v`` or ``i`` at a limit of the signed
+32-bit range, that a step's coefficients are the active set of its sample
+cycle and the active set changes only at a copy, and that ``apply_pending``
+clears at the copy.
