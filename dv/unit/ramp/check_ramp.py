@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Ramp limiter trace against the reference model"""
+
+import argparse
+import os
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+
+from dv.unit.ramp.ramp_model import (  # noqa: E402
+    CORES_PER_RAIL, NUM_CLASSES, NUM_LEVELS, RampConfig, RampInputs,
+    RampModel, latency_bound, step_of)
+
+BUILDS = {"large": (64, 8), "small": (16, 2)}
+CASES = ("reset", "random", "burst")
+MAX_REPORTS = 12
+failures = []
+
+
+def fail(text):
+    failures.append(text)
+    if len(failures) <= MAX_REPORTS:
+        print(f"check_ramp: MISMATCH {text}")
+
+
+def split(text, count, width):
+    value = int(text, 16)
+    return [(value >> (k * width)) & ((1 << width) - 1) for k in range(count)]
+
+
+def read_trace(path, cores, rails):
+    """Per-cycle inputs, seen outputs and burst marks."""
+    rows = []
+    bursts = []
+    cfg = None
+    levels = None
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        words = line.split()
+        kind = words[0]
+        if kind == "c":
+            cfg = RampConfig(max=int(words[1], 16), size=int(words[2], 16),
+                             rate=int(words[3], 16), time=int(words[4], 16),
+                             steps=split(words[5], NUM_LEVELS, 24))
+        elif kind == "l":
+            levels = [split(word, cores, 4) for word in words[1:7]]
+        elif kind == "s":
+            cycle, rst_n = int(words[1]), int(words[2])
+            bits = [split(word, cores, 1) for word in words[3:12]]
+            seen = {
+                "grant": bits[6:9],
+                "hold": split(words[12], cores, 1),
+                "waiting": split(words[13], rails, 5),
+                "longest": split(words[14], rails, 16),
+                "active": split(words[15], rails, 4),
+                "tokens": split(words[16], rails, 27),
+            }
+            inputs = RampInputs(rst_n=rst_n, req=bits[0:3],
+                                from_level=levels[0::2],
+                                to_level=levels[1::2], full=bits[3:6],
+                                cfg=cfg)
+            if cycle != len(rows):
+                raise ValueError(f"{path}:{number}: cycle {cycle} out of "
+                                 "order")
+            rows.append((inputs, seen))
+        elif kind == "b":
+            bursts.append((int(words[1]), int(words[2])))
+        else:
+            raise ValueError(f"{path}:{number}: unknown line {line[:20]}")
+    return rows, bursts
+
+
+def rail_grants(grant, rail):
+    """Requester indices of a rail granted in one cycle."""
+    first = rail * CORES_PER_RAIL
+    return [k * CORES_PER_RAIL + c - first
+            for k in range(NUM_CLASSES)
+            for c in range(first, first + CORES_PER_RAIL) if grant[k][c]]
+
+
+def check_invariants(case, rows, rails):
+    """Rules that hold whatever the exact timing, on the logged outputs."""
+    last_grant = [None] * rails
+    counts = {"grants": 0, "full": 0, "cut": 0, "slot_wait": 0}
+    for t, (inputs, seen) in enumerate(rows):
+        for rail in range(rails):
+            if inputs.rst_n and seen["tokens"][rail] > inputs.cfg.size:
+                counts["cut"] += 1
+            if (inputs.rst_n and seen["waiting"][rail]
+                    and seen["active"][rail] >= max(inputs.cfg.max, 1)):
+                counts["slot_wait"] += 1
+            won = rail_grants(seen["grant"], rail)
+            if not won:
+                continue
+            counts["grants"] += len(won)
+            if len(won) > 1:
+                fail(f"{case}: cycle {t} rail {rail}: {len(won)} grants")
+            if last_grant[rail] is not None and t - last_grant[rail] < 3:
+                fail(f"{case}: cycle {t} rail {rail}: grants {t - last_grant[rail]} "
+                     "cycles apart")
+            last_grant[rail] = t
+            if t < 5 or not all(rows[t - b][0].rst_n for b in range(6)):
+                continue
+
+            # The decision three cycles back saw enough tokens or a full bucket
+            decision, _ = rows[t - 3]
+            tokens = rows[t - 3][1]["tokens"][rail]
+            request = rows[t - 5][0]
+            for index in won:
+                kind, core = index // 8, rail * 8 + index % 8
+                step = step_of(request.cfg, request.full[kind][core],
+                               request.from_level[kind][core],
+                               request.to_level[kind][core])
+                if step > tokens:
+                    counts["full"] += 1
+                if step > tokens and tokens < decision.cfg.size:
+                    fail(f"{case}: cycle {t} rail {rail}: step {step} granted "
+                         f"with {tokens} tokens of {decision.cfg.size}")
+            limit = max(decision.cfg.max, 1)
+            if seen["active"][rail] > limit:
+                fail(f"{case}: cycle {t} rail {rail}: {seen['active'][rail]} "
+                     f"slots in use, limit {limit}")
+    return counts
+
+
+def check_bursts(case, rows, bursts, cores):
+    """Every request of a burst granted within the chapter's bound."""
+    for start, limit in bursts:
+        cfg = rows[start][0].cfg
+        bound = latency_bound(cfg)
+        if bound != limit:
+            fail(f"{case}: burst at {start}: testbench bound {limit}, "
+                 f"model bound {bound}")
+        last = None
+        pending = {(k, c) for k in range(NUM_CLASSES) for c in range(cores)}
+        for t in range(start, min(len(rows), start + bound + 1)):
+            for k, c in list(pending):
+                if rows[t][1]["grant"][k][c]:
+                    pending.discard((k, c))
+                    last = t - start
+        if pending:
+            fail(f"{case}: burst at {start}: {len(pending)} requests not "
+                 f"granted within {bound} cycles")
+        print(f"check_ramp: {case}: burst at cycle {start} (MAX {cfg.max}, "
+              f"TIME {cfg.time}, SIZE {cfg.size:#x}, RATE {cfg.rate:#x}): "
+              f"last grant after {last} of {bound} cycles")
+
+
+def check_case(build_dir, case, cores, rails):
+    path = build_dir / "ramp" / case / "trace"
+    if not path.is_file():
+        fail(f"{case}: no trace, the simulation did not run")
+        return
+    rows, bursts = read_trace(path, cores, rails)
+    model = RampModel(cores, rails)
+    reset_seen = False
+    compared = 0
+    grants = 0
+    for t, (inputs, seen) in enumerate(rows):
+        want = model.cycle(inputs)
+        if want.grant != seen["grant"]:
+            for k in range(NUM_CLASSES):
+                for c in range(cores):
+                    if want.grant[k][c] != seen["grant"][k][c]:
+                        fail(f"{case}: cycle {t}: grant of class {k} core "
+                             f"{c} is {seen['grant'][k][c]}, expected "
+                             f"{want.grant[k][c]}")
+        grants += sum(map(sum, want.grant))
+        if inputs.rst_n and reset_seen:
+            compared += 1
+            for name in ("hold", "waiting", "longest", "active", "tokens"):
+                if getattr(want, name) != seen[name]:
+                    fail(f"{case}: cycle {t}: {name} {seen[name]}, "
+                         f"expected {getattr(want, name)}")
+        reset_seen = reset_seen or not inputs.rst_n
+    print(f"check_ramp: {case}: {len(rows)} cycles, {grants} grants and "
+          f"the status of {compared} cycles against the model")
+    counts = check_invariants(case, rows, rails)
+    print(f"check_ramp: {case}: {counts['grants']} grants checked for "
+          f"tokens, slots and spacing, {counts['full']} of them from a full "
+          f"bucket; {counts['slot_wait']} rail cycles waited for a slot, "
+          f"{counts['cut']} held tokens above a lowered size")
+    check_bursts(case, rows, bursts, cores)
+    if grants == 0:
+        fail(f"{case}: no grant")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", choices=sorted(BUILDS), required=True)
+    options = parser.parse_args()
+    build_dir = Path(os.environ.get("MSK_BUILD_DIR", "build/test"))
+    cores, rails = BUILDS[options.build]
+    for name in CASES:
+        case = f"{name}_{options.build}"
+        try:
+            check_case(build_dir, case, cores, rails)
+        except Exception as error:  # a crash in one case fails the test
+            fail(f"{case}: {error!r}")
+    print(f"check_ramp: {len(failures)} failures")
+    print("TEST PASSED" if not failures else "TEST FAILED")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,496 @@
+// Ramp limiter unit testbench
+
+module tb_ramp #(
+    parameter int unsigned NUM_CORES  = 64,
+    parameter int unsigned NUM_RAILS  = 8,
+    parameter int unsigned NUM_EVENTS = 16
+);
+  import msk_pkg::*;
+
+  localparam int unsigned NUM_CLASSES = 3;
+  localparam int unsigned CORES_PER_RAIL = NUM_CORES / NUM_RAILS;
+  localparam int unsigned REQUESTERS = NUM_CLASSES * CORES_PER_RAIL;
+  localparam int unsigned MAX_REPORTS = 12;
+  localparam int unsigned DRAIN_CYCLES = 4000;
+
+  typedef logic [NUM_CORES-1:0] core_bits_t;
+  typedef level_t [NUM_CORES-1:0] core_levels_t;
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  msk_cfg_if #(
+      .NUM_CORES (NUM_CORES),
+      .NUM_RAILS (NUM_RAILS),
+      .NUM_EVENTS(NUM_EVENTS)
+  ) cfg_if ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) seq_if ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) idle_if ();
+  msk_ramp_if #(.NUM_CORES(NUM_CORES)) droop_if ();
+  msk_rampstat_if #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) stat_if ();
+
+  msk_ramp_limiter #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg_if),
+      .seq_ramp(seq_if),
+      .idle_ramp(idle_if),
+      .droop_ramp(droop_if),
+      .stat(stat_if)
+  );
+
+  always begin
+    clk = 1'b0;
+    #5;
+    clk = 1'b1;
+    #5;
+  end
+
+  // Requesters of the three classes
+  core_bits_t req[NUM_CLASSES];
+  core_bits_t full[NUM_CLASSES];
+  core_levels_t from_level[NUM_CLASSES];
+  core_levels_t to_level[NUM_CLASSES];
+  core_bits_t grant[NUM_CLASSES];
+  int ready_at[NUM_CLASSES][NUM_CORES];
+  int raised_at[NUM_CLASSES][NUM_CORES];
+
+  assign seq_if.req = req[0];
+  assign seq_if.full = full[0];
+  assign seq_if.from_level = from_level[0];
+  assign seq_if.to_level = to_level[0];
+  assign idle_if.req = req[1];
+  assign idle_if.full = full[1];
+  assign idle_if.from_level = from_level[1];
+  assign idle_if.to_level = to_level[1];
+  assign droop_if.req = req[2];
+  assign droop_if.full = full[2];
+  assign droop_if.from_level = from_level[2];
+  assign droop_if.to_level = to_level[2];
+  assign grant[0] = seq_if.grant;
+  assign grant[1] = idle_if.grant;
+  assign grant[2] = droop_if.grant;
+
+  // Register fields
+  logic [RAMP_CONC_W-1:0] cfg_max;
+  rail_current_t cfg_size;
+  current_t cfg_rate;
+  timer_t cfg_time;
+  current_t [NUM_LEVELS-1:0] cfg_step;
+
+  assign cfg_if.ramp_concurrent = cfg_max;
+  assign cfg_if.ramp_bucket = cfg_size;
+  assign cfg_if.ramp_refill = cfg_rate;
+  assign cfg_if.ramp_time = cfg_time;
+  assign cfg_if.ramp_step = cfg_step;
+  assign cfg_if.wake_level = '0;
+
+  int errors = 0;
+  int cycle = 0;
+  int max_cycles;
+  int trace_fd;
+  int grants = 0;
+  int bursts = 0;
+  int reset_cycles = 0;
+  int request_permille = 0;
+  bit allow_requests = 1'b0;
+  bit burst_active = 1'b0;
+  int burst_limit = 0;
+  int burst_longest = 0;
+  string case_name;
+  string build_dir;
+  string case_dir;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("[%0d] ERROR %s", cycle, text);
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int waiting_requests();
+    int count = 0;
+    for (int k = 0; k < NUM_CLASSES; k++) count += $countones(req[k]);
+    return count;
+  endfunction
+
+  // Reset values of the registers
+  task automatic config_reset();
+    cfg_max  = 4'd8;
+    cfg_size = '1;
+    cfg_rate = '1;
+    cfg_time = '0;
+    cfg_step = '0;
+  endtask
+
+  // Random table of steps, some of them larger than the bucket
+  task automatic random_steps(int unsigned top);
+    for (int l = 0; l < NUM_LEVELS; l++) cfg_step[l] = current_t'(pick(0, top));
+  endtask
+
+  // Random register set in one of four styles
+  task automatic config_random();
+    case ($urandom % 4)
+      0: begin
+        config_reset();
+        random_steps(32'hFF_FFFF);
+      end
+      1: begin
+        config_reset();
+        cfg_max  = RAMP_CONC_W'(pick(0, 4));
+        cfg_time = timer_t'(pick(1, 60));
+        random_steps(32'h10_0000);
+      end
+      2: begin
+        cfg_max  = 4'd15;
+        cfg_time = '0;
+        cfg_size = rail_current_t'(pick(32'h1_0000, 32'h20_0000));
+        cfg_rate = current_t'(pick(32'h1000, 32'h4_0000));
+        random_steps(32'h30_0000);
+      end
+      default: begin
+        cfg_max  = RAMP_CONC_W'($urandom);
+        cfg_time = timer_t'(pick(0, 40));
+        cfg_size = rail_current_t'(pick(0, 32'h40_0000));
+        cfg_rate = current_t'(pick(1, 32'h2_0000));
+        random_steps(32'h20_0000);
+      end
+    endcase
+  endtask
+
+  // One register field changed in flight
+  task automatic config_nudge();
+    case ($urandom % 5)
+      0: cfg_max = RAMP_CONC_W'($urandom);
+      1: cfg_size = rail_current_t'(pick(0, 32'h40_0000));
+      2: cfg_rate = current_t'(pick(1, 32'h4_0000));
+      3: cfg_time = timer_t'(pick(0, 50));
+      default: cfg_step[$urandom%NUM_LEVELS] = current_t'(pick(0, 32'h20_0000));
+    endcase
+  endtask
+
+  // Raise one request with random levels
+  task automatic raise(int k, int c);
+    req[k][c] = 1'b1;
+    full[k][c] = ($urandom % 4) == 0;
+    from_level[k][c] = level_t'($urandom);
+    to_level[k][c] = level_t'($urandom);
+    raised_at[k][c] = cycle;
+  endtask
+
+  // Requester rules: hold until granted, drop after, rest one cycle
+  task automatic drive_requests();
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (req[k][c] && ready_at[k][c] == cycle) begin
+          req[k][c] = 1'b0;
+          full[k][c] = 1'(($urandom));
+          from_level[k][c] = level_t'($urandom);
+          to_level[k][c] = level_t'($urandom);
+          ready_at[k][c] = cycle + 1;
+        end else if (!req[k][c] && allow_requests && cycle >= ready_at[k][c] &&
+                     ($urandom % 1000) < request_permille) begin
+          raise(k, c);
+        end
+      end
+    end
+  endtask
+
+  // Check the handshake and record grants
+  task automatic watch_grants();
+    int rail_grants[NUM_RAILS];
+    for (int r = 0; r < NUM_RAILS; r++) rail_grants[r] = 0;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (grant[k][c] === 1'b1) begin
+          if (!rst_n) fail($sformatf("grant of class %0d core %0d during reset", k, c));
+          if (!req[k][c]) fail($sformatf("grant of class %0d core %0d without a request", k, c));
+          if (ready_at[k][c] == cycle) fail($sformatf("grant of class %0d core %0d twice", k, c));
+          ready_at[k][c] = cycle + 1;
+          rail_grants[c/CORES_PER_RAIL]++;
+          grants++;
+          if (burst_active) begin
+            if (cycle - raised_at[k][c] > burst_longest) burst_longest = cycle - raised_at[k][c];
+            if (cycle - raised_at[k][c] > burst_limit)
+              fail($sformatf(
+                   "burst grant of class %0d core %0d after %0d cycles, bound %0d",
+                   k,
+                   c,
+                   cycle - raised_at[k][c],
+                   burst_limit
+                   ));
+          end
+        end else if (grant[k][c] !== 1'b0) begin
+          fail($sformatf("grant of class %0d core %0d is %b", k, c, grant[k][c]));
+        end
+      end
+    end
+    for (int r = 0; r < NUM_RAILS; r++)
+      if (rail_grants[r] > 1)
+        fail($sformatf("rail %0d grants %0d requests at once", r, rail_grants[r]));
+  endtask
+
+  // Trace line of one cycle for the reference model
+  core_bits_t last_req[NUM_CLASSES];
+  core_levels_t last_from[NUM_CLASSES];
+  core_levels_t last_to[NUM_CLASSES];
+  bit levels_logged = 1'b0;
+  logic [RAMP_CONC_W-1:0] last_max;
+  rail_current_t last_size;
+  current_t last_rate;
+  timer_t last_time;
+  current_t [NUM_LEVELS-1:0] last_step;
+  bit config_logged = 1'b0;
+
+  task automatic log_cycle();
+    if (!config_logged || cfg_max != last_max || cfg_size != last_size || cfg_rate != last_rate ||
+        cfg_time != last_time || cfg_step != last_step) begin
+      $fdisplay(trace_fd, "c %h %h %h %h %h", cfg_max, cfg_size, cfg_rate, cfg_time, cfg_step);
+      last_max = cfg_max;
+      last_size = cfg_size;
+      last_rate = cfg_rate;
+      last_time = cfg_time;
+      last_step = cfg_step;
+      config_logged = 1'b1;
+    end
+    if (!levels_logged || from_level != last_from || to_level != last_to) begin
+      $fdisplay(trace_fd, "l %h %h %h %h %h %h", from_level[0], to_level[0], from_level[1],
+                to_level[1], from_level[2], to_level[2]);
+      last_from = from_level;
+      last_to = to_level;
+      levels_logged = 1'b1;
+    end
+    $fdisplay(trace_fd, "s %0d %0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h", cycle, rst_n,
+              req[0], req[1], req[2], full[0], full[1], full[2], grant[0], grant[1], grant[2],
+              stat_if.hold, stat_if.waiting, stat_if.longest_wait, stat_if.active, stat_if.tokens);
+  endtask
+
+  // Cycle loop: drive after the edge, observe mid-cycle
+  initial begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      req[k] = '0;
+      full[k] = '0;
+      from_level[k] = '0;
+      to_level[k] = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        ready_at[k][c]  = 0;
+        raised_at[k][c] = 0;
+      end
+    end
+    config_reset();
+    forever begin
+      @(posedge clk);
+      #1;
+      drive_requests();
+      @(negedge clk);
+      watch_grants();
+      log_cycle();
+      cycle++;
+      if (cycle > max_cycles) begin
+        fail("cycle watchdog expired");
+        $display("TEST FAILED: %0d errors", errors);
+        $finish;
+      end
+      if (cycle % 2000 == 0)
+        $display(
+            "[%0d] running, %0d grants, %0d waiting, %0d errors",
+            cycle,
+            grants,
+            waiting_requests(),
+            errors
+        );
+    end
+  end
+
+  // Changes land after the requesters have moved, well before the sampling edge
+  task automatic run(int count);
+    repeat (count) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic reset_for(int count);
+    run(1);
+    rst_n = 1'b0;
+    run(count);
+    rst_n = 1'b1;
+  endtask
+
+  // Stop requests and wait until every request is granted
+  task automatic drain();
+    int waited = 0;
+    allow_requests = 1'b0;
+    while (waiting_requests() != 0 && waited < DRAIN_CYCLES) begin
+      run(1);
+      waited++;
+    end
+    if (waiting_requests() != 0)
+      fail($sformatf("%0d requests still waiting after %0d cycles", waiting_requests(), waited));
+    else $display("[%0d] drained in %0d cycles", cycle, waited);
+  endtask
+
+  // Latency bound of the chapter for all requesters of a rail at once
+  function automatic int bound();
+    longint slots = cfg_max == 0 ? 64'd1 : longint'(cfg_max);
+    longint hold = longint'(cfg_time);
+    longint rate = longint'(cfg_rate);
+    longint largest = 0;
+    longint refill;
+    longint gap;
+    longint extra;
+    longint first;
+    for (int l = 0; l < NUM_LEVELS; l++)
+    if (longint'(cfg_step[l]) > largest) largest = longint'(cfg_step[l]);
+    if (longint'(cfg_size) < largest) largest = longint'(cfg_size);
+    refill = largest == 0 ? 64'd0 : (largest + rate - 1) / rate;
+    gap = 2 + (refill > 1 ? refill : 1);
+    extra = hold + 3 > slots * gap ? hold + 3 - slots * gap : 0;
+    first = refill > 2 ? refill : 2;
+    if (hold > first) first = hold;
+    return int'(3 + first + longint'(REQUESTERS - 1) * gap + (longint'(REQUESTERS - 1) / slots) * extra);
+  endfunction
+
+  // Burst register set with a bounded refill time
+  task automatic config_burst();
+    int unsigned largest = 0;
+    int unsigned refill = pick(1, 30);
+    cfg_max  = RAMP_CONC_W'($urandom);
+    cfg_time = timer_t'(pick(0, 60));
+    cfg_size = rail_current_t'(pick(32'h1000, 32'h40_0000));
+    random_steps(32'h20_0000);
+    for (int l = 0; l < NUM_LEVELS; l++) if (32'(cfg_step[l]) > largest) largest = 32'(cfg_step[l]);
+    if (largest > 32'(cfg_size)) largest = 32'(cfg_size);
+    cfg_rate = current_t'((largest + refill - 1) / refill);
+    if (cfg_rate == 0) cfg_rate = 1;
+  endtask
+
+  // Every requester of every rail at once, each grant within the bound
+  task automatic burst();
+    int start;
+    allow_requests = 1'b0;
+    run(80);
+    if (waiting_requests() != 0) fail("requests still waiting before a burst");
+    burst_limit   = bound();
+    burst_longest = 0;
+    run(1);
+    for (int k = 0; k < NUM_CLASSES; k++) for (int c = 0; c < NUM_CORES; c++) raise(k, c);
+    start = cycle;
+    $fdisplay(trace_fd, "b %0d %0d", start, burst_limit);
+    bursts++;
+    burst_active = 1'b1;
+    while (waiting_requests() != 0 && cycle - start <= burst_limit + 8) run(1);
+    burst_active = 1'b0;
+    if (waiting_requests() != 0)
+      fail($sformatf(
+           "%0d requests of a burst not granted within %0d cycles", waiting_requests(), burst_limit
+           ));
+    $display(
+        "[%0d] burst %0d: MAX %0d SIZE %h RATE %h TIME %0d, last grant after %0d of %0d cycles",
+        cycle, bursts, cfg_max, cfg_size, cfg_rate, cfg_time, burst_longest, burst_limit);
+  endtask
+
+  // Cases
+  task automatic case_reset_values();
+    config_reset();
+    for (int phase = 0; phase < 6; phase++) begin
+      request_permille = int'(pick(5, 300));
+      allow_requests   = 1'b1;
+      run(1500);
+    end
+    drain();
+    burst();
+  endtask
+
+  task automatic case_random();
+    for (int phase = 0; phase < 14; phase++) begin
+      config_random();
+      request_permille = int'(pick(2, 200));
+      allow_requests   = 1'b1;
+      for (int step = 0; step < 1200; step++) begin
+        run(1);
+        if (($urandom % 150) == 0) config_nudge();
+      end
+      if (phase == 6) begin
+        reset_for(int'(pick(1, 4)));
+        reset_cycles++;
+      end
+    end
+    config_reset();
+    drain();
+  endtask
+
+  task automatic case_burst();
+    config_reset();
+    burst();
+    for (int n = 0; n < 16; n++) begin
+      config_burst();
+      burst();
+    end
+
+    // Slots set the pace
+    config_reset();
+    cfg_max  = 4'd1;
+    cfg_time = 16'd40;
+    burst();
+    cfg_max  = 4'd0;
+    cfg_time = 16'd3;
+    burst();
+    cfg_max  = 4'd3;
+    cfg_time = 16'd60;
+    burst();
+
+    // The bucket sets the pace, steps above its size
+    cfg_max  = 4'd15;
+    cfg_time = '0;
+    cfg_size = 27'h1_0000;
+    cfg_rate = 24'h800;
+    random_steps(32'h4_0000);
+    burst();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
+    if (!$value$plusargs("build_dir=%s", build_dir)) $fatal(1, "+build_dir= is required");
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 60000;
+    case_dir = {build_dir, "/ramp/", case_name};
+    void'($system({"mkdir -p ", case_dir}));
+    trace_fd = $fopen({case_dir, "/trace"}, "w");
+    if (trace_fd == 0) $fatal(1, "cannot write %s/trace", case_dir);
+    $display("tb_ramp: case %s, %0d cores on %0d rails", case_name, NUM_CORES, NUM_RAILS);
+
+    reset_for(3);
+    run(2);
+    case (case_name.substr(
+        0, case_name.len() - 7
+    ))
+      "reset":  case_reset_values();
+      "random": case_random();
+      "burst":  case_burst();
+      default:  $fatal(1, "unknown case %s", case_name);
+    endcase
+    run(8);
+    $fclose(trace_fd);
+
+    if (grants == 0) fail("no grant was seen");
+    $display("tb_ramp: %0d cycles, %0d grants, %0d bursts, %0d mid-run resets", cycle, grants,
+             bursts, reset_cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // Global watchdog
+  initial begin
+    #(20_000_000);
+    $display("TEST FAILED: simulation time watchdog");
+    $finish;
+  end
+
+endmodule
