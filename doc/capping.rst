@@ -164,6 +164,31 @@ first period after the raise integrates upward even with ``kp_pkg = 0``,
 because the floored flag blocks only downward steps. The output then rises by
 ``(ki_pkg * e) >>> 8`` per period until the error is gone or max is reached.
 
+Recovery from the floor
+-----------------------
+
+The bound on leaving the floor follows from one controller step. For a scope
+whose error ``e`` is positive and which is not blocked upward, the new
+integrator is never below the old one (clamped to max), and it rises by at
+least one code whenever ``step >= 1`` and the old integrator is below max,
+whatever the floored flag says. The same holds downward for a negative error
+and a scope not blocked downward. With ``kp = 0`` and a package limit raised
+to ``L`` above a measurement ``M``, the grant therefore rises by at least
+``(ki_pkg * (L - M)) >>> 8`` codes in every period until it reaches the
+measurement or max. From an integrator ``I0`` at the floor, the package leaves
+the floor sum ``F`` within ``ceil((F - I0) / ((ki_pkg * (L - M)) >>> 8))``
+periods, for example within 1 period for ``ki_pkg = 0.125`` (32), a floor gap
+of 1 W and an error of 20 W.
+
+The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
+(``cap_recover`` in ``make formal``), with every operand free and thermal
+operands limited to temperature codes as the loop issues them. The proof
+fails on a copy with the blocking rule of the planted fault of the design
+review (a step dropped whenever the scope is saturated or floored). The
+bound checker ``msk_cap_pi_chk`` asserts the same rule in every simulation.
+No proof covers several periods of the whole loop, so the period bound above
+is derived from the step rule, not proved end to end.
+
 Enable and start values
 -----------------------
 
