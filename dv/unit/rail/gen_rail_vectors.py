@@ -446,7 +446,7 @@ def case_resonance(stim):
         impedance = np.sqrt(circuit.inductance / circuit.capacitance)
         swing.append(0.15 / (2 / np.pi * circuit.quality * impedance))
     base = [rng.uniform(2, 10) for _ in range(stim.rails)]
-    for window in range(36):
+    for window in range(60):
         high = window % 2 == 0
         stim.load_at_window([amps(base[r] + (swing[r] if high else 0))
                              for r in range(stim.rails)])

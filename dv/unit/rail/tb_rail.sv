@@ -186,7 +186,7 @@ module tb_rail #(
     int max_cycles;
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
     if (!$value$plusargs("build_dir=%s", build_dir)) $fatal(1, "+build_dir= is required");
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 40000;
     case_dir = {build_dir, "/rail/", case_name};
     $display("tb_rail: case %s, %0d cores on %0d rails", case_name, NUM_CORES, NUM_RAILS);
 
