@@ -207,6 +207,37 @@ module msk_tb
       .core_level    (core_level)
   );
 
+  msk_tb_rail_plant #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_rail (
+      .clk         (clk),
+      .rail_voltage(rail_voltage),
+      .core_power  (u_plant.core_power),
+      .droop_code  (droop_code)
+  );
+
+  msk_tb_droop_check #(
+      .NUM_CORES(NUM_CORES)
+  ) u_droop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pready        (pready),
+      .pwrite        (pwrite),
+      .pslverr       (pslverr),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .droop_code    (droop_code),
+      .clk_stretch   (clk_stretch),
+      .issue_throttle(issue_throttle),
+      .clkgen_code   (clkgen_code),
+      .clkgen_req    (clkgen_req),
+      .clkgen_ack    (clkgen_ack)
+  );
+
   // Connect the device models
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) rail_voltage[r] = u_vreg.voltage[r];
@@ -234,7 +265,6 @@ module msk_tb
     ret_restore_ack = '0;
     idle_req = '0;
     wake_event = '0;
-    droop_code = '0;
     ext_hot_async = 1'b0;
     rst_n = 1'b0;
   end
@@ -279,6 +309,7 @@ module msk_tb
   `include "msk_tb_regs.svh"
   `include "msk_tb_steps.svh"
   `include "msk_tb_tests.svh"
+  `include "msk_tb_droop_tests.svh"
 
   // Run the test named on the command line
   initial begin

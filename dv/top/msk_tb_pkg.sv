@@ -26,6 +26,9 @@ package msk_tb_pkg;
   localparam real THERMAL_TAU_CYCLES = 30000.0;
   localparam int unsigned SENSOR_PERIOD = 128;
 
+  // Droop sensors, millivolts below the regulator output per code
+  localparam real DROOP_MV_PER_CODE = 4.0;
+
   // Watchdog default
   localparam longint unsigned WATCHDOG_CYCLES = 400000;
 

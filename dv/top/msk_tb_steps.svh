@@ -90,6 +90,9 @@ task automatic load_setup(string test_name);
     $display("tb: loaded %s", path);
   end
 
+  // Load the rail circuit
+  load_rail_plant(build_dir);
+
   // Derive the swap bank with every coefficient raised by a quarter
   for (int e = 0; e < event_count; e++) begin
     value = bank_coef[0][e] + bank_coef[0][e] / 4;

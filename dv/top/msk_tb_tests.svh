@@ -403,8 +403,8 @@ task automatic test_smoke();
   $display("tb: PSLVERR cases");
   u_apb.read(REG_ID + 16'h2, data, 1'b1);
   u_apb.read(16'h0024, data, 1'b1);
-  u_apb.read(16'h0A40, data, 1'b1);
-  u_apb.read(REG_CORE_BASE + 16'(NUM_CORES * OBS_STRIDE), data, 1'b1);
+  u_apb.read(16'h0B40, data, 1'b1);
+  u_apb.read(REG_CORE_BASE + 16'(NUM_CORES * OBS_STRIDE) + 16'h8, data, 1'b1);
   u_apb.write(REG_ID, 32'h0, 1'b1);
   u_apb.write(REG_PKG_POWER, 32'h0, 1'b1);
   u_apb.write(core_reg(0, CORE_POWER), 32'h0, 1'b1);
@@ -1141,6 +1141,10 @@ task automatic run_test(string name);
     "cap_in_slew": test_cap_in_slew();
     "thermal_trip": test_thermal_trip();
     "mixed_rail": test_mixed_rail();
-    default: report_error($sformatf("unknown test %s", name));
+    default: begin
+      bit known;
+      run_droop_test(name, known);
+      if (!known) report_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

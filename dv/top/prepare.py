@@ -7,6 +7,8 @@ import os
 import sys
 from pathlib import Path
 
+import rail_coefs
+
 REPO = Path(__file__).resolve().parents[2]
 TRUTH_FILE = REPO / "dv" / "tests" / "cases" / "char_truth.json"
 BUILDS = {"large": 16, "small": 8}
@@ -56,6 +58,9 @@ def main():
         path.write_text("\n".join(plant_lines(params, num_events)) + "\n",
                         encoding="ascii")
         print(f"prepare: wrote {path}")
+    path = out_dir / "rail_plant.txt"
+    path.write_text("\n".join(rail_coefs.plant_lines()) + "\n", encoding="ascii")
+    print(f"prepare: wrote {path}")
     print("prepare: passed")
     return 0
 

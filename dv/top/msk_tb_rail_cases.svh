@@ -1,0 +1,414 @@
+// Rail model tests
+
+localparam real RAIL_CODE_VOLTS = 25.0e-6;
+localparam real RM_TOLERANCE_CODES = 40.0;
+
+// Step samples of the rail model since reset, one queue entry per step
+int unsigned rm_sample_v[NUM_RAILS][$];
+bit rm_sample_enable[NUM_RAILS][$];
+int unsigned rm_sample_horizon[NUM_RAILS][$];
+int unsigned rm_sample_ceiling[NUM_RAILS][$];
+longint unsigned rm_sample_cycle[NUM_RAILS][$];
+longint unsigned rm_index;
+bit rm_enable_seen;
+int unsigned rm_horizon_seen;
+int unsigned vforce_seen[NUM_RAILS];
+int unsigned ceiling_seen[NUM_RAILS];
+
+// Committed rail currents read over the bus, with the cycle of each commit
+longint unsigned rm_commit_cycle[$];
+int unsigned rm_commit_current[$];
+
+// Float model of every rail and its outputs per step
+real fm_volts[NUM_RAILS];
+real fm_amps[NUM_RAILS];
+real fm_set_before[NUM_RAILS];
+real fm_load_before[NUM_RAILS];
+real fm_out_volts[NUM_RAILS][$];
+real fm_out_droop[NUM_RAILS][$];
+real fm_out_margin[NUM_RAILS][$];
+bit fm_out_settled[NUM_RAILS][$];
+int unsigned fm_quiet_steps[NUM_RAILS];
+
+// Reads to compare
+longint unsigned rm_read_cycle[$];
+int unsigned rm_read_rail[$];
+int unsigned rm_read_kind[$];
+logic [31:0] rm_read_value[$];
+
+// Tallies of the comparison
+int unsigned rm_settled_compares;
+int unsigned rm_moving_compares;
+real rm_worst_settled;
+real rm_worst_moving;
+int unsigned rm_negative_droops;
+int unsigned rm_positive_droops;
+int unsigned rm_negative_margins;
+int unsigned rm_positive_margins;
+
+initial begin
+  rm_index = 0;
+  rm_enable_seen = 1'b0;
+  rm_horizon_seen = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    vforce_seen[r]  = 0;
+    ceiling_seen[r] = 0;
+  end
+  clear_rail_model();
+end
+
+// Start the samples and the float model from reset
+function automatic void clear_rail_model();
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    rm_sample_v[r].delete();
+    rm_sample_enable[r].delete();
+    rm_sample_horizon[r].delete();
+    rm_sample_ceiling[r].delete();
+    rm_sample_cycle[r].delete();
+    fm_out_volts[r].delete();
+    fm_out_droop[r].delete();
+    fm_out_margin[r].delete();
+    fm_out_settled[r].delete();
+    fm_volts[r] = 0.0;
+    fm_amps[r] = 0.0;
+    fm_set_before[r] = 0.0;
+    fm_load_before[r] = 0.0;
+    fm_quiet_steps[r] = 0;
+  end
+  rm_commit_cycle.delete();
+  rm_commit_current.delete();
+  rm_read_cycle.delete();
+  rm_read_rail.delete();
+  rm_read_kind.delete();
+  rm_read_value.delete();
+  rm_settled_compares = 0;
+  rm_moving_compares = 0;
+  rm_worst_settled = 0.0;
+  rm_worst_moving = 0.0;
+  rm_negative_droops = 0;
+  rm_positive_droops = 0;
+  rm_negative_margins = 0;
+  rm_positive_margins = 0;
+endfunction
+
+// Hold the voltage in force and each rail's highest ceiling for the next edge
+always @(negedge clk) begin
+  int unsigned highest;
+  int requested;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    vforce_seen[r] = vf_value[r];
+    highest = 0;
+    for (int c = 8 * r; c < 8 * r + 8 && c < NUM_CORES; c++) begin
+      if (u_droop.level[c] > highest) highest = u_droop.level[c];
+      if (clkgen_req[c]) begin
+        requested = clk_code_level(clkgen_code[c*CLK_CODE_W+:CLK_CODE_W]);
+        if (requested > int'(highest)) highest = requested;
+      end
+    end
+    ceiling_seen[r] = highest;
+  end
+end
+
+// Take one rail's step sample in each cycle, as the frame counter selects it
+always @(posedge clk) begin
+  int unsigned rail;
+  if (!rst_n) begin
+    rm_index = 0;
+    rm_enable_seen = 1'b0;
+    rm_horizon_seen = 0;
+    clear_rail_model();
+  end else begin
+    rail = rm_index % 8;
+    if (rail < NUM_RAILS) begin
+      rm_sample_v[rail].push_back(vforce_seen[rail]);
+      rm_sample_enable[rail].push_back(rm_enable_seen);
+      rm_sample_horizon[rail].push_back(rm_horizon_seen);
+      rm_sample_ceiling[rail].push_back(ceiling_seen[rail]);
+      rm_sample_cycle[rail].push_back(cycle);
+    end
+    rm_index++;
+    if (psel && penable && pready && pwrite && !pslverr && pstrb[0]) begin
+      if (paddr == REG_RM_CTRL) rm_enable_seen = pwdata[0];
+      if (paddr == REG_RM_HORIZON) rm_horizon_seen = pwdata[7:0];
+    end
+  end
+end
+
+// Committed current of a rail in a cycle, 2^-16 A
+function automatic int unsigned committed_current(int unsigned rail, longint unsigned when);
+  int unsigned value;
+  value = 0;
+  foreach (rm_commit_cycle[i]) begin
+    if (rm_commit_cycle[i] <= when) value = rm_commit_current[i*NUM_RAILS+rail];
+  end
+  return value;
+endfunction
+
+// Run the float model of a rail over every sample up to a cycle
+function automatic void advance_rail_model(int unsigned rail, longint unsigned upto);
+  int unsigned k;
+  real set_volts;
+  real load_amps;
+  real slope_in;
+  real next_volts;
+  real next_amps;
+  real extended;
+  real slope;
+  bit quiet;
+  k = fm_out_volts[rail].size();
+  while (k < rm_sample_cycle[rail].size() && rm_sample_cycle[rail][k] <= upto) begin
+    set_volts = real'(rm_sample_v[rail][k]) * RAIL_CODE_VOLTS;
+    load_amps = real'(committed_current(rail, rm_sample_cycle[rail][k])) / 65536.0;
+    if (rm_sample_enable[rail][k]) begin
+      slope_in = set_volts - fm_set_before[rail];
+      next_volts = rail_step_terms[0] * fm_volts[rail] + rail_step_terms[1] * fm_amps[rail] +
+          rail_step_terms[4] * fm_load_before[rail] + rail_step_terms[6] * fm_set_before[rail] +
+          rail_step_terms[8] * slope_in;
+      next_amps = rail_step_terms[2] * fm_volts[rail] + rail_step_terms[3] * fm_amps[rail] +
+          rail_step_terms[5] * fm_load_before[rail] + rail_step_terms[7] * fm_set_before[rail] +
+          rail_step_terms[9] * slope_in;
+    end else begin
+      next_volts = set_volts;
+      next_amps  = 0.0;
+    end
+    slope = next_volts - fm_volts[rail];
+    extended = next_volts + real'(rm_sample_horizon[rail][k]) * slope;
+
+    // A step is settled once the voltage and set point have held for 16 steps
+    quiet = (slope < 2.0e-6 && slope > -2.0e-6 && set_volts == fm_set_before[rail]);
+    fm_quiet_steps[rail] = quiet ? fm_quiet_steps[rail] + 1 : 0;
+
+    fm_out_volts[rail].push_back(next_volts);
+    fm_out_droop[rail].push_back((set_volts - extended) / RAIL_CODE_VOLTS);
+    fm_out_margin[rail].push_back(extended / RAIL_CODE_VOLTS - real'(VRAIL_PER_VCODE * level_vmin(
+                                  rm_sample_ceiling[rail][k])));
+    fm_out_settled[rail].push_back(fm_quiet_steps[rail] >= 16);
+    fm_volts[rail] = next_volts;
+    fm_amps[rail] = next_amps;
+    fm_set_before[rail] = set_volts;
+    fm_load_before[rail] = load_amps;
+    k++;
+  end
+endfunction
+
+// Signed 17-bit field of a read
+function automatic int signed vdiff_value(logic [31:0] data);
+  return int'(signed'(data[16:0]));
+endfunction
+
+// Compare every read taken so far with the float model
+function automatic void compare_rail_reads();
+  int step;
+  real expected;
+  real seen;
+  real difference;
+  bit settled;
+  string names[3];
+  names = '{"RAIL_VMODEL", "RAIL_VDROOP", "RAIL_MARGIN"};
+  for (int r = 0; r < NUM_RAILS; r++) advance_rail_model(r, cycle);
+  foreach (rm_read_cycle[i]) begin
+    int unsigned rail;
+    rail = rm_read_rail[i];
+
+    // Find the latest step whose outputs are in place in the read cycle
+    step = -1;
+    for (int k = fm_out_volts[rail].size() - 1; k >= 0; k--) begin
+      if (rm_sample_cycle[rail][k] + RM_OUTPUT_DELAY <= rm_read_cycle[i]) begin
+        step = k;
+        break;
+      end
+    end
+    if (step < 0) continue;
+    case (rm_read_kind[i])
+      0: begin
+        expected = fm_out_volts[rail][step] / RAIL_CODE_VOLTS;
+        seen = real'(rm_read_value[i][15:0]);
+      end
+      1: begin
+        expected = fm_out_droop[rail][step];
+        seen = real'(vdiff_value(rm_read_value[i]));
+        if (vdiff_value(rm_read_value[i]) < 0) rm_negative_droops++;
+        else if (vdiff_value(rm_read_value[i]) > 0) rm_positive_droops++;
+      end
+      default: begin
+        expected = fm_out_margin[rail][step];
+        seen = real'(vdiff_value(rm_read_value[i]));
+        if (vdiff_value(rm_read_value[i]) < 0) rm_negative_margins++;
+        else if (vdiff_value(rm_read_value[i]) > 0) rm_positive_margins++;
+      end
+    endcase
+    difference = seen - expected;
+    if (difference < 0.0) difference = -difference;
+    settled = fm_out_settled[rail][step];
+    if (settled) begin
+      rm_settled_compares++;
+      if (difference > rm_worst_settled) rm_worst_settled = difference;
+    end else begin
+      rm_moving_compares++;
+      if (difference > rm_worst_moving) rm_worst_moving = difference;
+    end
+    if (difference > RM_TOLERANCE_CODES + 1.0) begin
+      report_error($sformatf(
+                   "%s[%0d] in cycle %0d reads %0.0f, the model gives %.1f (%.3f mV apart, %s)",
+                   names[rm_read_kind[i]],
+                   rail,
+                   rm_read_cycle[i],
+                   seen,
+                   expected,
+                   difference * 0.025,
+                   settled ? "settled" : "moving"
+                   ));
+    end
+  end
+  rm_read_cycle.delete();
+  rm_read_rail.delete();
+  rm_read_kind.delete();
+  rm_read_value.delete();
+endfunction
+
+// Read the committed rail currents of the window that closed last
+task automatic read_committed_currents();
+  logic [15:0] addrs[];
+  logic [31:0] data[];
+  longint unsigned sampled[];
+  addrs = new[NUM_RAILS];
+  for (int r = 0; r < NUM_RAILS; r++) addrs[r] = rail_reg(r, RAIL_CURRENT);
+  u_apb.read_burst(addrs, data, sampled);
+  rm_commit_cycle.push_back(last_close_cycle + COMMIT_DELAY);
+  for (int r = 0; r < NUM_RAILS; r++) rm_commit_current.push_back(data[r][26:0]);
+endtask
+
+// Read a rail's outputs back to back and keep them for the comparison
+task automatic read_rail_outputs(int unsigned rail, bit all_words);
+  logic [15:0] addrs[];
+  logic [31:0] data[];
+  longint unsigned sampled[];
+  addrs = new[all_words ? 3 : 1];
+  addrs[0] = rail_reg(rail, RAIL_VMODEL);
+  if (all_words) begin
+    addrs[1] = rail_reg(rail, RAIL_VDROOP);
+    addrs[2] = rail_reg(rail, RAIL_MARGIN);
+  end
+  u_apb.read_burst(addrs, data, sampled);
+  foreach (addrs[i]) begin
+    rm_read_cycle.push_back(sampled[i]);
+    rm_read_rail.push_back(rail);
+    rm_read_kind.push_back(i);
+    rm_read_value.push_back(data[i]);
+  end
+endtask
+
+// Program every rail's coefficients and copy them into the active set
+task automatic program_rail_model();
+  logic [31:0] data;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    for (int t = 0; t < int'(RM_TERMS); t++) begin
+      u_apb.write(REG_RM_COEF + 16'(RM_STRIDE * r + 4 * t), rail_coef_regs[t]);
+    end
+  end
+  for (int t = 0; t < int'(RM_TERMS); t++) begin
+    u_apb.read_check(REG_RM_COEF + 16'(RM_STRIDE * (NUM_RAILS - 1) + 4 * t), rail_coef_regs[t], '1,
+                     $sformatf("RM term %0d of the last rail", t));
+  end
+  u_apb.write(REG_RM_CTRL, 32'h2);
+  wait_cycles(12);
+  u_apb.read_check(REG_RM_CTRL, 32'h0, '1, "RM_CTRL after the copy");
+  $display("tb: cycle %0d rail model coefficients applied", cycle);
+endtask
+
+// Rail model against the float model of the same circuit, with its droop and margin
+task automatic test_rail_model();
+  logic [31:0] data;
+  longint unsigned deadline;
+  real plant_mv;
+  real model_mv;
+  int unsigned windows;
+
+  set_equal_load(200);
+  bring_up(6.0 * NUM_CORES);
+  wait_periods(4);
+  if (!rail_file_loaded) report_error("rail circuit not loaded");
+
+  // Disabled, the model follows the voltage in force
+  u_apb.read_check(REG_RM_CTRL, 32'h0, '1, "RM_CTRL reset value");
+  u_apb.read_check(REG_RM_COEF, 32'h0, '1, "RM_A11[0] reset value");
+  wait_window_phase(COMMIT_DELAY + 4);
+  read_committed_currents();
+  for (int r = 0; r < NUM_RAILS; r++) read_rail_outputs(r, 1'b1);
+  compare_rail_reads();
+
+  // Coefficients of the testbench circuit, then enable with no horizon
+  program_rail_model();
+  u_apb.write(REG_RM_HORIZON, 32'h0);
+  u_apb.write(REG_RM_CTRL, 32'h1);
+  $display("tb: cycle %0d rail model enabled", cycle);
+
+  // One window at a time: commit, stimulus, then dense reads until the next commit
+  windows = 22;
+  for (int w = 0; w < int'(windows); w++) begin
+    wait_window_phase(COMMIT_DELAY + 4);
+    read_committed_currents();
+    case (w)
+      3: begin
+        $display("tb: cycle %0d rail 0 cores go quiet", cycle);
+        for (int c = 0; c < 8; c++) u_cores.set_load(c, 16, 16, 0);
+      end
+      7: begin
+        $display("tb: cycle %0d rail 0 cores busy again", cycle);
+        for (int c = 0; c < 8; c++) u_cores.set_load(c, 200, 200, 0);
+      end
+      11: begin
+        $display("tb: cycle %0d horizon 4 steps", cycle);
+        u_apb.write(REG_RM_HORIZON, 32'h4);
+      end
+      13: begin
+        $display("tb: cycle %0d rail 0 ceilings to level 6", cycle);
+        for (int c = 0; c < 8; c++) set_core_limits(c, 0, 6);
+      end
+      17: begin
+        $display("tb: cycle %0d rail 0 ceilings back to level 15", cycle);
+        for (int c = 0; c < 8; c++) set_core_limits(c, 0, 15);
+      end
+      default: ;
+    endcase
+    deadline = cycle + WINDOW_CYCLES - 40;
+    while (cycle < deadline) begin
+      read_rail_outputs(0, 1'b1);
+      read_rail_outputs(1 + (cycle % (NUM_RAILS - 1)), 1'b0);
+    end
+    compare_rail_reads();
+    plant_mv = u_rail.node_volts[0] * 1000.0;
+    model_mv = fm_out_volts[0][fm_out_volts[0].size()-1] * 1000.0;
+    $display("tb: window %0d rail 0 plant %.2f mV, model %.2f mV, set %.2f mV, committed %.2f A",
+             w, plant_mv, model_mv, real'(vforce_seen[0]) * 0.025, real'(committed_current(0, cycle
+             )) / 65536.0);
+  end
+
+  // Report and check the comparison and the signs
+  $display("rail model: %0d settled reads within %.3f mV, %0d moving reads within %.3f mV",
+           rm_settled_compares, rm_worst_settled * 0.025, rm_moving_compares,
+           rm_worst_moving * 0.025);
+  $display("rail model: droop read %0d times above and %0d times below zero, margin %0d and %0d",
+           rm_positive_droops, rm_negative_droops, rm_positive_margins, rm_negative_margins);
+  if (rm_settled_compares < 50) report_error("fewer than 50 settled rail model reads");
+  if (rm_moving_compares < 50) report_error("fewer than 50 rail model reads in a transient");
+  if (rm_positive_droops == 0) report_error("no positive droop read under load");
+  if (rm_negative_droops == 0) report_error("no negative droop read after the load fell");
+
+  // A coefficient that saturates the state sets the overflow bit
+  u_apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_RM_OVERFLOW));
+  u_apb.write(REG_RM_COEF, 32'h7FFF_FFFF);
+  u_apb.write(REG_RM_CTRL, 32'h3);
+  wait_cycles(400);
+  u_apb.read_check(REG_RM_OVERFLOW, 32'h1, '1, "RM_OVERFLOW with a saturating rail 0");
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1 << IRQ_RM_OVERFLOW), 32'(1 << IRQ_RM_OVERFLOW),
+                   "IRQ_STATUS.RM_OVERFLOW");
+  if (!irq) report_error("irq low with RM_OVERFLOW set and enabled");
+  u_apb.write(REG_RM_CTRL, 32'h0);
+  wait_cycles(20);
+  u_apb.write(REG_RM_OVERFLOW, 32'hFF);
+  u_apb.read_check(REG_RM_OVERFLOW, 32'h0, '1, "RM_OVERFLOW after the clear with the model off");
+  u_apb.read_check(REG_IRQ_STATUS, 32'h0, 32'(1 << IRQ_RM_OVERFLOW),
+                   "IRQ_STATUS.RM_OVERFLOW after the clear");
+  u_apb.write(REG_RM_COEF, rail_coef_regs[0]);
+endtask
