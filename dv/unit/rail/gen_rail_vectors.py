@@ -13,8 +13,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.model.msk_rail_model import (  # noqa: E402
-    CORES_PER_RAIL, NUM_TERMS, STEP_CYCLES, Circuit, RailExact, coefficients,
-    to_register)
+    CORES_PER_RAIL, NUM_TERMS, STEP_CYCLES, VDIFF_MAX, VDIFF_MIN, VOLTAGE_MAX,
+    Circuit, RailExact, coefficients, to_register)
 
 BUILDS = {"large": {"cores": 64, "rails": 8}, "small": {"cores": 16, "rails": 2}}
 NUM_LEVELS = 16
@@ -165,6 +165,7 @@ class RailUnit:
     def __init__(self, cores, rails):
         self.cores = cores
         self.rails = rails
+        self.steps = []
         self.reset()
 
     def reset(self):
@@ -176,7 +177,6 @@ class RailUnit:
         self.droop = [0] * self.rails
         self.margin = [0] * self.rails
         self.due = []
-        self.steps = []
 
     def vmin_code(self, row, rail):
         first = rail * CORES_PER_RAIL
@@ -231,13 +231,28 @@ class RailUnit:
 
 
 def expected(stim):
-    """Outputs of every cycle and the model's steps."""
+    """Outputs of every cycle, the model's steps and what they reached."""
     unit = RailUnit(stim.cores, stim.rails)
     lines = []
     reset_seen = False
+    reached = dict.fromkeys(("valid", "overflow", "pending", "enabled",
+                             "voltage_low", "voltage_high", "droop_low",
+                             "droop_high", "margin_low", "margin_high"), 0)
     for index, row in enumerate(stim.rows):
         valid, voltage, droop, margin, overflow, pending = unit.cycle(
             index, row)
+        reached["overflow"] += sum(overflow)
+        reached["pending"] += pending
+        for rail in range(stim.rails):
+            if not valid[rail]:
+                continue
+            reached["valid"] += 1
+            reached["voltage_low"] += voltage[rail] == 0
+            reached["voltage_high"] += voltage[rail] == VOLTAGE_MAX
+            reached["droop_low"] += droop[rail] == VDIFF_MIN
+            reached["droop_high"] += droop[rail] == VDIFF_MAX
+            reached["margin_low"] += margin[rail] == VDIFF_MIN
+            reached["margin_high"] += margin[rail] == VDIFF_MAX
 
         # Outputs are known from the first reset edge on
         lines.append(" ".join([
@@ -245,7 +260,8 @@ def expected(stim):
             pack(voltage, VRAIL_W), pack(droop, VDIFF_W),
             pack(margin, VDIFF_W), pack(overflow, 1), f"{pending:x}"]))
         reset_seen = reset_seen or not row.rst_n
-    return lines, unit.steps
+    reached["enabled"] = sum(step["enable"] for step in unit.steps)
+    return lines, unit.steps, reached
 
 
 def write_case(stim, folder, meta):
@@ -275,12 +291,13 @@ def write_case(stim, folder, meta):
                 pack(row.current, CURRENT_W), pack(row.vforce, VRAIL_W)])
                 + "\n")
             previous = row
-    lines, _ = expected(stim)
+    lines, _, reached = expected(stim)
     with open(folder / "exp", "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
     meta = dict(meta, cycles=len(stim.rows), rails=stim.rails,
                 cores=stim.cores)
     (folder / "meta.json").write_text(json.dumps(meta, indent=1) + "\n")
+    return reached
 
 
 def read_stim(path, cores, rails):
@@ -583,7 +600,7 @@ def case_horizon(stim):
     stim.vmin = [int(v) for v in np.sort(rng.integers(120, 220, NUM_LEVELS))]
     start_rails(stim, circuits, setpoints)
     stim.run(1, enable=1)
-    for window in range(16):
+    for window in range(24):
         stim.load_at_window([amps(rng.uniform(2, 30))
                              for _ in range(stim.rails)])
         for _ in range(8):
@@ -595,7 +612,7 @@ def case_horizon(stim):
             if rng.random() < 0.3:
                 for rail in range(stim.rails):
                     stim.slew_to(rail, volts(rng.uniform(0.7, 1.0)),
-                                 rng.uniform(1, 30))
+                                 rng.uniform(1, 80))
             stim.run(int(rng.integers(1, 64)))
         stim.until_window()
     return {}
@@ -612,8 +629,29 @@ CASES = {
 }
 
 
+# Outputs each case must reach, so that its test means something
+GOALS = {
+    "overflow": ("overflow", "voltage_low", "voltage_high"),
+    "horizon": ("droop_low", "droop_high", "margin_low", "margin_high"),
+    "apply": ("pending", "voltage_low"),
+}
+
+
+def check_stimulus(case, stim):
+    """Loads change only with a window-done strobe; return the count of faults."""
+    faults = 0
+    for index in range(1, len(stim.rows)):
+        row, before = stim.rows[index], stim.rows[index - 1]
+        if row.current != before.current and not row.window_done:
+            faults += 1
+            print(f"gen_rail_vectors: {case}: load changes without "
+                  f"window_done in cycle {index}")
+    return faults
+
+
 def main():
     build_dir = Path(os.environ.get("MSK_BUILD_DIR", "build/test"))
+    faults = 0
     for build, sizes in BUILDS.items():
         for name, make in CASES.items():
             case = f"{name}_{build}"
@@ -622,9 +660,20 @@ def main():
                             np.random.default_rng(seed))
             meta = make(stim)
             meta["case"] = case
-            write_case(stim, build_dir / "rail" / case, meta)
-            print(f"gen_rail_vectors: {case}: {len(stim.rows)} cycles")
-    print("TEST PASSED")
+            reached = write_case(stim, build_dir / "rail" / case, meta)
+            faults += check_stimulus(case, stim)
+            summary = ", ".join(f"{key} {value}"
+                                for key, value in reached.items())
+            print(f"gen_rail_vectors: {case}: {len(stim.rows)} cycles, "
+                  f"{summary}")
+            missed = [goal for goal in GOALS.get(name, ()) + ("valid",
+                                                              "enabled")
+                      if not reached[goal]]
+            if missed:
+                faults += 1
+                print(f"gen_rail_vectors: {case} never reaches "
+                      f"{', '.join(missed)}")
+    print("TEST PASSED" if not faults else "TEST FAILED")
 
 
 if __name__ == "__main__":

@@ -10,6 +10,7 @@ rtl/rail/msk_rail_ceiling.sv
 rtl/rail/msk_rail_extrapolate.sv
 rtl/rail/msk_rail_update.sv
 rtl/rail/msk_rail_model.sv
+rtl/checkers/msk_rail_model_chk.sv
 dv/unit/rail/tb_rail.sv
 dv/unit/rail/tb_rail_large.sv
 dv/unit/rail/tb_rail_small.sv
