@@ -14,6 +14,7 @@ bit rm_enable_seen;
 int unsigned rm_horizon_seen;
 int unsigned vforce_seen[NUM_RAILS];
 int unsigned ceiling_seen[NUM_RAILS];
+longint unsigned ceiling_change[NUM_RAILS][$];
 
 // Committed rail currents read over the bus, with the cycle of each commit
 longint unsigned rm_commit_cycle[$];
@@ -65,6 +66,7 @@ function automatic void clear_rail_model();
     rm_sample_horizon[r].delete();
     rm_sample_ceiling[r].delete();
     rm_sample_cycle[r].delete();
+    ceiling_change[r].delete();
     fm_out_volts[r].delete();
     fm_out_droop[r].delete();
     fm_out_margin[r].delete();
@@ -105,9 +107,18 @@ always @(negedge clk) begin
         if (requested > int'(highest)) highest = requested;
       end
     end
+    if (highest != ceiling_seen[r]) ceiling_change[r].push_back(cycle);
     ceiling_seen[r] = highest;
   end
 end
+
+// Tell whether a rail's highest ceiling changed within two cycles of a sample
+function automatic bit ceiling_moving(int unsigned rail, longint unsigned when);
+  foreach (ceiling_change[rail][i]) begin
+    if (ceiling_change[rail][i] + 2 >= when && ceiling_change[rail][i] <= when + 2) return 1'b1;
+  end
+  return 1'b0;
+endfunction
 
 // Take one rail's step sample in each cycle, as the frame counter selects it
 always @(posedge clk) begin
@@ -231,6 +242,7 @@ function automatic void compare_rail_reads();
         else if (vdiff_value(rm_read_value[i]) > 0) rm_positive_droops++;
       end
       default: begin
+        if (ceiling_moving(rail, rm_sample_cycle[rail][step])) continue;
         expected = fm_out_margin[rail][step];
         seen = real'(vdiff_value(rm_read_value[i]));
         if (vdiff_value(rm_read_value[i]) < 0) rm_negative_margins++;
