@@ -184,6 +184,15 @@ def check_case(build_dir, case, cores, rails):
     if grants == 0:
         fail(f"{case}: no grant")
 
+    # Conditions each case is meant to reach
+    goals = {"random": ("full", "slot_wait", "cut"),
+             "burst": ("full", "slot_wait")}.get(case.rsplit("_", 1)[0], ())
+    for goal in goals:
+        if not counts[goal]:
+            fail(f"{case}: never reached {goal}")
+    if case.startswith("burst") and not bursts:
+        fail(f"{case}: no burst in the trace")
+
 
 def main():
     parser = argparse.ArgumentParser()
