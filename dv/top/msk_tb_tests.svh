@@ -404,7 +404,7 @@ task automatic test_smoke();
   u_apb.read(REG_ID + 16'h2, data, 1'b1);
   u_apb.read(16'h0024, data, 1'b1);
   u_apb.read(16'h0B40, data, 1'b1);
-  u_apb.read(REG_CORE_BASE + 16'(NUM_CORES * OBS_STRIDE) + 16'h8 + 16'h8, data, 1'b1);
+  u_apb.read(REG_CORE_BASE + 16'(NUM_CORES * OBS_STRIDE) + 16'h8, data, 1'b1);
   u_apb.write(REG_ID, 32'h0, 1'b1);
   u_apb.write(REG_PKG_POWER, 32'h0, 1'b1);
   u_apb.write(core_reg(0, CORE_POWER), 32'h0, 1'b1);
