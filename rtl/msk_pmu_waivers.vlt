@@ -5,7 +5,7 @@
 // The package holds the constants of every unit, and a build or a unit on its own reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/msk_pkg.sv"
 
-// These interface members have their consumers in units that are not built yet (telemetry, idle states, other policies).
+// These interface members have their consumers in units that are not connected yet (telemetry, idle states) or not built (other policies).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_temp_if.sv" -match "*'ext_hot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_temp_if.sv" -match "*'critical'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_status_if.sv" -match "*'targets_valid'*"

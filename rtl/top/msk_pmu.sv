@@ -26,7 +26,7 @@ module msk_pmu
     // Core activity and sensors
     input logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] core_activity,
     // verilator lint_off UNUSEDSIGNAL
-    // The droop response is not built yet, so the droop codes are not read.
+    // The droop response is not connected yet, so the droop codes are not read.
     input logic [NUM_CORES*DROOP_W-1:0] droop_code,
     // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_CORES*TEMP_W-1:0] temp_code,
@@ -43,7 +43,7 @@ module msk_pmu
 
     // Idle-state handshakes
     // verilator lint_off UNUSEDSIGNAL
-    // The idle-state unit is not built yet, so its requests and acknowledges are not read.
+    // The idle-state unit is not connected yet, so its requests and acknowledges are not read.
     input  logic [NUM_CORES-1:0] idle_req,
     input  logic [NUM_CORES-1:0] wake_event,
     output logic [NUM_CORES-1:0] core_clk_en,
