@@ -58,6 +58,17 @@ rtl/seq/msk_seq_clk_channel.sv
 rtl/seq/msk_seq_vreg_channel.sv
 rtl/seq/msk_seq_rail.sv
 rtl/seq/msk_opp_sequencer.sv
+rtl/rail/msk_rail_add.sv
+rtl/rail/msk_rail_csa.sv
+rtl/rail/msk_rail_multiply.sv
+rtl/rail/msk_rail_update.sv
+rtl/rail/msk_rail_extrapolate.sv
+rtl/rail/msk_rail_ceiling.sv
+rtl/rail/msk_rail_model.sv
+rtl/droop/msk_droop_core.sv
+rtl/droop/msk_droop_response.sv
+rtl/idle/msk_idle_core.sv
+rtl/idle/msk_idle_states.sv
 
 // Checkers
 rtl/checkers/msk_regblock_chk.sv
@@ -66,6 +77,10 @@ rtl/checkers/msk_thermal_chk.sv
 rtl/checkers/msk_capping_loop_chk.sv
 rtl/checkers/msk_budget_allocator_chk.sv
 rtl/checkers/msk_opp_sequencer_chk.sv
+rtl/checkers/msk_cap_pi_chk.sv
+rtl/checkers/msk_rail_model_chk.sv
+rtl/checkers/msk_droop_response_chk.sv
+rtl/checkers/msk_idle_states_chk.sv
 
 // Top
 rtl/top/msk_pmu.sv

@@ -2,9 +2,7 @@
 
 module msk_cap_pi_chk
   import msk_pkg::*;
-#(
-    parameter int unsigned SCOPE_W = 7
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic flush,
@@ -81,9 +79,7 @@ module msk_cap_pi_chk
 
 endmodule
 
-bind msk_cap_pi msk_cap_pi_chk #(
-    .SCOPE_W(SCOPE_W)
-) u_cap_pi_chk (
+bind msk_cap_pi msk_cap_pi_chk u_cap_pi_chk (
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),

@@ -42,7 +42,6 @@ module msk_pmu
     input logic [NUM_CORES-1:0] clkgen_ack,
 
     // Idle-state handshakes
-    // verilator lint_off UNUSEDSIGNAL
     // The idle-state unit is not connected yet, so its requests and acknowledges are not read.
     input  logic [NUM_CORES-1:0] idle_req,
     input  logic [NUM_CORES-1:0] wake_event,
@@ -54,7 +53,6 @@ module msk_pmu
     input  logic [NUM_CORES-1:0] ret_restore_ack,
     output logic [NUM_CORES-1:0] pwr_sw_on,
     input  logic [NUM_CORES-1:0] pwr_good,
-    // verilator lint_on UNUSEDSIGNAL
 
     // Regulators
     output logic [NUM_RAILS*VCODE_W-1:0] vreg_code,
@@ -67,6 +65,8 @@ module msk_pmu
 );
 
   logic unit_pready;
+  logic [NUM_CORES-1:0] unit_clk_stretch;
+  logic [NUM_CORES-1:0] unit_issue_throttle;
   logic [NUM_RAILS-1:0] unit_vreg_req;
   logic [NUM_CORES-1:0] unit_clkgen_req;
 
@@ -247,26 +247,73 @@ module msk_pmu
       .clkgen_ack(clkgen_ack)
   );
 
+  // Rail model
+  msk_rail_model #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_rail_model (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .est(est),
+      .opstate(opstate),
+      .rail(railstate),
+      .status(status)
+  );
+
+  // Droop response
+  msk_droop_response #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_droop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .droop_code(droop_code),
+      .clk_stretch(unit_clk_stretch),
+      .issue_throttle(unit_issue_throttle),
+      .cfg(cfg),
+      .opstate(opstate),
+      .cap(droop_cap),
+      .droop(droop_if),
+      .ramp(droop_ramp),
+      .status(status)
+  );
+
+  // Idle states
+  msk_idle_states #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_idle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .idle_req(idle_req),
+      .wake_event(wake_event),
+      .ret_save_ack(ret_save_ack),
+      .ret_restore_ack(ret_restore_ack),
+      .pwr_good(pwr_good),
+      .core_clk_en(core_clk_en),
+      .core_iso(core_iso),
+      .ret_save(ret_save),
+      .ret_restore(ret_restore),
+      .pwr_sw_on(pwr_sw_on),
+      .cfg(cfg),
+      .opstate(opstate),
+      .temp(temperature),
+      .est(est),
+      .idle(idle),
+      .cap(idle_cap),
+      .ramp(idle_ramp),
+      .status(status)
+  );
+
   // Force ready and requests low in the cycles that reset is sampled low
   // The flops only clear at the first reset edge, and a transfer must not
   // complete at that edge.
   assign pready = unit_pready & rst_n;
   assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
-
-  // Hold the droop response at rest until it is integrated
-  assign droop_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
-  assign droop_if.stretch = '0;
-  assign droop_if.throttle = '0;
-  assign droop_if.hold = '0;
-  assign droop_if.active = '0;
-  assign droop_if.escalations = '0;
-  assign clk_stretch = droop_if.stretch;
-  assign issue_throttle = droop_if.throttle;
-  assign droop_ramp.req = '0;
-  assign droop_ramp.from_level = '0;
-  assign droop_ramp.to_level = '0;
-  assign droop_ramp.full = '0;
+  assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
+  assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n}};
 
   // Grant every ramp request a cycle later until the ramp limiter is integrated
   always_ff @(posedge clk) begin
@@ -286,38 +333,6 @@ module msk_pmu
   assign rampstat.longest_wait = '0;
   assign rampstat.active = '0;
   assign rampstat.tokens = '0;
-
-  // Report every core active until the idle-state unit is integrated
-  always_comb begin
-    for (int core = 0; core < NUM_CORES; core++) begin
-      idle.state[core] = IDLE_ACTIVE;
-    end
-  end
-
-  assign idle.powered = '1;
-  assign idle.waking = '0;
-  assign idle_cap.cap = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
-  assign idle_ramp.req = '0;
-  assign idle_ramp.from_level = '0;
-  assign idle_ramp.to_level = '0;
-  assign idle_ramp.full = '0;
-  assign status.idle_fault = '0;
-
-  // Keep cores running and the idle handshakes at rest
-  assign core_clk_en = '1;
-  assign core_iso = '0;
-  assign ret_save = '0;
-  assign ret_restore = '0;
-  assign pwr_sw_on = '1;
-
-  // Hold the rail model outputs at 0 until it is integrated
-  assign railstate.valid = '0;
-  assign railstate.voltage = '0;
-  assign railstate.droop = '0;
-  assign railstate.margin = '0;
-  assign railstate.apply_pending = 1'b0;
-  assign status.rm_overflow_set = '0;
-  assign status.droop_set = '0;
 
   // Answer telemetry reads with 0 a cycle later until the telemetry unit is integrated
   always_ff @(posedge clk) begin
