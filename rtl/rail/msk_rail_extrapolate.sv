@@ -30,8 +30,8 @@ module msk_rail_extrapolate
   localparam int unsigned MUL_W = 18;
   localparam int unsigned PART_W = 2 * MUL_W;
   localparam int unsigned EXT_W = 42;
-  localparam int unsigned DROOP_ROWS = 5;
-  localparam int unsigned MARGIN_ROWS = 7;
+  localparam int unsigned DROOP_ROWS = 7;
+  localparam int unsigned MARGIN_ROWS = 9;
   localparam int unsigned CODE_SHIFT = RM_VGUARD;
 
   // 200 rail codes per regulator code, as three shifted copies
@@ -40,13 +40,17 @@ module msk_rail_extrapolate
   localparam int unsigned VMIN_SHIFT_2 = CODE_SHIFT + 3;
 
   typedef logic signed [MUL_W-1:0] operand_t;
-  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [EXT_W-1:0] ext_t;
   typedef logic signed [SLOPE_W-1:0] slope_t;
 
-  function automatic part_t multiply(operand_t left, operand_t right);
-    return left * right;
-  endfunction
+  // Constants left out of the two carry-save products of H s
+  localparam ext_t PRODUCT_OFFSET = ((EXT_W'(1) << MUL_W) - (EXT_W'(1) << (PART_W - 1))) *
+      ((EXT_W'(1) << HALF_W) + EXT_W'(1));
+
+  // The negations of the droop rows add 1 each, the margin's three table rows
+  // add 1 each
+  localparam ext_t DROOP_CONSTANT = EXT_W'(5) - PRODUCT_OFFSET;
+  localparam ext_t MARGIN_CONSTANT = EXT_W'(3) + PRODUCT_OFFSET;
 
   // Floor to rail codes and clamp to the signed 17-bit range
   function automatic vdiff_t clamp_code(logic [EXT_W-CODE_SHIFT-1:0] value);
@@ -93,8 +97,14 @@ module msk_rail_extrapolate
   slope_t slope;
   slope_t s7_slope;
   operand_t horizon;
-  part_t s8_part_low;
-  part_t s8_part_high;
+  logic [PART_W-1:0] part_low_sum;
+  logic [PART_W-1:0] part_low_carry;
+  logic [PART_W-1:0] part_high_sum;
+  logic [PART_W-1:0] part_high_carry;
+  logic [PART_W-1:0] s8_part_low_sum;
+  logic [PART_W-1:0] s8_part_low_carry;
+  logic [PART_W-1:0] s8_part_high_sum;
+  logic [PART_W-1:0] s8_part_high_carry;
 
   logic [DROOP_ROWS-1:0][EXT_W-1:0] droop_rows;
   logic [MARGIN_ROWS-1:0][EXT_W-1:0] margin_rows;
@@ -185,9 +195,29 @@ module msk_rail_extrapolate
   // Stage 7: horizon times slope in two partial products
   assign horizon = operand_t'(s7_horizon);
 
+  msk_rail_multiply #(
+      .WIDTH(MUL_W)
+  ) u_multiply_low (
+      .left (operand_t'(s7_slope[HALF_W-1:0])),
+      .right(horizon),
+      .sum  (part_low_sum),
+      .carry(part_low_carry)
+  );
+
+  msk_rail_multiply #(
+      .WIDTH(MUL_W)
+  ) u_multiply_high (
+      .left (operand_t'($signed(s7_slope[SLOPE_W-1:HALF_W]))),
+      .right(horizon),
+      .sum  (part_high_sum),
+      .carry(part_high_carry)
+  );
+
   always_ff @(posedge clk) begin
-    s8_part_low <= multiply(operand_t'(s7_slope[HALF_W-1:0]), horizon);
-    s8_part_high <= multiply(operand_t'($signed(s7_slope[SLOPE_W-1:HALF_W])), horizon);
+    s8_part_low_sum <= part_low_sum;
+    s8_part_low_carry <= part_low_carry;
+    s8_part_high_sum <= part_high_sum;
+    s8_part_high_carry <= part_high_carry;
     s8_voltage <= s7_voltage;
     s8_setpoint_now <= s7_setpoint_now;
     s8_vmin <= s7_vmin;
@@ -195,30 +225,30 @@ module msk_rail_extrapolate
   end
 
   // Stage 8: set point minus extrapolated voltage, and extrapolated voltage
-  // minus table voltage, each as two rows. The three negations add 1 each.
+  // minus table voltage, each as two rows
   always_comb begin
     ext_t voltage;
-    ext_t part_low;
-    ext_t part_high;
     ext_t vmin;
     voltage = EXT_W'(s8_voltage);
-    part_low = EXT_W'(s8_part_low);
-    part_high = EXT_W'(s8_part_high) << HALF_W;
     vmin = EXT_W'(s8_vmin);
 
     droop_rows[0] = EXT_W'(s8_setpoint_now) << CODE_SHIFT;
     droop_rows[1] = ~voltage;
-    droop_rows[2] = ~part_low;
-    droop_rows[3] = ~part_high;
-    droop_rows[4] = EXT_W'(3);
+    droop_rows[2] = ~EXT_W'(s8_part_low_sum);
+    droop_rows[3] = ~EXT_W'(s8_part_low_carry);
+    droop_rows[4] = ~(EXT_W'(s8_part_high_sum) << HALF_W);
+    droop_rows[5] = ~(EXT_W'(s8_part_high_carry) << HALF_W);
+    droop_rows[6] = DROOP_CONSTANT;
 
     margin_rows[0] = voltage;
-    margin_rows[1] = part_low;
-    margin_rows[2] = part_high;
-    margin_rows[3] = ~(vmin << VMIN_SHIFT_0);
-    margin_rows[4] = ~(vmin << VMIN_SHIFT_1);
-    margin_rows[5] = ~(vmin << VMIN_SHIFT_2);
-    margin_rows[6] = EXT_W'(3);
+    margin_rows[1] = EXT_W'(s8_part_low_sum);
+    margin_rows[2] = EXT_W'(s8_part_low_carry);
+    margin_rows[3] = EXT_W'(s8_part_high_sum) << HALF_W;
+    margin_rows[4] = EXT_W'(s8_part_high_carry) << HALF_W;
+    margin_rows[5] = ~(vmin << VMIN_SHIFT_0);
+    margin_rows[6] = ~(vmin << VMIN_SHIFT_1);
+    margin_rows[7] = ~(vmin << VMIN_SHIFT_2);
+    margin_rows[8] = MARGIN_CONSTANT;
   end
 
   msk_rail_csa #(

@@ -34,6 +34,7 @@ module msk_rail_update
   localparam int unsigned MUL_W = 18;
   localparam int unsigned PART_W = 2 * MUL_W;
   localparam int unsigned PARTS = 16;
+  localparam int unsigned ROWS = 2 * PARTS + 1;
   localparam int unsigned SUM_W = 65;
   localparam int unsigned LOW_W = 32;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
@@ -60,15 +61,24 @@ module msk_rail_update
       RM_VGUARD
   };
 
+  // Sum of the constants that the carry-save products leave out
+  function automatic logic [SUM_W-1:0] product_offset();
+    logic [SUM_W-1:0] offset;
+    logic [SUM_W-1:0] each;
+    each   = (SUM_W'(1) << MUL_W) - (SUM_W'(1) << (PART_W - 1));
+    offset = '0;
+    for (int part = 0; part < PARTS; part++) begin
+      offset = offset + (each << PART_SHIFT[part]);
+    end
+    return offset;
+  endfunction
+
+  localparam logic [SUM_W-1:0] PRODUCT_OFFSET = product_offset();
+
   typedef logic signed [MUL_W-1:0] operand_t;
-  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [QUOTIENT_W-1:0] quotient_t;
   typedef logic signed [RM_STATE_W-1:0] state_t;
-
-  function automatic part_t multiply(operand_t left, operand_t right);
-    return left * right;
-  endfunction
 
   // The bits above the state's sign bit must all equal it
   function automatic logic fits(logic [QUOTIENT_W-RM_STATE_W:0] top);
@@ -113,7 +123,8 @@ module msk_rail_update
   operand_t setpoint;
   operand_t setpoint_delta;
 
-  part_t [STATES-1:0][PARTS-1:0] s2_part;
+  logic [STATES-1:0][PARTS-1:0][PART_W-1:0] s2_part_sum;
+  logic [STATES-1:0][PARTS-1:0][PART_W-1:0] s2_part_carry;
   sum_t [STATES-1:0] s3_sum;
   sum_t [STATES-1:0] s3_carry;
   logic [STATES-1:0][LOW_W-RM_COEF_FRAC-1:0] s4_low;
@@ -173,7 +184,11 @@ module msk_rail_update
     localparam int unsigned SET = int'(RM_C1) + state;
     localparam int unsigned SLOPE = int'(RM_D1) + state;
 
-    logic [PARTS-1:0][SUM_W-1:0] rows;
+    operand_t [PARTS-1:0] part_left;
+    operand_t [PARTS-1:0] part_right;
+    logic [PARTS-1:0][PART_W-1:0] product_sum;
+    logic [PARTS-1:0][PART_W-1:0] product_carry;
+    logic [ROWS-1:0][SUM_W-1:0] rows;
     logic [SUM_W-1:0] tree_sum;
     logic [SUM_W-1:0] tree_carry;
     logic low_carry;
@@ -187,32 +202,65 @@ module msk_rail_update
     // verilator lint_on UNUSEDSIGNAL
 
     // Stage 1: partial products, at most 18 x 18 each
-    always_ff @(posedge clk) begin
-      s2_part[state][0]  <= multiply(coef_high[FIRST], voltage_high);
-      s2_part[state][1]  <= multiply(coef_high[FIRST], voltage_low);
-      s2_part[state][2]  <= multiply(coef_low[FIRST], voltage_high);
-      s2_part[state][3]  <= multiply(coef_low[FIRST], voltage_low);
-      s2_part[state][4]  <= multiply(coef_high[SECOND], current_high);
-      s2_part[state][5]  <= multiply(coef_high[SECOND], current_low);
-      s2_part[state][6]  <= multiply(coef_low[SECOND], current_high);
-      s2_part[state][7]  <= multiply(coef_low[SECOND], current_low);
-      s2_part[state][8]  <= multiply(coef_high[LOAD], load_high);
-      s2_part[state][9]  <= multiply(coef_high[LOAD], load_low);
-      s2_part[state][10] <= multiply(coef_low[LOAD], load_high);
-      s2_part[state][11] <= multiply(coef_low[LOAD], load_low);
-      s2_part[state][12] <= multiply(coef_high[SET], setpoint);
-      s2_part[state][13] <= multiply(coef_low[SET], setpoint);
-      s2_part[state][14] <= multiply(coef_high[SLOPE], setpoint_delta);
-      s2_part[state][15] <= multiply(coef_low[SLOPE], setpoint_delta);
+    assign part_left[0]   = coef_high[FIRST];
+    assign part_right[0]  = voltage_high;
+    assign part_left[1]   = coef_high[FIRST];
+    assign part_right[1]  = voltage_low;
+    assign part_left[2]   = coef_low[FIRST];
+    assign part_right[2]  = voltage_high;
+    assign part_left[3]   = coef_low[FIRST];
+    assign part_right[3]  = voltage_low;
+    assign part_left[4]   = coef_high[SECOND];
+    assign part_right[4]  = current_high;
+    assign part_left[5]   = coef_high[SECOND];
+    assign part_right[5]  = current_low;
+    assign part_left[6]   = coef_low[SECOND];
+    assign part_right[6]  = current_high;
+    assign part_left[7]   = coef_low[SECOND];
+    assign part_right[7]  = current_low;
+    assign part_left[8]   = coef_high[LOAD];
+    assign part_right[8]  = load_high;
+    assign part_left[9]   = coef_high[LOAD];
+    assign part_right[9]  = load_low;
+    assign part_left[10]  = coef_low[LOAD];
+    assign part_right[10] = load_high;
+    assign part_left[11]  = coef_low[LOAD];
+    assign part_right[11] = load_low;
+    assign part_left[12]  = coef_high[SET];
+    assign part_right[12] = setpoint;
+    assign part_left[13]  = coef_low[SET];
+    assign part_right[13] = setpoint;
+    assign part_left[14]  = coef_high[SLOPE];
+    assign part_right[14] = setpoint_delta;
+    assign part_left[15]  = coef_low[SLOPE];
+    assign part_right[15] = setpoint_delta;
+
+    for (genvar part = 0; part < PARTS; part++) begin : g_part
+      msk_rail_multiply #(
+          .WIDTH(MUL_W)
+      ) u_multiply (
+          .left (part_left[part]),
+          .right(part_right[part]),
+          .sum  (product_sum[part]),
+          .carry(product_carry[part])
+      );
     end
 
-    // Stage 2: reduce the sixteen placed products to two rows
-    for (genvar part = 0; part < PARTS; part++) begin : g_row
-      assign rows[part] = SUM_W'($signed(s2_part[state][part])) << PART_SHIFT[part];
+    always_ff @(posedge clk) begin
+      s2_part_sum[state]   <= product_sum;
+      s2_part_carry[state] <= product_carry;
     end
+
+    // Stage 2: reduce the placed product rows and their offset to two rows
+    for (genvar part = 0; part < PARTS; part++) begin : g_row
+      assign rows[2*part]   = SUM_W'(s2_part_sum[state][part]) << PART_SHIFT[part];
+      assign rows[2*part+1] = SUM_W'(s2_part_carry[state][part]) << PART_SHIFT[part];
+    end
+
+    assign rows[ROWS-1] = PRODUCT_OFFSET;
 
     msk_rail_csa #(
-        .ROWS (PARTS),
+        .ROWS (ROWS),
         .WIDTH(SUM_W)
     ) u_tree (
         .rows (rows),
