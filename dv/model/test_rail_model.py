@@ -182,7 +182,8 @@ def main():
     test_exact_against_float()
     print(f"test_rail_model: {len(failures)} failures")
     print("TEST PASSED" if not failures else "TEST FAILED")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -674,7 +674,8 @@ def main():
                 print(f"gen_rail_vectors: {case} never reaches "
                       f"{', '.join(missed)}")
     print("TEST PASSED" if not faults else "TEST FAILED")
+    return 1 if faults else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
