@@ -208,7 +208,8 @@ def main():
             fail(f"{case}: {error!r}")
     print(f"check_ramp: {len(failures)} failures")
     print("TEST PASSED" if not failures else "TEST FAILED")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

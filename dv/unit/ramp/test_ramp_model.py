@@ -205,7 +205,8 @@ def main():
     test_bound()
     print(f"test_ramp_model: {len(failures)} failures")
     print("TEST PASSED" if not failures else "TEST FAILED")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
