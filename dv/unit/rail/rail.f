@@ -8,6 +8,7 @@ rtl/rail/msk_rail_add.sv
 rtl/rail/msk_rail_csa.sv
 rtl/rail/msk_rail_ceiling.sv
 rtl/rail/msk_rail_extrapolate.sv
+rtl/rail/msk_rail_multiply.sv
 rtl/rail/msk_rail_update.sv
 rtl/rail/msk_rail_model.sv
 rtl/checkers/msk_rail_model_chk.sv
