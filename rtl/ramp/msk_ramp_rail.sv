@@ -203,6 +203,9 @@ module msk_ramp_rail
       .longest_wait(longest_wait)
   );
 
-  assign grant = grant_q;
+  // Mask the grants in reset
+  // The grant register clears only at the edge that ends the first reset
+  // cycle, and no transfer may complete while rst_n is low.
+  assign grant = grant_q & {NUM_REQ{rst_n}};
 
 endmodule
