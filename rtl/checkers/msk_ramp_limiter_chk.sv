@@ -265,7 +265,7 @@ bind msk_ramp_rail msk_ramp_limiter_chk #(
     .from_level(from_level),
     .to_level(to_level),
     .full(full),
-    .grant(grant_q),
+    .grant(grant),
     .limit(limit),
     .size(size),
     .rate(rate),
