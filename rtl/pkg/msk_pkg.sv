@@ -85,7 +85,7 @@ package msk_pkg;
   localparam int unsigned GAIN_FRAC = 8;
   localparam int unsigned BUDGET_W = PKG_POWER_W;
 
-  // Rail model: coefficients Q11.20, state voltage in 2^-12 rail codes, state current in 2^-16 A
+  // Rail model: coefficients Q11.20, state voltage in 2^-12 rail codes, state current in 2^-20 A
   localparam int unsigned RM_TERMS = 10;
   localparam int unsigned RM_COEF_W = 32;
   localparam int unsigned RM_COEF_FRAC = 20;
