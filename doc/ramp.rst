@@ -299,12 +299,11 @@ request state in cycle t                   ``waiting`` at t+1, ``hold`` at t
 Checks
 ------
 
-The bound checker ``msk_ramp_limiter_chk`` is bound into the limiter. It
-asserts that a grant comes only with its request, that a rail grants at most
-once per cycle, that a new slot never takes the count above the limit, that
-the tokens never exceed ``SIZE`` of the previous cycle, and that a request
-meeting the conditions of the bound is granted within B. It also asserts the
-requester rules of the handshake.
-
-No unit testbench or reference model of the limiter exists
-yet, so no test has checked the timing in this chapter.
+The bound checker ``msk_ramp_limiter_chk`` is bound into each rail of the
+limiter. It asserts that a grant comes only with its request, that a rail
+grants at most once in three cycles, that a new slot never takes the count
+above the limit of its decision, that the tokens follow the refill and charge
+formula above exactly and never exceed ``SIZE`` of the previous cycle, and that
+a request meeting the conditions of the bound is granted within B. It also
+asserts the requester rules of the handshake. The unit tests of the limiter
+are listed in ``dv/unit/ramp/testlist``.
