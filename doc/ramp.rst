@@ -22,7 +22,224 @@ value in cycle t+1.
 Ports
 -----
 
-================  ====  ============================  ==================================================================================
+================  ====  ===========================  =================================================
+Port              Dir   Width or modport             Description
+================  ====  ===========================  =================================================
+``clk``           in    1                            clock
+``rst_n``         in    1                            synchronous reset, active low
+``cfg``           in    ``msk_cfg_if.ramp``          ``ramp_concurrent``, ``ramp_bucket``,
+                                                     ``ramp_refill``, ``ramp_time``, ``ramp_step``
+``seq_ramp``      in    ``msk_ramp_if.limiter``      frequency increases from the sequencer
+``idle_ramp``     in    ``msk_ramp_if.limiter``      wakes from the idle-state unit
+``droop_ramp``    in    ``msk_ramp_if.limiter``      throttle releases and cap raises from the droop
+                                                     response
+``stat``          out   ``msk_rampstat_if.limiter``  ``hold``, ``waiting``, ``longest_wait``,
+                                                     ``active``, ``tokens``
+================  ====  ===========================  =================================================
+
+``cfg.wake_level`` is part of the modport but is not read, because the
+idle-state unit puts the wake level into its own requests.
+
+Every requester follows the handshake of ``msk_ramp_if``. It raises
+``req[c]`` with ``from_level[c]``, ``to_level[c]`` and ``full[c]`` and holds
+all four until it sees ``grant[c]`` high. ``grant[c]`` is a one-cycle pulse,
+given only in a cycle where ``req[c]`` is high, and the requester drops
+``req[c]`` in the next cycle. It may raise a new request one cycle after that.
+A request is never withdrawn.
+
+Requesters and steps
+--------------------
+
+Core c belongs to rail c / 8. Each rail therefore has 24 requesters, the
+three classes of its eight cores, numbered in the order below. Requester k of
+rail r is class k / 8 of core 8r + (k mod 8).
+
+=========  ==============  ==============
+Index k    Class           Interface
+=========  ==============  ==============
+0 to 7     sequencer       ``seq_ramp``
+8 to 15    idle states     ``idle_ramp``
+16 to 23   droop response  ``droop_ramp``
+=========  ==============  ==============
+
+The step of a request, in 2^-16 A, is
+
+.. code-block:: none
+
+   step = full ? RAMP_STEP[to] : max(RAMP_STEP[to] - RAMP_STEP[from], 0)
+
+where ``from`` and ``to`` are the request's levels. The step is computed in
+two register stages: the table is read with the levels of cycle t and the
+difference is registered at the end of cycle t+1. The step used by a decision
+in cycle t is therefore computed from the request and the ``RAMP_STEP``
+entries of cycle t-2. Because a request holds its levels, only a table write
+can change the step of a waiting request, and the new entries reach the
+decisions two cycles after they change.
+
+Design
+------
+
+Each rail has its own decision pipeline of three stages, and the rails work
+in parallel. In the compare stage every waiting request's step is compared
+with the tokens, and the slot count with the limit. The next two stages pick
+the winner round-robin, first among the eight requesters of each class and
+then among the three classes. The last stage also charges the winner's step
+to the bucket, takes a slot for it and moves the round-robin pointer. The
+grant pulse is a register, so it is seen in the cycle after the last stage.
+
+A decision sees the bucket, the slots and the pointer only after every earlier
+grant of its rail has been charged. To keep it so, a grant cancels the two
+decisions behind it in the pipeline. A rail can therefore grant at most once
+every three cycles. This is the rate of the limiter: one grant per rail every
+three cycles, eight grants every three cycles in the large build. A decision
+that grants nothing cancels nothing, so a request that becomes eligible is
+seen in the next cycle.
+
+Cycle timing
+------------
+
+The rules below give the state of rail r in every cycle. ``MAX``, ``SIZE``,
+``RATE``, ``TIME`` and ``RAMP_STEP`` are the register fields of the cycle
+named.
+
+Candidates
+~~~~~~~~~~
+
+Requester k is a candidate in cycle t when its ``req`` was high in cycle t-2
+and it received no grant pulse in cycles t-2, t-1 or t. Put simply, a request
+raised in cycle a is a candidate from cycle a+2 until its grant pulse.
+
+Decisions
+~~~~~~~~~
+
+Every cycle t is a decision cycle of rail r, except the two cycles after a
+decision that granted (cycles x+1 and x+2 after a granting decision in cycle
+x). In a decision cycle t, requester k is eligible when all of these hold:
+
+* k is a candidate in cycle t,
+* ``active(t) < max(MAX, 1)``, where ``active(t)`` is the number of slots in
+  use in cycle t,
+* ``step(k) <= T(t)`` or ``T(t) >= SIZE``, where ``T(t)`` is the rail's
+  tokens in cycle t.
+
+The bucket is full when ``T >= SIZE``, and a request larger than the bucket is
+then granted, so no request waits forever for tokens it can never reach. T can
+exceed ``SIZE`` only in the first cycle in which a lower ``SIZE`` is seen.
+
+The winner is the first eligible requester in the order P, P+1, ..., 23, 0,
+..., P-1, where P is the rail's pointer. The pointer is the index after the
+last requester granted, (w + 1) mod 24 after a grant to w, and 0 after reset.
+If no requester is eligible, the decision grants nothing.
+
+Grant, charge and slot
+~~~~~~~~~~~~~~~~~~~~~~
+
+A decision in cycle x that picks requester w has these effects:
+
+* ``grant[c]`` of w is high in cycle x+3, and only then.
+* At the end of cycle x+2 the bucket is charged. The charge is
+  ``min(step, T(x+2))``, where step is w's step in cycle x+1 (from the table of
+  cycle x-1), so the tokens never go below zero.
+* At the end of cycle x+2 a slot is taken with ``TIME`` of cycle x+2. The slot
+  is in use in cycles x+3 to x+2+``TIME`` and free from cycle x+3+``TIME``.
+  With ``TIME`` 0 no slot is taken.
+* At the end of cycle x+2 the pointer becomes (w + 1) mod 24.
+
+Refill
+~~~~~~
+
+The bucket refills at the end of every cycle, after the charge of that cycle
+if there is one, and saturates at ``SIZE`` of the same cycle:
+
+.. code-block:: none
+
+   T(t+1) = min(max(T(t) - charge(t), 0) + RATE, SIZE)
+
+``charge(t)`` is the step of the winner of the decision in cycle t-2 if that
+decision granted, and 0 otherwise. ``RATE`` and ``SIZE`` are those of cycle t.
+
+Latency
+~~~~~~~
+
+A request raised in cycle a on a rail with no other request, a full enough
+bucket and a free slot is a candidate and decided in cycle a+2, and its grant
+pulse comes in cycle a+5. This is the shortest latency from a request to its
+grant.
+
+Worst-case latency
+------------------
+
+The bound below covers all 24 requesters of a rail raising their requests in
+the same cycle a. Let
+
+.. code-block:: none
+
+   M = max(MAX, 1)
+   H = TIME
+   J = ceil(min(STEP_MAX, SIZE) / RATE), or 0 when min(STEP_MAX, SIZE) is 0
+   G = 2 + max(1, J)
+   E = max(0, H + 3 - M * G)
+
+where ``STEP_MAX`` is the largest ``RAMP_STEP`` entry. Every one of the 24
+requests then has its grant pulse no later than cycle a + B, with
+
+.. code-block:: none
+
+   B = 3 + max(2, J, H) + 23 * G + floor(23 / M) * E
+
+G is the longest gap between two grants that the bucket and the cancelled
+decisions allow, and E is the further wait for a slot on every M-th grant when
+the slots, not the bucket, set the pace. The term max(2, J, H) covers the
+first decision and slots still held by earlier grants. The bound holds when
+all of these are true:
+
+* no request of the rail was waiting in cycle a-1,
+* ``MAX``, ``SIZE``, ``RATE``, ``TIME`` and ``RAMP_STEP`` do not change from
+  cycle a until the last grant,
+* every slot in use in cycle a was taken with the present ``TIME``,
+* if other requests of the rail are raised after cycle a, no requester of the
+  rail is granted twice before the last of the 24 grants.
+
+With ``RATE`` 0 and a nonzero step, J has no bound, and a request whose step
+exceeds the tokens waits until you raise ``RATE`` or lower ``SIZE``.
+
+With the reset values (``MAX`` 8, ``SIZE`` 0x7FFFFFF, ``RATE`` 0xFFFFFF,
+``TIME`` 0, every step at most 0xFFFFFF) J is at most 1, G is 3, E is 0 and B
+is 74 cycles. A single request is granted after 5 cycles.
+
+Requests that keep coming can hold back a large request for longer than B:
+while smaller requests keep the tokens below its step and below ``SIZE``,
+they stay eligible and it does not.
+
+Status
+------
+
+========================  ==========  ==============================================================
+Output                    Timing      Value
+========================  ==========  ==============================================================
+``stat.hold[c]``          same cycle  some request of core c is high and has no grant pulse in this
+                                      cycle
+``stat.waiting[r]``       1 cycle     number of requests of rail r that were high without a grant
+                                      pulse in the previous cycle
+``stat.active[r]``        same cycle  slots in use, ``active(t)``
+``stat.tokens[r]``        same cycle  tokens, ``T(t)``
+``stat.longest_wait[r]``  2 cycles    longest wait of a granted request of rail r since reset,
+                                      saturating at 65535
+========================  ==========  ==============================================================
+
+The wait of a request raised in cycle a and granted in cycle g is g - a
+cycles, so the shortest wait is 5. A grant pulse in cycle g updates
+``longest_wait`` from cycle g+2. A request still waiting does not count until
+it is granted. A request already high when reset ends counts from the first
+cycle after reset.
+
+Register changes in flight
+--------------------------
+
+You can write every register at any time. Each field takes effect as below,
+counted from the first cycle in which the limiter sees the new value.
+
+================  ==================================================================================
 Field             Effect
 ================  ==================================================================================
 ``MAX``           decisions from the same cycle. A lower limit frees no slot early, so the rail grants
