@@ -329,6 +329,7 @@ task automatic test_droop_escalate();
     waited++;
   end while (issue_throttle[core] && waited < RELEASE + ramp_bound() + 16);
   if (issue_throttle[core]) report_error($sformatf("throttle of core %0d never released", core));
+  @(negedge clk);
   quiet_from = u_droop.quiet_from[core];
   $display("tb: cycle %0d throttle of core %0d released, quiet from cycle %0d",
            u_droop.throttle_fall_cycle[core], core, quiet_from);
@@ -565,9 +566,10 @@ task automatic test_droop_reset();
 
     // The last pass drops the droop, so releases wait for the one slot
     if (pass == 2) begin
-      for (int c = 0; c < 4; c++) u_rail.set_override(c, 1'b1, 0);
+      for (int c = 0; c < 3; c++) u_rail.set_override(c, 1'b1, 0);
       wait_cycles(60);
-      $display("tb: cycle %0d throttle of cores 0 to 3: %b", cycle, issue_throttle[3:0]);
+      $display("tb: cycle %0d throttle of cores 0 to 2 after their droop: %b", cycle,
+               issue_throttle[2:0]);
     end
 
     // Reset and read in the first cycle after it

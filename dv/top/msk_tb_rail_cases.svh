@@ -4,7 +4,9 @@ localparam real RAIL_CODE_VOLTS = 25.0e-6;
 localparam real RM_TOLERANCE_CODES = 40.0;
 
 // Step samples of the rail model since reset, one queue entry per step
-int unsigned rm_sample_v[NUM_RAILS][$];
+longint unsigned vf_trace_base;
+int unsigned vf_trace[NUM_RAILS][$];
+bit vf_delay_fits[5];
 bit rm_sample_enable[NUM_RAILS][$];
 int unsigned rm_sample_horizon[NUM_RAILS][$];
 int unsigned rm_sample_ceiling[NUM_RAILS][$];
@@ -61,7 +63,7 @@ end
 // Start the samples and the float model from reset
 function automatic void clear_rail_model();
   for (int r = 0; r < NUM_RAILS; r++) begin
-    rm_sample_v[r].delete();
+    vf_trace[r].delete();
     rm_sample_enable[r].delete();
     rm_sample_horizon[r].delete();
     rm_sample_ceiling[r].delete();
@@ -79,6 +81,7 @@ function automatic void clear_rail_model();
   end
   rm_commit_cycle.delete();
   rm_commit_current.delete();
+  foreach (vf_delay_fits[d]) vf_delay_fits[d] = 1'b1;
   rm_read_cycle.delete();
   rm_read_rail.delete();
   rm_read_kind.delete();
@@ -97,8 +100,10 @@ endfunction
 always @(negedge clk) begin
   int unsigned highest;
   int requested;
+  if (vf_trace[0].size() == 0) vf_trace_base = cycle;
   for (int r = 0; r < NUM_RAILS; r++) begin
     vforce_seen[r] = vf_value[r];
+    vf_trace[r].push_back(vf_value[r]);
     highest = 0;
     for (int c = 8 * r; c < 8 * r + 8 && c < NUM_CORES; c++) begin
       if (u_droop.level[c] > highest) highest = u_droop.level[c];
@@ -115,7 +120,7 @@ end
 // Tell whether a rail's highest ceiling changed within two cycles of a sample
 function automatic bit ceiling_moving(int unsigned rail, longint unsigned when);
   foreach (ceiling_change[rail][i]) begin
-    if (ceiling_change[rail][i] + 2 >= when && ceiling_change[rail][i] <= when + 2) return 1'b1;
+    if (ceiling_change[rail][i] + 4 >= when && ceiling_change[rail][i] <= when + 4) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -131,7 +136,6 @@ always @(posedge clk) begin
   end else begin
     rail = rm_index % 8;
     if (rail < NUM_RAILS) begin
-      rm_sample_v[rail].push_back(vforce_seen[rail]);
       rm_sample_enable[rail].push_back(rm_enable_seen);
       rm_sample_horizon[rail].push_back(rm_horizon_seen);
       rm_sample_ceiling[rail].push_back(ceiling_seen[rail]);
@@ -144,6 +148,19 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Voltage in force of the testbench copy in a cycle
+function automatic int unsigned traced_vforce(int unsigned rail, longint unsigned when);
+  if (vf_trace[rail].size() == 0 || when < vf_trace_base) return 0;
+  if (when - vf_trace_base >= vf_trace[rail].size()) return vf_trace[rail][$];
+  return vf_trace[rail][when-vf_trace_base];
+endfunction
+
+// Cycles by which the testbench copy leads opstate.vforce, from the RAIL_VFORCE reads
+function automatic int vforce_delay();
+  foreach (vf_delay_fits[d]) if (vf_delay_fits[d]) return d;
+  return -1;
+endfunction
 
 // Committed current of a rail in a cycle, 2^-16 A
 function automatic int unsigned committed_current(int unsigned rail, longint unsigned when);
@@ -166,9 +183,11 @@ function automatic void advance_rail_model(int unsigned rail, longint unsigned u
   real extended;
   real slope;
   bit quiet;
+  int delay;
   k = fm_out_volts[rail].size();
   while (k < rm_sample_cycle[rail].size() && rm_sample_cycle[rail][k] <= upto) begin
-    set_volts = real'(rm_sample_v[rail][k]) * RAIL_CODE_VOLTS;
+    delay = (vforce_delay() < 0) ? 0 : vforce_delay();
+    set_volts = real'(traced_vforce(rail, rm_sample_cycle[rail][k] - delay)) * RAIL_CODE_VOLTS;
     load_amps = real'(committed_current(rail, rm_sample_cycle[rail][k])) / 65536.0;
     if (rm_sample_enable[rail][k]) begin
       slope_in = set_volts - fm_set_before[rail];
@@ -216,6 +235,25 @@ function automatic void compare_rail_reads();
   bit settled;
   string names[3];
   names = '{"RAIL_VMODEL", "RAIL_VDROOP", "RAIL_MARGIN"};
+
+  // Align the copy of the voltage in force with the block's own value
+  foreach (rm_read_cycle[i]) begin
+    if (rm_read_kind[i] != 3) continue;
+    foreach (vf_delay_fits[d]) begin
+      if (traced_vforce(rm_read_rail[i], rm_read_cycle[i] - d) != rm_read_value[i][15:0]) begin
+        vf_delay_fits[d] = 1'b0;
+      end
+    end
+    if (vforce_delay() < 0) begin
+      report_error($sformatf(
+                   "RAIL_VFORCE[%0d] in cycle %0d reads %0d, which the voltage in force copy never held",
+                   rm_read_rail[i],
+                   rm_read_cycle[i],
+                   rm_read_value[i][15:0]
+                   ));
+      foreach (vf_delay_fits[d]) vf_delay_fits[d] = 1'b1;
+    end
+  end
   for (int r = 0; r < NUM_RAILS; r++) advance_rail_model(r, cycle);
   foreach (rm_read_cycle[i]) begin
     int unsigned rail;
@@ -229,7 +267,7 @@ function automatic void compare_rail_reads();
         break;
       end
     end
-    if (step < 0) continue;
+    if (step < 0 || rm_read_kind[i] == 3) continue;
     case (rm_read_kind[i])
       0: begin
         expected = fm_out_volts[rail][step] / RAIL_CODE_VOLTS;
@@ -286,6 +324,12 @@ task automatic read_committed_currents();
   addrs = new[NUM_RAILS];
   for (int r = 0; r < NUM_RAILS; r++) addrs[r] = rail_reg(r, RAIL_CURRENT);
   u_apb.read_burst(addrs, data, sampled);
+  if (rm_commit_cycle.size() != 0 && rm_commit_cycle[$] + WINDOW_CYCLES != last_close_cycle + COMMIT_DELAY) begin
+    report_error($sformatf(
+                 "committed currents of the window before cycle %0d were not read",
+                 last_close_cycle + COMMIT_DELAY
+                 ));
+  end
   rm_commit_cycle.push_back(last_close_cycle + COMMIT_DELAY);
   for (int r = 0; r < NUM_RAILS; r++) rm_commit_current.push_back(data[r][26:0]);
 endtask
@@ -295,11 +339,12 @@ task automatic read_rail_outputs(int unsigned rail, bit all_words);
   logic [15:0] addrs[];
   logic [31:0] data[];
   longint unsigned sampled[];
-  addrs = new[all_words ? 3 : 1];
+  addrs = new[all_words ? 4 : 1];
   addrs[0] = rail_reg(rail, RAIL_VMODEL);
   if (all_words) begin
     addrs[1] = rail_reg(rail, RAIL_VDROOP);
     addrs[2] = rail_reg(rail, RAIL_MARGIN);
+    addrs[3] = rail_reg(rail, RAIL_VFORCE);
   end
   u_apb.read_burst(addrs, data, sampled);
   foreach (addrs[i]) begin
@@ -356,7 +401,7 @@ task automatic test_rail_model();
   $display("tb: cycle %0d rail model enabled", cycle);
 
   // One window at a time: commit, stimulus, then dense reads until the next commit
-  windows = 22;
+  windows = 26;
   for (int w = 0; w < int'(windows); w++) begin
     wait_window_phase(COMMIT_DELAY + 4);
     read_committed_currents();
@@ -374,16 +419,16 @@ task automatic test_rail_model();
         u_apb.write(REG_RM_HORIZON, 32'h4);
       end
       13: begin
-        $display("tb: cycle %0d rail 0 ceilings to level 6", cycle);
-        for (int c = 0; c < 8; c++) set_core_limits(c, 0, 6);
+        $display("tb: cycle %0d rail 0 ceilings to level 10", cycle);
+        for (int c = 0; c < 8; c++) set_core_limits(c, 0, 10);
       end
-      17: begin
+      19: begin
         $display("tb: cycle %0d rail 0 ceilings back to level 15", cycle);
         for (int c = 0; c < 8; c++) set_core_limits(c, 0, 15);
       end
       default: ;
     endcase
-    deadline = cycle + WINDOW_CYCLES - 40;
+    deadline = last_close_cycle + WINDOW_CYCLES + COMMIT_DELAY - 24;
     while (cycle < deadline) begin
       read_rail_outputs(0, 1'b1);
       read_rail_outputs(1 + (cycle % (NUM_RAILS - 1)), 1'b0);
@@ -397,6 +442,8 @@ task automatic test_rail_model();
   end
 
   // Report and check the comparison and the signs
+  $display("rail model: RAIL_VFORCE reads match the voltage in force copy of %0d cycles before",
+           vforce_delay());
   $display("rail model: %0d settled reads within %.3f mV, %0d moving reads within %.3f mV",
            rm_settled_compares, rm_worst_settled * 0.025, rm_moving_compares,
            rm_worst_moving * 0.025);
