@@ -67,6 +67,14 @@ rtl/rail/msk_rail_ceiling.sv
 rtl/rail/msk_rail_model.sv
 rtl/droop/msk_droop_core.sv
 rtl/droop/msk_droop_response.sv
+rtl/ramp/msk_ramp_count.sv
+rtl/ramp/msk_ramp_requests.sv
+rtl/ramp/msk_ramp_group_pick.sv
+rtl/ramp/msk_ramp_bucket.sv
+rtl/ramp/msk_ramp_slots.sv
+rtl/ramp/msk_ramp_wait.sv
+rtl/ramp/msk_ramp_rail.sv
+rtl/ramp/msk_ramp_limiter.sv
 rtl/idle/msk_idle_core.sv
 rtl/idle/msk_idle_states.sv
 
@@ -81,6 +89,7 @@ rtl/checkers/msk_cap_pi_chk.sv
 rtl/checkers/msk_rail_model_chk.sv
 rtl/checkers/msk_droop_response_chk.sv
 rtl/checkers/msk_idle_states_chk.sv
+rtl/checkers/msk_ramp_limiter_chk.sv
 
 // Top
 rtl/top/msk_pmu.sv

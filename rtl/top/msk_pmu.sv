@@ -279,6 +279,20 @@ module msk_pmu
       .status(status)
   );
 
+  // Ramp limiter
+  msk_ramp_limiter #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_ramp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .seq_ramp(seq_ramp),
+      .idle_ramp(idle_ramp),
+      .droop_ramp(droop_ramp),
+      .stat(rampstat)
+  );
+
   // Idle states
   msk_idle_states #(
       .NUM_CORES(NUM_CORES),
@@ -315,24 +329,6 @@ module msk_pmu
   assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
   assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n}};
 
-  // Grant every ramp request a cycle later until the ramp limiter is integrated
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      seq_ramp.grant   <= '0;
-      idle_ramp.grant  <= '0;
-      droop_ramp.grant <= '0;
-    end else begin
-      seq_ramp.grant   <= seq_ramp.req & ~seq_ramp.grant;
-      idle_ramp.grant  <= idle_ramp.req & ~idle_ramp.grant;
-      droop_ramp.grant <= droop_ramp.req & ~droop_ramp.grant;
-    end
-  end
-
-  assign rampstat.hold = '0;
-  assign rampstat.waiting = '0;
-  assign rampstat.longest_wait = '0;
-  assign rampstat.active = '0;
-  assign rampstat.tokens = '0;
 
   // Answer telemetry reads with 0 a cycle later until the telemetry unit is integrated
   always_ff @(posedge clk) begin
