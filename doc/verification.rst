@@ -136,6 +136,106 @@ again the same way (``-k ^top_.*_small$$`` with the four helper tests), gave
 16 passed, 0 failed and ``top_settle_small`` as the expected failure, and
 ``top_control`` passed on their logs.
 
+Rail model and ramp limiter
+---------------------------
+
+Both units have testbenches in both builds, and each testlist ends with
+offline checks that read what the simulations wrote. You run them with:
+
+.. code-block:: none
+
+   make test TEST_ARGS='-k ^rail_ -k ^ramp_'
+
+The offline checks need SciPy, which ``.ci/run`` installs.
+
+The rail model testbench (``dv/unit/rail``) replays vector files that
+``gen_rail_vectors.py`` writes for each case, one line per cycle. The load
+(``est.rail_current``) changes only with a window-done strobe every 256
+cycles, and the set point (``opstate.vforce``) slews like a regulator. The
+testbench compares every output in every cycle with the bit-exact model in
+``dv/model/msk_rail_model.py``, with the timing of ``doc/rail_model.rst``, and
+logs each valid pulse. ``check_rail.py`` then compares the logged pulses with
+the bit-exact model again and compares each voltage with a SciPy simulation
+of the continuous circuit (``solve_ivp``, DOP853 at a relative tolerance of
+1e-12). In that simulation the load is constant over each step and the set
+point runs linearly between the samples of two steps. The coefficients are
+the exact discretization of each rail's R, L and C, computed from one matrix
+exponential and rounded to Q11.20. Every rail has its own circuit, with a
+characteristic impedance of 1 to 3 mOhm.
+
+=============  ======================================================================  ======================
+Case           Stimulus                                                                Compared with
+=============  ======================================================================  ======================
+``step``       load steps of up to 60 A, Q of 1 to 4, resonance at 0.5 to 3 MHz        bit-exact model, SciPy
+``ramp``       set-point slews of 0.25 to 48 rail codes per cycle under load steps     bit-exact model, SciPy
+``resonance``  Q of 10 to 20 within 3 % of 879 kHz, the load toggled every window      bit-exact model, SciPy
+               (879 kHz), sized for about 150 mV either side of the set point
+``apply``      shadow writes without an apply, an apply at every phase of the frame    bit-exact model
+               counter, applies while one is pending, shadow writes between the
+               apply and the copy, and a reset that clears the active set
+``enable``     the model enabled before any apply, then switched off and on at random  bit-exact model
+               phases during slews and load steps
+``overflow``   unstable and oversized coefficients that saturate ``v`` and ``i`` at    bit-exact model
+               both limits, with every overflow pulse compared
+``horizon``    horizons of 0 to 255, random ceilings and ``op_vmin`` tables on         bit-exact model
+               lightly damped rails, so droop and margin reach both clamps
+=============  ======================================================================  ======================
+
+``dv/model/test_rail_model.py`` (``rail_model_checks``) tests the model
+itself. Its float64 step matches the SciPy simulation within 2e-12 mV, and
+its integer update is checked on hand-worked sums, floors and clamps.
+
+The ramp limiter testbench (``dv/unit/ramp``) drives the three requester
+classes of every core with random requests, random levels and full flags.
+Each request is held until its grant, dropped in the next cycle, and raised
+again at the earliest one cycle later. The testbench asserts the handshake,
+one grant per rail per cycle, no grant during reset and, in the bursts, the
+latency bound B of ``doc/ramp.rst``. It writes a trace of every cycle.
+``check_ramp.py`` replays the trace through ``ramp_model.py``, a model
+written from ``doc/ramp.rst``, and compares every grant and every status
+output in every cycle. On the logged outputs alone it also checks that each
+grant had enough tokens or a full bucket at its decision, that the slots in
+use never exceed the limit, and that grants of one rail are at least three
+cycles apart.
+
+==========  =============================================================================
+Case        Stimulus
+==========  =============================================================================
+``reset``   the registers at their reset values, request rates of 0.5 % to 30 % per
+            requester and cycle, then one burst
+``random``  14 phases of random register sets (slot-limited, bucket-limited, steps larger
+            than the bucket), single fields and table entries changed in flight, and a
+            reset in mid-run with requests held through it
+``burst``   21 bursts in which every requester of every rail requests in the same cycle,
+            with the reset values, random sets and sets limited by slots or by the bucket
+==========  =============================================================================
+
+The figures below come from ``make test`` with the selection above, run on
+commit 01b4387, where all 27 tests passed. The limit of 1 mV is the
+specification's.
+
+=========================================  ======================  ======================
+Figure                                     Large build             Small build
+=========================================  ======================  ======================
+Worst voltage error from SciPy, step       0.027 mV                0.026 mV
+Worst voltage error from SciPy, ramp       0.025 mV                0.025 mV
+Worst voltage error from SciPy, resonance  0.055 mV                0.056 mV
+Rail valid pulses unequal to the model     0 of 46,779             0 of 11,768
+Ramp grants unequal to the model           0 of 55,573             0 of 14,306
+Last grant of a burst, reset values        74 cycles, bound 74     74 cycles, bound 74
+=========================================  ======================  ======================
+
+Most of the voltage error is the floor of the 25 uV output code. The
+bit-exact model alone is as far from SciPy as the design, and the float64
+model with unrounded coefficients is within 2e-9 mV.
+
+The ramp model also matched the status outputs in every cycle outside reset.
+
+The same 27 tests also passed in the team's simulator (``make test
+SIM=<name>`` with the same selection), with the same voltage errors. Its
+random sequences differ, so the ramp requesters there made other requests.
+The coverage of the rail model and the ramp limiter was not measured.
+
 Coverage
 --------
 
