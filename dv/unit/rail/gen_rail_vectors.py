@@ -518,6 +518,16 @@ def case_apply(stim):
         load_circuits(stim, [damped_circuit(rng) for _ in range(stim.rails)])
         stim.run(200)
 
+    # An apply in the copy cycle itself leaves a second copy pending
+    for _ in range(3):
+        load_circuits(stim, [damped_circuit(rng) for _ in range(stim.rails)])
+        stim.run((5 - stim.frame) % STEP_CYCLES + STEP_CYCLES)
+        stim.run(1, apply=1)
+        stim.run((0 - stim.frame) % STEP_CYCLES)
+        stim.run(1, apply=1)
+        load_circuits(stim, [damped_circuit(rng) for _ in range(stim.rails)])
+        stim.run(200)
+
     # A reset clears the active set
     stim.reset(2)
     stim.run(100, enable=1)
