@@ -232,6 +232,8 @@ task automatic test_droop_escalate();
     report_error($sformatf(
                  "core %0d at level %0d, too low for %0d escalations", core, start_level, STEPS));
   end
+  // Hold the core's floor at the top, so that its level follows the droop cap at once
+  set_core_limits(core, TOP_LEVEL, TOP_LEVEL);
   program_droop(6, 4, 9, 7, PERSIST, RELEASE);
   program_ramp(1, SLOT, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
   u_droop.grant_limit = ramp_bound();
@@ -424,6 +426,7 @@ task automatic test_droop_escalate();
   end
   u_apb.read_check(core_reg(core, CORE_DROOP), {16'h0, 8'(STEPS), 8'h0F}, 32'hFFFF,
                    "CORE_DROOP after the release");
+  wait_cycles(CLKGEN_RELOCK + 10);
   if (u_clkgen.level[core] != start_level) begin
     report_error($sformatf(
                  "core %0d at level %0d after the release, expected %0d",

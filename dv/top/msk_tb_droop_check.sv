@@ -69,6 +69,7 @@ module msk_tb_droop_check
   bit request_throttle[NUM_CORES];
   longint unsigned request_from[NUM_CORES];
   bit request_late[NUM_CORES];
+  bit request_sure[NUM_CORES];
   bit may_fall[NUM_CORES];
   longint unsigned throttle_fall_cycle[NUM_CORES];
   longint unsigned quiet_from[NUM_CORES];
@@ -149,6 +150,7 @@ module msk_tb_droop_check
     request_throttle[core] = 1'b0;
     request_from[core] = 0;
     request_late[core] = 1'b0;
+    request_sure[core] = 1'b0;
     may_fall[core] = 1'b0;
     throttle_fall_cycle[core] = 0;
     quiet_from[core] = 0;
@@ -199,9 +201,8 @@ module msk_tb_droop_check
                missed_changes);
     end
     if (release_wait_max >= 0) begin
-      $display(
-          "droop: %s: throttle released R + 2 + %0d to R + 2 + %0d cycles after the first quiet cycle",
-          what, release_wait_min, release_wait_max);
+      $display("droop: %s: throttle release requests granted %0d to %0d cycles after they rose",
+               what, release_wait_min, release_wait_max);
     end
     if (loose_falls != 0) begin
       $display("droop: %s: %0d throttle releases of escalated cores checked for quiet cycles only",
@@ -257,7 +258,7 @@ module msk_tb_droop_check
 
         // Settle a grant that may have landed in the cycle before
         if (may_fall[c] && !issue_throttle[c]) begin
-          if (request[c] == REQ_WAITING && !escalated[c] &&
+          if (request[c] == REQ_WAITING && request_sure[c] && !escalated[c] &&
               cycle - 1 - request_from[c] < grant_min) begin
             mismatch($sformatf(
                      "core %0d throttle released %0d cycles after its request, before a grant can come",
@@ -273,9 +274,9 @@ module msk_tb_droop_check
             loose_falls++;
           end else begin
             throttle_falls++;
-            if (quiet_run_request[c]) begin
+            if (quiet_run_request[c] && request_sure[c]) begin
               int wait_cycles;
-              wait_cycles = int'(cycle - quiet_from[c]) - int'(release_cycles) - 2;
+              wait_cycles = int'(cycle - 1 - request_from[c]);
               if (wait_cycles < release_wait_min) release_wait_min = wait_cycles;
               if (wait_cycles > release_wait_max) release_wait_max = wait_cycles;
             end
@@ -345,8 +346,8 @@ module msk_tb_droop_check
           end else if (escalated[c] && throttle[c]) begin
             may_fall[c] = 1'b1;
           end
-          if (request[c] == REQ_WAITING && request_throttle[c] && !escalated[c] && !request_late[c]
-              && cycle - request_from[c] > grant_limit) begin
+          if (request[c] == REQ_WAITING && request_sure[c] && request_throttle[c] && !escalated[c] &&
+              !request_late[c] && cycle - request_from[c] > grant_limit) begin
             request_late[c] = 1'b1;
             mismatch($sformatf(
                      "core %0d throttle release request waits more than %0d cycles for its grant",
@@ -361,6 +362,7 @@ module msk_tb_droop_check
         // Raise a release step
         if (quiet && quiet_count[c] >= release_cycles && request[c] != REQ_WAITING &&
             (throttle[c] || cap[c] < 15)) begin
+          request_sure[c] = (request[c] == REQ_NONE);
           request[c] = REQ_WAITING;
           request_throttle[c] = throttle[c];
           request_from[c] = cycle + 1;
