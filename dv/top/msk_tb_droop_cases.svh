@@ -1,6 +1,9 @@
 // Droop response tests
 
-localparam int unsigned ESCALATE_CLOCK_LIMIT = 8;
+// Escalation to clock request: the cap drops one cycle after the escalation,
+// the sequencer's effective target follows three cycles later and its clock
+// request rises in the cycle after that.
+localparam int unsigned ESCALATE_CLOCK_DELAY = 5;
 localparam int unsigned HOLD_RESUME_LIMIT = 16;
 
 // Lowest of the four droop levels now in force
@@ -287,9 +290,13 @@ task automatic test_droop_escalate();
                    u_droop.escalation_cap[i]
                    ));
     end
-    if (offset > int'(ESCALATE_CLOCK_LIMIT)) begin
+    if (offset != int'(ESCALATE_CLOCK_DELAY)) begin
       report_error($sformatf(
-                   "escalation %0d: clock request %0d cycles after the cap fell", found, offset));
+                   "escalation %0d: clock request %0d cycles after it, expected %0d",
+                   found,
+                   offset,
+                   ESCALATE_CLOCK_DELAY
+                   ));
     end
     if (first_offset < 0) first_offset = offset;
     else if (offset != first_offset) begin
