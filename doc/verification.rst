@@ -171,8 +171,9 @@ Case           Stimulus                                                         
 ``resonance``  Q of 10 to 20 within 3 % of 879 kHz, the load toggled every window      bit-exact model, SciPy
                (879 kHz), sized for about 150 mV either side of the set point
 ``apply``      shadow writes without an apply, an apply at every phase of the frame    bit-exact model
-               counter, applies while one is pending, shadow writes between the
-               apply and the copy, and a reset that clears the active set
+               counter, applies while one is pending and in the copy cycle, shadow
+               writes between the apply and the copy, and a reset that clears the
+               active set
 ``enable``     the model enabled before any apply, then switched off and on at random  bit-exact model
                phases during slews and load steps
 ``overflow``   unstable and oversized coefficients that saturate ``v`` and ``i`` at    bit-exact model
@@ -211,7 +212,7 @@ Case        Stimulus
 ==========  =============================================================================
 
 The figures below come from ``make test`` with the selection above, run on
-commit 01b4387, where all 27 tests passed. The limit of 1 mV is the
+commit f89ad79, where all 27 tests passed. The limit of 1 mV is the
 specification's.
 
 =========================================  ======================  ======================
@@ -220,7 +221,7 @@ Figure                                     Large build             Small build
 Worst voltage error from SciPy, step       0.027 mV                0.026 mV
 Worst voltage error from SciPy, ramp       0.025 mV                0.025 mV
 Worst voltage error from SciPy, resonance  0.055 mV                0.056 mV
-Rail valid pulses unequal to the model     0 of 46,779             0 of 11,768
+Rail valid pulses unequal to the model     0 of 47,424             0 of 11,928
 Ramp grants unequal to the model           0 of 55,573             0 of 14,306
 Last grant of a burst, reset values        74 cycles, bound 74     74 cycles, bound 74
 =========================================  ======================  ======================
