@@ -25,6 +25,7 @@ VERILATOR_OPTIONS = [
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COMPILE_SECONDS = "compile_seconds.json"
 
 
 @dataclass
@@ -88,6 +89,13 @@ def parse_testlist(path):
             bad = [word for word in test.args if not word.startswith("+")]
             if bad:
                 test.error = f"not a plusarg: {' '.join(bad)}"
+        elif kind == "verilator" and len(words) >= 3:
+            # Verilator options added to every compile of one file list
+            test.name = f"{relative(path)}:{number}"
+            test.filelist = words[1]
+            test.args = words[2:]
+            if not test.args[0].startswith("-"):
+                test.error = f"not a Verilator option: {test.args[0]}"
         elif kind == "py" and len(words) >= 3:
             test.script = words[2]
             test.args = words[3:]
@@ -98,8 +106,43 @@ def parse_testlist(path):
 
 
 def discover(dv_dir):
+    """Returns the testlists, their tests and the options of each file list.
+
+    A malformed option line stays in the tests, so that it fails.
+    """
     testlists = sorted(dv_dir.rglob("testlist"), key=lambda p: str(p))
-    return testlists, [t for path in testlists for t in parse_testlist(path)]
+    tests, options = [], {}
+    for test in [t for path in testlists for t in parse_testlist(path)]:
+        if test.kind == "verilator" and not test.error:
+            if test.filelist in options:
+                test.error = f"second option line for {test.filelist}"
+            elif not (ROOT / test.filelist).is_file():
+                test.error = f"missing file {test.filelist}"
+            else:
+                options[test.filelist] = test.args
+                continue
+        tests.append(test)
+    return testlists, tests, options
+
+
+def source_bytes(filelist, seen=None):
+    """Sums the sizes of the sources that a file list names."""
+    seen = set() if seen is None else seen
+    path = ROOT / filelist
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    words = [word for line in path.read_text(errors="replace").splitlines()
+             for word in line.split("//", 1)[0].split()]
+    total = 0
+    nested = False
+    for word in words:
+        if nested:
+            total += source_bytes(word, seen)
+        elif not word.startswith(("-", "+")) and (ROOT / word).is_file():
+            total += (ROOT / word).stat().st_size
+        nested = word == "-f"
+    return total
 
 
 def check_files(tests):
@@ -163,8 +206,9 @@ def run_command(command, log_path, timeout, env=None):
 
 
 class Runner:
-    def __init__(self, options):
+    def __init__(self, options, filelist_options):
         self.options = options
+        self.filelist_options = filelist_options
         self.console = Console()
         self.build_dir = options.build_dir.resolve()
         self.log_dir = self.build_dir / "logs"
@@ -172,6 +216,7 @@ class Runner:
         self.binaries = {}
         self.compile_errors = {}
         self.compiles = {}
+        self.compile_seconds = {}
         self.finished = 0
         self.total = 0
         self.count_lock = threading.Lock()
@@ -184,17 +229,23 @@ class Runner:
         filelist, top = pair
         model = self.model_dir(filelist, top)
         incdir = relative(ROOT / Path(filelist).parent)
-        command = ["verilator", *VERILATOR_OPTIONS, "-j", str(jobs)]
+        extra = self.filelist_options.get(filelist, [])
+        command = ["verilator", *VERILATOR_OPTIONS, *extra, "-j", str(jobs)]
         if self.options.coverage:
             command += COVERAGE_OPTIONS
         command += [f"+incdir+{incdir}", "-f", filelist,
                     "--top-module", top, "--Mdir", relative(model)]
         log_path = self.log_dir / f"compile.{model.name}.log"
-        self.console.say(f"compile  {filelist} {top}")
+        note = f" with {' '.join(extra)}" if extra else ""
+        self.console.say(f"compile  {filelist} {top}{note}")
         start = time.monotonic()
-        rc, _, timed_out = run_command(
+        rc, text, timed_out = run_command(
             command, log_path, self.options.compile_timeout)
         seconds = time.monotonic() - start
+
+        # Keep the time of the last real build, not of an up-to-date check
+        if "Nothing to be done" not in text:
+            self.compile_seconds[pair] = seconds
         binary = model / f"V{top}"
         if rc == 0 and not timed_out and binary.is_file():
             self.binaries[pair] = binary
@@ -207,10 +258,47 @@ class Runner:
             self.console.say(f"COMPILE FAILED {filelist} {top} ({why}), "
                              f"log {relative(log_path)}")
 
+    def seconds_path(self):
+        return self.build_dir / COMPILE_SECONDS
+
+    def read_compile_seconds(self):
+        try:
+            return json.loads(self.seconds_path().read_text())
+        except (OSError, ValueError):
+            return {}
+
+    def write_compile_seconds(self):
+        if not self.compile_seconds:
+            return
+        seconds = self.read_compile_seconds()
+        for (filelist, top), value in self.compile_seconds.items():
+            seconds[f"{filelist} {top}"] = round(value, 1)
+        self.seconds_path().parent.mkdir(parents=True, exist_ok=True)
+        self.seconds_path().write_text(
+            json.dumps(seconds, indent=2, sort_keys=True) + "\n")
+
+    def compile_order(self, pairs):
+        """Puts the longest compiles first.
+
+        A compile with no time from an earlier run in this build folder
+        could be long, so it goes ahead of the timed ones. Untimed
+        compiles go by the size of their sources, the large build first.
+        """
+        seconds = self.read_compile_seconds()
+
+        def key(pair):
+            known = seconds.get(f"{pair[0]} {pair[1]}")
+            if known is None:
+                return (0, -source_bytes(pair[0]),
+                        "large" not in " ".join(pair), pair)
+            return (1, -known, False, pair)
+
+        return sorted(pairs, key=key)
+
     def start_compiles(self, tests):
-        """Starts every compile at once; tests wait only for their own."""
-        pairs = sorted({(t.filelist, t.top) for t in tests
-                        if t.kind == "sv" and not t.error})
+        """Starts every compile, longest first; tests wait only for their own."""
+        pairs = self.compile_order({(t.filelist, t.top) for t in tests
+                                    if t.kind == "sv" and not t.error})
         self.compiles = {}
         if not pairs or self.options.sim_command:
             return None
@@ -430,7 +518,7 @@ def main():
         print("coverage needs Verilator; leave out the simulator command")
         return 2
 
-    testlists, tests = discover(ROOT / "dv")
+    testlists, tests, filelist_options = discover(ROOT / "dv")
     check_files(tests)
     if options.patterns:
         tests = [t for t in tests
@@ -441,6 +529,8 @@ def main():
                       else test.script)
             print(f"{test.kind}  {test.name:<32} {target}  "
                   f"({relative(test.testlist)})")
+        for filelist, words in sorted(filelist_options.items()):
+            print(f"Verilator options for {filelist}: {' '.join(words)}")
         print(f"{len(tests)} tests in {len(testlists)} testlists")
         return 0
 
@@ -456,7 +546,7 @@ def main():
 
     print(f"{len(tests)} tests from {len(testlists)} testlists, "
           f"{options.jobs} at once, seeds fixed by test name", flush=True)
-    runner = Runner(options)
+    runner = Runner(options, filelist_options)
     shutil.rmtree(runner.log_dir, ignore_errors=True)
     if options.coverage:
         shutil.rmtree(runner.coverage_dir, ignore_errors=True)
@@ -465,6 +555,7 @@ def main():
     runner.run_all(tests)
     if compile_pool:
         compile_pool.shutdown()
+    runner.write_compile_seconds()
     write_results(runner.build_dir / "results.json", tests)
 
     coverage_ok = runner.merge_coverage() if options.coverage else True
