@@ -406,12 +406,16 @@ module msk_seq_tb
     end
   endtask
 
+  // Assign whole vectors. Verilator keeps only the last nonblocking write to an element of a
+  // packed array made in a loop that it does not unroll, in an initial block or its tasks.
   task automatic set_targets(int level_of[NUM_CORES]);
+    level_t [NUM_CORES-1:0] levels;
     @(posedge clk);
     for (int core = 0; core < NUM_CORES; core++) begin
       tgt[core] = level_of[core];
-      target.level[core] <= level_t'(level_of[core]);
+      levels[core] = level_t'(level_of[core]);
     end
+    target.level <= levels;
     target.valid <= 1'b1;
     @(posedge clk);
     target.valid <= 1'b0;
@@ -538,6 +542,7 @@ module msk_seq_tb
   endtask
 
   task automatic test_cap_in_slew();
+    level_t [NUM_CORES-1:0] caps;
     start_up();
     set_all_targets(2);
     wait_quiet();
@@ -547,10 +552,12 @@ module msk_seq_tb
     set_targets(tgt);
     while (!(vreg_req[0] && vreg_ack[0])) step(1);
     step(30);
-    cap_watch_core  = 0;
+    cap_watch_core = 0;
     cap_watch_level = 5;
-    cap_watch_from  = cycle + 4;
-    for (int core = 0; core < RAIL_CORES; core++) thermal_cap.cap[core] <= 4'd5;
+    cap_watch_from = cycle + 4;
+    caps = thermal_cap.cap;
+    for (int core = 0; core < RAIL_CORES; core++) caps[core] = 4'd5;
+    thermal_cap.cap <= caps;
     step(1);
     wait_quiet();
     check_settled("capped in slew");
@@ -811,7 +818,7 @@ module msk_seq_tb
   endtask
 
   task automatic test_idle_latency();
-    int level_of  [NUM_CORES];
+    int level_of[NUM_CORES];
     int worst = 0;
     int first = -1;
     start_up();
@@ -841,8 +848,12 @@ module msk_seq_tb
       // Expect the same latency at every offset, since a quiet rail has no phase to finish
       if (first < 0) first = latency;
       else if (latency != first)
-        fail($sformatf("offset %0d: core 1 raised %0d cycles after its target, %0d at offset 0",
-                       offset, latency, first));
+        fail($sformatf(
+             "offset %0d: core 1 raised %0d cycles after its target, %0d at offset 0",
+             offset,
+             latency,
+             first
+             ));
       if (latency > RAISE_LATENCY) begin
         fail($sformatf(
              "offset %0d: core 1 raised %0d cycles after its target, limit %0d",
