@@ -101,8 +101,8 @@ module msk_alloc_tb
   int grant_delay;
   int check_pred;
   budget_t grant_value;
-  budget_t rail_value[NUM_RAILS];
-  power_t thermal_value[NUM_CORES];
+  budget_t [NUM_RAILS-1:0] rail_value;
+  power_t [NUM_CORES-1:0] thermal_value;
 
   task automatic load_case();
     mode = int'(read_value(stim_fd));
@@ -133,10 +133,12 @@ module msk_alloc_tb
     for (int r = 0; r < NUM_RAILS; r++) opstate.rail_fault[r] = 1'(read_value(stim_fd));
   endtask
 
+  // Assign whole vectors. Verilator keeps only the last nonblocking write to an element of a
+  // packed array made in a loop that it does not unroll, in an initial block or its tasks.
   task automatic pulse_grant();
     budget.pkg_grant <= grant_value;
-    for (int r = 0; r < NUM_RAILS; r++) budget.rail_budget[r] <= rail_value[r];
-    for (int c = 0; c < NUM_CORES; c++) budget.thermal_budget[c] <= thermal_value[c];
+    budget.rail_budget <= rail_value;
+    budget.thermal_budget <= thermal_value;
     budget.valid <= 1'b1;
     @(posedge clk);
     budget.valid <= 1'b0;
