@@ -121,6 +121,7 @@ module tb_est #(
   string case_name;
   string build_dir;
   string case_dir;
+  logic verdict_given = 1'b0;
 
   // Result bank as one vector for the stability check
   localparam int unsigned BANK_BITS = 4 * NUM_CORES * ACTIVITY_W + NUM_CORES * LEVEL_W
@@ -153,6 +154,13 @@ module tb_est #(
 
   function automatic longint abs_diff(longint a, longint b);
     return (a > b) ? a - b : b - a;
+  endfunction
+
+  // End the run with a failing exit status
+  function automatic void stop_failed(string reason);
+    verdict_given = 1'b1;
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
   endfunction
 
   // Load one bank into the configuration
@@ -202,7 +210,7 @@ module tb_est #(
     int fd;
     int code;
     fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
+    if (fd == 0) stop_failed($sformatf("cannot open %s", path));
     exp_count = 0;
     while (!$feof(
         fd
@@ -233,7 +241,7 @@ module tb_est #(
           exp_gated[exp_count]
       );
       if (code == 21) exp_count++;
-      else if (code > 0) $fatal(1, "bad line %0d in %s", exp_count + 1, path);
+      else if (code > 0) stop_failed($sformatf("bad line %0d in %s", exp_count + 1, path));
     end
     $fclose(fd);
   endtask
@@ -470,8 +478,8 @@ module tb_est #(
     int fd;
     int code;
     int max_cycles;
-    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
-    if (!$value$plusargs("build_dir=%s", build_dir)) $fatal(1, "+build_dir= is required");
+    if (!$value$plusargs("case=%s", case_name)) stop_failed("+case= is required");
+    if (!$value$plusargs("build_dir=%s", build_dir)) stop_failed("+build_dir= is required");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 40000;
     case_dir = {build_dir, "/est/", case_name};
     $display("tb_est: case %s, %0d cores, %0d rails, %0d events", case_name, NUM_CORES, NUM_RAILS,
@@ -481,7 +489,7 @@ module tb_est #(
     load_expected({case_dir, "/exp"});
     $display("tb_est: %0d window closes expected", exp_count);
     fd = $fopen({case_dir, "/stim"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/stim", case_dir);
+    if (fd == 0) stop_failed($sformatf("cannot open %s/stim", case_dir));
     tie_off();
 
     forever begin
@@ -499,7 +507,8 @@ module tb_est #(
           stim_act
       );
       if (code != 7) break;
-      if (int'(stim_bank) >= MAX_BANKS) $fatal(1, "bank index %0d out of range", stim_bank);
+      if (int'(stim_bank) >= MAX_BANKS)
+        stop_failed($sformatf("bank index %0d out of range", stim_bank));
       apply_stim();
       @(negedge clk);
       if (rst_n) begin
@@ -536,16 +545,21 @@ module tb_est #(
              worst_truth, worst_truth_ratio);
     $display("tb_est: %0d window estimates dropped by reset, %0d level or gated differences",
              windows_aborted, level_gated_diffs);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    if (errors != 0) stop_failed($sformatf("%0d errors", errors));
+    verdict_given = 1'b1;
+    $display("TEST PASSED");
     $finish;
   end
 
   // Global watchdog
   initial begin
     #(10_000_000);
-    $display("TEST FAILED: simulation time watchdog");
-    $finish;
+    stop_failed("simulation time watchdog");
+  end
+
+  // Fail a run that a checker or the simulator stopped before the verdict
+  final begin
+    if (!verdict_given) $display("TEST FAILED: the run stopped before the test ended");
   end
 
 endmodule
