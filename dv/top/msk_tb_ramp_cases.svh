@@ -54,9 +54,17 @@ endfunction
 
 // Tokens of the predicted rail in a cycle, full before its first decision
 function automatic longint unsigned predicted_tokens_at(longint unsigned when);
+  longint unsigned past;
+  longint unsigned tokens;
   if (when < predicted_first) return ramp_size;
-  if (when - predicted_first >= predicted_tokens.size()) return predicted_tokens[$];
-  return predicted_tokens[when-predicted_first];
+  if (when - predicted_first < predicted_tokens.size()) begin
+    return predicted_tokens[when-predicted_first];
+  end
+
+  // Refill after the last predicted cycle, with no grant left to charge
+  past   = when - predicted_first - predicted_tokens.size() + 1;
+  tokens = predicted_tokens[$] + past * ramp_rate;
+  return (tokens > ramp_size) ? ramp_size : tokens;
 endfunction
 
 // Many cores of every rail raised at once through one slot and a small bucket
