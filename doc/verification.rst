@@ -44,6 +44,56 @@ tests were selected as follows:
 Leave out ``SIM`` to run the same selection in Verilator, and replace
 ``test`` by ``coverage`` to measure coverage.
 
+Compile options and order
+-------------------------
+
+A testlist line of the form ``verilator <file list> <options>`` adds Verilator
+options to every compile of that file list. The options apply only when
+Verilator runs the tests, and a second line for the same file list fails the
+run. Two file lists use it:
+
+==============================  ================================================
+File list                       Options
+==============================  ================================================
+``dv/unit/seq/msk_seq_tb.f``    ``--unroll-count 4 --output-split-cfuncs 200``
+``dv/unit/alloc/alloc_tb.f``    ``--unroll-count 4``
+==============================  ================================================
+
+Verilator unrolls loops of up to 64 passes and copies every task into each of
+its calls, so the 64-core loops of the sequencer testbench's tasks made one
+function of about 415,000 lines in the large build. With loops of more than
+four passes kept, the longest function is the register update of the 64
+clock channels and device models, which ``--output-split-cfuncs`` splits.
+
+Note that Verilator keeps only the last nonblocking write to an element of a
+packed array made in a loop that it does not unroll, inside an initial block
+or a task that it calls. Assign the whole vector instead, as ``set_targets``
+in the sequencer testbench and ``pulse_grant`` in the allocator testbench do.
+
+The runner starts the compiles that took longest in the last run in the same
+build folder first, and keeps their times in ``compile_seconds.json`` there.
+A compile without a recorded time could be long, so it starts ahead of the
+timed ones, in the order of the size of its sources, the large build first.
+
+The sequencer and allocator suites were timed on commit 7ab537a and on
+commit f681c29 with
+``python3 dv/run_tests.py -k '^seq_|^alloc_' -j 2 --build-dir <folder>``.
+Other jobs shared the 8-core machine, so the one-minute load average is given
+with each run. All 29 tests passed in every run, and each test log matched
+the one of commit 7ab537a.
+
+========================================  ==================  ================
+Figure                                    Commit 7ab537a      Commit f681c29
+========================================  ==================  ================
+Compile of the large sequencer testbench  1,186 s             17.3 s, 22.5 s
+All 29 tests, wall clock                  20 min 15 s         31 s, 39 s
+Load average during the run               0.7 rising to 30.4  5.5 to 7.0
+========================================  ==================  ================
+
+The same compile run by hand, with the runner's Verilator command and
+``-j 2``, took 1,168 s of processor time before the change and 41 s after
+it. ``make test`` and ``.ci/run`` were not timed after the change.
+
 Results in Verilator
 --------------------
 

@@ -183,16 +183,21 @@ reason.
   small build's top-level tests); the uncovered code of each file is listed in
   `doc/verification.rst`. Toggle, expression and FSM coverage were not
   measured, and no RTL file has cover statements.
-- The large build's sequencer testbench takes 6 to 22 minutes to compile,
-  depending on the machine's load, and is the longest step of `make test`,
-  which brings `.ci/run` to about 21 minutes on 8 cores. Verilator unrolls
-  its 64-core loops into one function of about 415,000 lines. Compiled with
-  `--unroll-count 4` instead, which cuts the whole suite to under 6 minutes,
-  2 allocator and 20 sequencer tests fail, while the simulator in `tools/`
-  passes them. For the sequencer tests the cause is in the testbench: a
-  nonblocking write to one element of an interface's packed array, in a
-  loop inside a task, is lost when Verilator keeps the loop; writing the
-  whole vector at once makes two of them pass under that option. The
-  allocator failures were not examined, so the option is not used.
+- `make test` and `.ci/run` have not been timed since the sequencer and
+  allocator testbenches were changed. Before, the large build's sequencer
+  testbench took 6 to 22 minutes to compile and brought `.ci/run` to about
+  21 minutes on 8 cores, because Verilator unrolled its 64-core loops into
+  one function of about 415,000 lines. Both testbenches now compile with
+  `--unroll-count 4`, and the sequencer's also with
+  `--output-split-cfuncs 200`, set by a `verilator` line in their testlists.
+  Run as `python3 dv/run_tests.py -k '^seq_|^alloc_' -j 2`, the large
+  sequencer testbench then compiled in 17 and 23 s instead of 1,186 s, and
+  the 29 tests took 31 and 39 s instead of 20 minutes, each log matching the
+  old one. The load average was 5 to 7 during the new runs and rose from 1
+  to 30 during the old one. Verilator keeps only the last nonblocking write
+  to an element of a packed array made in a loop that it does not unroll in
+  an initial block or its tasks. This made 2 allocator and 20 sequencer
+  tests fail with fewer unrolled loops, so both testbenches now assign whole
+  vectors.
 - The gate-level test, layout, equivalence of the routed netlist and the
   release flow have not been run.
