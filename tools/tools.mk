@@ -26,4 +26,4 @@ synth_command = \
 # Simulators for make test SIM=<name>
 # Placeholders are filled in by dv/run_tests.py for every test.
 SIM_COMMAND_poppy := poppy sim -f {filelist} +incdir+{incdir} --top {top} \
-	--seed {seed} --cache {work} {plusargs}
+	--seed {seed} --cache {work} --stop-after-errors 1 {plusargs}
