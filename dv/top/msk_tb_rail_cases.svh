@@ -306,7 +306,7 @@ function automatic void compare_rail_reads();
                    seen,
                    expected,
                    difference * 0.025,
-                   settled ? "settled" : "moving"
+                   settled ? "settled" : "in a transient"
                    ));
     end
   end

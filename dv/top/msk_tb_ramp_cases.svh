@@ -245,8 +245,7 @@ task automatic test_ramp_stagger();
       end
     end
     $display("tb: rail %0d grants from cycle %0d, %0d cycles from the first to the last, %s", r,
-             raised_at[0] - 1, raised_at[7] - raised_at[0],
-             (error_count == errors_before) ? "as predicted" : "NOT as predicted");
+             raised_at[0] - 1, raised_at[7] - raised_at[0], verdict(error_count == errors_before));
 
     // Rail 0's state over the bus
     if (r != 0) continue;
@@ -286,8 +285,8 @@ task automatic test_ramp_stagger();
                      ));
       end
     end
-    $display("tb: %0d reads of RAMP_STATE[0] and RAMP_TOKENS[0] %s", poll_state.size(),
-             (error_count == errors_before) ? "as predicted" : "NOT as predicted");
+    $display("tb: %0d reads of RAMP_STATE[0] and RAMP_TOKENS[0] %s", poll_state.size(), verdict(
+             error_count == errors_before));
   end
 
   // Every core back at its level
@@ -302,6 +301,12 @@ task automatic test_ramp_stagger();
     end
   end
 endtask
+
+// Word for a comparison that held or not
+function automatic string verdict(bit held);
+  if (held) return "as predicted";
+  return "NOT as predicted";
+endfunction
 
 // Tell whether a core is among the first grants of a list
 function automatic bit is_raised_before(int unsigned cores[$], int unsigned count,
