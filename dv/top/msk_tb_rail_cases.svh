@@ -299,14 +299,14 @@ function automatic void compare_rail_reads();
     end
     if (difference > RM_TOLERANCE_CODES + 1.0) begin
       report_error($sformatf(
-                   "%s[%0d] in cycle %0d reads %0.0f, the model gives %.1f (%.3f mV apart, %s)",
+                   "%s[%0d] in cycle %0d reads %0.0f, the model gives %.1f (%.3f mV apart, settled %0b)",
                    names[rm_read_kind[i]],
                    rail,
                    rm_read_cycle[i],
                    seen,
                    expected,
                    difference * 0.025,
-                   settled ? "settled" : "in a transient"
+                   settled
                    ));
     end
   end
