@@ -250,37 +250,54 @@ module msk_tb
   assign core_powered = pwr_good;
 
   // Power switches and retention answer after a few cycles
-  logic [NUM_CORES-1:0] pwr_sw_delay[4];
-  logic [NUM_CORES-1:0] ret_save_delay[4];
-  logic [NUM_CORES-1:0] ret_restore_delay[4];
+  msk_tb_idle_dev #(
+      .NUM_CORES(NUM_CORES)
+  ) u_idle_dev (
+      .clk            (clk),
+      .pwr_sw_on      (pwr_sw_on),
+      .ret_save       (ret_save),
+      .ret_restore    (ret_restore),
+      .pwr_good       (pwr_good),
+      .ret_save_ack   (ret_save_ack),
+      .ret_restore_ack(ret_restore_ack)
+  );
+
+  msk_tb_idle_check #(
+      .NUM_CORES(NUM_CORES)
+  ) u_idle (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pready         (pready),
+      .pwrite         (pwrite),
+      .pslverr        (pslverr),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .prdata         (prdata),
+      .pstrb          (pstrb),
+      .idle_req       (idle_req),
+      .wake_event     (wake_event),
+      .core_clk_en    (core_clk_en),
+      .core_iso       (core_iso),
+      .ret_save       (ret_save),
+      .ret_save_ack   (ret_save_ack),
+      .ret_restore    (ret_restore),
+      .ret_restore_ack(ret_restore_ack),
+      .pwr_sw_on      (pwr_sw_on),
+      .pwr_good       (pwr_good),
+      .clkgen_code    (clkgen_code),
+      .clkgen_req     (clkgen_req),
+      .clkgen_ack     (clkgen_ack),
+      .crit_shutdown  (crit_shutdown),
+      .core_level     (core_level)
+  );
 
   initial begin
-    for (int i = 0; i < 4; i++) begin
-      pwr_sw_delay[i] = '1;
-      ret_save_delay[i] = '0;
-      ret_restore_delay[i] = '0;
-    end
-    pwr_good = '1;
-    ret_save_ack = '0;
-    ret_restore_ack = '0;
     idle_req = '0;
     wake_event = '0;
     ext_hot_async = 1'b0;
     rst_n = 1'b0;
-  end
-
-  always @(negedge clk) begin
-    pwr_good <= pwr_sw_delay[3];
-    ret_save_ack <= ret_save_delay[3];
-    ret_restore_ack <= ret_restore_delay[3];
-    for (int i = 3; i > 0; i--) begin
-      pwr_sw_delay[i] <= pwr_sw_delay[i-1];
-      ret_save_delay[i] <= ret_save_delay[i-1];
-      ret_restore_delay[i] <= ret_restore_delay[i-1];
-    end
-    pwr_sw_delay[0] <= pwr_sw_on;
-    ret_save_delay[0] <= ret_save;
-    ret_restore_delay[0] <= ret_restore;
   end
 
   // Cycle counts
@@ -310,6 +327,7 @@ module msk_tb
   `include "msk_tb_steps.svh"
   `include "msk_tb_tests.svh"
   `include "msk_tb_droop_tests.svh"
+  `include "msk_tb_idle_tests.svh"
 
   // Run the test named on the command line
   initial begin

@@ -1144,6 +1144,7 @@ task automatic run_test(string name);
     default: begin
       bit known;
       run_droop_test(name, known);
+      if (!known) run_idle_test(name, known);
       if (!known) report_error($sformatf("unknown test %s", name));
     end
   endcase

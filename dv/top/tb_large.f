@@ -10,4 +10,6 @@ dv/top/msk_tb_plant.sv
 dv/top/msk_tb_checks.sv
 dv/top/msk_tb_rail_plant.sv
 dv/top/msk_tb_droop_check.sv
+dv/top/msk_tb_idle_dev.sv
+dv/top/msk_tb_idle_check.sv
 dv/top/msk_tb.sv
