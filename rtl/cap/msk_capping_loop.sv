@@ -343,4 +343,12 @@ module msk_capping_loop
   assign budget.thermal_budget = thermal_budget_q;
   assign status.period_tick = start;
 
+  // Expose the latched predictor terms at the width the allocator sent them
+  assign budget.pkg_used_delta = snap_pkg_delta;
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      budget.rail_used_delta[r] = snap_rail_delta[r][RAIL_CURRENT_W:0];
+    end
+  end
+
 endmodule

@@ -25,6 +25,10 @@ interface msk_budget_if #(
   logic signed [PKG_POWER_W:0] pkg_pred_delta;
   logic signed [RAIL_CURRENT_W:0] rail_pred_delta[NUM_RAILS];
 
+  // Predictor terms the capping loop latched for the period in flight
+  logic signed [PKG_POWER_W:0] pkg_used_delta;
+  logic signed [RAIL_CURRENT_W:0] rail_used_delta[NUM_RAILS];
+
   modport capping(
       output valid,
       output pkg_grant,
@@ -38,7 +42,9 @@ interface msk_budget_if #(
       input thermal_saturated,
       input pred_valid,
       input pkg_pred_delta,
-      input rail_pred_delta
+      input rail_pred_delta,
+      output pkg_used_delta,
+      output rail_used_delta
   );
 
   modport allocator(
@@ -70,6 +76,8 @@ interface msk_budget_if #(
       input thermal_saturated,
       input pred_valid,
       input pkg_pred_delta,
-      input rail_pred_delta
+      input rail_pred_delta,
+      input pkg_used_delta,
+      input rail_used_delta
   );
 endinterface
