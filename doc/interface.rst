@@ -181,7 +181,7 @@ listed here because the unit chapters refer to them.
 Interface              Producer                    Contents
 =====================  ==========================  ==============================================
 ``msk_est_if``         estimator                   ``window_close``, ``window_done``, committed result bank
-``msk_budget_if``      capping loop, allocator     capping result, floored and saturated flags, predictor deltas
+``msk_budget_if``      capping loop, allocator     capping result, floored and saturated flags, predictor deltas and the deltas in use
 ``msk_target_if``      allocator                   target level, budget and binding limit per core
 ``msk_cap_if``         thermal, droop, idle        a level cap per core (15 when inactive)
 ``msk_opstate_if``     sequencer                   level, ceiling, committed target, rail set point, floor, voltage in force, faults
@@ -491,9 +491,9 @@ Capping loop
 
 .. regmap-begin: capping-loop
 
-==================  =====================  =======  =====  ======  ==========  =========================================================
+==================  =====================  =======  =====  ======  ==========  ================================================================================================================
 Offset              Register               Bits     Field  Access  Reset       Meaning
-==================  =====================  =======  =====  ======  ==========  =========================================================
+==================  =====================  =======  =====  ======  ==========  ================================================================================================================
 ``0x00A0``          ``CAP_PKG_LIMIT``      [29:0]   LIMIT  RW      0x3FFFFFFF  package power limit, 2^-16 W (cfg.pkg_limit)
 ``0x00A4``          ``CAP_THERM_LIMIT``    [9:0]    LIMIT  RW      0x3FF       thermal control limit, temperature code (cfg.therm_limit)
 ``0x00A8``          ``CAP_PKG_GAIN``       [15:0]   KP     RW      0           proportional gain, UQ8.8
@@ -506,15 +506,28 @@ Offset              Register               Bits     Field  Access  Reset       M
 ``0x00B8``          ``CAP_RAIL_MAX``       [29:0]   MAX    RW      0x3FFFFFFF  rail output maximum, 2^-16 W (cfg.rail_max)
 ``0x00BC``          ``CAP_CORE_MAX``       [23:0]   MAX    RW      0xFFFFFF    core output maximum, 2^-16 W (cfg.core_max)
 ``0x00C0 + 0x4 r``  ``CAP_RAIL_LIMIT[r]``  [26:0]   LIMIT  RW      0x7FFFFFF   rail current limit, 2^-16 A (cfg.rail_limit)
-==================  =====================  =======  =====  ======  ==========  =========================================================
+``0x01DC``          ``CAP_PKG_DELTA``      [31:0]   DELTA  RO      0           package predictor term of the last capping result, 2^-16 W, signed 31 bits sign-extended (budget.pkg_used_delta)
+``0x01E0 + 0x4 r``  ``CAP_RAIL_DELTA[r]``  [31:0]   DELTA  RO      0           rail predictor term of the last capping result, 2^-16 A, signed 28 bits sign-extended (budget.rail_used_delta)
+==================  =====================  =======  =====  ======  ==========  ================================================================================================================
 
 =====================  =========  ======
 Register               Entries    Stride
 =====================  =========  ======
 ``CAP_RAIL_LIMIT[r]``  NUM_RAILS  0x4
+``CAP_RAIL_DELTA[r]``  NUM_RAILS  0x4
 =====================  =========  ======
 
 .. regmap-end
+
+``CAP_PKG_DELTA`` and ``CAP_RAIL_DELTA[r]`` hold the predictor terms that the
+capping loop added to the package power and to the current of rail r in its
+last completed period (``d_pkg`` and ``d_rail[r]`` in the chapter *Capping
+loop*, 0 where that period started before the first ``budget.pred_valid``).
+They are taken on the edge that ends the cycle with ``budget.valid`` high,
+so a read between ``budget.valid`` and the first result of the next period
+returns the terms that belong to ``PKG_GRANT`` and every ``RAIL_BUDGET``.
+A period that ends without ``budget.valid`` leaves them unchanged. Both are
+read with no wait state, so that you can read them together with the grant.
 
 Budget allocator
 ~~~~~~~~~~~~~~~~

@@ -304,6 +304,16 @@ def describe():
             bits("LIMIT", 26, 0, "RW", 0x7FFFFFF,
                  "rail current limit, 2^-16 A (cfg.rail_limit)"),
         ], "rail current limit", count=("NUM_RAILS", 1), index="r"),
+        Register("CAP_PKG_DELTA", 0x01DC, [
+            bits("DELTA", 31, 0, "RO", 0,
+                 "package predictor term of the last capping result, 2^-16 W, "
+                 "signed 31 bits sign-extended (budget.pkg_used_delta)"),
+        ], "package predictor term in use"),
+        Register("CAP_RAIL_DELTA", 0x01E0, [
+            bits("DELTA", 31, 0, "RO", 0,
+                 "rail predictor term of the last capping result, 2^-16 A, "
+                 "signed 28 bits sign-extended (budget.rail_used_delta)"),
+        ], "rail predictor term in use", count=("NUM_RAILS", 1), index="r"),
     ]))
 
     # Allocator

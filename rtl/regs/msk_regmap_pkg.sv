@@ -91,6 +91,11 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_CAP_RAIL_LIMIT = 16'h00C0;
   localparam int unsigned STRIDE_CAP_RAIL_LIMIT = 4;
   localparam logic [31:0] RESET_CAP_RAIL_LIMIT = 32'h07FFFFFF;
+  localparam logic [15:0] ADDR_CAP_PKG_DELTA = 16'h01DC;
+  localparam logic [31:0] RESET_CAP_PKG_DELTA = 32'h00000000;
+  localparam logic [15:0] ADDR_CAP_RAIL_DELTA = 16'h01E0;
+  localparam int unsigned STRIDE_CAP_RAIL_DELTA = 4;
+  localparam logic [31:0] RESET_CAP_RAIL_DELTA = 32'h00000000;
 
   // Budget allocator
   localparam logic [15:0] ADDR_ALLOC_WAKE_ACTIVITY = 16'h00E0;

@@ -39,6 +39,7 @@ module msk_regs_status
   localparam int unsigned CORE_WORD_INDEX_W = 1;
   localparam int unsigned IRQ_W = 13;
   localparam int unsigned STRAY_LSB = 8;
+  localparam int unsigned RAIL_INDEX_W = $clog2(MAX_RAILS);
 
   localparam logic [WORD_W-1:0] W_ID = WORD_W'(ADDR_ID >> 2);
   localparam logic [WORD_W-1:0] W_BUILD = WORD_W'(ADDR_BUILD >> 2);
@@ -57,6 +58,8 @@ module msk_regs_status
   localparam logic [WORD_W-1:0] W_RM_OVERFLOW = WORD_W'(ADDR_RM_OVERFLOW >> 2);
   localparam logic [WORD_W-1:0] W_DROOP_STATUS = WORD_W'(ADDR_DROOP_STATUS >> 2);
   localparam logic [WORD_W-1:0] W_IDLE_FAULT = WORD_W'(ADDR_IDLE_FAULT >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_PKG_DELTA = WORD_W'(ADDR_CAP_PKG_DELTA >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_RAIL_DELTA = WORD_W'(ADDR_CAP_RAIL_DELTA >> 2);
 
   typedef enum int unsigned {
     IRQ_TRIP = 0,
@@ -87,6 +90,10 @@ module msk_regs_status
   logic irq_q;
   logic [31:0] window_count_q;
   logic [31:0] period_count_q;
+
+  // Predictor terms of the last capping result
+  logic signed [PKG_POWER_W:0] pkg_delta_q;
+  logic signed [RAIL_CURRENT_W:0] rail_delta_q[MAX_RAILS];
 
   // Per-core vectors padded to whole words
   logic [CORE_BITS-1:0] trip_words;
@@ -138,10 +145,20 @@ module msk_regs_status
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // Decode the per-rail words, whose base is aligned to eight words
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic rail_array(input logic [WORD_W-1:0] word);
+    return (word[WORD_W-1:RAIL_INDEX_W] == W_CAP_RAIL_DELTA[WORD_W-1:RAIL_INDEX_W]) &&
+        (32'(word[RAIL_INDEX_W-1:0]) < NUM_RAILS);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   logic [CORE_WORD_INDEX_W-1:0] lookup_index;
+  logic [RAIL_INDEX_W-1:0] lookup_rail;
   logic [APB_DATA_W-1:0] build_image;
 
   assign lookup_index = lookup_word[CORE_WORD_INDEX_W-1:0];
+  assign lookup_rail  = lookup_word[RAIL_INDEX_W-1:0];
   assign build_image  = {8'(NUM_LEVELS), 8'(NUM_EVENTS), 8'(NUM_RAILS), 8'(NUM_CORES)};
 
   // Read in the setup cycle
@@ -174,6 +191,10 @@ module msk_regs_status
         lookup_rdata = APB_DATA_W'(budget.pkg_grant);
         lookup_writable = 1'b0;
       end
+      W_CAP_PKG_DELTA: begin
+        lookup_rdata = APB_DATA_W'(pkg_delta_q);
+        lookup_writable = 1'b0;
+      end
       W_IRQ_STATUS:   lookup_rdata = APB_DATA_W'(irq_status);
       W_IRQ_ENABLE:   lookup_rdata = APB_DATA_W'(irq_enable_q);
       W_RAIL_FLOORED: lookup_rdata = APB_DATA_W'(rail_floored_q);
@@ -195,6 +216,9 @@ module msk_regs_status
           lookup_rdata = droop_words[{lookup_index, 5'd0}+:32];
         end else if (core_array(lookup_word, W_IDLE_FAULT)) begin
           lookup_rdata = idle_fault_words[{lookup_index, 5'd0}+:32];
+        end else if (rail_array(lookup_word)) begin
+          lookup_rdata = APB_DATA_W'(rail_delta_q[lookup_rail]);
+          lookup_writable = 1'b0;
         end else begin
           lookup_hit = 1'b0;
           lookup_writable = 1'b0;
@@ -275,6 +299,17 @@ module msk_regs_status
       irq_q <= |(irq_status & irq_enable_q);
       window_count_q <= window_count_q + 32'(window_close);
       period_count_q <= period_count_q + 32'(status.period_tick);
+    end
+  end
+
+  // Capture the predictor terms with the capping result, so that they match the grant read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pkg_delta_q <= '0;
+      for (int r = 0; r < MAX_RAILS; r++) rail_delta_q[r] <= '0;
+    end else if (budget.valid) begin
+      pkg_delta_q <= budget.pkg_used_delta;
+      for (int r = 0; r < NUM_RAILS; r++) rail_delta_q[r] <= budget.rail_used_delta[r];
     end
   end
 

@@ -597,6 +597,8 @@ module msk_regblock_tb
     budget.pred_valid = 1'b0;
     budget.pkg_pred_delta = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) budget.rail_pred_delta[rail] = '0;
+    budget.pkg_used_delta = '0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) budget.rail_used_delta[rail] = '0;
     target.valid  = 1'b0;
     target.level  = '0;
     target.budget = '0;
@@ -1208,6 +1210,44 @@ module msk_regblock_tb
     status.idle_fault = '0;
   endtask
 
+  // Drive the predictor terms in use, with a capping result pulse when asked
+  task automatic drive_pred_terms(input int seed, input bit pulse);
+    budget.pkg_used_delta = (PKG_POWER_W + 1)'(seed[0] ? -(seed * 32'h12_3457) : seed * 32'h1F_0F0F);
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      budget.rail_used_delta[rail] = (RAIL_CURRENT_W + 1)'(((rail + seed) % 2 == 1) ?
+          -((rail + 1) * 32'h3_4567 + seed) : (rail + 1) * 32'h7_ABCD + seed);
+    end
+    if (!pulse) return;
+    budget.valid = 1'b1;
+    @(negedge clk);
+    budget.valid = 1'b0;
+    model_value[int'(ADDR_CAP_PKG_DELTA)] = 32'(budget.pkg_used_delta);
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      model_value[int'(ADDR_CAP_RAIL_DELTA)+4*rail] = 32'(budget.rail_used_delta[rail]);
+    end
+  endtask
+
+  // Predictor terms change only with the capping result and read sign-extended
+  task automatic test_pred_terms();
+    $display("test: predictor terms held from the capping result");
+    drive_pred_terms(3, 1'b0);
+    read_check(ADDR_CAP_PKG_DELTA, "package term before a capping result");
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      read_check(ADDR_CAP_RAIL_DELTA + 16'(4 * rail), "rail term before a capping result");
+    end
+    for (int seed = 1; seed <= 4; seed++) begin
+      drive_pred_terms(seed, 1'b1);
+      if (seed == 1 && model_value[int'(ADDR_CAP_PKG_DELTA)][31] != 1'b1) begin
+        fail("the package term of the first pulse is not negative");
+      end
+      drive_pred_terms(seed + 10, 1'b0);
+      read_check(ADDR_CAP_PKG_DELTA, "package term after a capping result");
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        read_check(ADDR_CAP_RAIL_DELTA + 16'(4 * rail), "rail term after a capping result");
+      end
+    end
+  endtask
+
   // Reset in mid-transfer and an access in the first cycle after reset
   task automatic test_reset_traffic();
     logic [31:0] rdata;
@@ -1357,6 +1397,7 @@ module msk_regblock_tb
     test_policies();
     test_telemetry();
     test_observation();
+    test_pred_terms();
     test_reset_traffic();
     test_random();
     if (error_count == 0) begin
