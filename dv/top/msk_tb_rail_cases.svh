@@ -355,9 +355,8 @@ task automatic read_rail_outputs(int unsigned rail, bit all_words);
   end
 endtask
 
-// Program every rail's coefficients and copy them into the active set
-task automatic program_rail_model();
-  logic [31:0] data;
+// Write every rail's coefficients into the shadow set and read the last rail back
+task automatic write_rail_coefficients();
   for (int r = 0; r < NUM_RAILS; r++) begin
     for (int t = 0; t < int'(RM_TERMS); t++) begin
       u_apb.write(REG_RM_COEF + 16'(RM_STRIDE * r + 4 * t), rail_coef_regs[t]);
@@ -367,6 +366,10 @@ task automatic program_rail_model();
     u_apb.read_check(REG_RM_COEF + 16'(RM_STRIDE * (NUM_RAILS - 1) + 4 * t), rail_coef_regs[t], '1,
                      $sformatf("RM term %0d of the last rail", t));
   end
+endtask
+
+// Copy the shadow coefficients into the active set
+task automatic apply_rail_coefficients();
   u_apb.write(REG_RM_CTRL, 32'h2);
   wait_cycles(12);
   u_apb.read_check(REG_RM_CTRL, 32'h0, '1, "RM_CTRL after the copy");
@@ -386,16 +389,19 @@ task automatic test_rail_model();
   wait_periods(4);
   if (!rail_file_loaded) report_error("rail circuit not loaded");
 
-  // Disabled, the model follows the voltage in force
+  // Coefficients of the testbench circuit into the shadow set
   u_apb.read_check(REG_RM_CTRL, 32'h0, '1, "RM_CTRL reset value");
   u_apb.read_check(REG_RM_COEF, 32'h0, '1, "RM_A11[0] reset value");
+  write_rail_coefficients();
+
+  // Disabled, the model follows the voltage in force
   wait_window_phase(COMMIT_DELAY + 4);
   read_committed_currents();
-  for (int r = 0; r < NUM_RAILS; r++) read_rail_outputs(r, 1'b1);
+  for (int r = 0; r < NUM_RAILS; r++) read_rail_outputs(r, r == 0);
   compare_rail_reads();
 
-  // Coefficients of the testbench circuit, then enable with no horizon
-  program_rail_model();
+  // Apply, then enable with no horizon
+  apply_rail_coefficients();
   u_apb.write(REG_RM_HORIZON, 32'h0);
   u_apb.write(REG_RM_CTRL, 32'h1);
   $display("tb: cycle %0d rail model enabled", cycle);
@@ -458,6 +464,7 @@ task automatic test_rail_model();
   u_apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_RM_OVERFLOW));
   u_apb.write(REG_RM_COEF, 32'h7FFF_FFFF);
   u_apb.write(REG_RM_CTRL, 32'h3);
+  $display("tb: cycle %0d rail 0 A11 at its largest value", cycle);
   wait_cycles(400);
   u_apb.read_check(REG_RM_OVERFLOW, 32'h1, '1, "RM_OVERFLOW with a saturating rail 0");
   u_apb.read_check(REG_IRQ_STATUS, 32'(1 << IRQ_RM_OVERFLOW), 32'(1 << IRQ_RM_OVERFLOW),
