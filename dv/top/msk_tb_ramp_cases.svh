@@ -70,10 +70,10 @@ endfunction
 // Many cores of every rail raised at once through one slot and a small bucket
 task automatic test_ramp_stagger();
   localparam int unsigned HOT_LEVEL = 2;
-  localparam int unsigned SLOT = 40;
   localparam int unsigned STEP_PER_LEVEL = 32'h1000;
-  localparam int unsigned SIZE = 32'h14000;
-  localparam int unsigned RATE = 32'h400;
+  int unsigned slot;
+  int unsigned size;
+  int unsigned rate;
   int unsigned start_level[NUM_CORES];
   int unsigned longest_before[NUM_RAILS];
   int unsigned step;
@@ -108,196 +108,207 @@ task automatic test_ramp_stagger();
   $display("tb: cycle %0d core 0 at level %0d, core %0d at level %0d", cycle, start_level[0],
            NUM_CORES - 1, start_level[NUM_CORES-1]);
 
-  // Cap every core low through the external hot input
-  u_apb.write(REG_THERM_HOT, {16'd16, 12'h0, 4'(HOT_LEVEL)});
-  ext_hot_async = 1'b1;
-  $display("tb: cycle %0d external hot raised, cores capped at level %0d", cycle, HOT_LEVEL);
-  wait_periods(2);
-  wait_devices_quiet(20000, quiet);
-  for (int c = 0; c < core_count; c++) begin
-    if (u_clkgen.level[c] > HOT_LEVEL) begin
-      report_error($sformatf(
-                   "core %0d at level %0d under the hot cap %0d", c, u_clkgen.level[c], HOT_LEVEL));
-    end
-  end
+  for (int pass = 0; pass < 2; pass++) begin
+    slot = (pass == 0) ? 40 : 16;
+    size = (pass == 0) ? 32'h14000 : 32'hA000;
+    rate = (pass == 0) ? 32'h400 : 32'h200;
+    poll_cycle.delete();
+    poll_state.delete();
+    poll_tokens.delete();
 
-  // One slot per rail, a bucket of about one and a half steps
-  program_ramp(1, SLOT, SIZE, RATE, STEP_PER_LEVEL);
-  bound = ramp_bound();
-  wait_cycles(SIZE / RATE + 2 * SLOT);
-  for (int r = 0; r < NUM_RAILS; r++) begin
-    u_apb.read_check(rail_reg(r, RAMP_TOKENS), SIZE, '1, "RAMP_TOKENS with a full bucket");
-    u_apb.read(rail_reg(r, RAMP_STATE), word);
-    if (word[11:0] != 0) begin
-      report_error($sformatf("RAMP_STATE[%0d] 0x%08h with nothing to ramp", r, word));
-    end
-    longest_before[r] = word[31:16];
-  end
-  clear_request_log();
-
-  // Release the cap and follow rail 0's limiter over the bus
-  ext_hot_async = 1'b0;
-  $display("tb: cycle %0d external hot released", cycle);
-  expected_count = 0;
-  for (int c = 0; c < core_count; c++) if (start_level[c] > HOT_LEVEL) expected_count++;
-  limit = cycle + 2 * (VRAIL_PER_VCODE * 256 * 256) / slew_step + NUM_CORES * bound;
-  addrs = new[2];
-  addrs[0] = rail_reg(0, RAMP_STATE);
-  addrs[1] = rail_reg(0, RAMP_TOKENS);
-  do begin
-    u_apb.read_burst(addrs, data, sampled);
-    poll_cycle.push_back(sampled[0]);
-    poll_state.push_back(data[0]);
-    poll_cycle.push_back(sampled[1]);
-    poll_tokens.push_back(data[1]);
-    raises = 0;
-    foreach (clock_rise_cycle[i]) if (clock_rise_level[i] > clock_rise_from[i]) raises++;
-    done = raises >= expected_count;
-  end while (!done && cycle < limit);
-  wait_cycles(2 * SLOT);
-  $display("tb: cycle %0d %0d clock increases of %0d expected, %0d reads of rail 0", cycle, raises,
-           expected_count, poll_state.size());
-
-  // Check every rail against its own prediction
-  step = ramp_steps[TOP_LEVEL] - ramp_steps[HOT_LEVEL];
-  for (int r = 0; r < NUM_RAILS; r++) begin
-    raised_at.delete();
-    raised_core.delete();
-    foreach (clock_rise_cycle[i]) begin
-      if (clock_rise_core[i] / 8 != r || clock_rise_level[i] <= clock_rise_from[i]) continue;
-      raised_at.push_back(clock_rise_cycle[i]);
-      raised_core.push_back(clock_rise_core[i]);
-      if (clock_rise_level[i] != start_level[clock_rise_core[i]]) begin
+    // Cap every core low through the external hot input
+    u_apb.write(REG_THERM_HOT, {16'd16, 12'h0, 4'(HOT_LEVEL)});
+    ext_hot_async = 1'b1;
+    $display("tb: cycle %0d external hot raised, cores capped at level %0d", cycle, HOT_LEVEL);
+    wait_periods(2);
+    wait_devices_quiet(20000, quiet);
+    for (int c = 0; c < core_count; c++) begin
+      if (u_clkgen.level[c] > HOT_LEVEL) begin
         report_error($sformatf(
-                     "core %0d raised to level %0d, expected %0d",
-                     clock_rise_core[i],
-                     clock_rise_level[i],
-                     start_level[clock_rise_core[i]]
-                     ));
-      end
-      if (clock_rise_from[i] != HOT_LEVEL) begin
-        report_error($sformatf(
-                     "core %0d raised from level %0d, expected %0d",
-                     clock_rise_core[i],
-                     clock_rise_from[i],
-                     HOT_LEVEL
-                     ));
-      end
-    end
-    if (raised_at.size() != 8) begin
-      report_error($sformatf("rail %0d: %0d clock increases, expected 8", r, raised_at.size()));
-      continue;
-    end
-
-    // No two increases of a rail start within the slot time
-    for (int i = 1; i < 8; i++) begin
-      if (raised_at[i] - raised_at[i-1] < SLOT) begin
-        report_error($sformatf(
-                     "rail %0d: increases of cores %0d and %0d start %0d cycles apart, under %0d",
-                     r,
-                     raised_core[i-1],
-                     raised_core[i],
-                     raised_at[i] - raised_at[i-1],
-                     SLOT
+                     "core %0d at level %0d under the hot cap %0d", c, u_clkgen.level[c], HOT_LEVEL
                      ));
       end
     end
 
-    // Grant times and round-robin order, from the first grant on
-    predict_rail(raised_at[0] - 1 - RAMP_PIPE, 8, step);
-    request_cycle = raised_at[0] - 1 - RAMP_FIRST_GRANT;
-    errors_before = error_count;
-    for (int i = 0; i < 8; i++) begin
-      if (i < predicted_grant.size() && raised_at[i] - 1 != predicted_grant[i]) begin
-        report_error($sformatf(
-                     "rail %0d: grant %0d in cycle %0d, expected %0d from the bucket and slot",
-                     r,
-                     i + 1,
-                     raised_at[i] - 1,
-                     predicted_grant[i]
-                     ));
+    // One slot per rail and a bucket of one and a half steps, then a bucket smaller than a step
+    program_ramp(1, slot, size, rate, STEP_PER_LEVEL);
+    bound = ramp_bound();
+    wait_cycles(size / rate + 2 * slot);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      u_apb.read_check(rail_reg(r, RAMP_TOKENS), size, '1, "RAMP_TOKENS with a full bucket");
+      u_apb.read(rail_reg(r, RAMP_STATE), word);
+      if (word[11:0] != 0) begin
+        report_error($sformatf("RAMP_STATE[%0d] 0x%08h with nothing to ramp", r, word));
       end
-      if (raised_at[i] - 1 > request_cycle + bound) begin
-        report_error($sformatf(
-                     "rail %0d: grant %0d waited %0d cycles, above the bound %0d",
-                     r,
-                     i + 1,
-                     raised_at[i] - 1 - request_cycle,
-                     bound
-                     ));
-      end
-      if (i > 0) begin
-        next_index = (raised_core[i-1] + 1) % 8;
-        while (is_raised_before(
-            raised_core, i, next_index + 8 * r
-        )) begin
-          next_index = (next_index + 1) % 8;
-        end
-        if (next_index + 8 * r != raised_core[i]) begin
+      longest_before[r] = word[31:16];
+    end
+    clear_request_log();
+
+    // Release the cap and follow rail 0's limiter over the bus
+    ext_hot_async = 1'b0;
+    $display("tb: cycle %0d external hot released", cycle);
+    expected_count = 0;
+    for (int c = 0; c < core_count; c++) if (start_level[c] > HOT_LEVEL) expected_count++;
+    limit = cycle + 2 * (VRAIL_PER_VCODE * 256 * 256) / slew_step + NUM_CORES * bound;
+    addrs = new[2];
+    addrs[0] = rail_reg(0, RAMP_STATE);
+    addrs[1] = rail_reg(0, RAMP_TOKENS);
+    do begin
+      u_apb.read_burst(addrs, data, sampled);
+      poll_cycle.push_back(sampled[0]);
+      poll_state.push_back(data[0]);
+      poll_cycle.push_back(sampled[1]);
+      poll_tokens.push_back(data[1]);
+      raises = 0;
+      foreach (clock_rise_cycle[i]) if (clock_rise_level[i] > clock_rise_from[i]) raises++;
+      done = raises >= expected_count;
+    end while (!done && cycle < limit);
+    wait_cycles(2 * slot + CLKGEN_RELOCK + 10);
+    $display("tb: cycle %0d %0d clock increases of %0d expected, %0d reads of rail 0", cycle,
+             raises, expected_count, poll_state.size());
+
+    // Check every rail against its own prediction
+    step = ramp_steps[TOP_LEVEL] - ramp_steps[HOT_LEVEL];
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      raised_at.delete();
+      raised_core.delete();
+      foreach (clock_rise_cycle[i]) begin
+        if (clock_rise_core[i] / 8 != r || clock_rise_level[i] <= clock_rise_from[i]) continue;
+        raised_at.push_back(clock_rise_cycle[i]);
+        raised_core.push_back(clock_rise_core[i]);
+        if (clock_rise_level[i] != start_level[clock_rise_core[i]]) begin
           report_error($sformatf(
-                       "rail %0d: core %0d granted after core %0d, expected core %0d",
-                       r,
-                       raised_core[i],
-                       raised_core[i-1],
-                       next_index + 8 * r
+                       "core %0d raised to level %0d, expected %0d",
+                       clock_rise_core[i],
+                       clock_rise_level[i],
+                       start_level[clock_rise_core[i]]
+                       ));
+        end
+        if (clock_rise_from[i] != HOT_LEVEL) begin
+          report_error($sformatf(
+                       "core %0d raised from level %0d, expected %0d",
+                       clock_rise_core[i],
+                       clock_rise_from[i],
+                       HOT_LEVEL
                        ));
         end
       end
-    end
-    $display("tb: rail %0d grants from cycle %0d, %0d cycles from the first to the last, %s", r,
-             raised_at[0] - 1, raised_at[7] - raised_at[0], verdict(error_count == errors_before));
+      if (raised_at.size() != 8) begin
+        report_error($sformatf("rail %0d: %0d clock increases, expected 8", r, raised_at.size()));
+        continue;
+      end
 
-    // Rail 0's state over the bus
-    if (r != 0) continue;
-    errors_before = error_count;
-    foreach (poll_state[i]) begin
-      waiting = 0;
-      active  = 0;
-      longest = longest_before[0];
-      foreach (raised_at[n]) begin
-        if (poll_cycle[2*i] >= request_cycle + 1 && raised_at[n] - 1 > poll_cycle[2*i] - 1)
-          waiting++;
-        if (raised_at[n] - 1 <= poll_cycle[2*i] && poll_cycle[2*i] < raised_at[n] - 1 + SLOT)
-          active++;
-        if (raised_at[n] - 1 + 2 <= poll_cycle[2*i] && raised_at[n] - 1 - request_cycle > longest) begin
-          longest = raised_at[n] - 1 - request_cycle;
+      // No two increases of a rail start within the slot time
+      for (int i = 1; i < 8; i++) begin
+        if (raised_at[i] - raised_at[i-1] < slot) begin
+          report_error($sformatf(
+                       "rail %0d: increases of cores %0d and %0d start %0d cycles apart, under %0d",
+                       r,
+                       raised_core[i-1],
+                       raised_core[i],
+                       raised_at[i] - raised_at[i-1],
+                       slot
+                       ));
         end
       end
-      word = {16'(longest), 4'h0, 4'(active), 3'h0, 5'(waiting)};
-      if (poll_state[i] != word && error_count < errors_before + 10) begin
-        report_error($sformatf(
-                     "RAMP_STATE[0] in cycle %0d reads 0x%08h, expected 0x%08h",
-                     poll_cycle[2*i],
-                     poll_state[i],
-                     word
-                     ));
-      end
-      if (poll_tokens[i] != predicted_tokens_at(
-              poll_cycle[2*i+1]
-          ) && error_count < errors_before + 10) begin
-        report_error($sformatf(
-                     "RAMP_TOKENS[0] in cycle %0d reads 0x%0h, expected 0x%0h",
-                     poll_cycle[2*i+1],
-                     poll_tokens[i],
-                     predicted_tokens_at(
-                         poll_cycle[2*i+1]
-                     )
-                     ));
-      end
-    end
-    $display("tb: %0d reads of RAMP_STATE[0] and RAMP_TOKENS[0] %s", poll_state.size(), verdict(
-             error_count == errors_before));
-  end
 
-  // Every core back at its level
-  for (int c = 0; c < core_count; c++) begin
-    if (u_clkgen.level[c] != start_level[c]) begin
-      report_error($sformatf(
-                   "core %0d at level %0d after the release, expected %0d",
-                   c,
-                   u_clkgen.level[c],
-                   start_level[c]
-                   ));
+      // Grant times and round-robin order, from the first grant on
+      predict_rail(raised_at[0] - 1 - RAMP_PIPE, 8, step);
+      request_cycle = raised_at[0] - 1 - RAMP_FIRST_GRANT;
+      errors_before = error_count;
+      for (int i = 0; i < 8; i++) begin
+        if (i < predicted_grant.size() && raised_at[i] - 1 != predicted_grant[i]) begin
+          report_error($sformatf(
+                       "rail %0d: grant %0d in cycle %0d, expected %0d from the bucket and slot",
+                       r,
+                       i + 1,
+                       raised_at[i] - 1,
+                       predicted_grant[i]
+                       ));
+        end
+        if (raised_at[i] - 1 > request_cycle + bound) begin
+          report_error($sformatf(
+                       "rail %0d: grant %0d waited %0d cycles, above the bound %0d",
+                       r,
+                       i + 1,
+                       raised_at[i] - 1 - request_cycle,
+                       bound
+                       ));
+        end
+        if (i > 0) begin
+          next_index = (raised_core[i-1] + 1) % 8;
+          while (is_raised_before(
+              raised_core, i, next_index + 8 * r
+          )) begin
+            next_index = (next_index + 1) % 8;
+          end
+          if (next_index + 8 * r != raised_core[i]) begin
+            report_error($sformatf(
+                         "rail %0d: core %0d granted after core %0d, expected core %0d",
+                         r,
+                         raised_core[i],
+                         raised_core[i-1],
+                         next_index + 8 * r
+                         ));
+          end
+        end
+      end
+      $display("tb: rail %0d grants from cycle %0d, %0d cycles from the first to the last, %s", r,
+               raised_at[0] - 1, raised_at[7] - raised_at[0], verdict(error_count == errors_before
+               ));
+
+      // Rail 0's state over the bus
+      if (r != 0) continue;
+      errors_before = error_count;
+      foreach (poll_state[i]) begin
+        waiting = 0;
+        active  = 0;
+        longest = longest_before[0];
+        foreach (raised_at[n]) begin
+          if (poll_cycle[2*i] >= request_cycle + 1 && raised_at[n] - 1 > poll_cycle[2*i] - 1)
+            waiting++;
+          if (raised_at[n] - 1 <= poll_cycle[2*i] && poll_cycle[2*i] < raised_at[n] - 1 + slot)
+            active++;
+          if (raised_at[n] - 1 + 2 <= poll_cycle[2*i] && raised_at[n] - 1 - request_cycle > longest) begin
+            longest = raised_at[n] - 1 - request_cycle;
+          end
+        end
+        word = {16'(longest), 4'h0, 4'(active), 3'h0, 5'(waiting)};
+        if (poll_state[i] != word && error_count < errors_before + 10) begin
+          report_error($sformatf(
+                       "RAMP_STATE[0] in cycle %0d reads 0x%08h, expected 0x%08h",
+                       poll_cycle[2*i],
+                       poll_state[i],
+                       word
+                       ));
+        end
+        if (poll_tokens[i] != predicted_tokens_at(
+                poll_cycle[2*i+1]
+            ) && error_count < errors_before + 10) begin
+          report_error($sformatf(
+                       "RAMP_TOKENS[0] in cycle %0d reads 0x%0h, expected 0x%0h",
+                       poll_cycle[2*i+1],
+                       poll_tokens[i],
+                       predicted_tokens_at(
+                           poll_cycle[2*i+1]
+                       )
+                       ));
+        end
+      end
+      $display("tb: %0d reads of RAMP_STATE[0] and RAMP_TOKENS[0] %s", poll_state.size(), verdict(
+               error_count == errors_before));
+    end
+
+    // Every core back at its level
+    for (int c = 0; c < core_count; c++) begin
+      if (u_clkgen.level[c] != start_level[c]) begin
+        report_error($sformatf(
+                     "core %0d at level %0d after the release, expected %0d",
+                     c,
+                     u_clkgen.level[c],
+                     start_level[c]
+                     ));
+      end
     end
   end
 endtask
