@@ -180,6 +180,8 @@ module tb_tel #(
   int nonzero_reads = 0;
   int resets = 0;
   int pkg_wraps = 0;
+  int rail_wraps = 0;
+  bit wrap_rail = 1'b0;
   bit seen_reset = 1'b0;
   int phase_hits[PHASES];
   string case_name;
@@ -357,6 +359,7 @@ module tb_tel #(
       end
       for (int r = 0; r < NUM_RAILS; r++) rail_energy[r] = rail_energy[r] + rail_sum[r];
       if (pkg_energy + pkg_sum < pkg_energy) pkg_wraps++;
+      if (rail_energy[0] < rail_sum[0]) rail_wraps++;
       pkg_energy  = pkg_energy + pkg_sum;
       run_pending = 1'b0;
       commits++;
@@ -440,7 +443,10 @@ module tb_tel #(
       next_window = cycle + int'(pick(window_min, window_max));
     end
 
+    // Scale changes at random, and often right after the copy
     if (($urandom % 1000) < scale_permille) scale = random_scale();
+    if (scale_permille > 0 && cycle == last_window + 1 && ($urandom % 3) == 0)
+      scale = random_scale();
 
     // Idle states and reasons
     if (change_permille > 0) begin
@@ -645,6 +651,34 @@ module tb_tel #(
       drain_reads();
       run(int'(pick(0, 400)));
     end
+    snapshot_at_phase(int'(pick(0, 30)));
+    run(1);
+    queue_all_words();
+    drain_reads();
+  endtask
+
+  // Reads started in consecutive cycles, random traffic
+  task automatic case_stream();
+    auto_windows = 1'b1;
+    window_min = MIN_WINDOW;
+    window_max = 300;
+    next_window = cycle + 3;
+    change_permille = 30;
+    scale_permille = 8;
+    random_levels();
+    for (int n = 0; n < 30; n++) begin
+      read_gap = int'(pick(0, 3));
+      snapshot_at_phase(int'(pick(0, 30)));
+      run(1);
+      queue_sample();
+      queue_sample();
+      drain_reads();
+    end
+    read_gap = 0;
+    snapshot_at_phase(int'(pick(0, 30)));
+    run(1);
+    queue_all_words();
+    drain_reads();
   endtask
 
   // Every phase from the window_done to past the commit
@@ -697,10 +731,16 @@ module tb_tel #(
       read_queue.delete();
       next_window = cycle + int'(pick(0, 2));
 
-      // First cycle out of reset: a read and every counter cleared
-      read_start  = 1'b1;
-      read_word   = (n % 2 == 0) ? WORD_W'(32'h6010 >> 2) : WORD_W'(pick(FIRST_WORD, LAST_WORD));
-      last_start  = cycle;
+      // First cycle out of reset: a read, sometimes a window, every counter cleared
+      if (n % 3 == 0) begin
+        window_done = 1'b1;
+        last_window = cycle;
+        for (int c = 0; c < NUM_CORES; c++) power[c] = random_power();
+        next_window = cycle + int'(pick(MIN_WINDOW, 40));
+      end
+      read_start = 1'b1;
+      read_word  = (n % 2 == 0) ? WORD_W'(32'h6010 >> 2) : WORD_W'(pick(FIRST_WORD, LAST_WORD));
+      last_start = cycle;
       run(8);
       queue_totals();
       queue_core(int'(pick(0, NUM_CORES - 1)));
@@ -717,6 +757,26 @@ module tb_tel #(
       queue_sample();
       drain_reads();
     end
+  endtask
+
+  // Snapshot after a commit, then read the package and rail 0
+  task automatic wrap_window();
+    snapshot_at_phase(int'(COMMIT_DELAY) + 1);
+    run(1);
+    read_queue.push_back(WORD_W'(32'h6010 >> 2));
+    read_queue.push_back(WORD_W'(32'h6014 >> 2));
+    read_queue.push_back(WORD_W'(32'h6300 >> 2));
+    read_queue.push_back(WORD_W'((32'h6300 >> 2) + 1));
+    drain_reads();
+    if (pkg_wraps != 0 || rail_wraps != 0)
+      $display(
+          "[%0d] package %h, rail 0 %h, %0d and %0d wraps",
+          cycle,
+          pkg_energy[79:16],
+          rail_energy[0][79:16],
+          pkg_wraps,
+          rail_wraps
+      );
   endtask
 
   // Package counter past its wrap point, every window at full scale
@@ -736,15 +796,15 @@ module tb_tel #(
              ((96'(1) << 80) + 96'(per_window) - 1) / 96'(per_window), MIN_WINDOW);
     while (pkg_energy < near_wrap && pkg_wraps == 0) run(100);
     $display("[%0d] package %h, snapshots at every third window", cycle, pkg_energy[79:16]);
-    while (pkg_wraps == 0 || pkg_energy < past_wrap) begin
-      snapshot_at_phase(int'(COMMIT_DELAY) + 1);
-      run(1);
-      read_queue.push_back(WORD_W'(32'h6010 >> 2));
-      read_queue.push_back(WORD_W'(32'h6014 >> 2));
-      read_queue.push_back(WORD_W'(32'h6300 >> 2));
-      read_queue.push_back(WORD_W'((32'h6300 >> 2) + 1));
-      drain_reads();
-      if (pkg_wraps != 0) $display("[%0d] package %h after the wrap", cycle, pkg_energy[79:16]);
+    while (pkg_wraps == 0 || pkg_energy < past_wrap) wrap_window();
+
+    // Rail 0 wraps after twice as many windows in the small build
+    if (wrap_rail) begin
+      near_wrap = energy_t'(0) - energy_t'(CORES_PER_RAIL) * (per_window / NUM_CORES) * 150;
+      past_wrap = energy_t'(CORES_PER_RAIL) * (per_window / NUM_CORES) * 4;
+      while (rail_energy[0] < near_wrap && rail_wraps == 0) run(100);
+      $display("[%0d] rail 0 %h, snapshots at every third window", cycle, rail_energy[0][79:16]);
+      while (rail_wraps == 0 || rail_energy[0] < past_wrap) wrap_window();
     end
     power_mode = 0;
     change_permille = 30;
@@ -758,6 +818,7 @@ module tb_tel #(
   initial begin
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    wrap_rail = $test$plusargs("wrap_rail");
     $display("tb_tel: case %s, %0d cores on %0d rails", case_name, NUM_CORES, NUM_RAILS);
 
     reset_for(3);
@@ -766,6 +827,7 @@ module tb_tel #(
       "reset": case_reset_scale();
       "random": case_random();
       "phase": case_phase();
+      "stream": case_stream();
       "midreset": case_midreset();
       "wrap": case_wrap();
       default: $fatal(1, "unknown case %s", case_name);
@@ -781,9 +843,11 @@ module tb_tel #(
       for (int p = 0; p < PHASES; p++)
       if (phase_hits[p] == 0) fail($sformatf("no snapshot %0d cycles after window_done", p));
     if (case_name == "wrap" && pkg_wraps == 0) fail("the package counter did not wrap");
+    if (wrap_rail && rail_wraps == 0) fail("the counter of rail 0 did not wrap");
     $display("tb_tel: %0d cycles, %0d windows, %0d commits, %0d snapshots, %0d reads (%0d nonzero)",
              cycle, windows, commits, snapshots, reads, nonzero_reads);
-    $display("tb_tel: %0d resets, %0d package wraps", resets, pkg_wraps);
+    $display("tb_tel: %0d resets, %0d package wraps, %0d wraps of rail 0", resets, pkg_wraps,
+             rail_wraps);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
