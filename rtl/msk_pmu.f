@@ -77,6 +77,14 @@ rtl/ramp/msk_ramp_rail.sv
 rtl/ramp/msk_ramp_limiter.sv
 rtl/idle/msk_idle_core.sv
 rtl/idle/msk_idle_states.sv
+rtl/telemetry/msk_tel_add.sv
+rtl/telemetry/msk_tel_csa.sv
+rtl/telemetry/msk_tel_split_add.sv
+rtl/telemetry/msk_tel_lane.sv
+rtl/telemetry/msk_tel_energy.sv
+rtl/telemetry/msk_tel_cycles.sv
+rtl/telemetry/msk_tel_read.sv
+rtl/telemetry/msk_telemetry.sv
 
 // Checkers
 rtl/checkers/msk_regblock_chk.sv
@@ -90,6 +98,7 @@ rtl/checkers/msk_rail_model_chk.sv
 rtl/checkers/msk_droop_response_chk.sv
 rtl/checkers/msk_idle_states_chk.sv
 rtl/checkers/msk_ramp_limiter_chk.sv
+rtl/checkers/msk_telemetry_chk.sv
 
 // Top
 rtl/top/msk_pmu.sv

@@ -5,15 +5,10 @@
 // The package holds the constants of every unit, and a build or a unit on its own reads only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/msk_pkg.sv"
 
-// These interface members have their consumers in units that are not connected yet (telemetry) or not built (other policies).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_temp_if.sv" -match "*'ext_hot'*"
+// These interface members have their consumers in the allocation policies that are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_status_if.sv" -match "*'targets_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'loop_started'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'policy'*"
-
-// The telemetry unit reads these members, and it is not yet connected in the top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'tel_scale'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_telread_if.sv" -match "*'word'*"
 
 // No unit reads the rail model's per-rail refresh strobe yet, and the register block reads the outputs it qualifies.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_railstate_if.sv" -match "*'valid'*"

@@ -320,6 +320,23 @@ module msk_pmu
       .status(status)
   );
 
+  // Telemetry
+  msk_telemetry #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_telemetry (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .est(est),
+      .idle(idle),
+      .target(target),
+      .temp(temperature),
+      .droop(droop_if),
+      .ramp(rampstat),
+      .read(telread)
+  );
+
   // Force ready and requests low in the cycles that reset is sampled low
   // The flops only clear at the first reset edge, and a transfer must not
   // complete at that edge.
@@ -328,17 +345,5 @@ module msk_pmu
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
   assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
   assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n}};
-
-
-  // Answer telemetry reads with 0 a cycle later until the telemetry unit is integrated
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      telread.valid <= 1'b0;
-    end else begin
-      telread.valid <= telread.start;
-    end
-  end
-
-  assign telread.rdata = '0;
 
 endmodule
