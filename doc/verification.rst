@@ -287,6 +287,87 @@ SIM=<name>`` with the same selection), with the same voltage errors. Its
 random sequences differ, so the ramp requesters there made other requests.
 The coverage of the rail model and the ramp limiter was not measured.
 
+Telemetry
+---------
+
+The telemetry testbench (``dv/unit/tel``) drives ``msk_telemetry`` on its own
+in both builds, with the unit's checker bound. Its reference model is part of
+the testbench and follows ``doc/telemetry.rst``. You run it with:
+
+.. code-block:: none
+
+   python3 dv/run_tests.py -k '^tel_' -j 2
+
+The model takes each window's increments, ``est.power`` times the
+``TEL_SCALE`` of the ``window_done`` cycle, exactly in 80 bits, and adds them
+to the core, rail and package counters at the end of the 13th cycle after the
+``window_done``. It counts the nine conditions of every core in every cycle
+out of reset, copies every counter after the edge of a snapshot cycle, and
+clears everything in a reset cycle, a run in progress included. The counters
+are seen only through the read port. Each ``read.start`` expects
+``read.valid`` exactly 4 cycles later with the model's snapshot word, mapped
+or unmapped, and a ``valid`` in any other cycle is an error.
+
+The bank changes only with a ``window_done``, and the next one comes 14 to
+300 cycles later, so the closest spacing that the chapter allows is used.
+Idle states, limit reasons, trips, ``ext_hot``, ``critical``, droop and ramp
+inputs change at random in mid-window. ``TEL_SCALE`` is drawn from the reset
+value, values below 1.0, all ones, small integer parts with random fractions
+and random words. It changes at random, and often in the cycle after the
+copy. Reads are started 6 cycles apart, as the register block issues them,
+except in ``stream``.
+
+============  ================================================================================
+Case          Stimulus
+============  ================================================================================
+``reset``     ``TEL_SCALE`` at its reset value and a window every 256 cycles, a read of every
+              word from 0x6010 to 0x7FFC, then six snapshots at random phases
+``random``    60 snapshots at random phases, each followed by reads of the package, every
+              rail, every counter of three random cores and one random word, then a read of
+              every word
+``phase``     snapshots 0 to 23 cycles after a ``window_done``, twice, then windows 14 cycles
+              apart with snapshots in the cycle before the commit, in it and after it
+``stream``    reads started 0 to 3 cycles apart, and every word read in consecutive cycles
+``midreset``  16 resets of 1 to 3 cycles with reads in flight and a run in progress, a read
+              in the first cycle out of reset, a ``window_done`` in that cycle in a third of
+              them and a snapshot in that cycle in a quarter
+``wrap``      every core at full power and ``TEL_SCALE`` all ones, windows 14 cycles apart,
+              run until the package counter wraps (2^18 windows, large build), and in the
+              small build until rail 0 wraps as well (2^21 windows), with a snapshot after
+              every third commit near each wrap
+============  ================================================================================
+
+The counters start from reset, so the wraps are reached by running at the
+highest scale, not by starting near the wrap point. The model's checks were
+tested by planting six faults in a copy of the model: the commit one cycle
+early, ``critical`` left out of HOT, a read latency of 3, the fraction
+dropped, cores mapped to the wrong rail and ``IDLE_TRANSITION`` left out of
+CGATED. The small build's ``random`` or ``phase`` case reported each of them.
+
+The results below were measured with the command above on commit 9a76d9c.
+
+============================  ================  ============================
+Figure                        Large build       Small build
+============================  ================  ============================
+Tests passed                  6 of 6            6 of 6
+Words read                    20,617            18,150
+Words unequal to the model    0                 0
+Snapshots                     246               299
+Windows committed             263,331           2,098,168
+Wraps                         package once      package twice, rail 0 once
+============================  ================  ============================
+
+The following was not run. No core energy counter, no rail counter of the
+large build and no cycle counter was run to its wrap point (2^24 windows for
+a core, 2^48 cycles), so the ``HI`` words of the cycle counters were read
+only as 0. No snapshot falls within the 4 cycles from a read's start to its
+answer, because the register block cannot issue both at once and the
+chapter does not say in which read stage the snapshot is taken. An answer
+due in a cycle in which ``rst_n`` is low is accepted with or without
+``valid``. The fraction of a counter cannot be read and is seen only through
+its carries into the integer part. The testbench has not run in the team's
+simulator, and its coverage was not measured.
+
 Coverage
 --------
 
