@@ -276,18 +276,39 @@ of those sums at each snapshot. It asserts that:
   the edge of the snapshot cycle;
 - the commit comes in the cycle the harness expects.
 
-The proof narrows the design through its parameters: ``SCALE_WIDTH`` is 4
-and ``ENERGY_INT_WIDTH`` is 8, so the counters are 24 bits with the 16-bit
-fraction and wrap within a few windows. The 24-bit power input keeps its full
-width. The result and the depth are in the table below.
+To split the arithmetic into steps a solver can take one at a time, the
+harness also asserts what each lane stage holds in each phase of a run: the
+selected power, the products against the harness's own product, the core and
+rail trees against the sums they stand for, each new count, and the rail and
+package trees and adds. A failing stage assertion fails the proof like any
+other.
 
-.. _telemetry-results:
+The proof narrows the design through its parameters. ``ENERGY_INT_WIDTH`` is
+8, so the counters are 24 bits with the 16-bit fraction, and one window's
+increment can wrap them. ``SCALE_WIDTH`` is 1, so the scale is 0 or 2^-16 and
+the lane's products reduce to the two parts of the power. The 24-bit power
+input keeps its full width. With a 4-bit or 8-bit scale, the solver had not
+reached the first commit after 8 to 10 minutes, so the full-width products are
+checked only in simulation.
 
-==========================  ================================================  ===================
-Figure                      Result                                            Make target
-==========================  ================================================  ===================
-no energy count is lost     see below                                         ``make formal``
-==========================  ================================================  ===================
+====================================  =========================================  ===============
+Figure                                Result                                     Make target
+====================================  =========================================  ===============
+no energy count is lost, 16 cores on  holds to depth 18 (bounded), 396 s         ``make formal``
+2 rails
+====================================  =========================================  ===============
+
+Depth 18 covers reset, one window and its commit, which the earliest window
+reaches in step 14, with a snapshot in any cycle, the commit cycle included.
+It does not reach the commit of a second window. An unbounded proof by
+k-induction at depth 4 with the same settings gave no answer within 25
+minutes, the solver still being on its first induction step, so it is not
+part of the proof file.
+
+Two planted faults were run against the proof. Replacing the carry row of the
+rail tree by its sum row fails a stage assertion in step 14, and a snapshot
+that leaves out the increment of its commit cycle fails the snapshot
+assertion in step 16.
 
 What was run
 ------------
