@@ -372,9 +372,12 @@ class Runner:
             test.outcome, test.reason = "error", test.error
         elif test.kind == "py":
             command = [sys.executable, test.script, *test.args]
-            rc, _, timed_out = run_command(
+            rc, text, timed_out = run_command(
                 command, log_path, self.options.timeout, env)
             self.judge(test, rc, None, timed_out)
+            # A script that prints a failure fails even if it exits 0
+            if test.outcome == "pass" and text is not None and "TEST FAILED" in text:
+                test.outcome, test.reason = "fail", "printed TEST FAILED"
         else:
             command, problem = self.sv_command(test)
             if problem:
