@@ -294,7 +294,7 @@ checked only in simulation.
 ====================================  =========================================  ===============
 Figure                                Result                                     Make target
 ====================================  =========================================  ===============
-no energy count is lost, 16 cores on  holds to depth 18 (bounded), 396 s         ``make formal``
+no energy count is lost, 16 cores on  holds to depth 18 (bounded), 396 to 462 s  ``make formal``
 2 rails
 ====================================  =========================================  ===============
 
