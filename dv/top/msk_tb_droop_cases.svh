@@ -82,7 +82,6 @@ endtask
 
 // Compare every DROOP_STATUS word and the summary bit with the model, then clear them
 task automatic check_droop_status(string what);
-  logic [31:0] data;
   logic [31:0] expected;
   bit any;
   any = 1'b0;

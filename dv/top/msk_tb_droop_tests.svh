@@ -29,9 +29,6 @@ localparam int unsigned IRQ_DROOP = 11;
 localparam int unsigned RAMP_FIRST_GRANT = 5;
 localparam int unsigned RAMP_PIPE = 3;
 
-// Droop release step: ramp request in the cycle after the step is due
-localparam int unsigned RELEASE_REQUEST_DELAY = 1;
-
 // Rail model timing: outputs change 11 cycles after the sample of a step
 localparam int unsigned RM_OUTPUT_DELAY = 11;
 
@@ -94,7 +91,7 @@ task automatic load_rail_plant(string build_dir);
     report_error($sformatf("%s: %0d lines, expected %0d", path, lines, 3 + RM_TERMS));
     return;
   end
-  u_rail.set_circuit(r_ohm, l_henry, c_farad, cycle_terms);
+  u_rail.set_circuit(cycle_terms);
   rail_file_loaded = 1'b1;
   $display("tb: loaded %s (R %.3f mOhm, L %.1f pH, C %.2f uF)", path, r_ohm * 1.0e3,
            l_henry * 1.0e12, c_farad * 1.0e6);

@@ -232,7 +232,7 @@ function automatic void compare_rail_reads();
   real expected;
   real seen;
   real difference;
-  bit settled;
+  bit at_rest;
   string names[3];
   names = '{"RAIL_VMODEL", "RAIL_VDROOP", "RAIL_MARGIN"};
 
@@ -289,8 +289,8 @@ function automatic void compare_rail_reads();
     endcase
     difference = seen - expected;
     if (difference < 0.0) difference = -difference;
-    settled = fm_out_settled[rail][step];
-    if (settled) begin
+    at_rest = fm_out_settled[rail][step];
+    if (at_rest) begin
       rm_settled_compares++;
       if (difference > rm_worst_settled) rm_worst_settled = difference;
     end else begin
@@ -306,7 +306,7 @@ function automatic void compare_rail_reads();
                    seen,
                    expected,
                    difference * 0.025,
-                   settled
+                   at_rest
                    ));
     end
   end
@@ -378,7 +378,6 @@ endtask
 
 // Rail model against the float model of the same circuit, with its droop and margin
 task automatic test_rail_model();
-  logic [31:0] data;
   longint unsigned deadline;
   real plant_mv;
   real model_mv;

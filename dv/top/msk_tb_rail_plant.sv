@@ -20,10 +20,7 @@ module msk_tb_rail_plant
   // Loop bounds held in variables, so that the simulator keeps the loops rolled
   int unsigned core_count = NUM_CORES;
 
-  // Circuit, loaded from the prepared rail file
-  real resistance;
-  real inductance;
-  real capacitance;
+  // One-cycle solution of the circuit, loaded from the prepared rail file
   real phi[4];
   real load_gain[2];
   real set_gain[2];
@@ -66,11 +63,8 @@ module msk_tb_rail_plant
     end
   end
 
-  // Take the circuit and its one-cycle discretization
-  function automatic void set_circuit(real r_ohm, real l_henry, real c_farad, real cycle_terms[8]);
-    resistance  = r_ohm;
-    inductance  = l_henry;
-    capacitance = c_farad;
+  // Take the one-cycle discretization of the circuit
+  function automatic void set_circuit(real cycle_terms[8]);
     for (int i = 0; i < 4; i++) phi[i] = cycle_terms[i];
     load_gain[0] = cycle_terms[4];
     load_gain[1] = cycle_terms[5];
