@@ -432,11 +432,14 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 
 
 def predict(cfg, activity, temp, window_level, committed, recip,
-            num_rails):
+            num_rails, rail_committed=None):
     """Predictor deltas from the window's levels to the committed levels.
 
-    ``committed`` already holds the ceiling of a faulted core. Returns
-    (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in 2^-16 A).
+    ``committed`` already holds the ceiling of a faulted core.
+    ``rail_committed`` gives the committed rail level kc[r] where it was
+    sampled apart from the cores' levels; None takes the maximum over the
+    rail. Returns (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in
+    2^-16 A).
     """
     pricer = Pricer(cfg)
     num_cores = len(activity)
@@ -446,15 +449,218 @@ def predict(cfg, activity, temp, window_level, committed, recip,
         members = range(r * CORES_PER_RAIL,
                         min((r + 1) * CORES_PER_RAIL, num_cores))
         rail_window = max(window_level[c] for c in members)
-        rail_committed = max(committed[c] for c in members)
-        delta = sum(pricer.price(activity[c], temp[c], committed[c],
-                                 rail_committed)
+        if rail_committed is None:
+            kc = max(committed[c] for c in members)
+        else:
+            kc = rail_committed[r]
+        delta = sum(pricer.price(activity[c], temp[c], committed[c], kc)
                     - pricer.price(activity[c], temp[c], window_level[c],
                                    rail_window) for c in members)
         pkg_delta += delta
         scaled = sat((abs(delta) * recip[r]) >> 20, 27)
         rail_delta.append(-scaled if delta < 0 else scaled)
     return pkg_delta, rail_delta
+
+
+def allocator_jobs(num_cores, num_rails, alloc_len):
+    """Job lengths of the allocator in cycles: commit work, allocation
+    (``alloc_len``, from its first cycle to its last) and predictor."""
+    price_latency = 8
+    core_bits = num_cores.bit_length() - 1
+    prep = num_rails + 3
+    drain = num_rails + price_latency
+    pred_sum = core_bits + 6
+    return prep, alloc_len, drain + pred_sum
+
+
+def allocator_schedule(first, last, commits, valids, jobs):
+    """Run the allocator's job order from an idle start in cycle ``first``.
+
+    A pending commit is served first, then a pending allocation, then the
+    predictor. A capping result stops a running predictor, which starts
+    again after the allocation. Returns (publishes, targets): each publish
+    is (cycle of pred_valid, first cycle of the predictor run that
+    published), and ``targets`` maps each capping result cycle to the cycle
+    of its target.valid.
+    """
+    prep_len, alloc_len, pred_len = jobs
+    commits = set(commits)
+    valids = sorted(valids)
+    valid_set = set(valids)
+    publishes = []
+    targets = {}
+    state = "idle"
+    step = 0
+    run_start = None
+    serving = None
+    latest_valid = None
+    prep_pending = alloc_pending = pred_pending = False
+    cycle = first
+    horizon = last + prep_len + 2 * alloc_len + 2 * pred_len
+    while cycle < horizon:
+        done = cycle in commits
+        valid = cycle in valid_set
+        if valid:
+            latest_valid = cycle
+        next_prep = prep_pending or done
+        next_alloc = alloc_pending or valid
+        next_pred = pred_pending
+        next_state = state
+        next_step = step + 1
+        if state == "idle":
+            next_step = 0
+            if prep_pending:
+                next_prep = done
+                next_state = "prep"
+            elif alloc_pending:
+                next_alloc = valid
+                next_state = "alloc"
+                serving = latest_valid
+            elif pred_pending:
+                next_pred = False
+                next_state = "pred"
+                run_start = cycle + 1
+        elif state == "prep":
+            if step == prep_len - 1:
+                next_pred = True
+                next_state = "idle"
+        elif state == "pred":
+            if alloc_pending or valid:
+                next_pred = True
+                next_state = "idle"
+            elif step == pred_len - 1:
+                publishes.append((cycle + 1, run_start))
+                next_state = "idle"
+        elif state == "alloc":
+            if step == alloc_len - 1:
+                targets[serving] = cycle + 1
+                next_state = "idle"
+        if next_state != state:
+            next_step = 0
+        state, step = next_state, next_step
+        prep_pending, alloc_pending, pred_pending = (next_prep, next_alloc,
+                                                     next_pred)
+        cycle += 1
+        if cycle >= last and state == "idle" and not (
+                prep_pending or alloc_pending or pred_pending):
+            break
+    return publishes, targets
+
+
+# Sequencer state seen by the allocator
+
+
+class OpStateTrace:
+    """Faults and frequency ceilings over time, from the device trace.
+
+    ``events`` are (cycle, kind, index, value) as in ``check_sequence``.
+    ``clears`` are (cycle, 'rail' or 'core', index) for every cycle in which
+    a fault clear of that channel is high. A handshake times out when its
+    acknowledge has not come within the timeout; the fault is seen from the
+    cycle after the last cycle of the timeout and is cleared from the cycle
+    after a clear. A core's ceiling rises to every level requested and drops
+    to the level acknowledged by a handshake made while its channel has no
+    fault.
+    """
+
+    def __init__(self, start, end, num_cores, events, clears,
+                 vreg_timeout, clk_timeout):
+        self.num_cores = num_cores
+        self.num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
+        sets = {}
+        pending = {}
+
+        def limit(req, begin):
+            rule = vreg_timeout if req == "vreq" else clk_timeout
+            return max(1, rule(begin))
+
+        def expire(req, index, until):
+            begin = pending.pop((req, index), None)
+            if begin is not None and begin + limit(req, begin) <= until:
+                sets.setdefault((req, index), []).append(
+                    begin + limit(req, begin))
+
+        for cycle, kind, index, _ in events:
+            if kind in ("vreq", "creq"):
+                expire(kind, index, cycle)
+                pending[(kind, index)] = cycle
+            elif kind in ("vack", "cack"):
+                req = "vreq" if kind == "vack" else "creq"
+                expire(req, index, cycle)
+        for req, index in list(pending):
+            expire(req, index, end - 1)
+        self.intervals = {}
+        for (req, index), times in sets.items():
+            kind = "rail" if req == "vreq" else "core"
+            ends = sorted(c + 1 for c, k, i in clears
+                          if k == kind and i == index)
+            spans = []
+            for begin in sorted(times):
+                stop = next((e for e in ends if e > begin), end)
+                spans.append((begin, stop))
+            self.intervals[(kind, index)] = spans
+        self.changes = sorted({c for spans in self.intervals.values()
+                               for span in spans for c in span})
+
+        # Ceilings, from every request and every clean acknowledge
+        self.ceiling_steps = [[(start, TOP_LEVEL)] for _ in range(num_cores)]
+        requested = {}
+        for cycle, kind, index, value in events:
+            if kind == "creq":
+                requested[index] = value
+                now = self.ceiling_steps[index][-1][1]
+                self.ceiling_steps[index].append((cycle, max(now, value)))
+            elif kind == "cack" and index in requested:
+                if not self.fault("core", index, cycle):
+                    self.ceiling_steps[index].append(
+                        (cycle + 1, requested[index]))
+                del requested[index]
+
+        # A ceiling counts only while the core or its rail has a fault
+        for core, steps in enumerate(self.ceiling_steps):
+            rail = core // CORES_PER_RAIL
+            for when, _ in steps[1:]:
+                if any(self.fault(kind, index, when + offset)
+                       for kind, index in (("core", core), ("rail", rail))
+                       for offset in (-2, 0, 2)):
+                    self.changes.append(when)
+        self.changes.sort()
+
+    def fault(self, kind, index, cycle):
+        return any(a <= cycle < b
+                   for a, b in self.intervals.get((kind, index), []))
+
+    def ceiling(self, core, cycle):
+        value = TOP_LEVEL
+        for when, level in self.ceiling_steps[core]:
+            if when > cycle:
+                break
+            value = level
+        return value
+
+    def at(self, cycle):
+        """Opstate fields as the allocator samples them in a cycle."""
+        return {
+            "ceiling": [self.ceiling(c, cycle) for c in range(self.num_cores)],
+            "core_fault": [self.fault("core", c, cycle)
+                           for c in range(self.num_cores)],
+            "rail_fault": [self.fault("rail", r, cycle)
+                           for r in range(self.num_rails)],
+        }
+
+    def changed_near(self, cycle, before, after):
+        return any(cycle - before <= c <= cycle + after for c in self.changes)
+
+
+def thermal_cap(temp, trip_limit, trip_level):
+    """Cap of one core from its filtered temperature, without hot or
+    critical."""
+    return trip_level if temp >= trip_limit else TOP_LEVEL
+
+
+def committed_level(target, sw_floor, sw_ceiling, cap):
+    """Effective target of one core, where caps win over the floor."""
+    return min(max(target, sw_floor), sw_ceiling, cap)
 
 
 # Invariants
