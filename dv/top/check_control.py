@@ -17,10 +17,9 @@ ALLOC_LIMIT = 200
 COMMIT_DELAY = {"large": 152, "small": 48}
 STATE_LIMIT = 64
 
-# The specification gives no bound on when the predictor finishes after a
-# commit. Take 300 cycles, which covers the commit work, one allocation of
-# at most 200 cycles and a predictor pass with room to spare.
-PRED_MAX = 300
+# Cycles of an allocation job, from its first state to its last. It ends
+# in the cycle before target.valid and starts two cycles after budget.valid.
+ALLOC_JOB = {"large": 169, "small": 127}
 
 # Register addresses
 CTRL = 0x08
@@ -38,6 +37,11 @@ CAP_PKG_MAX = 0xB4
 CAP_RAIL_MAX = 0xB8
 CAP_CORE_MAX = 0xBC
 CAP_RAIL_LIMIT = 0xC0
+CAP_PKG_DELTA = 0x1DC
+CAP_RAIL_DELTA = 0x1E0
+VREG_FAULT = 0x4C
+CLK_TIMEOUT = 0x60
+CLK_STRAY = 0x68
 ALLOC_WAKE = 0xE0
 ALLOC_MIN = 0xE4
 SEQ_VREG_TIMEOUT = 0x108
@@ -73,6 +77,9 @@ class Segment:
         self.temps = {}
         self.windows = []
         self.events = []
+        self.filtered = {}
+        self.publishes = []
+        self.window_done = []
 
 
 class Log:
@@ -136,6 +143,13 @@ class Log:
                 elif kind == "temps":
                     segment.temps[int(words[1])] = [int(w)
                                                     for w in words[2:]]
+                elif kind == "tfilt":
+                    segment.filtered.setdefault(int(words[2]), []).append(
+                        (int(words[1]), int(words[3])))
+                elif kind == "pred":
+                    segment.publishes.append(int(words[1]))
+                elif kind == "commit":
+                    segment.window_done.append(int(words[1]))
                 elif kind == "window":
                     window = {"index": int(words[1]),
                               "close": int(words[3]),
@@ -308,8 +322,15 @@ class Checker:
         self.scopes = 1 + self.rails + self.cores
         self.regs = Registers(segment.writes)
         self.faults = []
+        self.predicted = {}
+        self.model_steady = {}
+        self.level_cache = {}
+        self.target_steps = []
         self.stats = {"alloc": 0, "alloc_values": 0, "levels": 0,
                       "budgets": 0, "est_levels": 0, "alloc_skipped": 0,
+                      "pred_exact": 0, "pred_range": 0, "pred_fail": 0,
+                      "pred_undecided": 0,
+                      "pred_near_change": 0,
                       "pkg_exact": 0, "pkg_oneof": 0, "pkg_unknown": 0,
                       "rail_exact": 0, "rail_oneof": 0, "therm_exact": 0,
                       "therm_oneof": 0, "scope_unknown": 0}
@@ -350,29 +371,31 @@ class Checker:
                     first = False
                     start += PERIOD
         self.valid = [p for p in self.periods if p["valid"]]
+        self.rises = sorted({p["rise"] for p in self.periods})
 
-        # Device faults end the fault-free model from their cycle on
+        # Faults and ceilings of the sequencer, from the trace and the clears
+        clears = []
+        for cycle, addr, data, strobes in seg.writes:
+            mask = sum(0xFF << (8 * lane) for lane in range(4)
+                       if strobes >> lane & 1)
+            data &= mask
+            if addr == VREG_FAULT:
+                bits = (data | data >> 8) & 0xFF
+                clears += [(cycle, "rail", r) for r in range(self.rails)
+                           if bits >> r & 1]
+            elif CLK_TIMEOUT <= addr < CLK_STRAY + 8:
+                base = 32 * ((addr - CLK_TIMEOUT) % 8 // 4)
+                clears += [(cycle, "core", base + i) for i in range(32)
+                           if data >> i & 1 and base + i < self.cores]
+        self.opstate = cm.OpStateTrace(
+            seg.start, self.end, self.cores, seg.events, clears,
+            lambda c: self.regs.at(SEQ_VREG_TIMEOUT, c) & 0xFFFF,
+            lambda c: self.regs.at(SEQ_CLK_TIMEOUT, c) & 0xFFFF)
+
+        # Critical and external-hot caps are outside the model here
         self.fault_from = self.end
-        pending = {}
-        for cycle, kind, index, _ in seg.events:
-            if kind in ("vreq", "creq"):
-                pending[(kind, index)] = cycle
-            elif kind in ("vack", "cack"):
-                req = "vreq" if kind == "vack" else "creq"
-                start = pending.pop((req, index), None)
-                limit = self.regs.at(SEQ_VREG_TIMEOUT if req == "vreq"
-                                     else SEQ_CLK_TIMEOUT, cycle)
-                if start is not None and cycle - start > limit:
-                    self.fault_from = min(self.fault_from, start + limit)
-        for (req, _), start in pending.items():
-            limit = self.regs.at(SEQ_VREG_TIMEOUT if req == "vreq"
-                                 else SEQ_CLK_TIMEOUT, start)
-            if start + limit < self.end:
-                self.fault_from = min(self.fault_from, start + limit)
-
-        # Thermal caps other than 15 are outside the model here
         for cycle, addr, data, _ in seg.writes:
-            if addr in (THERM_TRIP, THERM_CRIT, THERM_HOT) and \
+            if addr in (THERM_CRIT, THERM_HOT) and \
                     data != RESET_VALUES[addr]:
                 self.fault_from = min(self.fault_from, cycle)
 
@@ -387,6 +410,31 @@ class Checker:
                 self.commits.append(commit)
                 self.committed.append(window)
         self.estimates = {}
+
+        # Allocator jobs, from its schedule, checked against the design's strobes
+        jobs = cm.allocator_jobs(self.cores, self.rails,
+                                 ALLOC_JOB[self.log.build])
+        self.publishes, self.target_valid = cm.allocator_schedule(
+            seg.start, self.end, self.commits, [p["V"] for p in self.valid],
+            jobs)
+        self.publish_cycles = [c for c, _ in self.publishes]
+        logged = [c for c in seg.window_done if c < self.end]
+        if logged and logged != self.commits[:len(logged)]:
+            first = next(i for i, (a, b) in enumerate(zip(logged, self.commits))
+                         if a != b)
+            self.fail(f"estimate commit in cycle {logged[first]}, the "
+                      f"estimator's latency gives {self.commits[first]}")
+        logged = [c for c in seg.publishes if c < self.end]
+        model = [c for c in self.publish_cycles if c < self.end]
+        if logged and logged != model:
+            extra = sorted(set(logged) ^ set(model))[:4]
+            self.fail(f"predictor updates differ from the allocator's "
+                      f"schedule in cycles {extra}")
+        self.pred_latency = []
+        for cycle, run in self.publishes:
+            w = self.in_force(run - 1)
+            if w >= 0 and cycle < self.end:
+                self.pred_latency.append(cycle - self.commits[w])
 
         # Acknowledged level of every core, from the device trace
         self.level_steps = [[] for _ in range(self.cores)]
@@ -435,6 +483,7 @@ class Checker:
         self.allocs = {}
         self.est_level_reads = []
         self.pkg_reads = {}
+        self.delta_reads = {}
         starts = [p["T"] for p in self.periods]
         valids = [p["V"] for p in self.valid]
         for setup, addr, data in self.seg.reads:
@@ -442,6 +491,10 @@ class Checker:
             if addr == PKG_POWER:
                 self.pkg_reads.setdefault(self.in_force(sample),
                                           set()).add(data & 0x3FFFFFFF)
+                continue
+            if addr == CAP_PKG_DELTA or \
+                    CAP_RAIL_DELTA <= addr < CAP_RAIL_DELTA + 4 * self.rails:
+                self._delta_read(valids, sample, addr, data)
                 continue
             key = None
             if addr == PKG_GRANT:
@@ -473,6 +526,24 @@ class Checker:
             end = starts[after] + 11 if after < len(starts) else self.end
             if sample < end:
                 self.results.setdefault(period["T"], {})[key[:2]] = key[2]
+
+    def _delta_read(self, valids, sample, addr, data):
+        """Attribute a predictor term read to the capping result it shows.
+
+        The terms are taken on the edge that ends the cycle of budget.valid,
+        so a read whose setup cycle follows it shows that period's terms
+        until the next capping result.
+        """
+        index = bisect.bisect_left(valids, sample) - 1
+        if index < 0:
+            return
+        value = data - (1 << 32) if data >> 31 else data
+        key = ("pkg", 0) if addr == CAP_PKG_DELTA else \
+            ("rail", (addr - CAP_RAIL_DELTA) // 4)
+        entry = self.delta_reads.setdefault(self.valid[index]["T"], {})
+        if entry.setdefault(key, value) != value:
+            self.fail(f"period at {self.valid[index]['T']}: {key[0]} "
+                      f"predictor term read as {entry[key]} and {value}")
 
     def _alloc_read(self, valids, sample, core, word, data):
         """Attribute a budget or level read to the allocation it shows."""
@@ -524,14 +595,16 @@ class Checker:
         flags = cm.empty_flags(self.cores, self.rails)
         known_flags = True
         rot = 0
-        outcomes = []
-        init_level = None
+        self.target_steps = []
         for period in self.periods:
             start = period["T"]
             if start >= self.fault_from:
                 break
-            if init_level is None:
+            if not self.target_steps:
+                # The first enable loads the initial level into every target
                 init_level = self.regs.at(CTRL, start) >> 8 & 0xF
+                self.target_steps.append((period["rise"] + 1,
+                                          [init_level] * self.cores))
             seen = self.results.get(start, {})
             if period["first"]:
                 package.start(self.regs.at(CAP_PKG_MAX, start) & 0x3FFFFFFF)
@@ -541,14 +614,16 @@ class Checker:
                 for chain in therms:
                     chain.start(self.regs.at(CAP_CORE_MAX, start) & 0xFFFFFF)
             grant, rail_budget, thermal = self.capping(
-                period, package, rails, therms, flags, known_flags, seen,
-                outcomes, init_level)
+                period, package, rails, therms, flags, known_flags, seen)
             if not period["valid"]:
                 continue
             result = self.allocation(period, grant, rail_budget, thermal,
                                      rot)
             rot = (rot + 1) % self.cores
-            outcomes.append((period, result))
+            when = self.target_valid.get(period["V"])
+            if when is not None:
+                self.target_steps.append(
+                    (when + 1, result["level"] if result else None))
             if result is None:
                 known_flags = False
             else:
@@ -557,7 +632,7 @@ class Checker:
         return self.faults
 
     def capping(self, period, package, rails, therms, flags, known_flags,
-                seen, outcomes, init_level):
+                seen):
         """Run every scope of one period; return the values the allocator
         sees (None where neither read nor decided)."""
         start = period["T"]
@@ -576,8 +651,8 @@ class Checker:
                 return [(saturated, floored)]
             return [(a, b) for a in (False, True) for b in (False, True)]
 
-        # Package scope with every predictor candidate, on the estimate read
-        # or, where the window's voltage is known to the cycle, the model's
+        # Package scope on the predictor terms and on the estimate read or,
+        # where the window's voltage is known to the cycle, the model's
         w = self.in_force(start)
         measured = [0]
         if w >= 0:
@@ -593,15 +668,14 @@ class Checker:
             if len(reads) > 1:
                 self.fail(f"window {self.committed[w]['index']}: package "
                           f"power read as {sorted(reads)}")
-        deltas = self.predictions(period, outcomes, init_level)
+        deltas = self.period_deltas(period)
         inputs = []
         if deltas is not None:
-            for pkg_delta, _ in deltas:
-                for value in measured:
-                    for saturated, floored in flag_inputs(
-                            flags["pkg_saturated"], flags["pkg_floored"]):
-                        inputs.append((pkg_limit - (value + pkg_delta),
-                                       saturated, floored))
+            for value in measured:
+                for saturated, floored in flag_inputs(
+                        flags["pkg_saturated"], flags["pkg_floored"]):
+                    inputs.append((pkg_limit - (value + deltas[0]),
+                                   saturated, floored))
         verdict, expected = package.step(
             inputs, gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
             seen.get(("grant", 0)), len(measured) > 1)
@@ -621,13 +695,12 @@ class Checker:
                 current = int(self.estimate(w)["rail_current"][r])
                 margin = 0 if self.committed[w]["steady"] else \
                     current // 32 + 0x10000
-                for _, rail_delta in deltas:
-                    for bound in (current - margin, current + margin):
-                        for saturated, floored in flag_inputs(
-                                flags["rail_saturated"][r],
-                                flags["rail_floored"][r]):
-                            inputs.append((limit - (bound + rail_delta[r]),
-                                           saturated, floored))
+                for bound in (current - margin, current + margin):
+                    for saturated, floored in flag_inputs(
+                            flags["rail_saturated"][r],
+                            flags["rail_floored"][r]):
+                        inputs.append((limit - (bound + deltas[1][r]),
+                                       saturated, floored))
             elif w < 0:
                 inputs = [(limit, a, b) for a, b in flag_inputs(
                     flags["rail_saturated"][r], flags["rail_floored"][r])]
@@ -673,74 +746,148 @@ class Checker:
             self.stats["pkg_unknown" if scope == "pkg"
                        else "scope_unknown"] += 1
 
-    def predictions(self, period, outcomes, init_level):
-        """Candidate predictor deltas in force at a period start.
+    # Predictor terms
 
-        The predictor's finishing cycle after a commit is not specified, only
-        that it ends before the allocator's next jobs, so any commit whose
-        predictor may be the latest one finished by the start is a
-        candidate. Each is priced with the temperatures and targets of every
-        allocation that may have been latched when it ran. Returns a sorted
-        list of (pkg delta, rail deltas), or None when an input is unknown.
-        """
+    def period_deltas(self, period):
+        """Predictor terms of a period: the terms read, after a check
+        against the model's prediction, or the model's where none were read.
+        Returns (pkg delta, rail deltas) or None when neither is known."""
+        model = self.model_deltas(period)
+        read = self.delta_reads.get(period["T"], {})
+        keys = [("pkg", 0)] + [("rail", r) for r in range(self.rails)]
+        if read and model is not None:
+            expected = dict(zip(keys, [model[0]] + list(model[1])))
+            steady = self.model_steady.get(period["T"], True)
+            wrong = []
+            ranged = False
+            for key in keys:
+                if key not in read or read[key] == expected[key]:
+                    continue
+                # A rail term scales with the window's reciprocal voltage,
+                # which the model knows only to a range in an unsteady window
+                value, target = read[key], expected[key]
+                if key[0] == "rail" and not steady and \
+                        (value < 0) == (target < 0) and \
+                        abs(value - target) <= abs(target) // 32 + 16:
+                    ranged = True
+                    continue
+                wrong.append(key)
+            for kind, index in wrong:
+                name = "package" if kind == "pkg" else f"rail {index}"
+                self.fail(f"period at {period['T']}: {name} predictor term "
+                          f"read {read[(kind, index)]}, model "
+                          f"{expected[(kind, index)]}")
+            outcome = "pred_fail" if wrong else \
+                "pred_range" if ranged else "pred_exact"
+            self.stats[outcome] += 1
+        elif read:
+            self.stats["pred_undecided"] += 1
+        if all(k in read for k in keys):
+            return read[keys[0]], [read[k] for k in keys[1:]]
+        return model
+
+    def model_deltas(self, period):
+        """Terms the capping loop latches at a period start by the model:
+        the last predictor update by then, or 0 before the first update
+        since the loop was enabled."""
         start = period["T"]
-        rise = period["rise"]
-        zero = (0, (0,) * self.rails)
-        candidates = set()
-        certain = False
-        for w, commit in enumerate(self.commits):
-            if commit >= start:
-                break
-            if commit + PRED_MAX <= start and commit + 1 >= rise:
-                certain = True
-            later = self.commits[w + 1] if w + 1 < len(self.commits) \
-                else None
-            if later is not None and later + PRED_MAX <= start:
-                continue
-            if commit + PRED_MAX < rise:
-                continue
-            for temps, targets, cycle in self.predictor_inputs(
-                    commit, start, outcomes, init_level):
-                if temps is None or targets is None:
-                    return None
-                delta = self.predict(w, temps, targets, cycle)
-                candidates.add((delta[0], tuple(delta[1])))
-        if not certain:
-            candidates.add(zero)
-        return sorted(candidates)
+        index = bisect.bisect_right(self.publish_cycles, start) - 1
+        if index < 0 or self.publish_cycles[index] < period["rise"]:
+            return 0, [0] * self.rails
+        if index not in self.predicted:
+            self.predicted[index] = self.predict(*self.publishes[index])
+        w = self.in_force(self.publishes[index][1] - 1)
+        self.model_steady[start] = w < 0 or self.committed[w]["steady"]
+        return self.predicted[index]
 
-    def predictor_inputs(self, commit, start, outcomes, init_level):
-        """(temperatures, targets, cycle) the predictor may have used."""
-        chosen = [i for i, (p, _) in enumerate(outcomes)
-                  if p["V"] <= commit]
-        chosen = chosen[-1:] + [i for i, (p, _) in enumerate(outcomes)
-                                if commit < p["V"] < min(commit + PRED_MAX,
-                                                         start)]
-        if not chosen:
-            return [([0] * self.cores, [init_level] * self.cores, commit)]
-        variants = []
-        for i in chosen:
-            period, result = outcomes[i]
-            temps = self.seg.temps.get(period["V"])
-            if i > 0:
-                earlier = outcomes[i - 1][1]
-                previous = earlier["level"] if earlier else None
-            else:
-                previous = [init_level] * self.cores
-            variants.append((temps, result["level"] if result else None,
-                             period["V"]))
-            variants.append((temps, previous, period["V"]))
-        return variants
+    def predict(self, cycle, run):
+        """Deltas of the predictor run that started in cycle ``run``.
 
-    def predict(self, w, temps, targets, cycle):
-        """Predictor deltas of window w with given temperatures and targets."""
-        cfg = self.alloc_config(w, max(cycle, self.commits[w]))
-        levels, _ = self.window_levels(w)
-        committed = [min(max(targets[c], cfg.sw_floor[c]),
-                         cfg.sw_ceiling[c]) for c in range(self.cores)]
+        Rail r is priced in cycle run + r, with each core's committed level
+        as the sequencer showed it one cycle before and the rail's highest
+        committed level as shown two cycles before.
+        """
+        w = self.in_force(run - 1)
+        if w < 0 or cycle >= self.end:
+            return None
+        if self.opstate.changed_near(run, 4, self.rails + 1):
+            self.stats["pred_near_change"] += 1
+            return None
+        valids = [p["V"] for p in self.valid]
+        latched = bisect.bisect_left(valids, run) - 1
+        if latched < 0:
+            temps = [0] * self.cores
+        else:
+            temps = self.seg.temps.get(valids[latched])
+        levels, unsure = self.window_levels(w)
+        if temps is None or unsure:
+            return None
+        committed = [0] * self.cores
+        rail_level = []
+        for r in range(self.rails):
+            members = range(r * cm.CORES_PER_RAIL,
+                            min((r + 1) * cm.CORES_PER_RAIL, self.cores))
+            now = self.priced_levels(run + r - 1)
+            before = self.priced_levels(run + r - 2)
+            if now is None or before is None:
+                return None
+            for c in members:
+                committed[c] = now[c]
+            rail_level.append(max(before[c] for c in members))
+        cfg = self.alloc_config(w, self.commits[w])
         recip = [int(v) for v in self.estimate(w)["rail_recip"]]
         return cm.predict(cfg, self.activity(cfg, w), temps, levels,
-                          committed, recip, self.rails)
+                          committed, recip, self.rails, rail_level)
+
+    def priced_levels(self, cycle):
+        """Committed level of every core in a cycle, or the ceiling of a
+        core with a fault on it or its rail; None when a target is unknown."""
+        if cycle in self.level_cache:
+            return self.level_cache[cycle]
+        result = None
+        source = cycle - 3
+        index = bisect.bisect_right([w for w, _ in self.target_steps],
+                                    source) - 1
+        targets = self.target_steps[index][1] if index >= 0 else \
+            [0] * self.cores
+        caps = self.thermal_caps(source)
+        if targets is not None and caps is not None:
+            floor, ceiling = sw_limits(self.regs, source, self.cores)
+            state = self.opstate.at(cycle)
+            result = []
+            for c in range(self.cores):
+                if state["core_fault"][c] or \
+                        state["rail_fault"][c // cm.CORES_PER_RAIL]:
+                    result.append(state["ceiling"][c])
+                else:
+                    result.append(cm.committed_level(
+                        targets[c], floor[c], ceiling[c], caps[c]))
+        self.level_cache[cycle] = result
+        return result
+
+    def thermal_caps(self, cycle):
+        """Thermal manager's cap of every core in a cycle, from the filtered
+        temperatures of the cycle before; None when they were not logged."""
+        word = self.regs.at(THERM_TRIP, cycle - 1)
+        trip_limit = word & 0x3FF
+        trip_level = word >> 16 & 0xF
+        if trip_limit == RESET_VALUES[THERM_TRIP]:
+            return [cm.TOP_LEVEL] * self.cores
+        caps = []
+        for c in range(self.cores):
+            temp = self.temp_at(c, cycle - 1)
+            if temp is None:
+                return None
+            caps.append(cm.thermal_cap(temp, trip_limit, trip_level))
+        return caps
+
+    def temp_at(self, core, cycle):
+        """Filtered temperature that the block sees in a cycle."""
+        steps = self.seg.filtered.get(core)
+        if steps is None:
+            return None
+        index = bisect.bisect_right(steps, (cycle, 1 << 30)) - 1
+        return steps[index][1] if index >= 0 else 0
 
     def allocation(self, period, grant, rail_budget, thermal, rot):
         """Allocate with the model and compare every value read."""
@@ -764,15 +911,19 @@ class Checker:
         limits = [SEQ_SW_LIMIT + 4 * i for i in range(self.cores // 4)]
         if self.regs.changed_near(limits, valid, 3, 2):
             unsure.append("a limit write at the capping result")
+        caps = self.thermal_caps(valid)
+        if self.opstate.changed_near(valid, 3, 1):
+            unsure.append("a fault or ceiling change at the capping result")
+        if caps is None:
+            unsure.append("a trip limit with no filtered temperatures logged")
         if unsure:
             if seen:
                 self.stats["alloc_skipped"] += 1
             return None
         cfg = self.alloc_config(w, valid)
-        caps = ([cm.TOP_LEVEL] * self.cores,) * 3
-        opstate = {"ceiling": [cm.TOP_LEVEL] * self.cores,
-                   "core_fault": [False] * self.cores,
-                   "rail_fault": [False] * self.rails}
+        caps = (caps, [cm.TOP_LEVEL] * self.cores,
+                [cm.TOP_LEVEL] * self.cores)
+        opstate = self.opstate.at(valid)
         result = cm.allocate(cfg, self.activity(cfg, w), temps, caps,
                              opstate, grant, rail_budget, thermal, rot)
         if seen:
@@ -819,6 +970,10 @@ def check_log(path):
         faults += checker.run()
         for name, value in checker.stats.items():
             totals[name] = totals.get(name, 0) + value
+        totals["pred_updates"] = totals.get("pred_updates", 0) + \
+            len(checker.pred_latency)
+        totals["pred_latest"] = max([totals.get("pred_latest", 0)] +
+                                    checker.pred_latency)
     if log.events and log.op_vmin is None:
         faults.append("device events logged with no op-point table")
     elif log.events:
@@ -857,11 +1012,22 @@ def main():
                   f"{stats.get('budgets', 0)} budgets, "
                   f"{stats.get('alloc_skipped', 0)} read but not decided), "
                   f"{stats.get('est_levels', 0)} window levels")
+            print(f"check_control: {path.name}: predictor terms equal to "
+                  f"the model {stats.get('pred_exact', 0)}, rail terms "
+                  f"within the range of an unsteady window "
+                  f"{stats.get('pred_range', 0)}, different "
+                  f"{stats.get('pred_fail', 0)}, read but not decided "
+                  f"{stats.get('pred_undecided', 0)} "
+                  f"({stats.get('pred_near_change', 0)} predictor runs at a "
+                  f"fault or ceiling change); {stats.get('pred_updates', 0)} "
+                  f"predictor updates, the latest "
+                  f"{stats.get('pred_latest', 0)} cycles after its commit")
             print(f"check_control: {path.name}: grant exact "
-                  f"{stats.get('pkg_exact', 0)}, one of the predictor "
-                  f"candidates {stats.get('pkg_oneof', 0)}, undecided "
+                  f"{stats.get('pkg_exact', 0)}, within the range of an "
+                  f"unsteady window or unknown flags "
+                  f"{stats.get('pkg_oneof', 0)}, undecided "
                   f"{stats.get('pkg_unknown', 0)}; rail budgets exact "
-                  f"{stats.get('rail_exact', 0)}, one-of "
+                  f"{stats.get('rail_exact', 0)}, within a range "
                   f"{stats.get('rail_oneof', 0)}; thermal budgets exact "
                   f"{stats.get('therm_exact', 0)}, one-of "
                   f"{stats.get('therm_oneof', 0)}; "
@@ -876,6 +1042,12 @@ def main():
                 if stats.get("alloc", 0) < 10 or compared < 10:
                     print(f"check_control: FAIL {path.name}: fewer than 10 "
                           "allocations or grants compared with the model")
+                    failed = True
+                if stats.get("pred_exact", 0) + \
+                        stats.get("pred_range", 0) < 10:
+                    print(f"check_control: FAIL {path.name}: fewer than 10 "
+                          "periods with predictor terms compared with the "
+                          "model")
                     failed = True
     print("check_control: " + ("FAILED" if failed else "passed"))
     return 1 if failed else 0

@@ -328,6 +328,7 @@ module msk_tb
   `include "msk_tb_tests.svh"
   `include "msk_tb_droop_tests.svh"
   `include "msk_tb_idle_tests.svh"
+  `include "msk_tb_control_tests.svh"
 
   // Run the test named on the command line
   initial begin

@@ -37,6 +37,8 @@ localparam logic [15:0] REG_CAP_PKG_MAX = 16'h00B4;
 localparam logic [15:0] REG_CAP_RAIL_MAX = 16'h00B8;
 localparam logic [15:0] REG_CAP_CORE_MAX = 16'h00BC;
 localparam logic [15:0] REG_CAP_RAIL_LIMIT = 16'h00C0;
+localparam logic [15:0] REG_CAP_PKG_DELTA = 16'h01DC;
+localparam logic [15:0] REG_CAP_RAIL_DELTA = 16'h01E0;
 
 // Allocator and sequencer
 localparam logic [15:0] REG_ALLOC_WAKE_ACTIVITY = 16'h00E0;

@@ -165,12 +165,14 @@ task automatic observe_period(longint unsigned k, int unsigned part, output bit 
   // Read the capping results while the allocation runs
   while (cycle < period_cycle(k) + CAP_RESULT_DELAY + 1) @(negedge clk);
   if (!loop_running) return;
-  addrs = new[4 + NUM_RAILS];
+  addrs = new[5 + 2 * NUM_RAILS];
   addrs[0] = REG_PKG_GRANT;
   addrs[1] = REG_PKG_POWER;
   addrs[2] = REG_STATUS;
   addrs[3] = rail_reg(0, RAIL_POWER);
   for (int r = 0; r < NUM_RAILS; r++) addrs[4+r] = rail_reg(r, RAIL_BUDGET);
+  addrs[4+NUM_RAILS] = REG_CAP_PKG_DELTA;
+  for (int r = 0; r < NUM_RAILS; r++) addrs[5+NUM_RAILS+r] = REG_CAP_RAIL_DELTA + 16'(4 * r);
   u_apb.read_burst(addrs, early, sampled);
   seen_grant = early[0];
   seen_pkg_power = early[1];
@@ -1145,6 +1147,7 @@ task automatic run_test(string name);
       bit known;
       run_droop_test(name, known);
       if (!known) run_idle_test(name, known);
+      if (!known) run_control_test(name, known);
       if (!known) report_error($sformatf("unknown test %s", name));
     end
   endcase

@@ -72,6 +72,7 @@ real power_trace[$];
 int log_fd;
 bit logging;
 bit reset_logged;
+bit log_filter;
 
 initial begin
   cfg_filt_shift  = 0;
@@ -90,6 +91,7 @@ initial begin
   last_close_cycle = 0;
   log_fd = 0;
   logging = 1'b0;
+  log_filter = 1'b0;
   reset_logged = 1'b1;
   loop_running = 1'b0;
   period_start = 0;
@@ -177,9 +179,14 @@ always @(posedge clk) begin
       log_temps();
     end
 
-    // Filter the samples of this cycle
+    // Filter the samples of this cycle, and log the value the block sees from the next
     for (int c = 0; c < core_count; c++) begin
-      if (temp_valid[c]) filter_sample(c, temp_code[c*TEMP_W+:TEMP_W]);
+      if (temp_valid[c]) begin
+        filter_sample(c, temp_code[c*TEMP_W+:TEMP_W]);
+        if (logging && log_filter) begin
+          $fdisplay(log_fd, "tfilt %0d %0d %0d", cycle + 1, c, filter_state[c] >> TEMP_FILT_FRAC);
+        end
+      end
     end
     since_reset++;
   end

@@ -1,0 +1,198 @@
+// Control-path tests for the offline model comparison
+
+// Log predictor updates and estimate commits for the offline schedule check
+always @(posedge clk) begin
+  if (logging && rst_n && u_dut.budget.pred_valid) $fdisplay(log_fd, "pred %0d", cycle);
+  if (logging && rst_n && u_dut.est.window_done) $fdisplay(log_fd, "commit %0d", cycle);
+end
+
+// Lowest filtered temperature over the cores, as the block sees it
+function automatic int unsigned coolest_temp();
+  int unsigned lowest;
+  lowest = 32'hFFFF_FFFF;
+  for (int c = 0; c < core_count; c++) begin
+    if ((filter_state[c] >> TEMP_FILT_FRAC) < lowest) lowest = filter_state[c] >> TEMP_FILT_FRAC;
+  end
+  return lowest;
+endfunction
+
+// Count the cores whose allocated target names a given limit
+task automatic count_reasons(limit_e reason, output int unsigned count);
+  logic [31:0] words[];
+  read_levels(words);
+  count = 0;
+  for (int c = 0; c < core_count; c++) if (words[c][18:16] == reason) count++;
+endtask
+
+// Resume observation at the first period whose capping result is still ahead
+function automatic void resync_periods();
+  next_period = (cycle - period_start) / PERIOD_CYCLES + 1;
+endfunction
+
+// Observe periods and require most of them
+task automatic observe_span(int unsigned periods, string what);
+  int unsigned observed;
+  observe_periods(periods, observed);
+  $display("tb: cycle %0d %s, %0d of %0d periods observed", cycle, what, observed, periods);
+  if (observed + 2 < periods) begin
+    report_error($sformatf("%s: only %0d of %0d periods observed", what, observed, periods));
+  end
+endtask
+
+// Bring the loop up with equal load and measure the uncapped power
+task automatic control_bring_up(bit unequal);
+  log_filter = 1'b1;
+  if (unequal) set_unequal_load();
+  else set_equal_load(200);
+  bring_up_observed(6.0 * NUM_CORES);
+  follow_step(8);
+  full_watts = recent_watts(4);
+  $display("tb: uncapped package power %.2f W", full_watts);
+endtask
+
+// A thermal control limit below every core's temperature
+task automatic test_therm_limit();
+  int unsigned limit;
+  int unsigned count;
+  real core_watts;
+  control_bring_up(1'b0);
+
+  // Use a proportional gain alone with the top at the core power. The cores
+  // heat over hundreds of periods, so an integral term would drive them to
+  // their floors before the temperatures follow.
+  core_watts = full_watts / NUM_CORES;
+  u_apb.write(REG_CAP_CORE_MAX, watts_code(core_watts));
+  u_apb.write(REG_CAP_THERM_GAIN, {16'h0000, 16'h0040});
+  limit = coolest_temp() - 4;
+  u_apb.write(REG_CAP_THERM_LIMIT, limit);
+  $display("tb: cycle %0d thermal limit code %0d, 1 C below the coolest core", cycle, limit);
+  resync_periods();
+  observe_span(30, "thermal limit");
+  count_reasons(LIMIT_THERMAL, count);
+  $display("tb: %0d cores limited by their thermal budget, coolest core at code %0d", count,
+           coolest_temp());
+  if (count == 0) report_error("thermal limit: no core is limited by its thermal budget");
+endtask
+
+// A current limit below what every rail draws
+task automatic test_rail_limit();
+  logic [31:0] current;
+  logic [31:0] power;
+  logic [31:0] top;
+  int unsigned count;
+  control_bring_up(1'b1);
+
+  // Limit rail r to 60 % to 75 % of its present current, with the rail
+  // budgets' top at the largest rail power so that the integrators start near it
+  top = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    u_apb.read(rail_reg(r, RAIL_CURRENT), current);
+    u_apb.read(rail_reg(r, RAIL_POWER), power);
+    if (power[26:0] > top) top = power[26:0];
+    u_apb.write(REG_CAP_RAIL_LIMIT + 16'(4 * r), current[26:0] * (12 + r % 4) / 20);
+  end
+  u_apb.write(REG_CAP_RAIL_MAX, top);
+  u_apb.write(REG_CAP_RAIL_GAIN, {16'h0020, 16'h0080});
+  $display("tb: cycle %0d every rail limited to 60 %% to 75 %% of its current", cycle);
+  resync_periods();
+  observe_span(30, "rail limits");
+  count_reasons(LIMIT_RAIL, count);
+  $display("tb: %0d cores limited by their rail budget", count);
+  if (count == 0) report_error("rail limit: no core is limited by its rail budget");
+endtask
+
+// A regulator that stops answering, then is mended and cleared
+task automatic test_fault_vreg();
+  logic [31:0] data;
+  control_bring_up(1'b0);
+
+  // Stop rail 0's regulator and force a voltage decrease
+  u_vreg.mode[0] = DEV_NEVER_ACK;
+  set_pkg_cap(0.4 * full_watts);
+  $display("tb: cycle %0d rail 0 regulator stops answering", cycle);
+  observe_span(12, "regulator fault, cap lowered");
+  u_apb.read(REG_VREG_FAULT, data);
+  if (!data[0]) report_error("VREG_FAULT.TIMEOUT[0] not set after the regulator stopped");
+  set_pkg_cap(6.0 * NUM_CORES);
+  resync_periods();
+  observe_span(8, "regulator fault, cap raised");
+
+  // Mend the regulator and clear the fault
+  u_vreg.mode[0] = DEV_NORMAL;
+  u_apb.write(REG_VREG_FAULT, 32'h1);
+  $display("tb: cycle %0d rail 0 fault cleared", cycle);
+  resync_periods();
+  observe_span(12, "regulator fault cleared");
+  u_apb.read(REG_VREG_FAULT, data);
+  if (data[0]) report_error("VREG_FAULT.TIMEOUT[0] still set after the clear");
+endtask
+
+// A clock generator that acknowledges after its timeout, then is mended and cleared
+task automatic test_fault_clk();
+  logic [31:0] data;
+  control_bring_up(1'b0);
+  set_pkg_cap(0.3 * full_watts);
+  observe_span(10, "cap lowered");
+
+  // Make core 0 answer late and ask it to rise
+  u_clkgen.mode[0] = DEV_LATE_ACK;
+  set_pkg_cap(6.0 * NUM_CORES);
+  $display("tb: cycle %0d core 0 clock generator answers late", cycle);
+  resync_periods();
+  observe_span(12, "late clock acknowledge");
+  u_apb.read(REG_CLK_TIMEOUT, data);
+  if (!data[0]) report_error("CLK_TIMEOUT[0] not set after the late acknowledge");
+
+  // Mend the clock generator and clear the faults
+  u_clkgen.mode[0] = DEV_NORMAL;
+  u_apb.write(REG_CLK_TIMEOUT, 32'h1);
+  u_apb.write(REG_CLK_STRAY, 32'h1);
+  $display("tb: cycle %0d core 0 faults cleared", cycle);
+  resync_periods();
+  observe_span(12, "clock faults cleared");
+  u_apb.read(core_reg(0, CORE_LEVEL), data);
+  if (data[28]) report_error("CORE_LEVEL[0].FAULT still set after the clear");
+endtask
+
+// A thermal trip of one core, held for several periods, then left
+task automatic test_trip_control();
+  logic [31:0] data;
+  int unsigned limit;
+  control_bring_up(1'b0);
+  set_pkg_cap(0.6 * full_watts);
+  observe_span(6, "cap lowered");
+
+  // Trip core 1 to level 2 with a limit 10 C above it and a sensor that reads 40 C high
+  limit = (filter_state[1] >> TEMP_FILT_FRAC) + 40;
+  u_apb.write(REG_THERM_TRIP, 32'(2 << 16) | limit);
+  u_plant.sensor_offset_c[1] = 40.0;
+  $display("tb: cycle %0d core 1 heated past the trip limit code %0d", cycle, limit);
+  resync_periods();
+  observe_span(12, "core 1 tripped");
+  u_apb.read(REG_TRIP, data);
+  if (!data[1]) report_error("TRIP bit of core 1 not set");
+  if (u_clkgen.level[1] > 2) begin
+    report_error($sformatf("core 1 at level %0d while tripped", u_clkgen.level[1]));
+  end
+
+  // Cool down and leave the trip
+  u_plant.sensor_offset_c[1] = 0.0;
+  $display("tb: cycle %0d core 1 cooled", cycle);
+  resync_periods();
+  observe_span(12, "trip left");
+  u_apb.read(core_reg(1, CORE_TEMP), data);
+  if (data[16]) report_error("core 1 still tripped after cooling");
+endtask
+
+// Run a test of this file by name
+task automatic run_control_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "therm_limit": test_therm_limit();
+    "rail_limit": test_rail_limit();
+    "fault_vreg": test_fault_vreg();
+    "fault_clk": test_fault_clk();
+    "trip_control": test_trip_control();
+    default: known = 1'b0;
+  endcase
+endtask
