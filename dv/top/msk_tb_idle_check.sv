@@ -135,6 +135,13 @@ module msk_tb_idle_check
   int unsigned trace_output[$];
   bit trace_value[$];
 
+  // Residency as idle.state shows it, and its copy at the last snapshot
+  localparam logic [15:0] ADDR_TEL_CTRL = 16'h6000;
+  longint unsigned residency[NUM_CORES][3];
+  longint unsigned residency_snap[NUM_CORES][3];
+  longint unsigned snapshot_cycle;
+  longint unsigned snapshots;
+
   // Fault set by the step in progress
   bit fault_set;
 
@@ -161,8 +168,10 @@ module msk_tb_idle_check
       for (int j = 0; j < int'(NUM_STATES); j++) transitions[i][j] = 0;
     end
     reset_config();
-    reset_end  = 0;
+    reset_end = 0;
     trace_mask = '0;
+    snapshot_cycle = 0;
+    snapshots = 0;
     for (int c = 0; c < core_count; c++) begin
       reset_core(c, 1'b1);
       out_before[c] = '0;
@@ -583,7 +592,13 @@ module msk_tb_idle_check
       since_reset = 0;
       access_before = 1'b0;
       reset_end = cycle + 1;
-      for (int c = 0; c < core_count; c++) powered_count[c] = 0;
+      for (int c = 0; c < core_count; c++) begin
+        powered_count[c] = 0;
+        for (int k = 0; k < 3; k++) begin
+          residency[c][k] = 0;
+          residency_snap[c][k] = 0;
+        end
+      end
     end else begin
       closing = since_reset % WINDOW_CYCLES == WINDOW_CYCLES - 1;
       commit = since_reset >= WINDOW_CYCLES - 1 + COMMIT_CYCLES &&
@@ -686,6 +701,15 @@ module msk_tb_idle_check
           end
         end
 
+        // Residency of idle.state in this cycle
+        case (state_code(
+            state_before[c]
+        ))
+          IDLE_ACTIVE: residency[c][0]++;
+          IDLE_POWER_GATED: residency[c][2]++;
+          default: residency[c][1]++;
+        endcase
+
         // Wake hold from the window activity
         state_before[c] = state[c];
         hold_before[c] = hold[c];
@@ -706,6 +730,15 @@ module msk_tb_idle_check
       end
       wake_level_before = wake_level;
       if (write_lane0(ADDR_IDLE_WAKE)) wake_level = pwdata[3:0];
+
+      // Snapshot of the counts of this cycle
+      if (write_lane0(ADDR_TEL_CTRL) && pwdata[0]) begin
+        snapshot_cycle = cycle;
+        snapshots++;
+        for (int c = 0; c < core_count; c++) begin
+          for (int k = 0; k < 3; k++) residency_snap[c][k] = residency[c][k];
+        end
+      end
       since_reset++;
     end
     cycle++;

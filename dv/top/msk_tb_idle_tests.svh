@@ -339,6 +339,7 @@ function automatic void check_transitions(string what);
 endfunction
 
 `include "msk_tb_idle_cases.svh"
+`include "msk_tb_tel_tests.svh"
 
 // Run a test of this file, telling whether the name is one of them
 task automatic run_idle_test(string name, output bit known);
@@ -350,6 +351,8 @@ task automatic run_idle_test(string name, output bit known);
     "wake_clock_gated": test_wake_clock_gated();
     "idle_timeout": test_idle_timeout();
     "idle_races": test_idle_races();
+    "energy": test_energy();
+    "residency": test_residency();
     default: known = 1'b0;
   endcase
 endtask
