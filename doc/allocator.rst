@@ -301,6 +301,48 @@ A new ``budget.valid`` must not arrive before the previous ``target.valid``.
 The control period of 450 cycles guarantees this, and the bound checker
 asserts it.
 
+The predictor's deltas for a commit are published by ``pred_valid`` at most
+241 cycles (large build) or 177 cycles (small build) after the commit's
+``est.window_done``. The steps of the schedule that set this bound are given
+below.
+
+================================================================  ===========  ===========
+Step                                                              Large build  Small build
+================================================================  ===========  ===========
+Commit work, ``NUM_RAILS + 3``                                    11 cycles    5 cycles
+Allocation, from its first cycle to its last                      169 cycles   127 cycles
+Predictor run, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``            28 cycles    20 cycles
+``pred_valid`` after ``window_done``, allocator idle              42 cycles    28 cycles
+Bound on ``pred_valid`` after ``window_done``                     241 cycles   177 cycles
+================================================================  ===========  ===========
+
+These step lengths reproduce every ``pred_valid`` of the top-level tests to
+the cycle (see below).
+
+With the allocator idle, the commit work starts two cycles after
+``window_done``, the predictor one cycle after the commit work, and
+``pred_valid`` follows the predictor's last cycle. The longest case is a
+capping result in the last cycle of the predictor run. The run is dropped,
+the allocation starts two cycles after ``budget.valid``, and the predictor
+runs again one cycle after the allocation, so ``pred_valid`` comes
+``5 + (NUM_RAILS + 3) + 2 x 28 + 169`` cycles after ``window_done`` in the
+large build (``5 + 5 + 2 x 20 + 127`` in the small one). A commit that
+arrives as an allocation starts waits for it, and its deltas come after 211
+or 155 cycles.
+No second capping result can stop the predictor again, because results are
+450 cycles apart while the loop runs, and the bound is shorter than the 256
+cycles between commits, so every commit's deltas are published before the
+next commit. If you clear and set ``LOOP_EN`` again, the first result after
+the enable can come sooner than 450 cycles after the last one, and each
+such result can add one allocation to the bound.
+
+``top_control`` in ``make test`` runs this schedule on the commits and
+capping results of every top-level test it reads, fails on any
+``pred_valid`` that the schedule does not give in the same cycle, and
+reports the latest one after its commit. In the tests on its line that
+latest ``pred_valid`` came 241 cycles (large build) and 177 cycles (small
+build) after its commit, so both builds reach the bound.
+
 Limitations
 -----------
 

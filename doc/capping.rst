@@ -16,17 +16,17 @@ starts. Budgets are in units of 2^-16 W and gains are UQ8.8.
 Ports
 -----
 
-=============  ===========================  ==========================================================
+=============  ===========================  ==============================================================================================
 Port           Modport                      Use
-=============  ===========================  ==========================================================
+=============  ===========================  ==============================================================================================
 ``clk``        --                           clock
 ``rst_n``      --                           synchronous reset, active low
 ``cfg``        ``msk_cfg_if.cap``           enable, limits, gains, output ranges
 ``est``        ``msk_est_if.consumer``      ``pkg_power`` and ``rail_current`` of the committed bank
 ``temp``       ``msk_temp_if.consumer``     filtered temperature ``temp`` per core
-``budget``     ``msk_budget_if.capping``    results and ``valid`` out, allocator flags and predictor terms in
+``budget``     ``msk_budget_if.capping``    results, ``valid`` and the latched predictor terms out, allocator flags and predictor terms in
 ``status``     ``msk_status_if.cap``        ``period_tick``
-=============  ===========================  ==========================================================
+=============  ===========================  ==============================================================================================
 
 Configuration
 -------------
@@ -114,6 +114,15 @@ integers:
    e_core[c] = therm_limit    - temp[c]                            0.25 C
 
 The error of every scope fits in 32 bits signed, so no error saturates.
+
+A period therefore uses the deltas of the last predictor update in or before
+its start cycle, which belong to the latest commit whose predictor had
+finished by then (see *Schedule and latency* in the chapter *Budget
+allocator* for when that is). The loop shows the latched ``d_pkg`` and
+``d_rail[r]`` on ``budget.pkg_used_delta`` and ``budget.rail_used_delta[r]``
+until the next start, and the register block keeps those of each period from
+its ``budget.valid`` on, so you can read them in ``CAP_PKG_DELTA`` and
+``CAP_RAIL_DELTA[r]`` next to the grant and rail budgets they produced.
 
 PI arithmetic
 -------------
