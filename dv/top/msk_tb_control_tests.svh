@@ -39,7 +39,7 @@ task automatic observe_span(int unsigned periods, string what);
   end
 endtask
 
-// Bring the loop up with equal load and measure the uncapped power
+// Bring the loop up with equal or unequal load and measure the uncapped power
 task automatic control_bring_up(bit unequal);
   log_filter = 1'b1;
   if (unequal) set_unequal_load();
