@@ -79,14 +79,14 @@ Findings on the plan
      - Anti-windup that stopped integration whenever the output saturated left the loop floored for ever after a cap was lowered and raised again with Kp = 0.
      - high
      - Integration is blocked only in the direction that pushes further into saturation.
-     - ``cap_windup_low_large``, ``cap_windup_low_small`` (recovery within 20 periods), ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``. The bounded proof of recovery that the review asks for has not been written.
-     - tests pass, proof missing
+     - ``cap_windup_low_large``, ``cap_windup_low_small`` (recovery within 20 periods), ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``, proof ``cap_recover`` of the controller step (integration toward the range never blocked, floored or not) and its bound checker. No proof covers several periods of the whole loop; the period bound in the capping chapter is derived from the step rule.
+     - tests pass, ``cap_recover`` proved by k-induction at depth 10
    * - DR-10
      - Idle cores priced at near-zero activity were sent to the top level for free and then woke together far above the cap.
      - high
-     - Gated or low-activity cores are priced at a programmable wake activity. The wake-level cap and the ramp limiter's worst-case current table belong to units not built yet.
-     - Wake-activity case of ``alloc_large`` and ``alloc_small``, and ``top_wake_all`` for all cores waking at once
-     - allocator cases pass, ``top_wake_all`` planned
+     - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table.
+     - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
+     - passes
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high
@@ -109,8 +109,8 @@ Findings on the plan
      - A zero-order-hold rail model is exact only for held inputs, but the regulator output ramps.
      - medium
      - First-order-hold terms for the set-point slope and eight guard bits in the state.
-     - A comparison with the SciPy circuit model under a voltage sequence and a lightly damped resonance, to be written with the rail model. No test is named for it yet.
-     - planned
+     - ``rail_step``, ``rail_ramp`` and ``rail_resonance`` of both builds with ``rail_check_large`` and ``rail_check_small`` (every voltage against the SciPy simulation of the circuit, resonances with Q of 10 to 20)
+     - passes, worst 0.056 mV against 1 mV
 
 Second review
 -------------
@@ -128,9 +128,9 @@ Second review
    * - R2-1
      - A reset of the block alone drives every power switch on at the same edge, so power-gated cores beside a running core close their switches together and the inrush pulls down the shared rail.
      - high
-     - The rule is in the specification (Reset in the interface chapter, and the idle-state chapter): during reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. The idle-state unit that implements it is not built yet, and the present top still drives every switch on during reset (known issue).
-     - ``top_reset_gated``
-     - planned
+     - During reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. Case RV-1 below shows a core caught in the middle of its own entry or wake, which this rule does not cover.
+     - ``top_reset_gated_large``, ``top_reset_gated_small``
+     - passes
    * - R2-2
      - A stuck clock generator or regulator never delivers the saving that the predictor subtracts, and the rail is priced at a voltage it never reaches, so the loop settles with real power far above the cap.
      - high
@@ -146,12 +146,122 @@ Second review
    * - R2-4
      - A clock-gated core keeps its level, so a wake is charged at the wake level's current step while the core really steps at its old level.
      - high
-     - The rule is in the idle-state chapter: the wake-level cap applies while a core is clock-gated, the clock is enabled only when the ceiling is within it, and a faulted clock channel charges the wake at the ceiling. The idle-state unit is not built yet.
-     - ``top_wake_clock_gated``
-     - planned
+     - The wake-level cap applies while a core is clock-gated, the clock is enabled only when the ceiling is within it, and a faulted clock channel charges the wake at the ceiling.
+     - ``top_wake_clock_gated_large``, ``top_wake_clock_gated_small``
+     - passes
    * - R2-5
      - In the small build under uniform load the smallest raise lifts a whole rail's voltage, about 3.5% of the package, so power sits 1.7% below or above a cap between two steps.
      - medium
      - The fill pass may now lift a rail's voltage. The pass that overspends by one lift and then lowers other cores does not fit the 200-cycle budget and is open.
      - Granularity case of ``alloc_large`` and ``alloc_small``, ``top_settle_small``
      - allocator case passes, ``top_settle_small`` fails (known issue)
+
+Review of the rail model, droop response, ramp limiter, idle states and telemetry
+---------------------------------------------------------------------------------
+
+The specifications of these five units were reviewed against the
+requirements by a reviewer who had no part in them, from the documents only.
+The ramp limiter's cases were also run through a small cycle model of its
+chapter. Cases marked open are in the known issues of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV-1
+     - A reset of the block alone while a core is in the middle of its own power-down, with the switch open and power good still high, closes the switch again at once without a ramp grant, and the core leaves reset active with its state lost. A reset between power good and the restore of a wake does the same.
+     - high
+     - Open. Holding the outputs through reset needs to tell a reset of the block alone from a power-on reset, which the block cannot do at its present ports.
+     - none
+     - open
+   * - RV-2
+     - Clock-gated cores all enable their clocks in the first reset cycle, because their power good is high.
+     - medium
+     - Open, for the same reason as RV-1.
+     - none
+     - open
+   * - RV-3
+     - Small requests raised again at once by seven cores of a rail keep the bucket below a large wake step, so round-robin overtaking starves the wake for as long as they continue.
+     - medium
+     - Open. The latency bound of the ramp chapter holds for all requests raised together, not for requests raised again after their grants.
+     - none
+     - open
+   * - RV-4
+     - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
+     - medium
+     - Kept. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The rate and the bound are stated in the ramp chapter.
+     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 74 cycles at the reset values)
+     - passes, rate below the plan (known issue)
+   * - RV-5
+     - A frequency increase granted in the cycles after a droop escalation or a thermal trip is issued to the committed target, because the sequencer sees the new cap three cycles late.
+     - medium
+     - Open. The sequencer must compare the level with the caps of the grant cycle.
+     - none
+     - open
+   * - RV-6
+     - A release grant that arrives in the first quiet cycle after a new crossing drops throttle or raises the droop cap one cycle after the crossing.
+     - medium
+     - Open. A grant should act only when the quiet count has reached the release time.
+     - none
+     - open
+   * - RV-7
+     - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
+     - medium
+     - Open, in the sequencer.
+     - none
+     - open
+   * - RV-8
+     - Enabled under load, the rail model starts from zero inductor current and rings for tens of microseconds before it follows the circuit within 1 mV.
+     - medium
+     - Open. The rail model chapter tells you to enable the model while its rail's estimated current is zero.
+     - none
+     - open
+   * - RV-9
+     - Setting ENABLE before the first APPLY has been taken steps rails with an all-zero coefficient set.
+     - medium
+     - Open. The rail model chapter tells you to set ENABLE only after APPLY_PENDING reads 0.
+     - none
+     - open
+   * - RV-10
+     - With a scale that has fraction bits, a rail's integer energy differs from the sum of its cores' integer energies by up to seven codes, because only the integer parts are read.
+     - medium
+     - Open. The 80-bit values agree to the bit; the fractions are not readable.
+     - ``tel_random_large``, ``tel_random_small`` (the 80-bit sums, through their carries)
+     - open
+   * - RV-11
+     - A crossing presented in the last reset cycle reaches stretch one cycle late.
+     - low
+     - Kept. The two-cycle rule is stated for cycles out of reset.
+     - none
+     - as specified
+   * - RV-12
+     - A core gated and woken inside a window that it spent active up to then clears its wake-level cap with that window's estimate, before a whole active window after the wake.
+     - low
+     - Open.
+     - none
+     - open
+   * - RV-13
+     - A droop cap raise and the sequencer's following frequency increase are both charged the same current step.
+     - low
+     - Open.
+     - none
+     - open
+   * - RV-14
+     - An unmapped word of the telemetry space was said to read 0 in one document and to end in PSLVERR in another.
+     - low
+     - Fixed. It ends in PSLVERR, as every other unmapped address.
+     - ``regblock_large``, ``regblock_small``
+     - passes
+   * - RV-15
+     - The telemetry chapter gave no outcome of the energy proof.
+     - low
+     - Fixed. The chapter states the proof's widths, depth and result.
+     - proof ``tel_energy``
+     - proved to depth 18 at reduced widths
+

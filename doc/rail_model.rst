@@ -175,6 +175,12 @@ and the outputs follow from that state by the formulas above. The stored
 samples are updated as usual, so the first enabled step starts from the state
 and samples of the disabled step before it.
 
+Because the disabled state carries no inductor current, set ``ENABLE`` while
+the rail's estimated current is zero, or the model rings from the step in
+its load for tens of microseconds before it follows the circuit within 1 mV.
+Set ``ENABLE`` only after ``APPLY_PENDING`` reads 0 following the first
+``APPLY``, because until then the active coefficient set is all zero.
+
 Overflow
 --------
 

@@ -185,8 +185,9 @@ The register block sends ``read.start`` with the word address (byte address
 >> 2) for a read in 0x6010 to 0x7FFF. ``read.valid`` is high, with
 ``read.rdata``, exactly 4 cycles later: a start in cycle t is answered in
 cycle t+4. The register block completes the transfer one cycle after
-``valid``, which gives 5 wait states. A word in that range that is not mapped
-reads 0 with the same timing.
+``valid``, which gives 5 wait states. The register block forwards only mapped
+words, so an unmapped word in that range ends in PSLVERR without a wait
+state. The unit itself answers any other word with 0 at the same timing.
 
 The read mux is pipelined one select level per stage:
 
@@ -317,5 +318,15 @@ Lint (Verilator ``-Wall`` and slang) is clean on both builds with the unit
 and its checker instantiated in the top, as ``make lint`` runs them. A smoke
 testbench outside the repository ran both builds against an independent
 model of every counter, with snapshots in commit cycles and reads of every
-mapped and unmapped word. The unit testbench against the reference model,
-synthesis and timing of the unit, and its coverage have not been run.
+mapped and unmapped word. The unit testbench ``dv/unit/tel/`` compares every
+counter, snapshot and read with a cycle-exact reference model on both builds
+(``make test``, tests ``tel_*``). Synthesis of the large build (``make synth``)
+finds the energy lanes' product registers among the paths that miss the
+clock with ideal clocks, by up to 154 ps. Coverage was not measured.
+
+Only the 64-bit integer part of each energy counter is snapshotted and read.
+The 80-bit values of a rail and of its cores agree to the bit, but with a
+``TEL_SCALE`` that has fraction bits the integer part of a rail can exceed
+the sum of its cores' integer parts by up to the number of cores on the rail
+less one, and the package likewise. With a whole-number scale, the reset
+value among them, the integer parts agree to the bit.
