@@ -331,9 +331,13 @@ module msk_tb
   `include "msk_tb_control_tests.svh"
 
   // Run the test named on the command line
-  initial begin
-    string test_name;
+  // Each test has an initial block of its own, so that Verilator compiles
+  // each into a function of its own instead of one function for all tests.
+  string test_name;
+  bit test_ready = 1'b0;
+  int unclaimed = 0;
 
+  initial begin
     // Let the models' own initial blocks set their defaults first, because
     // the simulators order initial blocks differently
     #0;
@@ -344,8 +348,153 @@ module msk_tb
     $display("tb: %s build, %0d cores, %0d rails, %0d events, test %s", BUILD, NUM_CORES,
              NUM_RAILS, NUM_EVENTS, test_name);
     load_setup(test_name);
-    run_test(test_name);
-    finish_test();
+    test_ready = 1'b1;
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "smoke") begin
+      test_smoke();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "random") begin
+      test_random();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "coef_swap") begin
+      test_coef_swap();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "latency") begin
+      test_latency();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "budget_sum") begin
+      test_budget_sum();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "settle") begin
+      test_settle();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "floor") begin
+      floor_case(16'h0040);
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "floor_kp0") begin
+      floor_case(16'h0000);
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "vreg_noack") begin
+      test_vreg_noack();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "clk_late_ack") begin
+      test_clk_late_ack();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "reset_midseq") begin
+      test_reset_midseq();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "cap_in_slew") begin
+      test_cap_in_slew();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "thermal_trip") begin
+      test_thermal_trip();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (test_ready);
+    if (test_name == "mixed_rail") begin
+      test_mixed_rail();
+      finish_test();
+    end
+  end
+
+  initial begin
+    bit known;
+    wait (test_ready);
+    run_droop_test(test_name, known);
+    if (known) finish_test();
+    else unclaimed++;
+  end
+
+  initial begin
+    bit known;
+    wait (test_ready);
+    run_idle_test(test_name, known);
+    if (known) finish_test();
+    else unclaimed++;
+  end
+
+  initial begin
+    bit known;
+    wait (test_ready);
+    run_control_test(test_name, known);
+    if (known) finish_test();
+    else unclaimed++;
+  end
+
+  // Refuse a test that no block knows
+  initial begin
+    wait (test_ready);
+    if (!(test_name inside {"smoke", "random", "coef_swap", "latency", "budget_sum", "settle", "floor", "floor_kp0", "vreg_noack", "clk_late_ack", "reset_midseq", "cap_in_slew", "thermal_trip", "mixed_rail"})) begin
+      wait (unclaimed == 3);
+      report_error($sformatf("unknown test %s", test_name));
+      finish_test();
+    end
   end
 
 endmodule

@@ -249,8 +249,8 @@ function automatic void check_sums(longint unsigned k, longint unsigned total,
                                    longint unsigned rail_total[NUM_RAILS], logic [29:0] grant,
                                    logic [31:0] rail_budget[]);
   if (total > grant) begin
-    report_error($sformatf("period %0d: budgets sum to 0x%0h above the grant 0x%0h", k, total,
-                           grant));
+    report_error($sformatf("period %0d: budgets sum to 0x%0h above the grant 0x%0h", k, total, grant
+                 ));
   end
   for (int r = 0; r < NUM_RAILS; r++) begin
     if (rail_total[r] > rail_budget[r][29:0]) begin
@@ -1100,7 +1100,7 @@ task automatic test_mixed_rail();
     budget = seen_rail_budget;
     power = seen_rail_power;
     pkg = seen_pkg_power;
-    grants[p%3]  = real'(grant[29:0]) / 65536.0;
+    grants[p%3] = real'(grant[29:0]) / 65536.0;
     budgets[p%3] = real'(budget[29:0]) / 65536.0;
     if (p < 3) continue;
     grant_watts = (grants[0] > grants[1]) ? grants[0] : grants[1];
@@ -1124,31 +1124,4 @@ task automatic test_mixed_rail();
     end
   end
   $display("tb: rail 0 estimate above its budget on %0d of 20 periods", over);
-endtask
-
-// Run the named test
-task automatic run_test(string name);
-  case (name)
-    "smoke": test_smoke();
-    "random": test_random();
-    "coef_swap": test_coef_swap();
-    "latency": test_latency();
-    "budget_sum": test_budget_sum();
-    "settle": test_settle();
-    "floor": floor_case(16'h0040);
-    "floor_kp0": floor_case(16'h0000);
-    "vreg_noack": test_vreg_noack();
-    "clk_late_ack": test_clk_late_ack();
-    "reset_midseq": test_reset_midseq();
-    "cap_in_slew": test_cap_in_slew();
-    "thermal_trip": test_thermal_trip();
-    "mixed_rail": test_mixed_rail();
-    default: begin
-      bit known;
-      run_droop_test(name, known);
-      if (!known) run_idle_test(name, known);
-      if (!known) run_control_test(name, known);
-      if (!known) report_error($sformatf("unknown test %s", name));
-    end
-  endcase
 endtask
