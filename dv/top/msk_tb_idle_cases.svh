@@ -80,7 +80,7 @@ task automatic test_idle_cycle();
   idle_req = idle_req & ~pair;
   @(negedge clk);
   idle_req = idle_req | pair;
-  restart = cycle;
+  restart  = cycle;
   wait_idle_all(pair, msk_tb_idle_pkg::ST_POWER_GATED, IDLE_GATE_LIMIT, "power gating");
   idle_req = idle_req & ~pair;
   foreach (cores[i]) begin
@@ -115,8 +115,9 @@ task automatic test_idle_cycle();
   wait_periods(6);
   foreach (cores[i]) begin
     if (u_clkgen.level[cores[i]] < FLOOR) begin
-      report_error($sformatf("core %0d at level %0d below its floor %0d", cores[i],
-                             u_clkgen.level[cores[i]], FLOOR));
+      report_error(
+          $sformatf(
+          "core %0d at level %0d below its floor %0d", cores[i], u_clkgen.level[cores[i]], FLOOR));
     end
   end
 
@@ -133,7 +134,8 @@ task automatic test_idle_cycle();
   foreach (cores[i]) check_idle_word(cores[i], IDLE_CLOCK_GATED, 1'b1, WAKE_LEVEL, "clock-gated");
   pulse_wake(pair, when);
   wait_idle_all(pair, msk_tb_idle_pkg::ST_ACTIVE, u_idle.grant_limit + 100, "wake with the loop");
-  foreach (cores[i]) check_idle_word(cores[i], IDLE_ACTIVE, 1'b1, WAKE_LEVEL, "woken with the loop");
+  foreach (cores[i])
+    check_idle_word(cores[i], IDLE_ACTIVE, 1'b1, WAKE_LEVEL, "woken with the loop");
 
   // The wake hold ends after a full active window and the floor applies again
   wait_windows(3);
@@ -155,13 +157,16 @@ task automatic test_idle_cycle();
     foreach (cores[i]) if (u_clkgen.level[cores[i]] != 0) lowered = 1'b0;
   end while (!lowered && cycle - start < 4000);
   if (!lowered) report_error("power-gated cores not lowered to level 0");
-  foreach (cores[i]) check_idle_word(cores[i], IDLE_POWER_GATED, 1'b0, 0, "power-gated with the loop");
+  foreach (cores[i])
+    check_idle_word(cores[i], IDLE_POWER_GATED, 1'b0, 0, "power-gated with the loop");
   pulse_wake(pair, when);
-  wait_idle_all(pair, msk_tb_idle_pkg::ST_ACTIVE, u_idle.grant_limit + 100, "power wake with the loop");
+  wait_idle_all(pair, msk_tb_idle_pkg::ST_ACTIVE, u_idle.grant_limit + 100,
+                "power wake with the loop");
   foreach (cores[i]) begin
     if (u_clkgen.level[cores[i]] > WAKE_LEVEL) begin
-      report_error($sformatf("core %0d woke at level %0d above the wake level", cores[i],
-                             u_clkgen.level[cores[i]]));
+      report_error(
+          $sformatf(
+          "core %0d woke at level %0d above the wake level", cores[i], u_clkgen.level[cores[i]]));
     end
   end
   wait_windows(3);
@@ -274,7 +279,8 @@ task automatic rail_wake_grants(int unsigned rail, longint unsigned request,
 endtask
 
 // Slots held by the seen grants of a rail never exceed the limit
-function automatic void check_wake_slots(longint unsigned cycles[$], int unsigned rail, string what);
+function automatic void check_wake_slots(longint unsigned cycles[$], int unsigned rail,
+                                         string what);
   int unsigned held;
   int unsigned slots;
   slots = (ramp_max == 0) ? 1 : ramp_max;
@@ -283,8 +289,14 @@ function automatic void check_wake_slots(longint unsigned cycles[$], int unsigne
     held = 0;
     foreach (cycles[j]) if (cycles[j] <= cycles[i] && cycles[i] < cycles[j] + ramp_time) held++;
     if (held > slots) begin
-      report_error($sformatf("%s: rail %0d has %0d wakes ramping in cycle %0d, limit %0d", what,
-                             rail, held, cycles[i], slots));
+      report_error($sformatf(
+                   "%s: rail %0d has %0d wakes ramping in cycle %0d, limit %0d",
+                   what,
+                   rail,
+                   held,
+                   cycles[i],
+                   slots
+                   ));
     end
   end
 endfunction
@@ -345,7 +357,8 @@ task automatic test_wake_all();
     poll_cycle.push_back(sampled[1]);
     poll_state.push_back(data[1]);
     done = 1'b1;
-    for (int c = 0; c < core_count; c++) if (u_idle.state[c] != msk_tb_idle_pkg::ST_ACTIVE) done = 1'b0;
+    for (int c = 0; c < core_count; c++)
+    if (u_idle.state[c] != msk_tb_idle_pkg::ST_ACTIVE) done = 1'b0;
   end while (!done && cycle < request + bound + 200);
   wait_idle_all(all_cores, msk_tb_idle_pkg::ST_ACTIVE, 100, "wake of every core");
 
@@ -362,37 +375,62 @@ task automatic test_wake_all();
     foreach (cycles[i]) begin
       expected_core = 8 * r + i;
       if (cores[i] != expected_core || cycles[i] != wake_grant[i]) begin
-        report_error($sformatf("rail %0d: grant %0d to core %0d at request + %0d, expected core %0d at request + %0d",
-                               r, i, cores[i], cycles[i] - request, expected_core,
-                               wake_grant[i] - request));
+        report_error($sformatf(
+                     "rail %0d: grant %0d to core %0d at request + %0d, expected core %0d at request + %0d",
+                     r,
+                     i,
+                     cores[i],
+                     cycles[i] - request,
+                     expected_core,
+                     wake_grant[i] - request
+                     ));
       end
       if (cycles[i] > request + bound) begin
-        report_error($sformatf("rail %0d: core %0d granted %0d cycles after its request, bound %0d",
-                               r, cores[i], cycles[i] - request, bound));
+        report_error($sformatf(
+                     "rail %0d: core %0d granted %0d cycles after its request, bound %0d",
+                     r,
+                     cores[i],
+                     cycles[i] - request,
+                     bound
+                     ));
       end
       if (u_idle.clock_on_cycle[cores[i]] != cycles[i] + 1 + IDLE_POWER_WAKE) begin
-        report_error($sformatf("core %0d running %0d cycles after its grant, expected %0d",
-                               cores[i], u_idle.clock_on_cycle[cores[i]] - cycles[i],
-                               1 + IDLE_POWER_WAKE));
+        report_error($sformatf(
+                     "core %0d running %0d cycles after its grant, expected %0d",
+                     cores[i],
+                     u_idle.clock_on_cycle[cores[i]] - cycles[i],
+                     1 + IDLE_POWER_WAKE
+                     ));
       end
     end
-    $display("tb: rail %0d wake grants from request + %0d to request + %0d, last core running at request + %0d",
-             r, cycles[0] - request, cycles[$] - request,
-             u_idle.clock_on_cycle[cores[$]] - request);
+    $display(
+        "tb: rail %0d wake grants from request + %0d to request + %0d, last core running at request + %0d",
+        r, cycles[0] - request, cycles[$] - request, u_idle.clock_on_cycle[cores[$]] - request);
   end
 
   // Tokens and slots read during the wakes
   foreach (poll_tokens[i]) begin
     if (poll_tokens[i][26:0] != wake_tokens_at(request, poll_cycle[2*i])) begin
-      report_error($sformatf("RAMP_TOKENS[0] at request + %0d reads 0x%0h, expected 0x%0h",
-                             poll_cycle[2*i] - request, poll_tokens[i][26:0],
-                             wake_tokens_at(request, poll_cycle[2*i])));
+      report_error($sformatf(
+                   "RAMP_TOKENS[0] at request + %0d reads 0x%0h, expected 0x%0h",
+                   poll_cycle[2*i] - request,
+                   poll_tokens[i][26:0],
+                   wake_tokens_at(
+                       request, poll_cycle[2*i]
+                   )
+                   ));
     end
-    if (poll_state[i][11:8] != wake_active_at(request, poll_cycle[2*i+1]) ||
-        poll_state[i][11:8] > SLOTS) begin
-      report_error($sformatf("RAMP_STATE[0] at request + %0d has %0d slots in use, expected %0d",
-                             poll_cycle[2*i+1] - request, poll_state[i][11:8],
-                             wake_active_at(request, poll_cycle[2*i+1])));
+    if (poll_state[i][11:8] != wake_active_at(
+            request, poll_cycle[2*i+1]
+        ) || poll_state[i][11:8] > SLOTS) begin
+      report_error($sformatf(
+                   "RAMP_STATE[0] at request + %0d has %0d slots in use, expected %0d",
+                   poll_cycle[2*i+1] - request,
+                   poll_state[i][11:8],
+                   wake_active_at(
+                       request, poll_cycle[2*i+1]
+                   )
+                   ));
     end
   end
   $display("tb: %0d token and slot reads of rail 0 compared", poll_tokens.size());
@@ -400,10 +438,10 @@ task automatic test_wake_all();
   // Longest wait and the refilled bucket
   wait_cycles(SIZE / RATE + SLOT_TIME + 20);
   for (int r = 0; r < NUM_RAILS; r++) begin
-    u_apb.read_check(rail_reg(r, RAMP_STATE), 32'(longest) << 16, 32'hFFFF_0F1F,
-                     $sformatf("RAMP_STATE[%0d] after the wakes", r));
-    u_apb.read_check(rail_reg(r, RAMP_TOKENS), SIZE, 32'h07FF_FFFF,
-                     $sformatf("RAMP_TOKENS[%0d] after the refill", r));
+    u_apb.read_check(rail_reg(r, RAMP_STATE), 32'(longest) << 16, 32'hFFFF_0F1F, $sformatf(
+                     "RAMP_STATE[%0d] after the wakes", r));
+    u_apb.read_check(rail_reg(r, RAMP_TOKENS), SIZE, 32'h07FF_FFFF, $sformatf(
+                     "RAMP_TOKENS[%0d] after the refill", r));
   end
 
   // With the loop running, the wake level caps every woken core
@@ -422,7 +460,8 @@ task automatic test_wake_all();
   wait_periods(4);
   pulse_wake(all_cores, when);
   request = when + 1;
-  wait_idle_all(all_cores, msk_tb_idle_pkg::ST_ACTIVE, 4 * bound, "wake of every core with the loop");
+  wait_idle_all(all_cores, msk_tb_idle_pkg::ST_ACTIVE, 4 * bound,
+                "wake of every core with the loop");
   for (int r = 0; r < NUM_RAILS; r++) begin
     rail_wake_grants(r, request, cycles, cores);
     check_wake_slots(cycles, r, "wake_all with the loop");
@@ -436,8 +475,9 @@ task automatic test_wake_all();
     if (average > peak) peak = average;
     if (average > 1.03 * cap_watts) over++;
   end
-  $display("wake_all: cap %.2f W, highest period average after the wake %.2f W, overshoot %.2f %%, %0d of 24 periods more than 3 %% above the cap",
-           cap_watts, peak, 100.0 * (peak - cap_watts) / cap_watts, over);
+  $display(
+      "wake_all: cap %.2f W, highest period average after the wake %.2f W, overshoot %.2f %%, %0d of 24 periods more than 3 %% above the cap",
+      cap_watts, peak, 100.0 * (peak - cap_watts) / cap_watts, over);
   check_transitions("wake_all");
 endtask
 
@@ -469,12 +509,14 @@ task automatic test_reset_gated();
   repeat (8) begin
     @(negedge clk);
     if ((pwr_sw_on & ~switch_before) != '0) begin
-      report_error($sformatf("power switch closed during reset: 0x%0h", pwr_sw_on & ~switch_before));
+      report_error($sformatf("power switch closed during reset: 0x%0h", pwr_sw_on & ~switch_before
+                   ));
     end
     if ((pwr_sw_on & gated) != '0 || (~core_iso & gated) != '0 || (core_clk_en & gated) != '0) begin
       report_error("a gated core is powered, not isolated or clocked during reset");
     end
-    if (!core_clk_en[0] || !pwr_sw_on[0] || core_iso[0]) report_error("core 0 stopped during reset");
+    if (!core_clk_en[0] || !pwr_sw_on[0] || core_iso[0])
+      report_error("core 0 stopped during reset");
     switch_before = pwr_sw_on;
   end
   rst_n = 1'b1;
@@ -511,18 +553,31 @@ task automatic test_reset_gated();
   wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, 100, "wake after reset");
   predict_wake_grants(request, 7, ramp_steps[TOP_LEVEL]);
   rail_wake_grants(0, request, cycles, cores);
-  if (cycles.size() != 7) report_error($sformatf("%0d wake grants after reset, expected 7", cycles.size()));
+  if (cycles.size() != 7)
+    report_error($sformatf("%0d wake grants after reset, expected 7", cycles.size()));
   foreach (cycles[i]) begin
     if (i >= 7) break;
     if (cores[i] != i + 1 || cycles[i] != wake_grant[i]) begin
-      report_error($sformatf("grant %0d to core %0d at request + %0d, expected core %0d at request + %0d",
-                             i, cores[i], cycles[i] - request, i + 1, wake_grant[i] - request));
+      report_error($sformatf(
+                   "grant %0d to core %0d at request + %0d, expected core %0d at request + %0d",
+                   i,
+                   cores[i],
+                   cycles[i] - request,
+                   i + 1,
+                   wake_grant[i] - request
+                   ));
     end
     if (i > 0 && cycles[i] < cycles[i-1] + SLOT_TIME) begin
-      report_error($sformatf("cores %0d and %0d switched on %0d cycles apart with one slot of %0d",
-                             cores[i-1], cores[i], cycles[i] - cycles[i-1], SLOT_TIME));
+      report_error($sformatf(
+                   "cores %0d and %0d switched on %0d cycles apart with one slot of %0d",
+                   cores[i-1],
+                   cores[i],
+                   cycles[i] - cycles[i-1],
+                   SLOT_TIME
+                   ));
     end
-    if (cycles[i] > request + bound) report_error($sformatf("core %0d granted after the bound", cores[i]));
+    if (cycles[i] > request + bound)
+      report_error($sformatf("core %0d granted after the bound", cores[i]));
   end
   check_wake_slots(cycles, 0, "reset_gated");
   for (int c = 1; c < 8; c++) begin
@@ -591,7 +646,8 @@ task automatic test_wake_clock_gated();
     @(negedge clk);
     if (lowered_at == 0 && u_clkgen.level[1] <= WAKE_LEVEL) lowered_at = cycle;
     if (core_clk_en[1] && u_clkgen.level[1] > WAKE_LEVEL) begin
-      report_error($sformatf("core 1 clocked at level %0d above the wake level", u_clkgen.level[1]));
+      report_error($sformatf("core 1 clocked at level %0d above the wake level", u_clkgen.level[1]
+                   ));
     end
   end
   wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, 200, "wake of rail 0");
@@ -601,8 +657,10 @@ task automatic test_wake_clock_gated();
     $display("tb: core 1 lowered at wake + %0d, clock enabled at wake + %0d", lowered_at - when,
              u_idle.clock_on_cycle[1] - when);
     if (u_idle.clock_on_cycle[1] <= lowered_at || u_idle.clock_on_cycle[1] > lowered_at + 8) begin
-      report_error($sformatf("core 1 clock enabled %0d cycles after its generator was lowered",
-                             longint'(u_idle.clock_on_cycle[1]) - longint'(lowered_at)));
+      report_error($sformatf(
+                   "core 1 clock enabled %0d cycles after its generator was lowered",
+                   longint'(u_idle.clock_on_cycle[1]) - longint'(lowered_at)
+                   ));
     end
   end
   for (int c = 2; c < 8; c++) begin
@@ -627,7 +685,7 @@ task automatic test_wake_clock_gated();
   u_clkgen.mode[4] = DEV_NEVER_ACK;
   clock_gate(one_core(4));
   faulted = '0;
-  start = cycle;
+  start   = cycle;
   do begin
     wait_cycles(50);
     u_apb.read(REG_CLK_TIMEOUT, word);
@@ -637,23 +695,30 @@ task automatic test_wake_clock_gated();
   pulse_wake(one_core(4), when);
   wait_idle_state(4, msk_tb_idle_pkg::ST_ACTIVE, 100, "wake of the faulted core");
   if (u_idle.clock_on_cycle[4] != when + IDLE_GRANT + 2) begin
-    report_error($sformatf("faulted core clock enabled at wake + %0d, expected %0d",
-                           u_idle.clock_on_cycle[4] - when, IDLE_GRANT + 2));
+    report_error($sformatf(
+                 "faulted core clock enabled at wake + %0d, expected %0d",
+                 u_idle.clock_on_cycle[4] - when,
+                 IDLE_GRANT + 2
+                 ));
   end
   if (u_clkgen.level[4] != HIGH) begin
-    report_error($sformatf("faulted core runs at level %0d, expected its ceiling %0d",
-                           u_clkgen.level[4], HIGH));
+    report_error($sformatf(
+                 "faulted core runs at level %0d, expected its ceiling %0d", u_clkgen.level[4], HIGH
+                 ));
   end
   addrs = new[1];
   addrs[0] = rail_reg(0, RAMP_TOKENS);
   u_apb.read_burst(addrs, data, sampled);
-  grant = u_idle.clock_on_cycle[4] - 2;
+  grant  = u_idle.clock_on_cycle[4] - 2;
   charge = longint'(SIZE) + 1 + (sampled[0] - grant) - data[0][26:0];
   $display("tb: faulted core charged 0x%0h, step of level %0d is 0x%0h", charge, HIGH,
            ramp_steps[HIGH]);
   if (charge != ramp_steps[HIGH]) begin
-    report_error($sformatf("faulted core charged 0x%0h, expected the step of its ceiling 0x%0h",
-                           charge, ramp_steps[HIGH]));
+    report_error($sformatf(
+                 "faulted core charged 0x%0h, expected the step of its ceiling 0x%0h",
+                 charge,
+                 ramp_steps[HIGH]
+                 ));
   end
 
   // Clear the fault and let the channel answer again
@@ -669,9 +734,16 @@ endtask
 function automatic void check_safe_side(int unsigned core, bit switch_on, string what);
   if (core_clk_en[core] || !core_iso[core] || pwr_sw_on[core] != switch_on || ret_save[core] ||
       ret_restore[core]) begin
-    report_error($sformatf("%s: core %0d ports clk_en %0d iso %0d switch %0d save %0d restore %0d",
-                           what, core, core_clk_en[core], core_iso[core], pwr_sw_on[core],
-                           ret_save[core], ret_restore[core]));
+    report_error($sformatf(
+                 "%s: core %0d ports clk_en %0d iso %0d switch %0d save %0d restore %0d",
+                 what,
+                 core,
+                 core_clk_en[core],
+                 core_iso[core],
+                 pwr_sw_on[core],
+                 ret_save[core],
+                 ret_restore[core]
+                 ));
   end
 endfunction
 
@@ -687,6 +759,7 @@ task automatic test_idle_timeout();
   logic [31:0] word;
   longint unsigned when;
   longint unsigned last;
+  longint unsigned saves;
 
   set_equal_load(160);
   idle_bring_up();
@@ -712,9 +785,9 @@ task automatic test_idle_timeout();
   check_safe_side(3, 1'b0, "switch-off timeout");
   faults[3:0] = 4'b1111;
   check_idle_faults(faults, "after the entry timeouts");
-  for (int c = 0; c < 4; c++) check_idle_word(c, c == 3 ? IDLE_POWER_GATED : IDLE_TRANSITION,
-                                                c == 3 ? 1'b0 : 1'b1, c == 3 ? 0 : 0,
-                                                "after an entry timeout");
+  for (int c = 0; c < 4; c++)
+    check_idle_word(c, c == 3 ? IDLE_POWER_GATED : IDLE_TRANSITION, c == 3 ? 1'b0 : 1'b1,
+                    c == 3 ? 0 : 0, "after an entry timeout");
 
   // Wake waits: power good never raised, restore never acknowledged, never dropped
   power_gate(3'b111 << 4);
@@ -774,7 +847,43 @@ task automatic test_idle_timeout();
   faults[7] = 1'b0;
   wait_idle_state(7, msk_tb_idle_pkg::ST_ACTIVE, 100, "retry of core 7");
   check_idle_faults(faults, "after every clear");
-  if (u_idle_dev.losses != 0) report_error($sformatf("%0d domains switched off unsaved", u_idle_dev.losses));
+
+  // Answers that come after their timeout are ignored until the clear
+  u_idle_dev.mode[8][msk_tb_idle_pkg::SAVE_RISE] = DEV_LATE_ACK;
+  raise_idle(one_core(8));
+  wait_idle_state(8, msk_tb_idle_pkg::ST_FAULT_ENTRY, IDLE_GATE_LIMIT,
+                  "SAVE timeout before a late acknowledge");
+  idle_req[8] = 1'b0;
+  power_gate(one_core(9));
+  u_idle_dev.mode[9][msk_tb_idle_pkg::POWER_ON] = DEV_LATE_ACK;
+  pulse_wake(one_core(9), when);
+  wait_idle_state(9, msk_tb_idle_pkg::ST_FAULT_WAKE, u_idle.grant_limit + 4 * TIMEOUT,
+                  "SWITCH_ON timeout before a late power good");
+  faults[8] = 1'b1;
+  faults[9] = 1'b1;
+  saves = u_idle_dev.saves[8];
+  wait_cycles(u_idle_dev.late_latency + 8 * IDLE_DELAY);
+  if (u_idle_dev.saves[8] != saves + 1 || ret_save_ack[8] || !pwr_good[9]) begin
+    report_error("late answers of cores 8 and 9 did not come");
+  end
+  if (u_idle.state[8] != msk_tb_idle_pkg::ST_FAULT_ENTRY ||
+      u_idle.state[9] != msk_tb_idle_pkg::ST_FAULT_WAKE) begin
+    report_error("a late answer moved a faulted core");
+  end
+  check_idle_faults(faults, "after the late answers");
+  u_idle_dev.set_normal(8);
+  u_idle_dev.set_normal(9);
+  clear_idle_fault(8);
+  clear_idle_fault(9);
+  faults[8] = 1'b0;
+  faults[9] = 1'b0;
+  wait_idle_state(9, msk_tb_idle_pkg::ST_ACTIVE, 100, "retry after a late power good");
+  wait_idle_state(8, msk_tb_idle_pkg::ST_CLOCK_GATED, 10, "clear after a late save acknowledge");
+  pulse_wake(one_core(8), when);
+  wait_idle_state(8, msk_tb_idle_pkg::ST_ACTIVE, 100, "wake after a late save acknowledge");
+  check_idle_faults(faults, "after the late answers were cleared");
+  if (u_idle_dev.losses != 0)
+    report_error($sformatf("%0d domains switched off unsaved", u_idle_dev.losses));
 
   require(msk_tb_idle_pkg::ST_ISO_ON, msk_tb_idle_pkg::ST_FAULT_ENTRY);
   require(msk_tb_idle_pkg::ST_SAVE, msk_tb_idle_pkg::ST_FAULT_ENTRY);
@@ -786,7 +895,8 @@ task automatic test_idle_timeout();
   require(msk_tb_idle_pkg::ST_FAULT_ENTRY, msk_tb_idle_pkg::ST_CLOCK_GATED);
   require(msk_tb_idle_pkg::ST_FAULT_WAKE, msk_tb_idle_pkg::ST_SWITCH_ON);
   check_transitions("idle_timeout");
-  if (u_idle.timeouts < 8) report_error($sformatf("%0d timeouts seen, expected 8", u_idle.timeouts));
+  if (u_idle.timeouts < 10)
+    report_error($sformatf("%0d timeouts seen, expected 10", u_idle.timeouts));
 endtask
 
 // Start an entry and send a wake event in the first cycle of a state
@@ -810,20 +920,23 @@ task automatic wake_in_state(int unsigned core, msk_tb_idle_pkg::state_e target)
   case (target)
     msk_tb_idle_pkg::ST_CLOCK_GATED, msk_tb_idle_pkg::ST_ISO_ON: begin
       if (u_idle_dev.saves[core] != saves || u_idle_dev.power_offs[core] != offs) begin
-        report_error($sformatf("core %0d saved or switched off after a wake in %s", core,
-                               target.name()));
+        report_error($sformatf(
+                     "core %0d saved or switched off after a wake in %s", core, target.name()));
       end
     end
     msk_tb_idle_pkg::ST_SAVE, msk_tb_idle_pkg::ST_SAVE_RELEASE: begin
       if (u_idle_dev.saves[core] != saves + 1 || u_idle_dev.power_offs[core] != offs) begin
-        report_error($sformatf("core %0d: a wake in %s must finish the save and keep the switch on",
-                               core, target.name()));
+        report_error($sformatf(
+                     "core %0d: a wake in %s must finish the save and keep the switch on",
+                     core,
+                     target.name()
+                     ));
       end
     end
     default: begin
       if (u_idle_dev.power_offs[core] != offs + 1) begin
-        report_error($sformatf("core %0d: a wake in %s must complete the switch-off", core,
-                               target.name()));
+        report_error($sformatf(
+                     "core %0d: a wake in %s must complete the switch-off", core, target.name()));
       end
     end
   endcase
@@ -855,7 +968,7 @@ task automatic test_idle_races();
   // A wake event in the cycle an idle request gates the clock
   idle_req[6] = 1'b0;
   wait_cycles(2);
-  idle_req[6] = 1'b1;
+  idle_req[6]   = 1'b1;
   wake_event[6] = 1'b1;
   @(negedge clk);
   wake_event[6] = 1'b0;
@@ -905,9 +1018,11 @@ task automatic test_idle_races();
   idle_req[2] = 1'b0;
   set_core_limits(3, 12, 12);
   start = cycle;
-  do @(negedge clk);
-  while (!(clkgen_req[3] && clk_code_level(clkgen_code[3*CLK_CODE_W+:CLK_CODE_W]) > 4) &&
-         cycle - start < 4 * PERIOD_CYCLES);
+  do
+    @(negedge clk);
+  while (!(clkgen_req[3] && clk_code_level(
+      clkgen_code[3*CLK_CODE_W+:CLK_CODE_W]
+  ) > 4) && cycle - start < 4 * PERIOD_CYCLES);
   if (!clkgen_req[3]) report_error("core 3 not raised");
   idle_req[3] = 1'b1;
   @(negedge clk);
@@ -958,10 +1073,12 @@ task automatic test_idle_races();
     tripped = (k == 0 && u_idle.state[trip_core] == msk_tb_idle_pkg::ST_POWER_GATED) ||
         (k == 1 && u_idle.state[trip_core] == msk_tb_idle_pkg::ST_SAVE) ||
         (k == 2 && u_idle.state[trip_core] == msk_tb_idle_pkg::ST_RESTORE);
-    if (!tripped) report_error($sformatf("core %0d trip did not land in its planned state", trip_core));
+    if (!tripped)
+      report_error($sformatf("core %0d trip did not land in its planned state", trip_core));
     read_idle(trip_core, word);
     if (k == 1) begin
-      wait_idle_state(trip_core, msk_tb_idle_pkg::ST_POWER_GATED, 2 * SLOW_ANSWER, "entry after a trip");
+      wait_idle_state(trip_core, msk_tb_idle_pkg::ST_POWER_GATED, 2 * SLOW_ANSWER,
+                      "entry after a trip");
       idle_req[trip_core] = 1'b0;
     end
     if (k != 2) pulse_wake(one_core(trip_core), when);
@@ -970,8 +1087,11 @@ task automatic test_idle_races();
     u_idle_dev.set_normal(trip_core);
     wait_cycles(3 * SEQ_CLK_TIMEOUT);
     if (u_clkgen.level[trip_core] > TRIP_LEVEL) begin
-      report_error($sformatf("tripped core %0d runs at level %0d above the trip level",
-                             trip_core, u_clkgen.level[trip_core]));
+      report_error($sformatf(
+                   "tripped core %0d runs at level %0d above the trip level",
+                   trip_core,
+                   u_clkgen.level[trip_core]
+                   ));
     end
   end
   for (int k = 0; k < 3; k++) u_plant.sensor_offset_c[9+k] = 0.0;

@@ -85,6 +85,8 @@ module msk_tb_idle_dev
   localparam int unsigned CHANNEL_RESTORE = 2;
   bit seen[NUM_CORES][3];
   int unsigned count[NUM_CORES][3];
+  int unsigned late_count[NUM_CORES][3];
+  bit late_level[NUM_CORES][3];
   bit state_saved[NUM_CORES];
   longint unsigned saves[NUM_CORES];
   longint unsigned restores[NUM_CORES];
@@ -102,7 +104,11 @@ module msk_tb_idle_dev
       seen[c][CHANNEL_SWITCH] = 1'b1;
       seen[c][CHANNEL_SAVE] = 1'b0;
       seen[c][CHANNEL_RESTORE] = 1'b0;
-      for (int k = 0; k < 3; k++) count[c][k] = 0;
+      for (int k = 0; k < 3; k++) begin
+        count[c][k] = 0;
+        late_count[c][k] = 0;
+        late_level[c][k] = 1'b0;
+      end
       state_saved[c] = 1'b0;
       saves[c] = 0;
       restores[c] = 0;
@@ -125,6 +131,7 @@ module msk_tb_idle_dev
     pwr_good[core] = on;
     seen[core][CHANNEL_SWITCH] = on;
     count[core][CHANNEL_SWITCH] = 0;
+    late_count[core][CHANNEL_SWITCH] = 0;
     state_saved[core] = !on;
   endfunction
 
@@ -133,9 +140,11 @@ module msk_tb_idle_dev
     if (restore) begin
       ret_restore_ack[core] = level;
       count[core][CHANNEL_RESTORE] = 0;
+      late_count[core][CHANNEL_RESTORE] = 0;
     end else begin
       ret_save_ack[core] = level;
       count[core][CHANNEL_SAVE] = 0;
+      late_count[core][CHANNEL_SAVE] = 0;
     end
   endfunction
 
@@ -148,12 +157,28 @@ module msk_tb_idle_dev
                                 int unsigned fall, bit request, bit answer);
     int unsigned direction;
     direction = request ? rise : fall;
+
+    // A late answer is given for the level the request had, even if it has changed since
+    if (late_count[core][channel] != 0) begin
+      late_count[core][channel]--;
+      if (late_count[core][channel] == 0) begin
+        count[core][channel] = latency[core][late_level[core][channel]?fall : rise];
+        return late_level[core][channel];
+      end
+    end
+
     if (request != seen[core][channel]) begin
       seen[core][channel] = request;
-      count[core][channel] = (mode[core][direction] == DEV_LATE_ACK) ? late_latency :
-          latency[core][direction];
+      if (mode[core][direction] == DEV_LATE_ACK) begin
+        late_count[core][channel] = late_latency;
+        late_level[core][channel] = request;
+        count[core][channel] = 0;
+      end else begin
+        count[core][channel] = latency[core][direction];
+      end
       return answer;
     end
+    if (late_count[core][channel] != 0) return answer;
     if (answer == request || count[core][channel] == 0) return answer;
     if (mode[core][direction] == DEV_NEVER_ACK) return answer;
     if (count[core][channel] > 1) begin

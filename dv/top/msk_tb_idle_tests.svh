@@ -41,8 +41,14 @@ function automatic void check_trace(int unsigned core, longint unsigned base, st
     if (u_idle.trace_core[i] != core) continue;
     output_name = msk_tb_idle_pkg::output_e'(u_idle.trace_output[i]);
     if (seen >= expect_offset.size()) begin
-      report_error($sformatf("%s: core %0d extra change of %s to %0d at base + %0d", what, core,
-                             output_name.name(), u_idle.trace_value[i], u_idle.trace_cycle[i] - base));
+      report_error($sformatf(
+                   "%s: core %0d extra change of %s to %0d at base + %0d",
+                   what,
+                   core,
+                   output_name.name(),
+                   u_idle.trace_value[i],
+                   u_idle.trace_cycle[i] - base
+                   ));
     end else begin
       index = seen;
       if (u_idle.trace_output[i] != expect_output[index] ||
@@ -65,8 +71,9 @@ function automatic void check_trace(int unsigned core, longint unsigned base, st
     seen++;
   end
   if (seen < expect_offset.size()) begin
-    report_error($sformatf("%s: core %0d made %0d of %0d expected changes", what, core, seen,
-                           expect_offset.size()));
+    report_error(
+        $sformatf(
+        "%s: core %0d made %0d of %0d expected changes", what, core, seen, expect_offset.size()));
   end
   $display("tb: cycle %0d %s: core %0d made %0d output changes", cycle, what, core, seen);
   expect_offset.delete();
@@ -135,8 +142,14 @@ task automatic wait_idle_state(int unsigned core, msk_tb_idle_pkg::state_e targe
   start = cycle;
   while (u_idle.state[core] != target && cycle - start < limit) @(negedge clk);
   if (u_idle.state[core] != target) begin
-    report_error($sformatf("%s: core %0d in %s after %0d cycles, expected %s", what, core,
-                           u_idle.state[core].name(), limit, target.name()));
+    report_error($sformatf(
+                 "%s: core %0d in %s after %0d cycles, expected %s",
+                 what,
+                 core,
+                 u_idle.state[core].name(),
+                 limit,
+                 target.name()
+                 ));
   end
 endtask
 
@@ -154,8 +167,14 @@ task automatic wait_idle_all(logic [NUM_CORES-1:0] cores, msk_tb_idle_pkg::state
   if (!done) begin
     for (int c = 0; c < core_count; c++) begin
       if (cores[c] && u_idle.state[c] != target) begin
-        report_error($sformatf("%s: core %0d in %s after %0d cycles, expected %s", what, c,
-                               u_idle.state[c].name(), limit, target.name()));
+        report_error($sformatf(
+                     "%s: core %0d in %s after %0d cycles, expected %s",
+                     what,
+                     c,
+                     u_idle.state[c].name(),
+                     limit,
+                     target.name()
+                     ));
       end
     end
   end
@@ -200,8 +219,8 @@ task automatic read_idle(int unsigned core, output logic [31:0] data);
 endtask
 
 // Read a core's idle word and check its state, powered and cap fields
-task automatic check_idle_word(int unsigned core, idle_state_e state, bit powered,
-                               int unsigned cap, string what);
+task automatic check_idle_word(int unsigned core, idle_state_e state, bit powered, int unsigned cap,
+                               string what);
   logic [31:0] data;
   read_idle(core, data);
   if (data[1:0] != state || data[4] != powered || data[19:16] != cap) begin
@@ -245,14 +264,15 @@ task automatic check_idle_estimate(int unsigned core, string what, bit wait_comm
   int unsigned powered;
   int unsigned expected;
   if (wait_commit) wait_window_phase(COMMIT_DELAY + 8);
-  powered = u_idle.last_powered[core];
+  powered  = u_idle.last_powered[core];
   expected = idle_leakage(powered);
   u_apb.read(core_reg(core, CORE_POWER), power);
   u_apb.read(core_reg(core, CORE_LEAKAGE), leakage);
   u_apb.read(core_reg(core, CORE_ACTIVITY), activity);
   u_apb.read(core_reg(core, CORE_LEVEL), level_word);
-  $display("tb: cycle %0d %s: core %0d powered %0d cycles, leakage 0x%06h power 0x%06h (expected 0x%06h)",
-           cycle, what, core, powered, leakage[23:0], power[23:0], expected);
+  $display(
+      "tb: cycle %0d %s: core %0d powered %0d cycles, leakage 0x%06h power 0x%06h (expected 0x%06h)",
+      cycle, what, core, powered, leakage[23:0], power[23:0], expected);
   if (leakage[23:0] != expected || power[23:0] != expected || activity[23:0] != 0) begin
     report_error($sformatf(
                  "%s: core %0d leakage 0x%06h power 0x%06h activity 0x%06h, expected 0x%06h 0x%06h 0",
@@ -266,8 +286,13 @@ task automatic check_idle_estimate(int unsigned core, string what, bit wait_comm
                  ));
   end
   if (level_word[24] != (powered < 256)) begin
-    report_error($sformatf("%s: core %0d CORE_LEVEL.GATED %0d with %0d powered cycles", what, core,
-                           level_word[24], powered));
+    report_error($sformatf(
+                 "%s: core %0d CORE_LEVEL.GATED %0d with %0d powered cycles",
+                 what,
+                 core,
+                 level_word[24],
+                 powered
+                 ));
   end
 endtask
 
@@ -279,16 +304,17 @@ task automatic check_idle_faults(logic [NUM_CORES-1:0] faulted, string what);
   for (int w = 0; w < (NUM_CORES + 31) / 32; w++) begin
     u_apb.read(REG_IDLE_FAULT + 16'(4 * w), data);
     if (data != padded[32*w+:32]) begin
-      report_error($sformatf("%s: IDLE_FAULT[%0d] reads 0x%08h, expected 0x%08h", what, w, data,
-                             padded[32*w+:32]));
+      report_error(
+          $sformatf(
+          "%s: IDLE_FAULT[%0d] reads 0x%08h, expected 0x%08h", what, w, data, padded[32*w+:32]));
     end
   end
   u_apb.read_check(REG_IRQ_STATUS, 32'(faulted != 0) << IRQ_IDLE_FAULT, 32'(1 << IRQ_IDLE_FAULT),
                    $sformatf("IRQ_STATUS.IDLE_FAULT %s", what));
   wait_cycles(2);
   if (irq != (faulted != 0)) begin
-    report_error($sformatf("%s: irq %0d with IDLE_FAULT enabled and faults 0x%0h", what, irq,
-                           faulted));
+    report_error($sformatf(
+                 "%s: irq %0d with IDLE_FAULT enabled and faults 0x%0h", what, irq, faulted));
   end
 endtask
 
@@ -296,7 +322,7 @@ endtask
 task automatic idle_bring_up();
   apply_reset();
   ramp_reset_values();
-  u_idle.init_done = 1'b0;
+  u_idle.init_done   = 1'b0;
   u_idle.grant_limit = ramp_bound();
   program_op_table();
 endtask
@@ -327,13 +353,14 @@ function automatic void check_transitions(string what);
   u_idle.print_transitions(kinds);
   foreach (required_from[i]) begin
     from = msk_tb_idle_pkg::state_e'(required_from[i]);
-    to = msk_tb_idle_pkg::state_e'(required_to[i]);
+    to   = msk_tb_idle_pkg::state_e'(required_to[i]);
     if (u_idle.transitions[from][to] == 0) begin
       report_error($sformatf("%s: transition %s -> %s never taken", what, from.name(), to.name()));
     end
   end
-  $display("tb: %0d kinds of transition taken, %0d CORE_IDLE words compared, %0d clock raises checked against the idle cap",
-           kinds, u_idle.word_checks, u_idle.cap_checks);
+  $display(
+      "tb: %0d kinds of transition taken, %0d CORE_IDLE words compared, %0d clock raises checked against the idle cap",
+      kinds, u_idle.word_checks, u_idle.cap_checks);
   if (u_idle.word_checks == 0) report_error($sformatf("%s: no CORE_IDLE word compared", what));
   if (u_idle.errors != 0) $display("tb: %0d idle checker errors", u_idle.errors);
 endfunction

@@ -51,7 +51,9 @@ endtask
 
 // Log the powers of every window whose bank is visible and not yet logged
 task automatic pump_windows();
-  while (pumping && cycle >= energy_commit_cycle(logged_windows) - TEL_COMMIT + 2) begin
+  while (pumping && cycle >= energy_commit_cycle(
+      logged_windows
+  ) - TEL_COMMIT + 2) begin
     if (cycle >= energy_commit_cycle(logged_windows + 1) - TEL_COMMIT) begin
       report_error($sformatf("powers of window %0d missed", logged_windows));
     end
@@ -93,8 +95,10 @@ task automatic check_energy_snapshot(int unsigned scale, string what);
       report_error($sformatf("%s: rail %0d energy %0d, expected %0d", what, r, value, expected));
     end
     if (value < cores_integer || value - cores_integer >= 8) begin
-      report_error($sformatf("%s: rail %0d energy %0d against %0d summed over its cores", what, r,
-                             value, cores_integer));
+      report_error(
+          $sformatf(
+          "%s: rail %0d energy %0d against %0d summed over its cores", what, r, value, cores_integer
+          ));
     end
     $display("tb: %s: rail %0d energy %0d, its cores' integer parts sum to %0d", what, r, value,
              cores_integer);
@@ -114,8 +118,8 @@ task automatic snapshot_at(longint unsigned when);
   if (cycle + 1 != when) report_error($sformatf("snapshot planned for cycle %0d is late", when));
   u_apb.write(REG_TEL_CTRL, 32'h1);
   if (u_idle.snapshot_cycle != when) begin
-    report_error($sformatf("snapshot taken in cycle %0d, planned for %0d", u_idle.snapshot_cycle,
-                           when));
+    report_error($sformatf(
+                 "snapshot taken in cycle %0d, planned for %0d", u_idle.snapshot_cycle, when));
   end
 endtask
 
@@ -149,7 +153,9 @@ task automatic test_energy();
   logged_windows = first;
   pumping = 1'b1;
   for (int s = 0; s < 3; s++) begin
-    while (energy_commit_cycle(logged_windows) - TEL_COMMIT + 2 + POWER_READ_SPAN < plan[s]) begin
+    while (energy_commit_cycle(
+        logged_windows
+    ) - TEL_COMMIT + 2 + POWER_READ_SPAN < plan[s]) begin
       while (cycle < energy_commit_cycle(logged_windows) - TEL_COMMIT + 2) @(negedge clk);
       pump_windows();
     end
@@ -170,13 +176,24 @@ task automatic check_residency_snapshot(string what);
       read_counter(REG_TEL_RES + 16'(32 * c + 8 * k), value);
       total += value;
       if (value != u_idle.residency_snap[c][k]) begin
-        report_error($sformatf("%s: core %0d residency %0d reads %0d, expected %0d", what, c, k,
-                               value, u_idle.residency_snap[c][k]));
+        report_error($sformatf(
+                     "%s: core %0d residency %0d reads %0d, expected %0d",
+                     what,
+                     c,
+                     k,
+                     value,
+                     u_idle.residency_snap[c][k]
+                     ));
       end
     end
     if (total != u_idle.snapshot_cycle - u_idle.reset_end + 1) begin
-      report_error($sformatf("%s: core %0d residencies sum to %0d, %0d cycles since reset", what,
-                             c, total, u_idle.snapshot_cycle - u_idle.reset_end + 1));
+      report_error($sformatf(
+                   "%s: core %0d residencies sum to %0d, %0d cycles since reset",
+                   what,
+                   c,
+                   total,
+                   u_idle.snapshot_cycle - u_idle.reset_end + 1
+                   ));
     end
   end
   $display("tb: cycle %0d %s: residency of %0d cores compared, core 0 %0d/%0d/%0d", cycle, what,
@@ -195,7 +212,7 @@ task automatic drive_idle_traffic(longint unsigned traffic_end);
       if (idle_req[c] && cycle >= hold_until[c]) idle_req[c] = 1'b0;
       if ($urandom_range(199, 0) != 0) continue;
       if (u_idle.state[c] == msk_tb_idle_pkg::ST_ACTIVE && !idle_req[c]) begin
-        idle_req[c] = 1'b1;
+        idle_req[c]   = 1'b1;
         hold_until[c] = cycle + $urandom_range(420, 20);
       end else if (u_idle.state[c] == msk_tb_idle_pkg::ST_CLOCK_GATED ||
                    u_idle.state[c] == msk_tb_idle_pkg::ST_POWER_GATED) begin
@@ -204,7 +221,7 @@ task automatic drive_idle_traffic(longint unsigned traffic_end);
     end
   end
   wake_event = '0;
-  idle_req = '0;
+  idle_req   = '0;
 endtask
 
 // Residency counters against the idle states the test drove
