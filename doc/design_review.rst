@@ -9,10 +9,8 @@ columns name the tests or runs that cover each fix and their present result.
 
 A test marked "passes" is in a ``testlist`` and is expected to pass in
 ``make test``. A test that fails stays in the suite and is listed in
-``dv/known_issues.txt`` and in the known issues of the README. A planned test
-waits for a unit that is not built yet and is listed under *Planned tests* in
-``dv/top/README.rst``. Proofs run in ``make formal`` and the timing run in
-``make synth``.
+``dv/known_issues.txt`` and in the known issues of the README. Proofs run in
+``make formal`` and the timing run in ``make synth``.
 
 Findings on the plan
 --------------------
@@ -86,7 +84,7 @@ Findings on the plan
      - high
      - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table.
      - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
-     - passes
+     - passes; with the loop on, package power after the wake-level hold ends was measured up to 69% (small) and 40% (large) above the cap (known issue)
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high

@@ -345,5 +345,9 @@ the previous one has fallen, entry runs clock off before isolation, isolation
 before save and save before switch off, a wake runs grant before switch on,
 power good before restore, restore before isolation off and isolation off
 before clock on, the switch never closes without a wake grant after reset,
-and the outputs follow ``pwr_good`` during reset. No committed test of the
-unit exists yet.
+and the outputs follow ``pwr_good`` during reset. The unit is tested at the
+top level of both builds (``make test``): ``top_idle_cycle``, ``top_wake_all``,
+``top_reset_gated``, ``top_wake_clock_gated``, ``top_idle_timeout``,
+``top_idle_races`` and ``top_residency``, against a cycle model of this
+chapter in the testbench. Critical shutdown while a core is gated and the
+``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested.
