@@ -41,25 +41,42 @@ Built and tested in both builds:
   temperature, current from the reciprocal of the window-average voltage, and
   a result bank committed to every consumer at once, on eight shared
   multiply lanes.
+- Rail model: an exact second-order discretization of each rail's regulator,
+  package inductance, resistance and decoupling, with first-order-hold terms
+  for regulator slews, every rail every 8 cycles on one shared pipeline,
+  voltage in 25 uV codes, predicted droop and voltage margin.
+- Droop response: per-core thresholds with hysteresis that raise clock
+  stretch and issue throttle two cycles after the sensor code, escalation of
+  a per-core droop cap while a droop persists, and releases granted by the
+  ramp limiter.
+- Ramp limiter: per rail a token bucket and a limit on concurrent ramps for
+  wakes, droop releases and frequency increases, charged from a per-level
+  worst-case current table, with a stated latency bound.
 - PI capping loops with anti-windup and a Smith predictor for package power,
   rail current and core temperature, run every 450 cycles on one pipeline.
+  The predictor terms of every result can be read back.
 - Budget allocator with the equal-share policy, rail-voltage pricing, a fill
   pass that can lift a rail's voltage, budgets that always fit, and floored
   flags.
 - Operating-point sequencer with regulator and clock-generator handshakes,
   slew waits, timeouts, faults, and voltage floors and frequency ceilings that
   keep every rail above the table voltage of its cores.
+- Idle states per core: clock gating, power gating with retention, wake
+  through a ramp grant, acknowledge timeouts with faults, a wake-level cap,
+  and gated cores kept gated through a reset of the block alone.
 - Thermal manager with per-core filtering, trip, external hot input with hold
   time, and latched critical shutdown.
+- Telemetry: 64-bit energy counters per core, per rail and for the package
+  with a carried 16-bit fraction, residency and throttle-reason counters, all
+  copied into a snapshot in one cycle.
 - APB4 register block with PSTRB, PPROT and PSLVERR, double-buffered
   estimation tables swapped at window boundaries, a locked op-point table,
   sticky status and interrupts. The C header `rtl/include/msk_pmu_regs.h` is
   generated from the register description `rtl/regs/msk_regmap.py`.
 
-Specified but not built yet: the rail model, the droop response, the ramp
-limiter, the idle-state unit, telemetry and the allocation policies other
-than equal share (see the known issues). The specification is in `doc/`,
-starting with `doc/interface.rst`.
+Specified but not built yet: the allocation policies other than equal share
+(see the known issues). The specification is in `doc/`, starting with
+`doc/interface.rst`.
 
 ## Build and test
 
@@ -104,100 +121,125 @@ seeds that the testlists fix. The targets are the specification's.
 | Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator suite and on every top-level window without a slew, both builds | `make test` |
 | Estimate against the float64 model | within 0.25% of full scale | worst 0.187% (large), 0.061% (small) | `make test` |
 | Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
+| Rail voltage against a SciPy simulation of the circuit, over step, ramp and resonance (Q 10 to 20) | within 1 mV | worst 0.055 mV (large), 0.056 mV (small), and bit-exact with the fixed-point model on every update | `make test` |
+| Droop-sensor crossing to clock stretch | at most 2 cycles, every time | 2 cycles on all 47,849 stretch and 43,363 throttle crossings (large) and 11,086 and 8,307 (small) | `make test` |
+| Ramp grants, all 24 requests of a rail at once | within the bound the ramp chapter states | within the bound in all 21 bursts of each build, and exactly at it (74 cycles) at the reset values; at most one grant per rail every 3 cycles | `make test` |
+| Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,617 reads (large) and 18,150 (small), snapshots in every phase of a window | `make test` |
 | Allocation latency after the capping result | 200 cycles | 183 in the unit tests, 173 at the top (large) | `make test` |
+| Predictor terms after an estimate commit | stated bound | at most 241 cycles (large) and 177 (small), reached at the top | `make test` |
 | Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 26 to 45 periods, overshoot at most 0.94%, final error at most 0.78% | `make test` |
-| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.83% | `make test` |
-| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, 104 to 155 s | `make formal` |
-| Sequencer voltage safety and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8), 1.8 to 3.6 min; handshake bound unbounded by PDR, 1 and 8.3 min | `make formal` |
-| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 27 of the table's 30 rows: 24 killed, 1 proved equivalent, 2 waived; the capping loop's 3 rows are not run | `make mutants` |
-| RTL line and branch coverage | 90% of lines and branches | 93.5% of line points and 97.9% of branch points, over the unit tests and the small build's top-level tests | `make coverage` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +11.8 ps by the layout estimate, -280.4 ps with ideal clocks, 765,602 cells | `make synth` |
+| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 27 to 45 periods, overshoot at most 0.70%, final error at most 0.80% | `make test` |
+| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.90% | `make test` |
+| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction | `make formal` |
+| Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8); handshake bound unbounded by PDR | `make formal` |
+| No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 396 to 462 s | `make formal` |
+| Capping controller step: integration toward the range never blocked | proved | unbounded by k-induction at depth 10 | `make formal` |
+| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 38 of the table's 40 rows: 33 killed, 3 proved equivalent, 2 waived; the telemetry unit's 2 rows are not run (one proved equivalent, one undecided) | `make mutants` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +57.4 ps by the layout estimate, -197.4 ps with ideal clocks, 1,335,153 cells | `make synth` |
+| Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `make test` about 450 s (7.5 minutes) and `.ci/run` 1,039 s (17.3 minutes) on a clean clone, with the machine otherwise idle; the mutants take about 9 of those minutes | `make test`, `.ci/run` |
 
 ## Known issues
 
-Each line is a missing feature, a missed target or a test that fails, with its
-reason.
+Each line is a missing feature, a missed target, a test that fails or a
+weakness found by review, with its reason. The review cases RV-1 to RV-15 are
+described in `doc/design_review.rst`.
 
-- The rail model, droop response, ramp limiter, idle-state unit, telemetry and
-  the allocation policies other than equal share are specified but not built.
-  Until they are, the top holds `clk_stretch` and `issue_throttle` low,
-  `core_clk_en` and `pwr_sw_on` high and `core_iso`, `ret_save` and
-  `ret_restore` low, ignores `droop_code`, `idle_req`, `wake_event` and the
-  retention and power-good acknowledges, and grants every ramp request one
-  cycle after it is raised. Their register regions end in PSLVERR, and
-  selecting another policy ends in PSLVERR.
-- A reset of the block alone still drives every power switch on, because the
-  rule that keeps gated cores gated through reset belongs to the idle-state
-  unit.
-- `top_settle_large` fails (`make test`): the two 20% first-cap steps settle
-  in 42 and 45 control periods against 40. Overshoot and final error meet
-  their targets. Two gain settings were tried.
+- The allocation policies other than equal share (priority classes, power,
+  gradient, demand-weighted and hybrid) are not built. Selecting another
+  policy and the `POL_*` registers end in PSLVERR.
+- `top_settle_large` fails (`make test`): the 20% first-cap steps settle in
+  up to 45 control periods against 40. Overshoot and final error meet their
+  targets. Two gain settings were tried.
 - `top_settle_small` fails (`make test`): with equally loaded cores the
   allocator can only offer levels about 8% apart at the 20.88 W cap, so power
   alternates around the cap and never settles within 1%, and the step down
   overshoots by 4.15%. The unequal-load first-cap step settles in 41 periods.
   The allocator's pass that overspends by one rail lift and then lowers other
-  cores is not built, because it does not fit the 200-cycle budget.
+  cores is not built.
 - With one busy core among idle ones on each rail, the allocator prices about
   43% of the grant, because the fill pass raises a core by at most one level
   per round and runs two rounds. The capping loop makes up for it by raising
   the grant over later periods.
 - A core left at its floor on a rail whose voltage another core sets can be
   priced above its budget without a floored flag.
-- `make synth` misses 450 MHz with ideal clocks: -280.4 ps, worst in the
-  allocator pricer's voltage and activity products, while the layout estimate
-  meets it (+11.8 ps). Two rounds of pipelining were done on this RTL. A third
-  round, which split the pricer, predictor, share and leakage products and
-  copied high-fanout operand registers, left the ideal-clock slack at
-  -280.9 ps (worst now in the allocator's rail share products) for 10% more
-  cells, so it was not taken. Most of the remaining loss is on unbuffered
-  nets with fan-outs of 20 to 90, which the synthesis run does not buffer.
+- `make synth` misses 450 MHz with ideal clocks by 197.4 ps, worst in the
+  allocator pricer's voltage and activity products (as before this round)
+  and next in the telemetry energy lanes' product registers (-154 ps), while
+  the layout estimate meets it (+57.4 ps). A run of the ramp limiter alone
+  showed -84 ps with ideal clocks in its token bucket loop. The design is
+  now 1,335,153 cells, of which the ramp limiter is about 150,000, most of
+  them in per-request step lookups.
+- The ramp limiter grants at most once every three cycles per rail, against
+  one grant per rail per cycle in the plan (RV-4), so 24 requests at once
+  take 74 cycles at the reset values instead of about 28. Its latency bound
+  holds for requests raised together. Small requests raised again at once
+  after their grants can starve a large wake for as long as they continue,
+  because eligible requests overtake one that lacks tokens (RV-3).
+- With the loop on, every core power-gated for four periods and then woken
+  at once, package power rises after the wake-level hold ends to up to 69%
+  (small build) and 40% (large build) above the cap, and stays more than 3%
+  above it in 15 of the 24 periods after the wake (`top_wake_all`, measured
+  only). The capping loop's grant climbs while the gated cores draw little.
+- A reset of the block alone while a core is in the middle of its own entry
+  or wake can close its switch without a ramp grant, and clock-gated cores
+  enable their clocks together during reset, because the reset rule follows
+  power good and the block cannot tell its own reset from a power-on reset
+  (RV-1, RV-2). A core gated and woken inside a window can leave the
+  wake-level cap with that window's estimate (RV-12).
+- The sequencer sees a lowered droop or thermal cap three cycles late, so a
+  frequency increase granted in those cycles goes to the committed target
+  (RV-5). A droop hold that keeps a voltage decrease waiting also holds back
+  frequency increases that need no more voltage (RV-7).
+- A droop release grant that arrives in the first quiet cycle after a new
+  crossing acts at once (RV-6), and a droop cap raise is charged the same
+  current step as the frequency increase that follows it (RV-13).
+- The rail model starts from zero inductor current, so enabled under load it
+  rings for tens of microseconds, and enabled before the first coefficient
+  apply it steps with an all-zero set (RV-8, RV-9). The rail model chapter
+  states both rules for software.
+- Only the integer part of each energy counter can be read, so with a
+  `TEL_SCALE` that has fraction bits a rail's reading can exceed the sum of
+  its cores' by up to seven codes (RV-10). The 80-bit values agree to the
+  bit.
+- The proof that no energy count is lost (`tel_energy`) is bounded at depth
+  18, one window and its commit, with the scale narrowed to 1 bit and the
+  counters to 24 bits. An unbounded attempt by k-induction gave no answer in
+  25 minutes.
+- The capping loop's recovery from the floor is proved for one controller
+  step (`cap_recover`); the bound over several periods in the capping chapter
+  is derived from it, not proved end to end.
 - The sequencer's handshake proof and its safety proof at the small build's
   size hold for a bounded configuration (timeouts of at most 3 cycles, a
   table top of at most code 2, fast slews), and the proofs set every clock
   code equal to its level. The safety proof at 4 cores on 2 rails covers
-  every configuration.
-- The top-level check of capping results and allocations against the
-  reference model has gaps. The predictor's deltas cannot be read over APB
-  and the specification gives no bound on when the predictor finishes, so
-  most grants are matched to one of up to 7 candidate values, and a sign
-  error in the rail predictor deltas was not detected when planted in the
-  model. No top-level test sets a thermal limit, only one limits a rail
-  current, and periods after a device fault or a trip are not compared.
-- No proof shows that the capping loop leaves the floor within a bound after
-  the cap is raised; only the floor tests cover it.
-- The capping loop's mutants are not in `make mutants`. M011 (a reset value
-  of a register that is rewritten before it is read) survives its test, and
-  no equivalence proof of it finished, the longest being 2,338 s at 2 cores
-  on 1 rail. M014 is proved equivalent only at 2 cores on 1 rail, not at the
-  small build. The mutants of the register block, estimator, thermal manager,
-  allocator and sequencer run in `make mutants`, with two survivors waived in
-  the table with their reasons.
-- The simulator named in `tools/` has run every unit and top-level test, in
-  separate selections, and all pass there but the known issues. The whole
-  suite has not been run in it in one `make test SIM=...`, and the unit tests
-  other than the estimator's last ran in it on an earlier tree (see
-  `doc/verification.rst`).
-- Line coverage of the RTL in `make coverage` is 93.5% (unit tests and the
-  small build's top-level tests); the uncovered code of each file is listed in
-  `doc/verification.rst`. Toggle, expression and FSM coverage were not
-  measured, and no RTL file has cover statements.
-- `make test` and `.ci/run` have not been timed since the sequencer and
-  allocator testbenches were changed. Before, the large build's sequencer
-  testbench took 6 to 22 minutes to compile and brought `.ci/run` to about
-  21 minutes on 8 cores, because Verilator unrolled its 64-core loops into
-  one function of about 415,000 lines. Both testbenches now compile with
-  `--unroll-count 4`, and the sequencer's also with
-  `--output-split-cfuncs 200`, set by a `verilator` line in their testlists.
-  Run as `python3 dv/run_tests.py -k '^seq_|^alloc_' -j 2`, the large
-  sequencer testbench then compiled in 17 and 23 s instead of 1,186 s, and
-  the 29 tests took 31 and 39 s instead of 20 minutes, each log matching the
-  old one. The load average was 5 to 7 during the new runs and rose from 1
-  to 30 during the old one. Verilator keeps only the last nonblocking write
-  to an element of a packed array made in a loop that it does not unroll in
-  an initial block or its tasks. This made 2 allocator and 20 sequencer
-  tests fail with fewer unrolled loops, so both testbenches now assign whole
-  vectors.
+  every configuration. In every safety task the droop caps and holds are
+  free in every cycle, so every escalation sequence is covered.
+- The top-level check reads the predictor terms (`CAP_PKG_DELTA`,
+  `CAP_RAIL_DELTA`) and compares them and every capping result with the
+  model. Package terms are exact. Rail terms of windows whose voltage is not
+  known to the cycle are checked to 1/32, and grants of such windows are
+  compared within a range when their package power was not read.
+- M014 is proved equivalent only at 2 cores on 1 rail, not at the small
+  build; proofs at the small build by signal correspondence and by ABC's
+  sequential equivalence check ended without a verdict (123 s and 1,811 s).
+  M011 is shown equivalent by the history proof `cap_history` together with
+  the fact that its register is read only after the first period.
+- The telemetry unit's mutants are not in `make mutants`. M041 is proved
+  equivalent, but M040 (the load enable of the energy lanes' power register
+  forced on) survives its tests, and its equivalence proof at the telemetry
+  unit ended without a verdict after 1,202 s. No waiver is left, because the
+  table already waives two rows.
+- The simulator named in `tools/` ran the rail model and ramp limiter unit
+  tests of this round, which pass there. The other tests of this round were
+  not run in it.
+- Coverage (`make coverage`) was not measured on this tree. The last figure,
+  93.5% of line points and 97.9% of branch points, is from the tree before
+  the rail model, droop response, ramp limiter, idle states and telemetry.
+- The top-level testbench is compiled with `--unroll-count 4`, because
+  Verilator then builds each test into a function of moderate size. Verilator
+  keeps only the last nonblocking write to an element of a packed array made
+  in a loop that it does not unroll in an initial block or its tasks; the 36
+  logs of the small build's top-level tests were identical with and without
+  the option.
 - The gate-level test, layout, equivalence of the routed netlist and the
   release flow have not been run.
