@@ -345,6 +345,7 @@ module msk_capping_loop
 
   // Expose the latched predictor terms at the width the allocator sent them
   assign budget.pkg_used_delta = snap_pkg_delta;
+  assign budget.pkg_trim = '0;
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       budget.rail_used_delta[r] = snap_rail_delta[r][RAIL_CURRENT_W:0];

@@ -29,6 +29,9 @@ interface msk_budget_if #(
   logic signed [PKG_POWER_W:0] pkg_used_delta;
   logic signed [RAIL_CURRENT_W:0] rail_used_delta[NUM_RAILS];
 
+  // Hybrid set-point trim of the period in flight
+  budget_t pkg_trim;
+
   modport capping(
       output valid,
       output pkg_grant,
@@ -44,7 +47,8 @@ interface msk_budget_if #(
       input pkg_pred_delta,
       input rail_pred_delta,
       output pkg_used_delta,
-      output rail_used_delta
+      output rail_used_delta,
+      output pkg_trim
   );
 
   modport allocator(
@@ -78,6 +82,7 @@ interface msk_budget_if #(
       input pkg_pred_delta,
       input rail_pred_delta,
       input pkg_used_delta,
-      input rail_used_delta
+      input rail_used_delta,
+      input pkg_trim
   );
 endinterface

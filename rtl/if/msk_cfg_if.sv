@@ -45,6 +45,9 @@ interface msk_cfg_if #(
   // Allocator
   activity_t wake_activity;
   activity_t min_activity;
+  logic [POL_COUNT_W-1:0] pol_count;
+  class_t [NUM_CORES-1:0] pol_class;
+  gain_t pol_gain;
 
   // Sequencer
   clk_code_t [NUM_LEVELS-1:0] op_clk_code;
@@ -118,6 +121,9 @@ interface msk_cfg_if #(
       output core_max,
       output wake_activity,
       output min_activity,
+      output pol_count,
+      output pol_class,
+      output pol_gain,
       output op_clk_code,
       output op_vmin,
       output slew_step,
@@ -163,6 +169,8 @@ interface msk_cfg_if #(
 
   modport cap(
       input loop_en,
+      input policy,
+      input pol_gain,
       input pkg_limit,
       input rail_limit,
       input therm_limit,
@@ -186,6 +194,8 @@ interface msk_cfg_if #(
       input op_vmin,
       input wake_activity,
       input min_activity,
+      input pol_count,
+      input pol_class,
       input sw_floor,
       input sw_ceiling
   );

@@ -85,6 +85,14 @@ package msk_pkg;
   localparam int unsigned GAIN_FRAC = 8;
   localparam int unsigned BUDGET_W = PKG_POWER_W;
 
+  // Allocation policies
+  localparam int unsigned CLASS_W = 4;
+  localparam int unsigned POL_COUNT_W = 6;
+  localparam int unsigned KEY_W = POWER_W + 6;
+  localparam int unsigned RANK_W = 6;
+  localparam int unsigned DEMAND_RECIP_W = 17;
+  localparam int unsigned DEMAND_SHIFT_W = 5;
+
   // Rail model: coefficients Q11.20, state voltage in 2^-12 rail codes, state current in 2^-20 A
   localparam int unsigned RM_TERMS = 10;
   localparam int unsigned RM_COEF_W = 32;
@@ -168,6 +176,26 @@ package msk_pkg;
     POLICY_DEMAND = 3'd4,
     POLICY_HYBRID = 3'd5
   } policy_e;
+
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [RANK_W-1:0] rank_t;
+
+  // Demand bank entry of one core
+  typedef struct packed {
+    power_t demand;
+    power_t hold;
+    power_t raise;
+    power_t saving;
+    class_t class_id;
+    key_t equal_key;
+    key_t priority_key;
+    key_t rail_key;
+    key_t power_key;
+    key_t gradient_key;
+    rank_t power_rank;
+    rank_t gradient_rank;
+  } demand_entry_t;
 
   // Binding limit of a core's allocation
   typedef enum logic [2:0] {
