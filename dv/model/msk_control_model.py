@@ -19,6 +19,13 @@ LIMIT_THERMAL = 3
 LIMIT_FLOOR = 4
 FILL_ROUNDS = 2
 
+POLICY_EQUAL = 0
+POLICY_PRIORITY = 1
+POLICY_POWER = 2
+POLICY_GRADIENT = 3
+POLICY_DEMAND = 4
+POLICY_HYBRID = 5
+
 
 def sat(value, width=POWER_W):
     """Return ``min(value, 2**width - 1)`` for non-negative input."""
@@ -26,6 +33,16 @@ def sat(value, width=POWER_W):
 
 
 # Capping loop
+
+
+def hybrid_trim(pkg_limit, gain, margins):
+    """Return the hybrid policy's package set-point trim in 2^-16 W.
+
+    ``gain`` is POL_HYBRID.GAIN (UQ8.8, W per rail code) and ``margins``
+    the signed rail margins latched in the start cycle.
+    """
+    shortfall = max(-min(margins), 0)
+    return min(pkg_limit, (gain * shortfall) << 8)
 
 
 @dataclass
@@ -81,6 +98,7 @@ class CappingConfig:
     pkg_max: int = (1 << 30) - 1
     rail_max: int = (1 << 30) - 1
     core_max: int = (1 << 24) - 1
+    hybrid_gain: int = 0
 
 
 @dataclass
@@ -93,13 +111,17 @@ class CappingLoop:
     package: PiScope = field(default_factory=PiScope)
     rails: list = field(default_factory=list)
     cores: list = field(default_factory=list)
+    trim: int = 0
 
     def period(self, cfg, pkg_power, rail_current, temp, flags=None,
-               pkg_delta=0, rail_delta=None):
+               pkg_delta=0, rail_delta=None, policy=POLICY_EQUAL,
+               margins=None):
         """Run one period and return (grant, rail budgets, thermal budgets).
 
         ``flags`` holds the allocator's floored and saturated flags latched
         at the start (keys as in ``allocate``'s result); None means all 0.
+        ``policy`` and ``margins`` (signed rail margins) are the values
+        latched at the start. The trim in force is left in ``trim``.
         """
         if rail_delta is None:
             rail_delta = [0] * self.num_rails
@@ -115,7 +137,13 @@ class CappingLoop:
                           for _ in range(self.num_cores)]
             self.started = True
 
-        error = cfg.pkg_limit - (pkg_power + pkg_delta)
+        # Lower the package set point under the hybrid policy
+        self.trim = 0
+        if policy == POLICY_HYBRID:
+            if margins is None:
+                raise ValueError("the hybrid policy needs the rail margins")
+            self.trim = hybrid_trim(cfg.pkg_limit, cfg.hybrid_gain, margins)
+        error = (cfg.pkg_limit - self.trim) - (pkg_power + pkg_delta)
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
                         cfg.pkg_max, False, flags["pkg_saturated"],
                         flags["pkg_floored"])
