@@ -48,6 +48,7 @@ interface msk_cfg_if #(
   logic [POL_COUNT_W-1:0] pol_count;
   class_t [NUM_CORES-1:0] pol_class;
   gain_t pol_gain;
+  logic [VRAIL_W-1:0] pol_guard;
 
   // Sequencer
   clk_code_t [NUM_LEVELS-1:0] op_clk_code;
@@ -124,6 +125,7 @@ interface msk_cfg_if #(
       output pol_count,
       output pol_class,
       output pol_gain,
+      output pol_guard,
       output op_clk_code,
       output op_vmin,
       output slew_step,
@@ -171,6 +173,7 @@ interface msk_cfg_if #(
       input loop_en,
       input policy,
       input pol_gain,
+      input pol_guard,
       input pkg_limit,
       input rail_limit,
       input therm_limit,

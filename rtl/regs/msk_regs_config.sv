@@ -376,6 +376,7 @@ module msk_regs_config
   assign cfg.pol_count = POL_COUNT_W'(1);
   assign cfg.pol_class = '0;
   assign cfg.pol_gain = '0;
+  assign cfg.pol_guard = '0;
   assign cfg.init_level = init_level_q;
   assign cfg.filt_shift = filt_shift_q;
   assign cfg.trip_limit = trip_limit_q;
