@@ -2,20 +2,29 @@ Budget allocator
 ================
 
 The budget allocator turns the capping loop's budgets into a target level and
-a budget for every core, once per control period. Only the equal-share policy
-(``POLICY_EQUAL``) is built. It follows the Greedy policy of *Power Emulation
-and DVFS for Smart-Card Multiprocessors*, section 5.3.4, made per core: the
-package grant above the cores' floor prices is shared equally among the cores
-that can still be raised, each share is clamped by the core's thermal budget
-and its rail's budget, and each budget is mapped to the highest level whose
-predicted price fits.
+a budget for every core, once per control period. Six policies are built and
+selected at run time (``CTRL.POLICY``). Equal share follows the Greedy policy
+of *Power Emulation and DVFS for Smart-Card Multiprocessors*, section 5.3.4,
+made per core and water-filled. Priority follows the Priority policy of
+section 5.3.6, Power and Gradient the PM Power and PM Gradient policies of
+section 5.3.4, and Hybrid the Greedy Voltage/Power policy of section 5.3.7.
+Demand-weighted shares are this design's own.
+
+Every policy turns the package grant into a share for each core above the
+core's floor price. From there every policy runs the same passes: each share
+is clamped by the core's thermal budget and its rail's budget, each budget is
+mapped to the highest level whose predicted price fits, a fill pass spends
+what the rounding down left, and a trim pass can accept one rail voltage lift
+that the fill pass could not afford by lowering other cores.
 
 Every core on a rail runs at the rail's voltage, which is the minimum voltage
 of the highest level on the rail. Prices are therefore always taken at a rail
 voltage, never at a core's own level alone. The allocator works in two parts.
-Grant-independent work (activity per unit frequency and the per-level voltage
-tables) starts when the estimate bank commits. The grant-dependent passes start
-on ``budget.valid`` and end with a one-cycle ``target.valid``.
+Grant-independent work starts when the estimate bank commits: activity per
+unit frequency, the per-level voltage tables, and a demand pass that prices
+every core at its ceiling, its floor and its present level and ranks the
+cores. The grant-dependent passes start on ``budget.valid`` and end with a
+one-cycle ``target.valid``.
 
 Interfaces
 ----------
@@ -23,8 +32,8 @@ Interfaces
 =====================  ==============  ===========================================================
 Interface              Modport         Signals used
 =====================  ==============  ===========================================================
-``msk_cfg_if``         ``alloc``       ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``
-``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``level``, ``gated``, ``rail_recip``
+``msk_cfg_if``         ``alloc``       ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
+``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``power``, ``level``, ``gated``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
 ``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
@@ -33,17 +42,36 @@ Interface              Modport         Signals used
 ``msk_status_if``      ``alloc``       ``targets_valid`` (same strobe as ``target.valid``)
 =====================  ==============  ===========================================================
 
-``cfg.policy`` and ``cfg.loop_en`` are not used. The register block refuses
-every policy other than ``POLICY_EQUAL``. The idle interface is connected for
-the later policies and is not used by this one.
+``cfg.loop_en`` is not used. The idle interface is connected and not used.
+
+Policies
+--------
+
+=========  ====================  =============================================================
+``POLICY``  Name                 Share of the package remainder
+=========  ====================  =============================================================
+0          Equal share           water-filled: cores below the water level get their demand, the others the level
+1          Priority classes      classes served in order of ``pol_class`` (class 0 first) up to their demand, water-filled within the class that runs out
+2          Power                 present levels held, ``pol_count`` lowest-power cores raised one level, or the highest-power cores cut one level
+3          Gradient              as Power, ranked by the change of each core's power between windows, ties by power
+4          Demand-weighted       in proportion to each core's demand
+5          Hybrid                as equal share; the capping loop trims the package set point (see the chapter *Capping loop*)
+=========  ====================  =============================================================
+
+The policy is latched with the capping result, so a write to ``CTRL.POLICY``
+takes effect from the next ``budget.valid``, and an allocation in flight
+finishes under the policy it started with. ``pol_count`` is latched at
+``budget.valid`` too. ``pol_class`` is read by the demand pass (below), so a
+class change acts on the first allocation that uses a demand bank started
+after the write.
 
 Algorithm
 ---------
 
 This section fixes every result to the bit. Shifts are floor shifts of
 non-negative values, ``>>>`` is an arithmetic (floor) shift of a signed value,
-``sat(x, n)`` is ``min(x, 2^n - 1)`` and ``r(c) = c / 8`` is the rail of core
-``c``. Levels run from 0 to 15.
+``sat(x, n)`` is ``min(x, 2^n - 1)``, ``pos(x)`` is ``max(x, 0)`` and
+``r(c) = c / 8`` is the rail of core ``c``. Levels run from 0 to 15.
 
 Grant-independent work
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -59,12 +87,17 @@ and the configuration in that cycle:
    s[k]    = (v[k] * v[k]) >> 16                         UQ2.14, (v / Vref)^2
    vl[k]   = min(max(v[k], 0x4000), 0xBFFF) - 0x4000
    vi[k]   = vl[k][14:12],  vf[k] = vl[k][11:0]
+   wk[c]   = gated[c] or activity[c] < min_activity      priced at wake activity
+   pwp[c]  = pw[c],  then  pw[c] = power[c]              window power, previous and latest
 
 ``a[c]`` is the core's activity term per core clock per PMU cycle (2^-16 W at
 Vref). ``wake_activity`` is given in that same unit, and ``min_activity`` is
 compared with the raw activity term. ``level_freq``, the leakage grid and the
 voltage tables are copied at the same time and used until the next commit.
-Before the first commit every table is zero, so every price is zero.
+Before the first commit every table is zero, and ``pw`` and ``pwp`` are zero.
+An allocation that starts before the first commit after reset gives every core
+its floor ``fl[c]`` with a budget of 0 and reason ``LIMIT_NONE``, and clears
+every flag, because zero prices would send every core to its ceiling.
 
 Price
 ~~~~~
@@ -87,45 +120,213 @@ The leakage term is the estimator's interpolation with the rail voltage
 ``v[k]`` and a fully powered core, so a core priced at the levels and voltage
 of its last window costs what the estimator measured, apart from rounding.
 
+
 Limits of each core
 ~~~~~~~~~~~~~~~~~~~
 
 Caps, software floors and ceilings are latched at ``budget.valid``, with the
-grant, the rail budgets, the thermal budgets and the temperatures.
+grant, the rail budgets, the thermal budgets, the temperatures, the policy and
+``N = min(pol_count, NUM_CORES)``.
 
 .. code-block:: none
 
-   ce[c]   = min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
-   fl[c]   = min(sw_floor[c], ce[c])                     caps win over floors
-   flt[c]  = ceiling[c] if core_fault[c] or rail_fault[r(c)], else 0    (opstate)
-   kf[r]   = max over the rail's cores of max(fl[c], flt[c])
+   flt[c]  = core_fault[c] or rail_fault[r(c)]                         (opstate)
+   ce[c]   = ceiling[c] if flt[c],  else min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
+   fl[c]   = ceiling[c] if flt[c],  else min(sw_floor[c], ce[c])         caps win over floors
+   kf[r]   = max over the rail's cores of fl[c]
    act[c]  = ce[c] > fl[c]
 
-``kf[r]`` is the voltage the rail must keep whatever the allocation. A faulted
-core or rail is charged the voltage of its tracked level, because the device
-may really be there.
+``kf[r]`` is the voltage the rail must keep whatever the allocation. A core
+whose clock generator or rail has faulted is pinned at its tracked level
+(opstate ``ceiling``), because the device may really be there. It is priced
+there and takes no share.
 
-Floor prices and budgets
-~~~~~~~~~~~~~~~~~~~~~~~~
+
+Demand pass
+~~~~~~~~~~~
+
+After every commit the demand pass prices each core five times, with the
+commit's ``a`` and tables and with the temperatures, limits and rail floors
+latched at the last ``budget.valid`` (all zero before the first one). ``lc[c]``
+and ``kc[r]`` are the predictor's committed level and committed rail level
+(below).
+
+.. code-block:: none
+
+   K(l)    = max(l, kf[r])
+   J(l)    = max(l, kf[r], kc[r])                         at the rail's present voltage
+   b[c]    = min(max(lc[c], fl[c]), ce[c])                present level within the limits
+   bu[c]   = min(b[c] + 1, ce[c]),   bd[c] = max(b[c] - 1, fl[c])    (b - 1 taken as 0 at 0)
+   dm[c]   = P(c, ce[c], K(ce[c]))                        demand
+   fd[c]   = P(c, fl[c], kf[r])                           floor price
+   qh[c]   = P(c, b[c], J(b[c])),  qu[c] = P(c, bu[c], J(bu[c])),  qd[c] = P(c, bd[c], J(bd[c]))
+   ua[c]   = act[c] and b[c] < ce[c]                      can be raised
+   da[c]   = act[c] and b[c] > fl[c]                      can be cut
+
+   h[c]    = pos(dm[c] - fd[c])                           demand above the floor
+   hh[c]   = pos(qh[c] - fd[c]),  hu[c] = pos(qu[c] - fd[c]),  hd[c] = pos(qd[c] - fd[c])
+   cu[c]   = pos(hu[c] - hh[c])                           cost of a raise
+   sv[c]   = pos(hh[c] - hd[c])                           saving of a cut
+   gr[c]   = pw[c] - pwp[c]                               signed, 25 bits
+   cl[c]   = pol_class[c]                                 read when the pass starts
+
+The demand values are 24 bits. They are only used to split the grant, and
+every rule on budgets below holds whatever they are.
+
+Demand scan
+~~~~~~~~~~~
+
+The scan turns the demand pass into keys that need one compare per core after
+the grant. Four orders rank the cores, each by a key compared left to right,
+with ``gr`` compared as a signed value and ``not`` giving 1 for false:
+
+===================  ===============================================
+Order                Key of core ``c``, ascending
+===================  ===============================================
+power raise          ``(not ua[c], pw[c], c)``
+power cut            ``(da[c], pw[c], c)``
+gradient raise       ``(not ua[c], gr[c], pw[c], c)``
+gradient cut         ``(da[c], gr[c], pw[c], c)``
+===================  ===============================================
+
+Cores that can be raised come first in a raise order, lowest power first.
+Cores that can be cut come last in a cut order, highest power last.
+
+.. code-block:: none
+
+   mn(j, c)   = min(h[j], h[c])
+   ek[c]      = sum over all j of mn(j, c)                                  equal key
+   qk[c]      = sum over j with cl[j] < cl[c] of h[j]
+              + sum over j with cl[j] = cl[c] of mn(j, c)                   priority key
+   rk[c]      = sum over j on rail r(c) of mn(j, c)                         rail key
+   np[c]      = count of j before c in the power raise order
+   nq[c]      = count of j before c in the power cut order
+   ng[c]      = count of j before c in the gradient raise order
+   nh[c]      = count of j before c in the gradient cut order
+   uk[c]      = sum of cu[j] over j = c or before c in the power raise order
+   gk[c]      = sum of cu[j] over j = c or before c in the gradient raise order
+   H          = sum of h,   HH = sum of hh
+   y          = recip(H)
+
+Keys and sums are 30 bits. The key of a core grows with its demand (within its
+class, for ``qk``), so the cores whose key is at most a remainder are exactly
+the cores below the water level of that remainder.
+
+``recip(H)`` is a table seed and two Newton steps. For ``H > 0``, with
+``n = floor(log2(H))``:
+
+.. code-block:: none
+
+   m   = H << (29 - n)                         30 bits, bit 29 set
+   x   = (m >> 14) + 1                         17 bits
+   y0  = floor(2^22 / (33 + m[28:24]))         32-entry table
+   p   = ((x * y) >> 16) + 1,   y' = (y * (2^17 - p)) >> 16      applied twice
+   recip(H) = (y2, n),   recip(0) = (0, 0)
+
+Both rounding steps round toward a smaller ``y``, so ``y2 <= 2^46 / m`` for
+every ``m``, which an exhaustive run over the 2^15 values of ``m >> 14``
+confirms (``alloc_cases`` in ``make test``). ``y2`` is within 6 codes of that
+bound.
+
+The scan runs on its own hardware after the demand pass and writes a shadow
+bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, every key and
+rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
+in the first cycle, once the scan has ended, in which ``budget.valid`` is low
+and no allocation is pending or running. An allocation reads only the bank in
+force, so it uses the bank in force in the cycle of its ``budget.valid``.
+After reset the bank in force is zero, which gives every core a share of 0
+until the first scan ends.
+
+Floor prices
+~~~~~~~~~~~~
 
 .. code-block:: none
 
    fp[c]   = P(c, fl[c], kf[r])
    F       = sum of fp over all cores;      F[r] = sum of fp over the rail
-   n       = count of act over all cores;   n[r] = count of act over the rail
+   R       = G - F;                          Q[r] = RB[r] - F[r]
    q(x, m) = (x * recip[m]) >> 17,  recip[m] = floor(2^17 / m),  q(x, 0) = 0
 
-   pkg limit   Lp[c] = fp[c] + (act[c] ? q(G - F, n) : 0)             if F <= G
-                     = min(fp[c], G >> log2(NUM_CORES))                if F > G
-   rail limit  Lr[c] = fp[c] + (act[c] ? q(RB[r] - F[r], n[r]) : 0)   if F[r] <= RB[r]
-                     = min(fp[c], RB[r] >> 3)                          if F[r] > RB[r]
+``G`` is ``budget.pkg_grant``, ``RB[r]`` is ``budget.rail_budget[r]`` and
+``TB[c]`` is ``budget.thermal_budget[c]``. The package is floored when
+``F > G`` and a rail when ``F[r] > RB[r]``.
+
+Shares
+~~~~~~
+
+Each policy gives every core a share ``sh[c]`` of the package remainder
+``R``. An inactive core (``act[c]`` low) gets a share of 0 under every
+policy. Every share rule below keeps the sum of the shares at or below ``R``.
+
+Equal share and Hybrid water-fill the demands:
+
+.. code-block:: none
+
+   sat[c]  = ek[c] <= R
+   S       = sum of h[c] over active cores with sat[c]
+   n       = count of active cores without sat[c]
+   wl      = q(R - S, n)
+   sh[c]   = h[c] if sat[c],  else min(h[c], wl)
+
+Priority water-fills the class that runs out, and gives later classes
+nothing:
+
+.. code-block:: none
+
+   sat[c]  = qk[c] <= R
+   p*      = lowest cl[c] over active cores without sat[c]  (none if every active core has sat)
+   S       = sum of h[c] over active cores with sat[c]
+   n       = count of active cores without sat[c] and with cl[c] = p*
+   wl      = q(R - S, n)
+   sh[c]   = h[c] if sat[c],  else min(h[c], wl) if cl[c] = p*,  else 0
+
+Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
+
+.. code-block:: none
+
+   rho     = (min(R, H) * y) >> (n + 1)              UQ1.16, at most 2^16
+   sh[c]   = (h[c] * rho) >> 16
+
+Power and Gradient hold the present levels and move at most ``N`` cores. Power
+uses ``np``, ``nq`` and ``uk``, Gradient uses ``ng``, ``nh`` and ``gk`` in
+their place:
+
+.. code-block:: none
+
+   raise:  if HH <= R
+             ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH
+             sh[c]  = hu[c] if ru[c], else hh[c]
+   cut:    if HH > R
+             cut[c] = da[c]  and  nq[c] >= NUM_CORES - N
+             TS     = sum of sv[c] over cut cores
+             sh[c]  = hh[c] - sv[c] if cut[c], else hh[c]         if HH - TS <= R
+             sh[c]  = the equal share above                        otherwise
+
+The raised cores are the first ones in the order whose raises still fit, so
+``N`` is an upper bound. A cut that still leaves the held cores above the
+remainder falls back to equal share for that period.
+
+Rail water level and core budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rail's remainder is water-filled among its cores, under every policy:
+
+.. code-block:: none
+
+   rs[c]   = rk[c] <= Q[r]
+   S[r]    = sum of h[c] over active cores of the rail with rs[c]
+   n[r]    = count of active cores of the rail without rs[c]
+   wr[r]   = q(Q[r] - S[r], n[r])
+   rh[c]   = (h[c] if rs[c], else min(h[c], wr[r])) if act[c], else 0
+
+   pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
+                     = min(fp[c], G >> log2(NUM_CORES))    if F > G
+   rail limit  Lr[c] = fp[c] + rh[c]                      if F[r] <= RB[r]
+                     = min(fp[c], RB[r] >> 3)              if F[r] > RB[r]
    B[c]        = min(sat(Lp[c], 24), sat(Lr[c], 24), TB[c])
 
-``G`` is ``budget.pkg_grant``, ``RB[r]`` is ``budget.rail_budget[r]`` and
-``TB[c]`` is ``budget.thermal_budget[c]``. Because ``recip`` rounds down, the
-shares of a scope never add up to more than its remainder. The binding limit
-of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and a tie goes to the
-narrower scope (thermal, then rail, then package).
+The binding limit of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and
+a tie goes to the narrower scope (thermal, then rail, then package).
 
 Levels
 ~~~~~~
@@ -147,23 +348,31 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
 
 1. Own voltage: ``m[c]`` is the search with ``hi = ce[c]`` and
    ``price(l) = P(c, l, max(l, kf[r]))``.
-2. Rail voltage: ``k[r] = max(kf[r], max over the rail of m[c])``.
+2. Rail voltage: ``k[r] = max(kf[r], max of m[c] over the rail's cores that
+   set it)``. A core sets its rail's voltage unless it is priced at
+   ``wake_activity`` (``wk[c]``, gated or below ``min_activity`` in its last
+   window). Where every core of the rail is priced at ``wake_activity``, they
+   all set it.
 3. Rail level: ``l[c]`` is the search with ``hi = min(ce[c], k[r])`` and
    ``price(l) = P(c, l, k[r])``.
 
 The search returns the highest fitting level when prices rise with level,
 which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
 are non-decreasing. A core whose level sets its rail's voltage keeps it, and
-the other cores of the rail are then priced at that voltage.
+the other cores of the rail are then priced at that voltage. An idle core can
+afford a high level at its own voltage, because its activity is small, and it
+would then lift the rail and make every busy core of the rail pay for the
+voltage, which is why idle cores follow the rail instead.
+
 
 Fill pass
 ~~~~~~~~~
 
-The fill pass spends what the rounding down left. It runs ``FILL_ROUNDS`` = 2
-rounds, and each round raises a core by at most one level. A raise can lift its
-rail's voltage, and it is then charged the voltage step on every core of the
-rail. The levels start at ``L[c] = l[c]`` and the rail voltages at ``K[r] =
-k[r]``. Each round computes:
+The fill pass spends what the rounding down left. It is one round, which
+raises a core by at most one level. A raise can lift its rail's voltage, and
+it is then charged the voltage step on every core of the rail. The levels
+start at ``L[c] = l[c]`` and the rail voltages at ``K[r] = k[r]``. The round
+computes:
 
 .. code-block:: none
 
@@ -178,28 +387,33 @@ k[r]``. Each round computes:
    free[r] = some core of the rail has up and not lift
    vok[r]  = every core of the rail has pv <= TB
    el[c]   = up[c] and (not lift[c] or (vok[r] and not free[r]))
-   d[c]    = du[c] + V[r] - dv[c]     if lift[c]
-           = du[c]                    otherwise
 
    RR[r]   = RB[r] - sum over the rail of p                 signed
    RP      = G - sum over all cores of p                    signed
 
-The charge ``d[c]`` of a lifting raise is the core's own increase plus the
-voltage step of every other core of its rail. A rail is lifted only when none
-of its cores can be raised below its voltage, and at most one core of the rail
-is raised in that round. The cores are then taken in rotating order. The start
-index ``rot`` is 0 after reset and advances by one after every allocation,
-modulo ``NUM_CORES``. It is the same in every round.
+A rail is lifted only when none of its cores can be raised below its voltage,
+so the ``el`` cores of a rail either all lift or none does. The cores are
+taken in rotating order. The start index ``rot`` is 0 after reset and advances
+by one after every allocation, modulo ``NUM_CORES``. The rail order visits a
+rail's cores in the package order.
 
 .. code-block:: none
 
-   rail order:     the rail's cores j = 8r + ((rot + i) mod 8), i = 0..7
+   package order:  c = (rot + i) mod NUM_CORES, i = 0..NUM_CORES-1
+   rail order:     j = 8r + ((s + i) mod 8), i = 0..7,   s = rot mod 8 on rail r(rot), else 0
+   payer[c] = el[c] and lift[c] and no el core of the rail comes before c in rail order
+   d[c]    = du[c] + V[r] - dv[c]     if payer[c]
+           = pos(pu[c] - pv[c])       if lift[c] and not payer[c]
+           = du[c]                    otherwise
    ra[c]   = el[c] and (sum of d[j] over el cores of the rail up to and including c
                         in rail order) <= RR[r]
-             and, where lift[c], c is the first el core of the rail in rail order
-   package order:  c = (rot + i) mod NUM_CORES, i = 0..NUM_CORES-1
    acc[c]  = ra[c] and (sum of d[j] over ra cores up to and including c
                         in package order) <= RP
+
+The payer of a rail is charged its own increase plus the voltage step of every
+other core of the rail. Each further core of that rail is charged its raise at
+the new voltage. Because the payer comes first in both orders and every charge
+is non-negative, a rail's further cores are taken only if its payer is.
 
 A core is taken only while the running sums still fit, so a raise that does
 not fit stops the run for the cores after it in that order. The round ends
@@ -207,28 +421,73 @@ with:
 
 .. code-block:: none
 
-   lifted[r] = some core of the rail has acc and lift
+   lifted[r] = the payer of the rail has acc
    pn[c]     = pu[c] if acc[c],  else pv[c] if lifted[r],  else p[c]
    L[c]      = L[c] + acc[c]
    K[r]      = K[r] + lifted[r]
 
-``pn[c]`` is the price of the core at its new level and rail voltage, so the
-next round's ``p`` equals it. After the last round, ``level[c] = L[c]`` and
-``pf[c] = pn[c]``. ``p0[c]`` is ``p[c]`` of the first round.
+``pn[c]`` is the price of the core at its new level and rail voltage.
+``p0[c]`` is ``p[c]`` of the round.
+
+
+Trim pass
+~~~~~~~~~
+
+Where the cheapest raise left lifts a rail's voltage and costs more than the
+remainder, the trim pass accepts that lift and lowers other cores by one level
+until every budget holds again. It keeps the result only if it spends more of
+the grant than the fill pass alone. The candidate is the first core ``c*`` in
+package order with ``ra[c*]`` and ``payer[c*]`` and without ``acc[c*]``. Its
+rail ``r*`` was not changed by the fill round, because none of its cores was
+taken, so ``p``, ``pu`` and ``pv`` of its cores still hold. Only the
+candidate is raised. Without a candidate the pass leaves everything as it is.
+
+The levels and rail voltages below are those after the fill round. The pass
+prices every core twice and computes:
+
+.. code-block:: none
+
+   pl[c]   = P(c, L[c] - 1, K[r])                        lowered at the rail's voltage
+   pm[c]   = P(c, L[c] - 1, min(K[r] + 1, 15))           lowered at the lifted voltage
+   low[c]  = c != c* and L[c] > fl[c] and not acc[c]
+   sv'[c]  = pos(pv[c] - pm[c])      if r(c) = r*
+           = pos(pn[c] - pl[c])      otherwise
+   X       = sum over all cores of pn + d[c*] - G        signed
+   order:  c = (rot + i) mod NUM_CORES, i = 0..NUM_CORES-1
+   tk[c]   = low[c] and (sum of sv'[j] over low cores before c in order) < X
+   T       = sum of sv'[c] over tk cores
+   keep    = T >= X  and  T < d[c*]
+
+A level of 0 is priced as ``L[c] - 1 = 0``, and such a core is never
+``low``. A core that the fill round raised is not lowered again, because its
+rail may have been lifted for it. If ``keep`` holds, the pass ends with:
+
+.. code-block:: none
+
+   L[c*]   = L[c*] + 1,   K[r*] = K[r*] + 1,   pn[c*] = pu[c*]
+   L[c]    = L[c] - 1  for tk cores
+   pn[c]   = pm[c] if tk[c],  else pv[c]         for the other cores of r*
+   pn[c]   = pl[c] if tk[c],  else pn[c]         for the cores of other rails
+
+The lifted rail's sum grows by ``d[c*]`` at most, which fits its remainder
+because ``ra[c*]`` holds, and its thermal budgets fit because ``el[c*]``
+holds. The package sum grows by ``d[c*] - T``, which is at most ``G`` minus
+the sum before the pass. A lowered core keeps the voltage of its rail, so its
+price is an upper bound. After the pass, ``level[c] = L[c]`` and ``pf[c] =
+pn[c]``.
 
 Budgets out
 ~~~~~~~~~~~
 
 .. code-block:: none
 
-   w[c]    = min(pf[c], B[c] + max(pf[c] - p0[c], 0), TB[c])      (24-bit saturating add)
+   w[c]    = min(pf[c], B[c] + pos(pf[c] - p0[c]), TB[c])      (24-bit saturating add)
    fb[c]   = min(TB[c], G >> log2(NUM_CORES), RB[r] >> 3)
    budget[c] = w[c]                 if sum of w <= G and sum of w over the rail <= RB[r]
              = min(w[c], fb[c])     otherwise
 
 The last step is the output guard. It holds the budget rules for any input,
-and with the equal-share budgets above it never falls back unless a scope is
-floored.
+and with the shares above it never falls back unless a scope is floored.
 
 Reasons and flags
 ~~~~~~~~~~~~~~~~~
@@ -246,6 +505,13 @@ Output                    Value
 ``rail_saturated[r]``     every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
 ``thermal_saturated[c]``  ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
 ========================  =========================================================
+
+A core left at its floor on a rail whose voltage another core sets can be
+priced above its budget although its floor price at the rail's floor voltage
+fits. Its reason is ``LIMIT_FLOOR``, but no floored flag is raised. A flag
+would stop the package controller integrating downward while the package is
+above its grant, and a lower grant is what lowers the voltage that another
+core sets.
 
 The flags change in the cycle of ``target.valid`` and hold until the next one,
 so a flag stays raised for as long as its condition lasts.
@@ -271,155 +537,49 @@ the last ``budget.valid``:
 Schedule and latency
 --------------------
 
-The allocator runs one job at a time: the commit work (``NUM_RAILS`` + 3
-cycles), an allocation, or the predictor. A pending commit is served first,
-then a pending allocation, then the predictor. An allocation therefore uses
-``a`` from the latest commit that arrived before it started. A capping result
-that arrives while the predictor runs stops it, and the predictor starts again
-after the allocation, with the temperatures that the allocation latched.
+The price pipelines serve one job at a time: the commit work (``NUM_RAILS`` +
+3 cycles), an allocation, the predictor or the demand pass. A pending commit
+is served first, then a pending allocation, then the predictor, then the
+demand pass. The demand pass starts only while the scan is idle and no shadow
+bank waits. The commit work sets both the predictor and the demand pass
+pending. A capping result that arrives while the predictor or the demand pass
+runs stops it, and it starts again after the allocation, with the
+temperatures and limits that the allocation latched. An allocation therefore
+uses ``a`` from the latest commit that arrived before it started, and the
+demand bank in force in the cycle of its ``budget.valid``.
 
 Prices come from 24 price pipelines (three candidates for each of the eight
 cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
-one rail per cycle. The sums over cores are pipelined adder trees with one
-adder level per cycle, and the fill pass uses pipelined prefix sums, so no
-cycle holds more than one carry-propagate add or one compare-select. A fill
-round is one pricing pass and one selection.
+one rail per cycle. The demand pass issues every rail twice. The sums over
+cores are pipelined adder trees with one adder level per cycle, and the fill
+and trim passes use pipelined prefix sums, so no cycle holds more than one
+carry-propagate add, one multiply or one compare-select. The scan handles one
+core per cycle with its own ``NUM_CORES`` minimum units and adder trees.
 
-The latency from ``budget.valid`` to ``target.valid``, measured in the unit
-testbench by ``make test`` (``alloc_large`` and ``alloc_small``), is given
-below.
+An allocation runs these steps: latch, floor prices, shares, own-voltage
+search (two steps), rail voltage, rail search (two steps), fill pricing, fill
+selection, trim pricing, trim selection and the output guard.
 
-===============================================  ===========  ===========
-Case                                             Large build  Small build
-===============================================  ===========  ===========
-Allocator idle at ``budget.valid``               172 cycles   130 cycles
-Longest seen, commit work or predictor running   183 cycles   135 cycles
-Requirement                                      200 cycles   200 cycles
-===============================================  ===========  ===========
+The latency from ``budget.valid`` to ``target.valid`` is measured in the unit
+testbench by ``make test`` (``alloc_large`` and ``alloc_small``) for every
+policy, and must stay within the specification's 200 cycles.
 
 A new ``budget.valid`` must not arrive before the previous ``target.valid``.
 The control period of 450 cycles guarantees this, and the bound checker
 asserts it.
 
-The predictor's deltas for a commit are published by ``pred_valid`` at most
-241 cycles (large build) or 177 cycles (small build) after the commit's
-``est.window_done``. The steps of the schedule that set this bound are given
-below.
-
-================================================================  ===========  ===========
-Step                                                              Large build  Small build
-================================================================  ===========  ===========
-Commit work, ``NUM_RAILS + 3``                                    11 cycles    5 cycles
-Allocation, from its first cycle to its last                      169 cycles   127 cycles
-Predictor run, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``            28 cycles    20 cycles
-``pred_valid`` after ``window_done``, allocator idle              42 cycles    28 cycles
-Bound on ``pred_valid`` after ``window_done``                     241 cycles   177 cycles
-================================================================  ===========  ===========
-
-These step lengths reproduce every ``pred_valid`` of the top-level tests to
-the cycle (see below).
-
-With the allocator idle, the commit work starts two cycles after
-``window_done``, the predictor one cycle after the commit work, and
-``pred_valid`` follows the predictor's last cycle. The longest case is a
-capping result in the last cycle of the predictor run. The run is dropped,
-the allocation starts two cycles after ``budget.valid``, and the predictor
-runs again one cycle after the allocation, so ``pred_valid`` comes
-``5 + (NUM_RAILS + 3) + 2 x 28 + 169`` cycles after ``window_done`` in the
-large build (``5 + 5 + 2 x 20 + 127`` in the small one). A commit that
-arrives as an allocation starts waits for it, and its deltas come after 211
-or 155 cycles.
-No second capping result can stop the predictor again, because results are
-450 cycles apart while the loop runs, and the bound is shorter than the 256
-cycles between commits, so every commit's deltas are published before the
-next commit. If you clear and set ``LOOP_EN`` again, the first result after
-the enable can come sooner than 450 cycles after the last one, and each
-such result can add one allocation to the bound.
-
-``top_control`` in ``make test`` runs this schedule on the commits and
-capping results of every top-level test it reads, fails on any
-``pred_valid`` that the schedule does not give in the same cycle, and
-reports the latest one after its commit. In the tests on its line that
-latest ``pred_valid`` came 241 cycles (large build) and 177 cycles (small
-build) after its commit, so both builds reach the bound.
-
-Limitations
------------
-
-Two fill rounds fit the latency budget at the large build, so a core gains at
-most two levels from the fill pass. With equally busy cores, the first round
-lifts one core per rail and the second raises the other cores of a lifted rail
-to the new voltage, while the package and rail budgets allow it.
-
-A lifting raise is accepted only where its whole charge fits, so the last
-voltage step of a rail can stay unspent. With sixteen equal cores at level 8
-and a grant of 32.56 W in the small build, a lift of one rail costs about 3.5%
-of the package. A final pass that takes one lift above the grant and then
-lowers other cores, within their floors, until every budget holds again could
-come nearer the grant. It needs at least one more pricing pass and selection
-(about 40 cycles), which does not fit the 200 cycles at the large build, so it
-is not built.
-
-Budgets are shared equally, and the share of a core at its ceiling or at its
-thermal budget is passed on only through the fill rounds, one level per round.
-When a few busy cores share rails with many idle ones, much of the grant can
-stay unspent, and the capping loop sees the lower power and raises the grant in
-later periods. In the unit case with one busy core per rail, the busy cores
-stop at their thermal budgets of 3.5 W. Without thermal budgets, each of them
-would need about twelve more levels, and so twelve rounds, to spend the grant.
-
-A core that sets its rail's voltage keeps it, even where a lower voltage would
-let more of the rail's cores run faster. A core left at its floor on such a
-rail can then be priced above its budget. Its reason is ``LIMIT_FLOOR``, but no
-floored flag is raised, because the flags compare floor prices at the rail's
-floor voltage.
-
-Spending of the grant
----------------------
-
-The table gives the sum of the final prices ``pf`` against the grant in three
-of the unit cases, from the reference model, as ``alloc_cases`` prints them in
-``make test``.
-
-===============================================  ======================  ======================
-Case                                             Large build             Small build
-===============================================  ======================  ======================
-Equal activity, grant 2 W per core               127.98 W of 128 W       31.85 W of 32 W
-One busy core per rail, thermal budget 3.5 W     55.45 W of 128 W        13.81 W of 32 W
-Equal cores at level 8, grant 2.035 W per core   130.24 W of 130.24 W    32.45 W of 32.56 W
-===============================================  ======================  ======================
-
 Verification
 ------------
 
 The unit tests in ``dv/unit/alloc`` drive the interfaces directly and compare
-every target, budget, reason, flag and predictor delta with a Python model
-written from this chapter. The cases cover equal and unequal activity, a grant
-below the floor sum, a rail budget and a thermal budget below the floor, idle
-and gated cores, faulted cores and rails in the predictor, a busy core among
-idle ones on each rail, the equal-core granularity case, random cases, and
-capping results that arrive while the commit work or the predictor runs, and
-a rail budget exactly at its floor sum, which is not floored. Both builds pass
-bit-exactly. A reset test (``alloc_reset_small`` and ``alloc_reset_large``)
-checks for 100 cycles after reset that ``target.valid`` stays low, that every
-level and budget and the package and rail floored flags read 0, and that
-every reason is ``LIMIT_NONE``.
+every target, budget, reason, flag and predictor delta with the control-path
+reference model, which implements this chapter for every policy. The bound
+checker asserts on every ``target.valid`` that the budgets fit the grant,
+every rail budget and every thermal budget, that every level lies between its
+effective floor and ceiling, and that the latency stays within 200 cycles.
 
-The bound checker asserts on every ``target.valid`` that the budgets fit the
-grant, every rail budget and every thermal budget, that every level lies
-between its effective floor and ceiling, and that the latency stays within 200
-cycles. It also asserts after every fill round that a rail whose voltage was
-lifted has no other raise in that round.
-
-The budget rules are also proved for the output guard on its own, with
-unconstrained proposed budgets and limits, in ``dv/formal/alloc_budget.sby``
-at the small build's sizes (16 cores, 2 rails). The proof is unbounded. It
-closes by k-induction at depth 2 with the bitwuzla solver in under three
-minutes in ``make formal``. A sum of 16 budgets in one solver step does not finish, so the
-harness adds up the published budgets in a registered tree of its own after
-the guard and carries the guard's decisions and a delayed copy of the clamped
-sums alongside. Helper assertions tie each guard stage, each tree level and
-each delayed copy to the inputs of the same allocation, and they are proved
-together with the rules. The package and rail rules are therefore checked four
-and three cycles after the vector is published. The harness reads guard
-signals by hierarchical name, so it must follow a rename in the guard.
+The budget rules are proved for the output guard with unconstrained proposed
+budgets and limits in ``dv/formal/alloc_budget.sby`` at the small build's sizes
+(16 cores, 2 rails), by k-induction at depth 2. Because the guard sits after
+every policy and its inputs are unconstrained, the proof holds for every
+policy.

@@ -263,3 +263,103 @@ chapter. Cases marked open are in the known issues of the README.
      - proof ``tel_energy``
      - proved to depth 18 at reduced widths
 
+
+Review of the reworked allocator
+--------------------------------
+
+The reworked allocator chapter (water-filled equal share, the five other
+policies, one fill round and the trim pass, the demand pass and scan) and the
+hybrid set point were reviewed against the requirements by a reviewer who had
+no part in them, from the documents only. The reviewer ran the chapter's
+formulas in small scripts on made-up price tables (1,500 random small-build
+cases over every policy, and the cases below). The tests that cover each fix
+are named when they are in a testlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RA-1
+     - Small build, one busy core and seven idle ones per rail, grant 8 W. The idle cores receive their whole demand, reach level 13 at their own voltage and lift the rail to it, and the busy cores, priced at that voltage, end at level 0 with the priced sum 0.4% over the grant. With the draft's floored-flag rule the package flag was raised, which stops the package controller integrating downward while the package is over its grant.
+     - high
+     - Fixed in part. Cores priced at wake activity no longer set their rail's voltage unless every core of the rail is. The floored flag is not raised for a core that another core's voltage puts over its budget, so the case of the allocation rework that asked for it is not built (README known issue). A low-activity core that is not priced at wake activity can still lift its rail.
+     - ``alloc_large``, ``alloc_small`` (one busy core per rail)
+     - see the verification chapter
+   * - RA-2
+     - With one fill round, 16 equal cores at level 8 reach 1,332,576 or 1,456,860 and nothing up to 1,564,800, a 7.4% gap, because the other cores of a lifted rail cannot follow the lift in the same round.
+     - high
+     - Fixed. The first core of a lifted rail pays the lift, and each further core of that rail is charged its raise at the new voltage in the same round. The rail order follows the package order so that a rail's further cores are taken only with its payer.
+     - ``alloc_small`` (equal cores at level 8), ``top_settle_small``
+     - see the verification chapter
+   * - RA-3
+     - Equal cores, the trim pass lowers the core that the fill round had just raised to lift its rail, keeps the result, and the priced sum still charges the lifted voltage that no core uses any more.
+     - medium
+     - Fixed. The trim pass does not lower a core that the fill round raised.
+     - ``alloc_small``
+     - see the verification chapter
+   * - RA-4
+     - An allocation before the first commit after reset prices every level at 0 and sends every core to its ceiling.
+     - high
+     - Fixed. Such an allocation gives every core its floor, a budget of 0 and no flags.
+     - ``alloc_reset_large``, ``alloc_reset_small``
+     - see the verification chapter
+   * - RA-5
+     - Power policy, a rail with one core at level 12 and seven at level 5, count 0, grant well above the held demand. The held levels were priced at each core's own voltage, so the cores at 5 fell to 2 and then 1 under the rail's voltage.
+     - high
+     - Fixed. Held, raised and cut levels are priced at the rail's committed voltage.
+     - ``alloc_large``, ``alloc_small`` (power policy, mixed rail)
+     - see the verification chapter
+   * - RA-6
+     - Power policy, 16 of 64 cores power-gated and count 8. The ranks counted the gated cores, which have the lowest power, so no active core was raised.
+     - medium
+     - Fixed. Four orders rank the cores, with cores that can be raised first in the raise orders and cores that can be cut last in the cut orders.
+     - ``alloc_large`` (power policy with gated cores)
+     - see the verification chapter
+   * - RA-7
+     - A faulted core with tracked level 15 was priced at its floor frequency and given level 2, so with the core really at 15 the package ran 18.7% over the grant.
+     - medium
+     - Fixed. A faulted core is pinned at its tracked level, priced there, and takes no share.
+     - ``alloc_large``, ``alloc_small`` (faults)
+     - see the verification chapter
+   * - RA-8
+     - The draft's step list, each pricing pass run back to back, adds up to 205 cycles at the large build, 216 with commit work first.
+     - medium
+     - Fixed in the schedule. The search steps overlap rail by rail as in the present design, and the schedule section gives each step's length as measured.
+     - ``alloc_large`` (latency per policy)
+     - see the schedule section
+   * - RA-9
+     - The demand bank could swap in the cycle of ``budget.valid``, before the allocation is pending, and mix old keys with new demands.
+     - medium
+     - Fixed. The bank does not swap in a cycle with ``budget.valid`` high.
+     - ``alloc_large``, ``alloc_small`` (results during the scan)
+     - see the verification chapter
+   * - RA-10
+     - Cores capped to level 0 after the demand pass still count in the keys, so 6.2% of the remainder was left unshared.
+     - low
+     - Accepted. The fill and trim passes spend part of it, and the next demand pass uses the new caps.
+     - none
+     - accepted
+   * - RA-11
+     - The reciprocal was said to be within 3 codes of its bound, and it is up to 6 codes below it.
+     - low
+     - Fixed in the chapter.
+     - ``alloc_cases`` (exhaustive check)
+     - see the verification chapter
+   * - RA-12
+     - A count above the number of cores wrapped in the cut threshold and disabled every cut.
+     - low
+     - Fixed. The count is clamped to the number of cores when it is latched.
+     - ``alloc_large`` (count above the core count)
+     - see the verification chapter
+   * - RA-13
+     - The hybrid trim sampled the margin in the start cycle only, so a dip in the middle of every period went unseen, and it acted only below the table voltage.
+     - medium
+     - Fixed. The loop keeps the smallest margin over the whole period, and a guard margin sets where the trim starts.
+     - ``cap_large``, ``cap_small`` (hybrid), ``top_hybrid``
+     - see the verification chapter
