@@ -194,7 +194,11 @@ package msk_pkg;
     key_t power_key;
     key_t gradient_key;
     rank_t power_rank;
+    rank_t power_cut_rank;
     rank_t gradient_rank;
+    rank_t gradient_cut_rank;
+    logic can_raise;
+    logic can_cut;
   } demand_entry_t;
 
   // Binding limit of a core's allocation
