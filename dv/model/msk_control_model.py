@@ -35,13 +35,14 @@ def sat(value, width=POWER_W):
 # Capping loop
 
 
-def hybrid_trim(pkg_limit, gain, margins):
+def hybrid_trim(pkg_limit, gain, margins, guard=0):
     """Return the hybrid policy's package set-point trim in 2^-16 W.
 
-    ``gain`` is POL_HYBRID.GAIN (UQ8.8, W per rail code) and ``margins``
-    the signed rail margins latched in the start cycle.
+    ``gain`` is POL_HYBRID.GAIN (UQ8.8, W per rail code), ``guard`` is
+    POL_HYBRID.GUARD (rail codes) and ``margins`` holds the signed rail
+    margins seen over the period that ends, of every rail.
     """
-    shortfall = max(-min(margins), 0)
+    shortfall = max(guard - min(margins), 0)
     return min(pkg_limit, (gain * shortfall) << 8)
 
 
@@ -99,6 +100,7 @@ class CappingConfig:
     rail_max: int = (1 << 30) - 1
     core_max: int = (1 << 24) - 1
     hybrid_gain: int = 0
+    hybrid_guard: int = 0
 
 
 @dataclass
@@ -120,13 +122,23 @@ class CappingLoop:
 
         ``flags`` holds the allocator's floored and saturated flags latched
         at the start (keys as in ``allocate``'s result); None means all 0.
-        ``policy`` and ``margins`` (signed rail margins) are the values
-        latched at the start. The trim in force is left in ``trim``.
+        ``policy`` is the value latched at the start and ``margins`` the
+        signed rail margins of every rail over the period that ends. The
+        trim in force is left in ``trim``.
         """
         if rail_delta is None:
             rail_delta = [0] * self.num_rails
         if flags is None:
             flags = empty_flags(self.num_cores, self.num_rails)
+
+        # Lower the package set point under the hybrid policy, from the
+        # second period after enable
+        self.trim = 0
+        if policy == POLICY_HYBRID and self.started:
+            if not margins:
+                raise ValueError("the hybrid policy needs the rail margins")
+            self.trim = hybrid_trim(cfg.pkg_limit, cfg.hybrid_gain, margins,
+                                    cfg.hybrid_guard)
 
         # Start every integrator at its max in the first period
         if not self.started:
@@ -137,12 +149,6 @@ class CappingLoop:
                           for _ in range(self.num_cores)]
             self.started = True
 
-        # Lower the package set point under the hybrid policy
-        self.trim = 0
-        if policy == POLICY_HYBRID:
-            if margins is None:
-                raise ValueError("the hybrid policy needs the rail margins")
-            self.trim = hybrid_trim(cfg.pkg_limit, cfg.hybrid_gain, margins)
         error = (cfg.pkg_limit - self.trim) - (pkg_power + pkg_delta)
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
                         cfg.pkg_max, False, flags["pkg_saturated"],
