@@ -37,25 +37,26 @@ module msk_alloc_pricer
   logic [LATENCY-1:0] valid_q;
   logic [TAG_W-1:0] tag_q[LATENCY];
 
-  // Stage 1: operands
+  // Stage 1: operands and frequency and scale reads
   activity_t s1_activity;
+  freq_t s1_freq;
+  scale_t s1_scale;
   temp_t s1_temp;
-  level_t s1_level;
   level_t s1_vlevel;
 
-  // Stage 2: table reads
+  // Stage 2: frequency-scale partial products, leakage reads
+  localparam int unsigned SCALE_HALF_W = SCALE_W / 2;
   activity_t s2_activity;
-  freq_t s2_freq;
-  scale_t s2_scale;
+  logic [FREQ_W+SCALE_HALF_W-1:0] s2_fs_high, s2_fs_low;
   logic [LEAK_VFRAC_W-1:0] s2_vfrac;
   logic [LEAK_TFRAC_W-1:0] s2_tfrac;
   leak_t s2_l00, s2_l01, s2_l10, s2_l11;
 
-  // Stage 3: frequency-scale product, voltage differences
+  // Stage 3: frequency-scale sum, voltage differences
   activity_t s3_activity;
   logic [FS_W-1:0] s3_fs;
   logic signed [LEAK_W:0] s3_d0, s3_d1;
-  logic [LEAK_VFRAC_W-1:0] s3_vfrac;
+  logic [LEAK_VFRAC_W-1:0] s3_vfrac0, s3_vfrac1;
   logic [LEAK_TFRAC_W-1:0] s3_tfrac;
   leak_t s3_l00, s3_l01;
 
@@ -111,13 +112,14 @@ module msk_alloc_pricer
   // Datapath
   always_ff @(posedge clk) begin
     s1_activity <= in_activity;
+    s1_freq <= level_freq[in_level];
+    s1_scale <= vscale[in_vlevel];
     s1_temp <= in_temp;
-    s1_level <= in_level;
     s1_vlevel <= in_vlevel;
 
     s2_activity <= s1_activity;
-    s2_freq <= level_freq[s1_level];
-    s2_scale <= vscale[s1_vlevel];
+    s2_fs_high <= s1_freq * s1_scale[SCALE_W-1:SCALE_HALF_W];
+    s2_fs_low <= s1_freq * s1_scale[SCALE_HALF_W-1:0];
     s2_vfrac <= voff[LEAK_VFRAC_W-1:0];
     s2_tfrac <= s1_temp[LEAK_TFRAC_W-1:0];
     s2_l00 <= grid[row0];
@@ -126,18 +128,20 @@ module msk_alloc_pricer
     s2_l11 <= grid[row1+1'b1];
 
     s3_activity <= s2_activity;
-    s3_fs <= FS_W'((FREQ_W + SCALE_W)'(s2_freq * s2_scale) >> SCALE_FRAC);
+    s3_fs <= FS_W'(((FREQ_W + SCALE_W)'(s2_fs_high) << SCALE_HALF_W) + (FREQ_W + SCALE_W)'(s2_fs_low) >>
+                   SCALE_FRAC);
     s3_d0 <= $signed({1'b0, s2_l10}) - $signed({1'b0, s2_l00});
     s3_d1 <= $signed({1'b0, s2_l11}) - $signed({1'b0, s2_l01});
-    s3_vfrac <= s2_vfrac;
+    s3_vfrac0 <= s2_vfrac;
+    s3_vfrac1 <= s2_vfrac;
     s3_tfrac <= s2_tfrac;
     s3_l00 <= s2_l00;
     s3_l01 <= s2_l01;
 
     s4_ph <= s3_activity[ACTIVITY_W-1:HALF_W] * s3_fs;
     s4_pl <= s3_activity[HALF_W-1:0] * s3_fs;
-    s4_m0 <= s3_d0 * $signed({1'b0, s3_vfrac});
-    s4_m1 <= s3_d1 * $signed({1'b0, s3_vfrac});
+    s4_m0 <= s3_d0 * $signed({1'b0, s3_vfrac0});
+    s4_m1 <= s3_d1 * $signed({1'b0, s3_vfrac1});
     s4_tfrac <= s3_tfrac;
     s4_l00 <= s3_l00;
     s4_l01 <= s3_l01;
