@@ -17,7 +17,7 @@ LIMIT_PACKAGE = 1
 LIMIT_RAIL = 2
 LIMIT_THERMAL = 3
 LIMIT_FLOOR = 4
-FILL_ROUNDS = 2
+KEY_W = 30
 
 POLICY_EQUAL = 0
 POLICY_PRIORITY = 1
@@ -231,15 +231,265 @@ class Pricer:
         return sat(dynamic + (leak << 4))
 
 
+def commit_terms(cfg, activity, level, gated):
+    """a[c] and wk[c] of the commit work."""
+    terms = []
+    wake = []
+    for value, lvl, off in zip(activity, level, gated):
+        idle = bool(off) or value < cfg.min_activity
+        wake.append(idle)
+        if idle:
+            terms.append(cfg.wake_activity)
+        else:
+            terms.append(sat((value * cfg.level_freq_inv[lvl]) >> 15))
+    return terms, wake
+
+
 def activity_per_clock(cfg, activity, level, gated):
     """a[c] of the grant-independent work."""
-    result = []
-    for value, lvl, off in zip(activity, level, gated):
-        if off or value < cfg.min_activity:
-            result.append(cfg.wake_activity)
+    return commit_terms(cfg, activity, level, gated)[0]
+
+
+def rail_members(num_cores):
+    """Cores of every rail, in index order."""
+    num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
+    return [list(range(r * CORES_PER_RAIL,
+                       min((r + 1) * CORES_PER_RAIL, num_cores)))
+            for r in range(num_rails)]
+
+
+@dataclass
+class CoreLimits:
+    """Limits latched at budget.valid: ce, fl, kf and act."""
+
+    ceiling: list
+    floor: list
+    rail_floor: list
+    active: list
+
+
+def core_limits(cfg, caps, opstate, num_cores):
+    """Ceilings, floors and rail floors, with faulted cores pinned."""
+    members = rail_members(num_cores)
+    ceiling = []
+    floor = []
+    for c in range(num_cores):
+        pinned = (opstate["core_fault"][c]
+                  or opstate["rail_fault"][c // CORES_PER_RAIL])
+        if pinned:
+            ceiling.append(opstate["ceiling"][c])
+            floor.append(opstate["ceiling"][c])
         else:
-            result.append(sat((value * cfg.level_freq_inv[lvl]) >> 15))
-    return result
+            top = min(cfg.sw_ceiling[c], caps[0][c], caps[1][c], caps[2][c])
+            ceiling.append(top)
+            floor.append(min(cfg.sw_floor[c], top))
+    rail_floor = [max(floor[c] for c in cores) for cores in members]
+    active = [ceiling[c] > floor[c] for c in range(num_cores)]
+    return CoreLimits(ceiling, floor, rail_floor, active)
+
+
+def zero_limits(num_cores):
+    """Limits before the first capping result."""
+    num_rails = len(rail_members(num_cores))
+    return CoreLimits([0] * num_cores, [0] * num_cores, [0] * num_rails,
+                      [False] * num_cores)
+
+
+def committed_levels(opstate, num_cores):
+    """lc[c] and kc[r]: committed levels, a faulted core at its ceiling."""
+    level = [opstate["ceiling"][c]
+             if opstate["core_fault"][c]
+             or opstate["rail_fault"][c // CORES_PER_RAIL]
+             else opstate["committed"][c] for c in range(num_cores)]
+    rail = [max(level[c] for c in cores) for cores in rail_members(num_cores)]
+    return level, rail
+
+
+# Demand pass and scan
+
+
+def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
+                pol_class):
+    """Demand values of every core, as the demand pass leaves them.
+
+    ``cfg`` and ``activity`` come from the commit, ``temp`` and ``limits``
+    from the last budget.valid, ``power`` and ``previous_power`` are pw and
+    pwp, and ``pol_class`` is read when the pass starts.
+    """
+    pricer = Pricer(cfg)
+    num_cores = len(activity)
+    committed, rail_committed = committed_levels(opstate, num_cores)
+    entries = []
+    for c in range(num_cores):
+        r = c // CORES_PER_RAIL
+        kf = limits.rail_floor[r]
+        kc = rail_committed[r]
+        top = limits.ceiling[c]
+        bottom = limits.floor[c]
+
+        def price(level, rail_level, c=c):
+            return pricer.price(activity[c], temp[c], level, rail_level)
+
+        # Present level and its neighbours at the rail's present voltage
+        held = min(max(committed[c], bottom), top)
+        raised = min(held + 1, top)
+        cut = max(max(held - 1, 0), bottom)
+        demand = price(top, max(top, kf))
+        floor = price(bottom, kf)
+        hold = price(held, max(held, kf, kc))
+        up = price(raised, max(raised, kf, kc))
+        down = price(cut, max(cut, kf, kc))
+
+        h = max(demand - floor, 0)
+        hh = max(hold - floor, 0)
+        hu = max(up - floor, 0)
+        hd = max(down - floor, 0)
+        entries.append({
+            "demand": h,
+            "hold": hh,
+            "raise": hu,
+            "cost": max(hu - hh, 0),
+            "saving": max(hh - hd, 0),
+            "gradient": power[c] - previous_power[c],
+            "power": power[c],
+            "can_raise": limits.active[c] and held < top,
+            "can_cut": limits.active[c] and held > bottom,
+            "class_id": pol_class[c],
+        })
+    return entries
+
+
+def newton_recip(total):
+    """recip(H) = (y2, n): table seed and two Newton steps."""
+    if total <= 0:
+        return 0, 0
+    shift = total.bit_length() - 1
+    mantissa = total << (29 - shift)
+    x = (mantissa >> 14) + 1
+    y = (1 << 22) // (33 + ((mantissa >> 24) & 0x1F))
+    for _ in range(2):
+        p = ((x * y) >> 16) + 1
+        y = (y * ((1 << 17) - p)) >> 16
+    return y, shift
+
+
+def check_recip():
+    """Check y2 <= 2^46 / m for every m, from the 2^15 values of m >> 14.
+
+    Returns (faults, largest y2, largest gap below 2^46 / m).
+    """
+    faults = []
+    largest = 0
+    gap = 0
+    for top in range(1 << 15, 1 << 16):
+        # Any H with this m >> 14 gives the same y2
+        y, _ = newton_recip(top << 14)
+        largest = max(largest, y)
+        low = top << 14
+        high = low + (1 << 14) - 1
+        if y * high > 1 << 46:
+            faults.append(top)
+        gap = max(gap, (1 << 46) // low - y)
+    return faults, largest, gap
+
+
+def rank(keys):
+    """Count of cores before each core in ascending key order."""
+    order = sorted(range(len(keys)), key=lambda c: keys[c])
+    result = [0] * len(keys)
+    for position, core in enumerate(order):
+        result[core] = position
+    return result, order
+
+
+def demand_scan(entries):
+    """Bank written by the scan from the demand pass."""
+    num_cores = len(entries)
+    h = [e["demand"] for e in entries]
+    cls = [e["class_id"] for e in entries]
+    pw = [e["power"] for e in entries]
+    gr = [e["gradient"] for e in entries]
+    ua = [e["can_raise"] for e in entries]
+    da = [e["can_cut"] for e in entries]
+    cost = [e["cost"] for e in entries]
+    rail = [c // CORES_PER_RAIL for c in range(num_cores)]
+
+    # Water keys
+    equal_key = []
+    priority_key = []
+    rail_key = []
+    for c in range(num_cores):
+        equal_key.append(sum(min(h[j], h[c]) for j in range(num_cores)))
+        priority_key.append(
+            sum(h[j] for j in range(num_cores) if cls[j] < cls[c])
+            + sum(min(h[j], h[c]) for j in range(num_cores)
+                  if cls[j] == cls[c]))
+        rail_key.append(sum(min(h[j], h[c]) for j in range(num_cores)
+                            if rail[j] == rail[c]))
+
+    # Ranks and raise prefix keys
+    power_rank, power_order = rank(
+        [(not ua[c], pw[c], c) for c in range(num_cores)])
+    power_cut_rank, _ = rank([(da[c], pw[c], c) for c in range(num_cores)])
+    gradient_rank, gradient_order = rank(
+        [(not ua[c], gr[c], pw[c], c) for c in range(num_cores)])
+    gradient_cut_rank, _ = rank(
+        [(da[c], gr[c], pw[c], c) for c in range(num_cores)])
+
+    def prefix(order):
+        keys = [0] * num_cores
+        running = 0
+        for c in order:
+            running += cost[c]
+            keys[c] = running
+        return keys
+
+    demand_total = sum(h)
+    recip, shift = newton_recip(demand_total)
+    bank = {
+        "demand": h,
+        "hold": [e["hold"] for e in entries],
+        "raise": [e["raise"] for e in entries],
+        "saving": [e["saving"] for e in entries],
+        "can_raise": ua,
+        "can_cut": da,
+        "class_id": cls,
+        "equal_key": equal_key,
+        "priority_key": priority_key,
+        "rail_key": rail_key,
+        "power_key": prefix(power_order),
+        "gradient_key": prefix(gradient_order),
+        "power_rank": power_rank,
+        "power_cut_rank": power_cut_rank,
+        "gradient_rank": gradient_rank,
+        "gradient_cut_rank": gradient_cut_rank,
+        "demand_total": demand_total,
+        "hold_total": sum(e["hold"] for e in entries),
+        "recip": recip,
+        "shift": shift,
+    }
+    for name in ("equal_key", "priority_key", "rail_key", "power_key",
+                 "gradient_key"):
+        if max(bank[name]) >= 1 << KEY_W:
+            raise ValueError(f"{name} above {KEY_W} bits")
+    return bank
+
+
+def empty_bank(num_cores):
+    """Bank in force after reset."""
+    zeros = [0] * num_cores
+    return {
+        "demand": zeros, "hold": zeros, "raise": zeros, "saving": zeros,
+        "can_raise": [False] * num_cores, "can_cut": [False] * num_cores,
+        "class_id": zeros, "equal_key": zeros, "priority_key": zeros,
+        "rail_key": zeros, "power_key": zeros, "gradient_key": zeros,
+        "power_rank": zeros, "power_cut_rank": zeros,
+        "gradient_rank": zeros, "gradient_cut_rank": zeros,
+        "demand_total": 0, "hold_total": 0, "recip": 0, "shift": 0,
+    }
+
+
+# Shares
 
 
 def share(amount, count):
@@ -247,6 +497,90 @@ def share(amount, count):
     if count == 0:
         return 0
     return (amount * ((1 << 17) // count)) >> 17
+
+
+def water_fill(demand, keys, active, remainder, members=None):
+    """Water-filled shares of ``remainder`` among ``members``."""
+    if members is None:
+        members = range(len(demand))
+    filled = [keys[c] <= remainder for c in members]
+    below = sum(demand[c] for c, full in zip(members, filled)
+                if active[c] and full)
+    count = sum(1 for c, full in zip(members, filled)
+                if active[c] and not full)
+    level = share(remainder - below, count)
+    return {c: (demand[c] if full else min(demand[c], level))
+            for c, full in zip(members, filled)}
+
+
+def policy_shares(policy, count, bank, active, remainder):
+    """sh[c] of every core under a policy."""
+    num_cores = len(active)
+    h = bank["demand"]
+
+    def equal():
+        return water_fill(h, bank["equal_key"], active, remainder)
+
+    if policy in (POLICY_EQUAL, POLICY_HYBRID):
+        shares = equal()
+    elif policy == POLICY_PRIORITY:
+        keys = bank["priority_key"]
+        cls = bank["class_id"]
+        filled = [keys[c] <= remainder for c in range(num_cores)]
+        waiting = [cls[c] for c in range(num_cores)
+                   if active[c] and not filled[c]]
+        first = min(waiting) if waiting else None
+        below = sum(h[c] for c in range(num_cores)
+                    if active[c] and filled[c])
+        level = share(remainder - below, sum(1 for c in range(num_cores)
+                                             if active[c] and not filled[c]
+                                             and cls[c] == first))
+        shares = {}
+        for c in range(num_cores):
+            if filled[c]:
+                shares[c] = h[c]
+            elif cls[c] == first:
+                shares[c] = min(h[c], level)
+            else:
+                shares[c] = 0
+    elif policy == POLICY_DEMAND:
+        total = bank["demand_total"]
+        ratio = (min(remainder, total) * bank["recip"]) >> (bank["shift"]
+                                                             + 1)
+        shares = {c: (h[c] * ratio) >> 16 for c in range(num_cores)}
+    elif policy in (POLICY_POWER, POLICY_GRADIENT):
+        if policy == POLICY_POWER:
+            raise_rank = bank["power_rank"]
+            cut_rank = bank["power_cut_rank"]
+            keys = bank["power_key"]
+        else:
+            raise_rank = bank["gradient_rank"]
+            cut_rank = bank["gradient_cut_rank"]
+            keys = bank["gradient_key"]
+        held = bank["hold_total"]
+        hh = bank["hold"]
+        if held <= remainder:
+            shares = {}
+            for c in range(num_cores):
+                up = (bank["can_raise"][c] and raise_rank[c] < count
+                      and keys[c] <= remainder - held)
+                shares[c] = bank["raise"][c] if up else hh[c]
+        else:
+            cut = [bank["can_cut"][c] and cut_rank[c] >= num_cores - count
+                   for c in range(num_cores)]
+            saved = sum(bank["saving"][c] for c in range(num_cores)
+                        if cut[c])
+            if held - saved <= remainder:
+                shares = {c: hh[c] - bank["saving"][c] if cut[c] else hh[c]
+                          for c in range(num_cores)}
+            else:
+                shares = equal()
+    else:
+        raise ValueError(f"policy {policy} is not defined")
+    return [shares[c] if active[c] else 0 for c in range(num_cores)]
+
+
+# Levels and the fill and trim passes
 
 
 def search(low, high, budget, price):
@@ -261,11 +595,20 @@ def search(low, high, budget, price):
     return low
 
 
+def rail_order(rail, num_cores, rot):
+    """The rail's cores in the order the fill round visits them."""
+    base = rail * CORES_PER_RAIL
+    size = min(CORES_PER_RAIL, num_cores - base)
+    start = rot % CORES_PER_RAIL if rot // CORES_PER_RAIL == rail else 0
+    return [base + (start + i) % size for i in range(size)]
+
+
 def fill_round(level, rail_level, ceiling, thermal_budget, grant,
-               rail_budget, members, rail, price, rot):
-    """Run one fill round in place; return (new prices, starting prices)."""
+               rail_budget, price, rot):
+    """Run the fill round in place and return its terms."""
     num_cores = len(level)
-    num_rails = len(rail_budget)
+    members = rail_members(num_cores)
+    rail = [c // CORES_PER_RAIL for c in range(num_cores)]
     start = [price(c, level[c], rail_level[rail[c]]) for c in range(num_cores)]
     up_price = []
     volt_price = []
@@ -276,38 +619,46 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
         volt_price.append(price(c, level[c], min(k + 1, TOP_LEVEL)))
     up_delta = [max(up_price[c] - start[c], 0) for c in range(num_cores)]
     volt_delta = [max(volt_price[c] - start[c], 0) for c in range(num_cores)]
-    volt_sum = [sum(volt_delta[c] for c in members[r])
-                for r in range(num_rails)]
+    volt_sum = [sum(volt_delta[c] for c in cores) for cores in members]
 
-    # Candidates and their charges
+    # Candidates
     lift = [level[c] == rail_level[rail[c]] for c in range(num_cores)]
     can = [level[c] < ceiling[c] and up_price[c] <= thermal_budget[c]
            for c in range(num_cores)]
-    free = [any(can[c] and not lift[c] for c in members[r])
-            for r in range(num_rails)]
-    volt_ok = [all(volt_price[c] <= thermal_budget[c] for c in members[r])
-               for r in range(num_rails)]
+    free = [any(can[c] and not lift[c] for c in cores) for cores in members]
+    volt_ok = [all(volt_price[c] <= thermal_budget[c] for c in cores)
+               for cores in members]
     eligible = [can[c] and (not lift[c] or (volt_ok[rail[c]]
                                             and not free[rail[c]]))
                 for c in range(num_cores)]
-    charge = [up_delta[c] + volt_sum[rail[c]] - volt_delta[c] if lift[c]
-              else up_delta[c] for c in range(num_cores)]
-    rail_room = [rail_budget[r] - sum(start[c] for c in members[r])
-                 for r in range(num_rails)]
+
+    # Payers and their charges, in rail order
+    payer = [False] * num_cores
+    for r in range(len(members)):
+        first = next((c for c in rail_order(r, num_cores, rot)
+                      if eligible[c]), None)
+        if first is not None and lift[first]:
+            payer[first] = True
+    charge = []
+    for c in range(num_cores):
+        if payer[c]:
+            charge.append(up_delta[c] + volt_sum[rail[c]] - volt_delta[c])
+        elif lift[c]:
+            charge.append(max(up_price[c] - volt_price[c], 0))
+        else:
+            charge.append(up_delta[c])
+    rail_room = [rail_budget[r] - sum(start[c] for c in cores)
+                 for r, cores in enumerate(members)]
     pkg_room = grant - sum(start)
 
     # Rail order, then package order
     rail_ok = [False] * num_cores
-    for r in range(num_rails):
+    for r in range(len(members)):
         running = 0
-        first = True
-        for i in range(len(members[r])):
-            c = members[r][0] + (rot + i) % len(members[r])
+        for c in rail_order(r, num_cores, rot):
             if eligible[c]:
                 running += charge[c]
-                rail_ok[c] = running <= rail_room[r] and (first
-                                                          or not lift[c])
-                first = False
+                rail_ok[c] = running <= rail_room[r]
     accepted = [False] * num_cores
     running = 0
     for i in range(num_cores):
@@ -317,102 +668,194 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
             accepted[c] = running <= pkg_room
 
     # New levels, rail voltages and prices
-    lifted = [any(accepted[c] and lift[c] for c in members[r])
-              for r in range(num_rails)]
+    lifted = [any(payer[c] and accepted[c] for c in cores)
+              for cores in members]
     new_price = [up_price[c] if accepted[c]
                  else volt_price[c] if lifted[rail[c]] else start[c]
                  for c in range(num_cores)]
     for c in range(num_cores):
         level[c] += accepted[c]
-    for r in range(num_rails):
+    for r in range(len(members)):
         rail_level[r] += lifted[r]
-    return new_price, start
+    return {
+        "start": start, "up": up_price, "volt": volt_price,
+        "charge": charge, "payer": payer, "rail_ok": rail_ok,
+        "accepted": accepted, "lifted": lifted, "price": new_price,
+    }
+
+
+def trim_pass(level, rail_level, floor, grant, price, rot, fill):
+    """Run the trim pass in place; return (prices, candidate, kept)."""
+    num_cores = len(level)
+    rail = [c // CORES_PER_RAIL for c in range(num_cores)]
+    order = [(rot + i) % num_cores for i in range(num_cores)]
+    accepted = fill["accepted"]
+    prices = list(fill["price"])
+    candidate = next((c for c in order if fill["rail_ok"][c]
+                      and fill["payer"][c] and not accepted[c]), None)
+    if candidate is None:
+        return prices, None, False
+    lifted_rail = rail[candidate]
+
+    # Lowered prices at the rail's voltage and at the lifted voltage
+    lowered = []
+    lowered_up = []
+    for c in range(num_cores):
+        k = rail_level[rail[c]]
+        down = max(level[c] - 1, 0)
+        lowered.append(price(c, down, k))
+        lowered_up.append(price(c, down, min(k + 1, TOP_LEVEL)))
+    low = [c != candidate and level[c] > floor[c] and not accepted[c]
+           for c in range(num_cores)]
+    saving = []
+    for c in range(num_cores):
+        if rail[c] == lifted_rail:
+            saving.append(max(fill["volt"][c] - lowered_up[c], 0))
+        else:
+            saving.append(max(prices[c] - lowered[c], 0))
+    excess = sum(prices) + fill["charge"][candidate] - grant
+
+    # Lower cores in package order until the excess is covered
+    taken = [False] * num_cores
+    running = 0
+    for c in order:
+        if low[c]:
+            taken[c] = running < excess
+            running += saving[c]
+    total = sum(saving[c] for c in range(num_cores) if taken[c])
+    keep = total >= excess and total < fill["charge"][candidate]
+    if not keep:
+        return prices, candidate, False
+
+    level[candidate] += 1
+    rail_level[lifted_rail] += 1
+    for c in range(num_cores):
+        if c == candidate:
+            prices[c] = fill["up"][c]
+        elif rail[c] == lifted_rail:
+            prices[c] = lowered_up[c] if taken[c] else fill["volt"][c]
+        elif taken[c]:
+            prices[c] = lowered[c]
+        if taken[c]:
+            level[c] -= 1
+    return prices, candidate, True
+
+
+# Allocation
 
 
 def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
-             thermal_budget, rot=0):
-    """One equal-share allocation, to the bit.
+             thermal_budget, rot=0, bank=None, policy=POLICY_EQUAL,
+             count=1, wake=None, committed=True):
+    """One allocation, to the bit.
 
     Budgets are in 2^-16 W and temperatures in 0.25 C codes, and core c
     sits on rail c // 8.
 
-    activity:  a[c] from ``activity_per_clock``
+    cfg:       tables of the commit in use, and the software limits
+    activity:  a[c] from ``commit_terms``
     temp:      temperature per core latched at budget.valid
     caps:      (thermal, droop, idle) caps per core
     opstate:   dict with ``ceiling``, ``core_fault`` per core and
                ``rail_fault`` per rail
-    Returns a dict with ``level``, ``budget``, ``reason`` per core and the
-    floored and saturated flags.
+    bank:      demand bank in force (``demand_scan``); None builds one from
+               this allocation's own inputs
+    count:     pol_count as written; it is clamped to the core count
+    wake:      wk[c] from ``commit_terms``; None lets every core set its
+               rail's voltage
+    committed: False for an allocation before the first commit
+    Returns a dict with ``level``, ``budget``, ``reason`` per core, the
+    floored and saturated flags and the terms that tests print.
     """
     num_cores = len(activity)
     num_rails = len(rail_budget)
+    members = rail_members(num_cores)
     rail = [c // CORES_PER_RAIL for c in range(num_cores)]
-    members = [[c for c in range(num_cores) if rail[c] == r]
-               for r in range(num_rails)]
+    count = min(count, num_cores)
+    limits = core_limits(cfg, caps, opstate, num_cores)
+    ceiling, floor = limits.ceiling, limits.floor
+    keep = limits.rail_floor
+    active = limits.active
+
+    if not committed:
+        return {
+            "level": list(floor),
+            "budget": [0] * num_cores,
+            "reason": [LIMIT_NONE] * num_cores,
+            **empty_flags(num_cores, num_rails),
+            "price": [0] * num_cores,
+            "trim": None,
+        }
+
     pricer = Pricer(cfg)
 
     def price(core, level, rail_level):
         return pricer.price(activity[core], temp[core], level, rail_level)
 
-    # Limits of each core
-    ceiling = [min(cfg.sw_ceiling[c], caps[0][c], caps[1][c], caps[2][c])
-               for c in range(num_cores)]
-    floor = [min(cfg.sw_floor[c], ceiling[c]) for c in range(num_cores)]
-    tracked = [opstate["ceiling"][c]
-               if opstate["core_fault"][c] or opstate["rail_fault"][rail[c]]
-               else 0 for c in range(num_cores)]
-    keep = [max(max(floor[c], tracked[c]) for c in members[r])
-            for r in range(num_rails)]
-    active = [ceiling[c] > floor[c] for c in range(num_cores)]
+    if bank is None:
+        entries = demand_pass(cfg, activity, temp, limits, opstate,
+                              [0] * num_cores, [0] * num_cores,
+                              [0] * num_cores)
+        bank = demand_scan(entries)
+    if wake is None:
+        wake = [False] * num_cores
 
-    # Floor prices and budgets
+    # Floor prices and remainders
     floor_price = [price(c, floor[c], keep[rail[c]]) for c in range(num_cores)]
     floor_sum = sum(floor_price)
-    rail_floor = [sum(floor_price[c] for c in members[r])
-                  for r in range(num_rails)]
-    count = sum(active)
-    rail_count = [sum(active[c] for c in members[r]) for r in range(num_rails)]
+    rail_floor = [sum(floor_price[c] for c in cores) for cores in members]
+    remainder = grant - floor_sum
+    rail_remainder = [rail_budget[r] - rail_floor[r] for r in range(num_rails)]
+
+    # Shares of the package and of every rail
+    pkg_share = policy_shares(policy, count, bank, active, remainder)
+    rail_share = [0] * num_cores
+    for r, cores in enumerate(members):
+        filled = water_fill(bank["demand"], bank["rail_key"], active,
+                            rail_remainder[r], cores)
+        for c in cores:
+            rail_share[c] = filled[c] if active[c] else 0
+
+    # Core budgets and their binding limits
     core_shift = num_cores.bit_length() - 1
-    limits = []
+    limits_of = []
     budget = []
     for c in range(num_cores):
         r = rail[c]
         if floor_sum <= grant:
-            pkg = floor_price[c] + (share(grant - floor_sum, count)
-                                    if active[c] else 0)
+            pkg = floor_price[c] + pkg_share[c]
         else:
             pkg = min(floor_price[c], grant >> core_shift)
         if rail_floor[r] <= rail_budget[r]:
-            rl = floor_price[c] + (share(rail_budget[r] - rail_floor[r],
-                                         rail_count[r]) if active[c] else 0)
+            rl = floor_price[c] + rail_share[c]
         else:
             rl = min(floor_price[c], rail_budget[r] >> 3)
         pkg = sat(pkg)
         rl = sat(rl)
-        limits.append((thermal_budget[c], rl, pkg))
+        limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
     # Levels at own voltage, then at the rail's planned voltage
     own = [search(floor[c], ceiling[c], budget[c],
                   lambda lvl, c=c: price(c, lvl, max(lvl, keep[rail[c]])))
            for c in range(num_cores)]
-    rail_level = [max([keep[r]] + [own[c] for c in members[r]])
-                  for r in range(num_rails)]
+    rail_level = []
+    for r, cores in enumerate(members):
+        setters = [c for c in cores if not wake[c]] or cores
+        rail_level.append(max([keep[r]] + [own[c] for c in setters]))
     level = []
     for c in range(num_cores):
         k = rail_level[rail[c]]
         level.append(search(floor[c], min(ceiling[c], k), budget[c],
                             lambda value, c=c, k=k: price(c, value, k)))
+    searched = list(level)
 
-    # Fill rounds, each raising a core by at most one level
-    first_price = None
-    final_price = None
-    for _ in range(FILL_ROUNDS):
-        final_price, first = fill_round(
-            level, rail_level, ceiling, thermal_budget, grant, rail_budget,
-            members, rail, price, rot)
-        if first_price is None:
-            first_price = first
+    # Fill round, then the trim pass
+    fill = fill_round(level, rail_level, ceiling, thermal_budget, grant,
+                      rail_budget, price, rot)
+    final_price, candidate, kept = trim_pass(level, rail_level, floor, grant,
+                                             price, rot, fill)
+    first_price = fill["start"]
 
     # Budgets out, with the output guard
     spend = [min(final_price[c],
@@ -421,8 +864,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     fallback = [min(thermal_budget[c], grant >> core_shift,
                     rail_budget[rail[c]] >> 3) for c in range(num_cores)]
     pkg_fits = sum(spend) <= grant
-    rail_fits = [sum(spend[c] for c in members[r]) <= rail_budget[r]
-                 for r in range(num_rails)]
+    rail_fits = [sum(spend[c] for c in cores) <= rail_budget[r]
+                 for r, cores in enumerate(members)]
     out_budget = [spend[c] if pkg_fits and rail_fits[rail[c]]
                   else min(spend[c], fallback[c]) for c in range(num_cores)]
 
@@ -434,7 +877,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         elif level[c] == floor[c] and final_price[c] > budget[c]:
             reason.append(LIMIT_FLOOR)
         else:
-            therm, rl, pkg = limits[c]
+            therm, rl, pkg = limits_of[c]
             smallest = min(therm, rl, pkg)
             if therm == smallest:
                 reason.append(LIMIT_THERMAL)
@@ -453,12 +896,21 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "thermal_floored": [floor_price[c] > thermal_budget[c]
                             for c in range(num_cores)],
         "pkg_saturated": all(at_top) and sum(final_price) <= grant,
-        "rail_saturated": [all(at_top[c] for c in members[r])
-                           and sum(final_price[c] for c in members[r])
-                           <= rail_budget[r] for r in range(num_rails)],
+        "rail_saturated": [all(at_top[c] for c in cores)
+                           and sum(final_price[c] for c in cores)
+                           <= rail_budget[r]
+                           for r, cores in enumerate(members)],
         "thermal_saturated": [at_top[c] and final_price[c]
                               <= thermal_budget[c]
                               for c in range(num_cores)],
+        "price": final_price,
+        "floor_price": floor_price,
+        "rail_floor_price": rail_floor,
+        "share": pkg_share,
+        "core_budget": budget,
+        "searched": searched,
+        "fill_accepted": fill["accepted"],
+        "trim": candidate if kept else None,
     }
 
 
@@ -496,49 +948,116 @@ def predict(cfg, activity, temp, window_level, committed, recip,
     return pkg_delta, rail_delta
 
 
-def allocator_jobs(num_cores, num_rails, alloc_len):
-    """Job lengths of the allocator in cycles: commit work, allocation
-    (``alloc_len``, from its first cycle to its last) and predictor."""
+@dataclass
+class AllocatorJobs:
+    """Job lengths of the allocator in cycles, each from its first cycle to
+    its last, and the scan's length from its start to the complete shadow
+    bank."""
+
+    prep: int
+    alloc: int
+    pred: int
+    demand: int
+    scan: int
+
+
+def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
+                   scan_len=None):
+    """Job lengths of the allocator: commit work, allocation (``alloc_len``),
+    predictor, demand pass and scan."""
     price_latency = 8
     core_bits = num_cores.bit_length() - 1
     prep = num_rails + 3
     drain = num_rails + price_latency
     pred_sum = core_bits + 6
-    return prep, alloc_len, drain + pred_sum
+    if alloc_len is None:
+        alloc_len = 169 if num_cores == 64 else 127
+    if demand_len is None:
+        demand_len = 2 * num_rails + price_latency + 2
+    if scan_len is None:
+        scan_len = num_cores + core_bits + 8
+    return AllocatorJobs(prep, alloc_len, drain + pred_sum, demand_len,
+                         scan_len)
 
 
-def allocator_schedule(first, last, commits, valids, jobs):
+@dataclass
+class AllocatorTimeline:
+    """Cycles of every job the allocator ran.
+
+    ``preps`` are (first, last) cycles of the commit work. ``allocs`` maps
+    each capping result cycle to (first cycle, target.valid cycle).
+    ``publishes`` are (pred_valid cycle, first cycle of the predictor run).
+    ``demands`` are (first cycle of the run, scan start, swap cycle), with
+    None for a swap that had not come by the end.
+    """
+
+    preps: list = field(default_factory=list)
+    allocs: dict = field(default_factory=dict)
+    publishes: list = field(default_factory=list)
+    demands: list = field(default_factory=list)
+
+    def swap_before(self, cycle):
+        """Index of the demand run whose bank is in force in ``cycle``."""
+        index = None
+        for i, (_, _, swap) in enumerate(self.demands):
+            if swap is not None and swap < cycle:
+                index = i
+        return index
+
+    def prep_before(self, cycle):
+        """Index of the latest commit work that ended before ``cycle``."""
+        index = None
+        for i, (_, last) in enumerate(self.preps):
+            if last < cycle:
+                index = i
+        return index
+
+
+def allocator_timeline(first, last, commits, valids, jobs):
     """Run the allocator's job order from an idle start in cycle ``first``.
 
     A pending commit is served first, then a pending allocation, then the
-    predictor. A capping result stops a running predictor, which starts
-    again after the allocation. Returns (publishes, targets): each publish
-    is (cycle of pred_valid, first cycle of the predictor run that
-    published), and ``targets`` maps each capping result cycle to the cycle
-    of its target.valid.
+    predictor, then the demand pass, which waits for the scan to be idle
+    with no shadow bank waiting. A capping result stops a running predictor
+    or demand pass, which starts again after the allocation. The scan starts
+    in the cycle after the demand pass ends, and its bank is in force from
+    the first cycle, ``jobs.scan`` cycles or more after the start, in which
+    no capping result, pending allocation or allocation holds it.
     """
-    prep_len, alloc_len, pred_len = jobs
     commits = set(commits)
     valids = sorted(valids)
     valid_set = set(valids)
-    publishes = []
-    targets = {}
+    timeline = AllocatorTimeline()
     state = "idle"
     step = 0
     run_start = None
     serving = None
     latest_valid = None
-    prep_pending = alloc_pending = pred_pending = False
+    prep_pending = alloc_pending = pred_pending = demand_pending = False
+    scan_start = None
+    scan_active = False
     cycle = first
-    horizon = last + prep_len + 2 * alloc_len + 2 * pred_len
+    horizon = (last + jobs.prep + 2 * jobs.alloc + 2 * jobs.pred
+               + 2 * jobs.demand + jobs.scan + 4)
     while cycle < horizon:
         done = cycle in commits
         valid = cycle in valid_set
         if valid:
             latest_valid = cycle
+        hold = alloc_pending or valid or state == "alloc"
+
+        # Scan: the bank swaps once complete and not held
+        if scan_active and cycle >= scan_start + jobs.scan and not hold:
+            timeline.demands[-1] = timeline.demands[-1][:2] + (cycle,)
+            scan_active = False
+            scan_idle = False
+        else:
+            scan_idle = not scan_active
+
         next_prep = prep_pending or done
         next_alloc = alloc_pending or valid
         next_pred = pred_pending
+        next_demand = demand_pending
         next_state = state
         next_step = step + 1
         if state == "idle":
@@ -546,39 +1065,75 @@ def allocator_schedule(first, last, commits, valids, jobs):
             if prep_pending:
                 next_prep = done
                 next_state = "prep"
+                run_start = cycle + 1
             elif alloc_pending:
                 next_alloc = valid
                 next_state = "alloc"
                 serving = latest_valid
+                run_start = cycle + 1
             elif pred_pending:
                 next_pred = False
                 next_state = "pred"
                 run_start = cycle + 1
+            elif demand_pending and scan_idle:
+                next_demand = False
+                next_state = "demand"
+                run_start = cycle + 1
         elif state == "prep":
-            if step == prep_len - 1:
+            if step == jobs.prep - 1:
+                timeline.preps.append((run_start, cycle))
                 next_pred = True
+                next_demand = jobs.demand > 0
                 next_state = "idle"
-        elif state == "pred":
+        elif state in ("pred", "demand"):
             if alloc_pending or valid:
-                next_pred = True
+                if state == "pred":
+                    next_pred = True
+                else:
+                    next_demand = True
                 next_state = "idle"
-            elif step == pred_len - 1:
-                publishes.append((cycle + 1, run_start))
+            elif state == "pred" and step == jobs.pred - 1:
+                timeline.publishes.append((cycle + 1, run_start))
+                next_state = "idle"
+            elif state == "demand" and step == jobs.demand - 1:
+                scan_start = cycle + 1
+                scan_active = True
+                timeline.demands.append((run_start, scan_start, None))
                 next_state = "idle"
         elif state == "alloc":
-            if step == alloc_len - 1:
-                targets[serving] = cycle + 1
+            if step == jobs.alloc - 1:
+                timeline.allocs[serving] = (run_start, cycle + 1)
                 next_state = "idle"
         if next_state != state:
             next_step = 0
         state, step = next_state, next_step
-        prep_pending, alloc_pending, pred_pending = (next_prep, next_alloc,
-                                                     next_pred)
+        prep_pending, alloc_pending = next_prep, next_alloc
+        pred_pending, demand_pending = next_pred, next_demand
         cycle += 1
-        if cycle >= last and state == "idle" and not (
-                prep_pending or alloc_pending or pred_pending):
+        if cycle >= last and state == "idle" and not scan_active and not (
+                prep_pending or alloc_pending or pred_pending
+                or demand_pending):
             break
-    return publishes, targets
+    return timeline
+
+
+def allocator_schedule(first, last, commits, valids, jobs):
+    """Predictor publishes and target cycles of the allocator's job order.
+
+    Returns (publishes, targets): each publish is (cycle of pred_valid,
+    first cycle of the predictor run that published), and ``targets`` maps
+    each capping result cycle to the cycle of its target.valid. ``jobs``
+    is an ``AllocatorJobs``; a tuple of the first three lengths runs
+    without the demand pass.
+    """
+    if not isinstance(jobs, AllocatorJobs):
+        prep, alloc, pred = jobs
+        jobs = AllocatorJobs(prep, alloc, pred, 0, 0)
+    timeline = allocator_timeline(first, last, commits, valids, jobs)
+    targets = {valid: target for valid, (_, target)
+               in timeline.allocs.items()}
+    return timeline.publishes, targets
+
 
 
 # Sequencer state seen by the allocator

@@ -1,0 +1,868 @@
+#!/usr/bin/env python3
+"""Budget allocator unit cases."""
+
+import copy
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+from dv.model import msk_control_model as cm  # noqa: E402
+
+BUILDS = {"large": (64, 8), "small": (16, 2)}
+PER_RAIL = cm.CORES_PER_RAIL
+LEVELS = cm.NUM_LEVELS
+POWER_MAX = (1 << 24) - 1
+WATT = 1 << 16
+LATENCY_LIMIT = 200
+POLICY_NAMES = ["equal", "priority", "power", "gradient", "demand", "hybrid"]
+
+# Event kinds, as the testbench reads them
+LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER = range(7)
+
+LOAD_FIELDS = [
+    ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
+    ("finv", LEVELS), ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
+    ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
+    ("level", "C"), ("gated", "C"), ("power", "C"), ("rail_recip", "R"),
+    ("temp", "C"), ("thermal_cap", "C"), ("droop_cap", "C"),
+    ("idle_cap", "C"), ("committed", "C"), ("ceiling", "C"),
+    ("core_fault", "C"), ("rail_fault", "R"), ("policy", 0),
+    ("pol_count", 0), ("pol_class", "C"), ("grant", 0),
+    ("rail_budget", "R"), ("thermal_budget", "C"),
+]
+
+
+def base_inputs(rng, cores, rails):
+    """Inputs of an ordinary case: busy cores at level 8, ample limits."""
+    freq = [int(round((1.0 + 0.9 * lvl) * 4096)) for lvl in range(LEVELS)]
+    activity = [int(x) for x in rng.integers(60000, 140000, cores)]
+    return {
+        "wake_activity": 15000,
+        "min_activity": 2000,
+        "freq": freq,
+        "finv": [min(int(round(32768 * 4096 / f)), 0xFFFF) for f in freq],
+        "grid": [int(round(0.05 * (1 + 0.3 * k) * (1 + 0.15 * m) * 4096))
+                 for k in range(cm.LEAK_POINTS)
+                 for m in range(cm.LEAK_POINTS)],
+        "vmin": [110 + 6 * lvl for lvl in range(LEVELS)],
+        "sw_floor": [2] * cores,
+        "sw_ceiling": [15] * cores,
+        "activity": activity,
+        "level": [8] * cores,
+        "gated": [0] * cores,
+        "power": [a * 8 for a in activity],
+        "rail_recip": [int(41943040000 // (158 * 200))] * rails,
+        "temp": [int(x) for x in rng.integers(300, 520, cores)],
+        "thermal_cap": [15] * cores,
+        "droop_cap": [15] * cores,
+        "idle_cap": [15] * cores,
+        "committed": [8] * cores,
+        "ceiling": [8] * cores,
+        "core_fault": [0] * cores,
+        "rail_fault": [0] * rails,
+        "policy": cm.POLICY_EQUAL,
+        "pol_count": 4,
+        "pol_class": [0] * cores,
+        "grant": int(2.0 * cores * WATT),
+        "rail_budget": [int(2.6 * PER_RAIL * WATT)] * rails,
+        "thermal_budget": [int(3.5 * WATT)] * cores,
+    }
+
+
+def random_inputs(rng, cores, rails):
+    """Inputs drawn over their whole ranges."""
+    inputs = base_inputs(rng, cores, rails)
+    activity = [int(x) for x in rng.integers(0, 250000, cores)]
+    inputs.update(
+        activity=activity,
+        level=[int(x) for x in rng.integers(0, 16, cores)],
+        gated=[int(x) for x in (rng.random(cores) < 0.15)],
+        power=[int(x) for x in rng.integers(0, 1 << 21, cores)],
+        grant=int(rng.uniform(0.3, 3.0) * cores * WATT),
+        rail_budget=[int(rng.uniform(0.3, 3.5) * PER_RAIL * WATT)
+                     for _ in range(rails)],
+        thermal_budget=[int(x) for x in rng.integers(20000, 300000, cores)],
+        thermal_cap=[int(x) for x in rng.integers(0, 16, cores)],
+        droop_cap=[int(x) if rng.random() < 0.2 else 15
+                   for x in rng.integers(0, 16, cores)],
+        sw_floor=[int(x) for x in rng.integers(0, 6, cores)],
+        sw_ceiling=[int(x) if rng.random() < 0.3 else 15
+                    for x in rng.integers(4, 16, cores)],
+        committed=[int(x) for x in rng.integers(0, 16, cores)],
+        ceiling=[int(x) for x in rng.integers(0, 16, cores)],
+        core_fault=[int(x) for x in (rng.random(cores) < 0.05)],
+        rail_fault=[int(x) for x in (rng.random(rails) < 0.1)],
+        temp=[int(x) for x in rng.integers(0, 1024, cores)],
+        rail_recip=[int(x) for x in rng.integers(800000, 1900000, rails)],
+        policy=int(rng.integers(0, 6)),
+        pol_count=int(rng.integers(0, 64)),
+        pol_class=[int(x) for x in rng.integers(0, 4, cores)],
+    )
+    return inputs
+
+
+class Script:
+    """Events of one test, at cycles counted from the first event."""
+
+    def __init__(self, name, cores, rails, jobs):
+        self.name = name
+        self.cores = cores
+        self.rails = rails
+        self.jobs = jobs
+        self.now = 0
+        self.events = []
+        self.labels = {}
+        self.needs = {}
+
+        # Cycles after a commit, allocator idle, until its bank is in force
+        probe = cm.allocator_timeline(0, 4000, [0], [], jobs)
+        self.prep = probe.preps[0]
+        self.publish = probe.publishes[0]
+        self.demand = probe.demands[0]
+        self.settle = self.demand[2] + 8
+        self.latency = None
+
+    def wait(self, cycles):
+        self.now += cycles
+
+    def add(self, kind, payload=None):
+        self.events.append((self.now, kind, payload))
+
+    def load(self, inputs):
+        self.add(LOAD, copy.deepcopy(inputs))
+
+    def commit(self):
+        self.add(COMMIT)
+
+    def grant(self, label, needs=()):
+        self.labels[self.now] = label
+        self.needs[self.now] = set(needs)
+        self.add(GRANT)
+
+    def policy(self, policy, count):
+        self.add(POLICY, (policy, count))
+
+    def classes(self, classes):
+        self.add(CLASS, list(classes))
+
+    def budget(self, grant, rail_budget, thermal_budget):
+        self.add(BUDGET, (grant, list(rail_budget), list(thermal_budget)))
+
+    def power(self, power):
+        self.add(POWER, list(power))
+
+    def allocation_gap(self):
+        """Cycles from a capping result until the allocator is idle."""
+        return self.jobs.alloc + 12
+
+    def settled(self, label, inputs, needs=(), power=None):
+        """Two commits and two capping results, so that the second
+        allocation uses a bank priced with its own limits."""
+        self.load(inputs)
+        self.wait(2)
+        self.commit()
+        self.wait(self.settle)
+        self.grant(label + "/first")
+        self.wait(self.allocation_gap())
+        if power is not None:
+            self.power(power)
+            self.wait(2)
+        self.commit()
+        self.wait(self.settle)
+        self.grant(label, needs)
+        self.wait(self.allocation_gap())
+
+
+# Model of the unit over a whole test
+
+
+def config_of(inputs):
+    return cm.AllocConfig(
+        level_freq=inputs["freq"], level_freq_inv=inputs["finv"],
+        leak_grid=inputs["grid"], op_vmin=inputs["vmin"],
+        wake_activity=inputs["wake_activity"],
+        min_activity=inputs["min_activity"],
+        sw_floor=inputs["sw_floor"], sw_ceiling=inputs["sw_ceiling"])
+
+
+def caps_of(inputs):
+    return (inputs["thermal_cap"], inputs["droop_cap"], inputs["idle_cap"])
+
+
+def opstate_of(inputs):
+    return {key: inputs[key] for key in ("committed", "ceiling", "core_fault",
+                                         "rail_fault")}
+
+
+def branches(result, bank, inputs, policy, count, cores):
+    """Tags naming the branches an allocation took in the model."""
+    tags = set()
+    remainder = inputs["grant"] - sum(result["floor_price"])
+    count = min(count, cores)
+    if result["trim"] is not None:
+        tags.add("trim")
+    if any(result["fill_accepted"]):
+        tags.add("fill")
+    if result["pkg_floored"]:
+        tags.add("pkg_floored")
+    if any(result["rail_floored"]):
+        tags.add("rail_floored")
+    if any(result["thermal_floored"]):
+        tags.add("thermal_floored")
+    if cm.LIMIT_FLOOR in result["reason"]:
+        tags.add("limit_floor")
+    if policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        if policy == cm.POLICY_POWER:
+            ranks = bank["power_rank"]
+            cut_ranks = bank["power_cut_rank"]
+            keys = bank["power_key"]
+        else:
+            ranks = bank["gradient_rank"]
+            cut_ranks = bank["gradient_cut_rank"]
+            keys = bank["gradient_key"]
+        held = bank["hold_total"]
+        if held <= remainder:
+            tags.add("raise")
+            if any(bank["can_raise"][c] and ranks[c] < count
+                   and keys[c] <= remainder - held
+                   and bank["raise"][c] > bank["hold"][c]
+                   for c in range(cores)):
+                tags.add("raised")
+        else:
+            cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
+                   for c in range(cores)]
+            saved = sum(bank["saving"][c] for c in range(cores) if cut[c])
+            tags.add("cut" if held - saved <= remainder else "fallback")
+            if all(cut[c] or not bank["can_cut"][c] for c in range(cores)):
+                tags.add("all_cut")
+    if policy == cm.POLICY_DEMAND:
+        tags.add("r_below_h" if remainder < bank["demand_total"]
+                 else "r_at_h")
+    if policy == cm.POLICY_PRIORITY:
+        cls = bank["class_id"]
+        active = [inputs["sw_ceiling"][c] > 0 and result["share"][c] >= 0
+                  for c in range(cores)]
+        waiting = [cls[c] for c in range(cores)
+                   if bank["priority_key"][c] > remainder]
+        if waiting:
+            first = min(waiting)
+            if any(cls[c] < first for c in range(cores) if active[c]) and \
+                    any(cls[c] > first for c in range(cores) if active[c]):
+                tags.add("classes")
+    return tags
+
+
+def plan(inputs, cores, previous_power=None):
+    """Bank and floor price sum the model gives a settled case."""
+    cfg = config_of(inputs)
+    terms, _ = cm.commit_terms(cfg, inputs["activity"], inputs["level"],
+                               inputs["gated"])
+    limits = cm.core_limits(cfg, caps_of(inputs), opstate_of(inputs), cores)
+    if previous_power is None:
+        previous_power = inputs["power"]
+    entries = cm.demand_pass(cfg, terms, inputs["temp"], limits,
+                             opstate_of(inputs), inputs["power"],
+                             previous_power, inputs["pol_class"])
+    pricer = cm.Pricer(cfg)
+    floor_sum = sum(pricer.price(terms[c], inputs["temp"][c],
+                                 limits.floor[c],
+                                 limits.rail_floor[c // PER_RAIL])
+                    for c in range(cores))
+    return cm.demand_scan(entries), floor_sum
+
+
+def cut_saving(bank, cores, count, gradient=False):
+    """Saving of the cores a cut takes."""
+    ranks = bank["gradient_cut_rank" if gradient else "power_cut_rank"]
+    return sum(bank["saving"][c] for c in range(cores)
+               if bank["can_cut"][c] and ranks[c] >= cores - min(count,
+                                                                 cores))
+
+
+def simulate(script):
+    """Run the model over a script; return targets, predictor updates,
+    the end cycle and the allocations' terms."""
+    cores, rails = script.cores, script.rails
+    events = sorted(script.events, key=lambda e: e[0])
+    finish = events[-1][0] + 3 * script.settle + 2 * script.jobs.alloc + 64
+
+    # Inputs in force in every cycle with an event
+    snapshots = []
+    inputs = None
+    for when, kind, payload in events:
+        if kind == LOAD:
+            inputs = copy.deepcopy(payload)
+        elif inputs is None:
+            raise ValueError(f"{script.name}: event before the first load")
+        elif kind == POLICY:
+            inputs["policy"], inputs["pol_count"] = payload
+        elif kind == CLASS:
+            inputs["pol_class"] = list(payload)
+        elif kind == BUDGET:
+            (inputs["grant"], inputs["rail_budget"],
+             inputs["thermal_budget"]) = payload
+        elif kind == POWER:
+            inputs["power"] = list(payload)
+        if snapshots and snapshots[-1][0] == when:
+            snapshots[-1] = (when, copy.deepcopy(inputs))
+        else:
+            snapshots.append((when, copy.deepcopy(inputs)))
+
+    def at(cycle):
+        found = None
+        for when, values in snapshots:
+            if when > cycle:
+                break
+            found = values
+        return found
+
+    commits = [when for when, kind, _ in events if kind == COMMIT]
+    valids = [when for when, kind, _ in events if kind == GRANT]
+    timeline = cm.allocator_timeline(0, finish, commits, valids, script.jobs)
+    if len(timeline.preps) != len(commits):
+        raise ValueError(f"{script.name}: two commits met in one commit work")
+    if sorted(timeline.allocs) != valids:
+        raise ValueError(f"{script.name}: a capping result was not served")
+
+    # Inputs stay put while a job reads them
+    runs = [(first - 2, last) for first, last in timeline.preps]
+    runs += [(first - 2, cycle) for cycle, first in timeline.publishes]
+    runs += [(first - 2, scan) for first, scan, _ in timeline.demands]
+    for when, kind, _ in events:
+        if kind in (LOAD, POWER) and any(a <= when <= b for a, b in runs):
+            raise ValueError(f"{script.name}: inputs change in cycle {when} "
+                             f"while a job reads them")
+
+    # Commit work: tables, activity terms and window powers
+    commit_terms = []
+    power = [0] * cores
+    for index, _ in enumerate(timeline.preps):
+        values = at(commits[index])
+        cfg = config_of(values)
+        terms, wake = cm.commit_terms(cfg, values["activity"],
+                                      values["level"], values["gated"])
+        previous, power = power, list(values["power"])
+        commit_terms.append({"cfg": cfg, "a": terms, "wake": wake,
+                             "pw": power, "pwp": previous, "inputs": values})
+
+    # Values latched at every capping result
+    latched = {}
+    for valid in valids:
+        values = at(valid)
+        latched[valid] = {
+            "inputs": values,
+            "limits": cm.core_limits(config_of(values), caps_of(values),
+                                     opstate_of(values), cores),
+            "temp": list(values["temp"]),
+        }
+
+    def latched_before(cycle):
+        earlier = [v for v in valids if v < cycle]
+        if not earlier:
+            return [0] * cores, cm.zero_limits(cores)
+        last = latched[earlier[-1]]
+        return last["temp"], last["limits"]
+
+    # Banks of the demand runs that swapped in
+    banks = []
+    for run_start, _, swap in timeline.demands:
+        prep = timeline.prep_before(run_start)
+        work = commit_terms[prep]
+        temp, limits = latched_before(run_start)
+        values = at(run_start)
+        entries = cm.demand_pass(work["cfg"], work["a"], temp, limits,
+                                 opstate_of(values), work["pw"], work["pwp"],
+                                 values["pol_class"])
+        banks.append(cm.demand_scan(entries))
+
+    # Allocations in order
+    targets = []
+    for number, valid in enumerate(valids):
+        start, target = timeline.allocs[valid]
+        values = latched[valid]["inputs"]
+        prep = timeline.prep_before(start)
+        swap = timeline.swap_before(valid)
+        bank = banks[swap] if swap is not None else cm.empty_bank(cores)
+        policy = values["policy"]
+        count = values["pol_count"]
+        if prep is None:
+            cfg = config_of(values)
+            terms, wake = [0] * cores, [False] * cores
+        else:
+            work = commit_terms[prep]
+            cfg = config_of(values)
+            cfg.level_freq = work["cfg"].level_freq
+            cfg.level_freq_inv = work["cfg"].level_freq_inv
+            cfg.leak_grid = work["cfg"].leak_grid
+            cfg.op_vmin = work["cfg"].op_vmin
+            terms, wake = work["a"], work["wake"]
+        result = cm.allocate(
+            cfg, terms, values["temp"], caps_of(values), opstate_of(values),
+            values["grant"], values["rail_budget"], values["thermal_budget"],
+            number % cores, bank=bank, policy=policy, count=count,
+            wake=wake, committed=prep is not None)
+        tags = (branches(result, bank, values, policy, count, cores)
+                if prep is not None else {"before_commit"})
+
+        # The bank in force matters where the next or last bank changes it
+        if prep is not None:
+            others = []
+            if swap is not None and swap + 1 < len(banks):
+                others.append(banks[swap + 1])
+            if swap is not None:
+                others.append(banks[swap - 1] if swap > 0
+                              else cm.empty_bank(cores))
+            elif banks:
+                others.append(banks[0])
+            for other in others:
+                alternative = cm.allocate(
+                    cfg, terms, values["temp"], caps_of(values),
+                    opstate_of(values), values["grant"],
+                    values["rail_budget"], values["thermal_budget"],
+                    number % cores, bank=other, policy=policy, count=count,
+                    wake=wake)
+                if (alternative["level"], alternative["budget"]) != (
+                        result["level"], result["budget"]):
+                    tags.add("bank_matters")
+        if targets and (targets[-1]["result"]["level"],
+                        targets[-1]["result"]["budget"]) != (
+                            result["level"], result["budget"]):
+            tags.add("changed")
+        targets.append({
+            "index": number, "label": script.labels[valid],
+            "policy": policy, "valid": valid, "cycle": target,
+            "latency": target - valid, "result": result, "tags": tags,
+            "needs": script.needs[valid], "bank": swap,
+            "inputs": values, "limits": latched[valid]["limits"],
+        })
+
+    # Predictor updates
+    preds = []
+    for number, (cycle, run_start) in enumerate(timeline.publishes):
+        work = commit_terms[timeline.prep_before(run_start)]
+        temp, _ = latched_before(run_start)
+        values = at(run_start)
+        committed, _ = cm.committed_levels(opstate_of(values), cores)
+        window = work["inputs"]
+        delta = cm.predict(work["cfg"], work["a"], temp, window["level"],
+                           committed, window["rail_recip"], rails)
+        preds.append({"index": number, "cycle": cycle, "delta": delta})
+    return targets, preds, finish, timeline
+
+
+def flatten(value):
+    if isinstance(value, (list, tuple)):
+        return [int(v) for v in value]
+    return [int(value)]
+
+
+def write_test(script, out_dir, build):
+    """Write the stimulus and expected files; return the model's targets."""
+    targets, preds, finish, _ = simulate(script)
+    stem = os.path.join(out_dir, f"alloc_{build}_{script.name}")
+    lines = [f"{len(script.events)} {finish}"]
+    for when, kind, payload in script.events:
+        words = [when, kind]
+        if kind == LOAD:
+            for name, _ in LOAD_FIELDS:
+                words += flatten(payload[name])
+        elif kind == POLICY:
+            words += list(payload)
+        elif kind in (CLASS, POWER):
+            words += payload
+        elif kind == BUDGET:
+            words += [payload[0]] + payload[1] + payload[2]
+        lines.append(" ".join(str(w) for w in words))
+    with open(stem + "_stim.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    lines = [str(len(targets))]
+    for item in targets:
+        result = item["result"]
+        words = [item["index"], item["label"], item["policy"],
+                 item["latency"]]
+        for name in ("level", "budget", "reason", "pkg_floored",
+                     "rail_floored", "thermal_floored", "pkg_saturated",
+                     "rail_saturated", "thermal_saturated"):
+            words += flatten(result[name])
+        lines.append(" ".join(str(w) for w in words))
+    with open(stem + "_targets.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+    lines = [str(len(preds))]
+    for item in preds:
+        pkg, rail = item["delta"]
+        lines.append(" ".join(str(w) for w in
+                              [item["index"], item["cycle"], pkg] + rail))
+    with open(stem + "_preds.txt", "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return targets
+
+
+# Tests
+
+
+def directed(build, cores, rails, jobs, seed):
+    """Directed cases of every policy, each settled before it is checked."""
+    rng = np.random.default_rng(seed)
+    script = Script("cases", cores, rails, jobs)
+
+    def case(label, needs=(), power=None, plan_grant=None, **changes):
+        inputs = base_inputs(rng, cores, rails)
+        inputs.update(changes)
+        if plan_grant is not None:
+            if power is None:
+                bank, floor_sum = plan(inputs, cores)
+            else:
+                second = dict(inputs, power=power)
+                bank, floor_sum = plan(second, cores, inputs["power"])
+            inputs["grant"] = int(plan_grant(bank, floor_sum))
+        script.settled(label, inputs, needs, power)
+        return inputs
+
+    # Equal share: equal load, busy cores among idle ones, granularity
+    case("equal_load", activity=[100000] * cores)
+    case("unequal_load")
+    busy = [8000] * cores
+    gated = [1] * cores
+    for r in range(rails):
+        busy[r * PER_RAIL] = 200000
+        gated[r * PER_RAIL] = 0
+    case("one_busy_per_rail", activity=busy)
+    case("one_busy_per_rail_gated", activity=busy, gated=gated)
+    case("all_idle", gated=[1] * cores, activity=[0] * cores)
+    granularity = dict(activity=[126000] * cores,
+                       grant=int(32.56 / 16 * cores * WATT),
+                       rail_budget=[(1 << 30) - 1] * rails,
+                       thermal_budget=[POWER_MAX] * cores,
+                       temp=[400] * cores)
+    case("equal_level8", ("trim",) if build == "small" else (),
+         **granularity)
+    case("ample_grant", grant=int(20 * cores * WATT),
+         rail_budget=[(1 << 30) - 1] * rails,
+         thermal_budget=[POWER_MAX] * cores)
+
+    # Floors, ceilings and faults
+    case("caps_and_floors",
+         thermal_cap=[int(x) for x in rng.integers(3, 16, cores)],
+         droop_cap=[int(x) for x in rng.integers(5, 16, cores)],
+         idle_cap=[int(x) if x > 8 else 15
+                   for x in rng.integers(0, 16, cores)],
+         sw_floor=[int(x) for x in rng.integers(0, 9, cores)],
+         sw_ceiling=[int(x) for x in rng.integers(6, 16, cores)])
+    case("grant_below_floors", ("pkg_floored",),
+         grant=int(0.2 * cores * WATT))
+    case("rail_below_floors", ("rail_floored",),
+         rail_budget=[int(0.5 * WATT)] + [int(2.6 * PER_RAIL * WATT)]
+         * (rails - 1))
+    thermal = [int(3.5 * WATT)] * cores
+    thermal[3] = int(0.1 * WATT)
+    case("thermal_below_floor", ("thermal_floored",),
+         thermal_budget=thermal)
+    fault = [0] * cores
+    fault[1] = 1
+    ceiling = [8] * cores
+    ceiling[1] = 15
+    ceiling[cores - 1] = 12
+    committed = [6] * cores
+    committed[1] = 4
+    rail_fault = [0] * rails
+    rail_fault[rails - 1] = 1
+    case("faults", core_fault=fault, ceiling=ceiling, committed=committed,
+         rail_fault=rail_fault)
+    rail_fault = [0] * rails
+    rail_fault[0] = 1
+    case("faulted_rail_power", policy=cm.POLICY_POWER, rail_fault=rail_fault,
+         ceiling=[3] * cores)
+
+    # Priority classes
+    classes = [c % 3 for c in range(cores)]
+    def class_grant(bank, floor_sum):
+        served = sum(h for h, cl in zip(bank["demand"], bank["class_id"])
+                     if cl == 0)
+        partial = sum(h for h, cl in zip(bank["demand"], bank["class_id"])
+                      if cl == 1)
+        return floor_sum + served + partial // 2
+
+    case("priority_classes", ("classes",), policy=cm.POLICY_PRIORITY,
+         pol_class=classes, plan_grant=class_grant)
+    case("priority_one_class", policy=cm.POLICY_PRIORITY,
+         pol_class=[5] * cores)
+
+    # Power and gradient: raise, cut, fallback, counts
+    held = dict(committed=[int(x) for x in rng.integers(4, 11, cores)])
+    case("power_raise", ("raised",), policy=cm.POLICY_POWER, pol_count=8,
+         grant=int(3.0 * cores * WATT), **held)
+    case("power_count0", ("raise",), policy=cm.POLICY_POWER, pol_count=0,
+         grant=int(3.0 * cores * WATT), **held)
+    def cut_grant(count, gradient=False):
+        def grant(bank, floor_sum):
+            saved = cut_saving(bank, cores, count, gradient)
+            return floor_sum + bank["hold_total"] - saved // 2
+        return grant
+
+    def fallback_grant(bank, floor_sum):
+        saved = cut_saving(bank, cores, 1)
+        return floor_sum + bank["hold_total"] - saved - WATT // 4
+
+    case("power_cut", ("cut",), policy=cm.POLICY_POWER, pol_count=cores // 2,
+         plan_grant=cut_grant(cores // 2), committed=[10] * cores)
+    case("power_fallback", ("fallback",), policy=cm.POLICY_POWER,
+         pol_count=1, plan_grant=fallback_grant, committed=[12] * cores)
+    case("power_count_large",
+         ("cut", "all_cut") if cores < 63 else ("cut",),
+         policy=cm.POLICY_POWER, pol_count=63, plan_grant=cut_grant(63),
+         committed=[11] * cores)
+    gated = [1 if c % 4 == 0 else 0 for c in range(cores)]
+    case("power_gated_cores", ("raised",), policy=cm.POLICY_POWER,
+         pol_count=8, gated=gated, grant=int(3.0 * cores * WATT), **held)
+    mixed = [5] * cores
+    for r in range(rails):
+        mixed[r * PER_RAIL + 3] = 12
+    case("power_mixed_rail", ("raise",), policy=cm.POLICY_POWER,
+         pol_count=0, committed=mixed, grant=int(3.0 * cores * WATT))
+    step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
+    case("gradient_raise", ("raised",), policy=cm.POLICY_GRADIENT,
+         pol_count=6, grant=int(3.0 * cores * WATT), power=step, **held)
+    case("gradient_cut", ("cut",), policy=cm.POLICY_GRADIENT,
+         pol_count=cores // 2, plan_grant=cut_grant(cores // 2, True),
+         committed=[10] * cores, power=list(reversed(step)))
+
+    # Demand-weighted, with the remainder below and above the demand sum
+    case("demand_below", ("r_below_h",), policy=cm.POLICY_DEMAND,
+         plan_grant=lambda bank, floor_sum: floor_sum
+         + bank["demand_total"] * 2 // 3)
+    case("demand_above", ("r_at_h",), policy=cm.POLICY_DEMAND,
+         grant=int(20 * cores * WATT), rail_budget=[(1 << 30) - 1] * rails,
+         thermal_budget=[POWER_MAX] * cores)
+
+    # Hybrid shares as equal share
+    case("hybrid", policy=cm.POLICY_HYBRID)
+
+    # Policy changes between allocations and while one is in flight
+    inputs = base_inputs(rng, cores, rails)
+    inputs.update(pol_class=classes, committed=[9] * cores,
+                  grant=int(1.4 * cores * WATT))
+    script.settled("policy_equal", inputs)
+    for policy in (cm.POLICY_PRIORITY, cm.POLICY_POWER, cm.POLICY_DEMAND,
+                   cm.POLICY_GRADIENT, cm.POLICY_HYBRID):
+        script.policy(policy, 5)
+        script.wait(3)
+        script.grant(f"policy_change_{POLICY_NAMES[policy]}")
+        script.wait(2)
+        script.policy((policy + 1) % 6, 7)
+        script.wait(script.allocation_gap())
+        script.policy(policy, 5)
+        script.grant(f"policy_same_cycle_{POLICY_NAMES[policy]}")
+        script.wait(script.allocation_gap())
+
+    # Class change: acts from the first bank priced after it
+    script.policy(cm.POLICY_PRIORITY, 4)
+    script.classes([(c + 1) % 3 for c in range(cores)])
+    script.wait(3)
+    script.grant("class_change_old_bank")
+    script.wait(script.allocation_gap())
+    script.commit()
+    script.wait(script.demand[0] + jobs.demand // 2)
+    script.classes([c % 2 for c in range(cores)])
+    script.wait(script.settle)
+    script.grant("class_change_new_bank", ("changed", "bank_matters"))
+    script.wait(script.allocation_gap())
+    script.commit()
+    script.wait(script.settle)
+    script.grant("class_change_next_bank", ("changed", "bank_matters"))
+    script.wait(script.allocation_gap())
+    return script
+
+
+def overlaps(build, cores, rails, jobs, seed):
+    """Capping results in every phase of the work that follows a commit."""
+    rng = np.random.default_rng(seed)
+    script = Script("overlap", cores, rails, jobs)
+    prep_first = script.prep[0]
+    pred_first = script.publish[1]
+    demand_first, scan_start, _ = script.demand
+    complete = scan_start + jobs.scan
+    offsets = sorted({1, 2, prep_first, prep_first + 3, pred_first - 1,
+                      pred_first, pred_first + 5, demand_first - 1,
+                      demand_first, demand_first + 1,
+                      demand_first + jobs.demand // 2, scan_start - 1,
+                      scan_start, scan_start + 1,
+                      scan_start + jobs.scan // 2, complete - 2,
+                      complete - 1, complete, complete + 1, complete + 2})
+    for number, offset in enumerate(offsets):
+        policy = number % 6
+        inputs = base_inputs(rng, cores, rails)
+        raising = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+        inputs.update(policy=policy, pol_count=12,
+                      pol_class=[c % 3 for c in range(cores)],
+                      activity=[int(x) for x in
+                                rng.integers(20000, 200000, cores)],
+                      committed=[int(x) for x in rng.integers(5, 11, cores)],
+                      grant=int((3.0 if raising else rng.uniform(1.7, 2.6))
+                                * cores * WATT))
+        script.settled(f"before_offset_{offset}", inputs)
+
+        # Swap busy and quiet cores, so that the old and new banks differ
+        top = max(inputs["activity"]) + min(inputs["activity"])
+        inputs["activity"] = [top - a for a in inputs["activity"]]
+        inputs["power"] = [a * 8 for a in inputs["activity"]]
+        script.load(inputs)
+        script.wait(2)
+        script.commit()
+        script.wait(offset)
+        script.grant(f"offset_{offset}")
+        script.wait(script.allocation_gap() + script.settle)
+        script.grant(f"after_offset_{offset}")
+        script.wait(script.allocation_gap() + script.settle)
+    return script
+
+
+def random_test(build, cores, rails, jobs, seed, count):
+    """Random inputs, policies and timing."""
+    rng = np.random.default_rng(seed)
+    script = Script("random", cores, rails, jobs)
+    for number in range(count):
+        inputs = random_inputs(rng, cores, rails)
+        script.load(inputs)
+        script.wait(2)
+        script.commit()
+        script.wait(int(rng.integers(1, script.settle + 40)))
+        script.grant(f"random_{number}")
+        script.wait(script.allocation_gap())
+        if rng.random() < 0.5:
+            script.policy(int(rng.integers(0, 6)), int(rng.integers(0, 64)))
+        if rng.random() < 0.3:
+            script.budget(int(rng.uniform(0.3, 3.0) * cores * WATT),
+                          inputs["rail_budget"], inputs["thermal_budget"])
+        script.wait(int(rng.integers(0, 30)))
+        script.commit()
+        script.wait(int(rng.integers(1, script.settle + 40)))
+        script.grant(f"random_{number}_again")
+        script.wait(script.allocation_gap() + script.settle)
+    return script
+
+
+def reset_test(build, cores, rails, jobs, seed):
+    """An allocation before the first commit, then ordinary ones."""
+    rng = np.random.default_rng(seed)
+    script = Script("reset", cores, rails, jobs)
+    inputs = base_inputs(rng, cores, rails)
+    inputs["sw_floor"] = [int(x) for x in rng.integers(0, 8, cores)]
+    inputs["policy"] = cm.POLICY_POWER
+    script.load(inputs)
+    script.wait(4)
+    script.grant("before_commit")
+    script.wait(script.allocation_gap())
+    script.commit()
+    script.wait(script.settle)
+    script.grant("first_bank")
+    script.wait(script.allocation_gap())
+    return script
+
+
+def report(build, targets, summary):
+    """Print every allocation and check the model's own results."""
+    faults = []
+    cores, rails = BUILDS[build]
+    for item in targets:
+        result = item["result"]
+        inputs = item["inputs"]
+        grant = inputs["grant"]
+        priced = sum(result["price"])
+        budgets = sum(result["budget"])
+        tags = item["tags"]
+        print(f"{build} {item['label']:<34} {POLICY_NAMES[item['policy']]:<8}"
+              f" grant {grant / WATT:8.3f} W  priced {priced / WATT:8.3f} W"
+              f"  budgets {budgets / WATT:8.3f} W  latency "
+              f"{item['latency']}  {' '.join(sorted(tags))}")
+        missing = item["needs"] - tags
+        if missing:
+            faults.append(f"{build} {item['label']}: the model did not take "
+                          f"{', '.join(sorted(missing))}")
+        faults += [f"{build} {item['label']}: {text}" for text in
+                   cm.check_budgets(grant, inputs["rail_budget"],
+                                    inputs["thermal_budget"],
+                                    result["budget"])]
+        limits = item["limits"]
+        for c, level in enumerate(result["level"]):
+            if not limits.floor[c] <= level <= limits.ceiling[c]:
+                faults.append(f"{build} {item['label']}: core {c} at level "
+                              f"{level} outside {limits.floor[c]}.."
+                              f"{limits.ceiling[c]}")
+        if item["latency"] > LATENCY_LIMIT:
+            faults.append(f"{build} {item['label']}: latency "
+                          f"{item['latency']} above {LATENCY_LIMIT}")
+        if item["label"] in ("equal_load", "one_busy_per_rail",
+                             "equal_level8"):
+            summary[(item["label"], build)] = (priced, grant)
+
+    # Results during the commit work, predictor, demand pass and scan must
+    # tell the banks apart, or a wrong bank would go unseen
+    overlap = [item for item in targets
+               if item["label"].startswith("offset_")]
+    telling = [item for item in overlap if "bank_matters" in item["tags"]]
+    if overlap:
+        print(f"{build}: {len(telling)} of {len(overlap)} results during the "
+              f"work after a commit tell the banks apart")
+        if len(telling) < len(overlap) - 2:
+            faults.append(f"{build}: only {len(telling)} of {len(overlap)} "
+                          f"overlap cases tell the banks apart")
+    return faults
+
+
+def main():
+    out_dir = os.environ.get("MSK_BUILD_DIR", "build/test")
+    os.makedirs(out_dir, exist_ok=True)
+    faults = []
+
+    # Reciprocal of the demand sum over every mantissa
+    print("checking recip(H) over the 2^15 values of m >> 14")
+    bad, largest, gap = cm.check_recip()
+    print(f"recip: {len(bad)} values above 2^46 / m, largest y2 {largest}, "
+          f"at most {gap} codes below the bound")
+    if bad:
+        faults.append(f"recip above 2^46 / m for m >> 14 in {bad[:4]}")
+    if largest >= 1 << 17:
+        faults.append(f"recip {largest} does not fit 17 bits")
+
+    summary = {}
+    for build, (cores, rails) in BUILDS.items():
+        jobs = cm.allocator_jobs(cores, rails)
+        print(f"{build} build: commit work {jobs.prep}, allocation "
+              f"{jobs.alloc}, predictor {jobs.pred}, demand pass "
+              f"{jobs.demand}, scan {jobs.scan} cycles")
+        seed = 20 + len(build)
+        for script in (directed(build, cores, rails, jobs, seed),
+                       overlaps(build, cores, rails, jobs, seed + 1),
+                       random_test(build, cores, rails, jobs, seed + 2, 40),
+                       reset_test(build, cores, rails, jobs, seed + 3)):
+            print(f"writing {build} {script.name}: {len(script.events)} "
+                  f"events")
+            targets = write_test(script, out_dir, build)
+            faults += report(build, targets, summary)
+
+    # Spending of the grant under equal share
+    print("spending of the grant, equal share (priced sum of grant)")
+    for label in ("equal_load", "one_busy_per_rail", "equal_level8"):
+        row = [label]
+        for build in BUILDS:
+            priced, grant = summary[(label, build)]
+            row.append(f"{priced / WATT:.2f} W of {grant / WATT:.2f} W")
+        print("  " + "  ".join(row))
+
+    print(f"allocator cases written to {out_dir}")
+    for text in faults:
+        print("  " + text)
+    if faults:
+        print(f"TEST FAILED: {len(faults)} faults")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
