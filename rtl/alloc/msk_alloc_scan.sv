@@ -1,0 +1,301 @@
+// Allocator demand scan
+
+module msk_alloc_scan
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input power_t demand_price[NUM_CORES],
+    input power_t floor_price[NUM_CORES],
+    input power_t hold_price[NUM_CORES],
+    input power_t raise_price[NUM_CORES],
+    input power_t cut_price[NUM_CORES],
+    input power_t window_power[NUM_CORES],
+    input power_t previous_power[NUM_CORES],
+    input class_t class_id[NUM_CORES],
+    input logic [NUM_CORES-1:0] can_raise,
+    input logic [NUM_CORES-1:0] can_cut,
+    input logic hold,
+
+    output logic busy,
+    output demand_entry_t bank[NUM_CORES],
+    output key_t demand_total,
+    output key_t hold_total,
+    output logic [DEMAND_RECIP_W-1:0] demand_recip,
+    output logic [DEMAND_SHIFT_W-1:0] demand_shift
+);
+
+  localparam int unsigned CORE_W = $clog2(NUM_CORES);
+  localparam int unsigned TREE_LEVELS = $clog2(NUM_CORES);
+  localparam int unsigned TREE_W = POWER_W + TREE_LEVELS;
+  localparam int unsigned RAIL_KEY_W = POWER_W + $clog2(NUM_CORES / NUM_RAILS);
+  localparam int unsigned GRADIENT_W = POWER_W + 1;
+  localparam int unsigned NEWTON_CYCLES = 7;  // msk_alloc_newton
+
+  // Keys settle three cycles after the last core is issued, the reciprocal
+  // after the sum tree and the Newton pipeline.
+  localparam int unsigned KEYS_DONE = NUM_CORES + 3;
+  localparam int unsigned RECIP_DONE = 1 + TREE_LEVELS + NEWTON_CYCLES;
+  localparam int unsigned SCAN_LEN = (KEYS_DONE > RECIP_DONE) ? KEYS_DONE : RECIP_DONE;
+  localparam int unsigned STEP_W = $clog2(SCAN_LEN + 1);
+  localparam logic [CORE_W-1:0] LAST_CORE = CORE_W'(NUM_CORES - 1);
+
+  typedef logic [GRADIENT_W-1:0] gradient_t;
+  typedef logic [POWER_W:0] difference_t;
+
+  if (NUM_CORES > (1 << RANK_W) || TREE_W > KEY_W) begin : g_bad_size
+    $error("core count does not fit the rank and key widths");
+  end
+
+  // Count the cycles of a scan and issue its cores
+  logic [STEP_W-1:0] step;
+  logic swap;
+  logic issuing;
+  logic [CORE_W-1:0] issue_core;
+  logic scan_valid;
+  logic term_valid;
+
+  assign swap = (step == STEP_W'(SCAN_LEN)) && !hold;
+  assign busy = step != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step <= '0;
+      issuing <= 1'b0;
+      issue_core <= '0;
+      scan_valid <= 1'b0;
+      term_valid <= 1'b0;
+    end else begin
+      if (start) begin
+        step <= STEP_W'(1);
+      end else if (swap) begin
+        step <= '0;
+      end else if (busy && step != STEP_W'(SCAN_LEN)) begin
+        step <= step + STEP_W'(1);
+      end
+
+      if (start) begin
+        issuing <= 1'b1;
+        issue_core <= '0;
+      end else if (issuing) begin
+        issuing <= issue_core != LAST_CORE;
+        issue_core <= issue_core + CORE_W'(1);
+      end
+
+      scan_valid <= issuing;
+      term_valid <= scan_valid;
+    end
+  end
+
+  // Clamp a price difference at zero
+  function automatic difference_t difference(power_t minuend, power_t subtrahend);
+    return {1'b0, minuend} - {1'b0, subtrahend};
+  endfunction
+
+  function automatic power_t positive(difference_t value);
+    return value[POWER_W] ? '0 : value[POWER_W-1:0];
+  endfunction
+
+  // Take the per-core values in the start cycle
+  power_t demand[NUM_CORES];
+  power_t hold_step[NUM_CORES];
+  power_t raise_step[NUM_CORES];
+  power_t saving[NUM_CORES];
+  power_t raise_cost[NUM_CORES];
+  class_t class_copy[NUM_CORES];
+  logic [NUM_CORES-1:0] raise_copy;
+  logic [NUM_CORES-1:0] cut_copy;
+  power_t power_copy[NUM_CORES];
+  gradient_t gradient[NUM_CORES];
+
+  // Take cu and sv from differences of the raw prices, so that no second
+  // subtraction follows the clamps. With every price at or above the floor
+  // price, hu - hh = qu - qh and hh - hd = qh - qd, and a clamped term
+  // leaves either 0 or the unclamped one.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      raise_copy <= can_raise;
+      cut_copy   <= can_cut;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        automatic difference_t hold_over = difference(hold_price[c], floor_price[c]);
+        automatic difference_t raise_over = difference(raise_price[c], floor_price[c]);
+        automatic difference_t cut_over = difference(cut_price[c], floor_price[c]);
+        automatic difference_t raise_gap = difference(raise_price[c], hold_price[c]);
+        automatic difference_t cut_gap = difference(hold_price[c], cut_price[c]);
+
+        demand[c] <= positive(difference(demand_price[c], floor_price[c]));
+        hold_step[c] <= positive(hold_over);
+        raise_step[c] <= positive(raise_over);
+
+        if (hold_over[POWER_W]) begin
+          saving[c] <= '0;
+        end else if (cut_over[POWER_W]) begin
+          saving[c] <= hold_over[POWER_W-1:0];
+        end else begin
+          saving[c] <= positive(cut_gap);
+        end
+
+        if (raise_over[POWER_W]) begin
+          raise_cost[c] <= '0;
+        end else if (hold_over[POWER_W]) begin
+          raise_cost[c] <= raise_over[POWER_W-1:0];
+        end else begin
+          raise_cost[c] <= positive(raise_gap);
+        end
+
+        class_copy[c] <= class_id[c];
+        power_copy[c] <= window_power[c];
+        gradient[c]   <= {1'b0, window_power[c]} - {1'b0, previous_power[c]};
+      end
+    end
+  end
+
+  // Broadcast one core per cycle to every unit
+  logic [CORE_W-1:0] scan_core;
+  power_t scan_demand;
+  class_t scan_class;
+  power_t scan_power;
+  gradient_t scan_gradient;
+  logic scan_raise;
+  logic scan_cut;
+  power_t scan_cost;
+  power_t term_demand;
+  power_t term_cost;
+
+  always_ff @(posedge clk) begin
+    if (issuing) begin
+      scan_core <= issue_core;
+      scan_demand <= demand[issue_core];
+      scan_class <= class_copy[issue_core];
+      scan_power <= power_copy[issue_core];
+      scan_gradient <= gradient[issue_core];
+      scan_raise <= raise_copy[issue_core];
+      scan_cut <= cut_copy[issue_core];
+      scan_cost <= raise_cost[issue_core];
+    end
+    term_demand <= scan_demand;
+    term_cost   <= scan_cost;
+  end
+
+  // Accumulate the keys and ranks of every core
+  key_t equal_key[NUM_CORES];
+  key_t priority_key[NUM_CORES];
+  logic [RAIL_KEY_W-1:0] rail_key[NUM_CORES];
+  key_t power_key[NUM_CORES];
+  key_t gradient_key[NUM_CORES];
+  rank_t power_rank[NUM_CORES];
+  rank_t power_cut_rank[NUM_CORES];
+  rank_t gradient_rank[NUM_CORES];
+  rank_t gradient_cut_rank[NUM_CORES];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_unit
+    msk_alloc_scan_unit #(
+        .NUM_CORES(NUM_CORES),
+        .NUM_RAILS(NUM_RAILS),
+        .CORE(c)
+    ) u_unit (
+        .clk(clk),
+        .clear(start),
+        .own_demand(demand[c]),
+        .own_class(class_copy[c]),
+        .own_power(power_copy[c]),
+        .own_gradient(gradient[c]),
+        .own_raise(raise_copy[c]),
+        .own_cut(cut_copy[c]),
+        .scan_core(scan_core),
+        .scan_demand(scan_demand),
+        .scan_class(scan_class),
+        .scan_power(scan_power),
+        .scan_gradient(scan_gradient),
+        .scan_raise(scan_raise),
+        .scan_cut(scan_cut),
+        .term_valid(term_valid),
+        .term_demand(term_demand),
+        .term_cost(term_cost),
+        .equal_key(equal_key[c]),
+        .priority_key(priority_key[c]),
+        .rail_key(rail_key[c]),
+        .power_key(power_key[c]),
+        .gradient_key(gradient_key[c]),
+        .power_rank(power_rank[c]),
+        .power_cut_rank(power_cut_rank[c]),
+        .gradient_rank(gradient_rank[c]),
+        .gradient_cut_rank(gradient_cut_rank[c])
+    );
+  end
+
+  // Sum the demands and holds, and invert the demand total
+  logic [TREE_W-1:0] demand_sum;
+  logic [TREE_W-1:0] hold_sum;
+  logic [DEMAND_RECIP_W-1:0] recip;
+  logic [DEMAND_SHIFT_W-1:0] recip_shift;
+
+  msk_alloc_scan_tree #(
+      .COUNT(NUM_CORES),
+      .IN_W (POWER_W)
+  ) u_demand_sum (
+      .clk(clk),
+      .in_value(demand),
+      .total(demand_sum)
+  );
+
+  msk_alloc_scan_tree #(
+      .COUNT(NUM_CORES),
+      .IN_W (POWER_W)
+  ) u_hold_sum (
+      .clk(clk),
+      .in_value(hold_step),
+      .total(hold_sum)
+  );
+
+  msk_alloc_newton u_newton (
+      .clk  (clk),
+      .total(KEY_W'(demand_sum)),
+      .recip(recip),
+      .shift(recip_shift)
+  );
+
+  // Copy the shadow bank into the bank in force
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        bank[c] <= '0;
+      end
+      demand_total <= '0;
+      hold_total   <= '0;
+      demand_recip <= '0;
+      demand_shift <= '0;
+    end else if (swap) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        bank[c] <= '{
+            demand: demand[c],
+            hold: hold_step[c],
+            raise: raise_step[c],
+            saving: saving[c],
+            class_id: class_copy[c],
+            equal_key: equal_key[c],
+            priority_key: priority_key[c],
+            rail_key: KEY_W'(rail_key[c]),
+            power_key: power_key[c],
+            gradient_key: gradient_key[c],
+            power_rank: power_rank[c],
+            power_cut_rank: power_cut_rank[c],
+            gradient_rank: gradient_rank[c],
+            gradient_cut_rank: gradient_cut_rank[c],
+            can_raise: raise_copy[c],
+            can_cut: cut_copy[c]
+        };
+      end
+      demand_total <= KEY_W'(demand_sum);
+      hold_total   <= KEY_W'(hold_sum);
+      demand_recip <= recip;
+      demand_shift <= recip_shift;
+    end
+  end
+
+endmodule

@@ -1,0 +1,149 @@
+// Demand scan unit of one core
+
+module msk_alloc_scan_unit
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    parameter int unsigned CORE = 0,
+    localparam int unsigned CORE_W = $clog2(NUM_CORES),
+    localparam int unsigned GRADIENT_W = POWER_W + 1,
+    localparam int unsigned RAIL_KEY_W = POWER_W + $clog2(NUM_CORES / NUM_RAILS)
+) (
+    input logic clk,
+    input logic clear,
+
+    input power_t own_demand,
+    input class_t own_class,
+    input power_t own_power,
+    input logic [GRADIENT_W-1:0] own_gradient,
+    input logic own_raise,
+    input logic own_cut,
+
+    input logic [CORE_W-1:0] scan_core,
+    input power_t scan_demand,
+    input class_t scan_class,
+    input power_t scan_power,
+    input logic [GRADIENT_W-1:0] scan_gradient,
+    input logic scan_raise,
+    input logic scan_cut,
+
+    input logic   term_valid,
+    input power_t term_demand,
+    input power_t term_cost,
+
+    output key_t equal_key,
+    output key_t priority_key,
+    output logic [RAIL_KEY_W-1:0] rail_key,
+    output key_t power_key,
+    output key_t gradient_key,
+    output rank_t power_rank,
+    output rank_t power_cut_rank,
+    output rank_t gradient_rank,
+    output rank_t gradient_cut_rank
+);
+
+  localparam int unsigned LOCAL_W = $clog2(NUM_CORES / NUM_RAILS);
+  localparam int unsigned POWER_ORDER_W = POWER_W + CORE_W;
+  localparam int unsigned GRADIENT_ORDER_W = GRADIENT_W + POWER_ORDER_W;
+  localparam logic [CORE_W-1:0] INDEX = CORE_W'(CORE);
+
+  typedef logic [POWER_ORDER_W-1:0] power_order_t;
+  typedef logic [GRADIENT_ORDER_W-1:0] gradient_order_t;
+
+  // Flip the gradient's sign bit so that both order keys compare unsigned
+  power_order_t own_power_order;
+  power_order_t scan_power_order;
+  gradient_order_t own_gradient_order;
+  gradient_order_t scan_gradient_order;
+
+  assign own_power_order = {own_power, INDEX};
+  assign scan_power_order = {scan_power, scan_core};
+  assign own_gradient_order = {
+    ~own_gradient[GRADIENT_W-1], own_gradient[GRADIENT_W-2:0], own_power_order
+  };
+  assign scan_gradient_order = {
+    ~scan_gradient[GRADIENT_W-1], scan_gradient[GRADIENT_W-2:0], scan_power_order
+  };
+
+  // Order by the raise or cut bit first, then by one shared compare of the
+  // power or gradient key. A raise order puts the cores that can be raised
+  // first, a cut order puts the cores that can be cut last.
+  function automatic logic comes_first(logic scan_bit, logic own_bit, logic key_before);
+    return (scan_bit == own_bit) ? key_before : (own_bit && !scan_bit);
+  endfunction
+
+  logic power_below;
+  logic gradient_below;
+
+  assign power_below = scan_power_order < own_power_order;
+  assign gradient_below = scan_gradient_order < own_gradient_order;
+
+  // Compare the scanned core with this one
+  power_t lesser;
+  logic   class_below;
+  logic   class_same;
+  logic   rail_same;
+  logic   self;
+  logic   power_raise_before;
+  logic   power_cut_before;
+  logic   gradient_raise_before;
+  logic   gradient_cut_before;
+
+  always_ff @(posedge clk) begin
+    lesser <= (scan_demand < own_demand) ? scan_demand : own_demand;
+    class_below <= scan_class < own_class;
+    class_same <= scan_class == own_class;
+    rail_same <= scan_core[CORE_W-1:LOCAL_W] == INDEX[CORE_W-1:LOCAL_W];
+    self <= scan_core == INDEX;
+    power_raise_before <= comes_first(!scan_raise, !own_raise, power_below);
+    power_cut_before <= comes_first(scan_cut, own_cut, power_below);
+    gradient_raise_before <= comes_first(!scan_raise, !own_raise, gradient_below);
+    gradient_cut_before <= comes_first(scan_cut, own_cut, gradient_below);
+  end
+
+  // Select the terms of every key
+  power_t priority_term;
+  power_t rail_term;
+  power_t power_term;
+  power_t gradient_term;
+
+  always_comb begin
+    if (class_below) begin
+      priority_term = term_demand;
+    end else if (class_same) begin
+      priority_term = lesser;
+    end else begin
+      priority_term = '0;
+    end
+    rail_term = rail_same ? lesser : '0;
+    power_term = (power_raise_before || self) ? term_cost : '0;
+    gradient_term = (gradient_raise_before || self) ? term_cost : '0;
+  end
+
+  // Accumulate the keys and ranks
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      equal_key <= '0;
+      priority_key <= '0;
+      rail_key <= '0;
+      power_key <= '0;
+      gradient_key <= '0;
+      power_rank <= '0;
+      power_cut_rank <= '0;
+      gradient_rank <= '0;
+      gradient_cut_rank <= '0;
+    end else if (term_valid) begin
+      equal_key <= equal_key + KEY_W'(lesser);
+      priority_key <= priority_key + KEY_W'(priority_term);
+      rail_key <= rail_key + RAIL_KEY_W'(rail_term);
+      power_key <= power_key + KEY_W'(power_term);
+      gradient_key <= gradient_key + KEY_W'(gradient_term);
+      power_rank <= power_rank + RANK_W'(power_raise_before);
+      power_cut_rank <= power_cut_rank + RANK_W'(power_cut_before);
+      gradient_rank <= gradient_rank + RANK_W'(gradient_raise_before);
+      gradient_cut_rank <= gradient_cut_rank + RANK_W'(gradient_cut_before);
+    end
+  end
+
+endmodule
