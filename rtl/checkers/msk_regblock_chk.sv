@@ -23,6 +23,7 @@ module msk_regblock_chk
     input logic [IRQ_W-1:0] irq_enable,
     input logic loop_en,
     input logic loop_started,
+    input policy_e policy,
     input logic op_table_ok,
     input clk_code_t [NUM_LEVELS-1:0] op_clk_code,
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
@@ -100,6 +101,8 @@ module msk_regblock_chk
   ) |-> loop_started);
   a_enable_means_started :
   assert property (@(posedge clk) disable iff (!rst_n) loop_en |-> loop_started);
+  a_policy_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) policy <= POLICY_HYBRID);
   a_start_with_good_table :
   assert property (@(posedge clk) disable iff (!rst_n) armed_q && $rose(
       loop_started
@@ -214,6 +217,7 @@ bind msk_regblock msk_regblock_chk #(
     .irq_enable(u_status.irq_enable_q),
     .loop_en(u_config.loop_en_q),
     .loop_started(u_config.loop_started_q),
+    .policy(u_config.policy_q),
     .op_table_ok(u_config.op_table_ok),
     .op_clk_code(u_config.op_clk_code_q),
     .op_vmin(u_config.op_vmin_q),

@@ -71,7 +71,6 @@ class Register:
     index: str = "n"
     slow: bool = False
     table: bool = False
-    reserved: bool = False
     # Read through the telemetry unit's port, with its own wait states
     tel: bool = False
 
@@ -136,7 +135,7 @@ def describe():
             bits("LOOP_EN", 0, 0, "RW", 0,
                  "capping loop enable (cfg.loop_en)"),
             bits("POLICY", 6, 4, "RW", 0,
-                 "allocation policy, only 0 (equal share) is accepted"),
+                 "allocation policy, policy_e, 6 and 7 are refused (cfg.policy)"),
             bits("INIT_LEVEL", 11, 8, "RWL", 0,
                  "level set on every core by the first enable"),
         ], "control"),
@@ -304,6 +303,10 @@ def describe():
             bits("LIMIT", 26, 0, "RW", 0x7FFFFFF,
                  "rail current limit, 2^-16 A (cfg.rail_limit)"),
         ], "rail current limit", count=("NUM_RAILS", 1), index="r"),
+        Register("CAP_PKG_TRIM", 0x01D8, [
+            bits("TRIM", 29, 0, "RO", 0,
+                 "hybrid set-point trim in force, 2^-16 W (budget.pkg_trim)"),
+        ], "package set-point trim"),
         Register("CAP_PKG_DELTA", 0x01DC, [
             bits("DELTA", 31, 0, "RO", 0,
                  "package predictor term of the last capping result, 2^-16 W, "
@@ -642,21 +645,23 @@ def describe():
                 index="c", tel=True))
     groups.append(("Telemetry counters", "tel", counters))
 
-    # Reserved for the allocation policies that are not built
-    groups.append(("Reserved for allocation policies", "reserved", [
+    # Allocation policies
+    groups.append(("Allocation policies", "", [
         Register("POL_COUNT", 0x0B40, [
             bits("COUNT", 5, 0, "RW", 1,
-                 "cores moved per period (power and gradient policies)"),
-        ], "policy move count", reserved=True),
+                 "cores moved per period, power and gradient policies (cfg.pol_count)"),
+        ], "policy move count"),
         Register("POL_HYBRID", 0x0B44, [
             bits("GAIN", 15, 0, "RW", 0,
-                 "set-point trim per rail code of margin, UQ8.8"),
-        ], "hybrid trim", reserved=True),
+                 "set-point trim per rail code of shortfall, UQ8.8 (cfg.pol_gain)"),
+            bits("GUARD", 31, 16, "RW", 0,
+                 "rail margin to keep, rail codes (cfg.pol_guard)"),
+        ], "hybrid set-point trim"),
         Register("POL_CLASS", 0x0B80, [
             bits(f"CLASS{core}", 4 * core + 3, 4 * core, "RW", 0,
-                 f"priority class of core 8w + {core}")
+                 f"priority class of core 8w + {core} (cfg.pol_class)")
             for core in range(8)
-        ], "priority classes", count=("NUM_CORES", 8), index="w", reserved=True),
+        ], "priority classes", count=("NUM_CORES", 8), index="w"),
     ]))
     return groups
 
@@ -705,8 +710,6 @@ def element_mask(fld, word, build):
 def word_entries(groups, build):
     rows = []
     for reg in all_registers(groups):
-        if reg.reserved:
-            continue
         for index in range(reg.entries(build)):
             reset = rw = lock = w1c = wo = 0
             flags = 0
@@ -773,9 +776,7 @@ def c_text(groups):
         f"#define MSK_PMU_TEL_WAIT_STATES_MAX {TEL_WAIT_STATES_MAX}u",
         "",
     ]
-    for title, kind, regs in groups:
-        if kind == "reserved":
-            continue
+    for title, _, regs in groups:
         lines.append(f"/* {title} */")
         for reg in regs:
             prefix = f"MSK_{reg.name}"
@@ -806,6 +807,11 @@ def c_text(groups):
     lines += [
         "/* Values */",
         "#define MSK_POLICY_EQUAL 0u",
+        "#define MSK_POLICY_PRIORITY 1u",
+        "#define MSK_POLICY_POWER 2u",
+        "#define MSK_POLICY_GRADIENT 3u",
+        "#define MSK_POLICY_DEMAND 4u",
+        "#define MSK_POLICY_HYBRID 5u",
         "#define MSK_LIMIT_NONE 0u",
         "#define MSK_LIMIT_PACKAGE 1u",
         "#define MSK_LIMIT_RAIL 2u",
@@ -859,8 +865,6 @@ def sv_text(groups):
         f"  localparam logic [15:0] ID_VERSION = 16'h{ID_VERSION:04X};",
     ]
     for title, kind, regs in groups:
-        if kind == "reserved":
-            continue
         lines += ["", f"  // {title}"]
         for reg in regs:
             lines.append(f"  localparam logic [15:0] ADDR_{reg.name} = 16'h{reg.offset:04X};")
@@ -869,13 +873,6 @@ def sv_text(groups):
             if kind not in ("core", "rail", "tel"):
                 word = reset_word(reg, BUILDS["large"])
                 lines.append(f"  localparam logic [31:0] RESET_{reg.name} = 32'h{word:08X};")
-    lines += ["", "  // Reserved spaces"]
-    for reg in all_registers(groups):
-        if reg.reserved:
-            last = reg.address(reg.max_entries() - 1)
-            lines.append(f"  localparam logic [15:0] RSVD_{reg.name}_FIRST = "
-                         f"16'h{reg.offset:04X};")
-            lines.append(f"  localparam logic [15:0] RSVD_{reg.name}_LAST = 16'h{last:04X};")
     lines += ["", "endpackage", "", "// verilator lint_on UNUSEDPARAM"]
     return "\n".join(lines) + "\n"
 

@@ -91,6 +91,8 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_CAP_RAIL_LIMIT = 16'h00C0;
   localparam int unsigned STRIDE_CAP_RAIL_LIMIT = 4;
   localparam logic [31:0] RESET_CAP_RAIL_LIMIT = 32'h07FFFFFF;
+  localparam logic [15:0] ADDR_CAP_PKG_TRIM = 16'h01D8;
+  localparam logic [31:0] RESET_CAP_PKG_TRIM = 32'h00000000;
   localparam logic [15:0] ADDR_CAP_PKG_DELTA = 16'h01DC;
   localparam logic [31:0] RESET_CAP_PKG_DELTA = 32'h00000000;
   localparam logic [15:0] ADDR_CAP_RAIL_DELTA = 16'h01E0;
@@ -305,13 +307,14 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_TEL_THR_RAMP_HI = 16'h702C;
   localparam int unsigned STRIDE_TEL_THR_RAMP_HI = 64;
 
-  // Reserved spaces
-  localparam logic [15:0] RSVD_POL_COUNT_FIRST = 16'h0B40;
-  localparam logic [15:0] RSVD_POL_COUNT_LAST = 16'h0B40;
-  localparam logic [15:0] RSVD_POL_HYBRID_FIRST = 16'h0B44;
-  localparam logic [15:0] RSVD_POL_HYBRID_LAST = 16'h0B44;
-  localparam logic [15:0] RSVD_POL_CLASS_FIRST = 16'h0B80;
-  localparam logic [15:0] RSVD_POL_CLASS_LAST = 16'h0B9C;
+  // Allocation policies
+  localparam logic [15:0] ADDR_POL_COUNT = 16'h0B40;
+  localparam logic [31:0] RESET_POL_COUNT = 32'h00000001;
+  localparam logic [15:0] ADDR_POL_HYBRID = 16'h0B44;
+  localparam logic [31:0] RESET_POL_HYBRID = 32'h00000000;
+  localparam logic [15:0] ADDR_POL_CLASS = 16'h0B80;
+  localparam int unsigned STRIDE_POL_CLASS = 4;
+  localparam logic [31:0] RESET_POL_CLASS = 32'h00000000;
 
 endpackage
 

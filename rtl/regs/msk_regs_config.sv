@@ -35,12 +35,15 @@ module msk_regs_config
 );
 
   localparam int unsigned LIMIT_WORDS = NUM_CORES / 4;
+  localparam int unsigned CLASS_WORDS = (NUM_CORES + 7) / 8;
   localparam int unsigned RAIL_INDEX_W = $clog2(MAX_RAILS);
   localparam int unsigned LIMIT_INDEX_W = $clog2(MAX_CORES / 4);
+  localparam int unsigned CLASS_INDEX_W = $clog2(MAX_CORES / 8);
 
   // Image arrays cover every index value, so a read never passes the end
   localparam int unsigned RAIL_SLOTS = 1 << RAIL_INDEX_W;
   localparam int unsigned LIMIT_SLOTS = 1 << LIMIT_INDEX_W;
+  localparam int unsigned CLASS_SLOTS = 1 << CLASS_INDEX_W;
 
   // Word addresses
   localparam logic [WORD_W-1:0] W_CTRL = WORD_W'(ADDR_CTRL >> 2);
@@ -66,6 +69,9 @@ module msk_regs_config
   localparam logic [WORD_W-1:0] W_SEQ_CLK_TIMEOUT = WORD_W'(ADDR_SEQ_CLK_TIMEOUT >> 2);
   localparam logic [WORD_W-1:0] W_SEQ_SW_LIMIT = WORD_W'(ADDR_SEQ_SW_LIMIT >> 2);
   localparam logic [WORD_W-1:0] W_OP_POINT = WORD_W'(ADDR_OP_POINT >> 2);
+  localparam logic [WORD_W-1:0] W_POL_COUNT = WORD_W'(ADDR_POL_COUNT >> 2);
+  localparam logic [WORD_W-1:0] W_POL_HYBRID = WORD_W'(ADDR_POL_HYBRID >> 2);
+  localparam logic [WORD_W-1:0] W_POL_CLASS = WORD_W'(ADDR_POL_CLASS >> 2);
 
   // CTRL fields
   localparam int unsigned POLICY_LSB = 4;
@@ -107,6 +113,12 @@ module msk_regs_config
   clk_code_t [NUM_LEVELS-1:0] op_clk_code_q;
   vcode_t [NUM_LEVELS-1:0] op_vmin_q;
 
+  // Allocation policies
+  logic [POL_COUNT_W-1:0] pol_count_q;
+  gain_t pol_gain_q;
+  vrail_t pol_guard_q;
+  logic [CLASS_WORDS-1:0][APB_DATA_W-1:0] pol_class_q;
+
   logic op_table_ok;
 
   // Register images
@@ -131,9 +143,12 @@ module msk_regs_config
     logic [APB_DATA_W-1:0] seq_settle;
     logic [APB_DATA_W-1:0] seq_vreg_timeout;
     logic [APB_DATA_W-1:0] seq_clk_timeout;
+    logic [APB_DATA_W-1:0] pol_count;
+    logic [APB_DATA_W-1:0] pol_hybrid;
     logic [RAIL_SLOTS-1:0][APB_DATA_W-1:0] rail_limit;
     logic [LIMIT_SLOTS-1:0][APB_DATA_W-1:0] sw_limit;
     logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] op_point;
+    logic [CLASS_SLOTS-1:0][APB_DATA_W-1:0] pol_class;
   } images_t;
 
   images_t images;
@@ -159,6 +174,8 @@ module msk_regs_config
     images.seq_settle = APB_DATA_W'(settle_q);
     images.seq_vreg_timeout = APB_DATA_W'(vreg_timeout_q);
     images.seq_clk_timeout = APB_DATA_W'(clk_timeout_q);
+    images.pol_count = APB_DATA_W'(pol_count_q);
+    images.pol_hybrid = {pol_guard_q, pol_gain_q};
     images.rail_limit = '0;
     for (int unsigned rail = 0; rail < NUM_RAILS; rail++) begin
       images.rail_limit[rail] = APB_DATA_W'(rail_limit_q[rail]);
@@ -169,6 +186,10 @@ module msk_regs_config
     end
     for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
       images.op_point[level] = APB_DATA_W'({op_vmin_q[level], op_clk_code_q[level]});
+    end
+    images.pol_class = '0;
+    for (int unsigned word = 0; word < CLASS_WORDS; word++) begin
+      images.pol_class[word] = pol_class_q[word];
     end
   end
 
@@ -194,6 +215,11 @@ module msk_regs_config
         (32'(word[LIMIT_INDEX_W-1:0]) < LIMIT_WORDS);
   endfunction
 
+  function automatic logic class_array(input logic [WORD_W-1:0] word);
+    return (word[WORD_W-1:CLASS_INDEX_W] == W_POL_CLASS[WORD_W-1:CLASS_INDEX_W]) &&
+        (32'(word[CLASS_INDEX_W-1:0]) < CLASS_WORDS);
+  endfunction
+
   // The level bits select the entry and take no part in the decode
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic op_array(input logic [WORD_W-1:0] word);
@@ -207,9 +233,11 @@ module msk_regs_config
                                                 input images_t state);
     logic [RAIL_INDEX_W-1:0] rail;
     logic [LIMIT_INDEX_W-1:0] limit;
+    logic [CLASS_INDEX_W-1:0] class_word;
     level_t level;
-    rail  = word[RAIL_INDEX_W-1:0];
+    rail = word[RAIL_INDEX_W-1:0];
     limit = word[LIMIT_INDEX_W-1:0];
+    class_word = word[CLASS_INDEX_W-1:0];
     level = word[LEVEL_W-1:0];
     case (word)
       W_CTRL: return {1'b1, state.ctrl};
@@ -232,6 +260,8 @@ module msk_regs_config
       W_SEQ_SETTLE: return {1'b1, state.seq_settle};
       W_SEQ_VREG_TIMEOUT: return {1'b1, state.seq_vreg_timeout};
       W_SEQ_CLK_TIMEOUT: return {1'b1, state.seq_clk_timeout};
+      W_POL_COUNT: return {1'b1, state.pol_count};
+      W_POL_HYBRID: return {1'b1, state.pol_hybrid};
       default: begin
         if (rail_array(word)) begin
           return {1'b1, state.rail_limit[rail]};
@@ -239,6 +269,8 @@ module msk_regs_config
           return {1'b1, state.sw_limit[limit]};
         end else if (op_array(word)) begin
           return {1'b1, state.op_point[level]};
+        end else if (class_array(word)) begin
+          return {1'b1, state.pol_class[class_word]};
         end
         return '0;
       end
@@ -248,14 +280,14 @@ module msk_regs_config
   assign {lookup_hit, lookup_rdata} = image(lookup_word, images);
   assign lookup_readonly = lookup_word == W_STATUS;
 
-  // Refuse writes that break a lock or name an unbuilt policy
+  // Refuse writes that break a lock or name a policy past the last one
   logic ctrl_lookup;
   logic policy_refused;
   logic enable_refused;
   logic init_refused;
 
   assign ctrl_lookup = lookup_word == W_CTRL;
-  assign policy_refused = lookup_mask[0] && (lookup_wdata[POLICY_LSB+:3] != 3'(POLICY_EQUAL));
+  assign policy_refused = lookup_mask[0] && (lookup_wdata[POLICY_LSB+:3] > 3'(POLICY_HYBRID));
   assign enable_refused = lookup_mask[0] && lookup_wdata[0] && !op_table_ok;
   assign init_refused = loop_started_q && lookup_mask[INIT_LEVEL_LSB] &&
       (lookup_wdata[INIT_LEVEL_LSB+:LEVEL_W] != init_level_q);
@@ -271,12 +303,14 @@ module msk_regs_config
   logic [APB_DATA_W-1:0] write_next;
   logic [RAIL_INDEX_W-1:0] write_rail;
   logic [LIMIT_INDEX_W-1:0] write_limit;
+  logic [CLASS_INDEX_W-1:0] write_class;
   level_t write_level;
 
   assign write_image = image(write_word, images);
   assign write_next  = (write_image[APB_DATA_W-1:0] & ~write_mask) | (write_data & write_mask);
   assign write_rail  = write_word[RAIL_INDEX_W-1:0];
   assign write_limit = write_word[LIMIT_INDEX_W-1:0];
+  assign write_class = write_word[CLASS_INDEX_W-1:0];
   assign write_level = write_word[LEVEL_W-1:0];
 
   // Commit writes
@@ -319,6 +353,12 @@ module msk_regs_config
         op_clk_code_q[level] <= CLK_CODE_W'(RESET_OP_POINT);
         op_vmin_q[level] <= VCODE_W'(RESET_OP_POINT >> 8);
       end
+      pol_count_q <= POL_COUNT_W'(RESET_POL_COUNT);
+      pol_gain_q  <= GAIN_W'(RESET_POL_HYBRID);
+      pol_guard_q <= VRAIL_W'(RESET_POL_HYBRID >> 16);
+      for (int unsigned word = 0; word < CLASS_WORDS; word++) begin
+        pol_class_q[word] <= RESET_POL_CLASS;
+      end
     end else if (write_valid) begin
       case (write_word)
         W_CTRL: begin
@@ -353,6 +393,8 @@ module msk_regs_config
         W_SEQ_SETTLE: settle_q <= write_next[TIMER_W-1:0];
         W_SEQ_VREG_TIMEOUT: vreg_timeout_q <= write_next[TIMER_W-1:0];
         W_SEQ_CLK_TIMEOUT: clk_timeout_q <= write_next[TIMER_W-1:0];
+        W_POL_COUNT: pol_count_q <= write_next[POL_COUNT_W-1:0];
+        W_POL_HYBRID: {pol_guard_q, pol_gain_q} <= write_next;
         default: begin
           if (rail_array(write_word)) begin
             rail_limit_q[write_rail] <= write_next[RAIL_CURRENT_W-1:0];
@@ -364,6 +406,9 @@ module msk_regs_config
             op_clk_code_q[write_level] <= write_next[CLK_CODE_W-1:0];
             op_vmin_q[write_level] <= write_next[CLK_CODE_W+:VCODE_W];
           end
+          if (class_array(write_word)) begin
+            pol_class_q[write_class] <= write_next;
+          end
         end
       endcase
     end
@@ -373,10 +418,9 @@ module msk_regs_config
   assign cfg.loop_en = loop_en_q;
   assign cfg.loop_started = loop_started_q;
   assign cfg.policy = policy_q;
-  assign cfg.pol_count = POL_COUNT_W'(1);
-  assign cfg.pol_class = '0;
-  assign cfg.pol_gain = '0;
-  assign cfg.pol_guard = '0;
+  assign cfg.pol_count = pol_count_q;
+  assign cfg.pol_gain = pol_gain_q;
+  assign cfg.pol_guard = pol_guard_q;
   assign cfg.init_level = init_level_q;
   assign cfg.filt_shift = filt_shift_q;
   assign cfg.trip_limit = trip_limit_q;
@@ -409,6 +453,7 @@ module msk_regs_config
     for (int unsigned core = 0; core < NUM_CORES; core++) begin
       cfg.sw_floor[core]   = sw_limit_q[core>>2][(core&3)*8+:LEVEL_W];
       cfg.sw_ceiling[core] = sw_limit_q[core>>2][(core&3)*8+4+:LEVEL_W];
+      cfg.pol_class[core]  = pol_class_q[core>>3][(core&7)*4+:CLASS_W];
     end
   end
 

@@ -60,6 +60,7 @@ module msk_regs_status
   localparam logic [WORD_W-1:0] W_IDLE_FAULT = WORD_W'(ADDR_IDLE_FAULT >> 2);
   localparam logic [WORD_W-1:0] W_CAP_PKG_DELTA = WORD_W'(ADDR_CAP_PKG_DELTA >> 2);
   localparam logic [WORD_W-1:0] W_CAP_RAIL_DELTA = WORD_W'(ADDR_CAP_RAIL_DELTA >> 2);
+  localparam logic [WORD_W-1:0] W_CAP_PKG_TRIM = WORD_W'(ADDR_CAP_PKG_TRIM >> 2);
 
   typedef enum int unsigned {
     IRQ_TRIP = 0,
@@ -193,6 +194,10 @@ module msk_regs_status
       end
       W_CAP_PKG_DELTA: begin
         lookup_rdata = APB_DATA_W'(pkg_delta_q);
+        lookup_writable = 1'b0;
+      end
+      W_CAP_PKG_TRIM: begin
+        lookup_rdata = APB_DATA_W'(budget.pkg_trim);
         lookup_writable = 1'b0;
       end
       W_IRQ_STATUS:   lookup_rdata = APB_DATA_W'(irq_status);

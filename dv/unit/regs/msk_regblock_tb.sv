@@ -303,7 +303,7 @@ module msk_regblock_tb
     if (entry.lock != 0 && model_started && addr != ADDR_CTRL) return 1;
     if (addr == ADDR_CTRL) begin
       ctrl = model_value[int'(ADDR_CTRL)];
-      if (strb[0] && data[6:4] != 0) return 1;
+      if (strb[0] && data[6:4] > 3'(POLICY_HYBRID)) return 1;
       if (strb[0] && data[0] && !model_table_ok()) return 1;
       if (model_started && strb[1] && data[11:8] != ctrl[11:8]) return 1;
     end
@@ -392,6 +392,7 @@ module msk_regblock_tb
       ADDR_PERIOD_COUNT: return model_periods;
       ADDR_PKG_POWER: return 32'(est.pkg_power);
       ADDR_PKG_GRANT: return 32'(budget.pkg_grant);
+      ADDR_CAP_PKG_TRIM: return 32'(budget.pkg_trim);
       ADDR_RM_CTRL:
       return (model_value[int'(addr)] & entry.rw) | (32'(railstate.apply_pending) << 8);
       default: return model_value[int'(addr)] & ~entry.w1c & ~entry.wo;
@@ -599,8 +600,9 @@ module msk_regblock_tb
     for (int rail = 0; rail < NUM_RAILS; rail++) budget.rail_pred_delta[rail] = '0;
     budget.pkg_used_delta = '0;
     for (int rail = 0; rail < NUM_RAILS; rail++) budget.rail_used_delta[rail] = '0;
-    target.valid  = 1'b0;
-    target.level  = '0;
+    budget.pkg_trim = '0;
+    target.valid = 1'b0;
+    target.level = '0;
     target.budget = '0;
     for (int core = 0; core < NUM_CORES; core++) target.reason[core] = LIMIT_NONE;
     opstate.level = '0;
@@ -756,8 +758,8 @@ module msk_regblock_tb
     if (cfg.loop_en || cfg.loop_started) fail("loop enabled with a non-monotonic table");
     write_reg(16'(ADDR_OP_POINT + 4 * 7), 32'(7 * 16 + (21 << 8)));
     read_check(ADDR_STATUS, "monotonic table");
-    write_reg(ADDR_CTRL, 32'h0000_0321, 1);
-    write_reg(ADDR_CTRL, 32'h0000_0020, 1);
+    write_reg(ADDR_CTRL, 32'h0000_0361, 1);
+    write_reg(ADDR_CTRL, 32'h0000_0070, 1);
     read_check(ADDR_CTRL, "CTRL after refused policy");
     write_reg(ADDR_CTRL, 32'h0000_0500, 0, 4'b0010);
     check(32'(cfg.init_level), 32'h5, "cfg.init_level before start");
@@ -1072,20 +1074,109 @@ module msk_regblock_tb
     write_reg(ADDR_IRQ_ENABLE, 32'h0);
   endtask
 
-  // Policy registers stay reserved and other policies are refused
+  // Configuration outputs of the policy registers, from the values written
+  function automatic void check_policy_outputs(input logic [31:0] count, input logic [31:0] hybrid,
+                                               input logic [31:0] classes[8], input string when);
+    check(32'(cfg.pol_count), count & 32'h3F, $sformatf("cfg.pol_count %s", when));
+    check(32'(cfg.pol_gain), hybrid & 32'hFFFF, $sformatf("cfg.pol_gain %s", when));
+    check(32'(cfg.pol_guard), hybrid >> 16, $sformatf("cfg.pol_guard %s", when));
+    for (int core = 0; core < NUM_CORES; core++) begin
+      check(32'(cfg.pol_class[core]), (classes[core/8] >> (4 * (core % 8))) & 32'hF, $sformatf(
+            "cfg.pol_class[%0d] %s", core, when));
+    end
+  endfunction
+
+  // Policy registers, every policy of CTRL and the package trim
   task automatic test_policies();
     logic [31:0] rdata;
-    $display("test: policy registers and policies other than 0");
-    for (int unsigned addr = 16'h0B40; addr < 16'h0BC0; addr += 4) begin
-      if (mapped(16'(addr))) fail($sformatf("policy address 0x%04x is mapped", addr));
-      read_reg(16'(addr), rdata, 1);
-      write_reg(16'(addr), 32'h0000_0001, 1);
+    logic [31:0] count;
+    logic [31:0] hybrid;
+    logic [31:0] classes[8];
+    int unsigned class_words;
+    $display("test: policy registers at reset");
+    class_words = (NUM_CORES + 7) / 8;
+    reset_dut(2);
+    count  = 32'h1;
+    hybrid = 32'h0;
+    foreach (classes[word]) classes[word] = 32'h0;
+    read_reg(ADDR_POL_COUNT, rdata);
+    check(rdata, count, "POL_COUNT reset value");
+    read_reg(ADDR_POL_HYBRID, rdata);
+    check(rdata, hybrid, "POL_HYBRID reset value");
+    for (int word = 0; word < 8; word++) begin
+      logic [15:0] addr;
+      addr = 16'(ADDR_POL_CLASS + 4 * word);
+      if (word < int'(class_words)) begin
+        read_reg(addr, rdata);
+        check(rdata, 32'h0, $sformatf("POL_CLASS[%0d] reset value", word));
+      end else begin
+        if (mapped(addr)) fail($sformatf("POL_CLASS[%0d] mapped past the cores", word));
+        read_reg(addr, rdata, 1);
+        write_reg(addr, 32'h1111_1111, 1);
+      end
     end
-    for (int policy = 1; policy < 8; policy++) begin
-      write_reg(ADDR_CTRL, 32'(policy) << 4, 1);
-      read_check(ADDR_CTRL, "CTRL after a refused policy");
+    check_policy_outputs(count, hybrid, classes, "at reset");
+    check(32'(cfg.policy), 32'(POLICY_EQUAL), "cfg.policy at reset");
+    read_reg(ADDR_CAP_PKG_TRIM, rdata);
+    check(rdata, 32'h0, "CAP_PKG_TRIM at reset");
+
+    $display("test: policy registers read and write");
+    for (int round = 0; round < 6; round++) begin
+      logic [31:0] data;
+      logic [ 3:0] strb;
+      strb = (round < 2) ? 4'hF : 4'($urandom());
+      data = $urandom();
+      write_reg(ADDR_POL_COUNT, data, 0, strb);
+      count = (count & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+      data  = $urandom();
+      write_reg(ADDR_POL_HYBRID, data, 0, strb);
+      hybrid = (hybrid & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+      for (int word = 0; word < int'(class_words); word++) begin
+        data = $urandom();
+        write_reg(16'(ADDR_POL_CLASS + 4 * word), data, 0, strb);
+        classes[word] = (classes[word] & ~strobe_mask(strb)) | (data & strobe_mask(strb));
+      end
+      read_reg(ADDR_POL_COUNT, rdata);
+      check(rdata, count & 32'h3F, "POL_COUNT after a write");
+      read_reg(ADDR_POL_HYBRID, rdata);
+      check(rdata, hybrid, "POL_HYBRID after a write");
+      for (int word = 0; word < int'(class_words); word++) begin
+        read_reg(16'(ADDR_POL_CLASS + 4 * word), rdata);
+        check(rdata, classes[word], $sformatf("POL_CLASS[%0d] after a write", word));
+      end
+      check_policy_outputs(count, hybrid, classes, $sformatf("after write round %0d", round));
     end
-    if (cfg.policy !== POLICY_EQUAL) fail("cfg.policy left equal share");
+    write_reg(ADDR_POL_HYBRID, ~hybrid, 1, 4'hF, 3'b000);
+    check_policy_outputs(count, hybrid, classes, "after an unprivileged write");
+
+    $display("test: CTRL accepts policies 0 to 5 and refuses 6 and 7");
+    for (int policy = 0; policy < 8; policy++) begin
+      logic [31:0] held;
+      read_reg(ADDR_CTRL, held);
+      write_reg(ADDR_CTRL, 32'(policy) << 4, policy > 5);
+      read_check(ADDR_CTRL, $sformatf("CTRL after a write of policy %0d", policy));
+      read_reg(ADDR_CTRL, rdata);
+      if (policy > 5) begin
+        check(rdata, held, $sformatf("CTRL after the refused policy %0d", policy));
+      end else begin
+        check(rdata[6:4], 32'(policy), $sformatf("CTRL.POLICY after policy %0d", policy));
+      end
+      check(32'(cfg.policy), 32'(rdata[6:4]), $sformatf("cfg.policy after policy %0d", policy));
+    end
+    write_reg(ADDR_CTRL, 32'h0000_0070, 0, 4'b0010);
+    read_check(ADDR_CTRL, "CTRL after policy 7 without lane 0");
+    write_reg(ADDR_CTRL, 32'h0000_0000);
+
+    $display("test: CAP_PKG_TRIM follows budget.pkg_trim");
+    foreach (classes[word]) begin
+      budget.pkg_trim = budget_t'($urandom());
+      if (word == 0) budget.pkg_trim = '1;
+      read_check(ADDR_CAP_PKG_TRIM, "CAP_PKG_TRIM");
+    end
+    write_reg(ADDR_CAP_PKG_TRIM, 32'h0000_0001, 1);
+    read_check(ADDR_CAP_PKG_TRIM, "CAP_PKG_TRIM after a write");
+    budget.pkg_trim = '0;
+    reset_dut(2);
   endtask
 
   // Telemetry counters through the read port
