@@ -251,15 +251,14 @@ A transfer ends in PSLVERR, with no wait state and with no change to any
 register, in these cases:
 
 - the address is not word aligned (PADDR[1:0] is not 0);
-- the address is unmapped, which includes the reserved policy registers
-  (``POL_*``);
+- the address is unmapped;
 - a write has PPROT[0] = 0 (unprivileged);
 - a write goes to a register with no writable field, such as ``ID`` or any
   observation register;
 - a write goes to ``OP_POINT`` after the loop has started, or changes
   ``CTRL.INIT_LEVEL`` after the loop has started (a byte lane 1 write of
   the value already held is accepted);
-- a write to ``CTRL`` with PSTRB[0] = 1 sets ``POLICY`` to any value but 0;
+- a write to ``CTRL`` with PSTRB[0] = 1 sets ``POLICY`` to 6 or 7;
 - a write to ``CTRL`` with PSTRB[0] = 1 sets ``LOOP_EN`` while
   ``STATUS.OP_TABLE_OK`` is 0.
 
@@ -283,8 +282,9 @@ The op-point table is monotonic when, for every level l from 1 to 15,
 ``CLK_CODE[l] >= CLK_CODE[l-1]`` and ``VMIN[l] >= VMIN[l-1]``.
 ``STATUS.OP_TABLE_OK`` shows this for the table as it stands. An enabling
 write against a table that is not monotonic ends in PSLVERR and leaves the
-loop disabled and not started. Only ``POLICY`` = 0 (equal share) is built.
-Any other value ends in PSLVERR and leaves ``CTRL`` unchanged.
+loop disabled and not started. ``POLICY`` takes the values 0 to 5 of
+``policy_e``. A write of 6 or 7 ends in PSLVERR and leaves ``CTRL``
+unchanged.
 
 Estimation tables
 ~~~~~~~~~~~~~~~~~
@@ -375,9 +375,9 @@ Identification and control
 
 .. regmap-begin: identification-and-control
 
-==========  ================  =======  ============  ======  =======  ====================================================
+==========  ================  =======  ============  ======  =======  =============================================================
 Offset      Register          Bits     Field         Access  Reset    Meaning
-==========  ================  =======  ============  ======  =======  ====================================================
+==========  ================  =======  ============  ======  =======  =============================================================
 ``0x0000``  ``ID``            [15:0]   VERSION       RO      0x100    register map version 1.0
 ``0x0000``  ``ID``            [31:16]  MAGIC         RO      0x4D53   block identifier
 ``0x0004``  ``BUILD``         [7:0]    CORES         RO      64 / 16  NUM_CORES
@@ -385,7 +385,7 @@ Offset      Register          Bits     Field         Access  Reset    Meaning
 ``0x0004``  ``BUILD``         [23:16]  EVENTS        RO      16 / 8   NUM_EVENTS
 ``0x0004``  ``BUILD``         [31:24]  LEVELS        RO      16       operating levels per core
 ``0x0008``  ``CTRL``          [0]      LOOP_EN       RW      0        capping loop enable (cfg.loop_en)
-``0x0008``  ``CTRL``          [6:4]    POLICY        RW      0        allocation policy, only 0 (equal share) is accepted
+``0x0008``  ``CTRL``          [6:4]    POLICY        RW      0        allocation policy, policy_e, 6 and 7 are refused (cfg.policy)
 ``0x0008``  ``CTRL``          [11:8]   INIT_LEVEL    RWL     0        level set on every core by the first enable
 ``0x000C``  ``STATUS``        [0]      LOOP_STARTED  RO      0        1 from the first write that sets LOOP_EN until reset
 ``0x000C``  ``STATUS``        [1]      INIT_DONE     RO      0        sequencer initialization done (opstate.init_done)
@@ -397,7 +397,7 @@ Offset      Register          Bits     Field         Access  Reset    Meaning
 ``0x0018``  ``PERIOD_COUNT``  [31:0]   COUNT         RO      0        control periods since reset, wraps
 ``0x001C``  ``PKG_POWER``     [29:0]   POWER         RO      0        committed package power, 2^-16 W
 ``0x0020``  ``PKG_GRANT``     [29:0]   GRANT         RO      0        package grant of the capping loop, 2^-16 W
-==========  ================  =======  ============  ======  =======  ====================================================
+==========  ================  =======  ============  ======  =======  =============================================================
 
 .. regmap-end
 
@@ -506,6 +506,7 @@ Offset              Register               Bits     Field  Access  Reset       M
 ``0x00B8``          ``CAP_RAIL_MAX``       [29:0]   MAX    RW      0x3FFFFFFF  rail output maximum, 2^-16 W (cfg.rail_max)
 ``0x00BC``          ``CAP_CORE_MAX``       [23:0]   MAX    RW      0xFFFFFF    core output maximum, 2^-16 W (cfg.core_max)
 ``0x00C0 + 0x4 r``  ``CAP_RAIL_LIMIT[r]``  [26:0]   LIMIT  RW      0x7FFFFFF   rail current limit, 2^-16 A (cfg.rail_limit)
+``0x01D8``          ``CAP_PKG_TRIM``       [29:0]   TRIM   RO      0           hybrid set-point trim in force, 2^-16 W (budget.pkg_trim)
 ``0x01DC``          ``CAP_PKG_DELTA``      [31:0]   DELTA  RO      0           package predictor term of the last capping result, 2^-16 W, signed 31 bits sign-extended (budget.pkg_used_delta)
 ``0x01E0 + 0x4 r``  ``CAP_RAIL_DELTA[r]``  [31:0]   DELTA  RO      0           rail predictor term of the last capping result, 2^-16 A, signed 28 bits sign-extended (budget.rail_used_delta)
 ==================  =====================  =======  =====  ======  ==========  ================================================================================================================
@@ -529,6 +530,13 @@ returns the terms that belong to ``PKG_GRANT`` and every ``RAIL_BUDGET``.
 A period that ends without ``budget.valid`` leaves them unchanged. Both are
 read with no wait state, so that you can read them together with the grant.
 
+``CAP_PKG_TRIM`` is placed at 0x01D8, the free word just below
+``CAP_PKG_DELTA``. It reads ``budget.pkg_trim``, the set-point trim that the
+package controller uses in the period in flight under the hybrid policy. It
+reads 0 under every other policy and while the loop is disabled. The cycle in
+which it takes a new period's value is given in the section *Hybrid set point*
+of the chapter *Capping loop*.
+
 Budget allocator
 ~~~~~~~~~~~~~~~~
 
@@ -544,6 +552,43 @@ Offset      Register                 Bits    Field     Access  Reset  Meaning
 ``0x00E0``  ``ALLOC_WAKE_ACTIVITY``  [23:0]  ACTIVITY  RW      0      activity term of a gated or idle core (cfg.wake_activity)
 ``0x00E4``  ``ALLOC_MIN_ACTIVITY``   [23:0]  ACTIVITY  RW      0      activity below which a core counts as idle (cfg.min_activity)
 ==========  =======================  ======  ========  ======  =====  =============================================================
+
+.. regmap-end
+
+Allocation policies
+~~~~~~~~~~~~~~~~~~~
+
+``CTRL.POLICY`` selects the allocation policy, and the registers below set the
+policies other than equal share (see the chapter *Budget allocator*).
+``POL_COUNT`` is used by the power and gradient policies and ``POL_CLASS`` by
+the priority policy. ``POL_HYBRID`` sets the package set-point trim of the
+hybrid policy, which the capping loop latches with ``POLICY`` in the start
+cycle of every period (see the chapter *Capping loop*). Every field is plain
+read and write and can be changed at any time.
+
+.. regmap-begin: allocation-policies
+
+==================  ================  =======  ======  ======  =====  ===================================================================
+Offset              Register          Bits     Field   Access  Reset  Meaning
+==================  ================  =======  ======  ======  =====  ===================================================================
+``0x0B40``          ``POL_COUNT``     [5:0]    COUNT   RW      1      cores moved per period, power and gradient policies (cfg.pol_count)
+``0x0B44``          ``POL_HYBRID``    [15:0]   GAIN    RW      0      set-point trim per rail code of shortfall, UQ8.8 (cfg.pol_gain)
+``0x0B44``          ``POL_HYBRID``    [31:16]  GUARD   RW      0      rail margin to keep, rail codes (cfg.pol_guard)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [3:0]    CLASS0  RW      0      priority class of core 8w + 0 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [7:4]    CLASS1  RW      0      priority class of core 8w + 1 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [11:8]   CLASS2  RW      0      priority class of core 8w + 2 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [15:12]  CLASS3  RW      0      priority class of core 8w + 3 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [19:16]  CLASS4  RW      0      priority class of core 8w + 4 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [23:20]  CLASS5  RW      0      priority class of core 8w + 5 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [27:24]  CLASS6  RW      0      priority class of core 8w + 6 (cfg.pol_class)
+``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [31:28]  CLASS7  RW      0      priority class of core 8w + 7 (cfg.pol_class)
+==================  ================  =======  ======  ======  =====  ===================================================================
+
+================  =============  ======
+Register          Entries        Stride
+================  =============  ======
+``POL_CLASS[w]``  NUM_CORES / 8  0x4
+================  =============  ======
 
 .. regmap-end
 
@@ -987,38 +1032,5 @@ Register                   Entries    Stride
 ``TEL_THR_RAMP_LO[c]``     NUM_CORES  0x40
 ``TEL_THR_RAMP_HI[c]``     NUM_CORES  0x40
 =========================  =========  ======
-
-.. regmap-end
-
-Reserved spaces
-~~~~~~~~~~~~~~~
-
-The registers below belong to the allocation policies other than equal share.
-Their layout is fixed here so that software and tests can be written ahead.
-Until those policies are built, every access to them ends in PSLVERR, as does
-a ``CTRL`` write that selects any policy but 0.
-
-.. regmap-begin: reserved-for-allocation-policies
-
-==================  ================  =======  ======  ======  =====  ====================================================
-Offset              Register          Bits     Field   Access  Reset  Meaning
-==================  ================  =======  ======  ======  =====  ====================================================
-``0x0B40``          ``POL_COUNT``     [5:0]    COUNT   RW      1      cores moved per period (power and gradient policies)
-``0x0B44``          ``POL_HYBRID``    [15:0]   GAIN    RW      0      set-point trim per rail code of margin, UQ8.8
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [3:0]    CLASS0  RW      0      priority class of core 8w + 0
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [7:4]    CLASS1  RW      0      priority class of core 8w + 1
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [11:8]   CLASS2  RW      0      priority class of core 8w + 2
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [15:12]  CLASS3  RW      0      priority class of core 8w + 3
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [19:16]  CLASS4  RW      0      priority class of core 8w + 4
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [23:20]  CLASS5  RW      0      priority class of core 8w + 5
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [27:24]  CLASS6  RW      0      priority class of core 8w + 6
-``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [31:28]  CLASS7  RW      0      priority class of core 8w + 7
-==================  ================  =======  ======  ======  =====  ====================================================
-
-================  =============  ======
-Register          Entries        Stride
-================  =============  ======
-``POL_CLASS[w]``  NUM_CORES / 8  0x4
-================  =============  ======
 
 .. regmap-end
