@@ -12,6 +12,7 @@ module msk_capping_loop
     msk_est_if.consumer est,
     msk_temp_if.consumer temp,
     msk_budget_if.capping budget,
+    msk_railstate_if.consumer rail,
     msk_status_if.cap status
 );
 
@@ -22,8 +23,26 @@ module msk_capping_loop
   localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
   localparam int unsigned CORE_IDX_W = $clog2(NUM_CORES);
   localparam logic [SCOPE_W-1:0] LAST_SCOPE = SCOPE_W'(NUM_SCOPES - 1);
+  localparam logic [SCOPE_W-1:0] PKG_SCOPE = '0;
+  localparam logic [SCOPE_W-1:0] FIRST_SCOPE = SCOPE_W'(RAIL_BASE);
+
+  // Hybrid trim: rail minimum tree, shortfall, product, clamp
+  localparam int unsigned MIN_LEVELS = $clog2(NUM_RAILS);
+  localparam int unsigned MIN_SLOTS = 1 << MIN_LEVELS;
+  localparam int unsigned DIFF_W = VDIFF_W + 1;
+  localparam int unsigned SHORTFALL_W = VDIFF_W;
+  localparam int unsigned PRODUCT_W = GAIN_W + SHORTFALL_W;
+  localparam int unsigned TRIM_SHIFT = 8;
+  localparam int unsigned KEPT_W = BUDGET_W - TRIM_SHIFT;
+  localparam int unsigned ROOM_W = KEPT_W + 1;
+  localparam int unsigned ROOM_LOW_W = ROOM_W / 2;
+  localparam int unsigned ROOM_HIGH_W = ROOM_W - ROOM_LOW_W;
+  localparam int unsigned TRIM_DELAY = MIN_LEVELS + 3;
 
   typedef logic signed [PKG_POWER_W:0] delta_t;
+  typedef logic signed [VDIFF_W-1:0] margin_t;
+
+  localparam margin_t MARGIN_TOP = {1'b0, {(VDIFF_W - 1) {1'b1}}};
 
   logic loop_en;
   logic start;
@@ -52,7 +71,23 @@ module msk_capping_loop
   budget_t snap_pkg_max;
   budget_t snap_rail_max;
   power_t snap_core_max;
+  margin_t [NUM_RAILS-1:0] snap_rail_low;
+  logic snap_hybrid;
+  gain_t snap_trim_gain;
+  vrail_t snap_guard;
   logic use_pred;
+
+  // Hybrid trim state
+  margin_t [NUM_RAILS-1:0] rail_low_q;
+  margin_t smallest;
+  logic signed [DIFF_W-1:0] shortfall_diff;
+  logic [SHORTFALL_W-1:0] shortfall_q;
+  logic [PRODUCT_W-1:0] product_q;
+  logic [TRIM_DELAY-1:0] trim_due_q;
+  logic trim_over;
+  logic [ROOM_W-1:0] trim_room;
+  budget_t pkg_trim_q;
+  budget_t pkg_setpoint_q;
 
   // Loop state
   logic pred_seen_q;
@@ -159,6 +194,10 @@ module msk_capping_loop
       snap_pkg_max <= '0;
       snap_rail_max <= '0;
       snap_core_max <= '0;
+      snap_rail_low <= '0;
+      snap_hybrid <= 1'b0;
+      snap_trim_gain <= '0;
+      snap_guard <= '0;
     end else if (start) begin
       snap_pkg_meas  <= est.pkg_power;
       snap_pkg_delta <= use_pred ? budget.pkg_pred_delta : '0;
@@ -185,10 +224,117 @@ module msk_capping_loop
       snap_pkg_max <= cfg.pkg_max;
       snap_rail_max <= cfg.rail_max;
       snap_core_max <= cfg.core_max;
+      snap_rail_low <= rail_low_q;
+      // Keep the limit in the first period after enable, which has no whole period of margins before it
+      snap_hybrid <= (cfg.policy == POLICY_HYBRID) && !fresh_q;
+      snap_trim_gain <= cfg.pol_gain;
+      snap_guard <= cfg.pol_guard;
     end
   end
 
-  // Issue one scope per cycle after the start
+  // Keep each rail's smallest margin of the period, restarting in the start cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rail_low_q <= {NUM_RAILS{MARGIN_TOP}};
+    end else begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (start || (margin_t'(rail.margin[r]) < rail_low_q[r])) begin
+          rail_low_q[r] <= margin_t'(rail.margin[r]);
+        end
+      end
+    end
+  end
+
+  // Reduce the latched rail minimums, one tree level per cycle
+  if (MIN_LEVELS == 0) begin : g_one_rail
+    assign smallest = snap_rail_low[0];
+  end else begin : g_min_tree
+    margin_t [  MIN_SLOTS-1:0] leaves;
+    margin_t [2*MIN_SLOTS-2:0] tree;
+    margin_t [  MIN_SLOTS-2:0] node_q;
+
+    // Pad missing rails with the top margin, which never wins
+    always_comb begin
+      leaves = {MIN_SLOTS{MARGIN_TOP}};
+      for (int r = 0; r < NUM_RAILS; r++) leaves[r] = snap_rail_low[r];
+      tree = {leaves, node_q};
+    end
+
+    always_ff @(posedge clk) begin
+      for (int n = 0; n < MIN_SLOTS - 1; n++) begin
+        node_q[n] <= (tree[2*n+2] < tree[2*n+1]) ? tree[2*n+2] : tree[2*n+1];
+      end
+    end
+
+    assign smallest = node_q[0];
+  end
+
+  // Shortfall below the guard, 0 unless the hybrid trim applies
+  assign shortfall_diff = $signed({2'b00, snap_guard}) - DIFF_W'(smallest);
+
+  always_ff @(posedge clk) begin
+    if (snap_hybrid && !shortfall_diff[DIFF_W-1]) begin
+      shortfall_q <= SHORTFALL_W'(shortfall_diff);
+    end else begin
+      shortfall_q <= '0;
+    end
+  end
+
+  // Trim before the clamp, 16 x 17 bits
+  always_ff @(posedge clk) begin
+    product_q <= snap_trim_gain * shortfall_q;
+  end
+
+  // Subtract by halves, the lower borrow picking the upper difference,
+  // because a ripple borrow across all 23 bits is too slow at the slow corner.
+  function automatic logic [ROOM_W-1:0] room(input logic [ROOM_W-1:0] left,
+                                             input logic [ROOM_W-1:0] right);
+    logic [ROOM_LOW_W:0] low;
+    logic [ROOM_HIGH_W-1:0] high_plain;
+    logic [ROOM_HIGH_W-1:0] high_borrow;
+    low = {1'b0, left[ROOM_LOW_W-1:0]} - {1'b0, right[ROOM_LOW_W-1:0]};
+    high_plain = left[ROOM_W-1:ROOM_LOW_W] + ~right[ROOM_W-1:ROOM_LOW_W] + 1'b1;
+    high_borrow = left[ROOM_W-1:ROOM_LOW_W] + ~right[ROOM_W-1:ROOM_LOW_W];
+    return {low[ROOM_LOW_W] ? high_borrow : high_plain, low[ROOM_LOW_W-1:0]};
+  endfunction
+
+  // Clamp the trim to the limit and form the set point. The low 8 bits of
+  // the shifted trim are 0, so only the kept bits are subtracted.
+  assign trim_over = |product_q[PRODUCT_W-1:KEPT_W];
+  assign trim_room = room(
+      {1'b0, snap_pkg_limit[BUDGET_W-1:TRIM_SHIFT]}, {1'b0, product_q[KEPT_W-1:0]}
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trim_due_q <= '0;
+    end else if (!loop_en) begin
+      trim_due_q <= '0;
+    end else begin
+      trim_due_q <= {trim_due_q[TRIM_DELAY-2:0], start};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pkg_trim_q <= '0;
+      pkg_setpoint_q <= '0;
+    end else if (!loop_en) begin
+      pkg_trim_q <= '0;
+      pkg_setpoint_q <= '0;
+    end else if (trim_due_q[TRIM_DELAY-1]) begin
+      if (trim_over || trim_room[ROOM_W-1]) begin
+        pkg_trim_q <= snap_pkg_limit;
+        pkg_setpoint_q <= '0;
+      end else begin
+        pkg_trim_q <= {product_q[KEPT_W-1:0], TRIM_SHIFT'(0)};
+        pkg_setpoint_q <= {trim_room[KEPT_W-1:0], snap_pkg_limit[TRIM_SHIFT-1:0]};
+      end
+    end
+  end
+
+  // Issue one scope per cycle after the start, the package last, so that
+  // its trimmed set point is ready when it enters the pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q  <= 1'b0;
@@ -198,10 +344,10 @@ module msk_capping_loop
       issue_q <= '0;
     end else if (start) begin
       busy_q  <= 1'b1;
-      issue_q <= '0;
+      issue_q <= FIRST_SCOPE;
     end else if (busy_q) begin
-      busy_q  <= issue_q != LAST_SCOPE;
-      issue_q <= issue_q + 1'b1;
+      busy_q  <= issue_q != PKG_SCOPE;
+      issue_q <= (issue_q == LAST_SCOPE) ? PKG_SCOPE : issue_q + 1'b1;
     end
   end
 
@@ -213,7 +359,7 @@ module msk_capping_loop
 
   always_comb begin
     op_thermal = 1'b0;
-    op_limit = snap_pkg_limit;
+    op_limit = pkg_setpoint_q;
     op_meas = snap_pkg_meas;
     op_delta = snap_pkg_delta;
     op_kp = snap_kp_pkg;
@@ -322,7 +468,7 @@ module msk_capping_loop
     if (!rst_n) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= loop_en && out_valid && (out_scope == LAST_SCOPE);
+      valid_q <= loop_en && out_valid && (out_scope == PKG_SCOPE);
     end
   end
 
@@ -345,7 +491,7 @@ module msk_capping_loop
 
   // Expose the latched predictor terms at the width the allocator sent them
   assign budget.pkg_used_delta = snap_pkg_delta;
-  assign budget.pkg_trim = '0;
+  assign budget.pkg_trim = pkg_trim_q;
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       budget.rail_used_delta[r] = snap_rail_delta[r][RAIL_CURRENT_W:0];

@@ -18,11 +18,18 @@ module msk_capping_loop_chk
     input budget_t [NUM_RAILS+NUM_CORES:0] integ,
     input budget_t pkg_max,
     input budget_t rail_max,
-    input power_t core_max
+    input power_t core_max,
+    input logic pkg_issue,
+    input logic trim_due,
+    input logic hybrid,
+    input budget_t pkg_limit,
+    input budget_t pkg_trim,
+    input budget_t pkg_setpoint
 );
 
   localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
   localparam int unsigned LATENCY = NUM_SCOPES + 10;
+  localparam int unsigned TRIM_DELAY = $clog2(NUM_RAILS) + 3;
 
   logic [15:0] since_start;
 
@@ -56,6 +63,42 @@ module msk_capping_loop_chk
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  // Package issued last, after its set point is ready
+  pkg_issued_last :
+  assert property (@(posedge clk) disable iff (!rst_n) pkg_issue |-> since_start == 16'(NUM_SCOPES));
+
+  trim_due_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) trim_due |-> since_start == 16'(TRIM_DELAY));
+
+  setpoint_before_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) pkg_issue |-> since_start > 16'(TRIM_DELAY));
+
+  // Set point and trim add up to the latched limit
+  setpoint_plus_trim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkg_issue |-> ({1'b0, pkg_setpoint} + {1'b0, pkg_trim}) == {1'b0, pkg_limit});
+
+  trim_only_hybrid :
+  assert property (@(posedge clk) disable iff (!rst_n) pkg_issue && !hybrid |-> pkg_trim == '0);
+
+  trim_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      pkg_trim
+  ) |-> $past(
+      trim_due
+  ) || $past(
+      !loop_en
+  ));
+
+  trim_zero_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      !loop_en
+  ) |-> pkg_trim == '0);
 
   // Results and integrators inside their ranges
   pkg_in_range :
@@ -92,5 +135,11 @@ bind msk_capping_loop msk_capping_loop_chk #(
     .integ(integ_q),
     .pkg_max(snap_pkg_max),
     .rail_max(snap_rail_max),
-    .core_max(snap_core_max)
+    .core_max(snap_core_max),
+    .pkg_issue(busy_q && (issue_q == PKG_SCOPE)),
+    .trim_due(trim_due_q[TRIM_DELAY-1]),
+    .hybrid(snap_hybrid),
+    .pkg_limit(snap_pkg_limit),
+    .pkg_trim(pkg_trim_q),
+    .pkg_setpoint(pkg_setpoint_q)
 );

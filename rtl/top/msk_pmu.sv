@@ -200,6 +200,7 @@ module msk_pmu
       .est(est),
       .temp(temperature),
       .budget(budget),
+      .rail(railstate),
       .status(status)
   );
 

@@ -4,6 +4,7 @@ rtl/if/msk_est_if.sv
 rtl/if/msk_temp_if.sv
 rtl/if/msk_budget_if.sv
 rtl/if/msk_status_if.sv
+rtl/if/msk_railstate_if.sv
 rtl/cap/msk_cap_period.sv
 rtl/cap/msk_cap_pi.sv
 rtl/cap/msk_capping_loop.sv

@@ -4,11 +4,13 @@ module msk_cap_tb
   import msk_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 64,
-    parameter int unsigned NUM_RAILS = 8
+    parameter int unsigned NUM_RAILS = 8,
+    parameter string BUILD_NAME = "large"
 );
 
   localparam int NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
   localparam int LATENCY = NUM_SCOPES + 10;
+  localparam int TRIM_VISIBLE = $clog2(NUM_RAILS) + 4;
   localparam int PERIOD = 450;
   localparam longint WATT = 65536;
   localparam int MAX_CYCLES = 400_000;
@@ -41,6 +43,8 @@ module msk_cap_tb
       .NUM_RAILS(NUM_RAILS)
   ) status ();
 
+  msk_railstate_if #(.NUM_RAILS(NUM_RAILS)) rail ();
+
   msk_capping_loop #(
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS)
@@ -51,6 +55,7 @@ module msk_cap_tb
       .est(est),
       .temp(temp),
       .budget(budget),
+      .rail(rail),
       .status(status)
   );
 
@@ -72,6 +77,19 @@ module msk_cap_tb
   bit prev_en = 1'b0;
   bit stable = 1'b0;
   longint held_out[NUM_SCOPES];
+
+  // Package trim: the stimulus sets model_trim (and a model grant) for the
+  // period that starts next
+  longint model_trim = 0;
+  longint model_grant = 0;
+  bit model_grant_known = 1'b0;
+  longint trim_expected = 0;
+  longint trim_pending = 0;
+  longint trim_switch = -1;
+  longint due_grant = 0;
+  bit due_grant_known = 1'b0;
+  int trims_checked = 0;
+  int grants_checked = 0;
 
   int branch_count[8];
   int errors = 0;
@@ -103,7 +121,7 @@ module msk_cap_tb
       bit thermal, saturated, floored, block_up, block_down;
       thermal = 0;
       if (s == 0) begin
-        limit = longint'(cfg.pkg_limit);
+        limit = longint'(cfg.pkg_limit) - model_trim;
         meas = longint'(est.pkg_power);
         delta = use_pred ? longint'(budget.pkg_pred_delta) : 0;
         kp = longint'(cfg.kp_pkg);
@@ -172,6 +190,9 @@ module msk_cap_tb
       if (!cfg.loop_en) begin
         if (status.period_tick) fail("period_tick while the loop is disabled");
         if (budget.valid) fail("valid while the loop is disabled");
+        if (!prev_en && budget.pkg_trim != '0) fail("pkg_trim not 0 while the loop is disabled");
+        trim_expected = 0;
+        trim_switch = -1;
         next_start = -1;
         due = -1;
         stable = 0;
@@ -183,6 +204,11 @@ module msk_cap_tb
         expect_tick = (cycle == next_start);
         if (status.period_tick !== expect_tick) begin
           fail($sformatf("period_tick %0b, expected %0b", status.period_tick, expect_tick));
+        end
+        if (cycle == trim_switch) trim_expected = trim_pending;
+        if (longint'(budget.pkg_trim) != trim_expected) begin
+          fail($sformatf(
+               "pkg_trim %0d in cycle %0d, expected %0d", budget.pkg_trim, cycle, trim_expected));
         end
         if (budget.valid !== (cycle == due)) begin
           fail($sformatf("valid %0b in cycle %0d, expected in cycle %0d", budget.valid, cycle, due
@@ -198,6 +224,11 @@ module msk_cap_tb
             model_low[s] = pend_low[s];
             held_out[s] = dut_out(s);
           end
+          if (due_grant_known) begin
+            if (longint'(budget.pkg_grant) != due_grant)
+              fail($sformatf("package grant %0d, control model %0d", budget.pkg_grant, due_grant));
+            grants_checked++;
+          end
           model_fresh = 0;
           stable = 1;
           periods_checked++;
@@ -209,6 +240,11 @@ module msk_cap_tb
         end
         if (expect_tick) begin
           model_period(model_pred_seen || budget.pred_valid);
+          trim_pending = model_trim;
+          trim_switch  = cycle + longint'(TRIM_VISIBLE);
+          if (model_trim != 0) trims_checked++;
+          due_grant = model_grant;
+          due_grant_known = model_grant_known;
           due = cycle + longint'(LATENCY);
           next_start = cycle + longint'(PERIOD);
           stable = 0;
@@ -231,7 +267,15 @@ module msk_cap_tb
   endtask
 
   task automatic set_defaults();
-    cfg.loop_en   = 0;
+    cfg.loop_en = 0;
+    cfg.policy = POLICY_EQUAL;
+    cfg.pol_gain = '0;
+    cfg.pol_guard = '0;
+    rail.valid = '0;
+    rail.voltage = '0;
+    rail.droop = '0;
+    rail.margin = '0;
+    rail.apply_pending = 1'b0;
     cfg.pkg_limit = budget_t'(100 * WATT);
     for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
     cfg.therm_limit = temp_t'(460);
@@ -534,6 +578,12 @@ module msk_cap_tb
     end
     budget.pkg_pred_delta = 31'($urandom);
     budget.pred_valid = $urandom_range(0, 30) == 0;
+
+    // Every policy but the hybrid one keeps the package limit
+    cfg.policy = policy_e'($urandom_range(0, 4));
+    cfg.pol_gain = gain_t'($urandom);
+    cfg.pol_guard = vrail_t'($urandom);
+    for (int r = 0; r < NUM_RAILS; r++) rail.margin[r] = vdiff_t'($urandom);
   endtask
 
   task automatic test_random();
@@ -562,6 +612,161 @@ module msk_cap_tb
     end
   endtask
 
+  // Hybrid trim cases of the control model, one period each
+  typedef struct {
+    longint policy;
+    longint gain;
+    longint guard;
+    longint limit;
+    longint power;
+    longint kp;
+    longint ki;
+    longint top;
+    longint gap;
+    longint trim;
+    longint grant;
+    int first_event;
+    int events;
+  } hybrid_period_t;
+
+  hybrid_period_t hybrid_periods[$];
+  int event_rail[$];
+  int event_offset[$];
+  longint event_margin[$];
+
+  task automatic load_hybrid(output bit loaded);
+    string build_dir;
+    string path;
+    int fd;
+    int count;
+    loaded = 0;
+    if (!$value$plusargs("build_dir=%s", build_dir)) begin
+      fail("+build_dir= is required");
+      return;
+    end
+    path = {build_dir, "/cap/hybrid_", BUILD_NAME, ".txt"};
+    fd   = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    if ($fscanf(fd, "%d", count) != 1) begin
+      fail($sformatf("no period count in %s", path));
+      $fclose(fd);
+      return;
+    end
+    for (int k = 0; k < count; k++) begin
+      hybrid_period_t p;
+      if ($fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d %d",
+              p.policy,
+              p.gain,
+              p.guard,
+              p.limit,
+              p.power,
+              p.kp,
+              p.ki,
+              p.top,
+              p.gap,
+              p.trim,
+              p.grant,
+              p.events
+          ) != 12) begin
+        fail($sformatf("period %0d of %s does not parse", k, path));
+        $fclose(fd);
+        return;
+      end
+      p.first_event = event_rail.size();
+      for (int e = 0; e < p.events; e++) begin
+        int rail_index;
+        int offset;
+        longint margin;
+        if ($fscanf(
+                fd, "%d %d %d", rail_index, offset, margin
+            ) != 3 || rail_index >= NUM_RAILS || offset >= PERIOD) begin
+          fail($sformatf("event %0d of period %0d in %s does not parse", e, k, path));
+          $fclose(fd);
+          return;
+        end
+        event_rail.push_back(rail_index);
+        event_offset.push_back(offset);
+        event_margin.push_back(margin);
+      end
+      hybrid_periods.push_back(p);
+    end
+    $fclose(fd);
+    $display("hybrid: %0d periods and %0d margin events from %s", hybrid_periods.size(),
+             event_rail.size(), path);
+    loaded = 1;
+  endtask
+
+  // Settings that must not be latched, driven in the cycles after a start
+  task automatic drive_decoys();
+    cfg.policy = policy_e'($urandom_range(0, 7));
+    cfg.pol_gain = gain_t'($urandom);
+    cfg.pol_guard = vrail_t'($urandom);
+    cfg.pkg_limit = budget_t'($urandom);
+    cfg.kp_pkg = gain_t'($urandom);
+    cfg.ki_pkg = gain_t'($urandom);
+    cfg.pkg_max = budget_t'($urandom);
+    est.pkg_power = pkg_power_t'($urandom);
+  endtask
+
+  task automatic test_hybrid();
+    bit loaded;
+    load_hybrid(loaded);
+    if (!loaded) return;
+    foreach (hybrid_periods[k]) begin
+      hybrid_period_t p;
+      int e;
+      p = hybrid_periods[k];
+      if (p.gap > 0 || !cfg.loop_en) begin
+        cfg.loop_en = 0;
+        wait_cycles((p.gap > 0) ? int'(p.gap) : 1);
+        cfg.loop_en = 1;
+        wait_cycles(1);
+      end
+      if (!status.period_tick) begin
+        fail($sformatf("hybrid: period %0d did not start when expected", k));
+        return;
+      end
+
+      // Settings of the start cycle, then the margins cycle by cycle
+      cfg.policy = policy_e'(3'(p.policy));
+      cfg.pol_gain = gain_t'(p.gain);
+      cfg.pol_guard = vrail_t'(p.guard);
+      cfg.pkg_limit = budget_t'(p.limit);
+      cfg.kp_pkg = gain_t'(p.kp);
+      cfg.ki_pkg = gain_t'(p.ki);
+      cfg.pkg_max = budget_t'(p.top);
+      est.pkg_power = pkg_power_t'(p.power);
+      model_trim = p.trim;
+      model_grant = p.grant;
+      model_grant_known = 1'b1;
+      e = p.first_event;
+      for (int offset = 0; offset < PERIOD; offset++) begin
+        if (offset == 1) drive_decoys();
+        while (e < p.first_event + p.events && event_offset[e] == offset) begin
+          rail.margin[event_rail[e]] = vdiff_t'(event_margin[e]);
+          e++;
+        end
+        wait_cycles(1);
+      end
+      if (k % 10 == 9) begin
+        $display("hybrid: %0d of %0d periods, %0d trims and %0d grants checked", k + 1,
+                 hybrid_periods.size(), trims_checked, grants_checked);
+      end
+    end
+    model_grant_known = 1'b0;
+    model_trim = 0;
+    cfg.loop_en = 0;
+    wait_cycles(3);
+    if (grants_checked != hybrid_periods.size())
+      fail($sformatf("%0d of %0d grants checked", grants_checked, hybrid_periods.size()));
+    if (trims_checked < 8) fail($sformatf("only %0d periods with a trim", trims_checked));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     $display("capping loop tb: %0d cores, %0d rails, test %s", NUM_CORES, NUM_RAILS, test_name);
@@ -578,6 +783,7 @@ module msk_cap_tb
       "pred": test_pred();
       "carry": test_carry();
       "random": test_random();
+      "hybrid": test_hybrid();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_cycles(2);
