@@ -16,17 +16,18 @@ starts. Budgets are in units of 2^-16 W and gains are UQ8.8.
 Ports
 -----
 
-=============  ===========================  ==============================================================================================
-Port           Modport                      Use
-=============  ===========================  ==============================================================================================
-``clk``        --                           clock
-``rst_n``      --                           synchronous reset, active low
-``cfg``        ``msk_cfg_if.cap``           enable, limits, gains, output ranges
-``est``        ``msk_est_if.consumer``      ``pkg_power`` and ``rail_current`` of the committed bank
-``temp``       ``msk_temp_if.consumer``     filtered temperature ``temp`` per core
-``budget``     ``msk_budget_if.capping``    results, ``valid`` and the latched predictor terms out, allocator flags and predictor terms in
-``status``     ``msk_status_if.cap``        ``period_tick``
-=============  ===========================  ==============================================================================================
+==========  =============================  ========================================================================================================
+Port        Modport                        Use
+==========  =============================  ========================================================================================================
+``clk``     --                             clock
+``rst_n``   --                             synchronous reset, active low
+``cfg``     ``msk_cfg_if.cap``             enable, limits, gains, output ranges, policy and hybrid trim settings
+``est``     ``msk_est_if.consumer``        ``pkg_power`` and ``rail_current`` of the committed bank
+``temp``    ``msk_temp_if.consumer``       filtered temperature ``temp`` per core
+``budget``  ``msk_budget_if.capping``      results, ``valid``, the latched predictor terms and the trim out, allocator flags and predictor terms in
+``rail``    ``msk_railstate_if.consumer``  ``margin`` of every rail, for the hybrid set point
+``status``  ``msk_status_if.cap``          ``period_tick``
+==========  =============================  ========================================================================================================
 
 Configuration
 -------------
@@ -47,6 +48,9 @@ Field              Bits   Use
 ``pkg_max``        30     top of the package grant, 2^-16 W
 ``rail_max``       30     top of every rail budget, 2^-16 W
 ``core_max``       24     top of every core thermal budget, 2^-16 W
+``policy``         3      allocation policy, 5 (hybrid) trims the package set point
+``pol_gain``       16     hybrid trim per rail code of shortfall, UQ8.8, W per code
+``pol_guard``      16     rail margin the hybrid trim keeps, rail codes
 =================  =====  ======================================================
 
 Results
@@ -59,6 +63,7 @@ Signal                  Bits   Meaning
 ``rail_budget[r]``      30     power budget of rail r, 0 to ``rail_max``
 ``thermal_budget[c]``   24     power budget of core c, 0 to ``core_max``
 ``valid``               1      one-cycle pulse, every result of the period is ready
+``pkg_trim``            30     hybrid set-point trim in force, 2^-16 W
 ======================  =====  ===================================================
 
 Period timing
@@ -71,14 +76,18 @@ is marked by ``status.period_tick``. It is never high while ``loop_en`` is 0.
 
 Everything a period uses is latched at the end of its start cycle:
 ``est.pkg_power``, ``est.rail_current``, ``temp.temp``, the allocator flags,
-the predictor terms and every configuration field above. A change to any of
-them after the start cycle acts from the next period.
+the predictor terms, the rail margins of the period that ends (see *Hybrid
+set point*) and every configuration field above. A change to any of them
+after the start cycle acts from the next period.
 
-Controllers enter the pipeline one per cycle, in scope order, from cycle
-T+1, where T is the start cycle. Scope 0 is the package, scope ``1 + r`` is
-rail r and scope ``1 + NUM_RAILS + c`` is core c. Results are written into
-the result registers as they leave the pipeline, and ``budget.valid`` is
-high in cycle ``T + NUM_SCOPES + 10``.
+Scope 0 is the package, scope ``1 + r`` is rail r and scope
+``1 + NUM_RAILS + c`` is core c. Controllers enter the pipeline one per cycle
+from cycle T+1, where T is the start cycle: the rails in order, then the
+cores, and the package last, in cycle ``T + NUM_SCOPES``. The package goes
+last because its set point carries the hybrid trim, which takes a few cycles
+after the start. Results are written into the result registers as they leave
+the pipeline, and ``budget.valid`` is high in cycle ``T + NUM_SCOPES + 10``,
+together with the first cycle of the new package grant.
 
 ======  ==============  ====================================  ====================
 Build   ``NUM_SCOPES``  ``budget.valid`` after the start      Share of the period
@@ -109,11 +118,12 @@ integers:
 
 .. code-block:: none
 
-   e_pkg     = pkg_limit      - (pkg_power       + d_pkg)          2^-16 W
+   e_pkg     = (pkg_limit - trim) - (pkg_power    + d_pkg)          2^-16 W
    e_rail[r] = rail_limit[r]  - (rail_current[r] + d_rail[r])      2^-16 A
    e_core[c] = therm_limit    - temp[c]                            0.25 C
 
-The error of every scope fits in 32 bits signed, so no error saturates.
+``trim`` is 0 except under the hybrid policy (see *Hybrid set point*). The
+error of every scope fits in 32 bits signed, so no error saturates.
 
 A period therefore uses the deltas of the last predictor update in or before
 its start cycle, which belong to the latest commit whose predictor had
@@ -123,6 +133,66 @@ allocator* for when that is). The loop shows the latched ``d_pkg`` and
 until the next start, and the register block keeps those of each period from
 its ``budget.valid`` on, so you can read them in ``CAP_PKG_DELTA`` and
 ``CAP_RAIL_DELTA[r]`` next to the grant and rail budgets they produced.
+
+Hybrid set point
+----------------
+
+Under the hybrid policy (``policy`` = 5) the package controller works on a
+set point below ``pkg_limit``, lowered when a rail's voltage margin runs short.
+The loop reads ``rail.margin`` of every rail in every cycle and keeps each
+rail's smallest margin since the last start. In a start cycle it latches these
+minimums, which cover every cycle of the period that ends (from its start
+cycle to the cycle before the new start), and starts them again from the
+margins of the start cycle. With ``mg`` the smallest latched minimum, a signed
+rail code:
+
+.. code-block:: none
+
+   shortfall = max(pol_guard - mg, 0)                          rail codes
+   trim      = min(pkg_limit, (pol_gain * shortfall) << 8)     2^-16 W
+   set point = pkg_limit - trim
+
+``pol_gain``, ``pol_guard`` and ``pkg_limit`` are the values latched at the
+same start. The trim is 0 under every other policy and in the first period
+after ``loop_en`` rises, which has no whole period of margins behind it. A
+rail that dips below the guard anywhere in a period therefore lowers the next
+period's set point in proportion to the deepest shortfall, and the set point
+returns to ``pkg_limit`` once every rail has stayed at or above the guard for
+a whole period. For example, with a gain of 0.25 W per code (64) and a guard
+of 400 codes (10 mV), a dip to 240 codes lowers the next set point by 40 W.
+
+The trim has a short pipeline of its own after the start: one level of the
+minimum over the rails per cycle (3 levels in the large build, 1 in the
+small), the shortfall, the product (16 by 17 bits), and the clamp. The clamp
+subtracts the shifted product from the limit and selects on the borrow, so it
+gives the trim and the set point in the same cycle.
+
+===============================================  ======================================
+Step                                             Cycle
+===============================================  ======================================
+Rail minimums latched                            end of T
+``budget.pkg_trim`` and ``CAP_PKG_TRIM`` change  ``T + 4 + log2(NUM_RAILS)``, T+7 large, T+5 small
+Package enters the pipeline                      ``T + NUM_SCOPES``, T+73 large, T+19 small
+``budget.valid``                                 ``T + NUM_SCOPES + 10``, as without the trim
+===============================================  ======================================
+
+``budget.pkg_trim`` holds the trim of a period from its change cycle to the
+same cycle of the next period, and it reads 0 from the cycle after
+``loop_en`` falls. The schedule of the loop did not grow for the trim, because
+the package is issued last.
+
+The tests ``cap_hybrid_large`` and ``cap_hybrid_small`` (``make test``) run
+60 periods per build from cases written by ``dv/unit/cap/gen_hybrid_cases.py``.
+Each period sets the policy, gain, guard and limit in its start cycle only and
+changes the rail margins in chosen cycles, among them the start cycle and the
+last cycle of a period. The test compares ``budget.pkg_trim`` in every cycle
+and the package grant of every period with the control-path model
+(``hybrid_trim`` and ``CappingLoop`` in ``dv/model/msk_control_model.py``).
+The cases include a margin exactly at the guard, trims just below, at and
+above the limit, the deepest margin with the largest gain and guard, the
+other five policies and restarts of the loop. ``cap_random_*`` runs the
+other policies with random gains, guards and margins and checks that the
+trim stays 0.
 
 PI arithmetic
 -------------
@@ -250,10 +320,13 @@ gain, so every product is at most 17 x 9 bits. Stage 5 saturates p and step to
 the 31-bit signed range. This never changes a result, because max is below
 2^30 and every clamp that follows is to [0, max].
 
+Scope s enters in issue slot i, where rail r has slot r, core c has slot
+``NUM_RAILS + c`` and the package has slot ``NUM_SCOPES - 1``.
+
 =====  ===========================================================
-Stage  Work in cycle ``T + 1 + s + stage`` for scope s
+Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 =====  ===========================================================
-0      select the scope's latched operands
+0      select the scope's latched operands, the set point for the package
 1      error
 2      eight partial products, error halves times gain halves
 3      add the partial products of each error half
