@@ -31,8 +31,11 @@ module msk_alloc_pricer
   localparam int unsigned DYN_W = ACTIVITY_W + FS_W - FREQ_FRAC;
   localparam int unsigned LSUM_W = LEAK_W + 2;
 
-  localparam int unsigned TFRAC_LOW_W = 4;
-  localparam int unsigned TFRAC_HIGH_W = LEAK_TFRAC_W - TFRAC_LOW_W;
+  localparam int unsigned VFRAC_LOW_W = LEAK_VFRAC_W / 2;
+  localparam int unsigned VFRAC_HIGH_W = LEAK_VFRAC_W - VFRAC_LOW_W;
+  localparam int unsigned MV_W = LEAK_W + VFRAC_HIGH_W + 2;
+  localparam int unsigned CORNER_W = LEAK_W + LEAK_VFRAC_W + 3;
+  localparam int unsigned TSUM_W = LSUM_W + LEAK_TFRAC_W + 2;
 
   logic [LATENCY-1:0] valid_q;
   logic [TAG_W-1:0] tag_q[LATENCY];
@@ -56,22 +59,24 @@ module msk_alloc_pricer
   activity_t s3_activity;
   logic [FS_W-1:0] s3_fs;
   logic signed [LEAK_W:0] s3_d0, s3_d1;
-  logic [LEAK_VFRAC_W-1:0] s3_vfrac0, s3_vfrac1;
+  logic [LEAK_VFRAC_W-1:0] s3_vfrac;
   logic [LEAK_TFRAC_W-1:0] s3_tfrac;
   leak_t s3_l00, s3_l01;
 
   // Stage 4: partial products
   logic [HALF_W+FS_W-1:0] s4_ph, s4_pl;
-  logic signed [LEAK_W+LEAK_VFRAC_W+1:0] s4_m0, s4_m1;
+  logic signed [MV_W-1:0] s4_m0_high, s4_m0_low, s4_m1_high, s4_m1_low;
   logic [LEAK_TFRAC_W-1:0] s4_tfrac;
   leak_t s4_l00, s4_l01;
 
-  // Stage 5 to 8
+  // Stage 5: corners at the rail voltage
   logic [DYN_W-1:0] s5_dyn, s6_dyn, s7_dyn;
-  logic signed [LSUM_W-1:0] s5_la, s5_dt, s6_la;
+  logic signed [LSUM_W-1:0] s5_la, s5_lb;
   logic [LEAK_TFRAC_W-1:0] s5_tfrac;
-  logic signed [LSUM_W+TFRAC_LOW_W:0] s6_mt_low;
-  logic signed [LSUM_W+TFRAC_HIGH_W:0] s6_mt_high;
+  logic [  LEAK_TFRAC_W:0] s5_tfrac_rest;
+
+  // Stage 6 and 7: temperature weights
+  logic signed [TSUM_W-1:0] s6_wa, s6_wb;
   leak_t s7_lvt;
 
   // Table indices, kept narrow so that no read can pass the end
@@ -132,53 +137,55 @@ module msk_alloc_pricer
                    SCALE_FRAC);
     s3_d0 <= $signed({1'b0, s2_l10}) - $signed({1'b0, s2_l00});
     s3_d1 <= $signed({1'b0, s2_l11}) - $signed({1'b0, s2_l01});
-    s3_vfrac0 <= s2_vfrac;
-    s3_vfrac1 <= s2_vfrac;
+    s3_vfrac <= s2_vfrac;
     s3_tfrac <= s2_tfrac;
     s3_l00 <= s2_l00;
     s3_l01 <= s2_l01;
 
     s4_ph <= s3_activity[ACTIVITY_W-1:HALF_W] * s3_fs;
     s4_pl <= s3_activity[HALF_W-1:0] * s3_fs;
-    s4_m0 <= s3_d0 * $signed({1'b0, s3_vfrac0});
-    s4_m1 <= s3_d1 * $signed({1'b0, s3_vfrac1});
+    s4_m0_high <= s3_d0 * $signed({1'b0, s3_vfrac[LEAK_VFRAC_W-1:VFRAC_LOW_W]});
+    s4_m0_low <= s3_d0 * $signed({1'b0, s3_vfrac[VFRAC_LOW_W-1:0]});
+    s4_m1_high <= s3_d1 * $signed({1'b0, s3_vfrac[LEAK_VFRAC_W-1:VFRAC_LOW_W]});
+    s4_m1_low <= s3_d1 * $signed({1'b0, s3_vfrac[VFRAC_LOW_W-1:0]});
     s4_tfrac <= s3_tfrac;
     s4_l00 <= s3_l00;
     s4_l01 <= s3_l01;
 
-    // The two corner sums and their difference come from one carry-save tree each
     s5_dyn <= DYN_W'(s4_ph) + DYN_W'(s4_pl >> FREQ_FRAC);
-    s5_la <= $signed({2'b00, s4_l00}) + LSUM_W'(s4_m0 >>> LEAK_VFRAC_W);
-    s5_dt <= $signed(
-        {2'b00, s4_l01}
-    ) + LSUM_W'(s4_m1 >>> LEAK_VFRAC_W) - $signed(
-        {2'b00, s4_l00}
-    ) - LSUM_W'(s4_m0 >>> LEAK_VFRAC_W);
+    s5_la <= corner_at_voltage(s4_l00, s4_m0_high, s4_m0_low);
+    s5_lb <= corner_at_voltage(s4_l01, s4_m1_high, s4_m1_low);
     s5_tfrac <= s4_tfrac;
+    s5_tfrac_rest <= (LEAK_TFRAC_W + 1)'(1 << LEAK_TFRAC_W) - (LEAK_TFRAC_W + 1)'(s4_tfrac);
 
+    // Weigh the corners as la * (1 - t) + lb * t, which equals la + (lb - la) * t
     s6_dyn <= s5_dyn;
-    s6_la <= s5_la;
-    s6_mt_low <= s5_dt * $signed({1'b0, s5_tfrac[TFRAC_LOW_W-1:0]});
-    s6_mt_high <= s5_dt * $signed({1'b0, s5_tfrac[LEAK_TFRAC_W-1:TFRAC_LOW_W]});
+    s6_wa <= s5_la * $signed({1'b0, s5_tfrac_rest});
+    s6_wb <= s5_lb * $signed({1'b0, s5_tfrac});
 
     s7_dyn <= s6_dyn;
-    s7_lvt <= leak_at_temp(s6_la, s6_mt_low, s6_mt_high);
+    s7_lvt <= leak_at_temp(s6_wa, s6_wb);
 
     out_price <= sat_price(s7_dyn, s7_lvt);
   end
 
-  // Add the corner value above the fraction bits, so that the two partial
-  // products and the corner meet in one carry-save tree and the shift
-  // truncates exactly as a shift of the whole product would. The sum is
-  // kept to the result bits and the fraction bits below them.
-  localparam int unsigned TOTAL_W = LEAK_W + LEAK_TFRAC_W;
-
+  // Add the grid value above the fraction bits, so that it and the two
+  // partial products meet in one carry-save tree and the arithmetic shift
+  // floors exactly as a shift of the whole product would.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic leak_t leak_at_temp(logic signed [LSUM_W-1:0] corner,
-                                         logic signed [LSUM_W+TFRAC_LOW_W:0] low,
-                                         logic signed [LSUM_W+TFRAC_HIGH_W:0] high);
-    logic [TOTAL_W-1:0] total;
-    total = (TOTAL_W'(corner) << LEAK_TFRAC_W) + (TOTAL_W'(high) << TFRAC_LOW_W) + TOTAL_W'(low);
+  function automatic logic signed [LSUM_W-1:0] corner_at_voltage(
+      leak_t grid_value, logic signed [MV_W-1:0] high, logic signed [MV_W-1:0] low);
+    logic signed [CORNER_W-1:0] total;
+    total = ($signed(CORNER_W'(grid_value)) <<< LEAK_VFRAC_W) +
+        ($signed(CORNER_W'(high)) <<< VFRAC_LOW_W) + $signed(CORNER_W'(low));
+    return LSUM_W'(total >>> LEAK_VFRAC_W);
+  endfunction
+
+  // Keep the result bits of the weighted sum
+  function automatic leak_t leak_at_temp(logic signed [TSUM_W-1:0] weighted_a,
+                                         logic signed [TSUM_W-1:0] weighted_b);
+    logic signed [TSUM_W-1:0] total;
+    total = weighted_a + weighted_b;
     return total[LEAK_TFRAC_W+:LEAK_W];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
