@@ -6,6 +6,22 @@ real overshoot_percent;
 real final_error_percent;
 bit settled;
 
+// Allocation policy of the test, from +policy=N
+int unsigned test_policy = 0;
+
+// Name of a policy value of CTRL.POLICY
+function automatic string policy_name(int unsigned policy);
+  case (policy)
+    POLICY_EQUAL: return "equal";
+    POLICY_PRIORITY: return "priority";
+    POLICY_POWER: return "power";
+    POLICY_GRADIENT: return "gradient";
+    POLICY_DEMAND: return "demand";
+    POLICY_HYBRID: return "hybrid";
+    default: return "unknown";
+  endcase
+endfunction
+
 // Read the characterized tables and the plant description
 task automatic load_setup(string test_name);
   string build_dir;
@@ -112,7 +128,13 @@ task automatic load_setup(string test_name);
     end
   end
 
-  open_log(test_name);
+  // Take the policy, and name the log after it unless it is equal share
+  if ($value$plusargs("policy=%d", test_policy)) begin
+    if (test_policy > POLICY_HYBRID) report_error($sformatf("+policy=%0d is no policy", test_policy));
+    $display("tb: policy %0d (%s)", test_policy, policy_name(test_policy));
+  end
+  if (test_policy == POLICY_EQUAL) open_log(test_name);
+  else open_log({test_name, "_", policy_name(test_policy)});
   for (int tag = 0; tag < 3; tag++) log_bank(tag);
 endtask
 
@@ -199,35 +221,47 @@ function automatic real package_watts_now();
   return u_plant.package_power;
 endfunction
 
-// Measure how package power follows a cap step taken at a cycle
+// Measure how package power follows a cap step taken at a cycle. With
+// trimmed set, every period is measured against the cap less the hybrid trim
+// in force in the middle of that period, which is the set point of the loop.
 function automatic void measure_step(real cap_watts, real previous_watts,
                                      longint unsigned step_cycle, int unsigned periods,
-                                     string what);
+                                     string what, bit trimmed = 1'b0);
   real average;
+  real target;
+  real target_sum;
   real worst;
-  real band;
   int  settled_at;
   bit  down;
+  longint unsigned first;
   down = cap_watts < previous_watts;
-  band = 0.01 * cap_watts;
   settled_at = -1;
   worst = 0.0;
+  target_sum = 0.0;
   for (int p = 0; p < int'(periods); p++) begin
-    average = average_power(step_cycle + longint'(p) * PERIOD_CYCLES, PERIOD_CYCLES);
-    if (average > cap_watts + band || average < cap_watts - band) settled_at = -1;
+    first = step_cycle + longint'(p) * PERIOD_CYCLES;
+    average = average_power(first, PERIOD_CYCLES);
+    target = cap_watts;
+    if (trimmed) target -= trim_watts_at(first + PERIOD_CYCLES / 2);
+    if (p >= int'(periods) - 4) target_sum += target;
+    if (average > 1.01 * target || average < 0.99 * target) settled_at = -1;
     else if (settled_at < 0) settled_at = p;
-    if (down && cap_watts - average > worst) worst = cap_watts - average;
-    if (!down && average - cap_watts > worst) worst = average - cap_watts;
+    if (down && target - average > worst) worst = target - average;
+    if (!down && average - target > worst) worst = average - target;
   end
+
+  // Final error over the last four periods
+  target = target_sum / 4.0;
   average = average_power(step_cycle + longint'(periods - 4) * PERIOD_CYCLES, 4 * PERIOD_CYCLES);
   settled = settled_at >= 0;
   settle_periods = settled ? real'(settled_at + 1) : real'(periods);
-  overshoot_percent = 100.0 * worst / cap_watts;
-  final_error_percent = 100.0 * (average - cap_watts) / cap_watts;
+  overshoot_percent = 100.0 * worst / target;
+  final_error_percent = 100.0 * (average - target) / target;
   $display(
-      "settling: %s cap %.2f W -> %.2f W: %s in %0.0f periods, overshoot %.2f %%, final %.2f W (%.2f %%)",
-      what, previous_watts, cap_watts, settled ? "settled" : "NOT settled", settle_periods,
-      overshoot_percent, average, final_error_percent);
+      "settling: %s cap %.2f W -> %.2f W%s: %s in %0.0f periods, overshoot %.2f %%, final %.2f W (%.2f %%)",
+      what, previous_watts, cap_watts, trimmed ? $sformatf(", set point %.2f W", target) : "",
+      settled ? "settled" : "NOT settled", settle_periods, overshoot_percent, average,
+      final_error_percent);
   if (!settled || settle_periods > 40.0) begin
     report_error($sformatf("settling: %s did not settle within 1 %% inside 40 periods", what));
   end

@@ -702,13 +702,15 @@ endtask
 localparam int unsigned SETTLE_KP_PKG = 16'h0000;
 localparam int unsigned SETTLE_KI_PKG = 16'h0020;
 
-// Settling of package power after cap steps
+// Settling of package power after cap steps, under the policy of +policy=N
 task automatic test_settle();
   real high_cap;
   real low_cap;
   longint unsigned step;
   int unsigned kp;
   int unsigned ki;
+  string label;
+  bit trimmed;
 
   // Take the package gains, UQ8.8
   kp = SETTLE_KP_PKG;
@@ -716,12 +718,17 @@ task automatic test_settle();
   void'($value$plusargs("kp_pkg=%h", kp));
   void'($value$plusargs("ki_pkg=%h", ki));
   $display("tb: package gains kp 0x%04h ki 0x%04h", kp, ki);
+  trimmed = test_policy == POLICY_HYBRID;
+  watch_allocations();
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
+    label = {policy_name(test_policy), pass == 0 ? ", equal load" : ", unequal load"};
     bring_up_observed(6.0 * NUM_CORES);
     u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
+    start_policy();
+    resync_periods();
     follow_step(12);
     full_watts = recent_watts(4);
     $display("tb: uncapped package power %.2f W", full_watts);
@@ -733,19 +740,20 @@ task automatic test_settle();
     step = cycle;
     set_pkg_cap(high_cap);
     follow_step(50);
-    measure_step(high_cap, full_watts, step, 50,
-                 pass == 0 ? "equal, first cap" : "unequal, first cap");
+    measure_step(high_cap, full_watts, step, 50, {label, ", first cap"}, trimmed);
 
     // Step down, then up again
     step = cycle;
     set_pkg_cap(low_cap);
     follow_step(50);
-    measure_step(low_cap, high_cap, step, 50, pass == 0 ? "equal, down" : "unequal, down");
+    measure_step(low_cap, high_cap, step, 50, {label, ", down"}, trimmed);
     step = cycle;
     set_pkg_cap(high_cap);
     follow_step(50);
-    measure_step(high_cap, low_cap, step, 50, pass == 0 ? "equal, up" : "unequal, up");
+    measure_step(high_cap, low_cap, step, 50, {label, ", up"}, trimmed);
   end
+  report_allocations();
+  if (trimmed) report_trims();
 endtask
 
 // A cap below the floor sum floors every core and flags, then recovers
