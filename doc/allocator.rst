@@ -568,6 +568,32 @@ A new ``budget.valid`` must not arrive before the previous ``target.valid``.
 The control period of 450 cycles guarantees this, and the bound checker
 asserts it.
 
+Spending of the grant
+---------------------
+
+The table gives the sum of the final prices ``pf`` against the grant in four
+equal-share unit cases, from the reference model, as ``alloc_cases`` prints
+them in ``make test``. Every core has a thermal budget of 3.5 W, except in the
+last case, which has no thermal or rail limit.
+
+==========================================================  ======================  ======================
+Case                                                        Large build             Small build
+==========================================================  ======================  ======================
+Equal activity, grant 2 W per core                          127.854 W of 128 W      31.845 W of 32 W
+One busy core per rail, the others at low activity          55.349 W of 128 W       13.823 W of 32 W
+One busy core per rail, the others gated                    108.847 W of 128 W      27.162 W of 32 W
+Equal cores at level 8, grant 2.035 W per core              130.139 W of 130.240 W  32.556 W of 32.560 W
+==========================================================  ======================  ======================
+
+With one busy core per rail, cores whose activity is low but above
+``min_activity`` afford level 15 at their own voltage and set their rail's
+voltage, so the busy core is priced at the top voltage and stops at level 5 on
+its thermal budget. Gated cores are priced at ``wake_activity`` and do not set
+the rail's voltage, so the busy cores spend most of the grant. With equal
+cores at level 8, the fill round lifts one rail and the trim pass lifts
+another by lowering other cores one level, which brings the small build within
+0.004 W of the grant.
+
 Verification
 ------------
 
