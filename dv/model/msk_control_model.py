@@ -963,21 +963,22 @@ class AllocatorJobs:
 
 def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
                    scan_len=None):
-    """Job lengths of the allocator: commit work, allocation (``alloc_len``),
-    predictor, demand pass and scan."""
+    """Job lengths of the allocator: commit work, allocation, predictor,
+    demand pass and scan. A length given overrides the design's."""
     price_latency = 8
+    share_latency = 10
     core_bits = num_cores.bit_length() - 1
+    local_bits = (num_cores // num_rails).bit_length() - 1
     prep = num_rails + 3
-    drain = num_rails + price_latency
-    pred_sum = core_bits + 6
+    pred = num_rails + price_latency + core_bits + 6
     if alloc_len is None:
-        alloc_len = 169 if num_cores == 64 else 127
+        alloc_len = (73 + 4 * num_rails + 5 * core_bits + local_bits
+                     + share_latency)
     if demand_len is None:
-        demand_len = 2 * num_rails + price_latency + 2
+        demand_len = 2 * num_rails + 12
     if scan_len is None:
-        scan_len = num_cores + core_bits + 8
-    return AllocatorJobs(prep, alloc_len, drain + pred_sum, demand_len,
-                         scan_len)
+        scan_len = num_cores + 3
+    return AllocatorJobs(prep, alloc_len, pred, demand_len, scan_len)
 
 
 @dataclass

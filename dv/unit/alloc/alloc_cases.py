@@ -686,7 +686,7 @@ def overlaps(build, cores, rails, jobs, seed):
     pred_first = script.publish[1]
     demand_first, scan_start, _ = script.demand
     complete = scan_start + jobs.scan
-    offsets = sorted({1, 2, prep_first, prep_first + 3, pred_first - 1,
+    offsets = sorted({0, 1, 2, prep_first, prep_first + 3, pred_first - 1,
                       pred_first, pred_first + 5, demand_first - 1,
                       demand_first, demand_first + 1,
                       demand_first + jobs.demand // 2, scan_start - 1,
@@ -851,7 +851,7 @@ def main():
         row = [label]
         for build in BUILDS:
             priced, grant = summary[(label, build)]
-            row.append(f"{priced / WATT:.2f} W of {grant / WATT:.2f} W")
+            row.append(f"{priced / WATT:.3f} W of {grant / WATT:.3f} W")
         print("  " + "  ".join(row))
 
     print(f"allocator cases written to {out_dir}")
