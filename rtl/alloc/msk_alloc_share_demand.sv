@@ -1,0 +1,139 @@
+// Allocator demand-weighted shares
+
+module msk_alloc_share_demand
+  import msk_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned STEPS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input key_t excess,
+    input key_t demand_total,
+    input logic [DEMAND_RECIP_W-1:0] demand_recip,
+    input logic [DEMAND_SHIFT_W-1:0] demand_shift,
+    input power_t demand[NUM_CORES],
+    output power_t share[NUM_CORES]
+);
+
+  localparam int unsigned LANES = NUM_CORES / STEPS;
+  localparam int unsigned PARTS = 3;
+  localparam int unsigned RHO_W = DEMAND_RECIP_W;
+  localparam int unsigned RHO_FRAC = 16;
+  localparam int unsigned KEY_SLICE_W = (KEY_W + PARTS - 1) / PARTS;
+  localparam int unsigned KEY_PART_W = KEY_SLICE_W + DEMAND_RECIP_W;
+  localparam int unsigned KEY_PRODUCT_W = KEY_W + DEMAND_RECIP_W;
+  localparam int unsigned SHARE_SLICE_W = (POWER_W + PARTS - 1) / PARTS;
+  localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_W;
+  localparam int unsigned SHARE_PRODUCT_W = POWER_W + RHO_W;
+  localparam int unsigned PHASES = STEPS + 2;
+
+  // Step the phases after the start
+  logic [PHASES:1] phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= '0;
+    end else begin
+      phase <= {phase[PHASES-1:1], start};
+    end
+  end
+
+  // Multiply both the remainder and the total demand by the reciprocal
+  logic [KEY_PART_W-1:0] excess_part[PARTS];
+  logic [KEY_PART_W-1:0] total_part[PARTS];
+  logic excess_smaller;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < PARTS; i++) begin
+      excess_part[i] <= KEY_PART_W'(KEY_SLICE_W'(excess >> (i * KEY_SLICE_W))) *
+          KEY_PART_W'(demand_recip);
+      total_part[i] <= KEY_PART_W'(KEY_SLICE_W'(demand_total >> (i * KEY_SLICE_W))) *
+          KEY_PART_W'(demand_recip);
+    end
+    excess_smaller <= excess < demand_total;
+  end
+
+  // Add the parts of the smaller one and scale to rho
+  logic [KEY_PRODUCT_W-1:0] scaled_row[PARTS];
+  logic [KEY_PRODUCT_W-1:0] scaled_sum;
+  logic [KEY_PRODUCT_W-1:0] scaled_carry;
+  logic [RHO_W-1:0] rho;
+
+  always_comb begin
+    for (int i = 0; i < PARTS; i++) begin
+      scaled_row[i] = KEY_PRODUCT_W'(excess_smaller ? excess_part[i] : total_part[i]) <<
+          (i * KEY_SLICE_W);
+    end
+  end
+
+  msk_alloc_share_csa #(
+      .COUNT(PARTS),
+      .WIDTH(KEY_PRODUCT_W)
+  ) u_scaled_csa (
+      .operand(scaled_row),
+      .sum(scaled_sum),
+      .carry(scaled_carry)
+  );
+
+  always_ff @(posedge clk) begin
+    rho <= RHO_W'((scaled_sum + scaled_carry) >> (int'(demand_shift) + 1));
+  end
+
+  // Select one block of demands per step
+  power_t lane_value[LANES];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      automatic power_t value = '0;
+      for (int i = 0; i < STEPS; i++) begin
+        if (phase[i+1]) value = value | demand[i*LANES+k];
+      end
+      lane_value[k] <= value;
+    end
+  end
+
+  // Multiply the block by rho in parts
+  logic [SHARE_PART_W-1:0] lane_part[LANES][PARTS];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      for (int i = 0; i < PARTS; i++) begin
+        lane_part[k][i] <= SHARE_PART_W'(SHARE_SLICE_W'(lane_value[k] >> (i * SHARE_SLICE_W))) *
+            SHARE_PART_W'(rho);
+      end
+    end
+  end
+
+  // Add the parts into the block's shares
+  logic [SHARE_PRODUCT_W-1:0] lane_row  [LANES] [PARTS];
+  logic [SHARE_PRODUCT_W-1:0] lane_sum  [LANES];
+  logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    for (genvar i = 0; i < PARTS; i++) begin : g_part
+      assign lane_row[k][i] = SHARE_PRODUCT_W'(lane_part[k][i]) << (i * SHARE_SLICE_W);
+    end
+
+    msk_alloc_share_csa #(
+        .COUNT(PARTS),
+        .WIDTH(SHARE_PRODUCT_W)
+    ) u_csa (
+        .operand(lane_row[k]),
+        .sum(lane_sum[k]),
+        .carry(lane_carry[k])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < STEPS; i++) begin
+      if (phase[i+3]) begin
+        for (int k = 0; k < LANES; k++) begin
+          share[i*LANES+k] <= POWER_W'((lane_sum[k] + lane_carry[k]) >> RHO_FRAC);
+        end
+      end
+    end
+  end
+
+endmodule
