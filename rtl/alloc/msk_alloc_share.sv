@@ -154,7 +154,8 @@ module msk_alloc_share
     end
   end
 
-  // Compare the keys with the remainders
+  // Compare the keys with the remainders. The compares ignore the remainder's
+  // sign, because the shares of a floored scope are never used.
   logic [NUM_CORES-1:0] pkg_sat;
   logic [NUM_CORES-1:0] rail_sat;
   logic [NUM_CORES-1:0] raise_ranked;
@@ -163,9 +164,8 @@ module msk_alloc_share
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      pkg_sat[c] <= !pkg_short && (pkg_key[c] <= remainder[KEY_W-1:0]);
-      rail_sat[c] <= !rail_short[c/PER_RAIL] &&
-          (bank[c].rail_key <= rail_remainder[c/PER_RAIL][KEY_W-1:0]);
+      pkg_sat[c] <= pkg_key[c] <= remainder[KEY_W-1:0];
+      rail_sat[c] <= bank[c].rail_key <= rail_remainder[c/PER_RAIL][KEY_W-1:0];
       raise_ranked[c] <= bank[c].can_raise && (raise_rank[c] < count_q);
       cut[c] <= bank[c].can_cut && ($signed({2'b0, cut_rank[c]}) >= cut_start);
     end
@@ -268,7 +268,7 @@ module msk_alloc_share
     water_core <= priority_policy ? lowest_class : open_core;
     rail_open <= active_q & ~rail_sat;
     for (int c = 0; c < NUM_CORES; c++) begin
-      raise_fit[c] <= raise_ranked[c] && !room_short && (ROOM_W'(prefix[c]) <= raise_room);
+      raise_fit[c] <= raise_ranked[c] && (prefix[c] <= raise_room[KEY_W-1:0]);
     end
   end
 
