@@ -405,12 +405,12 @@ task automatic test_smoke();
   $display("tb: PSLVERR cases");
   u_apb.read(REG_ID + 16'h2, data, 1'b1);
   u_apb.read(16'h0024, data, 1'b1);
-  u_apb.read(16'h0B40, data, 1'b1);
+  u_apb.read(16'h0B48, data, 1'b1);
   u_apb.read(REG_CORE_BASE + 16'(NUM_CORES * OBS_STRIDE) + 16'h8, data, 1'b1);
   u_apb.write(REG_ID, 32'h0, 1'b1);
   u_apb.write(REG_PKG_POWER, 32'h0, 1'b1);
   u_apb.write(core_reg(0, CORE_POWER), 32'h0, 1'b1);
-  u_apb.write(REG_CTRL, 32'h0000_0010, 1'b1);
+  u_apb.write(REG_CTRL, 32'h0000_0060, 1'b1);
   u_apb.read_check(REG_CTRL, 0, '1, "CTRL after a refused policy");
 
   // Refuse an enable against a table that is not monotonic
