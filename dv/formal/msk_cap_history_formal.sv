@@ -29,7 +29,11 @@ module msk_cap_history_formal
     input logic [NUM_CORES-1:0] thermal_saturated,
     input logic pred_valid,
     input logic signed [PKG_POWER_W:0] pkg_pred_delta,
-    input logic [NUM_RAILS-1:0][RAIL_CURRENT_W:0] rail_pred_delta
+    input logic [NUM_RAILS-1:0][RAIL_CURRENT_W:0] rail_pred_delta,
+    input policy_e policy,
+    input gain_t pol_gain,
+    input vrail_t pol_guard,
+    input vdiff_t [NUM_RAILS-1:0] margins
 );
 
   localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
@@ -56,6 +60,8 @@ module msk_cap_history_formal
       .NUM_RAILS(NUM_RAILS)
   ) status ();
 
+  msk_railstate_if #(.NUM_RAILS(NUM_RAILS)) rail ();
+
   // Drive the inputs the loop reads
   assign cfg.loop_en = loop_en;
   assign cfg.pkg_limit = pkg_limit;
@@ -70,6 +76,10 @@ module msk_cap_history_formal
   assign cfg.pkg_max = pkg_max;
   assign cfg.rail_max = rail_max;
   assign cfg.core_max = core_max;
+  assign cfg.policy = policy;
+  assign cfg.pol_gain = pol_gain;
+  assign cfg.pol_guard = pol_guard;
+  assign rail.margin = margins;
   assign est.pkg_power = pkg_power;
   assign est.rail_current = rail_current;
   assign temp.temp = temps;
@@ -96,6 +106,7 @@ module msk_cap_history_formal
       .est(est),
       .temp(temp),
       .budget(budget),
+      .rail(rail),
       .status(status)
   );
 
