@@ -12,18 +12,18 @@ module msk_alloc_fill
 ) (
     input logic clk,
     input logic [NUM_CORES-1:0] in_eligible,
-    input logic [NUM_CORES-1:0] in_lift,
     input logic [DELTA_W-1:0] in_delta[NUM_CORES],
     input logic signed [SLACK_W-1:0] in_rail_slack[NUM_RAILS],
     input logic signed [SLACK_W-1:0] in_pkg_slack,
     input logic [CORE_W-1:0] in_rot,
+    output logic [NUM_CORES-1:0] rail_accept,
     output logic [NUM_CORES-1:0] accept
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
   localparam int unsigned RAIL_W = DELTA_W + LOCAL_W;
   localparam int unsigned SUM_W = DELTA_W + CORE_W;
-  localparam int unsigned LIFTS_W = LOCAL_W + 1;
+  localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
   localparam int unsigned PKG_IN = LOCAL_W + 1;
   localparam int unsigned PKG_OUT = PKG_IN + 1 + CORE_W;
 
@@ -46,46 +46,44 @@ module msk_alloc_fill
     for (int s = 1; s <= LOCAL_W; s++) rail_slack_q[s] <= rail_slack_q[s-1];
   end
 
-  // Rotate each rail's cores
+  // Rail order starts at core rot on its rail and at the first core on every other rail
+  function automatic logic [LOCAL_W-1:0] rail_first(logic [CORE_W-1:0] rot,
+                                                    logic [RAIL_IDX_W-1:0] rail);
+    return (RAIL_IDX_W'(rot >> LOCAL_W) == rail) ? LOCAL_W'(rot) : '0;
+  endfunction
+
+  // Put each rail's cores in rail order
   logic [RAIL_W-1:0] rail_sum[LOCAL_W+1][NUM_RAILS][PER_RAIL];
-  logic [LIFTS_W-1:0] rail_lifts[LOCAL_W+1][NUM_RAILS][PER_RAIL];
   logic rail_el[LOCAL_W+1][NUM_RAILS][PER_RAIL];
-  logic rail_lift[LOCAL_W+1][NUM_RAILS][PER_RAIL];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       for (int i = 0; i < PER_RAIL; i++) begin
-        automatic logic [LOCAL_W-1:0] j = LOCAL_W'(in_rot) + LOCAL_W'(i);
+        automatic logic [LOCAL_W-1:0] j = rail_first(in_rot, RAIL_IDX_W'(r)) + LOCAL_W'(i);
         automatic logic [ CORE_W-1:0] c = CORE_W'(r * PER_RAIL + int'(j));
-        rail_el[0][r][i] <= in_eligible[c];
-        rail_lift[0][r][i] <= in_lift[c];
+        rail_el[0][r][i]  <= in_eligible[c];
         rail_sum[0][r][i] <= in_eligible[c] ? RAIL_W'(in_delta[c]) : '0;
-        rail_lifts[0][r][i] <= LIFTS_W'(in_eligible[c] && in_lift[c]);
       end
     end
   end
 
-  // Add up the charges and lifts within each rail
+  // Add up the charges within each rail
   for (genvar lv = 0; lv < LOCAL_W; lv++) begin : g_rail_prefix
     always_ff @(posedge clk) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
         for (int i = 0; i < PER_RAIL; i++) begin
-          rail_el[lv+1][r][i]   <= rail_el[lv][r][i];
-          rail_lift[lv+1][r][i] <= rail_lift[lv][r][i];
+          rail_el[lv+1][r][i] <= rail_el[lv][r][i];
           if (i >= (1 << lv)) begin
-            rail_sum[lv+1][r][i]   <= rail_sum[lv][r][i] + rail_sum[lv][r][i-(1<<lv)];
-            rail_lifts[lv+1][r][i] <= rail_lifts[lv][r][i] + rail_lifts[lv][r][i-(1<<lv)];
+            rail_sum[lv+1][r][i] <= rail_sum[lv][r][i] + rail_sum[lv][r][i-(1<<lv)];
           end else begin
-            rail_sum[lv+1][r][i]   <= rail_sum[lv][r][i];
-            rail_lifts[lv+1][r][i] <= rail_lifts[lv][r][i];
+            rail_sum[lv+1][r][i] <= rail_sum[lv][r][i];
           end
         end
       end
     end
   end
 
-  // Take the run that fits each rail, and only its first lift
-  logic [NUM_CORES-1:0] rail_accept;
+  // Take the run that fits each rail
   logic [RAIL_W:0] rail_run[NUM_RAILS][PER_RAIL];
   logic signed [RAIL_W:0] rail_limit[NUM_RAILS];
 
@@ -99,12 +97,10 @@ module msk_alloc_fill
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       for (int i = 0; i < PER_RAIL; i++) begin
-        automatic logic [LOCAL_W-1:0] j = LOCAL_W'(rot_q[LOCAL_W]) + LOCAL_W'(i);
+        automatic logic [LOCAL_W-1:0] j = rail_first(rot_q[LOCAL_W], RAIL_IDX_W'(r)) + LOCAL_W'(i);
         automatic logic fits;
-        automatic logic first;
-        fits  = $signed(rail_run[r][i]) <= rail_limit[r];
-        first = !rail_lift[LOCAL_W][r][i] || (rail_lifts[LOCAL_W][r][i] == LIFTS_W'(1));
-        rail_accept[r*PER_RAIL+int'(j)] <= rail_el[LOCAL_W][r][i] && fits && first;
+        fits = $signed(rail_run[r][i]) <= rail_limit[r];
+        rail_accept[r*PER_RAIL+int'(j)] <= rail_el[LOCAL_W][r][i] && fits;
       end
     end
   end

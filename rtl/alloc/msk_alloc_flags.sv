@@ -1,4 +1,4 @@
-// Allocator final levels, reasons and flags
+// Allocator budgets, reasons and saturation flags
 
 module msk_alloc_flags
   import msk_pkg::*;
@@ -12,12 +12,8 @@ module msk_alloc_flags
 ) (
     input logic clk,
     input logic sat_capture,
-    input level_t level[NUM_CORES],
-    input logic [NUM_CORES-1:0] accept,
-    input logic [NUM_CORES-1:0] lift,
-    input power_t price[NUM_CORES],
-    input power_t price_up[NUM_CORES],
-    input power_t price_volt[NUM_CORES],
+    input level_t final_level[NUM_CORES],
+    input power_t final_price[NUM_CORES],
     input power_t start_price[NUM_CORES],
     input power_t core_budget[NUM_CORES],
     input limit_e binding[NUM_CORES],
@@ -28,8 +24,6 @@ module msk_alloc_flags
     input budget_t rail_budget[NUM_RAILS],
     input logic [PKG_SUM_W-1:0] final_total,
     input logic [RAIL_SUM_W-1:0] final_rail[NUM_RAILS],
-    output level_t final_level[NUM_CORES],
-    output power_t final_price[NUM_CORES],
     output power_t proposed[NUM_CORES],
     output limit_e final_reason[NUM_CORES],
     output logic pkg_saturated,
@@ -43,35 +37,14 @@ module msk_alloc_flags
     return (value > (BUDGET_W + 1)'({POWER_W{1'b1}})) ? {POWER_W{1'b1}} : value[POWER_W-1:0];
   endfunction
 
-  // Find the rails lifted by the last round
-  logic [NUM_RAILS-1:0] lifted;
-
-  always_comb begin
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      lifted[r] = |(accept[r*PER_RAIL+:PER_RAIL] & lift[r*PER_RAIL+:PER_RAIL]);
-    end
-  end
-
-  // Take the final levels and prices
-  power_t rise[NUM_CORES];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      automatic power_t now = price[c];
-      if (accept[c]) now = price_up[c];
-      else if (lifted[c/PER_RAIL]) now = price_volt[c];
-      final_level[c] <= level[c] + level_t'(accept[c]);
-      final_price[c] <= now;
-      rise[c] <= (now > start_price[c]) ? now - start_price[c] : '0;
-    end
-  end
-
-  // Raise each budget by its price rise, then clip to the price
+  // Raise each budget by its price rise since the fill round, then clip to the price
+  power_t rise  [NUM_CORES];
   power_t raised[NUM_CORES];
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      raised[c]   <= sat_power((BUDGET_W + 1)'(core_budget[c]) + (BUDGET_W + 1)'(rise[c]));
+      rise[c] <= (final_price[c] > start_price[c]) ? final_price[c] - start_price[c] : '0;
+      raised[c] <= sat_power((BUDGET_W + 1)'(core_budget[c]) + (BUDGET_W + 1)'(rise[c]));
       proposed[c] <= (final_price[c] < raised[c]) ? final_price[c] : raised[c];
     end
   end

@@ -12,7 +12,10 @@ module msk_alloc_inputs
     input logic rst_n,
     input logic prep_issue,
     input logic prep_load,
+    input logic prep_first,
     input logic [GROUP_W-1:0] prep_group,
+    input logic alloc_first,
+    input logic demand_first,
     msk_cfg_if.alloc cfg,
     msk_est_if.consumer est,
     msk_temp_if.consumer temp,
@@ -26,13 +29,30 @@ module msk_alloc_inputs
     output leak_t [LEAK_ENTRIES-1:0] leak_l,
     output scale_t [NUM_LEVELS-1:0] vscale_l,
     output logic [VOFF_W-1:0] voffset_l[NUM_LEVELS],
+    output logic [NUM_CORES-1:0] wake_l,
+    output logic tables_ready,
+    output power_t window_power[NUM_CORES],
+    output power_t previous_power[NUM_CORES],
     output budget_t grant_l,
     output budget_t rail_budget_l[NUM_RAILS],
     output power_t thermal_l[NUM_CORES],
     output temp_t temp_l[NUM_CORES],
     output level_t ceil_l[NUM_CORES],
     output level_t floor_l[NUM_CORES],
-    output level_t fault_l[NUM_CORES],
+    output policy_e policy_l,
+    output logic [POL_COUNT_W-1:0] count_l,
+    output level_t kfloor[NUM_RAILS],
+    output logic [NUM_CORES-1:0] active,
+    output class_t class_l[NUM_CORES],
+    output logic [NUM_CORES-1:0] can_raise,
+    output logic [NUM_CORES-1:0] can_cut,
+    output level_t demand_ceil_volt[NUM_CORES],
+    output level_t demand_hold[NUM_CORES],
+    output level_t demand_hold_volt[NUM_CORES],
+    output level_t demand_up[NUM_CORES],
+    output level_t demand_up_volt[NUM_CORES],
+    output level_t demand_down[NUM_CORES],
+    output level_t demand_down_volt[NUM_CORES],
     output level_t lvl_window[NUM_CORES],
     output level_t lvl_commit[NUM_CORES],
     output level_t kwindow[NUM_RAILS],
@@ -41,6 +61,25 @@ module msk_alloc_inputs
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
+
+  typedef logic [NUM_LEVELS-1:0] reach_t;
+
+  // Bit k is set when the level is at least k
+  function automatic reach_t reach_of(level_t value);
+    reach_t reach;
+    for (int k = 0; k < NUM_LEVELS; k++) reach[k] = value >= level_t'(k);
+    return reach;
+  endfunction
+
+  // Top level of a reach code. An OR of reach codes gives a maximum and an
+  // AND a minimum, with no chain of compares.
+  function automatic level_t top_of(reach_t reach);
+    level_t top = '0;
+    for (int k = 1; k < NUM_LEVELS; k++) begin
+      if (reach[k]) top = level_t'(k);
+    end
+    return top;
+  endfunction
 
   vrail_t vrail_l[NUM_LEVELS];
 
@@ -78,10 +117,12 @@ module msk_alloc_inputs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CORES; c++) act_unit[c] <= '0;
+      wake_l <= '0;
     end else if (prep_valid[1]) begin
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_tag[1]) * PER_RAIL + j);
         automatic logic [ACTIVITY_W+FREQ_W-1:0] full;
+        wake_l[c] <= prep_wake2[j];
         full = ({prep_hi[j], {(ACTIVITY_W / 2) {1'b0}}} + (ACTIVITY_W + FREQ_W)'(prep_lo[j]))
             >> FREQ_INV_FRAC;
         if (prep_wake2[j]) begin
@@ -120,34 +161,126 @@ module msk_alloc_inputs
     end
   end
 
-  // Latch the capping result with the caps, floors and temperatures
-
+  // Keep the latest and the previous window power
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      grant_l <= '0;
+      tables_ready <= 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        window_power[c]   <= '0;
+        previous_power[c] <= '0;
+      end
+    end else if (prep_first) begin
+      tables_ready <= 1'b1;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        window_power[c]   <= est.power[c];
+        previous_power[c] <= window_power[c];
+      end
+    end
+  end
+
+  // Latch the capping result with the caps, floors, temperatures and policy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_l  <= '0;
+      policy_l <= POLICY_EQUAL;
+      count_l  <= '0;
       for (int r = 0; r < NUM_RAILS; r++) rail_budget_l[r] <= '0;
       for (int c = 0; c < NUM_CORES; c++) begin
         thermal_l[c] <= '0;
         temp_l[c] <= '0;
         ceil_l[c] <= '0;
         floor_l[c] <= '0;
-        fault_l[c] <= '0;
       end
     end else if (budget.valid) begin
-      grant_l <= budget.pkg_grant;
+      grant_l  <= budget.pkg_grant;
+      policy_l <= cfg.policy;
+      count_l  <= (int'(cfg.pol_count) > NUM_CORES) ? POL_COUNT_W'(NUM_CORES) : cfg.pol_count;
       for (int r = 0; r < NUM_RAILS; r++) rail_budget_l[r] <= budget.rail_budget[r];
       for (int c = 0; c < NUM_CORES; c++) begin
-        automatic level_t ce = cfg.sw_ceiling[c];
-        if (thermal_cap.cap[c] < ce) ce = thermal_cap.cap[c];
-        if (droop_cap.cap[c] < ce) ce = droop_cap.cap[c];
-        if (idle_cap.cap[c] < ce) ce = idle_cap.cap[c];
+        automatic
+        reach_t
+        ceil_reach = reach_of(
+            cfg.sw_ceiling[c]
+        ) & reach_of(
+            thermal_cap.cap[c]
+        ) & reach_of(
+            droop_cap.cap[c]
+        ) & reach_of(
+            idle_cap.cap[c]
+        );
         thermal_l[c] <= budget.thermal_budget[c];
         temp_l[c] <= temp.temp[c];
-        ceil_l[c] <= ce;
-        floor_l[c] <= (cfg.sw_floor[c] < ce) ? cfg.sw_floor[c] : ce;
-        fault_l[c] <= (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
-            opstate.ceiling[c] : '0;
+        // Pin a faulted core at its tracked level, where the device may really be
+        if (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) begin
+          ceil_l[c]  <= opstate.ceiling[c];
+          floor_l[c] <= opstate.ceiling[c];
+        end else begin
+          ceil_l[c]  <= top_of(ceil_reach);
+          floor_l[c] <= top_of(ceil_reach & reach_of(cfg.sw_floor[c]));
+        end
       end
+    end
+  end
+
+  // Rail voltage floors and active cores, taken as an allocation starts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RAILS; r++) kfloor[r] <= '0;
+      active <= '0;
+    end else if (alloc_first) begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        automatic reach_t reach = '0;
+        for (int j = 0; j < PER_RAIL; j++) begin
+          reach = reach | reach_of(floor_l[r*PER_RAIL+j]);
+        end
+        kfloor[r] <= top_of(reach);
+      end
+      for (int c = 0; c < NUM_CORES; c++) active[c] <= ceil_l[c] > floor_l[c];
+    end
+  end
+
+  // Take the classes and committed levels as the demand pass starts
+  level_t demand_commit[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        class_l[c] <= '0;
+        demand_commit[c] <= '0;
+      end
+    end else if (demand_first) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        class_l[c] <= cfg.pol_class[c];
+        demand_commit[c] <= lvl_commit[c];
+      end
+    end
+  end
+
+  // Present level within the limits, one level up and down, and their rail voltages
+  level_t demand_raised[NUM_CORES];
+  level_t demand_rail  [NUM_RAILS];
+  level_t demand_keep  [NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic reach_t reach = '0;
+      for (int j = 0; j < PER_RAIL; j++) reach = reach | reach_of(demand_commit[r*PER_RAIL+j]);
+      demand_rail[r] <= top_of(reach);
+      demand_keep[r] <= (demand_rail[r] > kfloor[r]) ? demand_rail[r] : kfloor[r];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      automatic level_t kf = kfloor[c/PER_RAIL];
+      automatic level_t kp = demand_keep[c/PER_RAIL];
+      demand_ceil_volt[c] <= (ceil_l[c] > kf) ? ceil_l[c] : kf;
+      demand_raised[c] <= (demand_commit[c] > floor_l[c]) ? demand_commit[c] : floor_l[c];
+      demand_hold[c] <= (demand_raised[c] < ceil_l[c]) ? demand_raised[c] : ceil_l[c];
+      demand_hold_volt[c] <= (demand_hold[c] > kp) ? demand_hold[c] : kp;
+      demand_up[c] <= (demand_hold[c] < ceil_l[c]) ? demand_hold[c] + 1'b1 : ceil_l[c];
+      demand_up_volt[c] <= (demand_up[c] > kp) ? demand_up[c] : kp;
+      demand_down[c] <= (demand_hold[c] > floor_l[c]) ? demand_hold[c] - 1'b1 : floor_l[c];
+      demand_down_volt[c] <= (demand_down[c] > kp) ? demand_down[c] : kp;
+      can_raise[c] <= active[c] && (demand_hold[c] < ceil_l[c]);
+      can_cut[c] <= active[c] && (demand_hold[c] > floor_l[c]);
     end
   end
 
@@ -159,14 +292,14 @@ module msk_alloc_inputs
           opstate.ceiling[c] : opstate.committed[c];
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      automatic level_t kw = '0;
-      automatic level_t kc = '0;
+      automatic reach_t reach_window = '0;
+      automatic reach_t reach_commit = '0;
       for (int j = 0; j < PER_RAIL; j++) begin
-        if (lvl_window[r*PER_RAIL+j] > kw) kw = lvl_window[r*PER_RAIL+j];
-        if (lvl_commit[r*PER_RAIL+j] > kc) kc = lvl_commit[r*PER_RAIL+j];
+        reach_window = reach_window | reach_of(lvl_window[r*PER_RAIL+j]);
+        reach_commit = reach_commit | reach_of(lvl_commit[r*PER_RAIL+j]);
       end
-      kwindow[r] <= kw;
-      kcommit[r] <= kc;
+      kwindow[r] <= top_of(reach_window);
+      kcommit[r] <= top_of(reach_commit);
     end
   end
 

@@ -8,7 +8,8 @@ module msk_alloc_round
     localparam int unsigned LOCAL_W = $clog2(NUM_CORES / NUM_RAILS),
     localparam int unsigned CORE_W = $clog2(NUM_CORES),
     localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W,
-    localparam int unsigned PKG_SUM_W = POWER_W + CORE_W
+    localparam int unsigned PKG_SUM_W = POWER_W + CORE_W,
+    localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1
 ) (
     input logic clk,
     input logic capture,
@@ -26,17 +27,20 @@ module msk_alloc_round
     input logic [RAIL_SUM_W-1:0] step_rail[NUM_RAILS],
     input logic [CORE_W-1:0] rot,
     output power_t rise_volt[NUM_CORES],
+    output logic [DELTA_W-1:0] delta[NUM_CORES],
+    output logic [NUM_CORES-1:0] rail_accept,
     output logic [NUM_CORES-1:0] accept,
     output logic [NUM_CORES-1:0] lift,
+    output logic [NUM_CORES-1:0] payer,
     output logic [NUM_RAILS-1:0] lifted
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
   localparam int unsigned SLACK_W = BUDGET_W + 1;
-  localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1;
 
   // Compare each core's candidates
   power_t rise_up[NUM_CORES];
+  power_t rise_follow[NUM_CORES];
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] volt_fits;
 
@@ -44,6 +48,7 @@ module msk_alloc_round
     for (int c = 0; c < NUM_CORES; c++) begin
       rise_up[c] <= (price_up[c] > price[c]) ? price_up[c] - price[c] : '0;
       rise_volt[c] <= (price_volt[c] > price[c]) ? price_volt[c] - price[c] : '0;
+      rise_follow[c] <= (price_up[c] > price_volt[c]) ? price_up[c] - price_volt[c] : '0;
       can_raise[c] <= (level[c] < ceil_level[c]) && (price_up[c] <= thermal[c]);
       lift[c] <= level[c] >= rail_level[c/PER_RAIL];
       volt_fits[c] <= price_volt[c] <= thermal[c];
@@ -76,18 +81,46 @@ module msk_alloc_round
     end
   end
 
-  // Charge a lifting raise with the step of every other core on its rail
-  logic [NUM_CORES-1:0] eligible;
-  logic [DELTA_W-1:0] delta[NUM_CORES];
+  // The first eligible core of a lifting rail in rail order pays for the
+  // voltage step of every core of the rail, and the rail's other lifting
+  // cores follow at the new voltage.
+  localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
 
-  always_ff @(posedge clk) begin
+  logic [NUM_CORES-1:0] eligible;
+  logic [NUM_CORES-1:0] eligible_now;
+  logic [NUM_CORES-1:0] payer_now;
+
+  always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       if (lift[c]) begin
+        eligible_now[c] = can_raise[c] && rail_volt_fits[c/PER_RAIL] && !rail_free[c/PER_RAIL];
+      end else begin
+        eligible_now[c] = can_raise[c];
+      end
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic logic [LOCAL_W-1:0] first = '0;
+      automatic logic seen = 1'b0;
+      if (RAIL_IDX_W'(rot >> LOCAL_W) == RAIL_IDX_W'(r)) first = LOCAL_W'(rot);
+      for (int i = 0; i < PER_RAIL; i++) begin
+        automatic logic [LOCAL_W-1:0] j = first + LOCAL_W'(i);
+        automatic logic [ CORE_W-1:0] c = CORE_W'(r * PER_RAIL + int'(j));
+        payer_now[c] = eligible_now[c] && lift[c] && !seen;
+        seen = seen || eligible_now[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    eligible <= eligible_now;
+    payer <= payer_now;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (payer_now[c]) begin
         delta[c] <= DELTA_W'(rise_up[c]) + DELTA_W'(lift_cost[c/PER_RAIL]) - DELTA_W'(rise_volt[c]);
-        eligible[c] <= can_raise[c] && rail_volt_fits[c/PER_RAIL] && !rail_free[c/PER_RAIL];
+      end else if (lift[c]) begin
+        delta[c] <= DELTA_W'(rise_follow[c]);
       end else begin
         delta[c] <= DELTA_W'(rise_up[c]);
-        eligible[c] <= can_raise[c];
       end
     end
   end
@@ -98,18 +131,18 @@ module msk_alloc_round
   ) u_fill (
       .clk(clk),
       .in_eligible(eligible),
-      .in_lift(lift),
       .in_delta(delta),
       .in_rail_slack(rail_slack),
       .in_pkg_slack(pkg_slack),
       .in_rot(rot),
+      .rail_accept(rail_accept),
       .accept(accept)
   );
 
   // Mark the rails whose voltage was lifted
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      lifted[r] = |(accept[r*PER_RAIL+:PER_RAIL] & lift[r*PER_RAIL+:PER_RAIL]);
+      lifted[r] = |(accept[r*PER_RAIL+:PER_RAIL] & payer[r*PER_RAIL+:PER_RAIL]);
     end
   end
 

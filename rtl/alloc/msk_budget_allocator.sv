@@ -1,4 +1,4 @@
-// Budget allocator, equal-share policy
+// Budget allocator
 
 module msk_budget_allocator
   import msk_pkg::*;
@@ -30,6 +30,7 @@ module msk_budget_allocator
   localparam int unsigned VOFF_W = LEAK_VFRAC_W + 3;
   localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W;
   localparam int unsigned PKG_SUM_W = POWER_W + CORE_W;
+  localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1;
 
   // Schedule
   localparam int unsigned PRICE_LATENCY = 8;
@@ -39,18 +40,29 @@ module msk_budget_allocator
   localparam int unsigned DRAIN_LEN = NUM_RAILS + PRICE_LATENCY;
   localparam int unsigned PREP_LEN = NUM_RAILS + 3;
   localparam int unsigned PRED_SUM_LEN = SUM_LATENCY + 6;
-  localparam int unsigned SHARE_LEN = SUM_LATENCY + 5;
+  localparam int unsigned DEMAND_LEAD = 4;
+  localparam int unsigned DEMAND_LEN = DEMAND_LEAD + 2 * NUM_RAILS + PRICE_LATENCY;
   localparam int unsigned FILL_LEN = SUM_LATENCY + 3 + FILL_LATENCY;
+  localparam int unsigned TRIM_LEN = 6 + CORE_W;
+  localparam int unsigned GUARD_START = 3;
   localparam int unsigned STEP_W = 8;
-  localparam int unsigned FILL_ROUNDS = 2;
-  localparam int unsigned ROUND_W = $clog2(FILL_ROUNDS);
+
+  // Rails are taken in turn by the low bits of the step, and the trim
+  // candidates are priced in the fill pass's drain cycles
+  if ((NUM_RAILS & (NUM_RAILS - 1)) != 0) begin : g_rails_check
+    $error("the rail count must be a power of two");
+  end
+  if (2 * NUM_RAILS > DRAIN_LEN) begin : g_drain_check
+    $error("the fill pass drains too fast to price the trim candidates");
+  end
 
   // Sequencer states
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ST_IDLE,
     ST_PREP,
     ST_PRED,
     ST_PRED_SUM,
+    ST_DEMAND,
     ST_START,
     ST_FLOOR,
     ST_SHARE,
@@ -61,40 +73,48 @@ module msk_budget_allocator
     ST_RAIL_FINE,
     ST_FINAL,
     ST_FILL,
-    ST_APPLY,
+    ST_TRIM,
     ST_OUT
   } state_e;
 
   // Pass kinds carried with each price
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PASS_FLOOR,
     PASS_OWN_COARSE,
     PASS_OWN_FINE,
     PASS_RAIL_COARSE,
     PASS_RAIL_FINE,
     PASS_FINAL,
-    PASS_PRED
+    PASS_TRIM,
+    PASS_PRED,
+    PASS_DEMAND_FIRST,
+    PASS_DEMAND_SECOND
   } pass_e;
 
-  localparam int unsigned TAG_W = 3 + GROUP_W;
+  localparam int unsigned TAG_W = 4 + GROUP_W;
 
   state_e state;
+  state_e state_next;
   logic [STEP_W-1:0] step;
   logic prep_pending;
   logic alloc_pending;
   logic pred_pending;
+  logic demand_pending;
   logic [CORE_W-1:0] rot;
-  logic [ROUND_W-1:0] fill_round;
 
   // Mirrors of interface strobes for the bound checker
   logic grant_valid;
+  logic alloc_run;
   logic alloc_busy;
   logic pred_strobe;
   logic fill_valid;
+  logic trim_valid;
   assign grant_valid = budget.valid;
   assign pred_strobe = budget.pred_valid;
-  assign alloc_busy  = alloc_pending || !(state inside {ST_IDLE, ST_PREP, ST_PRED, ST_PRED_SUM});
-  assign fill_valid  = (state == ST_APPLY) || ((state == ST_OUT) && (step == '0));
+  assign alloc_run   = !(state inside {ST_IDLE, ST_PREP, ST_PRED, ST_PRED_SUM, ST_DEMAND});
+  assign alloc_busy  = alloc_pending || alloc_run;
+  assign fill_valid  = (state == ST_TRIM) && (step == '0);
+  assign trim_valid  = (state == ST_OUT) && (step == '0);
 
   // Tables latched for each commit
   activity_t act_unit[NUM_CORES];
@@ -102,6 +122,10 @@ module msk_budget_allocator
   leak_t [LEAK_ENTRIES-1:0] leak_l;
   scale_t [NUM_LEVELS-1:0] vscale_l;
   logic [VOFF_W-1:0] voffset_l[NUM_LEVELS];
+  logic [NUM_CORES-1:0] wake_l;
+  logic tables_ready;
+  power_t window_power[NUM_CORES];
+  power_t previous_power[NUM_CORES];
 
   // Inputs latched with the capping result
   budget_t grant_l;
@@ -110,7 +134,22 @@ module msk_budget_allocator
   temp_t temp_l[NUM_CORES];
   level_t ceil_l[NUM_CORES];
   level_t floor_l[NUM_CORES];
-  level_t fault_l[NUM_CORES];
+  policy_e policy_l;
+  logic [POL_COUNT_W-1:0] count_l;
+  level_t kfloor[NUM_RAILS];
+  logic [NUM_CORES-1:0] active;
+
+  // Levels of the demand pass
+  class_t class_l[NUM_CORES];
+  logic [NUM_CORES-1:0] can_raise;
+  logic [NUM_CORES-1:0] can_cut;
+  level_t demand_ceil_volt[NUM_CORES];
+  level_t demand_hold[NUM_CORES];
+  level_t demand_hold_volt[NUM_CORES];
+  level_t demand_up[NUM_CORES];
+  level_t demand_up_volt[NUM_CORES];
+  level_t demand_down[NUM_CORES];
+  level_t demand_down_volt[NUM_CORES];
 
   // Window and committed levels for the predictor
   level_t lvl_window[NUM_CORES];
@@ -119,38 +158,49 @@ module msk_budget_allocator
   level_t kcommit[NUM_RAILS];
 
   // Working state
-  level_t kfloor[NUM_RAILS];
   level_t krail[NUM_RAILS];
-  logic [NUM_CORES-1:0] active;
   level_t lo[NUM_CORES];
   power_t floor_price[NUM_CORES];
   power_t price[NUM_CORES];
   power_t price_up[NUM_CORES];
   power_t price_volt[NUM_CORES];
-  power_t start_price[NUM_CORES];
+  power_t price_low[NUM_CORES];
+  power_t price_low_volt[NUM_CORES];
   power_t core_budget[NUM_CORES];
   limit_e binding[NUM_CORES];
   power_t pred_window[NUM_CORES];
   power_t pred_commit[NUM_CORES];
+  power_t demand_price[NUM_CORES];
+  power_t demand_floor[NUM_CORES];
+  power_t hold_price[NUM_CORES];
+  power_t raise_price[NUM_CORES];
+  power_t cut_price[NUM_CORES];
   logic [NUM_CORES-1:0] fill_accept;
   logic [NUM_CORES-1:0] fill_lift;
-  logic [NUM_RAILS-1:0] fill_lifted;
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
+  logic share_valid;
   logic guard_out_valid;
+  logic scan_busy;
+  logic scan_start;
+  logic grant_seen;
   logic [STEP_W-1:0] state_len;
+  logic step_last;
+
+  // A capping result stops the predictor and the demand pass
+  assign grant_seen = alloc_pending || budget.valid;
 
   always_comb begin
     unique case (state)
       ST_PREP: state_len = STEP_W'(PREP_LEN);
       ST_PRED: state_len = STEP_W'(DRAIN_LEN);
       ST_PRED_SUM: state_len = STEP_W'(PRED_SUM_LEN);
+      ST_DEMAND: state_len = STEP_W'(DEMAND_LEN);
       ST_START: state_len = STEP_W'(1);
       ST_FLOOR: state_len = STEP_W'(DRAIN_LEN);
-      ST_SHARE: state_len = STEP_W'(SHARE_LEN);
       ST_OWN_COARSE: state_len = STEP_W'(PASS_LEN);
       ST_OWN_FINE: state_len = STEP_W'(DRAIN_LEN);
       ST_VOLT: state_len = STEP_W'(1);
@@ -158,13 +208,43 @@ module msk_budget_allocator
       ST_RAIL_FINE: state_len = STEP_W'(DRAIN_LEN);
       ST_FINAL: state_len = STEP_W'(DRAIN_LEN);
       ST_FILL: state_len = STEP_W'(FILL_LEN);
-      ST_APPLY: state_len = STEP_W'(1);
+      ST_TRIM: state_len = STEP_W'(TRIM_LEN);
       default: state_len = '1;
     endcase
   end
 
-  logic step_last;
   assign step_last = (step == state_len - 1'b1);
+
+  always_comb begin
+    state_next = state;
+    unique case (state)
+      ST_IDLE: begin
+        if (prep_pending) state_next = ST_PREP;
+        else if (alloc_pending) state_next = ST_START;
+        else if (pred_pending) state_next = ST_PRED;
+        else if (demand_pending && !scan_busy && !scan_start) state_next = ST_DEMAND;
+      end
+      ST_PREP: if (step_last) state_next = ST_IDLE;
+      ST_PRED: begin
+        if (grant_seen) state_next = ST_IDLE;
+        else if (step_last) state_next = ST_PRED_SUM;
+      end
+      ST_PRED_SUM, ST_DEMAND: if (grant_seen || step_last) state_next = ST_IDLE;
+      ST_START: state_next = ST_FLOOR;
+      ST_FLOOR: if (step_last) state_next = ST_SHARE;
+      ST_SHARE: if (share_valid) state_next = ST_OWN_COARSE;
+      ST_OWN_COARSE: if (step_last) state_next = ST_OWN_FINE;
+      ST_OWN_FINE: if (step_last) state_next = ST_VOLT;
+      ST_VOLT: state_next = ST_RAIL_COARSE;
+      ST_RAIL_COARSE: if (step_last) state_next = ST_RAIL_FINE;
+      ST_RAIL_FINE: if (step_last) state_next = ST_FINAL;
+      ST_FINAL: if (step_last) state_next = ST_FILL;
+      ST_FILL: if (step_last) state_next = ST_TRIM;
+      ST_TRIM: if (step_last) state_next = ST_OUT;
+      ST_OUT: if (guard_out_valid) state_next = ST_IDLE;
+      default: state_next = ST_IDLE;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,81 +253,55 @@ module msk_budget_allocator
       prep_pending <= 1'b0;
       alloc_pending <= 1'b0;
       pred_pending <= 1'b0;
+      demand_pending <= 1'b0;
       rot <= '0;
-      fill_round <= '0;
     end else begin
+      state <= state_next;
+      step  <= (state_next == state) ? step + 1'b1 : '0;
       if (est.window_done) prep_pending <= 1'b1;
       if (budget.valid) alloc_pending <= 1'b1;
-      step <= step + 1'b1;
 
-      unique case (state)
-        ST_IDLE: begin
-          step <= '0;
-          if (prep_pending) begin
-            prep_pending <= est.window_done;
-            state <= ST_PREP;
-          end else if (alloc_pending) begin
-            alloc_pending <= budget.valid;
-            state <= ST_START;
-          end else if (pred_pending) begin
-            pred_pending <= 1'b0;
-            state <= ST_PRED;
-          end
-        end
-        ST_PREP:
-        if (step_last) begin
-          pred_pending <= 1'b1;
-          state <= ST_IDLE;
-        end
-        // A capping result stops the predictor, which runs again after the allocation
-        ST_PRED, ST_PRED_SUM: begin
-          if (alloc_pending || budget.valid) begin
-            pred_pending <= 1'b1;
-            state <= ST_IDLE;
-          end else if (step_last) begin
-            state <= (state == ST_PRED) ? ST_PRED_SUM : ST_IDLE;
-          end
-        end
-        ST_START: begin
-          fill_round <= '0;
-          if (step_last) state <= ST_FLOOR;
-        end
-        ST_FLOOR: if (step_last) state <= ST_SHARE;
-        ST_SHARE: if (step_last) state <= ST_OWN_COARSE;
-        ST_OWN_COARSE: if (step_last) state <= ST_OWN_FINE;
-        ST_OWN_FINE: if (step_last) state <= ST_VOLT;
-        ST_VOLT: if (step_last) state <= ST_RAIL_COARSE;
-        ST_RAIL_COARSE: if (step_last) state <= ST_RAIL_FINE;
-        ST_RAIL_FINE: if (step_last) state <= ST_FINAL;
-        ST_FINAL: if (step_last) state <= ST_FILL;
-        ST_FILL:
-        if (step_last) state <= (fill_round == ROUND_W'(FILL_ROUNDS - 1)) ? ST_OUT : ST_APPLY;
-        ST_APPLY: begin
-          fill_round <= fill_round + 1'b1;
-          state <= ST_FINAL;
-        end
-        ST_OUT:
-        if (guard_out_valid) begin
-          rot   <= rot + 1'b1;
-          state <= ST_IDLE;
-        end
-        default: state <= ST_IDLE;
-      endcase
+      // Take the job that starts
+      if (state == ST_IDLE) begin
+        step <= '0;
+        unique case (state_next)
+          ST_PREP:   prep_pending <= est.window_done;
+          ST_START:  alloc_pending <= budget.valid;
+          ST_PRED:   pred_pending <= 1'b0;
+          ST_DEMAND: demand_pending <= 1'b0;
+          default:   ;
+        endcase
+      end
 
-      if (state != ST_IDLE && step_last) step <= '0;
-      if (state inside {ST_PRED, ST_PRED_SUM} && (alloc_pending || budget.valid)) step <= '0;
+      // The commit work sets the predictor and the demand pass pending
+      if (state == ST_PREP && step_last) begin
+        pred_pending   <= 1'b1;
+        demand_pending <= 1'b1;
+      end
+
+      // A stopped job runs again after the allocation
+      if (state inside {ST_PRED, ST_PRED_SUM} && grant_seen) pred_pending <= 1'b1;
+      if (state == ST_DEMAND && grant_seen) demand_pending <= 1'b1;
+
+      if (state == ST_OUT && guard_out_valid) rot <= rot + 1'b1;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Commit work and capping result latch
+  // Commit work, capping result latch and demand pass levels
   // ---------------------------------------------------------------------------
 
   logic prep_issue;
   logic prep_load;
+  logic prep_first;
+  logic alloc_first;
+  logic demand_first;
   logic [GROUP_W-1:0] prep_group;
   assign prep_issue = (state == ST_PREP) && (step < STEP_W'(NUM_RAILS));
-  assign prep_load  = state == ST_PREP;
+  assign prep_load = state == ST_PREP;
+  assign prep_first = (state == ST_PREP) && (step == '0);
+  assign alloc_first = state == ST_START;
+  assign demand_first = (state == ST_DEMAND) && (step == '0);
   assign prep_group = GROUP_W'(step);
 
   msk_alloc_inputs #(
@@ -258,7 +312,10 @@ module msk_budget_allocator
       .rst_n(rst_n),
       .prep_issue(prep_issue),
       .prep_load(prep_load),
+      .prep_first(prep_first),
       .prep_group(prep_group),
+      .alloc_first(alloc_first),
+      .demand_first(demand_first),
       .cfg(cfg),
       .est(est),
       .temp(temp),
@@ -272,13 +329,30 @@ module msk_budget_allocator
       .leak_l(leak_l),
       .vscale_l(vscale_l),
       .voffset_l(voffset_l),
+      .wake_l(wake_l),
+      .tables_ready(tables_ready),
+      .window_power(window_power),
+      .previous_power(previous_power),
       .grant_l(grant_l),
       .rail_budget_l(rail_budget_l),
       .thermal_l(thermal_l),
       .temp_l(temp_l),
       .ceil_l(ceil_l),
       .floor_l(floor_l),
-      .fault_l(fault_l),
+      .policy_l(policy_l),
+      .count_l(count_l),
+      .kfloor(kfloor),
+      .active(active),
+      .class_l(class_l),
+      .can_raise(can_raise),
+      .can_cut(can_cut),
+      .demand_ceil_volt(demand_ceil_volt),
+      .demand_hold(demand_hold),
+      .demand_hold_volt(demand_hold_volt),
+      .demand_up(demand_up),
+      .demand_up_volt(demand_up_volt),
+      .demand_down(demand_down),
+      .demand_down_volt(demand_down_volt),
       .lvl_window(lvl_window),
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
@@ -294,38 +368,36 @@ module msk_budget_allocator
   logic [GROUP_W-1:0] pass_group;
 
   always_comb begin
-    pass_issue = 1'b0;
-    pass_kind  = PASS_FLOOR;
+    automatic logic issuing = 1'b1;
+    automatic logic [STEP_W-1:0] first = '0;
+    automatic logic [STEP_W-1:0] count = STEP_W'(NUM_RAILS);
+    pass_kind = PASS_FLOOR;
     unique case (state)
-      ST_PRED: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_PRED;
-      end
-      ST_FLOOR: pass_issue = 1'b1;
-      ST_OWN_COARSE: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_OWN_COARSE;
-      end
-      ST_OWN_FINE: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_OWN_FINE;
-      end
-      ST_RAIL_COARSE: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_RAIL_COARSE;
-      end
-      ST_RAIL_FINE: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_RAIL_FINE;
-      end
+      ST_PRED: pass_kind = PASS_PRED;
+      ST_FLOOR: pass_kind = PASS_FLOOR;
+      ST_OWN_COARSE: pass_kind = PASS_OWN_COARSE;
+      ST_OWN_FINE: pass_kind = PASS_OWN_FINE;
+      ST_RAIL_COARSE: pass_kind = PASS_RAIL_COARSE;
+      ST_RAIL_FINE: pass_kind = PASS_RAIL_FINE;
+      // Price the trim candidates right behind the fill candidates
       ST_FINAL: begin
-        pass_issue = 1'b1;
-        pass_kind  = PASS_FINAL;
+        pass_kind = (step < STEP_W'(NUM_RAILS)) ? PASS_FINAL : PASS_TRIM;
+        count = STEP_W'(2 * NUM_RAILS);
       end
-      default:  ;
+      // Two sweeps after the lead cycles that form the levels
+      ST_DEMAND: begin
+        pass_kind = (step < STEP_W'(DEMAND_LEAD + NUM_RAILS)) ? PASS_DEMAND_FIRST :
+            PASS_DEMAND_SECOND;
+        first = STEP_W'(DEMAND_LEAD);
+        count = STEP_W'(2 * NUM_RAILS);
+      end
+      default: issuing = 1'b0;
     endcase
-    if (step >= STEP_W'(NUM_RAILS)) pass_issue = 1'b0;
-    pass_group = GROUP_W'(step);
+    pass_issue = 1'b0;
+    if (issuing && step >= first && step < first + count) begin
+      pass_issue = 1'b1;
+    end
+    pass_group = (NUM_RAILS > 1) ? GROUP_W'(step - first) : '0;
   end
 
   // Candidate level of a search step, clipped to the table
@@ -345,6 +417,24 @@ module msk_budget_allocator
 
   function automatic level_t min_level(level_t x, level_t y);
     return (x < y) ? x : y;
+  endfunction
+
+  typedef logic [NUM_LEVELS-1:0] reach_t;
+
+  // Bit k is set when the level is at least k
+  function automatic reach_t reach_of(level_t value);
+    reach_t reach;
+    for (int k = 0; k < NUM_LEVELS; k++) reach[k] = value >= level_t'(k);
+    return reach;
+  endfunction
+
+  // Top level of an OR of reach codes, a maximum with no chain of compares
+  function automatic level_t top_of(reach_t reach);
+    level_t top = '0;
+    for (int k = 1; k < NUM_LEVELS; k++) begin
+      if (reach[k]) top = level_t'(k);
+    end
+    return top;
   endfunction
 
   logic price_valid[PER_RAIL][PRICERS];
@@ -383,6 +473,23 @@ module msk_budget_allocator
             if (k == 1) in_vlevel = max_level(in_level, krail[rail]);
             if (k == 2) in_vlevel = clip_level((LEVEL_W + 1)'(krail[rail]) + 1'b1);
           end
+          // Price the level below at the rail voltage and the next one
+          PASS_TRIM: begin
+            in_level  = (lo[core] == '0) ? '0 : lo[core] - 1'b1;
+            in_vlevel = krail[rail];
+            if (k != 0) in_vlevel = clip_level((LEVEL_W + 1)'(krail[rail]) + 1'b1);
+          end
+          // Price the ceiling, the floor and the present level
+          PASS_DEMAND_FIRST: begin
+            in_level = (k == 0) ? ceil_l[core] : (k == 1) ? floor_l[core] : demand_hold[core];
+            in_vlevel = (k == 0) ? demand_ceil_volt[core] : (k == 1) ? kfloor[rail] :
+                demand_hold_volt[core];
+          end
+          // Price one level up and one level down
+          PASS_DEMAND_SECOND: begin
+            in_level  = (k == 0) ? demand_up[core] : demand_down[core];
+            in_vlevel = (k == 0) ? demand_up_volt[core] : demand_down_volt[core];
+          end
           PASS_PRED: begin
             in_level  = (k == 0) ? lvl_window[core] : lvl_commit[core];
             in_vlevel = (k == 0) ? kwindow[rail] : kcommit[rail];
@@ -420,10 +527,43 @@ module msk_budget_allocator
   assign back_group = price_tag[0][0][GROUP_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (state == ST_START || state == ST_VOLT) begin
+    if (price_valid[0][0]) begin
+      for (int j = 0; j < PER_RAIL; j++) begin
+        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
+        unique case (back_kind)
+          PASS_FLOOR: floor_price[c] <= price_out[j][0];
+          PASS_FINAL: begin
+            price[c] <= price_out[j][0];
+            price_up[c] <= price_out[j][1];
+            price_volt[c] <= price_out[j][2];
+          end
+          PASS_TRIM: begin
+            price_low[c] <= price_out[j][0];
+            price_low_volt[c] <= price_out[j][1];
+          end
+          PASS_PRED: begin
+            pred_window[c] <= price_out[j][0];
+            pred_commit[c] <= price_out[j][1];
+          end
+          PASS_DEMAND_FIRST: begin
+            demand_price[c] <= price_out[j][0];
+            demand_floor[c] <= price_out[j][1];
+            hold_price[c]   <= price_out[j][2];
+          end
+          PASS_DEMAND_SECOND: begin
+            raise_price[c] <= price_out[j][0];
+            cut_price[c]   <= price_out[j][1];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Step each core's level search
+  always_ff @(posedge clk) begin
+    if (alloc_first || state == ST_VOLT) begin
       for (int c = 0; c < NUM_CORES; c++) lo[c] <= floor_l[c];
-    end else if (state == ST_APPLY) begin
-      for (int c = 0; c < NUM_CORES; c++) lo[c] <= lo[c] + level_t'(fill_accept[c]);
     end else if (price_valid[0][0]) begin
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
@@ -439,63 +579,46 @@ module msk_budget_allocator
             next = cand[LEVEL_W-1:0];
           end
         end
-        unique case (back_kind)
-          PASS_FLOOR: floor_price[c] <= price_out[j][0];
-          PASS_OWN_COARSE, PASS_OWN_FINE, PASS_RAIL_COARSE, PASS_RAIL_FINE: lo[c] <= next;
-          PASS_FINAL: begin
-            price[c] <= price_out[j][0];
-            price_up[c] <= price_out[j][1];
-            price_volt[c] <= price_out[j][2];
-            if (fill_round == '0) start_price[c] <= price_out[j][0];
-          end
-          PASS_PRED: begin
-            pred_window[c] <= price_out[j][0];
-            pred_commit[c] <= price_out[j][1];
-          end
-          default: ;
-        endcase
+        if (back_kind inside {PASS_OWN_COARSE, PASS_OWN_FINE, PASS_RAIL_COARSE, PASS_RAIL_FINE}) begin
+          lo[c] <= next;
+        end
       end
     end
   end
 
-  // Rail voltage floors and planned voltages
+  // Plan each rail's voltage from its floor and the own levels of its cores
+  // that set it. A core priced at wake activity can afford a high level at
+  // its own voltage, so it sets the rail only where every core of the rail
+  // is priced that way.
   always_ff @(posedge clk) begin
-    if (state == ST_START) begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        automatic level_t kf = '0;
-        for (int j = 0; j < PER_RAIL; j++) begin
-          kf = max_level(kf, max_level(floor_l[r*PER_RAIL+j], fault_l[r*PER_RAIL+j]));
-        end
-        kfloor[r] <= kf;
-      end
-      for (int c = 0; c < NUM_CORES; c++) active[c] <= ceil_l[c] > floor_l[c];
-    end
     if (state == ST_VOLT) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
-        automatic level_t kr = kfloor[r];
-        for (int j = 0; j < PER_RAIL; j++) kr = max_level(kr, lo[r*PER_RAIL+j]);
-        krail[r] <= kr;
+        automatic logic   all_wake = &wake_l[r*PER_RAIL+:PER_RAIL];
+        automatic reach_t reach = reach_of(kfloor[r]);
+        for (int j = 0; j < PER_RAIL; j++) begin
+          if (all_wake || !wake_l[r*PER_RAIL+j]) reach = reach | reach_of(lo[r*PER_RAIL+j]);
+        end
+        krail[r] <= top_of(reach);
       end
-    end
-    if (state == ST_APPLY) begin
-      for (int r = 0; r < NUM_RAILS; r++) krail[r] <= krail[r] + level_t'(fill_lifted[r]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Shared sum tree
+  // Shared sum trees
   // ---------------------------------------------------------------------------
 
   power_t sum_in[NUM_CORES];
   logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
   logic [PKG_SUM_W-1:0] sum_total;
+  power_t fill_price[NUM_CORES];
   power_t final_price[NUM_CORES];
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       unique case (state)
         ST_PRED, ST_PRED_SUM: sum_in[c] = pred_window[c];
-        ST_FINAL, ST_FILL, ST_APPLY: sum_in[c] = price[c];
+        ST_FINAL, ST_FILL: sum_in[c] = price[c];
+        ST_TRIM: sum_in[c] = fill_price[c];
         ST_OUT: sum_in[c] = final_price[c];
         default: sum_in[c] = floor_price[c];
       endcase
@@ -513,7 +636,7 @@ module msk_budget_allocator
       .total(sum_total)
   );
 
-  // The commit tree sums the voltage steps during the fill rounds
+  // The commit tree sums the voltage steps during the fill round
   logic [RAIL_SUM_W-1:0] commit_rail[NUM_RAILS];
   logic [PKG_SUM_W-1:0] commit_total;
   power_t commit_in[NUM_CORES];
@@ -537,21 +660,71 @@ module msk_budget_allocator
   );
 
   // ---------------------------------------------------------------------------
-  // Equal shares and core budgets
+  // Demand scan
   // ---------------------------------------------------------------------------
 
-  logic pkg_floored_n;
-  logic [NUM_RAILS-1:0] rail_floored_n;
-  logic [NUM_CORES-1:0] thermal_floored_n;
-  logic share_capture;
-  assign share_capture = (state == ST_SHARE) && (step == STEP_W'(SUM_LATENCY));
+  logic scan_hold;
+  demand_entry_t bank[NUM_CORES];
+  key_t demand_total;
+  key_t hold_total;
+  logic [DEMAND_RECIP_W-1:0] demand_recip;
+  logic [DEMAND_SHIFT_W-1:0] demand_shift;
 
-  msk_alloc_limits #(
+  // Start the scan in the cycle after the pass, as the last prices come in,
+  // unless a capping result stopped the pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) scan_start <= 1'b0;
+    else scan_start <= (state == ST_DEMAND) && step_last && !grant_seen;
+  end
+
+  // Keep the bank in force from the capping result to the allocation's end
+  assign scan_hold = alloc_pending || budget.valid || alloc_run;
+
+  msk_alloc_scan #(
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS)
-  ) u_limits (
+  ) u_scan (
       .clk(clk),
+      .rst_n(rst_n),
+      .start(scan_start),
+      .demand_price(demand_price),
+      .floor_price(demand_floor),
+      .hold_price(hold_price),
+      .raise_price(raise_price),
+      .cut_price(cut_price),
+      .window_power(window_power),
+      .previous_power(previous_power),
+      .class_id(class_l),
+      .can_raise(can_raise),
+      .can_cut(can_cut),
+      .hold(scan_hold),
+      .busy(scan_busy),
+      .bank(bank),
+      .demand_total(demand_total),
+      .hold_total(hold_total),
+      .demand_recip(demand_recip),
+      .demand_shift(demand_shift)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shares and core budgets
+  // ---------------------------------------------------------------------------
+
+  logic share_capture;
+  logic share_pkg_floored;
+  logic [NUM_RAILS-1:0] share_rail_floored;
+  logic [NUM_CORES-1:0] share_thermal_floored;
+  assign share_capture = (state == ST_SHARE) && (step == STEP_W'(SUM_LATENCY));
+
+  msk_alloc_share #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_share (
+      .clk(clk),
+      .rst_n(rst_n),
       .capture(share_capture),
+      .policy(policy_l),
+      .count(count_l),
       .active(active),
       .floor_total(sum_total),
       .floor_rail(sum_rail),
@@ -559,18 +732,28 @@ module msk_budget_allocator
       .grant(grant_l),
       .rail_budget(rail_budget_l),
       .thermal(thermal_l),
+      .bank(bank),
+      .demand_total(demand_total),
+      .hold_total(hold_total),
+      .demand_recip(demand_recip),
+      .demand_shift(demand_shift),
+      .out_valid(share_valid),
       .core_budget(core_budget),
       .binding(binding),
-      .pkg_floored(pkg_floored_n),
-      .rail_floored(rail_floored_n),
-      .thermal_floored(thermal_floored_n)
+      .pkg_floored(share_pkg_floored),
+      .rail_floored(share_rail_floored),
+      .thermal_floored(share_thermal_floored)
   );
 
   // ---------------------------------------------------------------------------
-  // Fill rounds
+  // Fill round and trim pass
   // ---------------------------------------------------------------------------
 
   logic fill_capture;
+  logic [NUM_CORES-1:0] fill_rail_accept;
+  logic [NUM_CORES-1:0] fill_payer;
+  logic [NUM_RAILS-1:0] fill_lifted;
+  logic [DELTA_W-1:0] fill_delta[NUM_CORES];
   assign fill_capture = (state == ST_FILL) && (step == STEP_W'(SUM_LATENCY + 1));
 
   msk_alloc_round #(
@@ -593,23 +776,61 @@ module msk_budget_allocator
       .step_rail(commit_rail),
       .rot(rot),
       .rise_volt(rise_volt),
+      .delta(fill_delta),
+      .rail_accept(fill_rail_accept),
       .accept(fill_accept),
       .lift(fill_lift),
+      .payer(fill_payer),
       .lifted(fill_lifted)
   );
 
+  logic trim_total_take;
+  logic trim_keep;
+  logic [NUM_CORES-1:0] trim_star;
+  logic [NUM_CORES-1:0] trim_taken;
+  level_t final_level[NUM_CORES];
+  assign trim_total_take = (state == ST_TRIM) && (step == STEP_W'(SUM_LATENCY + 1));
+
+  msk_alloc_trim #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_trim (
+      .clk(clk),
+      .total_take(trim_total_take),
+      .accept(fill_accept),
+      .rail_accept(fill_rail_accept),
+      .payer(fill_payer),
+      .lifted(fill_lifted),
+      .delta(fill_delta),
+      .level(lo),
+      .floor_level(floor_l),
+      .price(price),
+      .price_up(price_up),
+      .price_volt(price_volt),
+      .price_low(price_low),
+      .price_low_volt(price_low_volt),
+      .grant(grant_l),
+      .rot(rot),
+      .price_total(sum_total),
+      .fill_price(fill_price),
+      .keep(trim_keep),
+      .star(trim_star),
+      .taken(trim_taken),
+      .final_level(final_level),
+      .final_price(final_price)
+  );
+
   // ---------------------------------------------------------------------------
-  // Levels, reasons and budgets out
+  // Reasons, flags and budgets out
   // ---------------------------------------------------------------------------
 
-  level_t final_level[NUM_CORES];
   power_t proposed[NUM_CORES];
   limit_e final_reason[NUM_CORES];
   logic pkg_sat_n;
   logic [NUM_RAILS-1:0] rail_sat_n;
   logic [NUM_CORES-1:0] thermal_sat_n;
   logic sat_capture;
-  assign sat_capture = (state == ST_OUT) && (step == STEP_W'(SUM_LATENCY + 1));
+  assign sat_capture = (state == ST_OUT) && (step == STEP_W'(SUM_LATENCY));
 
   msk_alloc_flags #(
       .NUM_CORES(NUM_CORES),
@@ -617,13 +838,9 @@ module msk_budget_allocator
   ) u_flags (
       .clk(clk),
       .sat_capture(sat_capture),
-      .level(lo),
-      .accept(fill_accept),
-      .lift(fill_lift),
-      .price(price),
-      .price_up(price_up),
-      .price_volt(price_volt),
-      .start_price(start_price),
+      .final_level(final_level),
+      .final_price(final_price),
+      .start_price(price),
       .core_budget(core_budget),
       .binding(binding),
       .ceil_level(ceil_l),
@@ -633,8 +850,6 @@ module msk_budget_allocator
       .rail_budget(rail_budget_l),
       .final_total(sum_total),
       .final_rail(sum_rail),
-      .final_level(final_level),
-      .final_price(final_price),
       .proposed(proposed),
       .final_reason(final_reason),
       .pkg_saturated(pkg_sat_n),
@@ -644,7 +859,7 @@ module msk_budget_allocator
 
   logic guard_in_valid;
   power_t guard_budget[NUM_CORES];
-  assign guard_in_valid = (state == ST_OUT) && (step == STEP_W'(3));
+  assign guard_in_valid = (state == ST_OUT) && (step == STEP_W'(GUARD_START));
 
   msk_alloc_guard #(
       .NUM_CORES(NUM_CORES),
@@ -661,10 +876,20 @@ module msk_budget_allocator
       .out_budget(guard_budget)
   );
 
+  // An allocation that starts before the first commit has only zero tables
+  logic alloc_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alloc_ready <= 1'b0;
+    else if (alloc_first) alloc_ready <= tables_ready;
+  end
+
   // Publish the targets and flags
   logic   tgt_valid;
   level_t tgt_level [NUM_CORES];
   power_t tgt_budget[NUM_CORES];
+  logic   publish;
+  assign publish = (state == ST_OUT) && guard_out_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -681,19 +906,31 @@ module msk_budget_allocator
       budget.rail_saturated <= '0;
       budget.thermal_saturated <= '0;
     end else begin
-      tgt_valid <= (state == ST_OUT) && guard_out_valid;
-      if ((state == ST_OUT) && guard_out_valid) begin
+      tgt_valid <= publish;
+      if (publish && alloc_ready) begin
         for (int c = 0; c < NUM_CORES; c++) begin
           tgt_level[c] <= final_level[c];
           tgt_budget[c] <= guard_budget[c];
           target.reason[c] <= final_reason[c];
         end
-        budget.pkg_floored <= pkg_floored_n;
-        budget.rail_floored <= rail_floored_n;
-        budget.thermal_floored <= thermal_floored_n;
+        budget.pkg_floored <= share_pkg_floored;
+        budget.rail_floored <= share_rail_floored;
+        budget.thermal_floored <= share_thermal_floored;
         budget.pkg_saturated <= pkg_sat_n;
         budget.rail_saturated <= rail_sat_n;
         budget.thermal_saturated <= thermal_sat_n;
+      end else if (publish) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          tgt_level[c] <= floor_l[c];
+          tgt_budget[c] <= '0;
+          target.reason[c] <= LIMIT_NONE;
+        end
+        budget.pkg_floored <= 1'b0;
+        budget.rail_floored <= '0;
+        budget.thermal_floored <= '0;
+        budget.pkg_saturated <= 1'b0;
+        budget.rail_saturated <= '0;
+        budget.thermal_saturated <= '0;
       end
     end
   end
@@ -714,7 +951,7 @@ module msk_budget_allocator
   logic pred_capture;
   logic pred_publish;
   assign pred_capture = (state == ST_PRED_SUM) && (step == STEP_W'(SUM_LATENCY));
-  assign pred_publish = (state == ST_PRED_SUM) && step_last && !(alloc_pending || budget.valid);
+  assign pred_publish = (state == ST_PRED_SUM) && step_last && !grant_seen;
 
   msk_alloc_predictor #(
       .NUM_CORES(NUM_CORES),

@@ -22,7 +22,18 @@ module msk_budget_allocator_chk
     input level_t ceil_l[NUM_CORES],
     input logic fill_valid,
     input logic [NUM_CORES-1:0] fill_accept,
-    input logic [NUM_CORES-1:0] fill_lift
+    input logic [NUM_CORES-1:0] fill_lift,
+    input logic [NUM_CORES-1:0] fill_payer,
+    input logic scan_start,
+    input logic scan_busy,
+    input logic trim_valid,
+    input logic trim_keep,
+    input logic [NUM_CORES-1:0] trim_star,
+    input logic [NUM_CORES-1:0] trim_taken,
+    input power_t fill_price[NUM_CORES],
+    input power_t price_up[NUM_CORES],
+    input power_t price_volt[NUM_CORES],
+    input power_t final_price[NUM_CORES]
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -49,13 +60,44 @@ module msk_budget_allocator_chk
     end
   end
 
-  // Check that a lift is the only raise of its rail
-  logic [NUM_RAILS-1:0] lift_alone;
+  // A rail's lifting cores are taken only behind its payer
+  logic [NUM_RAILS-1:0] payer_first;
 
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic logic [PER_RAIL-1:0] taken = fill_accept[r*PER_RAIL+:PER_RAIL];
-      lift_alone[r] = !(|(taken & fill_lift[r*PER_RAIL+:PER_RAIL])) || $onehot(taken);
+      payer_first[r] = !(|(taken & fill_lift[r*PER_RAIL+:PER_RAIL])) ||
+          (|(taken & fill_payer[r*PER_RAIL+:PER_RAIL]));
+    end
+  end
+
+  // Prices after a kept trim against the budgets it can change. The
+  // accounting is exact when every lowered core costs at most its price
+  // before the lowering, which holds whenever prices rise with level.
+  logic [NUM_RAILS-1:0] star_rail;
+  logic lowered_only;
+  logic [BUDGET_W+7:0] trim_total;
+  logic [NUM_RAILS-1:0] trim_rail_fits;
+  logic [NUM_CORES-1:0] trim_thermal_fits;
+
+  always_comb begin
+    lowered_only = 1'b1;
+    trim_total   = '0;
+    for (int r = 0; r < NUM_RAILS; r++) star_rail[r] = |trim_star[r*PER_RAIL+:PER_RAIL];
+    for (int c = 0; c < NUM_CORES; c++) begin
+      automatic power_t lifted_price = fill_price[c];
+      if (trim_star[c]) lifted_price = price_up[c];
+      else if (star_rail[c/PER_RAIL]) lifted_price = price_volt[c];
+      if (trim_taken[c] && final_price[c] > lifted_price) lowered_only = 1'b0;
+      trim_total = trim_total + (BUDGET_W + 8)'(final_price[c]);
+      trim_thermal_fits[c] = !star_rail[c/PER_RAIL] || (final_price[c] <= thermal_l[c]);
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic logic [BUDGET_W+7:0] rail_total = '0;
+      for (int j = 0; j < PER_RAIL; j++) begin
+        rail_total = rail_total + (BUDGET_W + 8)'(final_price[r*PER_RAIL+j]);
+      end
+      trim_rail_fits[r] = !star_rail[r] || (rail_total <= (BUDGET_W + 8)'(rail_budget_l[r]));
     end
   end
 
@@ -93,8 +135,16 @@ module msk_budget_allocator_chk
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) tgt_valid |-> &level_fits);
 
-  a_lift_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> &lift_alone);
+  a_payer_first :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> &payer_first);
+
+  a_scan_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !scan_busy);
+
+  a_trim_keep_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trim_valid && trim_keep && lowered_only |->
+      (trim_total <= (BUDGET_W + 8)'(grant_l)) && (&trim_rail_fits) && (&trim_thermal_fits));
 
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !alloc_busy);
@@ -123,5 +173,16 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .ceil_l(ceil_l),
     .fill_valid(fill_valid),
     .fill_accept(fill_accept),
-    .fill_lift(fill_lift)
+    .fill_lift(fill_lift),
+    .fill_payer(fill_payer),
+    .scan_start(scan_start),
+    .scan_busy(scan_busy),
+    .trim_valid(trim_valid),
+    .trim_keep(trim_keep),
+    .trim_star(trim_star),
+    .trim_taken(trim_taken),
+    .fill_price(fill_price),
+    .price_up(price_up),
+    .price_volt(price_volt),
+    .final_price(final_price)
 );

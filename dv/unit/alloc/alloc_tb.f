@@ -14,7 +14,15 @@ rtl/alloc/msk_alloc_railsum.sv
 rtl/alloc/msk_alloc_inputs.sv
 rtl/alloc/msk_alloc_fill.sv
 rtl/alloc/msk_alloc_round.sv
-rtl/alloc/msk_alloc_limits.sv
+rtl/alloc/msk_alloc_newton.sv
+rtl/alloc/msk_alloc_scan_unit.sv
+rtl/alloc/msk_alloc_scan_tree.sv
+rtl/alloc/msk_alloc_scan.sv
+rtl/alloc/msk_alloc_share_csa.sv
+rtl/alloc/msk_alloc_water.sv
+rtl/alloc/msk_alloc_share_demand.sv
+rtl/alloc/msk_alloc_share.sv
+rtl/alloc/msk_alloc_trim.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
 rtl/alloc/msk_alloc_guard.sv
