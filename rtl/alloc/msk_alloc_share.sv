@@ -372,9 +372,9 @@ module msk_alloc_share
   // Demand-weighted shares
   // ---------------------------------------------------------------------------
 
-  // Scale every demand by the remainder's part of the total demand
+  // Scale every demand by the remainder's part of the total demand, and add the floor prices
   power_t demand[NUM_CORES];
-  power_t demand_share[NUM_CORES];
+  power_t demand_limit[NUM_CORES];
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) demand[c] = bank[c].demand;
@@ -392,7 +392,8 @@ module msk_alloc_share
       .demand_recip(recip_q),
       .demand_shift(shift_q),
       .demand(demand),
-      .share(demand_share)
+      .floor_price(floor_q),
+      .limit(demand_limit)
   );
 
   // ---------------------------------------------------------------------------
@@ -436,8 +437,7 @@ module msk_alloc_share
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      automatic power_t pick = (policy_q == POLICY_DEMAND) ? demand_share[c] : share[c];
-      automatic logic [POWER_W:0] pkg_total = {1'b0, floor_q[c]} + {1'b0, pick};
+      automatic logic [POWER_W:0] pkg_total = {1'b0, floor_q[c]} + {1'b0, share[c]};
       automatic logic [POWER_W:0] rail_total = {1'b0, floor_q[c]} + {1'b0, rail_share[c]};
       automatic budget_t fp = BUDGET_W'(floor_q[c]);
       automatic budget_t rail_cap = rail_slice[c/PER_RAIL];
@@ -450,12 +450,22 @@ module msk_alloc_share
   end
 
   // Pick the tightest limit, narrower scope on a tie
+  logic demand_policy;
+  power_t pkg_bound[NUM_CORES];
+
+  always_comb begin
+    demand_policy = (policy_q == POLICY_DEMAND) && !pkg_short;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      pkg_bound[c] = demand_policy ? demand_limit[c] : pkg_limit[c];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid[LATENCY-1]) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         automatic logic thermal_rail = thermal_q[c] <= rail_limit[c];
-        automatic logic thermal_pkg = thermal_q[c] <= pkg_limit[c];
-        automatic logic rail_pkg = rail_limit[c] <= pkg_limit[c];
+        automatic logic thermal_pkg = thermal_q[c] <= pkg_bound[c];
+        automatic logic rail_pkg = rail_limit[c] <= pkg_bound[c];
         if (thermal_rail && thermal_pkg) begin
           core_budget[c] <= thermal_q[c];
           binding[c] <= LIMIT_THERMAL;
@@ -463,7 +473,7 @@ module msk_alloc_share
           core_budget[c] <= rail_limit[c];
           binding[c] <= LIMIT_RAIL;
         end else begin
-          core_budget[c] <= pkg_limit[c];
+          core_budget[c] <= pkg_bound[c];
           binding[c] <= LIMIT_PACKAGE;
         end
       end

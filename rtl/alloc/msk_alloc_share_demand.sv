@@ -14,7 +14,8 @@ module msk_alloc_share_demand
     input logic [DEMAND_RECIP_W-1:0] demand_recip,
     input logic [DEMAND_SHIFT_W-1:0] demand_shift,
     input power_t demand[NUM_CORES],
-    output power_t share[NUM_CORES]
+    input power_t floor_price[NUM_CORES],
+    output power_t limit[NUM_CORES]
 );
 
   localparam int unsigned LANES = NUM_CORES / STEPS;
@@ -27,7 +28,8 @@ module msk_alloc_share_demand
   localparam int unsigned SHARE_SLICE_W = (POWER_W + PARTS - 1) / PARTS;
   localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_W;
   localparam int unsigned SHARE_PRODUCT_W = POWER_W + RHO_W;
-  localparam int unsigned PHASES = STEPS + 2;
+  localparam int unsigned LIMIT_ROWS = PARTS + 1;
+  localparam int unsigned PHASES = STEPS + 3;
 
   // Step the phases after the start
   logic [PHASES:1] phase;
@@ -55,11 +57,11 @@ module msk_alloc_share_demand
     excess_smaller <= excess < demand_total;
   end
 
-  // Add the parts of the smaller one and scale to rho
+  // Add the parts of the smaller one
   logic [KEY_PRODUCT_W-1:0] scaled_row[PARTS];
   logic [KEY_PRODUCT_W-1:0] scaled_sum;
   logic [KEY_PRODUCT_W-1:0] scaled_carry;
-  logic [RHO_W-1:0] rho;
+  logic [KEY_PRODUCT_W-1:0] scaled;
 
   always_comb begin
     for (int i = 0; i < PARTS; i++) begin
@@ -78,7 +80,14 @@ module msk_alloc_share_demand
   );
 
   always_ff @(posedge clk) begin
-    rho <= RHO_W'((scaled_sum + scaled_carry) >> (int'(demand_shift) + 1));
+    scaled <= scaled_sum + scaled_carry;
+  end
+
+  // Scale to rho
+  logic [RHO_W-1:0] rho;
+
+  always_ff @(posedge clk) begin
+    rho <= RHO_W'(scaled >> (int'(demand_shift) + 1));
   end
 
   // Select one block of demands per step
@@ -88,7 +97,7 @@ module msk_alloc_share_demand
     for (int k = 0; k < LANES; k++) begin
       automatic power_t value = '0;
       for (int i = 0; i < STEPS; i++) begin
-        if (phase[i+1]) value = value | demand[i*LANES+k];
+        if (phase[i+2]) value = value | demand[i*LANES+k];
       end
       lane_value[k] <= value;
     end
@@ -106,18 +115,29 @@ module msk_alloc_share_demand
     end
   end
 
-  // Add the parts into the block's shares
-  logic [SHARE_PRODUCT_W-1:0] lane_row  [LANES] [PARTS];
-  logic [SHARE_PRODUCT_W-1:0] lane_sum  [LANES];
+  // Add the parts to the block's floor prices, dropping rho's fraction
+  logic [SHARE_PRODUCT_W-1:0] lane_row[LANES][LIMIT_ROWS];
+  logic [SHARE_PRODUCT_W-1:0] lane_sum[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
+  power_t lane_floor[LANES];
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_floor[k] = '0;
+      for (int i = 0; i < STEPS; i++) begin
+        if (phase[i+4]) lane_floor[k] = lane_floor[k] | floor_price[i*LANES+k];
+      end
+    end
+  end
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     for (genvar i = 0; i < PARTS; i++) begin : g_part
       assign lane_row[k][i] = SHARE_PRODUCT_W'(lane_part[k][i]) << (i * SHARE_SLICE_W);
     end
+    assign lane_row[k][PARTS] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
     msk_alloc_share_csa #(
-        .COUNT(PARTS),
+        .COUNT(LIMIT_ROWS),
         .WIDTH(SHARE_PRODUCT_W)
     ) u_csa (
         .operand(lane_row[k]),
@@ -128,9 +148,12 @@ module msk_alloc_share_demand
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < STEPS; i++) begin
-      if (phase[i+3]) begin
+      if (phase[i+4]) begin
         for (int k = 0; k < LANES; k++) begin
-          share[i*LANES+k] <= POWER_W'((lane_sum[k] + lane_carry[k]) >> RHO_FRAC);
+          automatic
+          logic [POWER_W:0]
+          total = (POWER_W + 1)'((lane_sum[k] + lane_carry[k]) >> RHO_FRAC);
+          limit[i*LANES+k] <= total[POWER_W] ? '1 : total[POWER_W-1:0];
         end
       end
     end
