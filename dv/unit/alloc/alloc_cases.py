@@ -427,6 +427,18 @@ def simulate(script):
                 if (alternative["level"], alternative["budget"]) != (
                         result["level"], result["budget"]):
                     tags.add("bank_matters")
+        # The rotation matters where leaving out the allocations before
+        # the first commit changes the result
+        early = sum(1 for item in targets if "before_commit" in item["tags"])
+        if prep is not None and "rotation_matters" in script.needs[valid]:
+            alternative = cm.allocate(
+                cfg, terms, values["temp"], caps_of(values),
+                opstate_of(values), values["grant"], values["rail_budget"],
+                values["thermal_budget"], (number - early) % cores, bank=bank,
+                policy=policy, count=count, wake=wake)
+            if (alternative["level"], alternative["budget"]) != (
+                    result["level"], result["budget"]):
+                tags.add("rotation_matters")
         if targets and (targets[-1]["result"]["level"],
                         targets[-1]["result"]["budget"]) != (
                             result["level"], result["budget"]):
@@ -757,9 +769,20 @@ def reset_test(build, cores, rails, jobs, seed):
     script.wait(4)
     script.grant("before_commit")
     script.wait(script.allocation_gap())
+
+    # Equal cores, whose fill round shows where the rotation stands
+    inputs = base_inputs(rng, cores, rails)
+    inputs.update(activity=[126000] * cores,
+                  grant=int(32.56 / 16 * cores * WATT),
+                  rail_budget=[(1 << 30) - 1] * rails,
+                  thermal_budget=[POWER_MAX] * cores, temp=[400] * cores)
+    script.load(inputs)
+    script.wait(2)
+    script.grant("before_commit_equal")
+    script.wait(script.allocation_gap())
     script.commit()
     script.wait(script.settle)
-    script.grant("first_bank")
+    script.grant("first_bank", ("rotation_matters",))
     script.wait(script.allocation_gap())
     return script
 
