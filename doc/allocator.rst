@@ -537,36 +537,123 @@ the last ``budget.valid``:
 Schedule and latency
 --------------------
 
-The price pipelines serve one job at a time: the commit work (``NUM_RAILS`` +
-3 cycles), an allocation, the predictor or the demand pass. A pending commit
-is served first, then a pending allocation, then the predictor, then the
-demand pass. The demand pass starts only while the scan is idle and no shadow
-bank waits. The commit work sets both the predictor and the demand pass
-pending. A capping result that arrives while the predictor or the demand pass
-runs stops it, and it starts again after the allocation, with the
-temperatures and limits that the allocation latched. An allocation therefore
-uses ``a`` from the latest commit that arrived before it started, and the
-demand bank in force in the cycle of its ``budget.valid``.
+The price pipelines serve one job at a time: the commit work, an allocation,
+the predictor or the demand pass. A pending commit is served first, then a
+pending allocation, then the predictor, then the demand pass. The allocator
+picks a job in an idle cycle and starts it in the next one. The commit work
+sets both the predictor and the demand pass pending. A capping result that
+arrives in any cycle of the predictor or the demand pass, its last cycle
+included, stops it, and the job starts again after the allocation with the
+temperatures and limits that the allocation latched. A commit does not stop
+the demand pass. An allocation therefore uses ``a`` from the latest commit
+that arrived before it started, and the demand bank in force in the cycle of
+its ``budget.valid``.
+
+The demand pass starts only while the scan is not busy and no scan start is
+pending. It takes ``lc`` (as the predictor does, a faulted core at its
+ceiling) and ``pol_class`` in its first cycle, forms the levels and rail
+voltages of its five prices in the next three cycles, and issues every rail
+twice from its fifth cycle. The scan starts in the cycle after the pass's last cycle, when
+every price, ``pw``, ``pwp``, ``cl``, ``ua`` and ``da`` is final. The shadow
+bank is held while a capping result is pending, in the cycle of
+``budget.valid`` and while an allocation runs.
 
 Prices come from 24 price pipelines (three candidates for each of the eight
 cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
-one rail per cycle. The demand pass issues every rail twice. The sums over
-cores are pipelined adder trees with one adder level per cycle, and the fill
-and trim passes use pipelined prefix sums, so no cycle holds more than one
-carry-propagate add, one multiply or one compare-select. The scan handles one
-core per cycle with its own ``NUM_CORES`` minimum units and adder trees.
+one rail per cycle. The trim prices are taken at the levels and rail voltages
+before the fill round and are issued right behind the fill prices, so the trim
+pricing costs no cycle. They are the prices the trim pass needs, because a
+core that can be lowered was not raised by the fill round, and on a rail that
+the round lifted its ``pl`` is the price one voltage level up, which is its
+``pm`` from before the round. The sums over cores are pipelined adder trees
+with one adder level per cycle, and the fill and trim passes use pipelined
+prefix sums, so no cycle holds more than one carry-propagate add, one multiply
+or one compare-select. The scan handles one core per cycle with its own
+``NUM_CORES`` minimum units and adder trees.
 
-An allocation runs these steps: latch, floor prices, shares, own-voltage
-search (two steps), rail voltage, rail search (two steps), fill pricing, fill
-selection, trim pricing, trim selection and the output guard.
+Each job has a fixed length, counted from its first cycle to its last:
 
-The latency from ``budget.valid`` to ``target.valid`` is measured in the unit
-testbench by ``make test`` (``alloc_large`` and ``alloc_small``) for every
-policy, and must stay within the specification's 200 cycles.
+==============================================================  ===========  ===========
+Job                                                             Large build  Small build
+==============================================================  ===========  ===========
+Commit work, ``NUM_RAILS + 3``                                  11 cycles    5 cycles
+Predictor, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``              28 cycles    20 cycles
+Demand pass, ``2 x NUM_RAILS + 12``                             28 cycles    16 cycles
+Scan, from its start to the complete shadow bank                67 cycles    19 cycles
+Allocation, steps below                                         148 cycles   114 cycles
+==============================================================  ===========  ===========
 
-A new ``budget.valid`` must not arrive before the previous ``target.valid``.
-The control period of 450 cycles guarantees this, and the bound checker
-asserts it.
+An allocation runs these steps. ``S`` is the share step's fixed latency from
+capture to result, 10 cycles.
+
+==============================================================  ======================================  =====  =====
+Step                                                            Cycles                                  Large  Small
+==============================================================  ======================================  =====  =====
+Latch of the rail floors and active cores                       1                                       1      1
+Floor prices                                                    ``NUM_RAILS + 8``                       16     10
+Floor sums and shares                                           ``log2(NUM_CORES) + S + 1``             17     15
+Own-voltage search, two steps                                   ``9 + NUM_RAILS + 8``                   25     19
+Rail voltage                                                    1                                       1      1
+Rail search, two steps                                          ``9 + NUM_RAILS + 8``                   25     19
+Fill and trim pricing                                           ``NUM_RAILS + 8``                       16     10
+Fill selection                                                  ``2 x log2(NUM_CORES) + 10``            22     18
+Trim selection                                                  ``log2(NUM_CORES) + 6``                 12     10
+Reasons, saturation and the output guard                        ``log2(NUM_CORES) + 7``                 13     11
+Total                                                                                                   148    114
+==============================================================  ======================================  =====  =====
+
+``target.valid`` follows the last cycle of the output guard. With the
+allocator idle, the allocation starts two cycles after ``budget.valid``, so
+``target.valid`` comes 150 cycles (large build) or 116 cycles (small build)
+after it. The longest wait is a commit in the cycle of ``budget.valid``,
+because the commit work then runs first, and it adds ``NUM_RAILS + 4``
+cycles. A running predictor or demand pass adds nothing, because it stops.
+
+The latency is measured in the unit testbench by ``make test`` under all six
+policies, in ``alloc_large``, ``alloc_small``, ``alloc_overlap_large``,
+``alloc_overlap_small``, ``alloc_random_large`` and ``alloc_random_small``.
+Every allocation's latency is checked to the cycle against this schedule. The
+overlap tests place capping results in every phase of the work that follows a
+commit, from the commit's own cycle to the end of the scan.
+
+===============================================  ===========  ===========
+Case                                             Large build  Small build
+===============================================  ===========  ===========
+Allocator idle at ``budget.valid``               150 cycles   116 cycles
+Longest seen, commit in the same cycle           162 cycles   122 cycles
+Specification                                    200 cycles   200 cycles
+===============================================  ===========  ===========
+
+The latency is the same under every policy, because every step has a fixed
+length. A new ``budget.valid`` must not arrive before the previous
+``target.valid``. The control period of 450 cycles guarantees this, and the
+bound checker asserts it.
+
+The predictor's deltas for a commit are published by ``pred_valid`` at most
+220 cycles (large build) or 164 cycles (small build) after the commit's
+``est.window_done``, which is below the 256 cycles between commits, so every
+commit's deltas are published before the next commit. With the allocator
+idle, ``pred_valid`` comes 42 cycles (large build) or 28 cycles (small build)
+after ``window_done``. The longest case is a capping result in the last cycle
+of the predictor. The run is dropped, the allocation starts two cycles later,
+and the predictor runs again one cycle after the allocation, so ``pred_valid``
+comes ``5 + 11 + 2 x 28 + 148`` cycles after ``window_done`` in the large
+build and ``5 + 5 + 2 x 20 + 114`` in the small one. A commit that arrives as
+an allocation starts waits for the allocation, and one that arrives during a
+demand pass waits for the pass. Both cases stay below the bound.
+
+These two bounds are derived from the job lengths above, and ``make test``
+checks every ``pred_valid`` of the unit tests against this schedule to the
+cycle. The bound holds for capping results that are at least 450 cycles
+apart, as the capping loop issues them. Stepping the schedule over every
+offset of a 450-cycle result train against the 256-cycle commit train gives
+the same 220 and 164 cycles, and the same longest latencies as the table
+above. If you clear and set ``LOOP_EN`` again, the first result after the
+enable can come sooner, and each such result can add one allocation to the
+bound. The unit
+tests drive capping results closer together than the loop does, and in
+``alloc_random_large`` a commit that waited for a demand pass and then lost
+its predictor run to a capping result had its deltas 230 cycles after it.
 
 Spending of the grant
 ---------------------
