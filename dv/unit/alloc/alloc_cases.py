@@ -705,8 +705,12 @@ def overlaps(build, cores, rails, jobs, seed):
                       scan_start, scan_start + 1,
                       scan_start + jobs.scan // 2, complete - 2,
                       complete - 1, complete, complete + 1, complete + 2})
-    for number, offset in enumerate(offsets):
-        policy = number % 6
+
+    # The commit's own cycle gives the longest latency, so it runs under
+    # every policy
+    runs = [(offset, number % 6) for number, offset in enumerate(offsets)]
+    runs += [(0, policy) for policy in range(1, 6)]
+    for offset, policy in runs:
         inputs = base_inputs(rng, cores, rails)
         raising = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
         inputs.update(policy=policy, pol_count=12,
