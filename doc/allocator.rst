@@ -684,12 +684,88 @@ another by lowering other cores one level, which brings the small build within
 Verification
 ------------
 
-The unit tests in ``dv/unit/alloc`` drive the interfaces directly and compare
-every target, budget, reason, flag and predictor delta with the control-path
-reference model, which implements this chapter for every policy. The bound
-checker asserts on every ``target.valid`` that the budgets fit the grant,
-every rail budget and every thermal budget, that every level lies between its
-effective floor and ceiling, and that the latency stays within 200 cycles.
+The unit tests in ``dv/unit/alloc`` drive the allocator's interfaces directly
+and compare every target, budget, reason, flag and predictor delta with the
+control-path reference model (``dv/model/msk_control_model.py``), which
+implements this chapter for every policy. The model also runs the job order of
+the schedule section cycle by cycle, so it knows which commit, which latched
+limits and which demand bank each allocation uses, and in which cycle each
+``target.valid`` and ``pred_valid`` must come. ``alloc_cases`` writes the
+events of every test and the expected values from the model. The testbench
+fails on any value or cycle that differs from the model, on a missing or extra
+``target.valid`` or ``pred_valid``, and on a latency above 200 cycles. It
+prints the longest latency of each policy.
+
+=========================================  ======================================================
+Test                                       Content
+=========================================  ======================================================
+``alloc_cases``                            Checks ``recip`` against ``2^46 / m`` over the 2^15
+                                           values of ``m >> 14``, and writes the tests below. It
+                                           fails if a directed case misses the branch it is
+                                           written for or a model result breaks a budget or
+                                           level rule.
+``alloc_large``, ``alloc_small``           The directed cases below
+``alloc_overlap_large``, ``_small``        A capping result at 20 offsets after a commit, from
+                                           the commit's own cycle through the commit work, the
+                                           predictor, the demand pass, the scan and the cycles
+                                           around the bank swap, and in the commit's own cycle
+                                           under every policy. Another allocation follows each,
+                                           with the bank that the restarted work leaves.
+``alloc_random_large``, ``_small``         40 random input sets with two allocations each, with
+                                           random policy, count, classes, limits, faults and
+                                           timing of the capping results
+``alloc_reset_large``, ``_small``          The outputs for 100 cycles after reset, two
+                                           allocations before the first commit, and the first
+                                           allocation with a bank
+=========================================  ======================================================
+
+Each directed case runs two commits and two allocations, so that the second
+allocation uses a bank priced with its own limits, and both are checked. The
+cases are equal and unequal load, one busy core per rail with the others at
+low activity or gated, every core gated, equal cores at level 8 (where the
+small build needs the trim pass), an ample grant, random caps, floors and
+ceilings, a grant, a rail budget and a thermal budget below the floors, core
+and rail faults, and the faulted rail under the power policy. Priority runs
+with three classes, where one class is served, one runs out and one gets
+nothing, and with a single class. Power runs a raise with a count of 8, a
+count of 0, a cut, a cut that falls back to equal share, a count of 63, gated
+cores and a rail with one core held at level 12 and seven at level 5. Gradient
+runs a raise and a cut after a change of the window powers. Demand-weighted
+runs with the remainder below and above the demand sum, and Hybrid as equal
+share. The policy is changed between allocations, in the cycle of
+``budget.valid`` and while an allocation is in flight, and the classes are
+changed before a demand pass and during one.
+
+The overlap tests fail unless all but two of their capping results get a
+different allocation from the bank before and the bank after the swap, so a
+wrong bank in force cannot go unseen. The reset test's last allocation is on
+equal cores whose fill round depends on the rotation, which shows that the
+allocations before the first commit advance it.
+
+The results of the last run of ``make test`` on these tests are given below.
+
+===============================================  ===========  ===========
+Result                                           Large build  Small build
+===============================================  ===========  ===========
+Allocations compared with the model              252          252
+Predictor updates compared with the model        214          214
+Values or cycles that differ from the model      0            0
+Longest latency, under each of the six policies  162 cycles   122 cycles
+===============================================  ===========  ===========
+
+The exhaustive check finds no ``y2`` above ``2^46 / m``. The largest ``y2``
+is 131,066, so it fits 17 bits, and ``y2`` is at most 6 codes below the bound.
+
+The tests hold the estimate bank, the operating state and the classes still
+while a job reads them, apart from the one class change during a demand pass,
+so a change of those inputs in the middle of the commit work or the predictor
+is not tested. Capping results come closer together than the capping loop
+sends them, but never before the previous ``target.valid``.
+
+The bound checker asserts on every ``target.valid`` that the budgets fit the
+grant, every rail budget and every thermal budget, that every level lies
+between its effective floor and ceiling, and that the latency stays within 200
+cycles. It is bound in every unit test.
 
 The budget rules are proved for the output guard with unconstrained proposed
 budgets and limits in ``dv/formal/alloc_budget.sby`` at the small build's sizes
