@@ -47,16 +47,16 @@ Interface              Modport         Signals used
 Policies
 --------
 
-=========  ====================  =============================================================
+==========  ===================  ==========================================================================================================
 ``POLICY``  Name                 Share of the package remainder
-=========  ====================  =============================================================
-0          Equal share           water-filled: cores below the water level get their demand, the others the level
-1          Priority classes      classes served in order of ``pol_class`` (class 0 first) up to their demand, water-filled within the class that runs out
-2          Power                 present levels held, ``pol_count`` lowest-power cores raised one level, or the highest-power cores cut one level
-3          Gradient              as Power, ranked by the change of each core's power between windows, ties by power
-4          Demand-weighted       in proportion to each core's demand
-5          Hybrid                as equal share; the capping loop trims the package set point (see the chapter *Capping loop*)
-=========  ====================  =============================================================
+==========  ===================  ==========================================================================================================
+0           Equal share          water-filled: cores below the water level get their demand, the others the level
+1           Priority classes     classes served in order of ``pol_class`` (class 0 first) up to their demand, water-filled within the class that runs out
+2           Power                present levels held, ``pol_count`` lowest-power cores raised one level, or the highest-power cores cut one level
+3           Gradient             as Power, ranked by the change of each core's power between windows, ties by power
+4           Demand-weighted      in proportion to each core's demand
+5           Hybrid               as equal share, and the capping loop trims the package set point (see the chapter *Capping loop*)
+==========  ===================  ==========================================================================================================
 
 The policy is latched with the capping result, so a write to ``CTRL.POLICY``
 takes effect from the next ``budget.valid``, and an allocation in flight
