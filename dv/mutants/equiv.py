@@ -75,6 +75,7 @@ def shell_text(tree, module, build):
     body = header.group(1)
     imports = re.findall(r"import\s+[\w:*,\s]+;", body)
     parameters = {}
+    derived = {}
     ports_part = body
     if "#(" in body:
         start = body.index("#(")
@@ -86,9 +87,13 @@ def shell_text(tree, module, build):
             index += 1
         declarations = body[start + 2:index]
         for match in re.finditer(
-                r"parameter\s+([^=,]*?)\s*(\w+)\s*=\s*([^,]+)", declarations):
-            kind, name, value = match.groups()
-            parameters[name] = (kind or "int", value.strip())
+                r"\b(localparam|parameter)\s+([^=,]*?)\s*(\w+)\s*=\s*([^,]+)",
+                declarations):
+            keyword, kind, name, value = match.groups()
+            if keyword == "localparam":
+                derived[name] = (kind or "int", value.strip())
+            else:
+                parameters[name] = (kind or "int", value.strip())
         ports_part = body[index + 1:]
     ports_part = ports_part.strip()
     if ports_part.startswith("("):
@@ -97,6 +102,11 @@ def shell_text(tree, module, build):
     lines = [f"module {SHELL}"] + [f"  {line}" for line in imports] + [" ();"]
     for name, (kind, value) in parameters.items():
         value = build.get(name, value)
+        lines.append(f"  localparam {kind} {name} = {value};")
+
+    # Local parameters of the header follow from the others and take no
+    # override
+    for name, (kind, value) in derived.items():
         lines.append(f"  localparam {kind} {name} = {value};")
     for port in [part.strip() for part in ports_part.split(",")]:
         if not port:
@@ -203,6 +213,129 @@ def check_text(ports):
     return "\n".join(lines) + "\n"
 
 
+def read_cells(lines, kind):
+    """Finds the cells of one type in an RTLIL module, with their lines."""
+    cells = []
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if line.startswith(f"  cell {kind} "):
+            start = index
+            while start > 0 and lines[start - 1].startswith("  attribute "):
+                start -= 1
+            cell = {"name": line.split()[2], "start": start, "src": "",
+                    "parameters": {}, "connections": {}}
+            for attribute in lines[start:index]:
+                if attribute.startswith("  attribute \\src "):
+                    cell["src"] = attribute.split(" ", 4)[4]
+            index += 1
+            while lines[index] != "  end":
+                words = lines[index].split(None, 2)
+                if words[0] == "parameter":
+                    cell["parameters"][words[1].lstrip("\\")] = words[2]
+                elif words[0] == "connect":
+                    cell["connections"][words[1].lstrip("\\")] = words[2]
+                index += 1
+            cell["end"] = index
+            cells.append(cell)
+        index += 1
+    return cells
+
+
+def cut_multipliers(path, tree):
+    """Replaces each pair of matching multipliers by free values.
+
+    A gold and a gate multiplier match when they come from the same source,
+    have the same parameters and read the same nets of their own copy. Both
+    outputs become free values that are equal whenever the two copies present
+    equal operands. Every real run of the miter is then a run of the cut one,
+    so a proof of the cut miter holds for the real one, while a
+    counterexample of the cut miter may be spurious.
+    """
+    text = path.read_text()
+    head, marker, rest = text.partition(f"module \\{MITER}\n")
+    body, _, tail = rest.partition("\nend\n")
+    lines = body.split("\n")
+
+    def side(name):
+        for copy in ("gold", "gate"):
+            if name.startswith(f"$flatten\\{copy}."):
+                return copy
+        return None
+
+    def neutral(signal, copy):
+        return signal.replace(f"\\{copy}.", "\\SIDE.")
+
+    # The mutated copy is read from its own tree
+    prefixes = (f"{tree}/", f"{tree.relative_to(ROOT)}/")
+
+    def source(src):
+        for prefix in prefixes:
+            src = src.replace(prefix, "")
+        return src
+
+    groups = {}
+    for cell in read_cells(lines, "$mul"):
+        copy = side(cell["name"])
+        if copy is None:
+            continue
+        key = (source(cell["src"]), tuple(sorted(cell["parameters"].items())),
+               neutral(cell["connections"]["A"], copy),
+               neutral(cell["connections"]["B"], copy))
+        groups.setdefault(key, {}).setdefault(copy, []).append(cell)
+    pairs = [(group["gold"][0], group["gate"][0]) for group in groups.values()
+             if len(group.get("gold", [])) == 1
+             and len(group.get("gate", [])) == 1]
+
+    # Drop the paired cells, then add the free values and their condition
+    dropped = set()
+    for gold, gate in pairs:
+        for cell in (gold, gate):
+            dropped.update(range(cell["start"], cell["end"] + 1))
+    kept = [line for index, line in enumerate(lines) if index not in dropped]
+    added = []
+    for number, (gold, gate) in enumerate(pairs):
+        width = gold["parameters"]["Y_WIDTH"]
+        name = f"\\equiv_cut_{number}"
+        added += [f"  wire width {width} {name}_gold",
+                  f"  wire width {width} {name}_gate",
+                  f"  wire {name}_same_a", f"  wire {name}_same_b",
+                  f"  wire {name}_same"]
+        for copy in ("gold", "gate"):
+            added += [f"  cell $anyseq {name}_{copy}_free",
+                      f"    parameter \\WIDTH {width}",
+                      f"    connect \\Y {name}_{copy}", "  end"]
+        for operand in ("A", "B"):
+            operand_width = gold["parameters"][f"{operand}_WIDTH"]
+            added += [f"  cell $eq {name}_eq_{operand.lower()}",
+                      "    parameter \\A_SIGNED 0",
+                      f"    parameter \\A_WIDTH {operand_width}",
+                      "    parameter \\B_SIGNED 0",
+                      f"    parameter \\B_WIDTH {operand_width}",
+                      "    parameter \\Y_WIDTH 1",
+                      f"    connect \\A {gold['connections'][operand]}",
+                      f"    connect \\B {gate['connections'][operand]}",
+                      f"    connect \\Y {name}_same_{operand.lower()}", "  end"]
+        added += [f"  cell $and {name}_and",
+                  "    parameter \\A_SIGNED 0", "    parameter \\A_WIDTH 1",
+                  "    parameter \\B_SIGNED 0", "    parameter \\B_WIDTH 1",
+                  "    parameter \\Y_WIDTH 1",
+                  f"    connect \\A {name}_same_a",
+                  f"    connect \\B {name}_same_b",
+                  f"    connect \\Y {name}_same", "  end",
+                  f"  cell $mux {name}_mux",
+                  f"    parameter \\WIDTH {width}",
+                  f"    connect \\A {name}_gate",
+                  f"    connect \\B {name}_gold",
+                  f"    connect \\S {name}_same",
+                  f"    connect \\Y {gate['connections']['Y']}", "  end",
+                  f"  connect {gold['connections']['Y']} {name}_gold"]
+    path.write_text(head + marker + "\n".join(kept + added) + "\nend\n" + tail)
+    single = sum(1 for group in groups.values() for cells in group.values()
+                 for _ in cells) - 2 * len(pairs)
+    return len(pairs), single
+
+
 def prove(row, options):
     work = ROOT / "build" / "mutants" / "equiv" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -238,6 +371,11 @@ def prove(row, options):
     if "in_rst_n" not in ports:
         return "error", "the module has no rst_n", 0.0
     (work / "check.v").write_text(check_text(ports))
+    if options.cut_multipliers:
+        pairs, single = cut_multipliers(work / "miter.il", tree)
+        say(f"{row['id']}: {pairs} multiplier pairs cut, {single} kept")
+        if not pairs:
+            return "error", "no multiplier pair to cut", 0.0
 
     # Prove
     # Memories and shifts are mapped before setundef because their
@@ -269,6 +407,9 @@ def prove(row, options):
     if status == "FAIL":
         traces = sorted(work.glob("equiv/engine_*/*.vcd"))
         trace = traces[0].relative_to(ROOT) if traces else "no trace"
+        if options.cut_multipliers:
+            return ("undecided", f"counterexample {trace} with the "
+                    "multipliers cut, which may be spurious", elapsed)
         return "different", f"counterexample {trace}", elapsed
     return "undecided", f"sby ended {status}, which is no proof", elapsed
 
@@ -330,6 +471,9 @@ def prove_abc(row, work, script, options):
         if re.search(r"^Networks are equivalent\.", log, re.M):
             return "equivalent", engine, elapsed
         if re.search(r"^Networks are NOT EQUIVALENT", log, re.M):
+            if options.cut_multipliers:
+                return ("undecided", "dprove found a counterexample with the "
+                        "multipliers cut, which may be spurious", elapsed)
             return "different", "dprove found a counterexample", elapsed
         return "undecided", "dprove ended without a verdict", elapsed
     outputs = aiger_outputs(reduced) if reduced.is_file() else None
@@ -387,6 +531,9 @@ def main():
                         metavar="NAME=VALUE",
                         help="change a parameter of the small build, for a "
                              "proof that does not finish there")
+    parser.add_argument("--cut-multipliers", action="store_true",
+                        help="replace matching multipliers of the two copies "
+                             "by free values that agree on equal operands")
     parser.add_argument("--record", action="store_true",
                         help="write the verdict of a proof into the table")
     options = parser.parse_args()
@@ -410,6 +557,8 @@ def main():
             where = f" at {module}" if module else ""
             if options.build != SMALL_BUILD:
                 where += f" at {build_text(options.build)}"
+            if options.cut_multipliers:
+                where += " with the multipliers cut"
             record(options.table, ident,
                    f"{VERDICT_PREFIX} dv/mutants/equiv.py{where}, "
                    f"{detail}, {elapsed:.0f} s")
