@@ -363,3 +363,55 @@ are named when they are in a testlist.
      - Fixed. The loop keeps the smallest margin over the whole period, and a guard margin sets where the trim starts.
      - ``cap_large``, ``cap_small`` (hybrid), ``top_hybrid``
      - see the verification chapter
+
+A second rule for the rail voltage was reviewed the same way and not
+adopted: cores whose own-voltage level reached their ceiling would no longer
+set their rail's voltage. The reviewer ran both rules in a copy of the
+reference model on the unit cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RB-1
+     - One busy core with a 3.5 W thermal budget and seven lightly loaded cores per rail, grant 2 W per core. The light cores drop out, the rail follows the busy core to level 8, and the priced sum falls from 55.416 W to 42.550 W of 128 W (large build). The 43% spent under the present rule comes from the thermal budgets, which allow at most about 57.7 W.
+     - high
+     - Rule not adopted.
+     - none
+     - not adopted
+   * - RB-2
+     - One core per rail with a 0.6 W thermal budget among cores with ample budgets, grant 20 W per core. The rail follows the hot core to level 3 and the priced sum falls from 244.358 W to 44.144 W.
+     - high
+     - Rule not adopted.
+     - none
+     - not adopted
+   * - RB-3
+     - Unequal loads with 3.5 W thermal budgets. The new rule spends less at 112 of 161 grants in a sweep of the small build, by up to 4%.
+     - medium
+     - Rule not adopted.
+     - none
+     - not adopted
+   * - RB-4
+     - Power policy, a held core at its ceiling of 12 among cores held at 5. It drops out, the rail falls to 7, and every core moves although the count allows 4.
+     - medium
+     - Rule not adopted.
+     - none
+     - not adopted
+   * - RB-5
+     - Spending falls as the grant rises (small build, 9.931 W at an 8.8 W grant, 5.007 W at 9.6 W), which would give the capping loop a negative gain over part of its range.
+     - medium
+     - Rule not adopted.
+     - none
+     - not adopted
+
+The same review noted a fault of the present rule: at low grants a busy core
+priced at its floor level at the voltage that lightly loaded cores set can
+bring the priced sum above the grant (9.931 W at an 8.8 W grant, small
+build). The output guard still holds every budget. It is listed in the known
+issues of the README.
