@@ -265,8 +265,26 @@ operands limited to temperature codes as the loop issues them. The proof
 fails on a copy with the blocking rule of the planted fault of the design
 review (a step dropped whenever the scope is saturated or floored). The
 bound checker ``msk_cap_pi_chk`` asserts the same rule in every simulation.
-No proof covers several periods of the whole loop, so the period bound above
-is derived from the step rule, not proved end to end.
+
+The bound over several periods is proved for one controller by ``cap_floor``
+in ``make formal``. Its harness keeps the integrator and the ``high`` and
+``low`` flags of one package or rail scope as the loop does and feeds
+``msk_cap_pi`` one step at a time, one step standing for one period, so any
+state that free steps reach can be the start. From then on every step has an error of at least ``E``, a ``ki``
+of at least ``ki_min``, no saturated flag and a max above a level ``F``,
+while ``kp`` and the floored flag stay free. A ghost counter of these steps
+shows that the output rises above ``F`` within ``K = 1 + ceil((F + 1) / S)``
+steps, where ``S = (ki_min * E) >>> 8``. The extra step is the one that a
+``high`` flag left by an output at max can block, which the derived bound
+above leaves out. Task ``positive`` proves ``K = 2`` for leaving 0
+(``ki_min`` 1, ``E`` 256 codes, ``F`` 0) and task ``gap`` proves ``K = 4``
+(``ki_min`` 32, ``E`` 2048 codes, ``F`` 767 codes), both by k-induction at depth 12 with
+smtbmc and bitwuzla. Their cover tasks reach ``K - 1`` steps still at or
+below ``F``, so neither bound can be lowered. The proof fails after 21
+cycles on a copy of ``msk_cap_pi.sv`` that drops every step while the scope
+is blocked upward or downward, because the floored flag or the ``low`` flag
+then holds the integrator at 0. Thermal scopes and the loop's scope order
+and period timer are not part of the proof.
 
 Enable and start values
 -----------------------

@@ -461,6 +461,82 @@ File                             Line points    Branch points  Uncovered code
 ``alloc/msk_alloc_limits.sv``    100.0 %        90.0 %         Reciprocal of zero active cores (line 41), never.
 ===============================  =============  =============  ==================================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys,
+from that folder, and fails if a task fails or ends without a verdict. The
+log of each file is ``build/formal/<file>.log``. SymbiYosys starts the tasks
+of one file at the same time. To run a single task, name it after the file:
+
+.. code-block:: none
+
+   cd dv/formal && sby -f --prefix ../../build/formal/cap_floor cap_floor.sby gap
+
+The chapter named beside a proof states what it assumes and what it shows.
+
+=================  =====================  =================================================  ================
+File               Unit                   Property                                           Chapter
+=================  =====================  =================================================  ================
+``alloc_budget``   ``msk_alloc_guard``    budget sum, rail and thermal budgets               Budget allocator
+``cap_floor``      ``msk_cap_pi``         the output rises above a floor within ``K`` steps  Capping loop
+``cap_history``    ``msk_capping_loop``   history read only after the first period wrote it  none
+``cap_recover``    ``msk_cap_pi``         integration toward the range is never blocked      Capping loop
+``seq_cover``      ``msk_opp_sequencer``  initialization, ramp request and voltage decrease  Sequencer
+``seq_handshake``  ``msk_opp_sequencer``  handshake bound                                    Sequencer
+``seq_safety``     ``msk_opp_sequencer``  voltage safety with the droop caps free            Sequencer
+``tel_energy``     ``msk_telemetry``      no energy count lost, bounded to one window        Telemetry
+=================  =====================  =================================================  ================
+
+The floor recovery proof ``cap_floor`` was run task by task, one task at a
+time on one core, on commit ea06f8d. Its proof tasks use smtbmc with
+bitwuzla.
+
+==================  =====================  =====================================================  =====
+Task                Mode                   Result                                                 Time
+==================  =====================  =====================================================  =====
+``positive``        k-induction, depth 12  proved, ``K = 2`` for leaving 0                        9 s
+``gap``             k-induction, depth 12  proved, ``K = 4`` above ``F = 767``                    5 s
+``positive_cover``  cover, depth 24        ``K - 1`` steps at 0, reached in step 21               35 s
+``gap_cover``       cover, depth 46        ``K - 1`` steps at or below ``F``, reached in step 41  201 s
+==================  =====================  =====================================================  =====
+
+The proof tasks were also run as bounded model checks to depth 50 on a copy
+of ``msk_cap_pi.sv`` that drops every step while the scope is blocked upward
+or downward. Both failed in step 21, with the integrator held at 0 by the
+floored flag or by the ``low`` flag of an output at 0. The other files of
+``dv/formal/`` were not run for this page.
+
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` on every row of the units listed
+in ``dv/mutants/enabled.txt``, as ``dv/mutants/README.rst`` describes. The
+telemetry unit is listed now, because both of its rows are proved
+equivalent. M041 is proved at ``msk_tel_read``. M040 loads the lane's select
+registers in every cycle instead of only with ``feed``. They are read only
+in the cycle after a ``feed``, when both copies hold the same values, so no
+test can kill it. It is proved at ``msk_tel_lane`` with the multipliers cut
+(``abc pdr``, 25 s). Without the cut the same proof was undecided after 800 s
+with ``abc pdr`` and after 600 s with ``scorr``, and the proof at
+``msk_telemetry`` after 1,202 s. With the cut, k-induction was still
+undecided after 600 s.
+
+To check that the cut miter can still fail, three faults that do change the
+lane's outputs were planted in copies of it: the select registers never
+loaded, the select valid held high, and the power of slot 0 loaded for every
+core. Each gave a counterexample within 8 s and was reported as
+``undecided``.
+
+.. code-block:: none
+
+   python3 dv/mutants/run.py --id M040 --id M041 -j 1
+
+This run, limited to 2 cores with ``taskset``, passed the four catching
+tests on the unmutated tree and reported both rows as equivalent (47 s and
+45 s, on commit 351de1d). The whole ``make mutants`` was not run after the
+telemetry unit was added.
+
 What was not run
 ----------------
 
