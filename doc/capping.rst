@@ -255,9 +255,10 @@ and a scope not blocked downward. With ``kp = 0`` and a package limit raised
 to ``L`` above a measurement ``M``, the grant therefore rises by at least
 ``(ki_pkg * (L - M)) >>> 8`` codes in every period until it reaches the
 measurement or max. From an integrator ``I0`` at the floor, the package leaves
-the floor sum ``F`` within ``ceil((F - I0) / ((ki_pkg * (L - M)) >>> 8))``
-periods, for example within 1 period for ``ki_pkg = 0.125`` (32), a floor gap
-of 1 W and an error of 20 W.
+the floor sum ``F`` within ``1 + ceil((F - I0) / ((ki_pkg * (L - M)) >>> 8))``
+periods, for example within 2 periods for ``ki_pkg = 0.125`` (32), a floor gap
+of 1 W and an error of 20 W. The first period can be lost to a ``high`` flag
+left by an output at max before the cap was lowered.
 
 The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
 (``cap_recover`` in ``make formal``), with every operand free and thermal
@@ -275,8 +276,7 @@ of at least ``ki_min``, no saturated flag and a max above a level ``F``,
 while ``kp`` and the floored flag stay free. A ghost counter of these steps
 shows that the output rises above ``F`` within ``K = 1 + ceil((F + 1) / S)``
 steps, where ``S = (ki_min * E) >>> 8``. The extra step is the one that a
-``high`` flag left by an output at max can block, which the derived bound
-above leaves out. Task ``positive`` proves ``K = 2`` for leaving 0
+``high`` flag left by an output at max can block. Task ``positive`` proves ``K = 2`` for leaving 0
 (``ki_min`` 1, ``E`` 256 codes, ``F`` 0) and task ``gap`` proves ``K = 4``
 (``ki_min`` 32, ``E`` 2048 codes, ``F`` 767 codes), both by k-induction at depth 12 with
 smtbmc and bitwuzla. Their cover tasks reach ``K - 1`` steps still at or

@@ -77,8 +77,8 @@ Findings on the plan
      - Anti-windup that stopped integration whenever the output saturated left the loop floored for ever after a cap was lowered and raised again with Kp = 0.
      - high
      - Integration is blocked only in the direction that pushes further into saturation.
-     - ``cap_windup_low_large``, ``cap_windup_low_small`` (recovery within 20 periods), ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``, proof ``cap_recover`` of the controller step (integration toward the range never blocked, floored or not) and its bound checker. No proof covers several periods of the whole loop; the period bound in the capping chapter is derived from the step rule.
-     - tests pass, ``cap_recover`` proved by k-induction at depth 10
+     - ``cap_windup_low_large``, ``cap_windup_low_small`` (recovery within 20 periods), ``cap_windup_high_large``, ``cap_windup_high_small``, ``top_floor_kp0_small``, proof ``cap_recover`` of the controller step (integration toward the range never blocked, floored or not) and its bound checker. Proof ``cap_floor`` bounds the steps to leave the floor for one package or rail controller over several periods, at two configurations.
+     - tests pass, ``cap_recover`` proved by k-induction at depth 10, ``cap_floor`` at depth 12
    * - DR-10
      - Idle cores priced at near-zero activity were sent to the top level for free and then woke together far above the cap.
      - high
