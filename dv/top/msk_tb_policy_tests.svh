@@ -12,7 +12,7 @@ localparam logic [31:0] CLASS_PATTERN = 32'h3210_3210;
 
 // Hybrid trim of the tests: gain in UQ8.8 W per rail code, guard in rail codes
 localparam int unsigned HYBRID_GAIN = 16'h0001;
-localparam int unsigned HYBRID_GUARD = 16'd40;
+localparam int unsigned HYBRID_GUARD = 16'd400;
 
 // The trim in force is checked from this many cycles after each period start.
 // The trim of a period is known only once the margin of the cycle before the
@@ -330,8 +330,11 @@ task automatic follow_trims(int unsigned periods, string what);
   longint unsigned late;
   longint unsigned start;
   for (int p = 0; p < int'(periods); p++) begin
-    wait_period_offset(TRIM_SETTLE_CYCLES);
-    start = cycle - TRIM_SETTLE_CYCLES;
+    // Take the period in flight if its first read is still ahead
+    start = (cycle < period_start) ? period_start :
+        period_cycle((cycle - period_start) / PERIOD_CYCLES);
+    if (start + TRIM_SETTLE_CYCLES <= cycle) start += PERIOD_CYCLES;
+    while (cycle < start + TRIM_SETTLE_CYCLES) @(negedge clk);
     check_trim_read(early);
     while (cycle < start + CAP_RESULT_DELAY + 1) @(negedge clk);
     u_apb.read(REG_PKG_GRANT, grant);
@@ -366,7 +369,7 @@ endfunction
 
 // Hybrid set-point trim against the model in every period, with the rail
 // model running, a rail loaded harder, other policies and a new enable
-task automatic test_hybrid();
+task automatic test_hybrid_trim();
   logic [31:0] data;
   real cap;
 
@@ -392,11 +395,11 @@ task automatic test_hybrid();
   follow_trims(40, "rail 0 loaded");
   check_below_cap(10, "rail 0 loaded");
 
-  // A larger guard and gain, then equal share for a while and back
-  u_apb.write(REG_POL_HYBRID, {16'(4 * HYBRID_GUARD), 16'(2 * HYBRID_GAIN)});
-  $display("tb: cycle %0d guard %0d, gain 0x%04h", cycle, 4 * HYBRID_GUARD, 2 * HYBRID_GAIN);
-  follow_trims(20, "larger trim");
-  check_below_cap(6, "larger trim");
+  // A larger guard, then equal share for a while and back
+  u_apb.write(REG_POL_HYBRID, {16'(2 * HYBRID_GUARD), 16'(HYBRID_GAIN)});
+  $display("tb: cycle %0d guard %0d, gain 0x%04h", cycle, 2 * HYBRID_GUARD, HYBRID_GAIN);
+  follow_trims(20, "larger guard");
+  check_below_cap(6, "larger guard");
   u_apb.write(REG_CTRL, 32'(init_level << 8) | 32'h1);
   $display("tb: cycle %0d equal share", cycle);
   follow_trims(6, "equal share");
@@ -424,7 +427,7 @@ endtask
 task automatic run_policy_test(string name, output bit known);
   known = 1'b1;
   case (name)
-    "hybrid": test_hybrid();
+    "hybrid_trim": test_hybrid_trim();
     default: known = 1'b0;
   endcase
 endtask

@@ -128,13 +128,14 @@ task automatic load_setup(string test_name);
     end
   end
 
-  // Take the policy, and name the log after it unless it is equal share
+  // Take the policy, and put its name in front of the log's unless it is
+  // equal share, so that the checks that find logs by test name keep them apart
   if ($value$plusargs("policy=%d", test_policy)) begin
     if (test_policy > POLICY_HYBRID) report_error($sformatf("+policy=%0d is no policy", test_policy));
     $display("tb: policy %0d (%s)", test_policy, policy_name(test_policy));
   end
   if (test_policy == POLICY_EQUAL) open_log(test_name);
-  else open_log({test_name, "_", policy_name(test_policy)});
+  else open_log({policy_name(test_policy), "_", test_name});
   for (int tag = 0; tag < 3; tag++) log_bank(tag);
 endtask
 

@@ -724,7 +724,7 @@ task automatic test_settle();
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
-    label = {policy_name(test_policy), pass == 0 ? ", equal load" : ", unequal load"};
+    label = {policy_name(test_policy), pass == 0 ? " policy, equal load" : " policy, unequal load"};
     bring_up_observed(6.0 * NUM_CORES);
     u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
     start_policy();
