@@ -52,6 +52,17 @@ module msk_alloc_fill
     return (RAIL_IDX_W'(rot >> LOCAL_W) == rail) ? LOCAL_W'(rot) : '0;
   endfunction
 
+  // Core (by + i) of the result is element i
+  function automatic logic [NUM_CORES-1:0] unrotate(logic [NUM_CORES-1:0] value,
+                                                    logic [CORE_W-1:0] by);
+    logic [NUM_CORES-1:0] moved;
+    for (int b = 0; b < CORE_W; b++) begin
+      for (int i = 0; i < NUM_CORES; i++) moved[i] = value[(i+NUM_CORES-(1<<b))%NUM_CORES];
+      if (by[b]) value = moved;
+    end
+    return value;
+  endfunction
+
   // Put each rail's cores in rail order
   logic [RAIL_W-1:0] rail_sum[LOCAL_W+1][NUM_RAILS][PER_RAIL];
   logic rail_el[LOCAL_W+1][NUM_RAILS][PER_RAIL];
@@ -151,12 +162,17 @@ module msk_alloc_fill
     end
   end
 
-  // Take the run that fits the package
+  // Take the run that fits the package. The rotation back to core order is
+  // a barrel of 2:1 muxes, because a write at a computed index builds a chain
+  // of one compare per core in front of every bit.
+  logic [NUM_CORES-1:0] pkg_take;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CORES; i++) pkg_take[i] = pkg_el[CORE_W][i] && pkg_fits[i];
+  end
+
   always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_CORES; i++) begin
-      automatic logic [CORE_W-1:0] c = rot_q[PKG_OUT] + CORE_W'(i);
-      accept[c] <= pkg_el[CORE_W][i] && pkg_fits[i];
-    end
+    accept <= unrotate(pkg_take, rot_q[PKG_OUT]);
   end
 
 endmodule
