@@ -394,8 +394,11 @@ computes:
 A rail is lifted only when none of its cores can be raised below its voltage,
 so the ``el`` cores of a rail either all lift or none does. The cores are
 taken in rotating order. The start index ``rot`` is 0 after reset and advances
-by one after every allocation, modulo ``NUM_CORES``. The rail order visits a
-rail's cores in the package order.
+by one, modulo ``NUM_CORES``, after every 16th allocation, so ``rot = (n >> 4)
+mod NUM_CORES`` for the allocation that follows ``n`` allocations since reset.
+Equal cores then keep their levels and rail lifts from one period to the next,
+and the lead still moves to every core in turn. The rail order visits a rail's
+cores in the package order.
 
 .. code-block:: none
 

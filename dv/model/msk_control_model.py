@@ -595,6 +595,15 @@ def search(low, high, budget, price):
     return low
 
 
+ROTATE_EVERY = 16
+
+
+def rotation(allocations, num_cores):
+    """Start index ``rot`` of the allocation that follows ``allocations``
+    allocations since reset."""
+    return (allocations // ROTATE_EVERY) % num_cores
+
+
 def rail_order(rail, num_cores, rot):
     """The rail's cores in the order the fill round visits them."""
     base = rail * CORES_PER_RAIL

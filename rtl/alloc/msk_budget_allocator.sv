@@ -46,6 +46,7 @@ module msk_budget_allocator
   localparam int unsigned TRIM_LEN = 6 + CORE_W;
   localparam int unsigned GUARD_START = 3;
   localparam int unsigned STEP_W = 8;
+  localparam int unsigned ROTATE_W = 4;
 
   // Rails are taken in turn by the low bits of the step, and the trim
   // candidates are priced in the fill pass's drain cycles
@@ -101,6 +102,7 @@ module msk_budget_allocator
   logic pred_pending;
   logic demand_pending;
   logic [CORE_W-1:0] rot;
+  logic [ROTATE_W-1:0] rotate_count;
 
   // Mirrors of interface strobes for the bound checker
   logic grant_valid;
@@ -255,6 +257,7 @@ module msk_budget_allocator
       pred_pending <= 1'b0;
       demand_pending <= 1'b0;
       rot <= '0;
+      rotate_count <= '0;
     end else begin
       state <= state_next;
       step  <= (state_next == state) ? step + 1'b1 : '0;
@@ -283,7 +286,12 @@ module msk_budget_allocator
       if (state inside {ST_PRED, ST_PRED_SUM} && grant_seen) pred_pending <= 1'b1;
       if (state == ST_DEMAND && grant_seen) demand_pending <= 1'b1;
 
-      if (state == ST_OUT && guard_out_valid) rot <= rot + 1'b1;
+      // Move the start of the rotation once every 2^ROTATE_W allocations, so
+      // that equal cores do not trade levels and rail lifts every period
+      if (state == ST_OUT && guard_out_valid) begin
+        rotate_count <= rotate_count + 1'b1;
+        if (&rotate_count) rot <= rot + 1'b1;
+      end
     end
   end
 

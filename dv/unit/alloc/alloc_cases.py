@@ -402,7 +402,7 @@ def simulate(script):
         result = cm.allocate(
             cfg, terms, values["temp"], caps_of(values), opstate_of(values),
             values["grant"], values["rail_budget"], values["thermal_budget"],
-            number % cores, bank=bank, policy=policy, count=count,
+            cm.rotation(number, cores), bank=bank, policy=policy, count=count,
             wake=wake, committed=prep is not None)
         tags = (branches(result, bank, values, policy, count, cores)
                 if prep is not None else {"before_commit"})
@@ -422,7 +422,7 @@ def simulate(script):
                     cfg, terms, values["temp"], caps_of(values),
                     opstate_of(values), values["grant"],
                     values["rail_budget"], values["thermal_budget"],
-                    number % cores, bank=other, policy=policy, count=count,
+                    cm.rotation(number, cores), bank=other, policy=policy, count=count,
                     wake=wake)
                 if (alternative["level"], alternative["budget"]) != (
                         result["level"], result["budget"]):
@@ -434,7 +434,7 @@ def simulate(script):
             alternative = cm.allocate(
                 cfg, terms, values["temp"], caps_of(values),
                 opstate_of(values), values["grant"], values["rail_budget"],
-                values["thermal_budget"], (number - early) % cores, bank=bank,
+                values["thermal_budget"], cm.rotation(number - early, cores), bank=bank,
                 policy=policy, count=count, wake=wake)
             if (alternative["level"], alternative["budget"]) != (
                     result["level"], result["budget"]):
@@ -782,8 +782,9 @@ def reset_test(build, cores, rails, jobs, seed):
                   thermal_budget=[POWER_MAX] * cores, temp=[400] * cores)
     script.load(inputs)
     script.wait(2)
-    script.grant("before_commit_equal")
-    script.wait(script.allocation_gap())
+    for number in range(cm.ROTATE_EVERY - 1):
+        script.grant(f"before_commit_equal_{number}")
+        script.wait(script.allocation_gap())
     script.commit()
     script.wait(script.settle)
     script.grant("first_bank", ("rotation_matters",))
