@@ -762,6 +762,23 @@ def random_test(build, cores, rails, jobs, seed, count):
     return script
 
 
+def rotation_test(build, cores, rails, jobs, seed):
+    """Equal cores over a whole turn of the rotation and past its wrap."""
+    rng = np.random.default_rng(seed)
+    script = Script("rotation", cores, rails, jobs)
+    inputs = base_inputs(rng, cores, rails)
+    inputs.update(activity=[126000] * cores,
+                  grant=int(2.035 * cores * WATT),
+                  rail_budget=[(1 << 30) - 1] * rails,
+                  thermal_budget=[POWER_MAX] * cores, temp=[400] * cores)
+    script.settled("rotation_start", inputs)
+    script.wait(script.allocation_gap())
+    for number in range(cm.ROTATE_EVERY * (cores + 2)):
+        script.grant(f"rotation_{number}")
+        script.wait(script.allocation_gap())
+    return script
+
+
 def reset_test(build, cores, rails, jobs, seed):
     """An allocation before the first commit, then ordinary ones."""
     rng = np.random.default_rng(seed)
@@ -867,7 +884,8 @@ def main():
         for script in (directed(build, cores, rails, jobs, seed),
                        overlaps(build, cores, rails, jobs, seed + 1),
                        random_test(build, cores, rails, jobs, seed + 2, 40),
-                       reset_test(build, cores, rails, jobs, seed + 3)):
+                       reset_test(build, cores, rails, jobs, seed + 3),
+                       rotation_test(build, cores, rails, jobs, seed + 4)):
             print(f"writing {build} {script.name}: {len(script.events)} "
                   f"events")
             targets = write_test(script, out_dir, build)
