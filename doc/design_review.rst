@@ -415,3 +415,38 @@ priced at its floor level at the voltage that lightly loaded cores set can
 bring the priced sum above the grant (9.931 W at an 8.8 W grant, small
 build). The output guard still holds every budget. It is listed in the known
 issues of the README.
+
+The rotation of the fill and trim passes was changed after the top-level
+settling test showed package power alternating by about 5% between periods
+with equal cores and a steady grant, because each allocation moved the start
+index and with it the lifted rail and the lowered cores. The start index now
+advances once every 16 allocations. The change was reviewed the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RC-1
+     - The top-level check still advanced the start index after every period, so from the second allocation on it compared equal cores with the wrong rotation.
+     - high
+     - Fixed. The check takes the start index from the count of allocations since reset, as the chapter states.
+     - ``top_control``
+     - see the verification chapter
+   * - RC-2
+     - The unit tests made at most about 100 allocations, so the start index never passed 6, never reached another rail, and never wrapped. A copy of the model whose rotation wraps at 8 gave the same expected files.
+     - high
+     - Fixed. A new test runs equal cores over a whole turn of the rotation and 32 allocations past the wrap. A copy of the RTL whose rotation wraps at 8 fails it.
+     - ``alloc_rotation_large``, ``alloc_rotation_small``
+     - passes
+   * - RC-3
+     - The settling figure that motivated the change was measured with the start index held fixed. Each advance changes as much as one period did before (14 levels and 2 rail voltages in the large build at 2.035 W per core), so an advance inside the 50 measured periods can still leave the 1% band.
+     - medium
+     - Measured on the design as built by the settling tests.
+     - ``top_settle_large``, ``top_settle_small``
+     - see the README
