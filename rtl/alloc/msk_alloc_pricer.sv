@@ -27,14 +27,24 @@ module msk_alloc_pricer
 
   localparam int unsigned LATENCY = 8;
   localparam int unsigned FS_W = FREQ_W + SCALE_W - SCALE_FRAC;
-  localparam int unsigned HALF_W = ACTIVITY_W / 2;
   localparam int unsigned DYN_W = ACTIVITY_W + FS_W - FREQ_FRAC;
   localparam int unsigned LSUM_W = LEAK_W + 2;
+  localparam int unsigned CORNERS = 2;
 
+  localparam int unsigned ACT_PARTS = 4;
+  localparam int unsigned ACT_PART_W = ACTIVITY_W / ACT_PARTS;
+  localparam int unsigned FS_PARTS = 2;
+  localparam int unsigned FS_PART_W = FS_W / FS_PARTS;
+  localparam int unsigned DYN_PART_W = ACT_PART_W + FS_PART_W;
   localparam int unsigned VFRAC_LOW_W = LEAK_VFRAC_W / 2;
   localparam int unsigned VFRAC_HIGH_W = LEAK_VFRAC_W - VFRAC_LOW_W;
-  localparam int unsigned MV_W = LEAK_W + VFRAC_HIGH_W + 2;
+  localparam int unsigned DIFF_LOW_W = (LEAK_W + 1) / 2;
+  localparam int unsigned MV_HIGH_W = LEAK_W + 1 - DIFF_LOW_W + VFRAC_HIGH_W + 1;
+  localparam int unsigned MV_LOW_W = DIFF_LOW_W + VFRAC_HIGH_W;
   localparam int unsigned CORNER_W = LEAK_W + LEAK_VFRAC_W + 3;
+  localparam int unsigned LSUM_PART_W = LSUM_W / 3;
+  localparam int unsigned WEIGHT_HIGH_W = LSUM_W - 2 * LSUM_PART_W + LEAK_TFRAC_W + 2;
+  localparam int unsigned WEIGHT_LOW_W = LSUM_PART_W + LEAK_TFRAC_W + 1;
   localparam int unsigned TSUM_W = LSUM_W + LEAK_TFRAC_W + 2;
 
   logic [LATENCY-1:0] valid_q;
@@ -59,24 +69,29 @@ module msk_alloc_pricer
   activity_t s3_activity;
   logic [FS_W-1:0] s3_fs;
   logic signed [LEAK_W:0] s3_d0, s3_d1;
-  logic [LEAK_VFRAC_W-1:0] s3_vfrac;
+  // Each corner reads its own copy of the voltage fraction, kept apart
+  // because synthesis joins equal registers
+  (* keep *)logic [LEAK_VFRAC_W-1:0] s3_vfrac [CORNERS];
   logic [LEAK_TFRAC_W-1:0] s3_tfrac;
   leak_t s3_l00, s3_l01;
 
-  // Stage 4: partial products
-  logic [HALF_W+FS_W-1:0] s4_ph, s4_pl;
-  logic signed [MV_W-1:0] s4_m0_high, s4_m0_low, s4_m1_high, s4_m1_low;
+  // Stage 4: partial products of parts of the activity and the frequency-scale
+  // product, and of halves of the grid difference and the voltage fraction
+  logic [DYN_PART_W-1:0] s4_dyn_part[ACT_PARTS][FS_PARTS];
+  logic signed [MV_HIGH_W-1:0] s4_m0_high_high, s4_m0_high_low, s4_m1_high_high, s4_m1_high_low;
+  logic [MV_LOW_W-1:0] s4_m0_low_high, s4_m0_low_low, s4_m1_low_high, s4_m1_low_low;
   logic [LEAK_TFRAC_W-1:0] s4_tfrac;
   leak_t s4_l00, s4_l01;
 
-  // Stage 5: corners at the rail voltage
-  logic [DYN_W-1:0] s5_dyn, s6_dyn, s7_dyn;
+  // Stage 5: activity products, corners at the rail voltage
+  logic [DYN_W-1:0] s5_ph, s5_pl, s6_dyn, s7_dyn;
   logic signed [LSUM_W-1:0] s5_la, s5_lb;
   logic [LEAK_TFRAC_W-1:0] s5_tfrac;
   logic [  LEAK_TFRAC_W:0] s5_tfrac_rest;
 
-  // Stage 6 and 7: temperature weights
-  logic signed [TSUM_W-1:0] s6_wa, s6_wb;
+  // Stage 6 and 7: temperature weights, by the thirds of each corner
+  logic signed [WEIGHT_HIGH_W-1:0] s6_wa_high, s6_wb_high;
+  logic [WEIGHT_LOW_W-1:0] s6_wa_mid, s6_wa_low, s6_wb_mid, s6_wb_low;
   leak_t s7_lvt;
 
   // Table indices, kept narrow so that no read can pass the end
@@ -137,55 +152,116 @@ module msk_alloc_pricer
                    SCALE_FRAC);
     s3_d0 <= $signed({1'b0, s2_l10}) - $signed({1'b0, s2_l00});
     s3_d1 <= $signed({1'b0, s2_l11}) - $signed({1'b0, s2_l01});
-    s3_vfrac <= s2_vfrac;
+    for (int k = 0; k < CORNERS; k++) s3_vfrac[k] <= s2_vfrac;
     s3_tfrac <= s2_tfrac;
-    s3_l00 <= s2_l00;
-    s3_l01 <= s2_l01;
+    s3_l00   <= s2_l00;
+    s3_l01   <= s2_l01;
 
-    s4_ph <= s3_activity[ACTIVITY_W-1:HALF_W] * s3_fs;
-    s4_pl <= s3_activity[HALF_W-1:0] * s3_fs;
-    s4_m0_high <= s3_d0 * $signed({1'b0, s3_vfrac[LEAK_VFRAC_W-1:VFRAC_LOW_W]});
-    s4_m0_low <= s3_d0 * $signed({1'b0, s3_vfrac[VFRAC_LOW_W-1:0]});
-    s4_m1_high <= s3_d1 * $signed({1'b0, s3_vfrac[LEAK_VFRAC_W-1:VFRAC_LOW_W]});
-    s4_m1_low <= s3_d1 * $signed({1'b0, s3_vfrac[VFRAC_LOW_W-1:0]});
+    for (int i = 0; i < ACT_PARTS; i++) begin
+      for (int j = 0; j < FS_PARTS; j++) begin
+        s4_dyn_part[i][j] <= s3_activity[i*ACT_PART_W+:ACT_PART_W] * s3_fs[j*FS_PART_W+:FS_PART_W];
+      end
+    end
+    s4_m0_high_high <= voltage_high(
+        s3_d0[LEAK_W:DIFF_LOW_W], s3_vfrac[0][LEAK_VFRAC_W-1:VFRAC_LOW_W]
+    );
+    s4_m0_high_low <= voltage_high(
+        s3_d0[LEAK_W:DIFF_LOW_W], VFRAC_HIGH_W'(s3_vfrac[0][VFRAC_LOW_W-1:0])
+    );
+    s4_m0_low_high <= voltage_low(s3_d0[DIFF_LOW_W-1:0], s3_vfrac[0][LEAK_VFRAC_W-1:VFRAC_LOW_W]);
+    s4_m0_low_low <= voltage_low(
+        s3_d0[DIFF_LOW_W-1:0], VFRAC_HIGH_W'(s3_vfrac[0][VFRAC_LOW_W-1:0])
+    );
+    s4_m1_high_high <= voltage_high(
+        s3_d1[LEAK_W:DIFF_LOW_W], s3_vfrac[1][LEAK_VFRAC_W-1:VFRAC_LOW_W]
+    );
+    s4_m1_high_low <= voltage_high(
+        s3_d1[LEAK_W:DIFF_LOW_W], VFRAC_HIGH_W'(s3_vfrac[1][VFRAC_LOW_W-1:0])
+    );
+    s4_m1_low_high <= voltage_low(s3_d1[DIFF_LOW_W-1:0], s3_vfrac[1][LEAK_VFRAC_W-1:VFRAC_LOW_W]);
+    s4_m1_low_low <= voltage_low(
+        s3_d1[DIFF_LOW_W-1:0], VFRAC_HIGH_W'(s3_vfrac[1][VFRAC_LOW_W-1:0])
+    );
     s4_tfrac <= s3_tfrac;
     s4_l00 <= s3_l00;
     s4_l01 <= s3_l01;
 
-    s5_dyn <= DYN_W'(s4_ph) + DYN_W'(s4_pl >> FREQ_FRAC);
-    s5_la <= corner_at_voltage(s4_l00, s4_m0_high, s4_m0_low);
-    s5_lb <= corner_at_voltage(s4_l01, s4_m1_high, s4_m1_low);
+    s5_ph <= activity_half(s4_dyn_part[ACT_PARTS/2:ACT_PARTS-1]);
+    s5_pl <= activity_half(s4_dyn_part[0:ACT_PARTS/2-1]);
+    s5_la <= corner_at_voltage(
+        s4_l00, s4_m0_high_high, s4_m0_high_low, s4_m0_low_high, s4_m0_low_low
+    );
+    s5_lb <= corner_at_voltage(
+        s4_l01, s4_m1_high_high, s4_m1_high_low, s4_m1_low_high, s4_m1_low_low
+    );
     s5_tfrac <= s4_tfrac;
     s5_tfrac_rest <= (LEAK_TFRAC_W + 1)'(1 << LEAK_TFRAC_W) - (LEAK_TFRAC_W + 1)'(s4_tfrac);
 
     // Weigh the corners as la * (1 - t) + lb * t, which equals la + (lb - la) * t
-    s6_dyn <= s5_dyn;
-    s6_wa <= s5_la * $signed({1'b0, s5_tfrac_rest});
-    s6_wb <= s5_lb * $signed({1'b0, s5_tfrac});
+    s6_dyn <= DYN_W'(s5_ph) + DYN_W'(s5_pl >> FREQ_FRAC);
+    s6_wa_high <= $signed(s5_la[LSUM_W-1:2*LSUM_PART_W]) * $signed({1'b0, s5_tfrac_rest});
+    s6_wa_mid <= s5_la[LSUM_PART_W+:LSUM_PART_W] * s5_tfrac_rest;
+    s6_wa_low <= s5_la[LSUM_PART_W-1:0] * s5_tfrac_rest;
+    s6_wb_high <= $signed(s5_lb[LSUM_W-1:2*LSUM_PART_W]) * $signed({2'b00, s5_tfrac});
+    s6_wb_mid <= s5_lb[LSUM_PART_W+:LSUM_PART_W] * (LEAK_TFRAC_W + 1)'(s5_tfrac);
+    s6_wb_low <= s5_lb[LSUM_PART_W-1:0] * (LEAK_TFRAC_W + 1)'(s5_tfrac);
 
     s7_dyn <= s6_dyn;
-    s7_lvt <= leak_at_temp(s6_wa, s6_wb);
+    s7_lvt <= leak_at_temp(s6_wa_high, s6_wa_mid, s6_wa_low, s6_wb_high, s6_wb_mid, s6_wb_low);
 
     out_price <= sat_price(s7_dyn, s7_lvt);
   end
 
-  // Add the grid value above the fraction bits, so that it and the two
+  // Add up one half of the activity times the frequency-scale product
+  function automatic logic [DYN_W-1:0] activity_half(
+      logic [DYN_PART_W-1:0] part[ACT_PARTS/2][FS_PARTS]);
+    logic [DYN_W-1:0] total = '0;
+    for (int i = 0; i < ACT_PARTS / 2; i++) begin
+      for (int j = 0; j < FS_PARTS; j++) begin
+        total = total + (DYN_W'(part[i][j]) << (i * ACT_PART_W + j * FS_PART_W));
+      end
+    end
+    return total;
+  endfunction
+
+  // Multiply the signed high or the unsigned low half of a grid difference
+  // by a part of the voltage fraction
+  function automatic logic signed [MV_HIGH_W-1:0] voltage_high(
+      logic [LEAK_W-DIFF_LOW_W:0] difference, logic [VFRAC_HIGH_W-1:0] fraction);
+    return $signed(difference) * $signed({1'b0, fraction});
+  endfunction
+
+  function automatic logic [MV_LOW_W-1:0] voltage_low(logic [DIFF_LOW_W-1:0] difference,
+                                                      logic [VFRAC_HIGH_W-1:0] fraction);
+    return difference * fraction;
+  endfunction
+
+  // Add the grid value above the fraction bits, so that it and the four
   // partial products meet in one carry-save tree and the arithmetic shift
   // floors exactly as a shift of the whole product would.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic signed [LSUM_W-1:0] corner_at_voltage(
-      leak_t grid_value, logic signed [MV_W-1:0] high, logic signed [MV_W-1:0] low);
+      leak_t grid_value, logic signed [MV_HIGH_W-1:0] high_high,
+      logic signed [MV_HIGH_W-1:0] high_low, logic [MV_LOW_W-1:0] low_high,
+      logic [MV_LOW_W-1:0] low_low);
     logic signed [CORNER_W-1:0] total;
     total = ($signed(CORNER_W'(grid_value)) <<< LEAK_VFRAC_W) +
-        ($signed(CORNER_W'(high)) <<< VFRAC_LOW_W) + $signed(CORNER_W'(low));
+        ($signed(CORNER_W'(high_high)) <<< (DIFF_LOW_W + VFRAC_LOW_W)) +
+        ($signed(CORNER_W'(high_low)) <<< DIFF_LOW_W) +
+        ($signed(CORNER_W'(low_high)) <<< VFRAC_LOW_W) + $signed(CORNER_W'(low_low));
     return LSUM_W'(total >>> LEAK_VFRAC_W);
   endfunction
 
   // Keep the result bits of the weighted sum
-  function automatic leak_t leak_at_temp(logic signed [TSUM_W-1:0] weighted_a,
-                                         logic signed [TSUM_W-1:0] weighted_b);
+  function automatic leak_t leak_at_temp(
+      logic signed [WEIGHT_HIGH_W-1:0] a_high, logic [WEIGHT_LOW_W-1:0] a_mid,
+      logic [WEIGHT_LOW_W-1:0] a_low, logic signed [WEIGHT_HIGH_W-1:0] b_high,
+      logic [WEIGHT_LOW_W-1:0] b_mid, logic [WEIGHT_LOW_W-1:0] b_low);
     logic signed [TSUM_W-1:0] total;
-    total = weighted_a + weighted_b;
+    total = ($signed(TSUM_W'(a_high)) <<< (2 * LSUM_PART_W)) +
+        ($signed(TSUM_W'(a_mid)) <<< LSUM_PART_W) + $signed(TSUM_W'(a_low)) +
+        ($signed(TSUM_W'(b_high)) <<< (2 * LSUM_PART_W)) +
+        ($signed(TSUM_W'(b_mid)) <<< LSUM_PART_W) + $signed(TSUM_W'(b_low));
     return total[LEAK_TFRAC_W+:LEAK_W];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
