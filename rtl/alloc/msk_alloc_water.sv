@@ -19,7 +19,10 @@ module msk_alloc_water #(
   localparam int unsigned ENTRIES = 1 << COUNT_W;
   localparam int unsigned PARTS = 3;
   localparam int unsigned SLICE_W = (VALUE_W + PARTS - 1) / PARTS;
-  localparam int unsigned PART_W = SLICE_W + RECIP_W;
+  localparam int unsigned RECIP_PARTS = 2;
+  localparam int unsigned RECIP_SLICE_W = (RECIP_W + RECIP_PARTS - 1) / RECIP_PARTS;
+  localparam int unsigned PART_W = SLICE_W + RECIP_SLICE_W;
+  localparam int unsigned ROWS = PARTS * RECIP_PARTS;
   localparam int unsigned PRODUCT_W = VALUE_W + RECIP_SHIFT;
 
   typedef logic [ENTRIES-1:0][RECIP_W-1:0] recip_table_t;
@@ -34,38 +37,41 @@ module msk_alloc_water #(
 
   localparam recip_table_t RECIP = recip_table();
 
-  // Take the excess over the served demand and look up the reciprocal
+  // Take the excess over the served demand and look up the reciprocal. Each
+  // slice of the product reads its own copy of both operands, so that no
+  // register bit drives more than about ten loads. The copies are kept apart,
+  // because synthesis joins equal registers.
   logic signed [REM_W:0] difference;
-  logic [VALUE_W-1:0] excess;
-  logic [RECIP_W-1:0] recip;
+  (* keep *) logic [VALUE_W-1:0] excess[RECIP_PARTS];
+  (* keep *) logic [RECIP_W-1:0] recip[PARTS];
 
   assign difference = $signed({remainder[REM_W-1], remainder}) - $signed({1'b0, (REM_W)'(served)});
 
   always_ff @(posedge clk) begin
-    excess <= difference[REM_W] ? '0 : difference[VALUE_W-1:0];
-    recip  <= RECIP[count];
-  end
-
-  // Multiply in parts
-  logic [PART_W-1:0] part[PARTS];
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < PARTS; i++) begin
-      part[i] <= PART_W'(SLICE_W'(excess >> (i * SLICE_W))) * PART_W'(recip);
+    for (int j = 0; j < RECIP_PARTS; j++) begin
+      excess[j] <= difference[REM_W] ? '0 : difference[VALUE_W-1:0];
     end
+    for (int i = 0; i < PARTS; i++) recip[i] <= RECIP[count];
   end
 
-  // Add the parts and drop the reciprocal's fraction
-  logic [PRODUCT_W-1:0] row[PARTS];
+  // Multiply in parts of both operands and reduce the parts to two rows
+  logic [PART_W-1:0] part[PARTS][RECIP_PARTS];
+  logic [PRODUCT_W-1:0] row[ROWS];
   logic [PRODUCT_W-1:0] row_sum;
   logic [PRODUCT_W-1:0] row_carry;
 
-  for (genvar i = 0; i < PARTS; i++) begin : g_row
-    assign row[i] = PRODUCT_W'(part[i]) << (i * SLICE_W);
+  always_comb begin
+    for (int i = 0; i < PARTS; i++) begin
+      for (int j = 0; j < RECIP_PARTS; j++) begin
+        part[i][j] = PART_W'(SLICE_W'(excess[j] >> (i * SLICE_W))) *
+            PART_W'(RECIP_SLICE_W'(recip[i] >> (j * RECIP_SLICE_W)));
+        row[i*RECIP_PARTS+j] = PRODUCT_W'(part[i][j]) << (i * SLICE_W + j * RECIP_SLICE_W);
+      end
+    end
   end
 
   msk_alloc_share_csa #(
-      .COUNT(PARTS),
+      .COUNT(ROWS),
       .WIDTH(PRODUCT_W)
   ) u_csa (
       .operand(row),
@@ -73,8 +79,14 @@ module msk_alloc_water #(
       .carry(row_carry)
   );
 
+  // Add the rows and drop the reciprocal's fraction
+  logic [PRODUCT_W-1:0] product_sum;
+  logic [PRODUCT_W-1:0] product_carry;
+
   always_ff @(posedge clk) begin
-    level <= VALUE_W'((row_sum + row_carry) >> RECIP_SHIFT);
+    product_sum <= row_sum;
+    product_carry <= row_carry;
+    level <= VALUE_W'((product_sum + product_carry) >> RECIP_SHIFT);
   end
 
 endmodule
