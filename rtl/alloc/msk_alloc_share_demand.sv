@@ -22,13 +22,17 @@ module msk_alloc_share_demand
   localparam int unsigned PARTS = 3;
   localparam int unsigned RHO_W = DEMAND_RECIP_W;
   localparam int unsigned RHO_FRAC = 16;
+  localparam int unsigned FACTOR_PARTS = 2;
   localparam int unsigned KEY_SLICE_W = (KEY_W + PARTS - 1) / PARTS;
-  localparam int unsigned KEY_PART_W = KEY_SLICE_W + DEMAND_RECIP_W;
+  localparam int unsigned RECIP_SLICE_W = (DEMAND_RECIP_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
+  localparam int unsigned KEY_PART_W = KEY_SLICE_W + RECIP_SLICE_W;
   localparam int unsigned KEY_PRODUCT_W = KEY_W + DEMAND_RECIP_W;
+  localparam int unsigned KEY_ROWS = PARTS * FACTOR_PARTS;
   localparam int unsigned SHARE_SLICE_W = (POWER_W + PARTS - 1) / PARTS;
-  localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_W;
+  localparam int unsigned RHO_SLICE_W = (RHO_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
+  localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_SLICE_W;
   localparam int unsigned SHARE_PRODUCT_W = POWER_W + RHO_W;
-  localparam int unsigned LIMIT_ROWS = PARTS + 1;
+  localparam int unsigned LIMIT_ROWS = PARTS * FACTOR_PARTS + 1;
   localparam int unsigned PHASES = STEPS + 3;
 
   // Step the phases after the start
@@ -42,45 +46,75 @@ module msk_alloc_share_demand
     end
   end
 
-  // Multiply both the remainder and the total demand by the reciprocal
-  logic [KEY_PART_W-1:0] excess_part[PARTS];
-  logic [KEY_PART_W-1:0] total_part[PARTS];
+  // Multiply both the remainder and the total demand by the reciprocal, in
+  // parts of both operands
+  logic [RECIP_SLICE_W-1:0] recip_slice[FACTOR_PARTS];
+  logic [KEY_PART_W-1:0] excess_part[PARTS][FACTOR_PARTS];
+  logic [KEY_PART_W-1:0] total_part[PARTS][FACTOR_PARTS];
   logic excess_smaller;
+
+  always_comb begin
+    for (int j = 0; j < FACTOR_PARTS; j++) begin
+      recip_slice[j] = RECIP_SLICE_W'(demand_recip >> (j * RECIP_SLICE_W));
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PARTS; i++) begin
-      excess_part[i] <= KEY_PART_W'(KEY_SLICE_W'(excess >> (i * KEY_SLICE_W))) *
-          KEY_PART_W'(demand_recip);
-      total_part[i] <= KEY_PART_W'(KEY_SLICE_W'(demand_total >> (i * KEY_SLICE_W))) *
-          KEY_PART_W'(demand_recip);
+      for (int j = 0; j < FACTOR_PARTS; j++) begin
+        excess_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(excess >> (i * KEY_SLICE_W))) *
+            KEY_PART_W'(recip_slice[j]);
+        total_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(demand_total >> (i * KEY_SLICE_W))) *
+            KEY_PART_W'(recip_slice[j]);
+      end
     end
     excess_smaller <= excess < demand_total;
   end
 
-  // Add the parts of the smaller one
-  logic [KEY_PRODUCT_W-1:0] scaled_row[PARTS];
-  logic [KEY_PRODUCT_W-1:0] scaled_sum;
-  logic [KEY_PRODUCT_W-1:0] scaled_carry;
+  // Add up both products and keep the smaller one
+  logic [KEY_PRODUCT_W-1:0] excess_row[KEY_ROWS];
+  logic [KEY_PRODUCT_W-1:0] total_row[KEY_ROWS];
+  logic [KEY_PRODUCT_W-1:0] excess_sum;
+  logic [KEY_PRODUCT_W-1:0] excess_carry;
+  logic [KEY_PRODUCT_W-1:0] total_sum;
+  logic [KEY_PRODUCT_W-1:0] total_carry;
+  logic [KEY_PRODUCT_W-1:0] excess_scaled;
+  logic [KEY_PRODUCT_W-1:0] total_scaled;
   logic [KEY_PRODUCT_W-1:0] scaled;
 
   always_comb begin
     for (int i = 0; i < PARTS; i++) begin
-      scaled_row[i] = KEY_PRODUCT_W'(excess_smaller ? excess_part[i] : total_part[i]) <<
-          (i * KEY_SLICE_W);
+      for (int j = 0; j < FACTOR_PARTS; j++) begin
+        automatic int unsigned place = i * KEY_SLICE_W + j * RECIP_SLICE_W;
+        excess_row[i*FACTOR_PARTS+j] = KEY_PRODUCT_W'(excess_part[i][j]) << place;
+        total_row[i*FACTOR_PARTS+j]  = KEY_PRODUCT_W'(total_part[i][j]) << place;
+      end
     end
   end
 
   msk_alloc_share_csa #(
-      .COUNT(PARTS),
+      .COUNT(KEY_ROWS),
       .WIDTH(KEY_PRODUCT_W)
-  ) u_scaled_csa (
-      .operand(scaled_row),
-      .sum(scaled_sum),
-      .carry(scaled_carry)
+  ) u_excess_csa (
+      .operand(excess_row),
+      .sum(excess_sum),
+      .carry(excess_carry)
   );
 
+  msk_alloc_share_csa #(
+      .COUNT(KEY_ROWS),
+      .WIDTH(KEY_PRODUCT_W)
+  ) u_total_csa (
+      .operand(total_row),
+      .sum(total_sum),
+      .carry(total_carry)
+  );
+
+  assign excess_scaled = excess_sum + excess_carry;
+  assign total_scaled  = total_sum + total_carry;
+
   always_ff @(posedge clk) begin
-    scaled <= scaled_sum + scaled_carry;
+    scaled <= excess_smaller ? excess_scaled : total_scaled;
   end
 
   // Scale to rho
@@ -103,14 +137,21 @@ module msk_alloc_share_demand
     end
   end
 
-  // Multiply the block by rho in parts
-  logic [SHARE_PART_W-1:0] lane_part[LANES][PARTS];
+  // Multiply the block by rho in parts of both operands
+  logic [RHO_SLICE_W-1:0] rho_slice[FACTOR_PARTS];
+  logic [SHARE_PART_W-1:0] lane_part[LANES][PARTS][FACTOR_PARTS];
+
+  always_comb begin
+    for (int j = 0; j < FACTOR_PARTS; j++) rho_slice[j] = RHO_SLICE_W'(rho >> (j * RHO_SLICE_W));
+  end
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < LANES; k++) begin
       for (int i = 0; i < PARTS; i++) begin
-        lane_part[k][i] <= SHARE_PART_W'(SHARE_SLICE_W'(lane_value[k] >> (i * SHARE_SLICE_W))) *
-            SHARE_PART_W'(rho);
+        for (int j = 0; j < FACTOR_PARTS; j++) begin
+          lane_part[k][i][j] <= SHARE_PART_W'(SHARE_SLICE_W'(lane_value[k] >> (i * SHARE_SLICE_W))) *
+              SHARE_PART_W'(rho_slice[j]);
+        end
       end
     end
   end
@@ -132,9 +173,12 @@ module msk_alloc_share_demand
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     for (genvar i = 0; i < PARTS; i++) begin : g_part
-      assign lane_row[k][i] = SHARE_PRODUCT_W'(lane_part[k][i]) << (i * SHARE_SLICE_W);
+      for (genvar j = 0; j < FACTOR_PARTS; j++) begin : g_factor
+        assign lane_row[k][i*FACTOR_PARTS+j] = SHARE_PRODUCT_W'(lane_part[k][i][j]) <<
+            (i * SHARE_SLICE_W + j * RHO_SLICE_W);
+      end
     end
-    assign lane_row[k][PARTS] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
+    assign lane_row[k][LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
     msk_alloc_share_csa #(
         .COUNT(LIMIT_ROWS),
