@@ -155,7 +155,9 @@ module msk_alloc_scan
     end
   end
 
-  // Broadcast one core per cycle to every unit
+  // Broadcast one core per cycle to every unit. The demand and the cost fall
+  // to 0 between scans, so that the units add them without an enable, whose
+  // select would reach every key bit of the bank.
   logic [CORE_W-1:0] scan_core;
   power_t scan_demand;
   class_t scan_class;
@@ -168,6 +170,8 @@ module msk_alloc_scan
   power_t term_cost;
 
   always_ff @(posedge clk) begin
+    scan_demand <= '0;
+    scan_cost   <= '0;
     if (issuing) begin
       scan_core <= issue_core;
       scan_demand <= demand[issue_core];

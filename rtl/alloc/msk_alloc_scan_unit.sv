@@ -121,7 +121,8 @@ module msk_alloc_scan_unit
     gradient_term = (gradient_raise_before || self) ? term_cost : '0;
   end
 
-  // Accumulate the keys and ranks
+  // Accumulate the keys and ranks. Every key term is 0 outside a scan, so
+  // only the ranks wait for a valid term.
   always_ff @(posedge clk) begin
     if (clear) begin
       equal_key <= '0;
@@ -129,16 +130,22 @@ module msk_alloc_scan_unit
       rail_key <= '0;
       power_key <= '0;
       gradient_key <= '0;
-      power_rank <= '0;
-      power_cut_rank <= '0;
-      gradient_rank <= '0;
-      gradient_cut_rank <= '0;
-    end else if (term_valid) begin
+    end else begin
       equal_key <= equal_key + KEY_W'(lesser);
       priority_key <= priority_key + KEY_W'(priority_term);
       rail_key <= rail_key + RAIL_KEY_W'(rail_term);
       power_key <= power_key + KEY_W'(power_term);
       gradient_key <= gradient_key + KEY_W'(gradient_term);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      power_rank <= '0;
+      power_cut_rank <= '0;
+      gradient_rank <= '0;
+      gradient_cut_rank <= '0;
+    end else if (term_valid) begin
       power_rank <= power_rank + RANK_W'(power_raise_before);
       power_cut_rank <= power_cut_rank + RANK_W'(power_cut_before);
       gradient_rank <= gradient_rank + RANK_W'(gradient_raise_before);
