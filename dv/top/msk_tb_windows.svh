@@ -34,6 +34,10 @@ int unsigned window_vfirst[NUM_RAILS];
 bit window_steady[NUM_RAILS];
 int unsigned window_powered[NUM_CORES];
 
+// Window sums of the sequencer's own voltage in force (RAIL_VFORCE)
+longint unsigned force_vsum[NUM_RAILS];
+longint unsigned force_v2sum[NUM_RAILS];
+
 // Filtered temperature as the thermal manager keeps it
 int unsigned filter_state[NUM_CORES];
 bit filter_seen[NUM_CORES];
@@ -54,6 +58,11 @@ longint unsigned vf_distance[NUM_RAILS];
 int unsigned vf_value[NUM_RAILS];
 int unsigned op_vmin_written[NUM_LEVELS];
 longint unsigned vf_unsure_until;
+longint unsigned vf_settled_from[NUM_RAILS];
+
+// Cycles after the end of this copy's slew in which a window is not steady,
+// because the sequencer's own slew may end a few cycles later
+localparam int unsigned VF_SLEW_SLACK = 8;
 
 // Table banks: tag of the active bank, and a requested swap
 int unsigned active_bank_tag;
@@ -83,6 +92,7 @@ initial begin
     vf_code[r] = 0;
     vf_value[r] = 0;
     vf_prev_req[r] = 1'b0;
+    vf_settled_from[r] = 0;
   end
   active_bank_tag = 2;
   shadow_bank_tag = 2;
@@ -113,6 +123,8 @@ function automatic void clear_window();
     window_v2sum[r]  = 0;
     window_steady[r] = 1'b1;
     window_vfirst[r] = vf_value[r];
+    force_vsum[r]    = 0;
+    force_v2sum[r]   = 0;
   end
 endfunction
 
@@ -134,6 +146,9 @@ always @(posedge clk) begin
       filter_state[c] = 0;
       filter_seen[c]  = 1'b0;
     end
+
+    // Forget the op-point table, which a reset of the block clears
+    for (int l = 0; l < NUM_LEVELS; l++) op_vmin_written[l] = 0;
     clear_window();
   end else begin
     reset_logged = 1'b0;
@@ -149,9 +164,12 @@ always @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       window_vsum[r] += vf_value[r];
       window_v2sum[r] += longint'(vf_value[r]) * vf_value[r];
-      if (vf_value[r] != window_vfirst[r] || vf_ramping[r] || cycle <= vf_unsure_until) begin
+      if (vf_value[r] != window_vfirst[r] || vf_ramping[r] || cycle <= vf_unsure_until ||
+          cycle < vf_settled_from[r]) begin
         window_steady[r] = 1'b0;
       end
+      force_vsum[r] += u_dut.opstate.vforce[r];
+      force_v2sum[r] += longint'(u_dut.opstate.vforce[r]) * u_dut.opstate.vforce[r];
     end
 
     // Close the window with the temperatures of the closing cycle
@@ -217,6 +235,7 @@ function automatic void step_vforce();
           vf_floor[r] = vf_code[r];
           vf_high[r] = vf_code[r];
           vf_known[r] = 1'b1;
+          vf_settled_from[r] = cycle + VF_SLEW_SLACK;
         end
       end
 
@@ -382,6 +401,7 @@ function automatic void log_window(int unsigned temps[NUM_CORES]);
   for (int r = 0; r < NUM_RAILS; r++) begin
     $fdisplay(log_fd, "rail %0d vsum %0d v2sum %0d steady %0d", r, window_vsum[r], window_v2sum[r],
               window_steady[r]);
+    $fdisplay(log_fd, "vforce %0d vsum %0d v2sum %0d", r, force_vsum[r], force_v2sum[r]);
   end
   for (int c = 0; c < core_count; c++) begin
     line = $sformatf("core %0d powered %0d temp %0d counts", c, window_powered[c], temps[c]);
