@@ -3,8 +3,128 @@
 // Log predictor updates and estimate commits for the offline schedule check
 always @(posedge clk) begin
   if (logging && rst_n && u_dut.budget.pred_valid) $fdisplay(log_fd, "pred %0d", cycle);
-  if (logging && rst_n && u_dut.est.window_done) $fdisplay(log_fd, "commit %0d", cycle);
+  if (logging && rst_n && u_dut.est.window_done) begin
+    $fdisplay(log_fd, "commit %0d", cycle);
+    log_est_bank("estbank");
+    log_est_levels();
+  end
 end
+
+// Committed levels, ceilings and faults of the sequencer as last logged
+level_t [NUM_CORES-1:0] seq_committed_logged;
+level_t [NUM_CORES-1:0] seq_ceiling_logged;
+logic [NUM_CORES-1:0] seq_core_fault_logged;
+logic [NUM_RAILS-1:0] seq_rail_fault_logged;
+bit seq_state_logged;
+
+initial seq_state_logged = 1'b0;
+
+// Log them in the first cycle after reset and in every cycle in which they change
+always @(posedge clk) begin
+  if (!rst_n) begin
+    seq_state_logged = 1'b0;
+  end else if (logging && (!seq_state_logged ||
+                           u_dut.opstate.committed != seq_committed_logged ||
+                           u_dut.opstate.ceiling != seq_ceiling_logged ||
+                           u_dut.opstate.core_fault != seq_core_fault_logged ||
+                           u_dut.opstate.rail_fault != seq_rail_fault_logged)) begin
+    seq_committed_logged = u_dut.opstate.committed;
+    seq_ceiling_logged = u_dut.opstate.ceiling;
+    seq_core_fault_logged = u_dut.opstate.core_fault;
+    seq_rail_fault_logged = u_dut.opstate.rail_fault;
+    seq_state_logged = 1'b1;
+    log_seq_state();
+  end
+end
+
+// Smallest rail margin of every rail since the last period start
+int rail_margin_low[NUM_RAILS];
+
+// Log what the capping loop takes at each period start and shows at its result
+always @(posedge clk) begin
+  int margin;
+  if (logging && rst_n && u_dut.status.period_tick) begin
+    log_est_bank("latch");
+    log_alloc_flags();
+    log_margin_lows();
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    margin = int'($signed(u_dut.railstate.margin[r]));
+    if (u_dut.status.period_tick || margin < rail_margin_low[r]) rail_margin_low[r] = margin;
+  end
+  if (logging && rst_n && u_dut.budget.valid) begin
+    log_used_deltas();
+    log_capping_results();
+  end
+end
+
+// Write the committed bank's package power, rail currents and reciprocals
+function automatic void log_est_bank(string kind);
+  string line;
+  line = $sformatf("%s %0d pkg %0d current", kind, cycle, u_dut.est.pkg_power);
+  for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0d", u_dut.est.rail_current[r])};
+  line = {line, " recip"};
+  for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0d", u_dut.est.rail_recip[r])};
+  $fdisplay(log_fd, "%s", line);
+endfunction
+
+// Write the window level of every core in the committed bank
+function automatic void log_est_levels();
+  string line;
+  line = $sformatf("estlevel %0d", cycle);
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", u_dut.est.level[c])};
+  $fdisplay(log_fd, "%s", line);
+endfunction
+
+// Write the sequencer's committed levels and ceilings, and its faults as hexadecimal masks
+function automatic void log_seq_state();
+  string line;
+  line = $sformatf("seqstate %0d committed", cycle);
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", seq_committed_logged[c])};
+  line = {line, " ceiling"};
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", seq_ceiling_logged[c])};
+  line = {line, $sformatf(" fault %0h %0h", seq_core_fault_logged, seq_rail_fault_logged)};
+  $fdisplay(log_fd, "%s", line);
+endfunction
+
+// Write the allocator flags in force, as hexadecimal masks
+function automatic void log_alloc_flags();
+  $fdisplay(log_fd, "flags %0d pkg %0d %0d rail %0h %0h core %0h %0h", cycle,
+            u_dut.budget.pkg_saturated, u_dut.budget.pkg_floored, u_dut.budget.rail_saturated,
+            u_dut.budget.rail_floored, u_dut.budget.thermal_saturated,
+            u_dut.budget.thermal_floored);
+endfunction
+
+// Write the package grant, rail budgets and thermal budgets of a capping result
+function automatic void log_capping_results();
+  string line;
+  line = $sformatf("capres %0d grant %0d rail", cycle, u_dut.budget.pkg_grant);
+  for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0d", u_dut.budget.rail_budget[r])};
+  line = {line, " core"};
+  for (int c = 0; c < core_count; c++) begin
+    line = {line, $sformatf(" %0d", u_dut.budget.thermal_budget[c])};
+  end
+  $fdisplay(log_fd, "%s", line);
+endfunction
+
+// Write the predictor terms that the last start latched, and the hybrid trim in force
+function automatic void log_used_deltas();
+  string line;
+  line = $sformatf("used %0d pkg %0d rail", cycle, u_dut.budget.pkg_used_delta);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    line = {line, $sformatf(" %0d", u_dut.budget.rail_used_delta[r])};
+  end
+  line = {line, $sformatf(" trim %0d", u_dut.budget.pkg_trim)};
+  $fdisplay(log_fd, "%s", line);
+endfunction
+
+// Write the smallest margin of every rail over the period that ends
+function automatic void log_margin_lows();
+  string line;
+  line = $sformatf("margins %0d", cycle);
+  for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0d", rail_margin_low[r])};
+  $fdisplay(log_fd, "%s", line);
+endfunction
 
 // Lowest filtered temperature over the cores, as the block sees it
 function automatic int unsigned coolest_temp();
