@@ -15,11 +15,10 @@ from dv.model import msk_est_model as em  # noqa: E402
 PERIOD = 450
 ALLOC_LIMIT = 200
 COMMIT_DELAY = {"large": 152, "small": 48}
-STATE_LIMIT = 64
 
-# Cycles of an allocation job, from its first state to its last. It ends
-# in the cycle before target.valid and starts two cycles after budget.valid.
-ALLOC_JOB = {"large": 169, "small": 127}
+# Log lines of what the capping loop and the predictor work on
+CONTROL_LINES = ("estbank", "estlevel", "seqstate", "latch", "flags", "used",
+                 "margins", "capres")
 
 # Register addresses
 CTRL = 0x08
@@ -38,6 +37,7 @@ CAP_RAIL_MAX = 0xB8
 CAP_CORE_MAX = 0xBC
 CAP_RAIL_LIMIT = 0xC0
 CAP_PKG_DELTA = 0x1DC
+POL_HYBRID = 0xB44
 CAP_RAIL_DELTA = 0x1E0
 VREG_FAULT = 0x4C
 CLK_TIMEOUT = 0x60
@@ -80,6 +80,14 @@ class Segment:
         self.filtered = {}
         self.publishes = []
         self.window_done = []
+        self.banks = {}
+        self.latches = {}
+        self.flags = {}
+        self.used = {}
+        self.results = {}
+        self.est_levels = {}
+        self.seq_states = []
+        self.margins = {}
 
 
 class Log:
@@ -93,6 +101,7 @@ class Log:
         self.op_vmin = None
         self.slew = self.settle = None
         self.segments = [Segment(0)]
+        self.unparsed = []
         self._parse(path)
 
     def _parse(self, path):
@@ -150,6 +159,11 @@ class Log:
                     segment.publishes.append(int(words[1]))
                 elif kind == "commit":
                     segment.window_done.append(int(words[1]))
+                elif kind in CONTROL_LINES:
+                    try:
+                        self._parse_control(segment, kind, words)
+                    except (ValueError, IndexError):
+                        self.unparsed.append(line.strip())
                 elif kind == "window":
                     window = {"index": int(words[1]),
                               "close": int(words[3]),
@@ -157,6 +171,8 @@ class Log:
                               "vsum": [0] * self.num_rails,
                               "v2sum": [0] * self.num_rails,
                               "steady": True,
+                              "force_vsum": [None] * self.num_rails,
+                              "force_v2sum": [None] * self.num_rails,
                               "powered": [0] * self.num_cores,
                               "temp": [0] * self.num_cores,
                               "counts": [[0] * self.num_events
@@ -167,11 +183,42 @@ class Log:
                     window["vsum"][rail] = int(words[3])
                     window["v2sum"][rail] = int(words[5])
                     window["steady"] &= words[7] == "1"
+                elif kind == "vforce" and window is not None:
+                    rail = int(words[1])
+                    window["force_vsum"][rail] = int(words[3])
+                    window["force_v2sum"][rail] = int(words[5])
                 elif kind == "core" and window is not None:
                     core = int(words[1])
                     window["powered"][core] = int(words[3])
                     window["temp"][core] = int(words[5])
                     window["counts"][core] = [int(w) for w in words[7:]]
+
+    def _parse_control(self, segment, kind, words):
+        """Parse a line of what the capping loop and predictor work on."""
+        cycle = int(words[1])
+        if kind == "estbank":
+            segment.banks[cycle] = bank_fields(words)
+        elif kind == "estlevel":
+            segment.est_levels[cycle] = [int(w) for w in words[2:]]
+        elif kind == "seqstate":
+            segment.seq_states.append(seq_fields(words, self.num_cores))
+        elif kind == "latch":
+            segment.latches[cycle] = bank_fields(words)
+        elif kind == "flags":
+            segment.flags[cycle] = flag_fields(words, self.num_cores,
+                                               self.num_rails)
+        elif kind == "used":
+            split = words.index("trim")
+            segment.used[cycle] = (int(words[3]),
+                                   [int(w) for w in words[5:split]],
+                                   int(words[split + 1]))
+        elif kind == "margins":
+            segment.margins[cycle] = [int(w) for w in words[2:]]
+        elif kind == "capres":
+            split = words.index("core")
+            segment.results[cycle] = (int(words[3]),
+                                      [int(w) for w in words[5:split]],
+                                      [int(w) for w in words[split + 1:]])
 
     def est_bank(self, tag):
         """Estimator bank of a logged tag."""
@@ -179,6 +226,42 @@ class Log:
         return em.Bank(coef=data["coef"], level_freq=data["freq"],
                        level_freq_inv=data["freqinv"],
                        leak_grid=data["leak"], ret_frac=data["ret"])
+
+
+def bank_fields(words):
+    """(package power, rail currents, rail reciprocals) of a logged bank."""
+    split = words.index("recip")
+    return (int(words[3]), [int(w) for w in words[5:split]],
+            [int(w) for w in words[split + 1:]])
+
+
+def seq_fields(words, num_cores):
+    """(cycle, priced level of every core) of a logged sequencer state: the
+    committed level, or the ceiling of a core with a fault on it or its
+    rail."""
+    committed = [int(w) for w in words[3:3 + num_cores]]
+    ceiling = [int(w) for w in words[4 + num_cores:4 + 2 * num_cores]]
+    core_fault = int(words[-2], 16)
+    rail_fault = int(words[-1], 16)
+    levels = [ceiling[c] if core_fault >> c & 1 or
+              rail_fault >> (c // cm.CORES_PER_RAIL) & 1 else committed[c]
+              for c in range(num_cores)]
+    return int(words[1]), levels
+
+
+def flag_fields(words, num_cores, num_rails):
+    """Allocator flags of a logged start, keyed as in the model."""
+    def bits(text, count):
+        value = int(text, 16)
+        return [bool(value >> i & 1) for i in range(count)]
+    return {
+        "pkg_saturated": words[3] == "1",
+        "pkg_floored": words[4] == "1",
+        "rail_saturated": bits(words[6], num_rails),
+        "rail_floored": bits(words[7], num_rails),
+        "thermal_saturated": bits(words[9], num_cores),
+        "thermal_floored": bits(words[10], num_cores),
+    }
 
 
 class Registers:
@@ -238,77 +321,21 @@ def sw_limits(regs, cycle, num_cores):
 
 
 class ScopeChain:
-    """Candidate states (integrator, high, low) of one PI controller."""
+    """Integrator and flags of one PI controller, run on exact inputs."""
 
     def __init__(self):
-        self.states = None
+        self.state = None
 
     def start(self, top):
-        self.states = {(top, False, False)}
+        self.state = cm.PiScope(integrator=top)
 
-    def step(self, inputs, kp, ki, top, core_scope, observed,
-             interval=False):
-        """Run one period; return (verdict, expected outputs).
-
-        ``inputs`` is a list of (error, saturated, floored). The verdict is
-        'exact' when the model leaves one value and it was read, 'one-of'
-        when the read value is among several, 'fail', 'unread' or
-        'unknown' when the model has no state or no inputs.
-
-        With ``interval`` the errors are the ends of a range. The output and
-        the new state rise with the error, so a read value between the
-        lowest and the highest output passes, and the state is kept only
-        where both ends agree on it.
-        """
-        if not inputs:
-            self.states = None
-            return "unknown", set()
-        if self.states is None:
-            if not interval or kp == 0:
-                self._anchor(inputs, kp, top, core_scope, observed)
-            return "unknown", set()
-        results = {}
-        for state in self.states:
-            for error, saturated, floored in inputs:
-                scope = cm.PiScope(*state)
-                out = cm.pi_step(scope, error, kp, ki, top, core_scope,
-                                 saturated, floored)
-                results.setdefault(out, set()).add(
-                    (scope.integrator, scope.high, scope.low))
-        expected = set(results)
-        if interval:
-            merged = set().union(*results.values())
-            self.states = merged if len(merged) == 1 else None
-            if observed is None:
-                return "unread", expected
-            if not min(expected) <= observed <= max(expected):
-                return "fail", expected
-            if self.states is None and kp == 0:
-                self._anchor(inputs, kp, top, core_scope, observed)
-            return ("exact" if len(expected) == 1 else "one-of"), expected
-        if observed is None:
-            merged = set().union(*results.values())
-            self.states = merged if len(merged) <= STATE_LIMIT else None
-            return "unread", expected
-        if observed in results:
-            self.states = results[observed]
-            return ("exact" if len(expected) == 1 else "one-of"), expected
-        self._anchor(inputs, kp, top, core_scope, observed)
-        return "fail", expected
-
-    def _anchor(self, inputs, kp, top, core_scope, observed):
-        """Take the state from an unclamped output, where one was read."""
-        self.states = None
-        if observed is None or not 0 < observed < top:
-            return
-        states = set()
-        for error, _, _ in inputs:
-            proportional = ((kp * error) << 6 if core_scope
-                            else (kp * error) >> 8)
-            integrator = observed - proportional
-            if 0 <= integrator <= top:
-                states.add((integrator, False, False))
-        self.states = states or None
+    def step(self, error, saturated, floored, kp, ki, top, core_scope):
+        """Run one period; return the output, or None without a state."""
+        if self.state is None or error is None:
+            self.state = None
+            return None
+        return cm.pi_step(self.state, error, kp, ki, top, core_scope,
+                          saturated, floored)
 
 
 class Checker:
@@ -323,17 +350,23 @@ class Checker:
         self.regs = Registers(segment.writes)
         self.faults = []
         self.predicted = {}
-        self.model_steady = {}
+        self.force_estimates = {}
+        self.seq_cycles = [c for c, _ in segment.seq_states]
         self.level_cache = {}
         self.target_steps = []
         self.stats = {"alloc": 0, "alloc_values": 0, "levels": 0,
                       "budgets": 0, "est_levels": 0, "alloc_skipped": 0,
-                      "pred_exact": 0, "pred_range": 0, "pred_fail": 0,
-                      "pred_undecided": 0,
-                      "pred_near_change": 0,
-                      "pkg_exact": 0, "pkg_oneof": 0, "pkg_unknown": 0,
-                      "rail_exact": 0, "rail_oneof": 0, "therm_exact": 0,
-                      "therm_oneof": 0, "scope_unknown": 0}
+                      "bank_steady": 0, "bank_vforce": 0, "bank_latched": 0,
+                      "pkg_power_reads": 0, "levels_logged": 0,
+                      "flags_model": 0, "flags_logged": 0,
+                      "pred_exact": 0, "pred_fail": 0, "pred_undecided": 0,
+                      "pred_near_change": 0, "pred_read": 0,
+                      "pred_logged_levels": 0,
+                      "periods": 0, "result_grant": 0, "result_rail": 0,
+                      "result_therm": 0, "result_fail": 0,
+                      "pkg_exact": 0, "rail_exact": 0, "therm_exact": 0,
+                      "read_fail": 0, "scope_unknown": 0,
+                      "periods_unmodelled": 0, "trim_hybrid": 0}
         self.end = segment.end
         if self.end is None:
             self.end = 1 + max([c for c, _, _, _ in segment.writes] +
@@ -412,8 +445,7 @@ class Checker:
         self.estimates = {}
 
         # Allocator jobs, from its schedule, checked against the design's strobes
-        jobs = cm.allocator_jobs(self.cores, self.rails,
-                                 ALLOC_JOB[self.log.build])
+        jobs = cm.allocator_jobs(self.cores, self.rails)
         self.publishes, self.target_valid = cm.allocator_schedule(
             seg.start, self.end, self.commits, [p["V"] for p in self.valid],
             jobs)
@@ -456,6 +488,81 @@ class Checker:
             self.estimates[w] = em.estimate_fixed(
                 inputs, self.log.est_bank(window["bank"]))
         return self.estimates[w]
+
+    def force_estimate(self, w):
+        """Estimate of window w on the logged sums of the sequencer's
+        voltage in force, or None where they were not logged."""
+        window = self.committed[w]
+        if None in window["force_vsum"] or None in window["force_v2sum"]:
+            return None
+        if w not in self.force_estimates:
+            inputs = em.Window(counts=window["counts"],
+                               powered=window["powered"],
+                               vsum=window["force_vsum"],
+                               v2sum=window["force_v2sum"],
+                               temp=window["temp"])
+            self.force_estimates[w] = em.estimate_fixed(
+                inputs, self.log.est_bank(window["bank"]))
+        return self.force_estimates[w]
+
+    def bank_values(self, w):
+        """(package power, rail currents, reciprocals) of the bank in force
+        after commit w as logged, all zero before the first commit."""
+        if w < 0:
+            return 0, [0] * self.rails, [0] * self.rails
+        return self.seg.banks.get(self.commits[w])
+
+    def check_banks(self):
+        """Compare every committed bank and PKG_POWER read with the model.
+
+        Every bank is compared with the estimate on the sequencer's voltage
+        in force, and a bank of a steady window also with the estimate on
+        the testbench's own voltage.
+        """
+        for w, commit in enumerate(self.commits):
+            window = self.committed[w]
+            label = f"window {window['index']}"
+            logged = self.seg.banks.get(commit)
+            if logged is None:
+                self.fail(f"{label}: no committed bank logged in cycle "
+                          f"{commit}")
+                continue
+            models = [("the sequencer's voltage", self.force_estimate(w))]
+            if window["steady"]:
+                models.append(("the testbench's voltage", self.estimate(w)))
+            for source, model in models:
+                if model is None:
+                    self.fail(f"{label}: no voltage-in-force sums logged")
+                    continue
+                expected = (int(model["pkg_power"]),
+                            [int(v) for v in model["rail_current"]],
+                            [int(v) for v in model["rail_recip"]])
+                for name, seen, value in zip(
+                        ("package power", "rail currents", "reciprocals"),
+                        logged, expected):
+                    if seen != value:
+                        self.fail(f"{label}: committed {name} {seen}, "
+                                  f"model on {source} {value}")
+            self.stats["bank_steady" if window["steady"]
+                       else "bank_vforce"] += 1
+
+            # Window levels against the device trace where it is sure
+            levels = self.seg.est_levels.get(commit)
+            trace, unsure = self.window_levels(w)
+            if levels is None:
+                self.fail(f"{label}: no window levels logged")
+            elif unsure:
+                self.stats["levels_logged"] += 1
+            elif levels != trace:
+                self.fail(f"{label}: window levels {levels}, device trace "
+                          f"{trace}")
+        for w, reads in sorted(self.pkg_reads.items()):
+            bank = self.bank_values(w)
+            for value in sorted(reads):
+                self.stats["pkg_power_reads"] += 1
+                if bank is not None and value != bank[0]:
+                    self.fail(f"PKG_POWER read {value} while the bank in "
+                              f"force holds {bank[0]}")
 
     def window_levels(self, w):
         """(levels, unsure) of window w in its closing cycle."""
@@ -599,12 +706,16 @@ class Checker:
         for period in self.periods:
             start = period["T"]
             if start >= self.fault_from:
+                self.stats["periods_unmodelled"] = sum(
+                    p["T"] >= self.fault_from for p in self.valid)
                 break
             if not self.target_steps:
                 # The first enable loads the initial level into every target
                 init_level = self.regs.at(CTRL, start) >> 8 & 0xF
                 self.target_steps.append((period["rise"] + 1,
                                           [init_level] * self.cores))
+            if not period["valid"]:
+                continue
             seen = self.results.get(start, {})
             if period["first"]:
                 package.start(self.regs.at(CAP_PKG_MAX, start) & 0x3FFFFFFF)
@@ -615,8 +726,6 @@ class Checker:
                     chain.start(self.regs.at(CAP_CORE_MAX, start) & 0xFFFFFF)
             grant, rail_budget, thermal = self.capping(
                 period, package, rails, therms, flags, known_flags, seen)
-            if not period["valid"]:
-                continue
             result = self.allocation(period, grant, rail_budget, thermal,
                                      rot)
             rot = (rot + 1) % self.cores
@@ -631,187 +740,216 @@ class Checker:
                 known_flags = True
         return self.faults
 
-    def capping(self, period, package, rails, therms, flags, known_flags,
-                seen):
-        """Run every scope of one period; return the values the allocator
-        sees (None where neither read nor decided)."""
+    def capping(self, period, package, rails, therms, model_flags,
+                known_flags, seen):
+        """Run every scope of one period on what the loop latched at its
+        start, compare the results logged and read; return the values the
+        allocator sees (None where unknown)."""
         start = period["T"]
         regs = self.regs
-        last = start
-        pkg_limit = regs.at(CAP_PKG_LIMIT, last) & 0x3FFFFFFF
-        therm_limit = regs.at(CAP_THERM_LIMIT, last) & 0x3FF
-        gains = [regs.at(addr, last) for addr in
+        pkg_limit = regs.at(CAP_PKG_LIMIT, start) & 0x3FFFFFFF
+        therm_limit = regs.at(CAP_THERM_LIMIT, start) & 0x3FF
+        gains = [regs.at(addr, start) for addr in
                  (CAP_PKG_GAIN, CAP_RAIL_GAIN, CAP_THERM_GAIN)]
-        pkg_max = regs.at(CAP_PKG_MAX, last) & 0x3FFFFFFF
-        rail_max = regs.at(CAP_RAIL_MAX, last) & 0x3FFFFFFF
-        core_max = regs.at(CAP_CORE_MAX, last) & 0xFFFFFF
+        pkg_max = regs.at(CAP_PKG_MAX, start) & 0x3FFFFFFF
+        rail_max = regs.at(CAP_RAIL_MAX, start) & 0x3FFFFFFF
+        core_max = regs.at(CAP_CORE_MAX, start) & 0xFFFFFF
+        self.stats["periods"] += 1
 
-        def flag_inputs(saturated, floored):
-            if known_flags:
-                return [(saturated, floored)]
-            return [(a, b) for a in (False, True) for b in (False, True)]
+        # Latched inputs, each checked on its own
+        inputs = self.latched_inputs(period, model_flags, known_flags)
+        if inputs is None:
+            for chain in [package] + rails + therms:
+                chain.state = None
+            return None, [None] * self.rails, [None] * self.cores
+        pkg_power, rail_current, deltas, flags, trim = inputs
 
-        # Package scope on the predictor terms and on the estimate read or,
-        # where the window's voltage is known to the cycle, the model's
-        w = self.in_force(start)
-        measured = [0]
-        if w >= 0:
-            reads = self.pkg_reads.get(w, set())
-            model = int(self.estimate(w)["pkg_power"])
-            if len(reads) == 1:
-                measured = list(reads)
-            elif self.committed[w]["steady"]:
-                measured = [model]
-            else:
-                measured = [model - model // 32 - 0x10000,
-                            model + model // 32 + 0x10000]
-            if len(reads) > 1:
-                self.fail(f"window {self.committed[w]['index']}: package "
-                          f"power read as {sorted(reads)}")
-        deltas = self.period_deltas(period)
-        inputs = []
-        if deltas is not None:
-            for value in measured:
-                for saturated, floored in flag_inputs(
-                        flags["pkg_saturated"], flags["pkg_floored"]):
-                    inputs.append((pkg_limit - (value + deltas[0]),
-                                   saturated, floored))
-        verdict, expected = package.step(
-            inputs, gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
-            seen.get(("grant", 0)), len(measured) > 1)
-        self.tally("pkg", verdict, f"period at {start}: grant",
-                   seen.get(("grant", 0)), expected)
-        grant = seen.get(("grant", 0))
-        if grant is None and verdict == "unread" and len(expected) == 1:
-            grant = next(iter(expected))
+        # Package scope
+        error = (pkg_limit - trim) - (pkg_power + deltas[0])
+        grant = package.step(
+            error, flags["pkg_saturated"], flags["pkg_floored"],
+            gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False)
 
-        # Rail scopes on the estimate's current, with a margin where the
-        # window's voltage is not known to the cycle
+        # Rail scopes
         rail_budget = []
         for r in range(self.rails):
-            limit = regs.at(CAP_RAIL_LIMIT + 4 * r, last) & 0x7FFFFFF
-            inputs = []
-            if w >= 0 and deltas is not None:
-                current = int(self.estimate(w)["rail_current"][r])
-                margin = 0 if self.committed[w]["steady"] else \
-                    current // 32 + 0x10000
-                for bound in (current - margin, current + margin):
-                    for saturated, floored in flag_inputs(
-                            flags["rail_saturated"][r],
-                            flags["rail_floored"][r]):
-                        inputs.append((limit - (bound + deltas[1][r]),
-                                       saturated, floored))
-            elif w < 0:
-                inputs = [(limit, a, b) for a, b in flag_inputs(
-                    flags["rail_saturated"][r], flags["rail_floored"][r])]
-            observed = seen.get(("rail", r))
-            verdict, expected = rails[r].step(
-                inputs, gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False,
-                observed, True)
-            self.tally("rail", verdict, f"period at {start}: rail {r} "
-                       "budget", observed, expected)
-            if observed is None and len(expected) == 1:
-                observed = next(iter(expected))
-            rail_budget.append(observed)
+            limit = regs.at(CAP_RAIL_LIMIT + 4 * r, start) & 0x7FFFFFF
+            rail_budget.append(rails[r].step(
+                limit - (rail_current[r] + deltas[1][r]),
+                flags["rail_saturated"][r], flags["rail_floored"][r],
+                gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False))
 
         # Thermal scopes on the filtered temperatures
         temps = self.seg.temps.get(start)
         thermal = []
         for c in range(self.cores):
-            inputs = []
-            if temps is not None:
-                inputs = [(therm_limit - temps[c], a, b) for a, b in
-                          flag_inputs(flags["thermal_saturated"][c],
-                                      flags["thermal_floored"][c])]
-            observed = seen.get(("therm", c))
-            verdict, expected = therms[c].step(
-                inputs, gains[2] & 0xFFFF, gains[2] >> 16, core_max, True,
-                observed)
-            self.tally("therm", verdict, f"period at {start}: core {c} "
-                       "thermal budget", observed, expected)
-            if observed is None and len(expected) == 1:
-                observed = next(iter(expected))
-            thermal.append(observed)
+            error = None if temps is None else therm_limit - temps[c]
+            thermal.append(therms[c].step(
+                error, flags["thermal_saturated"][c],
+                flags["thermal_floored"][c], gains[2] & 0xFFFF,
+                gains[2] >> 16, core_max, True))
+
+        self.compare_results(period, grant, rail_budget, thermal, seen)
+        logged = self.seg.results.get(period["V"])
+        if logged is not None:
+            return logged
         return grant, rail_budget, thermal
 
-    def tally(self, scope, verdict, label, observed, expected):
-        if verdict == "exact":
-            self.stats[f"{scope}_exact"] += 1
-        elif verdict == "one-of":
-            self.stats[f"{scope}_oneof"] += 1
-        elif verdict == "fail":
-            self.fail(f"{label} read {observed}, model "
-                      f"{sorted(expected)[:4]}")
-        elif verdict == "unknown" and observed is not None:
-            self.stats["pkg_unknown" if scope == "pkg"
-                       else "scope_unknown"] += 1
+    def latched_inputs(self, period, model_flags, known_flags):
+        """Bank, predictor terms and allocator flags that the loop latched
+        at the start of a period, after a check of each against the model.
+        Returns (package power, rail currents, deltas, flags) or None."""
+        start, valid = period["T"], period["V"]
+        latch = self.seg.latches.get(start)
+        used = self.seg.used.get(valid)
+        flags = self.seg.flags.get(start)
+        missing = [name for name, value in (("latched bank", latch),
+                                            ("predictor terms", used),
+                                            ("allocator flags", flags))
+                   if value is None]
+        if missing:
+            self.fail(f"period at {start}: no {' or '.join(missing)} logged")
+            return None
+
+        # The bank in force at the start, as committed
+        bank = self.bank_values(self.in_force(start))
+        if latch != bank:
+            self.fail(f"period at {start}: latched bank {latch}, committed "
+                      f"bank in force {bank}")
+        self.stats["bank_latched"] += 1
+
+        deltas = self.period_deltas(period, used)
+        trim = self.period_trim(period, used[2])
+
+        # Flags of the previous allocation, where the model decided it
+        if known_flags:
+            self.stats["flags_model"] += 1
+            for key, value in sorted(flags.items()):
+                if value != model_flags[key]:
+                    self.fail(f"period at {start}: allocator flags {key} "
+                              f"{value}, model {model_flags[key]}")
+        else:
+            self.stats["flags_logged"] += 1
+        return latch[0], latch[1], deltas, flags, trim
+
+    def period_trim(self, period, trim):
+        """Check the hybrid trim of a period, as logged, against the model
+        on the smallest rail margins of the period before; return it."""
+        start = period["T"]
+        policy = self.regs.at(CTRL, start) >> 4 & 0x7
+        expected = 0
+        if policy == cm.POLICY_HYBRID and not period["first"]:
+            margins = self.seg.margins.get(start)
+            if margins is None:
+                self.fail(f"period at {start}: no rail margins logged")
+                return trim
+            word = self.regs.at(POL_HYBRID, start)
+            expected = cm.hybrid_trim(
+                self.regs.at(CAP_PKG_LIMIT, start) & 0x3FFFFFFF,
+                word & 0xFFFF, margins, word >> 16)
+            self.stats["trim_hybrid"] += 1
+        if trim != expected:
+            self.fail(f"period at {start}: hybrid trim {trim}, model "
+                      f"{expected}")
+        return trim
+
+    def compare_results(self, period, grant, rail_budget, thermal, seen):
+        """Compare the logged capping result and every value read with the
+        model's outputs."""
+        start = period["T"]
+        expected = {("grant", 0): grant}
+        expected.update({("rail", r): v for r, v in enumerate(rail_budget)})
+        expected.update({("therm", c): v for c, v in enumerate(thermal)})
+        if None in expected.values():
+            self.stats["scope_unknown"] += 1
+            self.fail(f"period at {start}: capping results not decided")
+            return
+        logged = self.seg.results.get(period["V"])
+        if logged is None:
+            self.fail(f"period at {start}: no capping result logged")
+        else:
+            values = {("grant", 0): logged[0]}
+            values.update({("rail", r): v for r, v in enumerate(logged[1])})
+            values.update({("therm", c): v for c, v in enumerate(logged[2])})
+            wrong = [key for key in expected if values.get(key) !=
+                     expected[key]]
+            for kind, index in wrong[:4]:
+                self.fail(f"period at {start}: {kind} {index} result "
+                          f"{values.get((kind, index))}, model "
+                          f"{expected[(kind, index)]}")
+            self.stats["result_fail"] += len(wrong)
+            self.stats["result_grant"] += 1
+            self.stats["result_rail"] += self.rails
+            self.stats["result_therm"] += self.cores
+        for (kind, index), value in sorted(seen.items()):
+            if value != expected[(kind, index)]:
+                self.stats["read_fail"] += 1
+                self.fail(f"period at {start}: {kind} {index} read {value}, "
+                          f"model {expected[(kind, index)]}")
+            else:
+                self.stats[("pkg" if kind == "grant" else kind)
+                           + "_exact"] += 1
 
     # Predictor terms
 
-    def period_deltas(self, period):
-        """Predictor terms of a period: the terms read, after a check
-        against the model's prediction, or the model's where none were read.
-        Returns (pkg delta, rail deltas) or None when neither is known."""
-        model = self.model_deltas(period)
-        read = self.delta_reads.get(period["T"], {})
+    def period_deltas(self, period, used):
+        """Check the predictor terms that a period latched, as logged,
+        against the model's prediction and every CAP_*_DELTA read of the
+        period; return them as (package term, rail terms)."""
+        start = period["T"]
         keys = [("pkg", 0)] + [("rail", r) for r in range(self.rails)]
-        if read and model is not None:
-            expected = dict(zip(keys, [model[0]] + list(model[1])))
-            steady = self.model_steady.get(period["T"], True)
-            wrong = []
-            ranged = False
-            for key in keys:
-                if key not in read or read[key] == expected[key]:
-                    continue
-                # A rail term scales with the window's reciprocal voltage,
-                # which the model knows only to a range in an unsteady window
-                value, target = read[key], expected[key]
-                if key[0] == "rail" and not steady and \
-                        (value < 0) == (target < 0) and \
-                        abs(value - target) <= abs(target) // 32 + 16:
-                    ranged = True
-                    continue
-                wrong.append(key)
-            for kind, index in wrong:
-                name = "package" if kind == "pkg" else f"rail {index}"
-                self.fail(f"period at {period['T']}: {name} predictor term "
-                          f"read {read[(kind, index)]}, model "
-                          f"{expected[(kind, index)]}")
-            outcome = "pred_fail" if wrong else \
-                "pred_range" if ranged else "pred_exact"
-            self.stats[outcome] += 1
-        elif read:
+        logged = dict(zip(keys, [used[0]] + list(used[1])))
+        read = self.delta_reads.get(start, {})
+        for (kind, index), value in sorted(read.items()):
+            if value != logged[(kind, index)]:
+                self.fail(f"period at {start}: {kind} {index} predictor term "
+                          f"read {value}, latched {logged[(kind, index)]}")
+        if read:
+            self.stats["pred_read"] += 1
+        model = self.model_deltas(period)
+        if model is None:
             self.stats["pred_undecided"] += 1
-        if all(k in read for k in keys):
-            return read[keys[0]], [read[k] for k in keys[1:]]
-        return model
+            return used[:2]
+        model, logged_levels = model
+        if logged_levels:
+            self.stats["pred_logged_levels"] += 1
+        expected = dict(zip(keys, [model[0]] + list(model[1])))
+        wrong = [key for key in keys if logged[key] != expected[key]]
+        for kind, index in wrong:
+            name = "package" if kind == "pkg" else f"rail {index}"
+            self.fail(f"period at {start}: {name} predictor term latched "
+                      f"{logged[(kind, index)]}, model "
+                      f"{expected[(kind, index)]}")
+        self.stats["pred_fail" if wrong else "pred_exact"] += 1
+        return used[:2]
 
     def model_deltas(self, period):
         """Terms the capping loop latches at a period start by the model:
         the last predictor update by then, or 0 before the first update
-        since the loop was enabled."""
+        since the loop was enabled. Returns ((package term, rail terms),
+        whether levels logged by the block were used) or None."""
         start = period["T"]
         index = bisect.bisect_right(self.publish_cycles, start) - 1
         if index < 0 or self.publish_cycles[index] < period["rise"]:
-            return 0, [0] * self.rails
+            return (0, [0] * self.rails), False
         if index not in self.predicted:
             self.predicted[index] = self.predict(*self.publishes[index])
-        w = self.in_force(self.publishes[index][1] - 1)
-        self.model_steady[start] = w < 0 or self.committed[w]["steady"]
         return self.predicted[index]
 
     def predict(self, cycle, run):
-        """Deltas of the predictor run that started in cycle ``run``.
+        """Deltas of the predictor run that started in cycle ``run``, and
+        whether levels logged by the block were used.
 
         Rail r is priced in cycle run + r, with each core's committed level
         as the sequencer showed it one cycle before and the rail's highest
-        committed level as shown two cycles before.
+        committed level as shown two cycles before. Window levels come from
+        the device trace and committed levels from the model's targets.
+        Where the trace is unsure at the window close, or a target is not
+        decided or a fault or ceiling changes near the run, the levels that
+        the block logged are priced instead.
         """
         w = self.in_force(run - 1)
         if w < 0 or cycle >= self.end:
-            return None
-        if self.opstate.changed_near(run, 4, self.rails + 1):
-            self.stats["pred_near_change"] += 1
             return None
         valids = [p["V"] for p in self.valid]
         latched = bisect.bisect_left(valids, run) - 1
@@ -819,25 +957,62 @@ class Checker:
             temps = [0] * self.cores
         else:
             temps = self.seg.temps.get(valids[latched])
-        levels, unsure = self.window_levels(w)
-        if temps is None or unsure:
+        estimate = self.force_estimate(w)
+        if temps is None or estimate is None:
             return None
+
+        # Window levels
+        logged = False
+        levels, unsure = self.window_levels(w)
+        if unsure:
+            levels = self.seg.est_levels.get(self.commits[w])
+            logged = True
+            if levels is None:
+                return None
+
+        # Committed levels, from the model where it decides them
+        near = self.opstate.changed_near(run, 4, self.rails + 1)
+        if near:
+            self.stats["pred_near_change"] += 1
         committed = [0] * self.cores
         rail_level = []
         for r in range(self.rails):
             members = range(r * cm.CORES_PER_RAIL,
                             min((r + 1) * cm.CORES_PER_RAIL, self.cores))
-            now = self.priced_levels(run + r - 1)
-            before = self.priced_levels(run + r - 2)
-            if now is None or before is None:
-                return None
+            pair = []
+            for when in (run + r - 1, run + r - 2):
+                model = None if near else self.priced_levels(when)
+                seen = self.logged_levels(when)
+                if model is not None and seen is not None and \
+                        any(model[c] != seen[c] for c in members):
+                    self.fail(f"cycle {when}: rail {r} committed levels "
+                              f"{[seen[c] for c in members]}, model "
+                              f"{[model[c] for c in members]}")
+                if model is None:
+                    model = seen
+                    logged = True
+                if model is None:
+                    return None
+                pair.append(model)
+            now, before = pair
             for c in members:
                 committed[c] = now[c]
             rail_level.append(max(before[c] for c in members))
+
         cfg = self.alloc_config(w, self.commits[w])
-        recip = [int(v) for v in self.estimate(w)["rail_recip"]]
-        return cm.predict(cfg, self.activity(cfg, w), temps, levels,
-                          committed, recip, self.rails, rail_level)
+        gated = [p < em.WINDOW_CYCLES for p in self.committed[w]["powered"]]
+        activity = cm.activity_per_clock(cfg, self.estimate(w)["activity"],
+                                         levels, gated)
+        recip = [int(v) for v in estimate["rail_recip"]]
+        deltas = cm.predict(cfg, activity, temps, levels, committed, recip,
+                            self.rails, rail_level)
+        return deltas, logged
+
+    def logged_levels(self, cycle):
+        """Priced level of every core in a cycle as the block logged it, or
+        None before the first sequencer state logged."""
+        index = bisect.bisect_right(self.seq_cycles, cycle) - 1
+        return self.seg.seq_states[index][1] if index >= 0 else None
 
     def priced_levels(self, cycle):
         """Committed level of every core in a cycle, or the ceiling of a
@@ -961,12 +1136,16 @@ def check_log(path):
     """Return (statistics, device events, faults) for one log."""
     log = Log(path)
     faults = []
+    if log.unparsed:
+        faults.append(f"{len(log.unparsed)} log lines not parsed, the first "
+                      f"{log.unparsed[0][:60]!r}")
     totals = {}
     for segment in log.segments:
         if not segment.windows and not segment.reads:
             continue
         checker = Checker(log, segment)
         checker.check_est_levels()
+        checker.check_banks()
         faults += checker.run()
         for name, value in checker.stats.items():
             totals[name] = totals.get(name, 0) + value
@@ -1012,39 +1191,54 @@ def main():
                   f"{stats.get('budgets', 0)} budgets, "
                   f"{stats.get('alloc_skipped', 0)} read but not decided), "
                   f"{stats.get('est_levels', 0)} window levels")
+            print(f"check_control: {path.name}: committed banks compared "
+                  f"with the model {stats.get('bank_steady', 0)} in steady "
+                  f"windows and {stats.get('bank_vforce', 0)} on the "
+                  f"sequencer's voltage in force alone, window levels taken "
+                  f"as logged in {stats.get('levels_logged', 0)} where the "
+                  f"device trace is unsure; banks latched at "
+                  f"{stats.get('bank_latched', 0)} period starts and "
+                  f"{stats.get('pkg_power_reads', 0)} PKG_POWER reads "
+                  f"compared with the bank in force")
             print(f"check_control: {path.name}: predictor terms equal to "
-                  f"the model {stats.get('pred_exact', 0)}, rail terms "
-                  f"within the range of an unsteady window "
-                  f"{stats.get('pred_range', 0)}, different "
-                  f"{stats.get('pred_fail', 0)}, read but not decided "
+                  f"the model {stats.get('pred_exact', 0)} "
+                  f"({stats.get('pred_logged_levels', 0)} of them on levels "
+                  f"logged by the block), different "
+                  f"{stats.get('pred_fail', 0)}, not decided by the model "
                   f"{stats.get('pred_undecided', 0)} "
                   f"({stats.get('pred_near_change', 0)} predictor runs at a "
-                  f"fault or ceiling change); {stats.get('pred_updates', 0)} "
-                  f"predictor updates, the latest "
-                  f"{stats.get('pred_latest', 0)} cycles after its commit")
-            print(f"check_control: {path.name}: grant exact "
-                  f"{stats.get('pkg_exact', 0)}, within the range of an "
-                  f"unsteady window or unknown flags "
-                  f"{stats.get('pkg_oneof', 0)}, undecided "
-                  f"{stats.get('pkg_unknown', 0)}; rail budgets exact "
-                  f"{stats.get('rail_exact', 0)}, within a range "
-                  f"{stats.get('rail_oneof', 0)}; thermal budgets exact "
-                  f"{stats.get('therm_exact', 0)}, one-of "
-                  f"{stats.get('therm_oneof', 0)}; "
-                  f"{len(faults)} faults")
+                  f"fault or ceiling change), read in "
+                  f"{stats.get('pred_read', 0)} periods; "
+                  f"{stats.get('pred_updates', 0)} predictor updates, the "
+                  f"latest {stats.get('pred_latest', 0)} cycles after its "
+                  f"commit")
+            print(f"check_control: {path.name}: "
+                  f"{stats.get('periods', 0)} periods "
+                  f"({stats.get('periods_unmodelled', 0)} more not "
+                  f"modelled), capping results logged and compared with the "
+                  f"model: {stats.get('result_grant', 0)} grants, "
+                  f"{stats.get('result_rail', 0)} rail budgets, "
+                  f"{stats.get('result_therm', 0)} thermal budgets, "
+                  f"{stats.get('result_fail', 0)} different; reads equal to "
+                  f"the model: {stats.get('pkg_exact', 0)} grants, "
+                  f"{stats.get('rail_exact', 0)} rail budgets, "
+                  f"{stats.get('therm_exact', 0)} thermal budgets, "
+                  f"{stats.get('read_fail', 0)} different; allocator flags "
+                  f"equal to the model's in {stats.get('flags_model', 0)} "
+                  f"periods, taken as logged in "
+                  f"{stats.get('flags_logged', 0)}; hybrid trims "
+                  f"{stats.get('trim_hybrid', 0)}; {len(faults)} faults")
             for text in faults[:20]:
                 print(f"check_control: FAIL {text}")
             if faults or count == 0:
                 failed = True
             if test in args.compare:
-                compared = stats.get("pkg_exact", 0) + \
-                    stats.get("pkg_oneof", 0)
+                compared = stats.get("pkg_exact", 0)
                 if stats.get("alloc", 0) < 10 or compared < 10:
                     print(f"check_control: FAIL {path.name}: fewer than 10 "
                           "allocations or grants compared with the model")
                     failed = True
-                if stats.get("pred_exact", 0) + \
-                        stats.get("pred_range", 0) < 10:
+                if stats.get("pred_exact", 0) < 10:
                     print(f"check_control: FAIL {path.name}: fewer than 10 "
                           "periods with predictor terms compared with the "
                           "model")
