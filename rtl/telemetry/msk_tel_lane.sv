@@ -28,11 +28,14 @@ module msk_tel_lane
     output logic [COUNTER_W-1:0] increment_carry
 );
 
-  localparam int unsigned PART_W = 18;
-  localparam int unsigned POWER_PARTS = (POWER_W + PART_W - 1) / PART_W;
-  localparam int unsigned SCALE_PARTS = (SCALE_WIDTH + PART_W - 1) / PART_W;
+  // Split power into 12-bit and scale into 8-bit parts, because the
+  // synthesized multipliers ripple and a wider product misses the cycle.
+  localparam int unsigned POWER_PART_W = 12;
+  localparam int unsigned SCALE_PART_W = 8;
+  localparam int unsigned POWER_PARTS = (POWER_W + POWER_PART_W - 1) / POWER_PART_W;
+  localparam int unsigned SCALE_PARTS = (SCALE_WIDTH + SCALE_PART_W - 1) / SCALE_PART_W;
   localparam int unsigned PRODUCTS = POWER_PARTS * SCALE_PARTS;
-  localparam int unsigned PRODUCT_W = 2 * PART_W;
+  localparam int unsigned PRODUCT_W = POWER_PART_W + SCALE_PART_W;
 
   // Select the core
   power_t power_q;
@@ -53,15 +56,15 @@ module msk_tel_lane
     end
   end
 
-  // Multiply 18-bit parts of power and scale
-  logic [POWER_PARTS*PART_W-1:0] power_wide;
-  logic [SCALE_PARTS*PART_W-1:0] scale_wide;
+  // Multiply parts of power and scale
+  logic [POWER_PARTS*POWER_PART_W-1:0] power_wide;
+  logic [SCALE_PARTS*SCALE_PART_W-1:0] scale_wide;
   logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_q;
   logic multiply_valid_q;
   logic [SLOT_W-1:0] multiply_slot_q;
 
-  assign power_wide = (POWER_PARTS * PART_W)'(power_q);
-  assign scale_wide = (SCALE_PARTS * PART_W)'(scale);
+  assign power_wide = (POWER_PARTS * POWER_PART_W)'(power_q);
+  assign scale_wide = (SCALE_PARTS * SCALE_PART_W)'(scale);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,8 +76,8 @@ module msk_tel_lane
       if (select_valid_q) begin
         for (int i = 0; i < POWER_PARTS; i++) begin
           for (int j = 0; j < SCALE_PARTS; j++) begin
-            product_q[i*SCALE_PARTS+j] <= power_wide[i*PART_W+:PART_W] *
-                scale_wide[j*PART_W+:PART_W];
+            product_q[i*SCALE_PARTS+j] <= power_wide[i*POWER_PART_W+:POWER_PART_W] *
+                scale_wide[j*SCALE_PART_W+:SCALE_PART_W];
           end
         end
         multiply_slot_q <= select_slot_q;
@@ -88,7 +91,8 @@ module msk_tel_lane
   always_comb begin
     for (int i = 0; i < POWER_PARTS; i++) begin
       for (int j = 0; j < SCALE_PARTS; j++) begin
-        product_rows[i*SCALE_PARTS+j] = COUNTER_W'(product_q[i*SCALE_PARTS+j]) << (PART_W * (i + j));
+        product_rows[i*SCALE_PARTS+j] = COUNTER_W'(product_q[i*SCALE_PARTS+j]) <<
+            (POWER_PART_W * i + SCALE_PART_W * j);
       end
     end
   end
