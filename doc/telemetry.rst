@@ -78,14 +78,15 @@ cycles) the integer part counts 2^-16 W x 1 cycle and the fraction stays 0.
 Another scale gives another unit, and the fraction then carries what the
 integer part cannot hold yet.
 
-Each lane splits the 24-bit power and the 32-bit scale into 18-bit parts and
-forms four partial products of at most 18 x 18 bits in one stage. The products
+Each lane splits the 24-bit power into two 12-bit parts and the 32-bit scale
+into four 8-bit parts, and forms eight partial products of 12 x 8 bits in one
+stage. The products
 are never added to each other on their own. They enter two carry-save trees
 as rows at their weights:
 
-- the core tree adds the four products to the core's counter and leaves a sum
+- the core tree adds the eight products to the core's counter and leaves a sum
   and a carry row, which a two-stage adder turns into the core's new count;
-- the rail tree adds the four products to the rail's running increment, which
+- the rail tree adds the eight products to the rail's running increment, which
   it keeps as a sum and a carry row, so the running increment needs no carry
   propagation from one core to the next.
 
@@ -127,7 +128,7 @@ Cycle                   Work
 ======================  ==============================================================
 W                       ``window_done``, scale copied at the end
 W+1+k, k = 0 to 7       lane selects the power of core 8r+k
-W+2+k                   four partial products
+W+2+k                   eight partial products
 W+3+k                   core tree and rail tree, both registered
 W+4+k                   low half of the core's new count
 W+5+k                   high half, the new count is held for the commit
@@ -295,7 +296,7 @@ checked only in simulation.
 ====================================  =========================================  ===============
 Figure                                Result                                     Make target
 ====================================  =========================================  ===============
-no energy count is lost, 16 cores on  holds to depth 18 (bounded), 396 to 462 s  ``make formal``
+no energy count is lost, 16 cores on  holds to depth 18 (bounded), 396 to 859 s  ``make formal``
 2 rails
 ====================================  =========================================  ===============
 

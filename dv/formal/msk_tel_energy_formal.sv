@@ -23,9 +23,10 @@ module msk_tel_energy_formal
   localparam int unsigned COUNTER_W = ENERGY_INT_WIDTH + ENERGY_FRAC_W;
   localparam int unsigned COMMIT_DELAY = PER_RAIL + 5;
   localparam int unsigned SINCE_W = $clog2(COMMIT_DELAY + 1);
-  localparam int unsigned PART_W = 18;
-  localparam int unsigned PRODUCTS = ((POWER_W + PART_W - 1) / PART_W) *
-      ((SCALE_WIDTH + PART_W - 1) / PART_W);
+  localparam int unsigned POWER_PART_W = 12;
+  localparam int unsigned SCALE_PART_W = 8;
+  localparam int unsigned PRODUCTS = ((POWER_W + POWER_PART_W - 1) / POWER_PART_W) *
+      ((SCALE_WIDTH + SCALE_PART_W - 1) / SCALE_PART_W);
 
   typedef logic [COUNTER_W-1:0] count_t;
   typedef logic [ENERGY_INT_WIDTH-1:0] whole_t;
