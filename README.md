@@ -55,9 +55,15 @@ Built and tested in both builds:
 - PI capping loops with anti-windup and a Smith predictor for package power,
   rail current and core temperature, run every 450 cycles on one pipeline.
   The predictor terms of every result can be read back.
-- Budget allocator with the equal-share policy, rail-voltage pricing, a fill
-  pass that can lift a rail's voltage, budgets that always fit, and floored
-  flags.
+- Budget allocator with six policies chosen at run time: water-filled equal
+  share, priority classes, power, gradient, demand-weighted, and a hybrid
+  whose package set point the capping loop trims from the rail model's
+  voltage margin. Demands, keys and ranks are computed when the estimate bank
+  commits, so an allocation ends within 162 cycles of the capping result.
+  Prices are taken at the rail's resulting voltage, a fill round spends what
+  rounding left and can lift a rail's voltage, a trim pass accepts one more
+  lift by lowering other cores, budgets always fit, and floored flags are
+  raised per scope.
 - Operating-point sequencer with regulator and clock-generator handshakes,
   slew waits, timeouts, faults, and voltage floors and frequency ceilings that
   keep every rail above the table voltage of its cores.
@@ -74,9 +80,7 @@ Built and tested in both builds:
   sticky status and interrupts. The C header `rtl/include/msk_pmu_regs.h` is
   generated from the register description `rtl/regs/msk_regmap.py`.
 
-Specified but not built yet: the allocation policies other than equal share
-(see the known issues). The specification is in `doc/`, starting with
-`doc/interface.rst`.
+The specification is in `doc/`, starting with `doc/interface.rst`.
 
 ## Build and test
 
@@ -144,9 +148,6 @@ Each line is a missing feature, a missed target, a test that fails or a
 weakness found by review, with its reason. The review cases RV-1 to RV-15 are
 described in `doc/design_review.rst`.
 
-- The allocation policies other than equal share (priority classes, power,
-  gradient, demand-weighted and hybrid) are not built. Selecting another
-  policy and the `POL_*` registers end in PSLVERR.
 - `top_settle_large` fails (`make test`): the 20% first-cap steps settle in
   up to 45 control periods against 40. Overshoot and final error meet their
   targets. Two gain settings were tried.
@@ -156,12 +157,19 @@ described in `doc/design_review.rst`.
   overshoots by 4.15%. The unequal-load first-cap step settles in 41 periods.
   The allocator's pass that overspends by one rail lift and then lowers other
   cores is not built.
-- With one busy core among idle ones on each rail, the allocator prices about
-  43% of the grant, because the fill pass raises a core by at most one level
-  per round and runs two rounds. The capping loop makes up for it by raising
-  the grant over later periods.
+- With one busy core per rail among lightly loaded cores that are not
+  priced at wake activity, the light cores reach their ceiling at their own
+  voltage and set the rail's voltage, so the busy cores are priced at the top
+  voltage (55.4 W of a 128 W grant in the unit case, where the busy cores'
+  thermal budgets allow at most about 57.7 W). At low grants the priced sum
+  of such a rail can exceed the grant, and the output guard then holds the
+  budgets (review RA-1). A rule that let cores at their ceiling follow the
+  rail spent less in most cases and was not adopted (RB-1 to RB-5). With
+  gated idle cores the allocator prices 108.8 W of the same grant.
 - A core left at its floor on a rail whose voltage another core sets can be
-  priced above its budget without a floored flag.
+  priced above its budget. Its reason is `LIMIT_FLOOR`, but no floored flag
+  is raised, because a flag would stop the package controller integrating
+  downward while the package is above its grant (review RA-1).
 - `make synth` misses 450 MHz with ideal clocks by 197.4 ps, worst in the
   allocator pricer's voltage and activity products (as before this round)
   and next in the telemetry energy lanes' product registers (-154 ps), while
@@ -205,9 +213,10 @@ described in `doc/design_review.rst`.
   18, one window and its commit, with the scale narrowed to 1 bit and the
   counters to 24 bits. An unbounded attempt by k-induction gave no answer in
   25 minutes.
-- The capping loop's recovery from the floor is proved for one controller
-  step (`cap_recover`); the bound over several periods in the capping chapter
-  is derived from it, not proved end to end.
+- The capping loop's recovery from the floor over several periods
+  (`cap_floor`) is proved for one package or rail controller at two
+  configurations. Thermal scopes, the loop's scope order and the period
+  timer are outside that proof.
 - The sequencer's handshake proof and its safety proof at the small build's
   size hold for a bounded configuration (timeouts of at most 3 cycles, a
   table top of at most code 2, fast slews), and the proofs set every clock
@@ -220,15 +229,11 @@ described in `doc/design_review.rst`.
   known to the cycle are checked to 1/32, and grants of such windows are
   compared within a range when their package power was not read.
 - M014 is proved equivalent only at 2 cores on 1 rail, not at the small
-  build; proofs at the small build by signal correspondence and by ABC's
-  sequential equivalence check ended without a verdict (123 s and 1,811 s).
+  build. It was proved again after the capping loop gained the hybrid trim.
+  At the small build, signal correspondence and PDR with the multipliers cut
+  ended without a verdict (54 s and 900 s), as did the earlier attempts.
   M011 is shown equivalent by the history proof `cap_history` together with
   the fact that its register is read only after the first period.
-- The telemetry unit's mutants are not in `make mutants`. M041 is proved
-  equivalent, but M040 (the load enable of the energy lanes' power register
-  forced on) survives its tests, and its equivalence proof at the telemetry
-  unit ended without a verdict after 1,202 s. No waiver is left, because the
-  table already waives two rows.
 - The simulator named in `tools/` ran the rail model and ramp limiter unit
   tests of this round, which pass there. The other tests of this round were
   not run in it.
