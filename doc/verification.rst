@@ -375,91 +375,134 @@ Coverage
 ``--coverage-user``. Each test writes ``build/test/coverage/<test>.dat``, and
 the runner merges them into ``merged.dat``, an lcov file ``merged.info`` and
 annotated sources in ``annotated/``. The summary that the run prints counts
-the testbenches too (92.6 % of line points and 81.6 % of branch points for
-the selection above).
+the testbenches too.
 
 Verilator counts a line point for each block of statements, each ``case``
-item and each arm of an ``if``, and a branch point for each arm of an
-``if`` and of a ``?:``. There is no separate branch option, so the branch
-figures below are these points. No RTL file or testbench contains a
-``cover`` statement, so user coverage holds no points. Toggle, expression and
-FSM coverage were not measured.
-
-A point is kept once for each testbench and build that instantiates its
-module, and is covered in that instance only if a test reaches it there. A
-block that only the unit test reaches therefore counts as missed in the
-top-level instance. To get the figures of one folder, filter the merged data
-by file name and let ``verilator_coverage`` summarize it:
+item and each arm of an ``if``, and a branch point for each arm of an ``if``
+and of a ``?:``. The branch figures below are these points. No file contains
+a ``cover`` statement, so user coverage holds no points. A point is kept once
+for each testbench and build that instantiates its module, so a block that
+only the unit test reaches counts as missed in the top-level instance. To get
+the figures of one folder, filter the merged data by file name and let
+``verilator_coverage`` summarize it:
 
 .. code-block:: none
 
    cd build/test/coverage
-   for unit in regs est therm cap alloc seq top; do
+   for unit in regs est therm cap alloc seq rail droop ramp idle telemetry top common checkers; do
      { head -1 merged.dat; grep -a "$(printf '\001f\002rtl/%s/' $unit)" merged.dat; } > rtl_$unit.dat
      verilator_coverage --report summary rtl_$unit.dat
    done
 
+The figures below were measured on commit 87a37a6 in a clean clone with
+``python3 dv/run_tests.py --coverage -j 3``, the same as ``make coverage``.
+That runs all 216 tests of the 13 testlists, which are 194 simulations in
+both builds, the large build's top-level tests included, and 22 Python steps.
+198 tests passed, 16 failed and 2 failed as expected. Every simulation wrote
+its data except ``top_droop_escalate_small`` and ``top_ramp_stagger_small``,
+which stopped at their error limit. With the testbenches, the run printed
+91.8 % of line points (8775 of 9554) and 87.4 % of branch points (9837 of
+11260).
+
 =================  ========================  ========================
 Folder             Line points               Branch points
 =================  ========================  ========================
-``rtl/regs``       77.6 % (270 of 348)       97.7 % (170 of 174)
-``rtl/est``        100.0 % (370 of 370)      100.0 % (410 of 410)
-``rtl/therm``      97.0 % (64 of 66)         96.7 % (58 of 60)
-``rtl/cap``        100.0 % (159 of 159)      95.0 % (114 of 120)
-``rtl/alloc``      97.8 % (637 of 651)       97.3 % (508 of 522)
-``rtl/seq``        88.7 % (189 of 213)       97.5 % (386 of 396)
-``rtl/top``        100.0 % (3 of 3)          100.0 % (2 of 2)
+``rtl/regs``       76.0 % (563 of 741)       96.8 % (300 of 310)
+``rtl/est``        100.0 % (439 of 439)      100.0 % (484 of 484)
+``rtl/therm``      96.6 % (85 of 88)         97.5 % (78 of 80)
+``rtl/cap``        100.0 % (280 of 280)      95.3 % (204 of 214)
+``rtl/alloc``      95.5 % (3629 of 3801)     99.7 % (4406 of 4418)
+``rtl/seq``        88.9 % (193 of 217)       97.8 % (405 of 414)
+``rtl/rail``       72.9 % (151 of 207)       94.3 % (164 of 174)
+``rtl/droop``      100.0 % (21 of 21)        100.0 % (22 of 22)
+``rtl/ramp``       87.7 % (171 of 195)       97.9 % (137 of 140)
+``rtl/idle``       100.0 % (45 of 45)        95.7 % (67 of 70)
+``rtl/telemetry``  82.8 % (245 of 296)       95.7 % (270 of 282)
+``rtl/top``        no points                 no points
 ``rtl/common``     100.0 % (3 of 3)          100.0 % (6 of 6)
-All of the above   93.5 % (1695 of 1813)     97.9 % (1654 of 1690)
-``rtl/checkers``   100.0 % (102 of 102)      88.4 % (129 of 146)
+All of the above   92.0 % (5825 of 6333)     98.9 % (6543 of 6614)
+``rtl/checkers``   98.8 % (251 of 254)       93.5 % (359 of 384)
 =================  ========================  ========================
 
-Verilator 5.052 never counts an ``if`` arm or ``case`` item whose statement
-is a ``return`` from a function. A small module in which such a function
-returned every value showed zero counts on those points, and nonzero counts
-once the returns were replaced by assignments. The register read
-multiplexer ``image()`` in ``msk_regs_config.sv`` is written this way, so its
-72 line points are reported as missed, although the register block tests
-read every register. Without them ``rtl/regs`` covers 270 of 276 line points
-(97.8 %).
+The RTL as a whole meets the specification's 90 % of lines and branches.
+``rtl/regs``, ``rtl/seq``, ``rtl/rail``, ``rtl/ramp`` and ``rtl/telemetry``
+are below 90 % of their line points, mostly because of points that Verilator
+cannot count, as described next. ``rtl/top`` holds only instances and
+continuous assignments, which carry no points.
 
-The ten RTL files with the lowest coverage, outside ``rtl/checkers``, are
-listed below. "Never" marks code that no test reaches in any instance,
-"missed at the top" code that only the unit tests reach, and "missed in the
-unit tests" code that only the top-level tests reach.
+Verilator 5.052 keeps two kinds of points that can never show a hit. An
+``if`` arm or ``case`` item whose statement is a ``return`` from a function
+is never counted. A small module in which such a function returned every
+value showed zero counts on those points, and nonzero counts once the returns
+were replaced by assignments. This affects the register read multiplexers
+``image()`` of ``msk_regs_config.sv`` and ``msk_regs_units.sv``, although the
+register block tests read every register, and the saturating functions of
+``msk_cap_pi.sv``, ``msk_rail_update.sv`` and ``msk_rail_extrapolate.sv``.
+A function that is called only to set a parameter runs during elaboration,
+but the body keeps its line points, which stay at zero. A small module showed
+the same. This affects the depth functions of the carry-save trees
+(``msk_alloc_share_csa.sv``, ``msk_rail_csa.sv``, ``msk_ramp_count.sv`` and
+``msk_tel_csa.sv``), the reciprocal table of ``msk_alloc_water.sv`` and the
+product offset of ``msk_rail_update.sv``. These are 446 line points and 24
+branch points in all. The run excludes none of them. The folders that change
+when they are left out are:
 
-===============================  =============  =============  ==================================================================
-File                             Line points    Branch points  Uncovered code
-===============================  =============  =============  ==================================================================
-``regs/msk_regs_config.sv``      59.4 %         92.9 %         Register reads in ``image()`` (lines 215 to 243), not countable as
-                                                               described above. Writes of ``THERM_CRIT``, ``CAP_THERM_LIMIT``,
-                                                               ``CAP_RAIL_MAX`` and ``CAP_CORE_MAX`` (lines 337 to 349), missed
-                                                               at the top.
-``alloc/msk_alloc_inputs.sv``    92.6 %         94.4 %         Activity above its maximum (line 89), never. Table voltage below
-                                                               the leakage grid (line 116), never. Droop cap below the ceiling
-                                                               (line 142), missed at the top, where the droop unit is not built.
-                                                               Idle cap below the ceiling (line 143), never.
-``seq/msk_seq_rail.sv``          80.8 %         100.0 %        Rail fault while the frequencies are lowered (line 261) or raised
-                                                               (line 281), never. Rail fault while the voltage is raised (line
-                                                               270), missed at the top, and while it is lowered (line 292),
-                                                               missed in the unit tests. Illegal phase and mode (lines 301 and
-                                                               305), never.
-``seq/msk_seq_vreg_channel.sv``  92.0 %         95.0 %         Slew step of zero (line 84), never. Acknowledge held past the
-                                                               timeout after the request falls (line 92), never. Illegal
-                                                               handshake and wait states (lines 148 and 201), never.
-``regs/msk_regs_apb.sv``         85.7 %         100.0 %        Illegal bus state (line 134), never.
-``cap/msk_cap_pi.sv``            100.0 %        80.0 %         Both saturating returns of ``saturate()`` (lines 198 and 199), not
-                                                               countable, and unreachable because every clamp lies inside the
-                                                               range.
-``seq/msk_opp_sequencer.sv``     100.0 %        94.4 %         Software ceiling below the thermal cap (line 99), missed in the
-                                                               unit tests. Droop cap below the idle cap (line 101), missed at the
-                                                               top.
-``seq/msk_seq_clk_channel.sv``   91.7 %         98.5 %         Acknowledge held past the timeout after the request falls (line
-                                                               57), missed at the top. Illegal handshake state (line 110), never.
-``therm/msk_thermal.sv``         97.0 %         96.7 %         External hot input and its hold count-down (lines 156 to 159 and
-                                                               184) and critical shutdown (line 185), missed at the top.
-``alloc/msk_alloc_limits.sv``    100.0 %        90.0 %         Reciprocal of zero active cores (line 41), never.
-===============================  =============  =============  ==================================================================
+=================  ========================  ========================
+Folder             Line points               Branch points
+=================  ========================  ========================
+``rtl/regs``       98.3 % (563 of 573)       99.3 % (300 of 302)
+``rtl/cap``        100.0 % (280 of 280)      99.0 % (204 of 206)
+``rtl/alloc``      99.4 % (3629 of 3651)     99.7 % (4406 of 4418)
+``rtl/rail``       100.0 % (151 of 151)      98.8 % (164 of 166)
+``rtl/ramp``       100.0 % (171 of 171)      97.9 % (137 of 140)
+``rtl/telemetry``  98.8 % (245 of 248)       95.7 % (270 of 282)
+All RTL folders    98.9 % (5825 of 5887)     99.3 % (6543 of 6590)
+=================  ========================  ========================
+
+Without these points, only ``rtl/seq`` stays below 90 % of its line points,
+because of the rail faults and illegal states of ``msk_seq_rail.sv``.
+
+The ten RTL files with the lowest coverage of line and branch points
+together, outside ``rtl/checkers`` and without the points above, are listed
+below. "Never" marks code that no test reaches in any instance, "missed at
+the top" code that only the unit tests reach, and "missed in the unit tests"
+code that only the top-level tests reach.
+
+===================================  ===========  =============  ==============================================================
+File                                 Line points  Branch points  Uncovered code
+===================================  ===========  =============  ==============================================================
+``idle/msk_idle_states.sv``          100.0 %      50.0 %         An ``IDLE_TIMEOUT`` of 0 (line 39), never. The idle states
+                                                                 have no unit testbench.
+``seq/msk_seq_rail.sv``              80.8 %       100.0 %        Rail fault while the frequencies are lowered (line 261) or
+                                                                 raised (line 281), never. Rail fault while the voltage is
+                                                                 raised (line 270), missed at the top, and while it is lowered
+                                                                 (line 292), missed in the unit tests. Illegal phase and mode
+                                                                 (lines 301 and 305), never.
+``seq/msk_seq_vreg_channel.sv``      92.0 %       95.0 %         Slew step of zero (line 84), never. Acknowledge held past the
+                                                                 timeout after the request falls (line 92), never. Illegal
+                                                                 handshake and wait states (lines 148 and 201), never.
+``regs/msk_regs_apb.sv``             85.7 %       100.0 %        Illegal bus state (line 134), never.
+``telemetry/msk_tel_read.sv``        97.4 %       89.8 %         Package word select (line 118) and the answer of a package or
+                                                                 rail word (line 195), missed at the top of the large build,
+                                                                 which has no energy test. Answer of zero for a word that is
+                                                                 not a counter (line 197), missed at the top. Misc item past
+                                                                 the table (line 165), never. Block past the last group (line
+                                                                 179), never, and out of reach in both builds.
+``ramp/msk_ramp_wait.sv``            100.0 %      90.0 %         Wait counter saturated at 65535 cycles (line 35), never.
+``alloc/msk_alloc_scan.sv``          93.0 %       100.0 %        Hold, cut or raise price below the floor price (lines 135 to
+                                                                 146), missed in the allocator unit tests and reached in the
+                                                                 scan unit tests and at the top.
+``seq/msk_seq_clk_channel.sv``       91.7 %       98.5 %         Acknowledge held past the timeout after the request falls
+                                                                 (line 57), missed at the top. Illegal handshake state (line
+                                                                 110), never.
+``regs/msk_regs_obs.sv``             100.0 %      91.7 %         Rail index past the last rail (line 132), reached in the small
+                                                                 build and out of reach in the large build, whose 8 rails fill
+                                                                 the index field.
+``alloc/msk_alloc_inputs.sv``        95.9 %       98.1 %         Activity above its maximum (line 130), never. Table voltage
+                                                                 above the leakage grid (line 157), never. ``POL_COUNT`` above
+                                                                 the core count (line 197), reached only in the small build's
+                                                                 allocator unit tests.
+===================================  ===========  =============  ==============================================================
 
 Formal proofs
 -------------
@@ -542,8 +585,8 @@ What was not run
 
 - The large build's top-level tests in Verilator, and all of them but
   ``top_smoke_large`` and ``top_random_large`` in the team's simulator.
-- Coverage of the large build's top-level tests. The large build is covered
-  by its unit tests only.
+- Coverage of ``top_droop_escalate_small`` and ``top_ramp_stagger_small``,
+  which stopped at their error limit before they wrote their data.
 - The top-level tests in the team's simulator without the time-0 race,
   other than the four named above, which were run in a copy of the
   testbench of commit 9d381ce.
