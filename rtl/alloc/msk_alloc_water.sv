@@ -40,17 +40,20 @@ module msk_alloc_water #(
   // Take the excess over the served demand and look up the reciprocal. Each
   // slice of the product reads its own copy of both operands, so that no
   // register bit drives more than about ten loads. The copies are kept apart,
-  // because synthesis joins equal registers.
+  // because synthesis joins equal registers. A negative excess is cleared
+  // in the level, not here, to keep its sign off the copies.
   logic signed [REM_W:0] difference;
   (* keep *) logic [VALUE_W-1:0] excess[RECIP_PARTS];
   (* keep *) logic [RECIP_W-1:0] recip[PARTS];
+  logic [1:0] negative;
 
   assign difference = $signed({remainder[REM_W-1], remainder}) - $signed({1'b0, (REM_W)'(served)});
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < RECIP_PARTS; j++) begin
-      excess[j] <= difference[REM_W] ? '0 : difference[VALUE_W-1:0];
+      excess[j] <= difference[VALUE_W-1:0];
     end
+    negative[0] <= difference[REM_W];
     for (int i = 0; i < PARTS; i++) recip[i] <= RECIP[count];
   end
 
@@ -86,7 +89,8 @@ module msk_alloc_water #(
   always_ff @(posedge clk) begin
     product_sum <= row_sum;
     product_carry <= row_carry;
-    level <= VALUE_W'((product_sum + product_carry) >> RECIP_SHIFT);
+    negative[1] <= negative[0];
+    level <= negative[1] ? '0 : VALUE_W'((product_sum + product_carry) >> RECIP_SHIFT);
   end
 
 endmodule
