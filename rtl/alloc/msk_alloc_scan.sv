@@ -166,7 +166,6 @@ module msk_alloc_scan
   logic scan_raise;
   logic scan_cut;
   power_t scan_cost;
-  power_t term_demand;
   power_t term_cost;
 
   always_ff @(posedge clk) begin
@@ -182,8 +181,7 @@ module msk_alloc_scan
       scan_cut <= cut_copy[issue_core];
       scan_cost <= raise_cost[issue_core];
     end
-    term_demand <= scan_demand;
-    term_cost   <= scan_cost;
+    term_cost <= scan_cost;
   end
 
   // Accumulate the keys and ranks of every core
@@ -219,7 +217,6 @@ module msk_alloc_scan
         .scan_raise(scan_raise),
         .scan_cut(scan_cut),
         .term_valid(term_valid),
-        .term_demand(term_demand),
         .term_cost(term_cost),
         .equal_key(equal_key[c]),
         .priority_key(priority_key[c]),

@@ -29,7 +29,6 @@ module msk_alloc_scan_unit
     input logic scan_cut,
 
     input logic   term_valid,
-    input power_t term_demand,
     input power_t term_cost,
 
     output key_t equal_key,
@@ -79,11 +78,11 @@ module msk_alloc_scan_unit
   assign power_below = scan_power_order < own_power_order;
   assign gradient_below = scan_gradient_order < own_gradient_order;
 
-  // Compare the scanned core with this one
+  // Compare the scanned core with this one, and select the priority and rail
+  // terms here, so that the key adds take them straight from registers
   power_t lesser;
-  logic   class_below;
-  logic   class_same;
-  logic   rail_same;
+  power_t priority_term;
+  power_t rail_term;
   logic   self;
   logic   power_raise_before;
   logic   power_cut_before;
@@ -91,10 +90,16 @@ module msk_alloc_scan_unit
   logic   gradient_cut_before;
 
   always_ff @(posedge clk) begin
-    lesser <= (scan_demand < own_demand) ? scan_demand : own_demand;
-    class_below <= scan_class < own_class;
-    class_same <= scan_class == own_class;
-    rail_same <= scan_core[CORE_W-1:LOCAL_W] == INDEX[CORE_W-1:LOCAL_W];
+    automatic power_t least = (scan_demand < own_demand) ? scan_demand : own_demand;
+    lesser <= least;
+    if (scan_class < own_class) begin
+      priority_term <= scan_demand;
+    end else if (scan_class == own_class) begin
+      priority_term <= least;
+    end else begin
+      priority_term <= '0;
+    end
+    rail_term <= (scan_core[CORE_W-1:LOCAL_W] == INDEX[CORE_W-1:LOCAL_W]) ? least : '0;
     self <= scan_core == INDEX;
     power_raise_before <= comes_first(!scan_raise, !own_raise, power_below);
     power_cut_before <= comes_first(scan_cut, own_cut, power_below);
@@ -102,21 +107,11 @@ module msk_alloc_scan_unit
     gradient_cut_before <= comes_first(scan_cut, own_cut, gradient_below);
   end
 
-  // Select the terms of every key
-  power_t priority_term;
-  power_t rail_term;
+  // Select the power and gradient terms
   power_t power_term;
   power_t gradient_term;
 
   always_comb begin
-    if (class_below) begin
-      priority_term = term_demand;
-    end else if (class_same) begin
-      priority_term = lesser;
-    end else begin
-      priority_term = '0;
-    end
-    rail_term = rail_same ? lesser : '0;
     power_term = (power_raise_before || self) ? term_cost : '0;
     gradient_term = (gradient_raise_before || self) ? term_cost : '0;
   end
