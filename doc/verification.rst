@@ -398,11 +398,18 @@ The figures below were measured on commit 87a37a6 in a clean clone with
 ``python3 dv/run_tests.py --coverage -j 3``, the same as ``make coverage``.
 That runs all 216 tests of the 13 testlists, which are 194 simulations in
 both builds, the large build's top-level tests included, and 22 Python steps.
-198 tests passed, 16 failed and 2 failed as expected. Every simulation wrote
-its data except ``top_droop_escalate_small`` and ``top_ramp_stagger_small``,
-which stopped at their error limit. With the testbenches, the run printed
-91.8 % of line points (8775 of 9554) and 87.4 % of branch points (9837 of
-11260).
+198 tests passed, 16 failed and 2 failed as expected. The failures are
+``top_latency_large``, ``top_mixed_rail_small``, the ten settling tests under
+the policies other than equal share, ``top_droop_escalate_small``,
+``top_ramp_stagger_small`` and the offline checks ``top_estimates`` and
+``top_control``. Run again without coverage on the same commit,
+``top_latency_large``, ``top_mixed_rail_small``, ``top_droop_escalate_small``,
+``top_ramp_stagger_small`` and ``top_estimates`` failed with the same errors.
+The settling tests and ``top_control`` were not run again. Every simulation
+wrote its data except ``top_droop_escalate_small`` and
+``top_ramp_stagger_small``, which stopped at their error limit. With the
+testbenches, the run printed 91.8 % of line points (8775 of 9554) and 87.4 %
+of branch points (9837 of 11260).
 
 =================  ========================  ========================
 Folder             Line points               Branch points
