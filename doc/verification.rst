@@ -467,7 +467,7 @@ All RTL folders    98.9 % (5825 of 5887)     99.3 % (6543 of 6590)
 =================  ========================  ========================
 
 Without these points, only ``rtl/seq`` stays below 90 % of its line points,
-because of the rail faults and illegal states of ``msk_seq_rail.sv``.
+mostly because of the rail faults and illegal states of ``msk_seq_rail.sv``.
 
 The ten RTL files with the lowest coverage of line and branch points
 together, outside ``rtl/checkers`` and without the points above, are listed
