@@ -157,7 +157,8 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
    J(l)    = max(l, kf[r], kc[r])                         at the rail's present voltage
    b[c]    = min(max(lc[c], fl[c]), ce[c])                present level within the limits
    bu[c]   = min(b[c] + 1, ce[c]),   bd[c] = max(b[c] - 1, fl[c])    (b - 1 taken as 0 at 0)
-   dm[c]   = P(c, ce[c], K(ce[c]))                        demand
+   cs[c]   = fl[c] if not act[c],  else sw_ceiling[c]       ceiling without the caps
+   dm[c]   = P(c, cs[c], K(cs[c]))                        demand
    fd[c]   = P(c, fl[c], kf[r])                           floor price
    qh[c]   = P(c, b[c], J(b[c])),  qu[c] = P(c, bu[c], J(bu[c])),  qd[c] = P(c, bd[c], J(bd[c]))
    ua[c]   = act[c] and b[c] < ce[c]                      can be raised
@@ -171,7 +172,15 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
    cl[c]   = pol_class[c]                                 read when the pass starts
 
 The demand values are 24 bits. They are only used to split the grant, and
-every rule on budgets below holds whatever they are.
+every rule on budgets below holds whatever they are. The demand is priced at
+the software ceiling rather than at ``ce[c]``, because the demand pass runs
+with the limits of the last allocation. A thermal, droop or idle cap that is
+lifted between two periods would otherwise leave the core with the demand of
+its capped level for one more period, and a cap that toggles every period
+would hold it there. An inactive core (a faulted core included) is priced at
+its floor, so its demand is 0. A core held below its software ceiling by a cap
+can be given a share that it cannot use for as long as the cap lasts, and the
+fill and trim passes spend only part of it (review cases RD-1 and RD-2).
 
 Demand scan
 ~~~~~~~~~~~

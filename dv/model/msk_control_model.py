@@ -260,12 +260,13 @@ def rail_members(num_cores):
 
 @dataclass
 class CoreLimits:
-    """Limits latched at budget.valid: ce, fl, kf and act."""
+    """Limits latched at budget.valid: ce, fl, kf, act and cs."""
 
     ceiling: list
     floor: list
     rail_floor: list
     active: list
+    soft_ceiling: list
 
 
 def core_limits(cfg, caps, opstate, num_cores):
@@ -273,26 +274,30 @@ def core_limits(cfg, caps, opstate, num_cores):
     members = rail_members(num_cores)
     ceiling = []
     floor = []
+    soft = []
     for c in range(num_cores):
         pinned = (opstate["core_fault"][c]
                   or opstate["rail_fault"][c // CORES_PER_RAIL])
         if pinned:
             ceiling.append(opstate["ceiling"][c])
             floor.append(opstate["ceiling"][c])
+            soft.append(opstate["ceiling"][c])
         else:
             top = min(cfg.sw_ceiling[c], caps[0][c], caps[1][c], caps[2][c])
+            bottom = min(cfg.sw_floor[c], top)
             ceiling.append(top)
-            floor.append(min(cfg.sw_floor[c], top))
+            floor.append(bottom)
+            soft.append(cfg.sw_ceiling[c] if top > bottom else bottom)
     rail_floor = [max(floor[c] for c in cores) for cores in members]
     active = [ceiling[c] > floor[c] for c in range(num_cores)]
-    return CoreLimits(ceiling, floor, rail_floor, active)
+    return CoreLimits(ceiling, floor, rail_floor, active, soft)
 
 
 def zero_limits(num_cores):
     """Limits before the first capping result."""
     num_rails = len(rail_members(num_cores))
     return CoreLimits([0] * num_cores, [0] * num_cores, [0] * num_rails,
-                      [False] * num_cores)
+                      [False] * num_cores, [0] * num_cores)
 
 
 def committed_levels(opstate, num_cores):
@@ -334,7 +339,8 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
         held = min(max(committed[c], bottom), top)
         raised = min(held + 1, top)
         cut = max(max(held - 1, 0), bottom)
-        demand = price(top, max(top, kf))
+        soft = limits.soft_ceiling[c]
+        demand = price(soft, max(soft, kf))
         floor = price(bottom, kf)
         hold = price(held, max(held, kf, kc))
         up = price(raised, max(raised, kf, kc))

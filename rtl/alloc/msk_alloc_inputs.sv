@@ -46,6 +46,7 @@ module msk_alloc_inputs
     output class_t class_l[NUM_CORES],
     output logic [NUM_CORES-1:0] can_raise,
     output logic [NUM_CORES-1:0] can_cut,
+    output level_t demand_ceil[NUM_CORES],
     output level_t demand_ceil_volt[NUM_CORES],
     output level_t demand_hold[NUM_CORES],
     output level_t demand_hold_volt[NUM_CORES],
@@ -195,6 +196,9 @@ module msk_alloc_inputs
   end
 
   // Latch the capping result with the caps, floors, temperatures and policy
+  // Ceiling without the thermal, droop and idle caps, for the demand
+  level_t soft_ceil_l[NUM_CORES];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_l  <= '0;
@@ -206,6 +210,7 @@ module msk_alloc_inputs
         temp_l[c] <= '0;
         ceil_l[c] <= '0;
         floor_l[c] <= '0;
+        soft_ceil_l[c] <= '0;
       end
     end else if (budget.valid) begin
       grant_l  <= budget.pkg_grant;
@@ -224,15 +229,19 @@ module msk_alloc_inputs
         ) & reach_of(
             idle_cap.cap[c]
         );
+        automatic level_t capped = top_of(ceil_reach);
+        automatic level_t lowest = top_of(ceil_reach & reach_of(cfg.sw_floor[c]));
         thermal_l[c] <= budget.thermal_budget[c];
         temp_l[c] <= temp.temp[c];
         // Pin a faulted core at its tracked level, where the device may really be
         if (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) begin
-          ceil_l[c]  <= opstate.ceiling[c];
+          ceil_l[c] <= opstate.ceiling[c];
           floor_l[c] <= opstate.ceiling[c];
+          soft_ceil_l[c] <= opstate.ceiling[c];
         end else begin
-          ceil_l[c]  <= top_of(ceil_reach);
-          floor_l[c] <= top_of(ceil_reach & reach_of(cfg.sw_floor[c]));
+          ceil_l[c] <= capped;
+          floor_l[c] <= lowest;
+          soft_ceil_l[c] <= (capped > lowest) ? cfg.sw_ceiling[c] : lowest;
         end
       end
     end
@@ -287,7 +296,8 @@ module msk_alloc_inputs
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic level_t kf = kfloor[c/PER_RAIL];
       automatic level_t kp = demand_keep[c/PER_RAIL];
-      demand_ceil_volt[c] <= (ceil_l[c] > kf) ? ceil_l[c] : kf;
+      demand_ceil[c] <= soft_ceil_l[c];
+      demand_ceil_volt[c] <= (soft_ceil_l[c] > kf) ? soft_ceil_l[c] : kf;
       demand_raised[c] <= (demand_commit[c] > floor_l[c]) ? demand_commit[c] : floor_l[c];
       demand_hold[c] <= (demand_raised[c] < ceil_l[c]) ? demand_raised[c] : ceil_l[c];
       demand_hold_volt[c] <= (demand_hold[c] > kp) ? demand_hold[c] : kp;

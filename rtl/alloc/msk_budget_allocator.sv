@@ -145,6 +145,7 @@ module msk_budget_allocator
   class_t class_l[NUM_CORES];
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] can_cut;
+  level_t demand_ceil[NUM_CORES];
   level_t demand_ceil_volt[NUM_CORES];
   level_t demand_hold[NUM_CORES];
   level_t demand_hold_volt[NUM_CORES];
@@ -354,6 +355,7 @@ module msk_budget_allocator
       .class_l(class_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
+      .demand_ceil(demand_ceil),
       .demand_ceil_volt(demand_ceil_volt),
       .demand_hold(demand_hold),
       .demand_hold_volt(demand_hold_volt),
@@ -489,7 +491,7 @@ module msk_budget_allocator
           end
           // Price the ceiling, the floor and the present level
           PASS_DEMAND_FIRST: begin
-            in_level = (k == 0) ? ceil_l[core] : (k == 1) ? floor_l[core] : demand_hold[core];
+            in_level = (k == 0) ? demand_ceil[core] : (k == 1) ? floor_l[core] : demand_hold[core];
             in_vlevel = (k == 0) ? demand_ceil_volt[core] : (k == 1) ? kfloor[rail] :
                 demand_hold_volt[core];
           end
