@@ -450,3 +450,37 @@ advances once every 16 allocations. The change was reviewed the same way.
      - Measured on the design as built by the settling tests.
      - ``top_settle_large``, ``top_settle_small``
      - see the README
+
+The demand of the demand pass was then moved from the effective ceiling to
+the software ceiling, after two top-level tests showed cores held at their
+capped level for a period after an external-hot or droop cap was lifted. The
+change was reviewed the same way, in the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RD-1
+     - Priority policy, small build, four class-0 cores thermally capped at level 3. Each capped core holds a 3.19 W share it cannot use, class 1 gets nothing, and 20.02 W of a 32 W grant is spent (31.93 W with the demand at the capped ceiling). In a simple integral loop the grant winds up while the cap lasts, and power is 45% over the limit in the period the cap is lifted.
+     - high
+     - Open (README known issue). The proposed fix prices the demand at the capped ceiling again and lets a core whose ceiling rose since its demand pass take the water level in the next allocation.
+     - none
+     - open
+   * - RD-2
+     - Equal share and the other water-filled policies lose the share of a core that stays capped: 29.69 W of 32 W with four cores capped at level 3 (31.86 W before), and 7.2% over the limit when the cap is lifted in the same simple loop.
+     - medium
+     - Open, with the same proposed fix as RD-1.
+     - none
+     - open
+   * - RD-3
+     - Inactive cores (a cap at or below the floor) added their demand to the demand sum and the keys, which lowered every demand-weighted share (20.68 W of 32 W with eight gated idle cores, 30.29 W before).
+     - medium
+     - Fixed. An inactive core is priced at its floor, so its demand is 0.
+     - ``alloc_large``, ``alloc_small``
+     - passes
