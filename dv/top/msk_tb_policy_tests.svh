@@ -270,9 +270,33 @@ task automatic start_rail_model();
   $display("tb: cycle %0d rail model enabled", cycle);
 endtask
 
+// Stop the loop and wait until no device request is in flight, so that a
+// reset that follows leaves no acknowledge to arrive after it as a stray
+task automatic stop_loop_quiet();
+  bit quiet;
+  u_apb.write(REG_CTRL, 32'(init_level << 8) | 32'(test_policy << CTRL_POLICY));
+  wait_devices_quiet(40000, quiet);
+  if (!quiet) report_error("devices still busy 40000 cycles after the loop was stopped");
+  $display("tb: cycle %0d loop stopped with the devices quiet", cycle);
+endtask
+
+// Require that no regulator or clock channel has faulted
+task automatic check_no_device_faults();
+  logic [31:0] data;
+  u_apb.read(REG_VREG_FAULT, data);
+  if (data != 0) report_error($sformatf("VREG_FAULT 0x%08h at the start of a pass", data));
+  for (int w = 0; w < (NUM_CORES + 31) / 32; w++) begin
+    u_apb.read(REG_CLK_TIMEOUT + 16'(4 * w), data);
+    if (data != 0) report_error($sformatf("CLK_TIMEOUT[%0d] 0x%08h at the start of a pass", w, data));
+    u_apb.read(REG_CLK_STRAY + 16'(4 * w), data);
+    if (data != 0) report_error($sformatf("CLK_STRAY[%0d] 0x%08h at the start of a pass", w, data));
+  end
+endtask
+
 // Program the registers of the test's policy and select it, with the loop running
 task automatic start_policy();
   logic [31:0] ctrl;
+  check_no_device_faults();
   case (test_policy)
     POLICY_PRIORITY: begin
       for (int w = 0; w < int'(NUM_CORES / 8); w++) begin

@@ -694,12 +694,12 @@ task automatic follow_step(int unsigned periods);
   end
 endtask
 
-// Package gains of the settling test
-// Use a pure integral gain of 0.125 W/W per period. The grant reaches the
-// estimate with a gain near 1 and a delay of one to three periods, and with
-// this gain the slowest pole stays real for each delay, so power approaches
-// a new cap without ringing.
-localparam int unsigned SETTLE_KP_PKG = 16'h0000;
+// Package gains of the settling test, proposed as the reset values
+// Use kp = ki = 0.125 W/W. Of the gains tried on the reworked allocator these
+// met the most steps, and the proportional term halved the worst overshoot
+// of a pure integral gain, because it answers the period-to-period swing of
+// the allocation at once instead of integrating it.
+localparam int unsigned SETTLE_KP_PKG = 16'h0020;
 localparam int unsigned SETTLE_KI_PKG = 16'h0020;
 
 // Settling of package power after cap steps, under the policy of +policy=N
@@ -725,6 +725,7 @@ task automatic test_settle();
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
     label = {policy_name(test_policy), pass == 0 ? " policy, equal load" : " policy, unequal load"};
+    if (pass != 0) stop_loop_quiet();
     bring_up_observed(6.0 * NUM_CORES);
     u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
     start_policy();
