@@ -158,7 +158,8 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
    b[c]    = min(max(lc[c], fl[c]), ce[c])                present level within the limits
    bu[c]   = min(b[c] + 1, ce[c]),   bd[c] = max(b[c] - 1, fl[c])    (b - 1 taken as 0 at 0)
    cs[c]   = fl[c] if not act[c],  else sw_ceiling[c]       ceiling without the caps
-   dm[c]   = P(c, cs[c], K(cs[c]))                        demand
+   kt[r]   = max over the rail's cores of cs[c]           highest ceiling of the rail
+   dm[c]   = P(c, cs[c], K(kt[r])) if act[c],  else P(c, cs[c], kf[r])      demand
    fd[c]   = P(c, fl[c], kf[r])                           floor price
    qh[c]   = P(c, b[c], J(b[c])),  qu[c] = P(c, bu[c], J(bu[c])),  qd[c] = P(c, bd[c], J(bd[c]))
    ua[c]   = act[c] and b[c] < ce[c]                      can be raised
@@ -177,8 +178,13 @@ the software ceiling rather than at ``ce[c]``, because the demand pass runs
 with the limits of the last allocation. A thermal, droop or idle cap that is
 lifted between two periods would otherwise leave the core with the demand of
 its capped level for one more period, and a cap that toggles every period
-would hold it there. An inactive core (a faulted core included) is priced at
-its floor, so its demand is 0. A core held below its software ceiling by a cap
+would hold it there. The demand is priced at the voltage of the highest
+ceiling of the rail, because a core held low by its own ceiling runs at the
+voltage that a faster core of the rail sets. Priced at its own ceiling's
+voltage, such a core was given a share below its price at the rail's voltage,
+and the plan drew more than the grant (``top_mixed_rail_small``, 21.19 W
+against a 19.87 W grant). An inactive core (a faulted core included) is
+priced at its floor, so its demand is 0. A core held below its software ceiling by a cap
 can be given a share that it cannot use for as long as the cap lasts, and the
 fill and trim passes spend only part of it (review cases RD-1 and RD-2).
 

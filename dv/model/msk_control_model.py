@@ -324,6 +324,8 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
     pricer = Pricer(cfg)
     num_cores = len(activity)
     committed, rail_committed = committed_levels(opstate, num_cores)
+    rail_top = [max(limits.soft_ceiling[c] for c in cores)
+                for cores in rail_members(num_cores)]
     entries = []
     for c in range(num_cores):
         r = c // CORES_PER_RAIL
@@ -340,7 +342,7 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
         raised = min(held + 1, top)
         cut = max(max(held - 1, 0), bottom)
         soft = limits.soft_ceiling[c]
-        demand = price(soft, max(soft, kf))
+        demand = price(soft, max(rail_top[r], kf) if limits.active[c] else kf)
         floor = price(bottom, kf)
         hold = price(held, max(held, kf, kc))
         up = price(raised, max(raised, kf, kc))

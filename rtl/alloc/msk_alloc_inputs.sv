@@ -285,6 +285,7 @@ module msk_alloc_inputs
   level_t demand_raised[NUM_CORES];
   level_t demand_rail  [NUM_RAILS];
   level_t demand_keep  [NUM_RAILS];
+  level_t demand_top   [NUM_RAILS];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -293,11 +294,19 @@ module msk_alloc_inputs
       demand_rail[r] <= top_of(reach);
       demand_keep[r] <= (demand_rail[r] > kfloor[r]) ? demand_rail[r] : kfloor[r];
     end
+    // Price every demand at the voltage of the highest ceiling on its rail,
+    // where a core held low by its own ceiling really runs
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic reach_t reach = '0;
+      for (int j = 0; j < PER_RAIL; j++) reach = reach | reach_of(soft_ceil_l[r*PER_RAIL+j]);
+      demand_top[r] <= top_of(reach);
+    end
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic level_t kf = kfloor[c/PER_RAIL];
       automatic level_t kp = demand_keep[c/PER_RAIL];
+      automatic level_t kt = demand_top[c/PER_RAIL];
       demand_ceil[c] <= soft_ceil_l[c];
-      demand_ceil_volt[c] <= (soft_ceil_l[c] > kf) ? soft_ceil_l[c] : kf;
+      demand_ceil_volt[c] <= (ceil_l[c] > floor_l[c] && kt > kf) ? kt : kf;
       demand_raised[c] <= (demand_commit[c] > floor_l[c]) ? demand_commit[c] : floor_l[c];
       demand_hold[c] <= (demand_raised[c] < ceil_l[c]) ? demand_raised[c] : ceil_l[c];
       demand_hold_volt[c] <= (demand_hold[c] > kp) ? demand_hold[c] : kp;
