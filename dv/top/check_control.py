@@ -37,7 +37,9 @@ CAP_RAIL_MAX = 0xB8
 CAP_CORE_MAX = 0xBC
 CAP_RAIL_LIMIT = 0xC0
 CAP_PKG_DELTA = 0x1DC
+POL_COUNT = 0xB40
 POL_HYBRID = 0xB44
+POL_CLASS = 0xB80
 CAP_RAIL_DELTA = 0x1E0
 VREG_FAULT = 0x4C
 CLK_TIMEOUT = 0x60
@@ -56,13 +58,16 @@ CORE_BUDGET = 0x18
 CORE_THERM_BUDGET = 0x1C
 RAIL_BUDGET = 0x18
 
+POLICY_NAMES = ("equal", "priority", "power", "gradient", "demand",
+                "hybrid")
+
 RESET_VALUES = {
     CTRL: 0, CAP_PKG_LIMIT: 0x3FFFFFFF, CAP_THERM_LIMIT: 0x3FF,
     CAP_PKG_GAIN: 0, CAP_RAIL_GAIN: 0, CAP_THERM_GAIN: 0,
     CAP_PKG_MAX: 0x3FFFFFFF, CAP_RAIL_MAX: 0x3FFFFFFF,
     CAP_CORE_MAX: 0xFFFFFF, ALLOC_WAKE: 0, ALLOC_MIN: 0,
     THERM_TRIP: 0x3FF, THERM_CRIT: 0x3FF, THERM_HOT: 0,
-    SEQ_VREG_TIMEOUT: 0x1000, SEQ_CLK_TIMEOUT: 0x1000,
+    SEQ_VREG_TIMEOUT: 0x1000, SEQ_CLK_TIMEOUT: 0x1000, POL_COUNT: 1,
 }
 
 
@@ -366,7 +371,9 @@ class Checker:
                       "result_therm": 0, "result_fail": 0,
                       "pkg_exact": 0, "rail_exact": 0, "therm_exact": 0,
                       "read_fail": 0, "scope_unknown": 0,
-                      "periods_unmodelled": 0, "trim_hybrid": 0}
+                      "periods_unmodelled": 0, "trim_hybrid": 0,
+                      "banks": 0, "alloc_levels_logged": 0,
+                      **{f"alloc_policy{p}": 0 for p in range(6)}}
         self.end = segment.end
         if self.end is None:
             self.end = 1 + max([c for c, _, _, _ in segment.writes] +
@@ -446,9 +453,15 @@ class Checker:
 
         # Allocator jobs, from its schedule, checked against the design's strobes
         jobs = cm.allocator_jobs(self.cores, self.rails)
-        self.publishes, self.target_valid = cm.allocator_schedule(
+        self.timeline = cm.allocator_timeline(
             seg.start, self.end, self.commits, [p["V"] for p in self.valid],
             jobs)
+        self.publishes = self.timeline.publishes
+        self.target_valid = {valid: target for valid, (_, target)
+                             in self.timeline.allocs.items()}
+        self.works = {}
+        self.latched = {}
+        self.banks = {}
         self.publish_cycles = [c for c, _ in self.publishes]
         logged = [c for c in seg.window_done if c < self.end]
         if logged and logged != self.commits[:len(logged)]:
@@ -683,14 +696,6 @@ class Checker:
             min_activity=self.regs.at(ALLOC_MIN, commit) & 0xFFFFFF,
             sw_floor=floor, sw_ceiling=ceiling)
 
-    def activity(self, cfg, w):
-        """a[c] of the grant-independent work on window w."""
-        window = self.committed[w]
-        levels, _ = self.window_levels(w)
-        gated = [p < em.WINDOW_CYCLES for p in window["powered"]]
-        return cm.activity_per_clock(cfg, self.estimate(w)["activity"],
-                                     levels, gated)
-
     def fail(self, text):
         self.faults.append(text)
 
@@ -701,7 +706,7 @@ class Checker:
         therms = [ScopeChain() for _ in range(self.cores)]
         flags = cm.empty_flags(self.cores, self.rails)
         known_flags = True
-        rot = 0
+        number = 0
         self.target_steps = []
         for period in self.periods:
             start = period["T"]
@@ -727,8 +732,8 @@ class Checker:
             grant, rail_budget, thermal = self.capping(
                 period, package, rails, therms, flags, known_flags, seen)
             result = self.allocation(period, grant, rail_budget, thermal,
-                                     rot)
-            rot = (rot + 1) % self.cores
+                                     number)
+            number += 1
             when = self.target_valid.get(period["V"])
             if when is not None:
                 self.target_steps.append(
@@ -1064,45 +1069,168 @@ class Checker:
         index = bisect.bisect_right(steps, (cycle, 1 << 30)) - 1
         return steps[index][1] if index >= 0 else 0
 
-    def allocation(self, period, grant, rail_budget, thermal, rot):
-        """Allocate with the model and compare every value read."""
+    # Allocator inputs
+
+    def commit_work(self, index):
+        """Tables, a[c], wk[c], pw and pwp that the commit work of commit
+        ``index`` leaves, or None where its window levels or voltage sums
+        were not logged. Window levels the device trace is unsure of are
+        taken as the block logged them."""
+        if index in self.works:
+            return self.works[index]
+        work = None
+        levels, unsure = self.window_levels(index)
+        if unsure:
+            levels = self.seg.est_levels.get(self.commits[index])
+        power = self.window_power(index)
+        previous = [0] * self.cores if index == 0 else \
+            self.window_power(index - 1)
+        if levels is not None and power is not None and previous is not None:
+            cfg = self.alloc_config(index, self.commits[index])
+            gated = [p < em.WINDOW_CYCLES
+                     for p in self.committed[index]["powered"]]
+            terms, wake = cm.commit_terms(
+                cfg, [int(v) for v in self.estimate(index)["activity"]],
+                levels, gated)
+            work = {"cfg": cfg, "a": terms, "wake": wake, "pw": power,
+                    "pwp": previous, "logged": unsure}
+        self.works[index] = work
+        return work
+
+    def window_power(self, index):
+        """Power of every core in committed window ``index``, as the block
+        computes it on the sequencer's voltage in force."""
+        estimate = self.force_estimate(index)
+        if estimate is None:
+            return None
+        return [int(v) for v in estimate["power"]]
+
+    def latched_at(self, valid):
+        """Temperatures, caps, sequencer state and limits that the
+        allocation of a capping result latches, or None where the
+        temperatures or the thermal caps are not known."""
+        if valid in self.latched:
+            return self.latched[valid]
+        result = None
+        temps = self.seg.temps.get(valid)
+        caps = self.thermal_caps(valid)
+        if temps is not None and caps is not None:
+            floor, ceiling = sw_limits(self.regs, valid, self.cores)
+            cfg = cm.AllocConfig([], [], [], [], 0, 0, floor, ceiling)
+            caps = (caps, [cm.TOP_LEVEL] * self.cores,
+                    [cm.TOP_LEVEL] * self.cores)
+            opstate = self.opstate.at(valid)
+            result = {"temp": temps, "caps": caps, "opstate": opstate,
+                      "limits": cm.core_limits(cfg, caps, opstate,
+                                               self.cores)}
+        self.latched[valid] = result
+        return result
+
+    def latched_before(self, cycle):
+        """What the last capping result before a cycle latched: (temps,
+        limits), all zero before the first, or None where not known."""
+        valids = [p["V"] for p in self.valid]
+        index = bisect.bisect_left(valids, cycle) - 1
+        if index < 0:
+            return [0] * self.cores, cm.zero_limits(self.cores)
+        latched = self.latched_at(valids[index])
+        if latched is None:
+            return None
+        return latched["temp"], latched["limits"]
+
+    def demand_levels(self, cycle):
+        """Committed levels that a demand pass takes in its first cycle,
+        from the model's targets where it decides them, else as logged."""
+        model = self.priced_levels(cycle)
+        seen = self.logged_levels(cycle)
+        if model is not None and seen is not None and model != seen:
+            self.fail(f"cycle {cycle}: committed levels {seen}, model "
+                      f"{model}")
+        return seen if model is None else model
+
+    def demand_bank(self, index):
+        """Bank written by demand run ``index`` of the allocator's
+        timeline, the reset bank for None, or None where its inputs are
+        not known."""
+        if index is None:
+            return cm.empty_bank(self.cores)
+        if index in self.banks:
+            return self.banks[index]
+        bank = None
+        run = self.timeline.demands[index][0]
+        prep = self.timeline.prep_before(run)
+        work = None if prep is None else self.commit_work(prep)
+        before = self.latched_before(run)
+        levels = self.demand_levels(run)
+        if work is not None and before is not None and levels is not None:
+            opstate = {"committed": levels, "ceiling": levels,
+                       "core_fault": [False] * self.cores,
+                       "rail_fault": [False] * self.rails}
+            classes = [self.regs.at(POL_CLASS + 4 * (c // 8), run)
+                       >> (4 * (c % 8)) & 0xF for c in range(self.cores)]
+            entries = cm.demand_pass(work["cfg"], work["a"], before[0],
+                                     before[1], opstate, work["pw"],
+                                     work["pwp"], classes)
+            bank = cm.demand_scan(entries)
+            self.stats["banks"] += 1
+        self.banks[index] = bank
+        return bank
+
+    def allocation(self, period, grant, rail_budget, thermal, number):
+        """Allocate with the model and compare every value read.
+
+        The allocation takes a[c] from the last commit work that ended
+        before it started, and the demand bank in force in the cycle of its
+        capping result, both from the allocator's timeline; ``number``
+        counts the allocations since reset, for the rotation.
+        """
         valid = period["V"]
         seen = self.allocs.get(period["T"], {})
-        w = self.in_force(valid)
         unsure = []
-        if w < 0:
-            unsure.append("no commit since reset")
-        else:
-            if any(abs(c - valid) <= 2 for c in self.commits):
-                unsure.append("a commit within two cycles of the capping "
-                              "result")
-            if self.window_levels(w)[1]:
-                unsure.append("a clock acknowledge at the window close")
-        temps = self.seg.temps.get(valid)
-        if temps is None:
-            unsure.append("no temperatures logged")
+        start = self.timeline.allocs.get(valid, (None, None))[0]
+        prep = None if start is None else self.timeline.prep_before(start)
+        work = None if prep is None else self.commit_work(prep)
+        if start is None:
+            unsure.append("no allocation in the allocator's timeline")
+        elif prep is not None and work is None:
+            unsure.append("window levels or voltage sums not logged")
+        latched = self.latched_at(valid)
+        if latched is None:
+            unsure.append("no temperatures logged, or a trip limit with no "
+                          "filtered temperatures logged")
         if grant is None or None in rail_budget or None in thermal:
             unsure.append("capping results neither read nor decided")
         limits = [SEQ_SW_LIMIT + 4 * i for i in range(self.cores // 4)]
         if self.regs.changed_near(limits, valid, 3, 2):
             unsure.append("a limit write at the capping result")
-        caps = self.thermal_caps(valid)
         if self.opstate.changed_near(valid, 3, 1):
             unsure.append("a fault or ceiling change at the capping result")
-        if caps is None:
-            unsure.append("a trip limit with no filtered temperatures logged")
+        bank = self.demand_bank(self.timeline.swap_before(valid))
+        if bank is None:
+            unsure.append("the demand bank in force not decided")
         if unsure:
             if seen:
                 self.stats["alloc_skipped"] += 1
             return None
-        cfg = self.alloc_config(w, valid)
-        caps = (caps, [cm.TOP_LEVEL] * self.cores,
-                [cm.TOP_LEVEL] * self.cores)
-        opstate = self.opstate.at(valid)
-        result = cm.allocate(cfg, self.activity(cfg, w), temps, caps,
-                             opstate, grant, rail_budget, thermal, rot)
+        policy = self.regs.at(CTRL, valid) >> 4 & 0x7
+        count = self.regs.at(POL_COUNT, valid) & 0x3F
+        if work is None:
+            floor, ceiling = sw_limits(self.regs, valid, self.cores)
+            cfg = cm.AllocConfig([], [], [], [], 0, 0, floor, ceiling)
+            terms, wake = [0] * self.cores, [False] * self.cores
+        else:
+            cfg = self.alloc_config(prep, valid)
+            terms, wake = work["a"], work["wake"]
+        rot = cm.rotation(number, self.cores)
+        result = cm.allocate(cfg, terms, latched["temp"], latched["caps"],
+                             latched["opstate"], grant, rail_budget, thermal,
+                             rot, bank=bank, policy=policy, count=count,
+                             wake=wake, committed=work is not None)
         if seen:
             self.stats["alloc"] += 1
+            self.stats[f"alloc_policy{policy}"] += 1
+            if work is not None and work["logged"]:
+                self.stats["alloc_levels_logged"] += 1
         for (kind, core), value in sorted(seen.items()):
             model = result[kind][core]
             self.stats["alloc_values"] += 1
@@ -1112,8 +1240,8 @@ class Checker:
                 self.stats["budgets"] += 1
             if model != value:
                 self.fail(f"allocation at {valid}: core {core} {kind} read "
-                          f"{value}, model {model} (grant {grant}, rot "
-                          f"{rot})")
+                          f"{value}, model {model} (grant {grant}, policy "
+                          f"{policy}, rot {rot})")
         return result
 
     def check_est_levels(self):
@@ -1191,6 +1319,14 @@ def main():
                   f"{stats.get('budgets', 0)} budgets, "
                   f"{stats.get('alloc_skipped', 0)} read but not decided), "
                   f"{stats.get('est_levels', 0)} window levels")
+            policies = ", ".join(
+                f"{name} {stats.get(f'alloc_policy{p}', 0)}"
+                for p, name in enumerate(POLICY_NAMES))
+            print(f"check_control: {path.name}: allocations compared by "
+                  f"policy: {policies}; "
+                  f"{stats.get('alloc_levels_logged', 0)} of them on window "
+                  f"levels as logged; {stats.get('banks', 0)} demand banks "
+                  f"modelled")
             print(f"check_control: {path.name}: committed banks compared "
                   f"with the model {stats.get('bank_steady', 0)} in steady "
                   f"windows and {stats.get('bank_vforce', 0)} on the "
