@@ -234,8 +234,11 @@ task automatic test_droop_escalate();
     report_error($sformatf(
                  "core %0d at level %0d, too low for %0d escalations", core, start_level, STEPS));
   end
-  // Hold the core's floor at the top, so that its level follows the droop cap at once
-  set_core_limits(core, TOP_LEVEL, TOP_LEVEL);
+  // Hold the floor of every core on the rail at the top, so that the rail's sequence
+  // runs only for the droop cap and the core's level follows the cap at once
+  for (int c = 8 * (core / 8); c < 8 * (core / 8) + 8 && c < core_count; c++) begin
+    set_core_limits(c, TOP_LEVEL, TOP_LEVEL);
+  end
   program_droop(6, 4, 9, 7, PERSIST, RELEASE);
   program_ramp(1, SLOT, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
   u_droop.grant_limit = ramp_bound();

@@ -612,14 +612,15 @@ task automatic test_latency();
            worst, seen);
   if (seen < 12) report_error("estimate latency seen on fewer than half the windows");
 
-  // Toggle core 0's ceiling so that its target changes every period
+  // Toggle core 0's floor and ceiling together so that its target changes every
+  // period, whatever share the allocator's demand gives it
   $display("tb: allocation latency");
   worst = -1;
   seen  = 0;
   for (int p = 0; p < 16; p++) begin
     target = (p % 2 == 0) ? 0 : 15;
     wait_period_offset(PERIOD_CYCLES - 60);
-    set_core_limits(0, 0, target);
+    set_core_limits(0, target, target);
     u_apb.read(REG_PERIOD_COUNT, count_before);
     wait_period_offset(VALID_DELAY);
     valid_cycle = cycle;
