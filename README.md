@@ -129,17 +129,18 @@ seeds that the testlists fix. The targets are the specification's.
 | Droop-sensor crossing to clock stretch | at most 2 cycles, every time | 2 cycles on all 47,849 stretch and 43,363 throttle crossings (large) and 11,086 and 8,307 (small) | `make test` |
 | Ramp grants, all 24 requests of a rail at once | within the bound the ramp chapter states | within the bound in all 21 bursts of each build, and exactly at it (74 cycles) at the reset values; at most one grant per rail every 3 cycles | `make test` |
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,617 reads (large) and 18,150 (small), snapshots in every phase of a window | `make test` |
-| Allocation latency after the capping result | 200 cycles | 183 in the unit tests, 173 at the top (large) | `make test` |
-| Predictor terms after an estimate commit | stated bound | at most 241 cycles (large) and 177 (small), reached at the top | `make test` |
+| Allocation latency after the capping result, every policy | 200 cycles | 162 (large) and 122 (small) at most in the unit tests, with a commit in the same cycle; 150 and 116 with the allocator idle | `make test` |
+| Predictor terms after an estimate commit | stated bound | bound 220 cycles (large) and 164 (small) from the schedule, below the 256 cycles between commits; 230 seen in `alloc_random_large`, whose capping results come closer than 450 cycles | `make test` |
 | Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, large build | 1% within 40 periods, overshoot under 3% | 27 to 45 periods, overshoot at most 0.70%, final error at most 0.80% | `make test` |
-| Package settling after a stepped cap, small build | 1% within 40 periods, overshoot under 3% | equal load does not settle (final -0.5% to -1.5%, overshoot up to 4.15%); unequal load 21 to 41 periods, overshoot at most 2.90% | `make test` |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | missed by every policy; closest: demand-weighted (large) 46 periods at worst, overshoot at most 0.54%, and hybrid 42 to 43 periods, overshoot at most 1.77%; equal share (large) 47 periods and one step unsettled with 5.34% overshoot; power, gradient and priority leave most steps unsettled with overshoot up to 9%; figures per test in `dv/known_issues.txt` | `make test` |
 | Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction | `make formal` |
 | Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8); handshake bound unbounded by PDR | `make formal` |
 | No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 396 to 462 s | `make formal` |
 | Capping controller step: integration toward the range never blocked | proved | unbounded by k-induction at depth 10 | `make formal` |
+| Capping controller floor recovery over several steps | proved | within K = 2 steps (F = 0) and K = 4 (F = 767 codes) by k-induction at depth 12 | `make formal` |
 | Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 38 of the table's 40 rows: 33 killed, 3 proved equivalent, 2 waived; the telemetry unit's 2 rows are not run (one proved equivalent, one undecided) | `make mutants` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +57.4 ps by the layout estimate, -197.4 ps with ideal clocks, 1,335,153 cells | `make synth` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +10.2 ps by the layout estimate, -190.5 ps with ideal clocks, 1,761,099 cells | `make synth` |
+| Line and branch coverage of the RTL | 90% of lines and branches | 92.0% of line points and 98.9% of branch points over every RTL folder; 98.9% and 99.3% without the points Verilator cannot count (`doc/verification.rst`) | `make coverage` |
 | Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `make test` about 450 s (7.5 minutes) and `.ci/run` 1,039 s (17.3 minutes) on a clean clone, with the machine otherwise idle; the mutants take about 9 of those minutes | `make test`, `.ci/run` |
 
 ## Known issues
@@ -148,15 +149,18 @@ Each line is a missing feature, a missed target, a test that fails or a
 weakness found by review, with its reason. The review cases RV-1 to RV-15 are
 described in `doc/design_review.rst`.
 
-- `top_settle_large` fails (`make test`): the 20% first-cap steps settle in
-  up to 45 control periods against 40. Overshoot and final error meet their
-  targets. Two gain settings were tried.
-- `top_settle_small` fails (`make test`): with equally loaded cores the
-  allocator can only offer levels about 8% apart at the 20.88 W cap, so power
-  alternates around the cap and never settles within 1%, and the step down
-  overshoots by 4.15%. The unequal-load first-cap step settles in 41 periods.
-  The allocator's pass that overspends by one rail lift and then lowers other
-  cores is not built.
+- Package settling misses the specification's 1% within 40 periods, under
+  3% overshoot, under every policy on both builds (`top_settle_*`, listed
+  with their figures in `dv/known_issues.txt`). The allocator now spends the
+  grant within about 0.6% in steady unit cases, and two attempts were made
+  at the loop: the rotation of the fill and trim passes was slowed to once
+  every 16 allocations, which removed a 5% swing with equal cores, and the
+  test gains were moved from a pure integral gain of 0.125 to kp and ki of
+  0.125. With unequal loads the allocation still changes between periods as
+  the measured activity per unit frequency follows each period's level
+  changes, and the estimate of a window that holds a transition swings by up
+  to 8% around the grant. The reset values of the package gains are still 0
+  (software sets them), so the retuned gains are the test's only.
 - With one busy core per rail among lightly loaded cores that are not
   priced at wake activity, the light cores reach their ceiling at their own
   voltage and set the rail's voltage, so the busy cores are priced at the top
@@ -170,13 +174,15 @@ described in `doc/design_review.rst`.
   priced above its budget. Its reason is `LIMIT_FLOOR`, but no floored flag
   is raised, because a flag would stop the package controller integrating
   downward while the package is above its grant (review RA-1).
-- `make synth` misses 450 MHz with ideal clocks by 197.4 ps, worst in the
-  allocator pricer's voltage and activity products (as before this round)
-  and next in the telemetry energy lanes' product registers (-154 ps), while
-  the layout estimate meets it (+57.4 ps). A run of the ramp limiter alone
-  showed -84 ps with ideal clocks in its token bucket loop. The design is
-  now 1,335,153 cells, of which the ramp limiter is about 150,000, most of
-  them in per-request step lookups.
+- `make synth` misses 450 MHz with ideal clocks by 190.5 ps, worst in the
+  allocator's Newton reciprocal (a 17 x 17 multiply in every stage; about
+  four more cycles of the scan's slack would fix it) and next in the
+  predictor's partial products (-182 ps), the estimator's leakage products
+  (-163 ps), the ramp limiter's token bucket (-148 ps) and the capping
+  loop's products (-145 ps), while the layout estimate meets it (+10.2 ps).
+  Single endpoints moved by 50 to 120 ps between runs of unchanged RTL. The
+  design is now 1,761,099 cells; the demand bank, scan and share step of the
+  reworked allocator added about 420,000.
 - The ramp limiter grants at most once every three cycles per rail, against
   one grant per rail per cycle in the plan (RV-4), so 24 requests at once
   take 74 cycles at the reset values instead of about 28. Its latency bound
@@ -223,11 +229,11 @@ described in `doc/design_review.rst`.
   code equal to its level. The safety proof at 4 cores on 2 rails covers
   every configuration. In every safety task the droop caps and holds are
   free in every cycle, so every escalation sequence is covered.
-- The top-level check reads the predictor terms (`CAP_PKG_DELTA`,
-  `CAP_RAIL_DELTA`) and compares them and every capping result with the
-  model. Package terms are exact. Rail terms of windows whose voltage is not
-  known to the cycle are checked to 1/32, and grants of such windows are
-  compared within a range when their package power was not read.
+- In windows whose voltage the testbench does not know to the cycle, the
+  top-level check compares the committed bank with the estimator model on
+  the sequencer's own voltage in force, so the voltage in force is not
+  checked there, and allocator flags after an allocation the model did not
+  decide are used unchecked. `check_control.py` counts both.
 - M014 is proved equivalent only at 2 cores on 1 rail, not at the small
   build. It was proved again after the capping loop gained the hybrid trim.
   At the small build, signal correspondence and PDR with the multipliers cut
@@ -237,9 +243,11 @@ described in `doc/design_review.rst`.
 - The simulator named in `tools/` ran the rail model and ramp limiter unit
   tests of this round, which pass there. The other tests of this round were
   not run in it.
-- Coverage (`make coverage`) was not measured on this tree. The last figure,
-  93.5% of line points and 97.9% of branch points, is from the tree before
-  the rail model, droop response, ramp limiter, idle states and telemetry.
+- Coverage was measured on an earlier commit of this round (87a37a6); the
+  later allocator changes were not measured. `rtl/regs`, `rtl/seq`,
+  `rtl/rail`, `rtl/ramp` and `rtl/telemetry` are below 90% of their line
+  points, mostly in points that Verilator cannot count; without those only
+  `rtl/seq` stays below (88.9%). Coverage is not part of CI.
 - The top-level testbench is compiled with `--unroll-count 4`, because
   Verilator then builds each test into a function of moderate size. Verilator
   keeps only the last nonblocking write to an element of a packed array made
