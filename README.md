@@ -170,6 +170,20 @@ described in `doc/design_review.rst`.
   budgets (review RA-1). A rule that let cores at their ceiling follow the
   rail spent less in most cases and was not adopted (RB-1 to RB-5). With
   gated idle cores the allocator prices 108.8 W of the same grant.
+- A core held below its software ceiling by a thermal, droop or idle cap is
+  given a share priced at its software ceiling for as long as the cap
+  lasts, so part of the grant stays unspent (20.02 W of 32 W under priority
+  with four class-0 cores capped at level 3, 29.69 W of 32 W under equal
+  share) and the capping loop raises the grant to make up for it, which can
+  overshoot when the cap is lifted (review RD-1, RD-2, measured in the
+  reference model only). The fix proposed by the review prices the demand at
+  the capped ceiling and lets a core whose ceiling rose since its demand pass
+  take the water level. The allocation policies other than equal share were
+  checked at the top level by `top_control_policies` and the settling tests
+  only.
+- The allocator's demand pass runs with the limits and temperatures of the
+  last allocation, so a software ceiling raised between two periods takes
+  effect on the demand one period later.
 - A core left at its floor on a rail whose voltage another core sets can be
   priced above its budget. Its reason is `LIMIT_FLOOR`, but no floored flag
   is raised, because a flag would stop the package controller integrating
