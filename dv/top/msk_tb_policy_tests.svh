@@ -88,7 +88,7 @@ endfunction
 // Trim of a period from its lowest margin and the configuration latched at its start
 function automatic longint unsigned model_trim(int signed margin, longint unsigned limit,
                                                int unsigned gain, int unsigned guard);
-  longint signed shortfall;
+  longint signed   shortfall;
   longint unsigned trim;
   shortfall = longint'(guard) - longint'(margin);
   if (shortfall < 0) shortfall = 0;
@@ -166,10 +166,10 @@ always @(posedge clk) begin
         end
         REG_POL_HYBRID: begin
           image = merge_lanes({16'(shadow_guard), 16'(shadow_gain)}, pwdata, pstrb);
-          shadow_gain  = image[15:0];
+          shadow_gain = image[15:0];
           shadow_guard = image[31:16];
         end
-        default: ;
+        default:  ;
       endcase
     end
   end
@@ -235,10 +235,10 @@ end
 
 // Start measuring the allocation latency
 function automatic void watch_allocations();
-  alloc_watch = 1'b1;
+  alloc_watch   = 1'b1;
   alloc_pending = 1'b0;
-  alloc_worst = -1;
-  alloc_count = 0;
+  alloc_worst   = -1;
+  alloc_count   = 0;
 endfunction
 
 // Print the worst allocation latency of the test
@@ -253,8 +253,9 @@ function automatic void report_trims();
   int unsigned nonzero;
   nonzero = 0;
   foreach (trim_value[i]) if (trim_value[i] != 0) nonzero++;
-  $display("hybrid: budget.pkg_trim matched the model in %0d of %0d cycles compared, %0d of %0d periods with a trim",
-           trim_checked_cycles - trim_errors, trim_checked_cycles, nonzero, trim_value.size());
+  $display(
+      "hybrid: budget.pkg_trim matched the model in %0d of %0d cycles compared, %0d of %0d periods with a trim",
+      trim_checked_cycles - trim_errors, trim_checked_cycles, nonzero, trim_value.size());
   $display("hybrid: a new trim was in force at most %0d cycles after the period start",
            trim_taken_worst);
   if (trim_checked_cycles == 0) report_error("no cycle of the trim compared");
@@ -287,7 +288,8 @@ task automatic check_no_device_faults();
   if (data != 0) report_error($sformatf("VREG_FAULT 0x%08h at the start of a pass", data));
   for (int w = 0; w < (NUM_CORES + 31) / 32; w++) begin
     u_apb.read(REG_CLK_TIMEOUT + 16'(4 * w), data);
-    if (data != 0) report_error($sformatf("CLK_TIMEOUT[%0d] 0x%08h at the start of a pass", w, data));
+    if (data != 0)
+      report_error($sformatf("CLK_TIMEOUT[%0d] 0x%08h at the start of a pass", w, data));
     u_apb.read(REG_CLK_STRAY + 16'(4 * w), data);
     if (data != 0) report_error($sformatf("CLK_STRAY[%0d] 0x%08h at the start of a pass", w, data));
   end
@@ -336,12 +338,12 @@ task automatic check_trim_read(output longint unsigned trim);
   expected = trim_expected_at(sampled[0]);
   if (!rst_n) return;
   if (expected < 0) begin
-    report_error($sformatf("CAP_PKG_TRIM read in cycle %0d, too close to a period start",
-                           sampled[0]));
-  end else if (longint'(trim) != expected || data[0][31:30] != 0) begin
-    report_error($sformatf(
-                 "CAP_PKG_TRIM in cycle %0d reads 0x%0h, expected 0x%0h", sampled[0], data[0], expected
+    report_error($sformatf("CAP_PKG_TRIM read in cycle %0d, too close to a period start", sampled[0]
                  ));
+  end else if (longint'(trim) != expected || data[0][31:30] != 0) begin
+    report_error(
+        $sformatf(
+        "CAP_PKG_TRIM in cycle %0d reads 0x%0h, expected 0x%0h", sampled[0], data[0], expected));
   end
 endtask
 
@@ -383,11 +385,12 @@ function automatic void check_below_cap(int unsigned periods, string what);
     average = average_power(cycle - longint'(p) * PERIOD_CYCLES, PERIOD_CYCLES);
     if (average > highest) highest = average;
   end
-  $display("hybrid: %s, package power at most %.2f W over the last %0d periods, cap %.2f W (%.2f %%)",
-           what, highest, periods, pkg_cap_watts, 100.0 * (highest - pkg_cap_watts) / pkg_cap_watts);
+  $display(
+      "hybrid: %s, package power at most %.2f W over the last %0d periods, cap %.2f W (%.2f %%)",
+      what, highest, periods, pkg_cap_watts, 100.0 * (highest - pkg_cap_watts) / pkg_cap_watts);
   if (highest > pkg_cap_watts) begin
-    report_error($sformatf("%s: package power %.2f W above the cap %.2f W", what, highest,
-                           pkg_cap_watts));
+    report_error($sformatf(
+                 "%s: package power %.2f W above the cap %.2f W", what, highest, pkg_cap_watts));
   end
 endfunction
 

@@ -131,7 +131,8 @@ task automatic load_setup(string test_name);
   // Take the policy, and put its name in front of the log's unless it is
   // equal share, so that the checks that find logs by test name keep them apart
   if ($value$plusargs("policy=%d", test_policy)) begin
-    if (test_policy > POLICY_HYBRID) report_error($sformatf("+policy=%0d is no policy", test_policy));
+    if (test_policy > POLICY_HYBRID)
+      report_error($sformatf("+policy=%0d is no policy", test_policy));
     $display("tb: policy %0d (%s)", test_policy, policy_name(test_policy));
   end
   if (test_policy == POLICY_EQUAL) open_log(test_name);
@@ -226,23 +227,23 @@ endfunction
 // trimmed set, every period is measured against the cap less the hybrid trim
 // in force in the middle of that period, which is the set point of the loop.
 function automatic void measure_step(real cap_watts, real previous_watts,
-                                     longint unsigned step_cycle, int unsigned periods,
-                                     string what, bit trimmed = 1'b0);
+                                     longint unsigned step_cycle, int unsigned periods, string what,
+                                     bit trimmed = 1'b0);
   real average;
   real target;
   real target_sum;
   real worst;
-  int  settled_at;
-  bit  down;
+  int settled_at;
+  bit down;
   longint unsigned first;
   down = cap_watts < previous_watts;
   settled_at = -1;
   worst = 0.0;
   target_sum = 0.0;
   for (int p = 0; p < int'(periods); p++) begin
-    first = step_cycle + longint'(p) * PERIOD_CYCLES;
+    first   = step_cycle + longint'(p) * PERIOD_CYCLES;
     average = average_power(first, PERIOD_CYCLES);
-    target = cap_watts;
+    target  = cap_watts;
     if (trimmed) target -= trim_watts_at(first + PERIOD_CYCLES / 2);
     if (p >= int'(periods) - 4) target_sum += target;
     if (average > 1.01 * target || average < 0.99 * target) settled_at = -1;
