@@ -132,7 +132,7 @@ seeds that the testlists fix. The targets are the specification's.
 | Allocation latency after the capping result, every policy | 200 cycles | 162 (large) and 122 (small) at most in the unit tests, with a commit in the same cycle; 150 and 116 with the allocator idle | `make test` |
 | Predictor terms after an estimate commit | stated bound | bound 220 cycles (large) and 164 (small) from the schedule, below the 256 cycles between commits; 230 seen in `alloc_random_large`, whose capping results come closer than 450 cycles | `make test` |
 | Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | missed by every policy; closest: demand-weighted (large) 46 periods at worst, overshoot at most 0.54%, and hybrid 42 to 43 periods, overshoot at most 1.77%; equal share (large) 47 periods and one step unsettled with 5.34% overshoot; power, gradient and priority leave most steps unsettled with overshoot up to 9%; figures per test in `dv/known_issues.txt` | `make test` |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | missed by every policy; closest: demand-weighted on the large build (two steps settle in 44 and 46 periods, overshoot at most 0.78%) and hybrid on the small build (two steps in 42 periods, overshoot at most 1.77%); equal share misses 3 of 6 steps (large, overshoot up to 5.34%, final error up to -3.98%) and 4 of 6 (small); power, gradient and priority miss most steps with overshoot up to 13%; every missed step in `dv/known_issues.txt` | `make test` |
 | Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction | `make formal` |
 | Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8); handshake bound unbounded by PDR | `make formal` |
 | No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 396 to 462 s | `make formal` |
@@ -156,10 +156,14 @@ described in `doc/design_review.rst`.
   at the loop: the rotation of the fill and trim passes was slowed to once
   every 16 allocations, which removed a 5% swing with equal cores, and the
   test gains were moved from a pure integral gain of 0.125 to kp and ki of
-  0.125. With unequal loads the allocation still changes between periods as
-  the measured activity per unit frequency follows each period's level
-  changes, and the estimate of a window that holds a transition swings by up
-  to 8% around the grant. The reset values of the package gains are still 0
+  0.125. The allocations still swing by several levels between periods at a
+  nearly steady grant, mostly because each core's activity term is the
+  window's activity scaled by the frequency of its level in the window's
+  closing cycle: for a core whose level changed late in the window it came
+  out 0.52 to 4.06 times its steady value (large build, equal share). Scaling
+  by the window's average frequency, or keeping the last activity term of a
+  core whose level changed, would need a change of the allocator chapter and
+  its RTL. The reset values of the package gains are still 0
   (software sets them), so the retuned gains are the test's only.
 - With one busy core per rail among lightly loaded cores that are not
   priced at wake activity, the light cores reach their ceiling at their own
