@@ -567,7 +567,8 @@ equivalent. M041 is proved at ``msk_tel_read``. M040 loads the lane's select
 registers in every cycle instead of only with ``feed``. They are read only
 in the cycle after a ``feed``, when both copies hold the same values, so no
 test can kill it. It is proved at ``msk_tel_lane`` with the multipliers cut
-(``abc pdr``, 25 s). Without the cut the same proof was undecided after 800 s
+(``abc pdr``, 25 s, and 93 s again after the lane's products were split into
+12 x 8 parts). Without the cut the same proof was undecided after 800 s
 with ``abc pdr`` and after 600 s with ``scorr``, and the proof at
 ``msk_telemetry`` after 1,202 s. With the cut, k-induction was still
 undecided after 600 s.
@@ -584,8 +585,9 @@ core. Each gave a counterexample within 8 s and was reported as
 
 This run, limited to 2 cores with ``taskset``, passed the four catching
 tests on the unmutated tree and reported both rows as equivalent (47 s and
-45 s, on commit 351de1d). The whole ``make mutants`` was not run after the
-telemetry unit was added.
+45 s, on commit 351de1d). The whole ``make mutants``, run by ``.ci/run`` on a
+clean clone of commit 5ba43bb, gave 32 killed, 5 equivalent and 2 waived of
+the table's 39 rows.
 
 What was not run
 ----------------

@@ -138,7 +138,7 @@ seeds that the testlists fix. The targets are the specification's.
 | No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 396 to 462 s | `make formal` |
 | Capping controller step: integration toward the range never blocked | proved | unbounded by k-induction at depth 10 | `make formal` |
 | Capping controller floor recovery over several steps | proved | within K = 2 steps (F = 0) and K = 4 (F = 767 codes) by k-induction at depth 12 | `make formal` |
-| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | 38 of the table's 40 rows: 33 killed, 3 proved equivalent, 2 waived; the telemetry unit's 2 rows are not run (one proved equivalent, one undecided) | `make mutants` |
+| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | all 39 rows of the table: 32 killed, 5 proved equivalent, 2 waived (M024 left the table with the equal-share limits module) | `make mutants` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +10.2 ps by the layout estimate, -190.5 ps with ideal clocks, 1,761,099 cells | `make synth` |
 | Line and branch coverage of the RTL | 90% of lines and branches | 92.0% of line points and 98.9% of branch points over every RTL folder; 98.9% and 99.3% without the points Verilator cannot count (`doc/verification.rst`) | `make coverage` |
 | Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `make test` about 450 s (7.5 minutes) and `.ci/run` 1,039 s (17.3 minutes) on a clean clone, with the machine otherwise idle; the mutants take about 9 of those minutes | `make test`, `.ci/run` |
