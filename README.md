@@ -141,7 +141,7 @@ seeds that the testlists fix. The targets are the specification's.
 | Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | all 39 rows of the table: 32 killed, 5 proved equivalent, 2 waived (M024 left the table with the equal-share limits module) | `make mutants` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +10.2 ps by the layout estimate, -190.5 ps with ideal clocks, 1,761,099 cells | `make synth` |
 | Line and branch coverage of the RTL | 90% of lines and branches | 92.0% of line points and 98.9% of branch points over every RTL folder; 98.9% and 99.3% without the points Verilator cannot count (`doc/verification.rst`) | `make coverage` |
-| Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `make test` about 450 s (7.5 minutes) and `.ci/run` 1,039 s (17.3 minutes) on a clean clone, with the machine otherwise idle; the mutants take about 9 of those minutes | `make test`, `.ci/run` |
+| Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `.ci/run` 1,092 s (18.2 minutes) on a clean clone with an empty HOME and the machine otherwise idle, of which the environment set-up, lint and `make test` took about 11 minutes and the mutants about 8; `make test` was not timed on its own in this round (an earlier run with other jobs on the machine took 1,391 s in all) | `.ci/run` |
 
 ## Known issues
 
