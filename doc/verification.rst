@@ -75,6 +75,29 @@ build folder first, and keeps their times in ``compile_seconds.json`` there.
 A compile without a recorded time could be long, so it starts ahead of the
 timed ones, in the order of the size of its sources, the large build first.
 
+Each compile has two steps. Verilator writes the model's C++ into the
+model's folder, one file for about every 20,000 statements, and ``make``
+then compiles those files. Every ``make`` of a run takes its jobs from one
+pool of ``-j`` slots, so a top-level testbench, whose C++ is 44 MB (small
+build) or 85 MB (large build) in 72 or 102 files, is compiled on every slot
+that the short unit compiles leave free. Before, Verilator was given
+``-j 2`` per compile, which also joined the C++ into two files, and the
+two halves of the top-level testbench were compiled one per core.
+
+=====================  ===============  ==================================
+Make variable          Value            Code
+=====================  ===============  ==================================
+``OPT_FAST``           ``-O1``          the model's evaluation
+``OPT_SLOW``           ``-O0``          initialization and other run-once
+``OPT_GLOBAL``         ``-O1``          Verilator's runtime library
+=====================  ===============  ==================================
+
+Verilator's makefile defaults to ``-Os`` for the model, at which gcc spends
+most of a top-level compile in a few functions of several megabytes. When
+``ccache`` is installed the runner compiles through it. ``.ci/run`` keeps
+its cache in ``build/ccache``, so the mutants, whose trees differ from the
+main tree in one line, reuse the objects of every unchanged file.
+
 The sequencer and allocator suites were timed on commit 7ab537a and on
 commit f681c29 with
 ``python3 dv/run_tests.py -k '^seq_|^alloc_' -j 2 --build-dir <folder>``.

@@ -21,10 +21,16 @@ ROOT = Path(__file__).resolve().parents[1]
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 PASS_MARKER = "TEST PASSED"
 VERILATOR_OPTIONS = [
-    "--binary", "--assert", "--timing", "-Wno-fatal",
+    "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+
+# C++ optimization of the generated model. At -Os, gcc spends most of a
+# top-level testbench compile on a few functions of several megabytes, while
+# the tests run little faster, so the model is compiled at -O1 and its
+# run-once code at -O0.
+MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 COMPILE_SECONDS = "compile_seconds.json"
 
 
@@ -180,19 +186,20 @@ def kill_group(process):
         pass
 
 
-def run_command(command, log_path, timeout, env=None):
+def run_command(command, log_path, timeout, env=None, append=False,
+                pass_fds=()):
     """Runs a command from the repository root into a log.
 
     Returns the exit code, the log text and whether the limit was hit.
     """
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(log_path, "w") as log:
+    with open(log_path, "a" if append else "w") as log:
         log.write("$ " + shlex.join(str(word) for word in command) + "\n")
         log.flush()
         process = subprocess.Popen(
             [str(word) for word in command], cwd=ROOT, env=env,
             stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
-            start_new_session=True)
+            start_new_session=True, pass_fds=pass_fds)
         timed_out = False
         try:
             process.wait(timeout=timeout)
@@ -203,6 +210,33 @@ def run_command(command, log_path, timeout, env=None):
         if timed_out:
             log.write(f"\nrunner: wall-clock limit of {timeout} s reached\n")
     return process.returncode, log_path.read_text(errors="replace"), timed_out
+
+
+class JobServer:
+    """Compile slots shared by the make of every model.
+
+    Each make takes one job of its own and the others from the pipe, so a
+    long compile uses every slot that the short ones leave free.
+    """
+
+    def __init__(self, jobs):
+        self.read_fd, self.write_fd = os.pipe()
+        self.slots = max(0, jobs - 1)
+        os.write(self.write_fd, b"+" * self.slots)
+
+    def environment(self):
+        env = dict(os.environ)
+        env["MAKEFLAGS"] = (f"-j{self.slots + 1} --jobserver-auth="
+                            f"{self.read_fd},{self.write_fd}")
+        env.pop("MFLAGS", None)
+        return env
+
+    def fds(self):
+        return (self.read_fd, self.write_fd)
+
+    def close(self):
+        os.close(self.read_fd)
+        os.close(self.write_fd)
 
 
 class Runner:
@@ -217,6 +251,7 @@ class Runner:
         self.compile_errors = {}
         self.compiles = {}
         self.compile_seconds = {}
+        self.jobserver = None
         self.finished = 0
         self.total = 0
         self.count_lock = threading.Lock()
@@ -225,12 +260,12 @@ class Runner:
         suffix = "_cov" if self.options.coverage else ""
         return self.build_dir / (sanitize(f"{filelist}_{top}") + suffix)
 
-    def compile_pair(self, pair, jobs):
+    def compile_pair(self, pair, jobserver):
         filelist, top = pair
         model = self.model_dir(filelist, top)
         incdir = relative(ROOT / Path(filelist).parent)
         extra = self.filelist_options.get(filelist, [])
-        command = ["verilator", *VERILATOR_OPTIONS, *extra, "-j", str(jobs)]
+        command = ["verilator", *VERILATOR_OPTIONS, *extra]
         if self.options.coverage:
             command += COVERAGE_OPTIONS
         command += [f"+incdir+{incdir}", "-f", filelist,
@@ -239,12 +274,26 @@ class Runner:
         note = f" with {' '.join(extra)}" if extra else ""
         self.console.say(f"compile  {filelist} {top}{note}")
         start = time.monotonic()
+        env = dict(os.environ)
+        env.pop("MAKEFLAGS", None)
         rc, text, timed_out = run_command(
-            command, log_path, self.options.compile_timeout)
+            command, log_path, self.options.compile_timeout, env)
+
+        # Build the model's C++ in the shared compile slots
+        if rc == 0 and not timed_out:
+            make = ["make", "-C", relative(model), "-f", f"V{top}.mk",
+                    f"V{top}", *MAKE_VARIABLES]
+            if shutil.which("ccache"):
+                make.append("OBJCACHE=ccache")
+            left = max(1.0, self.options.compile_timeout
+                       - (time.monotonic() - start))
+            rc, text, timed_out = run_command(
+                make, log_path, left, jobserver.environment(), append=True,
+                pass_fds=jobserver.fds())
         seconds = time.monotonic() - start
 
         # Keep the time of the last real build, not of an up-to-date check
-        if "Nothing to be done" not in text:
+        if "is up to date" not in text and "Nothing to be done" not in text:
             self.compile_seconds[pair] = seconds
         binary = model / f"V{top}"
         if rc == 0 and not timed_out and binary.is_file():
@@ -303,10 +352,11 @@ class Runner:
         if not pairs or self.options.sim_command:
             return None
         workers = max(1, min(len(pairs), self.options.jobs))
-        jobs = max(2, self.options.jobs // workers)
+        self.jobserver = JobServer(self.options.jobs)
         pool = ThreadPoolExecutor(max_workers=workers)
         for pair in pairs:
-            self.compiles[pair] = pool.submit(self.compile_pair, pair, jobs)
+            self.compiles[pair] = pool.submit(
+                self.compile_pair, pair, self.jobserver)
         return pool
 
     def sim_command(self, test):
@@ -558,6 +608,7 @@ def main():
     runner.run_all(tests)
     if compile_pool:
         compile_pool.shutdown()
+        runner.jobserver.close()
     runner.write_compile_seconds()
     write_results(runner.build_dir / "results.json", tests)
 
