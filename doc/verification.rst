@@ -395,30 +395,91 @@ Coverage
 --------
 
 ``make coverage`` builds every testbench with ``--coverage-line`` and
-``--coverage-user``. Each test writes ``build/test/coverage/<test>.dat``, and
-the runner merges them into ``merged.dat``, an lcov file ``merged.info`` and
-annotated sources in ``annotated/``. The summary that the run prints counts
-the testbenches too.
+``--coverage-user`` and runs every test, with the same assertions and checks
+as ``make test``. CI runs the tests this way only, so ``.ci/run`` calls
+``make lint coverage elab formal mutants``. Each simulation writes
+``build/test/coverage/<build>/<test>.dat``, and ``dv/coverage/report.py``
+judges the data of each build on its own.
 
-Verilator counts a line point for each block of statements, each ``case``
-item and each arm of an ``if``, and a branch point for each arm of an ``if``
-and of a ``?:``. The branch figures below are these points. No file contains
-a ``cover`` statement, so user coverage holds no points. A point is kept once
-for each testbench and build that instantiates its module, so a block that
-only the unit test reaches counts as missed in the top-level instance. To get
-the figures of one folder, filter the merged data by file name and let
-``verilator_coverage`` summarize it:
+A build's coverage is that of every simulation compiled with the build's
+parameters: the top-level tests of ``tb_large.f`` or ``tb_small.f`` and the
+unit tests whose testbench top ends in ``_large`` or ``_small``. The unit
+tests count for the units they instantiate. Within a build, a point is taken
+as one source point (file, line, column and kind), hit if any instance of its
+module was hit by any test. The report counts the line and branch points of
+``rtl/`` and fails if either is below 90 % in either build. It also fails if
+a simulation wrote no data, if a data file holds a line it cannot parse, or
+if an exclusion line cannot be read.
+
+Every point left out is listed in ``dv/coverage/exclusions.txt``, one line
+each, with a file or glob, a scope (``file``, ``lines:A-B`` or
+``function:NAME``), the kinds of point and the reason. The report warns about
+an exclusion that matches no point. The exclusions are:
+
+- the bound checkers in ``rtl/checkers/``, which are verification code,
+- functions whose ``if`` arms or ``case`` items are ``return`` statements,
+  which Verilator 5.052 never counts (the read multiplexers ``image()`` of
+  ``msk_regs_config.sv`` and ``msk_regs_units.sv``, and the saturating
+  functions of ``msk_cap_pi.sv``, ``msk_rail_update.sv`` and
+  ``msk_rail_extrapolate.sv``),
+- functions that only set parameters, which run during elaboration and keep
+  their points at zero (the depth functions of the carry-save trees, the
+  reciprocal table of ``msk_alloc_water.sv`` and the product offset of
+  ``msk_rail_update.sv``).
+
+The run also writes ``<build>.dat``, the merged data of each build, and
+annotated sources in ``annotated/<build>/``. To get the figures of one
+folder, filter the merged data by file name and let ``verilator_coverage``
+summarize it:
 
 .. code-block:: none
 
    cd build/test/coverage
-   for unit in regs est therm cap alloc seq rail droop ramp idle telemetry top common checkers; do
-     { head -1 merged.dat; grep -a "$(printf '\001f\002rtl/%s/' $unit)" merged.dat; } > rtl_$unit.dat
+   for unit in regs est therm cap alloc seq rail droop ramp idle telemetry; do
+     { head -1 small.dat; grep -a "$(printf '\001f\002rtl/%s/' $unit)" small.dat; } > rtl_$unit.dat
      verilator_coverage --report summary rtl_$unit.dat
    done
 
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are ``cover property`` statements in modules
+that ``dv/top/cover.f`` binds into the units of the top-level testbench. The
+runner adds ``cover.f`` to a coverage compile of any file list in the same
+folder, so the points are counted in both builds and never in ``make test``.
+A point is hit if any test of either build hits it, and the report lists
+each one as hit or missed with its count in each build. A missed point fails
+the run unless ``dv/known_issues.txt`` holds a line for ``cover.<name>`` with
+the reason, as for a failing test. A listed point that is hit fails as well.
+To add a point, add one labelled ``cover property`` line to the module of its
+unit. The report finds it by its label.
+
+==========================================  ================================  ================================================
+Cover points                                Module                            Hit when
+==========================================  ================================  ================================================
+``c_policy_*``                              ``msk_tb_cover_alloc``            an allocation is published under each of the
+                                                                              six policies
+``c_floor_reason``, ``c_floored_*``         ``msk_tb_cover_alloc``            a core is allocated its floor, and the package,
+                                                                              a rail or a thermal scope is flagged floored
+``c_idle_*_to_*``                           ``msk_tb_cover_idle``             each transition of a core's idle state machine
+``c_idle_timeout_*``                        ``msk_tb_cover_idle``             each acknowledge timeout of the idle states
+``c_seq_*``                                 ``msk_tb_cover_seq``              a regulator or clock handshake ends acknowledged
+                                                                              or in a fault, in each sequencer state that
+                                                                              issues it
+``c_droop_escalate_to_zero``                ``msk_tb_cover_droop``            a droop escalation takes a core's cap to level 0
+``c_swap_*``                                ``msk_tb_cover``                  a coefficient swap requested with the window
+                                                                              open, at its close, during the estimate and at
+                                                                              the commit
+``c_trip_mid_transition``                   ``msk_tb_cover``                  a thermal trip starts while a core's level
+                                                                              differs from its committed level or its clock
+                                                                              request is out
+==========================================  ================================  ================================================
+
 The figures below were measured on commit 87a37a6 in a clean clone with
-``python3 dv/run_tests.py --coverage -j 3``, the same as ``make coverage``.
+``python3 dv/run_tests.py --coverage -j 3``, before the report above
+existed. They count a point once for each testbench and build that
+instantiates its module, over both builds together, so a block that only the
+unit test reaches counts as missed in the top-level instance.
 That runs all 216 tests of the 13 testlists, which are 194 simulations in
 both builds, the large build's top-level tests included, and 22 Python steps.
 198 tests passed, 16 failed and 2 failed as expected. The failures are

@@ -32,6 +32,8 @@ COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 # run-once code at -O0.
 MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 COMPILE_SECONDS = "compile_seconds.json"
+COVER_LIST = "cover.f"
+BUILD_NAMES = ("large", "small")
 
 
 @dataclass
@@ -266,10 +268,13 @@ class Runner:
         incdir = relative(ROOT / Path(filelist).parent)
         extra = self.filelist_options.get(filelist, [])
         command = ["verilator", *VERILATOR_OPTIONS, *extra]
+        command += [f"+incdir+{incdir}", "-f", filelist]
         if self.options.coverage:
             command += COVERAGE_OPTIONS
-        command += [f"+incdir+{incdir}", "-f", filelist,
-                    "--top-module", top, "--Mdir", relative(model)]
+            covers = Path(filelist).parent / COVER_LIST
+            if (ROOT / covers).is_file():
+                command += ["-f", str(covers)]
+        command += ["--top-module", top, "--Mdir", relative(model)]
         log_path = self.log_dir / f"compile.{model.name}.log"
         note = f" with {' '.join(extra)}" if extra else ""
         self.console.say(f"compile  {filelist} {top}{note}")
@@ -391,9 +396,14 @@ class Runner:
                    f"+verilator+seed+{test.seed}",
                    f"+build_dir={self.build_dir}"]
         if self.options.coverage:
-            data = self.coverage_dir / f"{sanitize(test.name)}.dat"
+            data = self.coverage_path(test)
+            data.parent.mkdir(parents=True, exist_ok=True)
             command.append(f"+verilator+coverage+file+{data}")
         return command, None
+
+    def coverage_path(self, test):
+        return (self.coverage_dir / build_of(test)
+                / f"{sanitize(test.name)}.dat")
 
     def run_test(self, test):
         self.console.say(f"start    {test.name}")
@@ -498,29 +508,45 @@ class Runner:
             for driver in drivers:
                 driver.join()
 
-    def merge_coverage(self):
-        data = sorted(self.coverage_dir.glob("*.dat"))
-        data = [path for path in data if path.name != "merged.dat"]
-        if not data:
-            self.console.say("coverage: no coverage data written")
-            return False
-        merged = self.coverage_dir / "merged.dat"
-        command = ["verilator_coverage", "--write", merged,
-                   "--write-info", self.coverage_dir / "merged.info", *data]
-        rc, text, _ = run_command(command, self.log_dir / "coverage.log",
-                                  self.options.timeout)
-        annotated = self.coverage_dir / "annotated"
-        shutil.rmtree(annotated, ignore_errors=True)
-        command = ["verilator_coverage", "--annotate", annotated, merged]
-        rc2, text2, _ = run_command(
-            command, self.log_dir / "coverage_annotate.log",
-            self.options.timeout)
-        for line in text2.splitlines():
-            if re.match(r"\s*(line|branch)\s*:", line):
-                self.console.say(f"coverage: {line.strip()}")
-        self.console.say(f"coverage: merged into {relative(merged)}, "
-                         f"annotated sources in {relative(annotated)}")
-        return rc == 0 and rc2 == 0
+    def report_coverage(self, tests):
+        """Writes the manifest of the data files and runs the report."""
+        simulations = [t for t in tests if t.kind == "sv"]
+        unknown = [t.name for t in simulations if build_of(t) == "unknown"]
+        for name in unknown:
+            self.console.say(f"coverage: no build named in the top or file "
+                             f"list of {name}")
+        manifest = {sanitize(t.name): build_of(t) for t in simulations}
+        (self.coverage_dir / "tests.json").write_text(
+            json.dumps(manifest, indent=2, sort_keys=True) + "\n")
+        command = [sys.executable, "dv/coverage/report.py",
+                   "--data", relative(self.coverage_dir)]
+        process = subprocess.run(command, cwd=ROOT,
+                                 stdin=subprocess.DEVNULL)
+        ok = process.returncode == 0 and not unknown
+
+        # Annotate the sources with each build's counts
+        for build in sorted(set(manifest.values())):
+            merged = self.coverage_dir / f"{build}.dat"
+            if not merged.is_file():
+                continue
+            annotated = self.coverage_dir / "annotated" / build
+            shutil.rmtree(annotated, ignore_errors=True)
+            run_command(["verilator_coverage", "--annotate", annotated,
+                         merged],
+                        self.log_dir / f"coverage_annotate.{build}.log",
+                        self.options.timeout)
+        self.console.say(f"coverage: annotated sources in "
+                         f"{relative(self.coverage_dir / 'annotated')}")
+        return ok
+
+
+def build_of(test):
+    """Names the build whose parameters a testbench top or file list sets."""
+    for text in (test.top, Path(test.filelist).stem):
+        for build in BUILD_NAMES:
+            if re.search(rf"(^|_){build}($|_)", text):
+                return build
+    return "unknown"
 
 
 def write_results(path, tests):
@@ -612,7 +638,7 @@ def main():
     runner.write_compile_seconds()
     write_results(runner.build_dir / "results.json", tests)
 
-    coverage_ok = runner.merge_coverage() if options.coverage else True
+    coverage_ok = runner.report_coverage(tests) if options.coverage else True
     passed = [t for t in tests if t.status == "PASS"]
     failed = [t for t in tests if t.status not in ("PASS", "XFAIL")]
     expected = [t for t in tests if t.status == "XFAIL"]
