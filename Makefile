@@ -96,9 +96,13 @@ formal:
 	  name=$$(basename $$proof .sby); \
 	  log=$(BUILD_DIR)/formal/$$name.log; \
 	  echo "formal: $$name, log $$log"; \
+	  start=$$(date +%s); \
+	  result=passed; \
 	  ( cd $$(dirname $$proof) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	      sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby ) > $$log 2>&1 || status=1; \
-	  grep -E 'DONE \(|failed assertion' $$log || echo "formal: $$name ended without a verdict"; \
+	      sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby ) > $$log 2>&1 || result=FAILED; \
+	  grep -E 'DONE \(|failed assertion' $$log || { echo "formal: $$name ended without a verdict"; result=FAILED; }; \
+	  echo "formal: $$name $$result in $$(( $$(date +%s) - start )) s"; \
+	  if [ $$result != passed ]; then status=1; fi; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
 	echo "formal: passed"

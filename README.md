@@ -91,8 +91,15 @@ the step each one runs are described in [tools/README.rst](tools/README.rst).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint coverage elab formal mutants
 ```
+
+CI runs the tests once, under `make coverage`, which builds every testbench
+with coverage and runs the same tests with the same assertions and checks as
+`make test`, so a test that fails there fails CI just the same. The coverage
+report then fails the run if either build has less than 90% of the RTL's line
+points or of its branch points, or if a cover point of the test plan was never
+hit (`doc/verification.rst` describes both).
 
 | Target | What it does |
 |---|---|
@@ -100,8 +107,8 @@ make lint test elab mutants
 | `make test` | Every test listed in a `testlist` under `dv/`, from random initial state |
 | `make elab` | Elaboration of both builds with the synthesis tool's chip rules |
 | `make synth` | Synthesis and timing of the large build at the ASAP7 slow corner |
-| `make formal` | Every proof in `dv/formal/`, each of which must pass |
-| `make coverage` | The tests with line and branch coverage, merged into `build/test/coverage/` |
+| `make formal` | Every proof in `dv/formal/`, each of which must pass; an undecided proof fails |
+| `make coverage` | The tests with line, branch and cover-point coverage, judged per build into `build/test/coverage/` |
 | `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
 | `make clean` | Removes the outputs of these targets from `build/` |
 
