@@ -93,7 +93,11 @@ Make variable          Value            Code
 =====================  ===============  ==================================
 
 Verilator's makefile defaults to ``-Os`` for the model, at which gcc spends
-most of a top-level compile in a few functions of several megabytes. When
+most of a top-level compile in a few functions of several megabytes. You can
+compile at another level with ``--cxx-opt`` (for example
+``--cxx-opt=-O0``). The runner keeps the make variables of the last compile
+in the model's folder and rebuilds every object when they change, because
+make itself would keep the old objects. When
 ``ccache`` is installed the runner compiles through it. ``.ci/run`` keeps
 its cache in ``build/ccache``, so the mutants, whose trees differ from the
 main tree in one line, reuse the objects of every unchanged file.
@@ -408,8 +412,10 @@ tests count for the units they instantiate. Within a build, a point is taken
 as one source point (file, line, column and kind), hit if any instance of its
 module was hit by any test. The report counts the line and branch points of
 ``rtl/`` and fails if either is below 90 % in either build. It also fails if
-a simulation wrote no data, if a data file holds a line it cannot parse, or
-if an exclusion line cannot be read.
+a simulation that passed wrote no data, if a data file holds a line it
+cannot parse, or if an exclusion line cannot be read. A failed simulation can
+stop before it writes its data, so its data is used when it is there, and
+the test fails the run on its own unless it is a known issue.
 
 Every point left out is listed in ``dv/coverage/exclusions.txt``, one line
 each, with a file or glob, a scope (``file``, ``lines:A-B`` or

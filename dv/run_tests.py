@@ -27,10 +27,9 @@ VERILATOR_OPTIONS = [
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 
 # C++ optimization of the generated model. At -Os, gcc spends most of a
-# top-level testbench compile on a few functions of several megabytes, while
-# the tests run little faster, so the model is compiled at -O1 and its
-# run-once code at -O0.
-MAKE_VARIABLES = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# top-level testbench compile on a few functions of several megabytes, so
+# the model is compiled at -O1 and its run-once code at -O0.
+CXX_OPT = "-O1"
 COMPILE_SECONDS = "compile_seconds.json"
 COVER_LIST = "cover.f"
 BUILD_NAMES = ("large", "small")
@@ -286,10 +285,21 @@ class Runner:
 
         # Build the model's C++ in the shared compile slots
         if rc == 0 and not timed_out:
-            make = ["make", "-C", relative(model), "-f", f"V{top}.mk",
-                    f"V{top}", *MAKE_VARIABLES]
+            variables = [f"OPT_FAST={self.options.cxx_opt}", "OPT_SLOW=-O0",
+                         f"OPT_GLOBAL={self.options.cxx_opt}"]
             if shutil.which("ccache"):
-                make.append("OBJCACHE=ccache")
+                variables.append("OBJCACHE=ccache")
+            make = ["make", "-C", relative(model), "-f", f"V{top}.mk",
+                    f"V{top}", *variables]
+
+            # Make does not see a change of flags, so rebuild on one
+            stamp = model / "make_variables.txt"
+            wanted = " ".join(variables) + "\n"
+            if not stamp.is_file() or stamp.read_text() != wanted:
+                for pattern in ("*.o", "*.gch", "*.a", f"V{top}"):
+                    for path in model.glob(pattern):
+                        path.unlink()
+                stamp.write_text(wanted)
             left = max(1.0, self.options.compile_timeout
                        - (time.monotonic() - start))
             rc, text, timed_out = run_command(
@@ -515,7 +525,9 @@ class Runner:
         for name in unknown:
             self.console.say(f"coverage: no build named in the top or file "
                              f"list of {name}")
-        manifest = {sanitize(t.name): build_of(t) for t in simulations}
+        manifest = {sanitize(t.name): {"build": build_of(t),
+                                       "status": t.status}
+                    for t in simulations}
         (self.coverage_dir / "tests.json").write_text(
             json.dumps(manifest, indent=2, sort_keys=True) + "\n")
         command = [sys.executable, "dv/coverage/report.py",
@@ -525,7 +537,7 @@ class Runner:
         ok = process.returncode == 0 and not unknown
 
         # Annotate the sources with each build's counts
-        for build in sorted(set(manifest.values())):
+        for build in sorted({entry["build"] for entry in manifest.values()}):
             merged = self.coverage_dir / f"{build}.dat"
             if not merged.is_file():
                 continue
@@ -573,6 +585,9 @@ def parse_arguments():
                         help="wall-clock limit per compile in seconds")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
                         help="tests run at once")
+    parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
+                        help="gcc optimization of the model's code "
+                             f"(default {CXX_OPT})")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and merge "
                              "the results")

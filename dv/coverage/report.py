@@ -221,22 +221,22 @@ def report(options):
     exclusions = read_exclusions(options.exclusions)
     known = read_known(options.known_issues)
 
-    # Check that every simulation wrote its data
+    # Check that every simulation that passed wrote its data
     by_build = {}
-    missing = []
-    for name, build in sorted(tests.items()):
-        path = options.data / build / f"{name}.dat"
+    failed = False
+    for name, entry in sorted(tests.items()):
+        path = options.data / entry["build"] / f"{name}.dat"
         if path.is_file():
-            by_build.setdefault(build, []).append(path)
+            by_build.setdefault(entry["build"], []).append(path)
+        elif entry["status"] in ("PASS", "XPASS"):
+            say(f"{name} passed but wrote no coverage data")
+            failed = True
         else:
-            missing.append(name)
-    for name in missing:
-        say(f"{name} wrote no coverage data")
+            say(f"{name} wrote no coverage data ({entry['status']})")
     if not by_build:
         raise CoverageError("no coverage data written")
 
     # Figures of each build over the RTL
-    failed = bool(missing)
     covers = {}
     lines = ["Build  Kind    Hit     Points  Percent"]
     for build, files in sorted(by_build.items()):
