@@ -31,7 +31,9 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Formal
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_NAMES = $(basename $(notdir $(FORMAL_PROOFS)))
 FORMAL_TIMEOUT ?= 3600
+FORMAL_JOBS ?= $(NPROC)
 
 # Tests
 # SIM names a simulator command of tools/tools.mk; empty runs Verilator.
@@ -88,24 +90,34 @@ synth:
 	$(call synth_command,$(TOP),rtl/$(TOP)_$(SYNTH_BUILD).f,$(SDC),$(BUILD_DIR)/synth/$(SYNTH_BUILD)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/$(SYNTH_BUILD)/synth.log
 
+# Proofs run side by side, each into its own log and verdict file
 formal:
 	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no proofs in dv/formal"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/formal
+	@rm -f $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .verdict,$(FORMAL_NAMES)))
+	@echo "formal: $(words $(FORMAL_NAMES)) proofs, $(FORMAL_JOBS) at once"
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_NAMES)) || true
 	@status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$$(basename $$proof .sby); \
-	  log=$(BUILD_DIR)/formal/$$name.log; \
-	  echo "formal: $$name, log $$log"; \
-	  start=$$(date +%s); \
-	  result=passed; \
-	  ( cd $$(dirname $$proof) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
-	      sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$name $$name.sby ) > $$log 2>&1 || result=FAILED; \
-	  grep -E 'DONE \(|failed assertion' $$log || { echo "formal: $$name ended without a verdict"; result=FAILED; }; \
-	  echo "formal: $$name $$result in $$(( $$(date +%s) - start )) s"; \
-	  if [ $$result != passed ]; then status=1; fi; \
+	for name in $(FORMAL_NAMES); do \
+	  verdict=$(BUILD_DIR)/formal/$$name.verdict; \
+	  if ! grep -q "^formal: $$name passed" $$verdict 2>/dev/null; then status=1; fi; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
 	echo "formal: passed"
+
+formal-%: dv/formal/%.sby
+	@log=$(BUILD_DIR)/formal/$*.log; \
+	verdict=$(BUILD_DIR)/formal/$*.verdict; \
+	echo "formal: $* started, log $$log"; \
+	start=$$(date +%s); \
+	result=passed; \
+	( cd dv/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) \
+	    sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby ) > $$log 2>&1 || result=FAILED; \
+	grep -qE 'DONE \(' $$log || result="FAILED, no verdict"; \
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $$log | tail -1); \
+	echo "formal: $* $$result in $$(( $$(date +%s) - start )) s, $${cpu:-unknown} s of processor time" | tee $$verdict; \
+	grep -E 'DONE \(|failed assertion|summary: .*(returned|successful|failed)' $$log | sed 's/^/  /' || true; \
+	test "$$result" = passed
 
 mutants:
 	$(PYTHON) dv/mutants/run.py

@@ -98,9 +98,41 @@ compile at another level with ``--cxx-opt`` (for example
 ``--cxx-opt=-O0``). The runner keeps the make variables of the last compile
 in the model's folder and rebuilds every object when they change, because
 make itself would keep the old objects. When
-``ccache`` is installed the runner compiles through it. ``.ci/run`` keeps
-its cache in ``build/ccache``, so the mutants, whose trees differ from the
-main tree in one line, reuse the objects of every unchanged file.
+``ccache`` is installed the runner compiles through it, and ``.ci/run``
+keeps its cache in ``build/ccache``. Within one run this saves only the
+runtime library, which every model compiles with the same flags, and the
+compiles of a testbench that a mutant does not change. A one-line change of
+the RTL changes the model's main header, which every file of the model
+includes, so a mutant's model misses the cache in every file: in a copy of
+the tree with M038 applied, 63 of the 72 C++ files of ``tb_small.f`` were
+identical to those of the unchanged tree, but the header was not.
+
+The top-level testbench of the small build was compiled by hand from one
+Verilator output with each setting, two jobs each. The ``-O0`` and ``-Os``
+compiles were started together and the ``-O1`` compile four minutes later,
+all beside other engineers' jobs on the 8-core machine. The
+load average is given with each figure, because it changed the wall-clock
+times far more than the settings did, and the processor time is the figure to
+compare. ``top_random_small`` was then run with each binary.
+
+=====================================  ================  ===========================  ======================
+Step                                   ``-O0``           ``-O1``                      ``-Os``
+=====================================  ================  ===========================  ======================
+C++ compile, processor time            128 s             496 s                        stopped after 37 min
+                                                                                      with 24 of 75 files
+C++ compile, wall clock with ``-j2``   201 s, load 6-24  3,660 s, load 25-69
+``top_random_small``, processor time   45.4 s, 35.3 s    6.2 s, beside the second
+                                                         ``-O0`` run
+=====================================  ================  ===========================  ======================
+
+Verilator itself took 22 s (small build) and 49 s (large build) with the
+machine nearly idle. The large build's C++ compile and the other tests were
+not timed with each setting. At ``-O0`` the model runs six to seven
+times slower, which costs more in the top-level tests than the compile
+saves, so the runner uses ``-O1``. These runs do not settle ``-O1`` against
+``-Os``. Per file, ``-O1`` took 63 s of processor time for a 2.6 MB file and
+``-Os`` 44 s and 52 s for files of 1.0 MB and 2.1 MB, and the binary and run
+time at ``-Os`` were not measured.
 
 The sequencer and allocator suites were timed on commit 7ab537a and on
 commit f681c29 with
@@ -605,9 +637,13 @@ Formal proofs
 -------------
 
 ``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys,
-from that folder, and fails if a task fails or ends without a verdict. The
-log of each file is ``build/formal/<file>.log``. SymbiYosys starts the tasks
-of one file at the same time. To run a single task, name it after the file:
+from that folder, ``FORMAL_JOBS`` files at once (the number of cores unless
+you set it). It fails if a task fails or ends without a verdict, and a file
+stopped at ``FORMAL_TIMEOUT`` (3,600 s) has none. The log of each file is
+``build/formal/<file>.log``, and the run prints each file's verdict, its wall
+clock time and the processor time that SymbiYosys reports.
+``make formal-<file>`` runs one file. SymbiYosys starts the tasks of one
+file at the same time. To run a single task, name it after the file:
 
 .. code-block:: none
 
