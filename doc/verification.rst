@@ -492,6 +492,21 @@ the reason, as for a failing test. A listed point that is hit fails as well.
 To add a point, add one labelled ``cover property`` line to the module of its
 unit. The report finds it by its label.
 
+Every top-level test of the small build, 38 simulations with
+``characterize`` and ``top_prepare``, was run under coverage with
+``python3 dv/run_tests.py --coverage --cxx-opt=-O0 -k ... -j 3`` in two
+selections, and the report was run on their data together. All passed, the
+five settling tests as expected failures. Over these tests alone, without the
+unit tests, the small build reached 98.1 % of its line points (991 of 1,010)
+and 98.6 % of its branch points (947 of 960), with ``rtl/seq`` lowest at
+88.7 % of its line points. 45 of the 53 cover points were hit. The eight
+missed ones are listed in ``dv/known_issues.txt``: droop escalation to level
+0, a rail and a thermal scope flagged floored, clock handshake faults during
+initialization and while frequencies are lowered, regulator faults during
+initialization and while the voltage is raised, and a swap in the commit
+cycle. The large build, the unit tests and the whole ``make coverage`` were
+not run.
+
 ==========================================  ================================  ================================================
 Cover points                                Module                            Hit when
 ==========================================  ================================  ================================================

@@ -665,8 +665,10 @@ def main():
         print(f"{len(expected)} expected failures (known issues)")
     if not options.patterns:
         names = {t.name for t in tests}
+        # Cover points are judged by the coverage report
         for name in sorted(set(known) - names):
-            print(f"known issues: {name} is in no testlist")
+            if not name.startswith("cover."):
+                print(f"known issues: {name} is in no testlist")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or problems or not coverage_ok else 0
 
