@@ -679,6 +679,29 @@ File               Unit                   Property                              
 ``tel_energy``     ``msk_telemetry``      no energy count lost, bounded to one window        Telemetry
 =================  =====================  =================================================  ================
 
+The proofs were timed on commit c2fc7d1 beside other engineers' jobs, with a
+load average of 30 to 80 on the 8 cores, so the wall-clock times are far
+longer than on an idle machine and the processor time that SymbiYosys
+reports is the figure to use. ``alloc_budget``, ``cap_floor`` and
+``cap_history`` ran under ``make formal`` (before the proofs ran side by
+side), and ``seq_safety`` and ``tel_energy`` were started by hand with the
+same ``sby`` command at the same time.
+
+====================  ==============================  ===============  ===================
+File or task          Result                          Processor time   Wall clock
+====================  ==============================  ===============  ===================
+``alloc_budget``      proved by k-induction           199 s            2,390 s
+``cap_floor``         ``gap`` and ``positive``        9 s, 20 s
+                      proved, ``positive_cover``
+                      reached                         65 s
+``cap_history``       proved by PDR                   3 s              73 s
+``seq_safety``        ``one_rail`` proved             197 s
+====================  ==============================  ===============  ===================
+
+``cap_floor``'s ``gap_cover``, ``seq_safety``'s ``two_rails`` and
+``small_build``, and ``tel_energy`` had not ended when this page was written,
+and ``cap_recover``, ``seq_cover`` and ``seq_handshake`` were not run.
+
 The floor recovery proof ``cap_floor`` was run task by task, one task at a
 time on one core, on commit ea06f8d. Its proof tasks use smtbmc with
 bitwuzla.
