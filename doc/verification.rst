@@ -695,12 +695,14 @@ File or task          Result                          Processor time   Wall cloc
                       proved, ``positive_cover``
                       reached                         65 s
 ``cap_history``       proved by PDR                   3 s              73 s
-``seq_safety``        ``one_rail`` proved             197 s
+``seq_safety``        ``one_rail`` and                197 s, 324 s
+                      ``small_build`` proved
 ====================  ==============================  ===============  ===================
 
-``cap_floor``'s ``gap_cover``, ``seq_safety``'s ``two_rails`` and
-``small_build``, and ``tel_energy`` had not ended when this page was written,
-and ``cap_recover``, ``seq_cover`` and ``seq_handshake`` were not run.
+``cap_floor``'s ``gap_cover`` (solver at 228 s of processor time),
+``seq_safety``'s ``two_rails`` (223 s) and ``tel_energy`` (214 s, at step 14
+of 18) had not ended when this page was written, and ``cap_recover``,
+``seq_cover`` and ``seq_handshake`` were not run.
 
 The floor recovery proof ``cap_floor`` was run task by task, one task at a
 time on one core, on commit ea06f8d. Its proof tasks use smtbmc with
