@@ -496,7 +496,7 @@ Every top-level test of the small build, 38 simulations with
 ``characterize`` and ``top_prepare``, was run under coverage with
 ``python3 dv/run_tests.py --coverage --cxx-opt=-O0 -k ... -j 3`` in two
 selections, and the report was run on their data together. All passed, the
-five settling tests as expected failures. Over these tests alone, without the
+six settling tests as expected failures. Over these tests alone, without the
 unit tests, the small build reached 98.1 % of its line points (991 of 1,010)
 and 98.6 % of its branch points (947 of 960), with ``rtl/seq`` lowest at
 88.7 % of its line points. 45 of the 53 cover points were hit. The eight
