@@ -134,19 +134,33 @@ module msk_tel_read
     end
   end
 
+  // Decode the request, and carry the region and core along. One process
+  // writes every stage, because the carry's loop index makes each array its
+  // whole target.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      core_hit_q[0] <= 1'b0;
-      misc_hit_q[0] <= 1'b0;
-      core_q[0] <= '0;
+      for (int s = 0; s < 3; s++) begin
+        core_hit_q[s] <= 1'b0;
+        misc_hit_q[s] <= 1'b0;
+        core_q[s] <= '0;
+      end
       item_q <= '0;
       misc_item_q <= '0;
-    end else if (start) begin
-      core_hit_q[0] <= energy_hit || res_hit || thr_hit;
-      misc_hit_q[0] <= rail_hit || package_hit;
-      core_q[0] <= core;
-      item_q <= item;
-      misc_item_q <= misc_item;
+    end else begin
+      if (start) begin
+        core_hit_q[0] <= energy_hit || res_hit || thr_hit;
+        misc_hit_q[0] <= rail_hit || package_hit;
+        core_q[0] <= core;
+        item_q <= item;
+        misc_item_q <= misc_item;
+      end
+      for (int s = 1; s < 3; s++) begin
+        if (valid_q[s-1]) begin
+          core_hit_q[s] <= core_hit_q[s-1];
+          misc_hit_q[s] <= misc_hit_q[s-1];
+          core_q[s] <= core_q[s-1];
+        end
+      end
     end
   end
 
@@ -196,25 +210,6 @@ module msk_tel_read
         rdata_q <= misc_q[1];
       end else begin
         rdata_q <= '0;
-      end
-    end
-  end
-
-  // Carry the region and core along
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 1; s < 3; s++) begin
-        core_hit_q[s] <= 1'b0;
-        misc_hit_q[s] <= 1'b0;
-        core_q[s] <= '0;
-      end
-    end else begin
-      for (int s = 1; s < 3; s++) begin
-        if (valid_q[s-1]) begin
-          core_hit_q[s] <= core_hit_q[s-1];
-          misc_hit_q[s] <= misc_hit_q[s-1];
-          core_q[s] <= core_q[s-1];
-        end
       end
     end
   end
