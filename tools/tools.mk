@@ -25,5 +25,13 @@ synth_command = \
 
 # Simulators for make test SIM=<name>
 # Placeholders are filled in by dv/run_tests.py for every test.
+# The design under test starts from a random state in two-state values, as
+# it does in Verilator; the testbench stays in four states. Each name is the
+# top of a build or the unit that a unit testbench instantiates.
+TWO_STATE_MODULES := msk_pmu msk_power_estimator msk_rail_model \
+	msk_ramp_limiter msk_capping_loop msk_budget_allocator msk_alloc_scan \
+	msk_alloc_share msk_opp_sequencer msk_thermal msk_telemetry msk_regblock
 SIM_COMMAND_poppy := poppy sim -f {filelist} +incdir+{incdir} --top {top} \
-	--seed {seed} --cache {work} --stop-after-errors 1 {plusargs}
+	--seed {seed} --cache {work} --stop-after-errors 1 \
+	--two-state=random:{seed} $(addprefix --two-state-module ,$(TWO_STATE_MODULES)) \
+	{plusargs}
