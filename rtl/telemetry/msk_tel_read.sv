@@ -139,7 +139,10 @@ module msk_tel_read
   // whole target.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < 3; s++) begin
+      core_hit_q[0] <= 1'b0;
+      misc_hit_q[0] <= 1'b0;
+      core_q[0] <= '0;
+      for (int s = 1; s < 3; s++) begin
         core_hit_q[s] <= 1'b0;
         misc_hit_q[s] <= 1'b0;
         core_q[s] <= '0;
