@@ -11,7 +11,10 @@ elab_command = gatesyn lint --top $(1) $(ELAB_OPTIONS) -f $(2)
 
 # Synthesis and timing
 # --no-guess stops the run where the tool would drop or default anything,
-# such as an SDC line it cannot apply.
+# such as an SDC line it cannot apply. SV-014 stays a warning, because the
+# script keeps every module as a group of cells, and a module that a
+# hierarchical name or a shared interface variable enters is then flattened
+# into its parent.
 synth_command = \
 	SYNTH_TOP=$(1) \
 	SYNTH_FILE_LIST=$(2) \
@@ -21,7 +24,7 @@ synth_command = \
 	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_RESET=$(RESET_PORT) \
 	SYNTH_THREADS=$(NPROC) \
-	gatesyn --no-guess --run-record $(4)/run.json tools/synth.tcl
+	gatesyn --no-guess --allow SV-014 --run-record $(4)/run.json tools/synth.tcl
 
 # Simulators for make test SIM=<name>
 # Placeholders are filled in by dv/run_tests.py for every test.
