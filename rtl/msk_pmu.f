@@ -19,6 +19,7 @@ rtl/if/msk_temp_if.sv
 
 // Common wrappers
 rtl/common/msk_sync2.sv
+rtl/common/msk_csa_tree.sv
 
 // Units
 rtl/regs/msk_regmap_pkg.sv
@@ -52,7 +53,6 @@ rtl/alloc/msk_alloc_newton.sv
 rtl/alloc/msk_alloc_scan_unit.sv
 rtl/alloc/msk_alloc_scan_tree.sv
 rtl/alloc/msk_alloc_scan.sv
-rtl/alloc/msk_alloc_share_csa.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv
@@ -67,7 +67,6 @@ rtl/seq/msk_seq_vreg_channel.sv
 rtl/seq/msk_seq_rail.sv
 rtl/seq/msk_opp_sequencer.sv
 rtl/rail/msk_rail_add.sv
-rtl/rail/msk_rail_csa.sv
 rtl/rail/msk_rail_multiply.sv
 rtl/rail/msk_rail_update.sv
 rtl/rail/msk_rail_extrapolate.sv
@@ -86,7 +85,6 @@ rtl/ramp/msk_ramp_limiter.sv
 rtl/idle/msk_idle_core.sv
 rtl/idle/msk_idle_states.sv
 rtl/telemetry/msk_tel_add.sv
-rtl/telemetry/msk_tel_csa.sv
 rtl/telemetry/msk_tel_split_add.sv
 rtl/telemetry/msk_tel_lane.sv
 rtl/telemetry/msk_tel_energy.sv

@@ -180,9 +180,9 @@ module msk_alloc_share
   // ---------------------------------------------------------------------------
 
   // Gate the demands and savings into the sums
-  logic [ PKG_SUM_W-1:0] pkg_term [NUM_CORES];
-  logic [ PKG_SUM_W-1:0] cut_term [NUM_CORES];
-  logic [RAIL_SUM_W-1:0] rail_term[NUM_RAILS] [PER_RAIL];
+  logic [NUM_CORES-1:0][ PKG_SUM_W-1:0] pkg_term;
+  logic [NUM_CORES-1:0][ PKG_SUM_W-1:0] cut_term;
+  logic [ PER_RAIL-1:0][RAIL_SUM_W-1:0] rail_term[NUM_RAILS];
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -201,31 +201,31 @@ module msk_alloc_share
   logic [RAIL_SUM_W-1:0] rail_save_sum  [NUM_RAILS];
   logic [RAIL_SUM_W-1:0] rail_save_carry[NUM_RAILS];
 
-  msk_alloc_share_csa #(
-      .COUNT(NUM_CORES),
+  msk_csa_tree #(
+      .ROWS (NUM_CORES),
       .WIDTH(PKG_SUM_W)
   ) u_pkg_csa (
-      .operand(pkg_term),
-      .sum(pkg_save_sum),
+      .rows (pkg_term),
+      .sum  (pkg_save_sum),
       .carry(pkg_save_carry)
   );
 
-  msk_alloc_share_csa #(
-      .COUNT(NUM_CORES),
+  msk_csa_tree #(
+      .ROWS (NUM_CORES),
       .WIDTH(PKG_SUM_W)
   ) u_cut_csa (
-      .operand(cut_term),
-      .sum(cut_save_sum),
+      .rows (cut_term),
+      .sum  (cut_save_sum),
       .carry(cut_save_carry)
   );
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_csa
-    msk_alloc_share_csa #(
-        .COUNT(PER_RAIL),
+    msk_csa_tree #(
+        .ROWS (PER_RAIL),
         .WIDTH(RAIL_SUM_W)
     ) u_csa (
-        .operand(rail_term[r]),
-        .sum(rail_save_sum[r]),
+        .rows (rail_term[r]),
+        .sum  (rail_save_sum[r]),
         .carry(rail_save_carry[r])
     );
   end
@@ -273,10 +273,10 @@ module msk_alloc_share
   end
 
   // Count the cores left to the water levels
-  logic [OPEN_COUNT_W-1:0] count_term[NUM_CORES];
+  logic [NUM_CORES-1:0][OPEN_COUNT_W-1:0] count_term;
   logic [OPEN_COUNT_W-1:0] count_save_sum;
   logic [OPEN_COUNT_W-1:0] count_save_carry;
-  logic [RAIL_COUNT_W-1:0] rail_count_term[NUM_RAILS][PER_RAIL];
+  logic [PER_RAIL-1:0][RAIL_COUNT_W-1:0] rail_count_term[NUM_RAILS];
   logic [RAIL_COUNT_W-1:0] rail_count_sum[NUM_RAILS];
   logic [RAIL_COUNT_W-1:0] rail_count_carry[NUM_RAILS];
 
@@ -287,22 +287,22 @@ module msk_alloc_share
     end
   end
 
-  msk_alloc_share_csa #(
-      .COUNT(NUM_CORES),
+  msk_csa_tree #(
+      .ROWS (NUM_CORES),
       .WIDTH(OPEN_COUNT_W)
   ) u_count_csa (
-      .operand(count_term),
-      .sum(count_save_sum),
+      .rows (count_term),
+      .sum  (count_save_sum),
       .carry(count_save_carry)
   );
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_count
-    msk_alloc_share_csa #(
-        .COUNT(PER_RAIL),
+    msk_csa_tree #(
+        .ROWS (PER_RAIL),
         .WIDTH(RAIL_COUNT_W)
     ) u_csa (
-        .operand(rail_count_term[r]),
-        .sum(rail_count_sum[r]),
+        .rows (rail_count_term[r]),
+        .sum  (rail_count_sum[r]),
         .carry(rail_count_carry[r])
     );
   end

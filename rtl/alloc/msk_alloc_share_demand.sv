@@ -72,8 +72,8 @@ module msk_alloc_share_demand
   end
 
   // Add up both products and keep the smaller one
-  logic [KEY_PRODUCT_W-1:0] excess_row[KEY_ROWS];
-  logic [KEY_PRODUCT_W-1:0] total_row[KEY_ROWS];
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] excess_row;
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] total_row;
   logic [KEY_PRODUCT_W-1:0] excess_sum;
   logic [KEY_PRODUCT_W-1:0] excess_carry;
   logic [KEY_PRODUCT_W-1:0] total_sum;
@@ -92,21 +92,21 @@ module msk_alloc_share_demand
     end
   end
 
-  msk_alloc_share_csa #(
-      .COUNT(KEY_ROWS),
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
       .WIDTH(KEY_PRODUCT_W)
   ) u_excess_csa (
-      .operand(excess_row),
-      .sum(excess_sum),
+      .rows (excess_row),
+      .sum  (excess_sum),
       .carry(excess_carry)
   );
 
-  msk_alloc_share_csa #(
-      .COUNT(KEY_ROWS),
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
       .WIDTH(KEY_PRODUCT_W)
   ) u_total_csa (
-      .operand(total_row),
-      .sum(total_sum),
+      .rows (total_row),
+      .sum  (total_sum),
       .carry(total_carry)
   );
 
@@ -157,7 +157,7 @@ module msk_alloc_share_demand
   end
 
   // Add the parts to the block's floor prices, dropping rho's fraction
-  logic [SHARE_PRODUCT_W-1:0] lane_row[LANES][LIMIT_ROWS];
+  logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] lane_row[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_sum[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
   power_t lane_floor[LANES];
@@ -180,12 +180,12 @@ module msk_alloc_share_demand
     end
     assign lane_row[k][LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
-    msk_alloc_share_csa #(
-        .COUNT(LIMIT_ROWS),
+    msk_csa_tree #(
+        .ROWS (LIMIT_ROWS),
         .WIDTH(SHARE_PRODUCT_W)
     ) u_csa (
-        .operand(lane_row[k]),
-        .sum(lane_sum[k]),
+        .rows (lane_row[k]),
+        .sum  (lane_sum[k]),
         .carry(lane_carry[k])
     );
   end

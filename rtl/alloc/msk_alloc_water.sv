@@ -59,7 +59,7 @@ module msk_alloc_water #(
 
   // Multiply in parts of both operands and reduce the parts to two rows
   logic [PART_W-1:0] part[PARTS][RECIP_PARTS];
-  logic [PRODUCT_W-1:0] row[ROWS];
+  logic [ROWS-1:0][PRODUCT_W-1:0] row;
   logic [PRODUCT_W-1:0] row_sum;
   logic [PRODUCT_W-1:0] row_carry;
 
@@ -73,12 +73,12 @@ module msk_alloc_water #(
     end
   end
 
-  msk_alloc_share_csa #(
-      .COUNT(ROWS),
+  msk_csa_tree #(
+      .ROWS (ROWS),
       .WIDTH(PRODUCT_W)
   ) u_csa (
-      .operand(row),
-      .sum(row_sum),
+      .rows (row),
+      .sum  (row_sum),
       .carry(row_carry)
   );
 

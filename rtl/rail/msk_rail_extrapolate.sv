@@ -251,7 +251,7 @@ module msk_rail_extrapolate
     margin_rows[8] = MARGIN_CONSTANT;
   end
 
-  msk_rail_csa #(
+  msk_csa_tree #(
       .ROWS (DROOP_ROWS),
       .WIDTH(EXT_W)
   ) u_droop_tree (
@@ -260,7 +260,7 @@ module msk_rail_extrapolate
       .carry(droop_carry)
   );
 
-  msk_rail_csa #(
+  msk_csa_tree #(
       .ROWS (MARGIN_ROWS),
       .WIDTH(EXT_W)
   ) u_margin_tree (

@@ -28,7 +28,7 @@ module msk_rail_multiply #(
     end
   end
 
-  msk_rail_csa #(
+  msk_csa_tree #(
       .ROWS (WIDTH),
       .WIDTH(PRODUCT_W)
   ) u_tree (

@@ -259,7 +259,7 @@ module msk_rail_update
 
     assign rows[ROWS-1] = PRODUCT_OFFSET;
 
-    msk_rail_csa #(
+    msk_csa_tree #(
         .ROWS (ROWS),
         .WIDTH(SUM_W)
     ) u_tree (

@@ -120,7 +120,7 @@ module msk_tel_energy
     logic [COUNTER_W-1:0] sum_q;
     logic [COUNTER_W-1:0] carry_q;
 
-    msk_tel_csa #(
+    msk_csa_tree #(
         .ROWS (3),
         .WIDTH(COUNTER_W)
     ) u_csa (
@@ -158,7 +158,7 @@ module msk_tel_energy
   logic [COUNTER_W-1:0] package_carry_q;
   logic [COUNTER_W-1:0] package_next;
 
-  msk_tel_csa #(
+  msk_csa_tree #(
       .ROWS (2 * NUM_RAILS + 1),
       .WIDTH(COUNTER_W)
   ) u_package_csa (

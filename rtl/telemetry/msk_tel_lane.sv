@@ -105,7 +105,7 @@ module msk_tel_lane
   logic compress_valid_q;
   logic [SLOT_W-1:0] compress_slot_q;
 
-  msk_tel_csa #(
+  msk_csa_tree #(
       .ROWS (PRODUCTS + 1),
       .WIDTH(COUNTER_W)
   ) u_core_csa (
@@ -143,7 +143,7 @@ module msk_tel_lane
   assign rail_sum_before = first ? '0 : rail_sum_q;
   assign rail_carry_before = first ? '0 : rail_carry_q;
 
-  msk_tel_csa #(
+  msk_csa_tree #(
       .ROWS (PRODUCTS + 2),
       .WIDTH(COUNTER_W)
   ) u_rail_csa (

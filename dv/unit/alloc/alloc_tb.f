@@ -18,7 +18,7 @@ rtl/alloc/msk_alloc_newton.sv
 rtl/alloc/msk_alloc_scan_unit.sv
 rtl/alloc/msk_alloc_scan_tree.sv
 rtl/alloc/msk_alloc_scan.sv
-rtl/alloc/msk_alloc_share_csa.sv
+rtl/common/msk_csa_tree.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv

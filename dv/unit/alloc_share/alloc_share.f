@@ -1,6 +1,6 @@
 // Allocator share step testbench sources
 rtl/pkg/msk_pkg.sv
-rtl/alloc/msk_alloc_share_csa.sv
+rtl/common/msk_csa_tree.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv

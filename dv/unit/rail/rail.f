@@ -5,7 +5,7 @@ rtl/if/msk_opstate_if.sv
 rtl/if/msk_railstate_if.sv
 rtl/if/msk_status_if.sv
 rtl/rail/msk_rail_add.sv
-rtl/rail/msk_rail_csa.sv
+rtl/common/msk_csa_tree.sv
 rtl/rail/msk_rail_ceiling.sv
 rtl/rail/msk_rail_extrapolate.sv
 rtl/rail/msk_rail_multiply.sv

@@ -10,7 +10,7 @@ rtl/if/msk_rampstat_if.sv
 rtl/if/msk_telread_if.sv
 rtl/telemetry/msk_tel_add.sv
 rtl/telemetry/msk_tel_split_add.sv
-rtl/telemetry/msk_tel_csa.sv
+rtl/common/msk_csa_tree.sv
 rtl/telemetry/msk_tel_cycles.sv
 rtl/telemetry/msk_tel_lane.sv
 rtl/telemetry/msk_tel_energy.sv

@@ -1,6 +1,6 @@
 // Carry-save tree
 
-module msk_rail_csa #(
+module msk_csa_tree #(
     parameter int unsigned ROWS  = 3,
     parameter int unsigned WIDTH = 32
 ) (
@@ -14,7 +14,7 @@ module msk_rail_csa #(
     int unsigned count;
     count = ROWS;
     for (int unsigned level = 0; level < levels; level++) begin
-      count = (count / 3) * 2 + count % 3;
+      count = count - count / 3;
     end
     return count;
   endfunction
@@ -25,7 +25,7 @@ module msk_rail_csa #(
     count  = ROWS;
     levels = 0;
     while (count > 2) begin
-      count = (count / 3) * 2 + count % 3;
+      count -= count / 3;
       levels++;
     end
     return levels;
@@ -33,7 +33,9 @@ module msk_rail_csa #(
 
   localparam int unsigned LEVELS = tree_levels();
 
-  // Three rows in, sum and shifted majority out, the rest passed down
+  // Each level turns three rows into a sum row and a carry row one bit up,
+  // dropping the carry out of the top bit (sums are modulo 2^WIDTH), and
+  // passes the rest down
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int unsigned COUNT = rows_after(level);
 
@@ -48,16 +50,15 @@ module msk_rail_csa #(
         logic [WIDTH-1:0] first;
         logic [WIDTH-1:0] second;
         logic [WIDTH-1:0] third;
+        logic [WIDTH-2:0] majority;
 
         assign first = g_level[level-1].level_rows[3*group];
         assign second = g_level[level-1].level_rows[3*group+1];
         assign third = g_level[level-1].level_rows[3*group+2];
+        assign majority = (first[WIDTH-2:0] & second[WIDTH-2:0]) |
+            (first[WIDTH-2:0] & third[WIDTH-2:0]) | (second[WIDTH-2:0] & third[WIDTH-2:0]);
         assign level_rows[2*group] = first ^ second ^ third;
-        assign level_rows[2*group+1] = {
-          (first[WIDTH-2:0] & second[WIDTH-2:0]) | (first[WIDTH-2:0] & third[WIDTH-2:0]) |
-              (second[WIDTH-2:0] & third[WIDTH-2:0]),
-          1'b0
-        };
+        assign level_rows[2*group+1] = {majority, 1'b0};
       end
 
       for (genvar row = 2 * GROUPS; row < COUNT; row++) begin : g_pass
@@ -66,7 +67,13 @@ module msk_rail_csa #(
     end
   end
 
-  assign sum   = g_level[LEVELS].level_rows[0];
-  assign carry = g_level[LEVELS].level_rows[1];
+  assign sum = g_level[LEVELS].level_rows[0];
+
+  // A single row has no carry
+  if (rows_after(LEVELS) == 1) begin : g_single
+    assign carry = '0;
+  end else begin : g_pair
+    assign carry = g_level[LEVELS].level_rows[1];
+  end
 
 endmodule
