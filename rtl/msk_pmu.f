@@ -44,6 +44,7 @@ rtl/therm/msk_thermal.sv
 rtl/cap/msk_cap_period.sv
 rtl/cap/msk_cap_pi.sv
 rtl/cap/msk_capping_loop.sv
+rtl/alloc/msk_alloc_pkg.sv
 rtl/alloc/msk_alloc_pricer.sv
 rtl/alloc/msk_alloc_railsum.sv
 rtl/alloc/msk_alloc_guard.sv
@@ -60,6 +61,9 @@ rtl/alloc/msk_alloc_trim.sv
 rtl/alloc/msk_alloc_round.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
+rtl/alloc/msk_alloc_sequencer.sv
+rtl/alloc/msk_alloc_lanes.sv
+rtl/alloc/msk_alloc_output.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/seq/msk_seq_max_tree.sv
 rtl/seq/msk_seq_clk_channel.sv

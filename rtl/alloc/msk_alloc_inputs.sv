@@ -2,6 +2,7 @@
 
 module msk_alloc_inputs
   import msk_pkg::*;
+  import msk_alloc_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 64,
     parameter int unsigned NUM_RAILS = 8,
@@ -67,25 +68,6 @@ module msk_alloc_inputs
   localparam int unsigned INV_HALF_W = FREQ_W / HALVES;
   localparam int unsigned PREP_PART_W = ACT_HALF_W + INV_HALF_W;
   localparam int unsigned UNIT_W = ACTIVITY_W + FREQ_W;
-
-  typedef logic [NUM_LEVELS-1:0] reach_t;
-
-  // Bit k is set when the level is at least k
-  function automatic reach_t reach_of(level_t value);
-    reach_t reach;
-    for (int k = 0; k < NUM_LEVELS; k++) reach[k] = value >= level_t'(k);
-    return reach;
-  endfunction
-
-  // Top level of a reach code. An OR of reach codes gives a maximum and an
-  // AND a minimum, with no chain of compares.
-  function automatic level_t top_of(reach_t reach);
-    level_t top = '0;
-    for (int k = 1; k < NUM_LEVELS; k++) begin
-      if (reach[k]) top = level_t'(k);
-    end
-    return top;
-  endfunction
 
   vrail_t vrail_l[NUM_LEVELS];
 

@@ -2,6 +2,7 @@
 
 module msk_budget_allocator
   import msk_pkg::*;
+  import msk_alloc_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 64,
     parameter int unsigned NUM_RAILS = 8
@@ -26,83 +27,22 @@ module msk_budget_allocator
   localparam int unsigned LOCAL_W = $clog2(PER_RAIL);
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
   localparam int unsigned GROUP_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
-  localparam int unsigned PRICERS = 3;
   localparam int unsigned VOFF_W = LEAK_VFRAC_W + 3;
   localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W;
   localparam int unsigned PKG_SUM_W = POWER_W + CORE_W;
   localparam int unsigned DELTA_W = POWER_W + LOCAL_W + 1;
 
   // Schedule
-  localparam int unsigned PRICE_LATENCY = 8;
   localparam int unsigned SUM_LATENCY = CORE_W;
-  localparam int unsigned FILL_LATENCY = 4 + LOCAL_W + CORE_W;
-  localparam int unsigned PASS_LEN = (NUM_RAILS > PRICE_LATENCY) ? NUM_RAILS : PRICE_LATENCY + 1;
-  localparam int unsigned DRAIN_LEN = NUM_RAILS + PRICE_LATENCY;
-  localparam int unsigned PREP_LEN = NUM_RAILS + 3;
-  localparam int unsigned PRED_SUM_LEN = SUM_LATENCY + 6;
-  localparam int unsigned DEMAND_LEAD = 4;
-  localparam int unsigned DEMAND_LEN = DEMAND_LEAD + 2 * NUM_RAILS + PRICE_LATENCY;
-  localparam int unsigned FILL_LEN = SUM_LATENCY + 3 + FILL_LATENCY;
-  localparam int unsigned TRIM_LEN = 6 + CORE_W;
   localparam int unsigned GUARD_START = 3;
-  localparam int unsigned STEP_W = 8;
-  localparam int unsigned ROTATE_W = 4;
-
-  // Rails are taken in turn by the low bits of the step, and the trim
-  // candidates are priced in the fill pass's drain cycles
-  if ((NUM_RAILS & (NUM_RAILS - 1)) != 0) begin : g_rails_check
-    $error("the rail count must be a power of two");
-  end
-  if (2 * NUM_RAILS > DRAIN_LEN) begin : g_drain_check
-    $error("the fill pass drains too fast to price the trim candidates");
-  end
-
-  // Sequencer states
-  typedef enum logic [4:0] {
-    ST_IDLE,
-    ST_PREP,
-    ST_PRED,
-    ST_PRED_SUM,
-    ST_DEMAND,
-    ST_START,
-    ST_FLOOR,
-    ST_SHARE,
-    ST_OWN_COARSE,
-    ST_OWN_FINE,
-    ST_VOLT,
-    ST_RAIL_COARSE,
-    ST_RAIL_FINE,
-    ST_FINAL,
-    ST_FILL,
-    ST_TRIM,
-    ST_OUT
-  } state_e;
-
-  // Pass kinds carried with each price
-  typedef enum logic [3:0] {
-    PASS_FLOOR,
-    PASS_OWN_COARSE,
-    PASS_OWN_FINE,
-    PASS_RAIL_COARSE,
-    PASS_RAIL_FINE,
-    PASS_FINAL,
-    PASS_TRIM,
-    PASS_PRED,
-    PASS_DEMAND_FIRST,
-    PASS_DEMAND_SECOND
-  } pass_e;
-
-  localparam int unsigned TAG_W = 4 + GROUP_W;
+  localparam int unsigned STEP_W = ALLOC_STEP_W;
 
   state_e state;
-  state_e state_next;
   logic [STEP_W-1:0] step;
-  logic prep_pending;
+  logic step_last;
   logic alloc_pending;
-  logic pred_pending;
-  logic demand_pending;
+  logic grant_seen;
   logic [CORE_W-1:0] rot;
-  logic [ROTATE_W-1:0] rotate_count;
 
   // Mirrors of interface strobes for the bound checker
   logic grant_valid;
@@ -189,112 +129,32 @@ module msk_budget_allocator
   logic guard_out_valid;
   logic scan_busy;
   logic scan_start;
-  logic grant_seen;
-  logic [STEP_W-1:0] state_len;
-  logic step_last;
+  logic pass_issue;
+  pass_e pass_kind;
+  logic [GROUP_W-1:0] pass_group;
 
-  // A capping result stops the predictor and the demand pass
-  assign grant_seen = alloc_pending || budget.valid;
-
-  always_comb begin
-    unique case (state)
-      ST_PREP: state_len = STEP_W'(PREP_LEN);
-      ST_PRED: state_len = STEP_W'(DRAIN_LEN);
-      ST_PRED_SUM: state_len = STEP_W'(PRED_SUM_LEN);
-      ST_DEMAND: state_len = STEP_W'(DEMAND_LEN);
-      ST_START: state_len = STEP_W'(1);
-      ST_FLOOR: state_len = STEP_W'(DRAIN_LEN);
-      ST_OWN_COARSE: state_len = STEP_W'(PASS_LEN);
-      ST_OWN_FINE: state_len = STEP_W'(DRAIN_LEN);
-      ST_VOLT: state_len = STEP_W'(1);
-      ST_RAIL_COARSE: state_len = STEP_W'(PASS_LEN);
-      ST_RAIL_FINE: state_len = STEP_W'(DRAIN_LEN);
-      ST_FINAL: state_len = STEP_W'(DRAIN_LEN);
-      ST_FILL: state_len = STEP_W'(FILL_LEN);
-      ST_TRIM: state_len = STEP_W'(TRIM_LEN);
-      default: state_len = '1;
-    endcase
-  end
-
-  assign step_last = (step == state_len - 1'b1);
-
-  always_comb begin
-    state_next = state;
-    unique case (state)
-      ST_IDLE: begin
-        if (prep_pending) state_next = ST_PREP;
-        else if (alloc_pending) state_next = ST_START;
-        else if (pred_pending) state_next = ST_PRED;
-        else if (demand_pending && !scan_busy && !scan_start) state_next = ST_DEMAND;
-      end
-      ST_PREP: if (step_last) state_next = ST_IDLE;
-      ST_PRED: begin
-        if (grant_seen) state_next = ST_IDLE;
-        else if (step_last) state_next = ST_PRED_SUM;
-      end
-      ST_PRED_SUM, ST_DEMAND: if (grant_seen || step_last) state_next = ST_IDLE;
-      ST_START: state_next = ST_FLOOR;
-      ST_FLOOR: if (step_last) state_next = ST_SHARE;
-      ST_SHARE: if (share_valid) state_next = ST_OWN_COARSE;
-      ST_OWN_COARSE: if (step_last) state_next = ST_OWN_FINE;
-      ST_OWN_FINE: if (step_last) state_next = ST_VOLT;
-      ST_VOLT: state_next = ST_RAIL_COARSE;
-      ST_RAIL_COARSE: if (step_last) state_next = ST_RAIL_FINE;
-      ST_RAIL_FINE: if (step_last) state_next = ST_FINAL;
-      ST_FINAL: if (step_last) state_next = ST_FILL;
-      ST_FILL: if (step_last) state_next = ST_TRIM;
-      ST_TRIM: if (step_last) state_next = ST_OUT;
-      ST_OUT: if (guard_out_valid) state_next = ST_IDLE;
-      default: state_next = ST_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= ST_IDLE;
-      step <= '0;
-      prep_pending <= 1'b0;
-      alloc_pending <= 1'b0;
-      pred_pending <= 1'b0;
-      demand_pending <= 1'b0;
-      rot <= '0;
-      rotate_count <= '0;
-    end else begin
-      state <= state_next;
-      step  <= (state_next == state) ? step + 1'b1 : '0;
-      if (est.window_done) prep_pending <= 1'b1;
-      if (budget.valid) alloc_pending <= 1'b1;
-
-      // Take the job that starts
-      if (state == ST_IDLE) begin
-        step <= '0;
-        unique case (state_next)
-          ST_PREP:   prep_pending <= est.window_done;
-          ST_START:  alloc_pending <= budget.valid;
-          ST_PRED:   pred_pending <= 1'b0;
-          ST_DEMAND: demand_pending <= 1'b0;
-          default:   ;
-        endcase
-      end
-
-      // The commit work sets the predictor and the demand pass pending
-      if (state == ST_PREP && step_last) begin
-        pred_pending   <= 1'b1;
-        demand_pending <= 1'b1;
-      end
-
-      // A stopped job runs again after the allocation
-      if (state inside {ST_PRED, ST_PRED_SUM} && grant_seen) pred_pending <= 1'b1;
-      if (state == ST_DEMAND && grant_seen) demand_pending <= 1'b1;
-
-      // Move the start of the rotation once every 2^ROTATE_W allocations, so
-      // that equal cores do not trade levels and rail lifts every period
-      if (state == ST_OUT && guard_out_valid) begin
-        rotate_count <= rotate_count + 1'b1;
-        if (&rotate_count) rot <= rot + 1'b1;
-      end
-    end
-  end
+  msk_alloc_sequencer #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_sequencer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_done(est.window_done),
+      .grant_valid(budget.valid),
+      .share_valid(share_valid),
+      .guard_out_valid(guard_out_valid),
+      .scan_busy(scan_busy),
+      .scan_start(scan_start),
+      .state(state),
+      .step(step),
+      .step_last(step_last),
+      .alloc_pending(alloc_pending),
+      .grant_seen(grant_seen),
+      .rot(rot),
+      .pass_issue(pass_issue),
+      .pass_kind(pass_kind),
+      .pass_group(pass_group)
+  );
 
   // ---------------------------------------------------------------------------
   // Commit work, capping result latch and demand pass levels
@@ -373,245 +233,62 @@ module msk_budget_allocator
   // Price lanes: one rail's cores per cycle, three candidates per core
   // ---------------------------------------------------------------------------
 
-  logic pass_issue;
-  pass_e pass_kind;
-  logic [GROUP_W-1:0] pass_group;
+  logic search_start;
+  logic volt_plan;
+  assign search_start = alloc_first || state == ST_VOLT;
+  assign volt_plan = state == ST_VOLT;
 
-  always_comb begin
-    automatic logic issuing = 1'b1;
-    automatic logic [STEP_W-1:0] first = '0;
-    automatic logic [STEP_W-1:0] count = STEP_W'(NUM_RAILS);
-    pass_kind = PASS_FLOOR;
-    unique case (state)
-      ST_PRED: pass_kind = PASS_PRED;
-      ST_FLOOR: pass_kind = PASS_FLOOR;
-      ST_OWN_COARSE: pass_kind = PASS_OWN_COARSE;
-      ST_OWN_FINE: pass_kind = PASS_OWN_FINE;
-      ST_RAIL_COARSE: pass_kind = PASS_RAIL_COARSE;
-      ST_RAIL_FINE: pass_kind = PASS_RAIL_FINE;
-      // Price the trim candidates right behind the fill candidates
-      ST_FINAL: begin
-        pass_kind = (step < STEP_W'(NUM_RAILS)) ? PASS_FINAL : PASS_TRIM;
-        count = STEP_W'(2 * NUM_RAILS);
-      end
-      // Two sweeps after the lead cycles that form the levels
-      ST_DEMAND: begin
-        pass_kind = (step < STEP_W'(DEMAND_LEAD + NUM_RAILS)) ? PASS_DEMAND_FIRST :
-            PASS_DEMAND_SECOND;
-        first = STEP_W'(DEMAND_LEAD);
-        count = STEP_W'(2 * NUM_RAILS);
-      end
-      default: issuing = 1'b0;
-    endcase
-    pass_issue = 1'b0;
-    if (issuing && step >= first && step < first + count) begin
-      pass_issue = 1'b1;
-    end
-    pass_group = (NUM_RAILS > 1) ? GROUP_W'(step - first) : '0;
-  end
+  msk_alloc_lanes #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_lanes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pass_issue(pass_issue),
+      .pass_kind(pass_kind),
+      .pass_group(pass_group),
+      .search_start(search_start),
+      .volt_plan(volt_plan),
+      .act_unit(act_unit),
+      .temp_l(temp_l),
+      .freq_l(freq_l),
+      .leak_l(leak_l),
+      .vscale_l(vscale_l),
+      .voffset_l(voffset_l),
+      .wake_l(wake_l),
+      .floor_l(floor_l),
+      .ceil_l(ceil_l),
+      .kfloor(kfloor),
+      .demand_ceil(demand_ceil),
+      .demand_ceil_volt(demand_ceil_volt),
+      .demand_hold(demand_hold),
+      .demand_hold_volt(demand_hold_volt),
+      .demand_up(demand_up),
+      .demand_up_volt(demand_up_volt),
+      .demand_down(demand_down),
+      .demand_down_volt(demand_down_volt),
+      .lvl_window(lvl_window),
+      .lvl_commit(lvl_commit),
+      .kwindow(kwindow),
+      .kcommit(kcommit),
+      .core_budget(core_budget),
+      .lo(lo),
+      .krail(krail),
+      .floor_price(floor_price),
+      .price(price),
+      .price_up(price_up),
+      .price_volt(price_volt),
+      .price_low(price_low),
+      .price_low_volt(price_low_volt),
+      .pred_window(pred_window),
+      .pred_commit(pred_commit),
+      .demand_price(demand_price),
+      .demand_floor(demand_floor),
+      .hold_price(hold_price),
+      .raise_price(raise_price),
+      .cut_price(cut_price)
+  );
 
-  // Candidate level of a search step, clipped to the table
-  function automatic logic [LEVEL_W:0] candidate(level_t base, pass_e kind, int unsigned idx);
-    automatic int unsigned stride;
-    stride = (kind == PASS_OWN_COARSE || kind == PASS_RAIL_COARSE) ? 4 : 1;
-    return (LEVEL_W + 1)'(base) + (LEVEL_W + 1)'(stride * (idx + 1));
-  endfunction
-
-  function automatic level_t clip_level(logic [LEVEL_W:0] value);
-    return value[LEVEL_W] ? level_t'(TOP_LEVEL) : value[LEVEL_W-1:0];
-  endfunction
-
-  function automatic level_t max_level(level_t x, level_t y);
-    return (x > y) ? x : y;
-  endfunction
-
-  function automatic level_t min_level(level_t x, level_t y);
-    return (x < y) ? x : y;
-  endfunction
-
-  typedef logic [NUM_LEVELS-1:0] reach_t;
-
-  // Bit k is set when the level is at least k
-  function automatic reach_t reach_of(level_t value);
-    reach_t reach;
-    for (int k = 0; k < NUM_LEVELS; k++) reach[k] = value >= level_t'(k);
-    return reach;
-  endfunction
-
-  // Top level of an OR of reach codes, a maximum with no chain of compares
-  function automatic level_t top_of(reach_t reach);
-    level_t top = '0;
-    for (int k = 1; k < NUM_LEVELS; k++) begin
-      if (reach[k]) top = level_t'(k);
-    end
-    return top;
-  endfunction
-
-  logic price_valid[PER_RAIL][PRICERS];
-  logic [TAG_W-1:0] price_tag[PER_RAIL][PRICERS];
-  power_t price_out[PER_RAIL][PRICERS];
-
-  for (genvar j = 0; j < PER_RAIL; j++) begin : g_lane
-    for (genvar k = 0; k < PRICERS; k++) begin : g_pricer
-      level_t in_level;
-      level_t in_vlevel;
-      logic [CORE_W-1:0] core;
-      logic [GROUP_W-1:0] rail;
-
-      always_comb begin
-        core = CORE_W'(int'(pass_group) * PER_RAIL + j);
-        rail = pass_group;
-        in_level = '0;
-        in_vlevel = '0;
-        unique case (pass_kind)
-          PASS_FLOOR: begin
-            in_level  = floor_l[core];
-            in_vlevel = kfloor[rail];
-          end
-          PASS_OWN_COARSE, PASS_OWN_FINE: begin
-            in_level  = clip_level(candidate(lo[core], pass_kind, k));
-            in_vlevel = max_level(in_level, kfloor[rail]);
-          end
-          PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
-            in_level  = clip_level(candidate(lo[core], pass_kind, k));
-            in_vlevel = krail[rail];
-          end
-          // Price the level, the level above and the next rail voltage
-          PASS_FINAL: begin
-            in_level  = (k == 1) ? clip_level((LEVEL_W + 1)'(lo[core]) + 1'b1) : lo[core];
-            in_vlevel = krail[rail];
-            if (k == 1) in_vlevel = max_level(in_level, krail[rail]);
-            if (k == 2) in_vlevel = clip_level((LEVEL_W + 1)'(krail[rail]) + 1'b1);
-          end
-          // Price the level below at the rail voltage and the next one
-          PASS_TRIM: begin
-            in_level  = (lo[core] == '0) ? '0 : lo[core] - 1'b1;
-            in_vlevel = krail[rail];
-            if (k != 0) in_vlevel = clip_level((LEVEL_W + 1)'(krail[rail]) + 1'b1);
-          end
-          // Price the ceiling, the floor and the present level
-          PASS_DEMAND_FIRST: begin
-            in_level = (k == 0) ? demand_ceil[core] : (k == 1) ? floor_l[core] : demand_hold[core];
-            in_vlevel = (k == 0) ? demand_ceil_volt[core] : (k == 1) ? kfloor[rail] :
-                demand_hold_volt[core];
-          end
-          // Price one level up and one level down
-          PASS_DEMAND_SECOND: begin
-            in_level  = (k == 0) ? demand_up[core] : demand_down[core];
-            in_vlevel = (k == 0) ? demand_up_volt[core] : demand_down_volt[core];
-          end
-          PASS_PRED: begin
-            in_level  = (k == 0) ? lvl_window[core] : lvl_commit[core];
-            in_vlevel = (k == 0) ? kwindow[rail] : kcommit[rail];
-          end
-          default: ;
-        endcase
-      end
-
-      msk_alloc_pricer #(
-          .TAG_W(TAG_W)
-      ) u_pricer (
-          .clk(clk),
-          .rst_n(rst_n),
-          .in_valid(pass_issue),
-          .in_tag({pass_kind, pass_group}),
-          .in_activity(act_unit[core]),
-          .in_temp(temp_l[core]),
-          .in_level(in_level),
-          .in_vlevel(in_vlevel),
-          .level_freq(freq_l),
-          .vscale(vscale_l),
-          .voffset(voffset_l),
-          .leak_grid(leak_l),
-          .out_valid(price_valid[j][k]),
-          .out_tag(price_tag[j][k]),
-          .out_price(price_out[j][k])
-      );
-    end
-  end
-
-  // Write the prices back
-  pass_e back_kind;
-  logic [GROUP_W-1:0] back_group;
-  assign back_kind  = pass_e'(price_tag[0][0][TAG_W-1:GROUP_W]);
-  assign back_group = price_tag[0][0][GROUP_W-1:0];
-
-  always_ff @(posedge clk) begin
-    if (price_valid[0][0]) begin
-      for (int j = 0; j < PER_RAIL; j++) begin
-        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
-        unique case (back_kind)
-          PASS_FLOOR: floor_price[c] <= price_out[j][0];
-          PASS_FINAL: begin
-            price[c] <= price_out[j][0];
-            price_up[c] <= price_out[j][1];
-            price_volt[c] <= price_out[j][2];
-          end
-          PASS_TRIM: begin
-            price_low[c] <= price_out[j][0];
-            price_low_volt[c] <= price_out[j][1];
-          end
-          PASS_PRED: begin
-            pred_window[c] <= price_out[j][0];
-            pred_commit[c] <= price_out[j][1];
-          end
-          PASS_DEMAND_FIRST: begin
-            demand_price[c] <= price_out[j][0];
-            demand_floor[c] <= price_out[j][1];
-            hold_price[c]   <= price_out[j][2];
-          end
-          PASS_DEMAND_SECOND: begin
-            raise_price[c] <= price_out[j][0];
-            cut_price[c]   <= price_out[j][1];
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // Step each core's level search
-  always_ff @(posedge clk) begin
-    if (alloc_first || state == ST_VOLT) begin
-      for (int c = 0; c < NUM_CORES; c++) lo[c] <= floor_l[c];
-    end else if (price_valid[0][0]) begin
-      for (int j = 0; j < PER_RAIL; j++) begin
-        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
-        automatic logic [GROUP_W-1:0] r = back_group;
-        automatic level_t hi = ceil_l[c];
-        automatic level_t next = lo[c];
-        if (back_kind == PASS_RAIL_COARSE || back_kind == PASS_RAIL_FINE) begin
-          hi = min_level(ceil_l[c], krail[r]);
-        end
-        for (int k = 0; k < PRICERS; k++) begin
-          automatic logic [LEVEL_W:0] cand = candidate(lo[c], back_kind, k);
-          if (cand <= (LEVEL_W + 1)'(hi) && price_out[j][k] <= core_budget[c]) begin
-            next = cand[LEVEL_W-1:0];
-          end
-        end
-        if (back_kind inside {PASS_OWN_COARSE, PASS_OWN_FINE, PASS_RAIL_COARSE, PASS_RAIL_FINE}) begin
-          lo[c] <= next;
-        end
-      end
-    end
-  end
-
-  // Plan each rail's voltage from its floor and the own levels of its cores
-  // that set it. A core priced at wake activity can afford a high level at
-  // its own voltage, so it sets the rail only where every core of the rail
-  // is priced that way.
-  always_ff @(posedge clk) begin
-    if (state == ST_VOLT) begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        automatic logic   all_wake = &wake_l[r*PER_RAIL+:PER_RAIL];
-        automatic reach_t reach = reach_of(kfloor[r]);
-        for (int j = 0; j < PER_RAIL; j++) begin
-          if (all_wake || !wake_l[r*PER_RAIL+j]) reach = reach | reach_of(lo[r*PER_RAIL+j]);
-        end
-        krail[r] <= top_of(reach);
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Shared sum trees
@@ -834,116 +511,55 @@ module msk_budget_allocator
   // Reasons, flags and budgets out
   // ---------------------------------------------------------------------------
 
-  power_t proposed[NUM_CORES];
-  limit_e final_reason[NUM_CORES];
-  logic pkg_sat_n;
-  logic [NUM_RAILS-1:0] rail_sat_n;
-  logic [NUM_CORES-1:0] thermal_sat_n;
   logic sat_capture;
-  assign sat_capture = (state == ST_OUT) && (step == STEP_W'(SUM_LATENCY));
-
-  msk_alloc_flags #(
-      .NUM_CORES(NUM_CORES),
-      .NUM_RAILS(NUM_RAILS)
-  ) u_flags (
-      .clk(clk),
-      .sat_capture(sat_capture),
-      .final_level(final_level),
-      .final_price(final_price),
-      .start_price(price),
-      .core_budget(core_budget),
-      .binding(binding),
-      .ceil_level(ceil_l),
-      .floor_level(floor_l),
-      .thermal(thermal_l),
-      .grant(grant_l),
-      .rail_budget(rail_budget_l),
-      .final_total(sum_total),
-      .final_rail(sum_rail),
-      .proposed(proposed),
-      .final_reason(final_reason),
-      .pkg_saturated(pkg_sat_n),
-      .rail_saturated(rail_sat_n),
-      .thermal_saturated(thermal_sat_n)
-  );
-
   logic guard_in_valid;
-  power_t guard_budget[NUM_CORES];
+  logic out_state;
+  logic tgt_valid;
+  level_t tgt_level[NUM_CORES];
+  power_t tgt_budget[NUM_CORES];
+  limit_e tgt_reason[NUM_CORES];
+  assign sat_capture = (state == ST_OUT) && (step == STEP_W'(SUM_LATENCY));
   assign guard_in_valid = (state == ST_OUT) && (step == STEP_W'(GUARD_START));
+  assign out_state = state == ST_OUT;
 
-  msk_alloc_guard #(
+  msk_alloc_output #(
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS)
-  ) u_guard (
+  ) u_output (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(guard_in_valid),
-      .in_proposed(proposed),
-      .in_thermal(thermal_l),
-      .in_grant(grant_l),
-      .in_rail_budget(rail_budget_l),
-      .out_valid(guard_out_valid),
-      .out_budget(guard_budget)
+      .alloc_first(alloc_first),
+      .tables_ready(tables_ready),
+      .out_state(out_state),
+      .sat_capture(sat_capture),
+      .guard_in_valid(guard_in_valid),
+      .final_level(final_level),
+      .final_price(final_price),
+      .price(price),
+      .core_budget(core_budget),
+      .binding(binding),
+      .ceil_l(ceil_l),
+      .floor_l(floor_l),
+      .thermal_l(thermal_l),
+      .grant_l(grant_l),
+      .rail_budget_l(rail_budget_l),
+      .sum_total(sum_total),
+      .sum_rail(sum_rail),
+      .share_pkg_floored(share_pkg_floored),
+      .share_rail_floored(share_rail_floored),
+      .share_thermal_floored(share_thermal_floored),
+      .guard_out_valid(guard_out_valid),
+      .tgt_valid(tgt_valid),
+      .tgt_level(tgt_level),
+      .tgt_budget(tgt_budget),
+      .tgt_reason(tgt_reason),
+      .pkg_floored(budget.pkg_floored),
+      .rail_floored(budget.rail_floored),
+      .thermal_floored(budget.thermal_floored),
+      .pkg_saturated(budget.pkg_saturated),
+      .rail_saturated(budget.rail_saturated),
+      .thermal_saturated(budget.thermal_saturated)
   );
-
-  // An allocation that starts before the first commit has only zero tables
-  logic alloc_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) alloc_ready <= 1'b0;
-    else if (alloc_first) alloc_ready <= tables_ready;
-  end
-
-  // Publish the targets and flags
-  logic   tgt_valid;
-  level_t tgt_level [NUM_CORES];
-  power_t tgt_budget[NUM_CORES];
-  logic   publish;
-  assign publish = (state == ST_OUT) && guard_out_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tgt_valid <= 1'b0;
-      for (int c = 0; c < NUM_CORES; c++) begin
-        tgt_level[c] <= '0;
-        tgt_budget[c] <= '0;
-        target.reason[c] <= LIMIT_NONE;
-      end
-      budget.pkg_floored <= 1'b0;
-      budget.rail_floored <= '0;
-      budget.thermal_floored <= '0;
-      budget.pkg_saturated <= 1'b0;
-      budget.rail_saturated <= '0;
-      budget.thermal_saturated <= '0;
-    end else begin
-      tgt_valid <= publish;
-      if (publish && alloc_ready) begin
-        for (int c = 0; c < NUM_CORES; c++) begin
-          tgt_level[c] <= final_level[c];
-          tgt_budget[c] <= guard_budget[c];
-          target.reason[c] <= final_reason[c];
-        end
-        budget.pkg_floored <= share_pkg_floored;
-        budget.rail_floored <= share_rail_floored;
-        budget.thermal_floored <= share_thermal_floored;
-        budget.pkg_saturated <= pkg_sat_n;
-        budget.rail_saturated <= rail_sat_n;
-        budget.thermal_saturated <= thermal_sat_n;
-      end else if (publish) begin
-        for (int c = 0; c < NUM_CORES; c++) begin
-          tgt_level[c] <= floor_l[c];
-          tgt_budget[c] <= '0;
-          target.reason[c] <= LIMIT_NONE;
-        end
-        budget.pkg_floored <= 1'b0;
-        budget.rail_floored <= '0;
-        budget.thermal_floored <= '0;
-        budget.pkg_saturated <= 1'b0;
-        budget.rail_saturated <= '0;
-        budget.thermal_saturated <= '0;
-      end
-    end
-  end
 
   assign target.valid = tgt_valid;
   assign status.targets_valid = tgt_valid;
@@ -951,6 +567,7 @@ module msk_budget_allocator
     for (int c = 0; c < NUM_CORES; c++) begin
       target.level[c]  = tgt_level[c];
       target.budget[c] = tgt_budget[c];
+      target.reason[c] = tgt_reason[c];
     end
   end
 

@@ -9,6 +9,7 @@ rtl/if/msk_opstate_if.sv
 rtl/if/msk_status_if.sv
 rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
+rtl/alloc/msk_alloc_pkg.sv
 rtl/alloc/msk_alloc_pricer.sv
 rtl/alloc/msk_alloc_railsum.sv
 rtl/alloc/msk_alloc_inputs.sv
@@ -26,6 +27,9 @@ rtl/alloc/msk_alloc_trim.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
 rtl/alloc/msk_alloc_guard.sv
+rtl/alloc/msk_alloc_sequencer.sv
+rtl/alloc/msk_alloc_lanes.sv
+rtl/alloc/msk_alloc_output.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/checkers/msk_budget_allocator_chk.sv
 dv/unit/alloc/msk_alloc_tb.sv
