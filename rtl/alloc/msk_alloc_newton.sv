@@ -20,6 +20,8 @@ module msk_alloc_newton
   localparam int unsigned SEED_BASE = SEED_ENTRIES + 1;
   localparam int unsigned SEED_DIVIDEND = 1 << 22;
   localparam int unsigned STEP_SHIFT = 16;
+  localparam int unsigned LOW_W = RESULT_W / 2;
+  localparam int unsigned HIGH_PART_W = RESULT_W - LOW_W;
 
   typedef logic [RESULT_W-1:0] result_t;
   typedef logic [SHIFT_W-1:0] shift_t;
@@ -73,53 +75,106 @@ module msk_alloc_newton
     s3_lead <= s2_lead;
   end
 
-  // Newton steps, each multiply in its own stage. The error term
-  // 2^17 - (((x * y) >> 16) + 1) equals the inverted 17 bits of
-  // (x * y) >> 16, because that quotient stays below 2^17 for every
-  // operand (at most 65536), so no adder is needed between the products.
-  function automatic result_t product_high(result_t left, result_t right);
-    return RESULT_W'((PRODUCT_W'(left) * PRODUCT_W'(right)) >> STEP_SHIFT);
+  // Newton steps, each multiply split over two stages: the partial products
+  // of the low and high parts of the right operand, then their sum. The error
+  // term 2^17 - (((x * y) >> 16) + 1) equals the inverted 17 bits of
+  // (x * y) >> 16, because that quotient stays below 2^17 for every operand
+  // (at most 65536), so no adder is needed between the products.
+  typedef struct packed {
+    logic [RESULT_W+HIGH_PART_W-1:0] high;
+    logic [RESULT_W+LOW_W-1:0] low;
+  } parts_t;
+
+  function automatic parts_t parts_of(result_t left, result_t right);
+    parts_t parts;
+    parts.high = (RESULT_W + HIGH_PART_W)'(left) * (RESULT_W + HIGH_PART_W)'(right[RESULT_W-1:LOW_W]);
+    parts.low = (RESULT_W + LOW_W)'(left) * (RESULT_W + LOW_W)'(right[LOW_W-1:0]);
+    return parts;
+  endfunction
+
+  function automatic result_t product_high(parts_t parts);
+    return RESULT_W'(((PRODUCT_W'(parts.high) << LOW_W) + PRODUCT_W'(parts.low)) >> STEP_SHIFT);
   endfunction
 
   // Multiply x by the seed
   result_t s4_x;
   result_t s4_y;
-  result_t s4_q;
+  parts_t  s4_parts;
   shift_t  s4_lead;
 
   always_ff @(posedge clk) begin
     s4_x <= s3_x;
     s4_y <= s3_seed;
-    s4_q <= product_high(s3_x, s3_seed);
+    s4_parts <= parts_of(s3_x, s3_seed);
     s4_lead <= s3_lead;
   end
 
-  // Refine the seed
   result_t s5_x;
   result_t s5_y;
+  result_t s5_q;
   shift_t  s5_lead;
 
   always_ff @(posedge clk) begin
     s5_x <= s4_x;
-    s5_y <= product_high(s4_y, ~s4_q);
+    s5_y <= s4_y;
+    s5_q <= product_high(s4_parts);
     s5_lead <= s4_lead;
   end
 
-  // Multiply x by the first estimate
-  result_t s6_y;
-  result_t s6_q;
+  // Refine the seed
+  result_t s6_x;
+  parts_t  s6_parts;
   shift_t  s6_lead;
 
   always_ff @(posedge clk) begin
-    s6_y <= s5_y;
-    s6_q <= product_high(s5_x, s5_y);
+    s6_x <= s5_x;
+    s6_parts <= parts_of(s5_y, ~s5_q);
     s6_lead <= s5_lead;
   end
 
-  // Refine the first estimate
+  result_t s7_x;
+  result_t s7_y;
+  shift_t  s7_lead;
+
   always_ff @(posedge clk) begin
-    recip <= product_high(s6_y, ~s6_q);
-    shift <= s6_lead;
+    s7_x <= s6_x;
+    s7_y <= product_high(s6_parts);
+    s7_lead <= s6_lead;
+  end
+
+  // Multiply x by the first estimate
+  result_t s8_y;
+  parts_t  s8_parts;
+  shift_t  s8_lead;
+
+  always_ff @(posedge clk) begin
+    s8_y <= s7_y;
+    s8_parts <= parts_of(s7_y, s7_x);
+    s8_lead <= s7_lead;
+  end
+
+  result_t s9_y;
+  result_t s9_q;
+  shift_t  s9_lead;
+
+  always_ff @(posedge clk) begin
+    s9_y <= s8_y;
+    s9_q <= product_high(s8_parts);
+    s9_lead <= s8_lead;
+  end
+
+  // Refine the first estimate
+  parts_t s10_parts;
+  shift_t s10_lead;
+
+  always_ff @(posedge clk) begin
+    s10_parts <= parts_of(s9_y, ~s9_q);
+    s10_lead  <= s9_lead;
+  end
+
+  always_ff @(posedge clk) begin
+    recip <= product_high(s10_parts);
+    shift <= s10_lead;
   end
 
 endmodule

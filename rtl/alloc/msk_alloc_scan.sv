@@ -35,7 +35,7 @@ module msk_alloc_scan
   localparam int unsigned TREE_W = POWER_W + TREE_LEVELS;
   localparam int unsigned RAIL_KEY_W = POWER_W + $clog2(NUM_CORES / NUM_RAILS);
   localparam int unsigned GRADIENT_W = POWER_W + 1;
-  localparam int unsigned NEWTON_CYCLES = 7;  // msk_alloc_newton
+  localparam int unsigned NEWTON_CYCLES = 11;  // msk_alloc_newton
 
   // Keys settle three cycles after the last core is issued, the reciprocal
   // after the sum tree and the Newton pipeline.

@@ -10,7 +10,7 @@ module msk_alloc_scan_tb #(
   localparam int unsigned MAX_REPORTS = 12;
   localparam int unsigned MAX_CYCLES = 400_000;
   localparam int unsigned ENTRY_W = $bits(demand_entry_t);
-  localparam int unsigned NEWTON_CYCLES = 7;
+  localparam int unsigned NEWTON_CYCLES = 11;
 
   logic clk;
   logic rst_n = 1'b0;
