@@ -29,7 +29,10 @@ module msk_est_leakage
   localparam int unsigned GRID_IDX_W = $clog2(LEAK_ENTRIES);
   localparam int unsigned GRID_SLOTS = 1 << GRID_IDX_W;
   localparam int unsigned DIFF_W = LEAK_W + 1;
-  localparam int unsigned VPROD_W = DIFF_W + LEAK_VFRAC_W + 1;
+  localparam int unsigned VF_LOW_W = LEAK_VFRAC_W / 2;
+  localparam int unsigned VF_HIGH_W = LEAK_VFRAC_W - VF_LOW_W;
+  localparam int unsigned VPART_W = DIFF_W + VF_HIGH_W + 1;
+  localparam int unsigned VSUM_W = DIFF_W + LEAK_VFRAC_W + 2;
   localparam int unsigned TPROD_W = DIFF_W + LEAK_TFRAC_W + 1;
   localparam int unsigned RETAINED_W = POWERED_W + RET_FRAC_W;
   localparam int unsigned WEIGHTED_W = LEAK_W + POWERED_W;
@@ -71,14 +74,16 @@ module msk_est_leakage
   logic signed [DIFF_W-1:0] d_l01;
   logic signed [DIFF_W-1:0] d_dv0;
   logic signed [DIFF_W-1:0] d_dv1;
-  logic [LEAK_VFRAC_W-1:0] d_vf;
+  (* keep *) logic [LEAK_VFRAC_W-1:0] d_vf[2];
   logic [LEAK_TFRAC_W-1:0] d_tf;
   logic [POWERED_W-1:0] d_weight;
 
   logic signed [DIFF_W-1:0] e_l00;
   logic signed [DIFF_W-1:0] e_l01;
-  logic signed [VPROD_W-1:0] e_m0;
-  logic signed [VPROD_W-1:0] e_m1;
+  logic signed [VPART_W-1:0] e_m0_low;
+  logic signed [VPART_W-1:0] e_m0_high;
+  logic signed [VPART_W-1:0] e_m1_low;
+  logic signed [VPART_W-1:0] e_m1_high;
   logic [LEAK_TFRAC_W-1:0] e_tf;
   logic [POWERED_W-1:0] e_weight;
 
@@ -172,31 +177,45 @@ module msk_est_leakage
     c_retained <= POWERED_W'((RETAINED_W'(b_gated) * RETAINED_W'(ret_frac)) >> RET_FRAC_W);
   end
 
-  // Differences along voltage, and the weight
+  // Differences along voltage, and the weight. Each product gets its own
+  // copy of the voltage fraction to halve the fanout, kept because synthesis
+  // joins equal registers.
   always_ff @(posedge clk) begin
     d_l00 <= $signed({1'b0, c_l00});
     d_l01 <= $signed({1'b0, c_l01});
     d_dv0 <= $signed({1'b0, c_l10}) - $signed({1'b0, c_l00});
     d_dv1 <= $signed({1'b0, c_l11}) - $signed({1'b0, c_l01});
-    d_vf <= c_vf;
+    d_vf[0] <= c_vf;
+    d_vf[1] <= c_vf;
     d_tf <= c_tf;
     d_weight <= c_powered + c_retained;
   end
 
-  // Scale by the voltage fraction
+  // Scale by the halves of the voltage fraction
   always_ff @(posedge clk) begin
     e_l00 <= d_l00;
     e_l01 <= d_l01;
-    e_m0 <= VPROD_W'(d_dv0) * VPROD_W'($signed({1'b0, d_vf}));
-    e_m1 <= VPROD_W'(d_dv1) * VPROD_W'($signed({1'b0, d_vf}));
+    e_m0_low <= d_dv0 * $signed({1'b0, d_vf[0][VF_LOW_W-1:0]});
+    e_m0_high <= d_dv0 * $signed({1'b0, d_vf[0][LEAK_VFRAC_W-1:VF_LOW_W]});
+    e_m1_low <= d_dv1 * $signed({1'b0, d_vf[1][VF_LOW_W-1:0]});
+    e_m1_high <= d_dv1 * $signed({1'b0, d_vf[1][LEAK_VFRAC_W-1:VF_LOW_W]});
     e_tf <= d_tf;
     e_weight <= d_weight;
   end
 
-  // Interpolate along voltage
+  // Interpolate along voltage. The corner value goes in above the fraction
+  // bits, so the three rows need one add and the shift drops only fraction.
+  function automatic logic signed [DIFF_W-1:0] interpolate(logic signed [DIFF_W-1:0] base,
+                                                           logic signed [VPART_W-1:0] low,
+                                                           logic signed [VPART_W-1:0] high);
+    logic signed [VSUM_W-1:0] total;
+    total = (VSUM_W'(base) <<< LEAK_VFRAC_W) + (VSUM_W'(high) <<< VF_LOW_W) + VSUM_W'(low);
+    return DIFF_W'(total >>> LEAK_VFRAC_W);
+  endfunction
+
   always_ff @(posedge clk) begin
-    f_la <= e_l00 + DIFF_W'(e_m0 >>> LEAK_VFRAC_W);
-    f_lb <= e_l01 + DIFF_W'(e_m1 >>> LEAK_VFRAC_W);
+    f_la <= interpolate(e_l00, e_m0_low, e_m0_high);
+    f_lb <= interpolate(e_l01, e_m1_low, e_m1_high);
     f_tf <= e_tf;
     f_weight <= e_weight;
   end
