@@ -447,11 +447,11 @@ register block tests read every register, and the saturating functions of
 ``msk_cap_pi.sv``, ``msk_rail_update.sv`` and ``msk_rail_extrapolate.sv``.
 A function that is called only to set a parameter runs during elaboration,
 but the body keeps its line points, which stay at zero. A small module showed
-the same. This affects the depth functions of the carry-save trees
-(``msk_alloc_share_csa.sv``, ``msk_rail_csa.sv``, ``msk_ramp_count.sv`` and
-``msk_tel_csa.sv``), the reciprocal table of ``msk_alloc_water.sv`` and the
-product offset of ``msk_rail_update.sv``. These are 446 line points and 24
-branch points in all. The run excludes none of them. The folders that change
+the same. This affects the depth functions of the carry-save trees (at the
+time of the measurement four modules, now the shared ``msk_csa_tree.sv``), the
+reciprocal table of ``msk_alloc_water.sv`` and the product offset of
+``msk_rail_update.sv``. These are 446 line points and 24 branch points in all.
+The run excludes none of them. The folders that change
 when they are left out are:
 
 =================  ========================  ========================
