@@ -49,20 +49,44 @@ module msk_alloc_predictor
   end
 
   // Convert each rail's power to current in partial products
-  logic [NUM_RAILS-1:0] negative[3];
+  localparam int unsigned UPPER_W = MAG_HI + RECIP_W + 1;
+  localparam int unsigned LOWER_W = MAG_LO + RECIP_W + 1;
+
+  localparam int unsigned CARRY_W = LOWER_W - MAG_LO;
+
+  // Join the halves in two segments side by side and pick the upper one by
+  // the lower carry, because the synthesized adders ripple and a ripple over
+  // all bits misses the cycle at the slow corner
+  function automatic logic [FULL_W-1:0] join_halves(logic [UPPER_W-1:0] high,
+                                                    logic [LOWER_W-1:0] low);
+    logic [CARRY_W:0] middle;
+    logic [UPPER_W-CARRY_W-1:0] top;
+    middle = {1'b0, high[CARRY_W-1:0]} + {1'b0, low[LOWER_W-1:MAG_LO]};
+    top = middle[CARRY_W] ? high[UPPER_W-1:CARRY_W] + 1'b1 : high[UPPER_W-1:CARRY_W];
+    return FULL_W'({top, middle[CARRY_W-1:0], low[MAG_LO-1:0]});
+  endfunction
+
+  logic [NUM_RAILS-1:0] negative[4];
   logic [MAG_W-1:0] magnitude[NUM_RAILS];
+  recip_t recip_copy[NUM_RAILS];
   logic [MAG_HI+REC_HI-1:0] part_hh[NUM_RAILS];
   logic [MAG_HI+REC_LO-1:0] part_hl[NUM_RAILS];
   logic [MAG_LO+REC_HI-1:0] part_lh[NUM_RAILS];
   logic [MAG_LO+REC_LO-1:0] part_ll[NUM_RAILS];
+  logic [UPPER_W-1:0] upper[NUM_RAILS];
+  logic [LOWER_W-1:0] lower[NUM_RAILS];
   logic [RAIL_CURRENT_W-1:0] amps[NUM_RAILS];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      automatic recip_t recip = rail_recip[r];
+      automatic recip_t recip = recip_copy[r];
       automatic logic [FULL_W-1:0] full;
       negative[0][r] <= rail_delta[r][RAIL_SUM_W];
       magnitude[r] <= rail_delta[r][RAIL_SUM_W] ? MAG_W'(-rail_delta[r]) : MAG_W'(rail_delta[r]);
+
+      // Copy the reciprocal beside its products, because the bank's register
+      // drives every consumer. The bank holds it from one commit to the next.
+      recip_copy[r] <= rail_recip[r];
 
       negative[1][r] <= negative[0][r];
       part_hh[r] <= magnitude[r][MAG_W-1:MAG_LO] * recip[RECIP_W-1:REC_LO];
@@ -70,10 +94,13 @@ module msk_alloc_predictor
       part_lh[r] <= magnitude[r][MAG_LO-1:0] * recip[RECIP_W-1:REC_LO];
       part_ll[r] <= magnitude[r][MAG_LO-1:0] * recip[REC_LO-1:0];
 
+      // Add the products of each magnitude half
       negative[2][r] <= negative[1][r];
-      full = (FULL_W'(part_hh[r]) << (MAG_LO + REC_LO)) + (FULL_W'(part_hl[r]) << MAG_LO) +
-          (FULL_W'(part_lh[r]) << REC_LO) + FULL_W'(part_ll[r]);
-      full = full >> RECIP_FRAC;
+      upper[r] <= (UPPER_W'(part_hh[r]) << REC_LO) + UPPER_W'(part_hl[r]);
+      lower[r] <= (LOWER_W'(part_lh[r]) << REC_LO) + LOWER_W'(part_ll[r]);
+
+      negative[3][r] <= negative[2][r];
+      full = join_halves(upper[r], lower[r]) >> RECIP_FRAC;
       amps[r] <= (full > FULL_W'({RAIL_CURRENT_W{1'b1}})) ? {RAIL_CURRENT_W{1'b1}} :
           full[RAIL_CURRENT_W-1:0];
     end
@@ -90,7 +117,7 @@ module msk_alloc_predictor
       if (publish) begin
         pkg_pred_delta <= pkg_delta;
         for (int r = 0; r < NUM_RAILS; r++) begin
-          rail_pred_delta[r] <= negative[2][r] ? -$signed({1'b0, amps[r]}) :
+          rail_pred_delta[r] <= negative[3][r] ? -$signed({1'b0, amps[r]}) :
               $signed({1'b0, amps[r]});
         end
       end
