@@ -110,8 +110,24 @@ module msk_alloc_share_demand
       .carry(total_carry)
   );
 
-  assign excess_scaled = excess_sum + excess_carry;
-  assign total_scaled  = total_sum + total_carry;
+  // Add each pair in two halves side by side and pick the upper half by the
+  // lower carry, because the synthesized adders ripple and a ripple over all
+  // 47 bits misses the cycle at the slow corner
+  localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
+
+  function automatic logic [KEY_PRODUCT_W-1:0] split_add(logic [KEY_PRODUCT_W-1:0] left,
+                                                         logic [KEY_PRODUCT_W-1:0] right);
+    logic [LOW_W:0] low;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_zero;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_one;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    high_zero = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W];
+    high_one = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
+  endfunction
+
+  assign excess_scaled = split_add(excess_sum, excess_carry);
+  assign total_scaled  = split_add(total_sum, total_carry);
 
   always_ff @(posedge clk) begin
     scaled <= excess_smaller ? excess_scaled : total_scaled;
