@@ -171,6 +171,17 @@ module msk_cap_pi
     return {low[HALF_W] ? high_carry : high_no_carry, low[HALF_W-1:0]};
   endfunction
 
+  // Join the pair sums of one product in the same way. The low pair's upper
+  // bits meet the high pair's lower bits in one segment, and the high pair's
+  // upper bits take its carry by a select.
+  function automatic prod_t join_pairs(pair_t high, logic [PAIR_W-2:0] low);
+    logic [ERR_HALF_W:0] middle;
+    logic [PAIR_W-ERR_HALF_W-1:0] top;
+    middle = {1'b0, high[ERR_HALF_W-1:0]} + (ERR_HALF_W + 1)'(low[PAIR_W-2:ERR_HALF_W]);
+    top = middle[ERR_HALF_W] ? high[PAIR_W-1:ERR_HALF_W] + 1'b1 : high[PAIR_W-1:ERR_HALF_W];
+    return prod_t'({top, middle[ERR_HALF_W-1:0], low[ERR_HALF_W-1:0]});
+  endfunction
+
   // Reduce limit - meas - delta to two rows, then one split add. The two
   // increments of the negations go in as bit 0 of the carry row and as the
   // carry in.
@@ -266,8 +277,8 @@ module msk_cap_pi
   end
 
   // Stage 4: join the halves and scale to budget units
-  assign prop_product = (prod_t'(s4_prop_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_prop_low});
-  assign step_product = (prod_t'(s4_step_high) <<< ERR_HALF_W) + prod_t'({1'b0, s4_step_low});
+  assign prop_product = join_pairs(s4_prop_high, s4_prop_low);
+  assign step_product = join_pairs(s4_step_high, s4_step_low);
 
   // Temperature errors are in quarter degrees against gains in W/C, so they
   // move up by 6 bits where package and rail terms move down by 8.
