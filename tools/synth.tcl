@@ -77,8 +77,14 @@ dict for {name value} $::list_params {
 foreach dir [lsort -unique $::list_dirs] {
   lappend read_options -include $dir
 }
-# Group the cells by module, with the logic still optimised across borders
-set_keep_hierarchy -all -across
+# Group the cells by module on request, with the logic still optimised across
+# borders. Nets that cross a kept border are left unbuffered in the timing
+# with ideal clocks, so the timing run stays flat.
+set unit_counts 0
+if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) eq "1"} {
+  set unit_counts 1
+  set_keep_hierarchy -all -across
+}
 read_rtl {*}$read_options {*}$::list_sources
 
 # Constrain
@@ -98,30 +104,34 @@ report_estimate > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 
 # Count the cells of each unit instance of the top
-set unit_cells [dict create]
-foreach cell [get_cells *] {
-  set name [get_full_name $cell]
-  set slash [string first / $name]
-  if {$slash < 0} {
-    dict incr unit_cells "(top)"
-  } else {
-    dict incr unit_cells [string range $name 0 [expr {$slash - 1}]]
+if {$unit_counts} {
+  set unit_cells [dict create]
+  foreach cell [get_cells *] {
+    set name [get_full_name $cell]
+    set slash [string first / $name]
+    if {$slash < 0} {
+      dict incr unit_cells "(top)"
+    } else {
+      dict incr unit_cells [string range $name 0 [expr {$slash - 1}]]
+    }
   }
+  set cores 0
+  if {[dict exists $::list_params NUM_CORES]} {
+    set cores [dict get $::list_params NUM_CORES]
+  }
+  set handle [open $out_dir/units.txt w]
+  puts $handle [format "%-20s %10s %14s" instance cells "cells per core"]
+  foreach unit [lsort [dict keys $unit_cells]] {
+    set count [dict get $unit_cells $unit]
+    set per_core [expr {$cores > 0 ? [format "%.0f" [expr {double($count) / $cores}]] : "-"}]
+    set line [format "%-20s %10d %14s" $unit $count $per_core]
+    puts $handle $line
+    puts "synth: unit $line"
+  }
+  close $handle
+} else {
+  puts "synth: cells per unit not counted (make synth SYNTH_UNITS=1 counts them)"
 }
-set cores 0
-if {[dict exists $::list_params NUM_CORES]} {
-  set cores [dict get $::list_params NUM_CORES]
-}
-set handle [open $out_dir/units.txt w]
-puts $handle [format "%-20s %10s %14s" instance cells "cells per core"]
-foreach unit [lsort [dict keys $unit_cells]] {
-  set count [dict get $unit_cells $unit]
-  set per_core [expr {$cores > 0 ? [format "%.0f" [expr {double($count) / $cores}]] : "-"}]
-  set line [format "%-20s %10d %14s" $unit $count $per_core]
-  puts $handle $line
-  puts "synth: unit $line"
-}
-close $handle
 
 # Collect the figures
 proc first_match {path pattern} {

@@ -15,6 +15,7 @@ elab_command = gatesyn lint --top $(1) $(ELAB_OPTIONS) -f $(2)
 # script keeps every module as a group of cells, and a module that a
 # hierarchical name or a shared interface variable enters is then flattened
 # into its parent.
+SYNTH_UNITS ?= 0
 synth_command = \
 	SYNTH_TOP=$(1) \
 	SYNTH_FILE_LIST=$(2) \
@@ -24,6 +25,7 @@ synth_command = \
 	SYNTH_DONT_USE="$(DONT_USE_CELLS)" \
 	SYNTH_RESET=$(RESET_PORT) \
 	SYNTH_THREADS=$(NPROC) \
+	SYNTH_UNITS=$(SYNTH_UNITS) \
 	gatesyn --no-guess --allow SV-014 --run-record $(4)/run.json tools/synth.tcl
 
 # Simulators for make test SIM=<name>
