@@ -34,28 +34,13 @@ module msk_ramp_bucket
   logic refill_over;
   logic rate_over;
 
-  localparam int unsigned LOW_W = SUM_W / 2;
-
-  // Add in two halves side by side and pick the upper half by the lower
-  // carry, because the synthesized adders ripple and a ripple over the whole
-  // width misses the cycle at the slow corner
-  function automatic sum_t split_add(sum_t first, sum_t second, logic carry_in);
-    logic [LOW_W:0] low;
-    logic [SUM_W-LOW_W-1:0] high_zero;
-    logic [SUM_W-LOW_W-1:0] high_one;
-    low = {1'b0, first[LOW_W-1:0]} + {1'b0, second[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
-    high_zero = first[SUM_W-1:LOW_W] + second[SUM_W-1:LOW_W];
-    high_one = first[SUM_W-1:LOW_W] + second[SUM_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
-  endfunction
-
   // Three or four rows to two by full adders, then one carry-propagate add
   function automatic sum_t add3(sum_t first, sum_t second, sum_t third, logic carry_in);
     sum_t row_sum;
     sum_t row_carry;
     row_sum   = first ^ second ^ third;
     row_carry = ((first & second) | (first & third) | (second & third)) << 1;
-    return split_add(row_sum, row_carry, carry_in);
+    return row_sum + row_carry + SUM_W'(carry_in);
   endfunction
 
   function automatic sum_t add4(sum_t first, sum_t second, sum_t third, sum_t fourth,
@@ -72,13 +57,13 @@ module msk_ramp_bucket
   assign wide_size_inv = ~SUM_W'(size);
 
   // Refill alone, sum and saturation compare side by side
-  assign refill_sum = RAIL_CURRENT_W'(split_add(wide_tokens, wide_rate, 1'b0));
+  assign refill_sum = RAIL_CURRENT_W'(wide_tokens + wide_rate);
   assign refill_excess = add3(wide_tokens, wide_rate, wide_size_inv, 1'b0);
   assign refill_over = !refill_excess[SUM_W-1];
   assign refill_only = refill_over ? size : refill_sum;
 
   // An overdrawn bucket keeps only this cycle's refill
-  assign rate_excess = split_add(wide_rate, wide_size_inv, 1'b0);
+  assign rate_excess = wide_rate + wide_size_inv;
   assign rate_over = !rate_excess[SUM_W-1];
   assign rate_capped = rate_over ? size : RAIL_CURRENT_W'(rate);
 
@@ -95,7 +80,7 @@ module msk_ramp_bucket
     logic charged_over;
 
     assign wide_step_inv = ~SUM_W'(group_step[g]);
-    assign remainder = split_add(wide_tokens, wide_step_inv, 1'b1);
+    assign remainder = wide_tokens + wide_step_inv + SUM_W'(1);
     assign short_of_step = remainder[SUM_W-1];
     assign charged_sum = RAIL_CURRENT_W'(add3(wide_tokens, wide_rate, wide_step_inv, 1'b1));
     assign charged_excess = add4(wide_tokens, wide_rate, wide_step_inv, wide_size_inv, 1'b1);
