@@ -19,6 +19,7 @@ rtl/if/msk_temp_if.sv
 
 // Common wrappers
 rtl/common/msk_sync2.sv
+rtl/common/msk_csa_tree.sv
 
 // Units
 rtl/regs/msk_regmap_pkg.sv
@@ -43,6 +44,7 @@ rtl/therm/msk_thermal.sv
 rtl/cap/msk_cap_period.sv
 rtl/cap/msk_cap_pi.sv
 rtl/cap/msk_capping_loop.sv
+rtl/alloc/msk_alloc_pkg.sv
 rtl/alloc/msk_alloc_pricer.sv
 rtl/alloc/msk_alloc_railsum.sv
 rtl/alloc/msk_alloc_guard.sv
@@ -52,7 +54,6 @@ rtl/alloc/msk_alloc_newton.sv
 rtl/alloc/msk_alloc_scan_unit.sv
 rtl/alloc/msk_alloc_scan_tree.sv
 rtl/alloc/msk_alloc_scan.sv
-rtl/alloc/msk_alloc_share_csa.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv
@@ -60,6 +61,9 @@ rtl/alloc/msk_alloc_trim.sv
 rtl/alloc/msk_alloc_round.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
+rtl/alloc/msk_alloc_sequencer.sv
+rtl/alloc/msk_alloc_lanes.sv
+rtl/alloc/msk_alloc_output.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/seq/msk_seq_max_tree.sv
 rtl/seq/msk_seq_clk_channel.sv
@@ -67,7 +71,6 @@ rtl/seq/msk_seq_vreg_channel.sv
 rtl/seq/msk_seq_rail.sv
 rtl/seq/msk_opp_sequencer.sv
 rtl/rail/msk_rail_add.sv
-rtl/rail/msk_rail_csa.sv
 rtl/rail/msk_rail_multiply.sv
 rtl/rail/msk_rail_update.sv
 rtl/rail/msk_rail_extrapolate.sv
@@ -86,7 +89,6 @@ rtl/ramp/msk_ramp_limiter.sv
 rtl/idle/msk_idle_core.sv
 rtl/idle/msk_idle_states.sv
 rtl/telemetry/msk_tel_add.sv
-rtl/telemetry/msk_tel_csa.sv
 rtl/telemetry/msk_tel_split_add.sv
 rtl/telemetry/msk_tel_lane.sv
 rtl/telemetry/msk_tel_energy.sv

@@ -72,8 +72,8 @@ module msk_alloc_share_demand
   end
 
   // Add up both products and keep the smaller one
-  logic [KEY_PRODUCT_W-1:0] excess_row[KEY_ROWS];
-  logic [KEY_PRODUCT_W-1:0] total_row[KEY_ROWS];
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] excess_row;
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] total_row;
   logic [KEY_PRODUCT_W-1:0] excess_sum;
   logic [KEY_PRODUCT_W-1:0] excess_carry;
   logic [KEY_PRODUCT_W-1:0] total_sum;
@@ -92,26 +92,42 @@ module msk_alloc_share_demand
     end
   end
 
-  msk_alloc_share_csa #(
-      .COUNT(KEY_ROWS),
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
       .WIDTH(KEY_PRODUCT_W)
   ) u_excess_csa (
-      .operand(excess_row),
-      .sum(excess_sum),
+      .rows (excess_row),
+      .sum  (excess_sum),
       .carry(excess_carry)
   );
 
-  msk_alloc_share_csa #(
-      .COUNT(KEY_ROWS),
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
       .WIDTH(KEY_PRODUCT_W)
   ) u_total_csa (
-      .operand(total_row),
-      .sum(total_sum),
+      .rows (total_row),
+      .sum  (total_sum),
       .carry(total_carry)
   );
 
-  assign excess_scaled = excess_sum + excess_carry;
-  assign total_scaled  = total_sum + total_carry;
+  // Add each pair in two halves side by side and pick the upper half by the
+  // lower carry, because the synthesized adders ripple and a ripple over all
+  // 47 bits misses the cycle at the slow corner
+  localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
+
+  function automatic logic [KEY_PRODUCT_W-1:0] split_add(logic [KEY_PRODUCT_W-1:0] left,
+                                                         logic [KEY_PRODUCT_W-1:0] right);
+    logic [LOW_W:0] low;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_zero;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_one;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    high_zero = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W];
+    high_one = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
+  endfunction
+
+  assign excess_scaled = split_add(excess_sum, excess_carry);
+  assign total_scaled  = split_add(total_sum, total_carry);
 
   always_ff @(posedge clk) begin
     scaled <= excess_smaller ? excess_scaled : total_scaled;
@@ -157,7 +173,7 @@ module msk_alloc_share_demand
   end
 
   // Add the parts to the block's floor prices, dropping rho's fraction
-  logic [SHARE_PRODUCT_W-1:0] lane_row[LANES][LIMIT_ROWS];
+  logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] lane_row[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_sum[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
   power_t lane_floor[LANES];
@@ -180,12 +196,12 @@ module msk_alloc_share_demand
     end
     assign lane_row[k][LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
-    msk_alloc_share_csa #(
-        .COUNT(LIMIT_ROWS),
+    msk_csa_tree #(
+        .ROWS (LIMIT_ROWS),
         .WIDTH(SHARE_PRODUCT_W)
     ) u_csa (
-        .operand(lane_row[k]),
-        .sum(lane_sum[k]),
+        .rows (lane_row[k]),
+        .sum  (lane_sum[k]),
         .carry(lane_carry[k])
     );
   end

@@ -9,6 +9,7 @@ rtl/if/msk_opstate_if.sv
 rtl/if/msk_status_if.sv
 rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
+rtl/alloc/msk_alloc_pkg.sv
 rtl/alloc/msk_alloc_pricer.sv
 rtl/alloc/msk_alloc_railsum.sv
 rtl/alloc/msk_alloc_inputs.sv
@@ -18,7 +19,7 @@ rtl/alloc/msk_alloc_newton.sv
 rtl/alloc/msk_alloc_scan_unit.sv
 rtl/alloc/msk_alloc_scan_tree.sv
 rtl/alloc/msk_alloc_scan.sv
-rtl/alloc/msk_alloc_share_csa.sv
+rtl/common/msk_csa_tree.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv
@@ -26,6 +27,9 @@ rtl/alloc/msk_alloc_trim.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
 rtl/alloc/msk_alloc_guard.sv
+rtl/alloc/msk_alloc_sequencer.sv
+rtl/alloc/msk_alloc_lanes.sv
+rtl/alloc/msk_alloc_output.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/checkers/msk_budget_allocator_chk.sv
 dv/unit/alloc/msk_alloc_tb.sv
