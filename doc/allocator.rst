@@ -32,8 +32,8 @@ Interfaces
 =====================  ==============  ===========================================================
 Interface              Modport         Signals used
 =====================  ==============  ===========================================================
-``msk_cfg_if``         ``alloc``       ``level_freq``, ``level_freq_inv``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
-``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``power``, ``level``, ``gated``, ``rail_recip``
+``msk_cfg_if``         ``alloc``       ``level_freq``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
+``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``gated``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
 ``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
@@ -82,7 +82,7 @@ and the configuration in that cycle:
 .. code-block:: none
 
    a[c]    = wake_activity                               if gated[c] or activity[c] < min_activity
-           = sat((activity[c] * level_freq_inv[level[c]]) >> 15, 24)   otherwise
+           = act_unit[c]                                 otherwise
    v[k]    = op_vmin[k] * 200                            rail codes, k = 0..15
    s[k]    = (v[k] * v[k]) >> 16                         UQ2.14, (v / Vref)^2
    vl[k]   = min(max(v[k], 0x4000), 0xBFFF) - 0x4000
@@ -91,9 +91,14 @@ and the configuration in that cycle:
    pwp[c]  = pw[c],  then  pw[c] = power[c]              window power, previous and latest
 
 ``a[c]`` is the core's activity term per core clock per PMU cycle (2^-16 W at
-Vref). ``wake_activity`` is given in that same unit, and ``min_activity`` is
-compared with the raw activity term. ``level_freq``, the leakage grid and the
-voltage tables are copied at the same time and used until the next commit.
+Vref). It is the estimator's ``act_unit``, the window's activity term over
+the core's average frequency in that window (see the chapter *Power
+estimator*), so a core whose level changed in mid-window or over the close is
+priced at what the estimator measured per clock, and not at the frequency of
+its level in the closing cycle. ``wake_activity`` is given in the unit of
+``a[c]``, and ``min_activity`` is compared with the raw activity term.
+``level_freq``, the leakage grid and the voltage tables are copied at the same
+time and used until the next commit.
 Before the first commit every table is zero, and ``pw`` and ``pwp`` are zero.
 An allocation that starts before the first commit after reset gives every core
 its floor ``fl[c]`` with a budget of 0 and reason ``LIMIT_NONE``, and clears

@@ -2,10 +2,10 @@ Power estimator
 ===============
 
 The power estimator turns each core's activity over a 256-cycle window into
-power, current, an activity term and leakage. The method is the linear power
-model of *Power Emulation and DVFS for Smart-Card Multiprocessors*, section
-2.1.2, with coefficients fitted by least squares, extended by a voltage scale
-and a leakage table.
+power, current, an activity term, the activity term per unit frequency and
+leakage. The method is the linear power model of *Power Emulation and DVFS for
+Smart-Card Multiprocessors*, section 2.1.2, with coefficients fitted by least
+squares, extended by a voltage scale and a leakage table.
 
 Arithmetic
 ----------
@@ -25,6 +25,11 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
   the sequencer's modelled regulator output in rail codes, which ramps during
   a slew.
 - ``T[c]`` is the core's filtered temperature in the closing cycle.
+- ``fsum[c]`` is the sum over the window's cycles of the core's frequency in
+  force, ``level_freq[level]`` for the level that the sequencer reports in
+  force (``opstate.level``) in a cycle in which the core is powered, and 0 in
+  a cycle in which it is power-gated. The table is the one active in that
+  cycle (24 bits, UQ4.12 clocks per PMU cycle summed over cycles).
 
 The tables are those of the bank active in the cycle after the closing edge.
 
@@ -49,6 +54,10 @@ The tables are those of the bank active in the cycle after the closing edge.
    R[r]     = floor(41943040000 / max(Vavg[r], 10000))  UQ3.20 per volt
    I[c]     = sat((P[c] * R[r]) >> 20, 24)
 
+   Favg[c]  = fsum[c] >> 8                            UQ4.12
+   Q[c]     = floor(2^27 / max(Favg[c], 2048))        UQ2.15, 17 bits
+   U[c]     = sat((A[c] * Q[c]) >> 15, 24)            2^-16 W at Vref per clock
+
    rail_power[r]   = sum over the rail's cores of P[c]
    rail_current[r] = sum over the rail's cores of I[c]
    pkg_power       = sum over all cores of P[c]
@@ -56,6 +65,21 @@ The tables are those of the bank active in the cycle after the closing edge.
 The bank also carries, per core, ``level``, the core's acknowledged level
 (``opstate.level``) in the closing cycle, and ``gated``, which is 1 when
 ``powered[c]`` is below 256.
+
+``U[c]`` is published as ``act_unit``. It is the window's dynamic energy at
+Vref over the core's average frequency in the window, in 2^-16 W per core
+clock per PMU cycle, the unit in which the allocator prices a level. A level
+change in mid-window or over the close is weighted by the cycles that each
+level was in force, so a core that changed level late in a window gets about
+its steady value, and never the value that the closing cycle's level alone
+would give. Power-gated cycles add no frequency and no activity, so ``U`` of
+a core gated for part of the window is its energy per clock while it ran. A
+core gated for the whole window has ``A = 0`` and so ``U = 0``. A clock-gated
+core keeps its level and stays powered, so its clock-gated cycles count at
+that level's frequency and lower ``U`` in proportion. The clamp at 2048 (half
+a clock per PMU cycle) keeps ``Q`` within 17 bits and acts only on a core
+that was powered for less than about half of the window at one clock per
+cycle, or whose table frequencies are below that.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
 entries, so it is a non-negative 16-bit value. The grid's voltage axis has
@@ -70,9 +94,12 @@ the retention fraction of leakage for the gated cycles.
 
 The float64 form of the estimate replaces every floor shift, saturation and
 interpolation rounding by exact arithmetic, with S as the window mean of
-(V/Vref)^2, the bilinear interpolation done in reals and I = P / Vavg. The
-accuracy target is 0.25% of full scale (256 W for power, 256 A for current)
-between the two.
+(V/Vref)^2, the bilinear interpolation done in reals, I = P / Vavg and
+U = A / (fsum / 2^20). The accuracy target is 0.25% of full scale (256 W for
+power, 256 A for current) between the two. ``U`` must be within 0.1% of its
+float64 value plus 3 codes, which covers the floors of ``Favg``, ``Q``, ``A``
+and the product, for every window in which ``Favg`` is at least 2048 and
+``U`` does not saturate.
 
 Voltage averaging error
 -----------------------
@@ -111,6 +138,14 @@ window after reset counts exactly its own 256 cycles. Note that ``v2sum`` is
 always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
 never acts.
 
+The frequency sum is built in the same way. Each cycle, the frequency of the
+core's level in force is looked up in the active table, or zero is taken
+while the core is power-gated, and registered. The register is added into a
+per-core 24-bit sum one cycle later, and the sum is closed by the same
+delayed copy of ``window_close`` as ``vsum``. The register is reset to zero.
+``fsum`` is at most 256 times 0xFFFF, so 24 bits hold it and ``Favg`` is its
+top 16 bits.
+
 Schedule
 --------
 
@@ -124,11 +159,13 @@ and no test checks them.
 Step                                                        Large build  Small build
 ==========================================================  ===========  ===========
 Snapshot valid                                              1            1
-``Vavg`` valid, dividers and leakage start                  2            2
+``Vavg`` and ``Favg`` valid, dividers and leakage start     2            2
 Leakage results written, one core per cycle                 13 to 76     13 to 28
 Lanes step through the snapshot                             3 to 130     11 to 26
+Frequency reciprocals ``Q`` valid                           20           20
 Cores enter the core pipeline                               21 to 140    21 to 36
-Reciprocals valid                                           26           26
+Reciprocals ``R`` valid                                     26           26
+``U`` of the last core stored                               144          40
 Current of the last core                                    150          46
 ``window_done`` high, new bank visible                      152          48
 ==========================================================  ===========  ===========
@@ -161,10 +198,10 @@ enters the pipeline with index ``{lane, core in lane}``.
 =====  ==================================================================
 Stage  Work
 =====  ==================================================================
-0      register ``A`` and select ``S`` of the core's rail
-1      ``A[23:12] * S`` and ``A[11:0] * S``
-2      join the two products (40 bits) and shift by 14
-3      saturate ``Pdyn`` to 24 bits and fetch the core's leakage
+0      register ``A``, select ``S`` of the core's rail and ``Q`` of the core
+1      ``A[23:12] * S`` and ``A[11:0] * S``, ``A[23:12] * Q`` and ``A[11:0] * Q``
+2      join each pair of products (40 and 41 bits), shift by 14 and by 15
+3      saturate ``Pdyn`` and ``U`` to 24 bits and fetch the core's leakage
 4      add the leakage
 5      saturate ``P`` and select ``R`` of the rail
 6      four partial products of ``P * R``, 12 bits by at most 12 bits
@@ -173,9 +210,12 @@ Stage  Work
 9      saturate ``I`` to 24 bits
 =====  ==================================================================
 
-Power is added to its rail and package sums as it leaves stage 5, and current
-to its rail sum as it leaves stage 9. Each rail and the package have an adder
-of their own.
+``U`` is stored in the bank's work registers as it leaves stage 3. Power is
+added to its rail and package sums as it leaves stage 5, and current to its
+rail sum as it leaves stage 9. Each rail and the package have an adder
+of their own. ``U`` adds no cycle to the estimate, because its multiply runs
+beside the one by ``S`` and its divider finishes before the first core enters
+the pipeline.
 
 Leakage
 -------
@@ -198,6 +238,11 @@ cycles in all. It starts with the divisor ``max(Vavg, 10000)`` and the partial
 remainder ``41943040000 >> 23 = 5000``. Because 5000 is below the smallest
 divisor, the quotient fits in 23 bits. The 23 dividend bits brought down are
 the low bits of 41943040000, which are all zero.
+
+Each core has a divider of the same kind for ``Q``, 17 cycles in all, which
+starts in the same cycle with the divisor ``max(Favg, 2048)`` and the partial
+remainder ``2^27 >> 17 = 1024``. Because 1024 is below 2048, the quotient fits
+in 17 bits, and the 17 dividend bits brought down are zero.
 
 Result bank
 -----------
@@ -230,6 +275,7 @@ Assertion                       Rule
 ``a_lane_overrun``              a lane result is passed on before the lane overwrites it
 ``a_lanes_done``                the lanes have finished before the snapshot is reloaded
 ``a_recip_ready``               a reciprocal is read only after this window's division
+``a_unit_recip_ready``          a frequency reciprocal is read only after this window's division
 ``a_leak_ready``                a core's leakage is read only after this window's value is stored
 ==============================  =============================================================
 
@@ -240,8 +286,8 @@ Every test below runs in ``make test``, and each testbench test runs in
 both builds (names ending in ``_large`` and ``_small``). The unit tests in
 ``dv/unit/est`` compare every window with the reference model in
 ``dv/model/msk_est_model.py``: the bank to the bit, power and current within
-0.25% of full scale of the float64 form, and the dynamic term within the
-averaging bound above. The last two comparisons are left out for a window that
+0.25% of full scale of the float64 form, ``act_unit`` within the bound given
+for it above, and the dynamic term within the averaging bound above. The last two comparisons are left out for a window that
 saturates or whose ``Vavg`` is below 10000. The smoke test in ``dv/unit/est_smoke`` checks the
 same arithmetic against an independent model of its own.
 
@@ -251,7 +297,8 @@ Test                   Stimulus
 ``est_model_checks``   the model against values worked by hand, the averaging identity
                        and the float64 form
 ``est_dr01``           cores at 1 to 15 clocks per PMU cycle, sparse and dense events
-``est_dr02``           level changes and voltage slews in mid-window
+``est_dr02``           level changes and voltage slews in mid-window and in the
+                       closing cycles
 ``est_bank``           a different table bank for every window
 ``est_gating``         power-gated cores and cores gated part-way through a window
 ``est_reset``          resets in mid-window, in mid-estimate and in a closing cycle
