@@ -31,6 +31,11 @@ LEAK_W = 16
 RET_FRAC_W = 8
 TEMP_W = 10
 FREQ_W = 16
+FREQ_FRAC = 12
+UNIT_RECIP_W = 17
+UNIT_RECIP_FRAC = 15
+UNIT_FMIN = 1 << (FREQ_FRAC - 1)
+UNIT_DIVIDEND = 1 << (FREQ_FRAC + UNIT_RECIP_FRAC)
 LSB_PER_UNIT = 1 << 16
 
 BUILDS = {
@@ -95,6 +100,8 @@ class Window:
     vsum:     (R,) sum of the voltage in force over 256 cycles
     v2sum:    (R,) sum of its squares
     temp:     (C,) filtered temperature in the closing cycle
+    fsum:     (C,) sum of the frequency in force over the powered cycles,
+              UQ4.12; None gives zeros
     """
 
     counts: np.ndarray
@@ -102,6 +109,7 @@ class Window:
     vsum: np.ndarray
     v2sum: np.ndarray
     temp: np.ndarray
+    fsum: np.ndarray = None
 
     def __post_init__(self):
         self.counts = np.asarray(self.counts, dtype=np.int64)
@@ -109,26 +117,62 @@ class Window:
         self.vsum = np.asarray(self.vsum, dtype=np.int64)
         self.v2sum = np.asarray(self.v2sum, dtype=np.int64)
         self.temp = np.asarray(self.temp, dtype=np.int64)
+        if self.fsum is None:
+            self.fsum = np.zeros(self.counts.shape[0], dtype=np.int64)
+        self.fsum = np.asarray(self.fsum, dtype=np.int64)
 
 
-def window_from_cycles(activity, vforce, powered, temp_close):
+def frequency_in_force(level, freq_table):
+    """Per-cycle frequency of each core's level, UQ4.12.
+
+    level:       (256, C) level in force
+    freq_table:  (256, 16) table active in each cycle, or (16,)
+    """
+    level = np.asarray(level, dtype=np.int64)
+    table = np.asarray(freq_table, dtype=np.int64)
+    if table.ndim == 1:
+        return table[level]
+    return np.take_along_axis(table, level, axis=1)
+
+
+def window_from_cycles(activity, vforce, powered, temp_close, freq=None):
     """Build a ``Window`` from per-cycle inputs.
 
     activity:    (256, C, E) activity samples, 0 to 15
     vforce:      (256, R) rail voltage in force, rail codes
     powered:     (256, C) 1 while the core is powered
     temp_close:  (C,) filtered temperature in the closing cycle
+    freq:        (256, C) frequency in force, UQ4.12, or None
     """
     activity = np.asarray(activity, dtype=np.int64)
     vforce = np.asarray(vforce, dtype=np.int64)
     powered = np.asarray(powered, dtype=np.int64)
     if activity.shape[0] != WINDOW_CYCLES or vforce.shape[0] != WINDOW_CYCLES:
         raise ValueError("a window has 256 cycles")
+    fsum = None
+    if freq is not None:
+        fsum = (np.asarray(freq, dtype=np.int64) * powered).sum(axis=0)
     return Window(counts=activity.sum(axis=0),
                   powered=powered.sum(axis=0),
                   vsum=vforce.sum(axis=0),
                   v2sum=(vforce * vforce).sum(axis=0),
-                  temp=np.asarray(temp_close, dtype=np.int64))
+                  temp=np.asarray(temp_close, dtype=np.int64),
+                  fsum=fsum)
+
+
+def act_unit_steady(activity, freq):
+    """act_unit of a fully powered window spent at one frequency, UQ4.12."""
+    activity = np.asarray(activity, dtype=np.int64)
+    recip = UNIT_DIVIDEND // np.maximum(np.asarray(freq, dtype=np.int64),
+                                        UNIT_FMIN)
+    return sat((activity * recip) >> UNIT_RECIP_FRAC, ACTIVITY_W)
+
+
+def unit_terms_fixed(window):
+    """Return (Favg, Q) per core, bit-exact."""
+    favg = window.fsum >> 8
+    recip = UNIT_DIVIDEND // np.maximum(favg, UNIT_FMIN)
+    return favg, recip
 
 
 def rail_terms_fixed(window):
@@ -164,8 +208,8 @@ def leakage_fixed(vavg_core, temp, powered, bank):
 def estimate_fixed(window, bank):
     """Bit-exact estimate of one window.
 
-    Returns a dict of int64 arrays: activity, leakage, power, current (per
-    core), rail_vavg, rail_scale, rail_recip, rail_power, rail_current (per
+    Returns a dict of int64 arrays: activity, act_unit, leakage, power,
+    current (per core), rail_vavg, rail_scale, rail_recip, rail_power, rail_current (per
     rail) and pkg_power (0-d).
     """
     num_cores = window.counts.shape[0]
@@ -175,6 +219,10 @@ def estimate_fixed(window, bank):
     # Dynamic term
     activity = (window.counts * bank.coef[None, :]).sum(axis=1) >> 8
     pdyn = sat((activity * scale[rails]) >> SCALE_FRAC, POWER_W)
+
+    # Activity per clock
+    _, unit_recip = unit_terms_fixed(window)
+    act_unit = sat((activity * unit_recip) >> UNIT_RECIP_FRAC, ACTIVITY_W)
 
     # Leakage and totals
     leakage = leakage_fixed(vavg[rails], window.temp, window.powered, bank)
@@ -188,6 +236,7 @@ def estimate_fixed(window, bank):
     np.add.at(rail_current, rails, current)
     return {
         "activity": activity,
+        "act_unit": act_unit,
         "leakage": leakage,
         "power": power,
         "current": current,
@@ -227,8 +276,10 @@ def estimate_float(window, bank):
 
     Results are in 2^-16 W, 2^-16 A and rail codes like the bit-exact ones,
     so the two can be subtracted directly. S is the window mean of
-    (V/Vref)^2, Vavg the exact mean voltage and I = P / Vavg. Nothing
-    saturates and the interpolation is done in reals.
+    (V/Vref)^2, Vavg the exact mean voltage, I = P / Vavg and the activity
+    per clock A over the exact mean frequency. Nothing saturates and the
+    interpolation is done in reals. act_unit is inf for a core with no
+    powered frequency.
     """
     num_cores = window.counts.shape[0]
     rails = rail_of(num_cores)
@@ -241,6 +292,9 @@ def estimate_float(window, bank):
     power = pdyn + leakage
     volts = vavg[rails] / VRAIL_PER_VOLT
     current = power / volts
+    fmean = window.fsum.astype(np.float64) / WINDOW_CYCLES / (1 << FREQ_FRAC)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        act_unit = np.where(fmean > 0, activity / fmean, np.inf)
 
     num_rails = window.vsum.shape[0]
     rail_power = np.zeros(num_rails)
@@ -249,6 +303,7 @@ def estimate_float(window, bank):
     np.add.at(rail_current, rails, current)
     return {
         "activity": activity,
+        "act_unit": act_unit,
         "leakage": leakage,
         "power": power,
         "current": current,
@@ -306,6 +361,20 @@ def to_si(value, kind="power"):
 
 FULL_SCALE_LSB = 256 * LSB_PER_UNIT
 FLOAT_TOLERANCE = 0.0025
+UNIT_TOLERANCE = 0.001
+UNIT_TOLERANCE_CODES = 3
+
+
+def unit_checked(window, fixed):
+    """Cores whose act_unit the float form can check: Favg not clamped
+    and no saturation."""
+    favg, _ = unit_terms_fixed(window)
+    return (favg >= UNIT_FMIN) & (fixed["act_unit"] < (1 << ACTIVITY_W) - 1)
+
+
+def unit_tolerance(real_unit):
+    """Allowed |fixed - float| of act_unit: 0.1 % of the value plus 3."""
+    return UNIT_TOLERANCE * np.asarray(real_unit) + UNIT_TOLERANCE_CODES
 
 
 def float_tolerance_lsb():

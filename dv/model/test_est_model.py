@@ -143,6 +143,64 @@ def test_averaging_identity():
     check("identity within the bound", abs(identity) <= bound)
 
 
+def test_unit_activity(rng):
+    """Activity per clock over the window-average frequency."""
+    bank = em.Bank(coef=[0x1000, 0x0800])
+    # Level change late in the window: 200 cycles at 2.0, 56 at 8.0 clocks
+    freq = np.zeros((256, 1), dtype=np.int64)
+    freq[:200] = 2 << 12
+    freq[200:] = 8 << 12
+    window = em.window_from_cycles(np.zeros((256, 1, 2)), np.full((256, 1),
+                                   32768), np.ones((256, 1)), [256],
+                                   freq=freq)
+    window.counts = np.array([[256, 512]])
+    result = em.estimate_fixed(window, bank)
+    # fsum = 200 * 8192 + 56 * 32768 = 3473408, Favg = 13568,
+    # Q = 2^27 // 13568 = 9892, U = 8192 * 9892 >> 15 = 2473
+    check("frequency sum", window.fsum[0] == 3473408)
+    check("activity per clock", result["act_unit"][0] == 2473)
+
+    # Gated cycles add no frequency, a gated window clamps the divisor
+    powered = np.zeros((256, 2), dtype=np.int64)
+    powered[:64, 0] = 1
+    window = em.window_from_cycles(np.zeros((256, 2, 2)), np.full((256, 1),
+                                   32768), powered, [0, 0],
+                                   freq=np.full((256, 2), 4 << 12))
+    check("gated cycles add no frequency",
+          list(window.fsum) == [64 * (4 << 12), 0])
+    _, recip = em.unit_terms_fixed(window)
+    check("divisor clamp", list(recip) == [2 ** 27 // 4096, 2 ** 27 // 2048])
+
+    # Per-cycle table lookup
+    table = np.arange(16) * 4096
+    level = np.tile(np.arange(16), 16)[:, None]
+    check("frequency in force", (em.frequency_in_force(level, table)[:, 0]
+                                 == level[:, 0] * 4096).all())
+
+    # Float form within its bound
+    worst = 0.0
+    for _ in range(200):
+        cores = 16
+        activity = rng.integers(0, 16, (256, cores, 8))
+        powered = (rng.random((256, cores)) < 0.9).astype(np.int64)
+        table = rng.integers(2048, 1 << 16, 16)
+        levels = rng.integers(0, 16, (256, cores))
+        window = em.window_from_cycles(activity * powered[:, :, None],
+                                       np.full((256, 2), 32768), powered,
+                                       np.zeros(cores),
+                                       freq=em.frequency_in_force(levels,
+                                                                  table))
+        bank = em.Bank(coef=rng.integers(0, 1 << 16, 8))
+        fixed = em.estimate_fixed(window, bank)
+        real = em.estimate_float(window, bank)
+        keep = em.unit_checked(window, fixed)
+        error = np.abs(fixed["act_unit"] - real["act_unit"])[keep]
+        allowed = em.unit_tolerance(real["act_unit"])[keep]
+        worst = max(worst, (error / allowed).max(initial=0.0))
+    check("act_unit within its float bound", worst <= 1.0,
+          f"(worst {worst:.3f} of the bound)")
+
+
 def main():
     """Run every check."""
     rng = np.random.default_rng(5)
@@ -152,6 +210,7 @@ def main():
     test_retention_weight()
     test_float_against_fixed(rng)
     test_averaging_identity()
+    test_unit_activity(rng)
     if failures:
         print(f"test_est_model: {len(failures)} checks FAILED")
         return 1

@@ -18,12 +18,15 @@ module msk_power_estimator_chk
     input logic serial_busy,
     input logic [NUM_RAILS-1:0] recip_busy,
     input logic recip_read,
+    input logic [NUM_CORES-1:0] unit_recip_busy,
+    input logic unit_recip_read,
     input logic leak_valid,
     input logic [$clog2(NUM_CORES)-1:0] leak_core,
     input logic leak_read,
     input logic [$clog2(NUM_CORES)-1:0] leak_read_core,
 
     input activity_t [NUM_CORES-1:0] activity,
+    input activity_t [NUM_CORES-1:0] act_unit,
     input power_t [NUM_CORES-1:0] leakage,
     input power_t [NUM_CORES-1:0] power,
     input current_t [NUM_CORES-1:0] current,
@@ -45,6 +48,8 @@ module msk_power_estimator_chk
   logic [AGE_W-1:0] done_age;
   logic recip_ready;
   logic [NUM_RAILS-1:0] recip_busy_q;
+  logic unit_recip_ready;
+  logic [NUM_CORES-1:0] unit_recip_busy_q;
   logic [NUM_CORES-1:0] leak_ready;
   logic out_of_reset;
 
@@ -108,6 +113,8 @@ module msk_power_estimator_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !window_done |-> $stable(
       activity
   ) && $stable(
+      act_unit
+  ) && $stable(
       leakage
   ) && $stable(
       power
@@ -145,10 +152,14 @@ module msk_power_estimator_chk
   always_ff @(posedge clk) begin
     if (!rst_n || window_close) begin
       recip_ready <= 1'b0;
-      leak_ready  <= '0;
+      unit_recip_ready <= 1'b0;
+      leak_ready <= '0;
     end else begin
       if (recip_busy_q != '0 && recip_busy == '0) begin
         recip_ready <= 1'b1;
+      end
+      if (unit_recip_busy_q != '0 && unit_recip_busy == '0) begin
+        unit_recip_ready <= 1'b1;
       end
       if (leak_valid) begin
         leak_ready[leak_core] <= 1'b1;
@@ -159,8 +170,10 @@ module msk_power_estimator_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       recip_busy_q <= '0;
+      unit_recip_busy_q <= '0;
     end else begin
       recip_busy_q <= recip_busy;
+      unit_recip_busy_q <= unit_recip_busy;
     end
   end
 
@@ -169,6 +182,10 @@ module msk_power_estimator_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     recip_read |-> recip_ready || (recip_busy_q != '0 && recip_busy == '0))
   else $error("reciprocal read before the divider finished");
+
+  a_unit_recip_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_recip_read |-> unit_recip_ready)
+  else $error("frequency reciprocal read before the divider finished");
 
   a_leak_ready :
   assert property (@(posedge clk) disable iff (!rst_n) leak_read |-> leak_ready[leak_read_core])
@@ -189,11 +206,14 @@ bind msk_power_estimator msk_power_estimator_chk #(
     .serial_busy(serial_busy),
     .recip_busy(recip_busy),
     .recip_read(u_core_pipe.valid_pipe[4]),
+    .unit_recip_busy(unit_recip_busy),
+    .unit_recip_read(u_core_pipe.in_valid),
     .leak_valid(leak_valid),
     .leak_core(leak_core),
     .leak_read(u_core_pipe.valid_pipe[2]),
     .leak_read_core(u_core_pipe.core_pipe[2]),
     .activity(bank_activity),
+    .act_unit(bank_act_unit),
     .leakage(bank_leakage),
     .power(bank_power),
     .current(bank_current),

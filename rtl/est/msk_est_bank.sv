@@ -16,6 +16,10 @@ module msk_est_bank
     input logic [CORE_IDX_W-1:0] activity_core,
     input activity_t activity_in,
 
+    input logic unit_valid,
+    input logic [CORE_IDX_W-1:0] unit_core,
+    input activity_t unit_in,
+
     input logic leak_valid,
     input logic [CORE_IDX_W-1:0] leak_core,
     input power_t leak_in,
@@ -39,6 +43,7 @@ module msk_est_bank
 
     output logic window_done,
     output activity_t [NUM_CORES-1:0] activity,
+    output activity_t [NUM_CORES-1:0] act_unit,
     output power_t [NUM_CORES-1:0] leakage,
     output power_t [NUM_CORES-1:0] power,
     output current_t [NUM_CORES-1:0] current,
@@ -56,6 +61,7 @@ module msk_est_bank
   localparam logic [POWERED_W-1:0] FULL_WINDOW = POWERED_W'(WINDOW_CYCLES);
 
   activity_t [NUM_CORES-1:0] activity_work;
+  activity_t [NUM_CORES-1:0] unit_work;
   power_t [NUM_CORES-1:0] power_work;
   current_t [NUM_CORES-1:0] current_work;
   rail_power_t [NUM_RAILS-1:0] rail_power_sum;
@@ -72,6 +78,9 @@ module msk_est_bank
   always_ff @(posedge clk) begin
     if (activity_valid) begin
       activity_work[activity_core] <= activity_in;
+    end
+    if (unit_valid) begin
+      unit_work[unit_core] <= unit_in;
     end
     if (leak_valid) begin
       leak_work[leak_core] <= leak_in;
@@ -119,6 +128,7 @@ module msk_est_bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       activity     <= '0;
+      act_unit     <= '0;
       leakage      <= '0;
       power        <= '0;
       current      <= '0;
@@ -132,6 +142,7 @@ module msk_est_bank
       pkg_power    <= '0;
     end else if (commit) begin
       activity <= activity_work;
+      act_unit <= unit_work;
       leakage  <= leak_work;
       power    <= power_work;
       current  <= current_work;

@@ -3,8 +3,9 @@
 module msk_est_core_pipe
   import msk_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES  = 64,
-    parameter  int unsigned NUM_RAILS  = 8,
+    parameter int unsigned NUM_CORES = 64,
+    parameter int unsigned NUM_RAILS = 8,
+    parameter int unsigned UNIT_RECIP_W = 17,
     localparam int unsigned CORE_IDX_W = $clog2(NUM_CORES)
 ) (
     input logic clk,
@@ -18,6 +19,11 @@ module msk_est_core_pipe
     input scale_t [NUM_RAILS-1:0] scale,
     input power_t [NUM_CORES-1:0] leak,
     input recip_t [NUM_RAILS-1:0] recip,
+    input logic [NUM_CORES-1:0][UNIT_RECIP_W-1:0] unit_recip,
+
+    output logic unit_valid,
+    output logic [CORE_IDX_W-1:0] unit_core,
+    output activity_t unit,
 
     output logic power_valid,
     output logic [CORE_IDX_W-1:0] power_core,
@@ -32,6 +38,7 @@ module msk_est_core_pipe
   localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
   localparam int unsigned NUM_STAGES = 10;
   localparam int unsigned POWER_STAGE = 5;
+  localparam int unsigned UNIT_STAGE = 3;
   localparam int unsigned SPLIT = 12;
   localparam int unsigned DYN_PART_W = ACTIVITY_W - SPLIT + SCALE_W;
   localparam int unsigned DYN_W = ACTIVITY_W + SCALE_W;
@@ -39,6 +46,9 @@ module msk_est_core_pipe
   localparam int unsigned MID_W = PART_W + 1;
   localparam int unsigned OUTER_W = 2 * PART_W;
   localparam int unsigned FULL_W = POWER_W + RECIP_W + 1;
+  localparam int unsigned UNIT_PART_W = ACTIVITY_W - SPLIT + UNIT_RECIP_W;
+  localparam int unsigned UNIT_FULL_W = ACTIVITY_W + UNIT_RECIP_W;
+  localparam activity_t UNIT_MAX = '1;
   localparam power_t POWER_MAX = '1;
   localparam current_t CURRENT_MAX = '1;
 
@@ -48,6 +58,11 @@ module msk_est_core_pipe
 
   activity_t s0_activity;
   scale_t s0_scale;
+  logic [UNIT_RECIP_W-1:0] s0_unit_recip;
+  logic [UNIT_PART_W-1:0] s1_unit_high;
+  logic [UNIT_PART_W-1:0] s1_unit_low;
+  logic [UNIT_FULL_W-FREQ_INV_FRAC-1:0] s2_unit;
+  activity_t s3_unit;
   logic [DYN_PART_W-1:0] s1_high;
   logic [DYN_PART_W-1:0] s1_low;
   logic [DYN_W-SCALE_FRAC-1:0] s2_dynamic;
@@ -78,11 +93,37 @@ module msk_est_core_pipe
     end
   end
 
-  // Take the activity term and its rail's scale
+  // Take the activity term, its rail's scale and its frequency reciprocal
   always_ff @(posedge clk) begin
     s0_activity <= in_activity;
     s0_scale <= scale[RAIL_IDX_W'(in_core>>3)];
+    s0_unit_recip <= unit_recip[in_core];
   end
+
+  // Multiply A by Q in two halves
+  always_ff @(posedge clk) begin
+    s1_unit_high <= UNIT_PART_W'(s0_activity[ACTIVITY_W-1:SPLIT]) * UNIT_PART_W'(s0_unit_recip);
+    s1_unit_low  <= UNIT_PART_W'(s0_activity[SPLIT-1:0]) * UNIT_PART_W'(s0_unit_recip);
+  end
+
+  // Join the halves
+  always_ff @(posedge clk) begin
+    s2_unit <= (UNIT_FULL_W - FREQ_INV_FRAC)'(({s1_unit_high, SPLIT'(0)} +
+        UNIT_FULL_W'(s1_unit_low)) >> FREQ_INV_FRAC);
+  end
+
+  // Saturate the activity per clock
+  always_ff @(posedge clk) begin
+    if (|s2_unit[UNIT_FULL_W-FREQ_INV_FRAC-1:ACTIVITY_W]) begin
+      s3_unit <= UNIT_MAX;
+    end else begin
+      s3_unit <= s2_unit[ACTIVITY_W-1:0];
+    end
+  end
+
+  assign unit_valid = valid_pipe[UNIT_STAGE];
+  assign unit_core = core_pipe[UNIT_STAGE];
+  assign unit = s3_unit;
 
   // Multiply A by S in two halves
   always_ff @(posedge clk) begin

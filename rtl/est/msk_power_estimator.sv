@@ -24,6 +24,7 @@ module msk_power_estimator
   localparam int unsigned LANE_CORE_W = (CORES_PER_LANE > 1) ? $clog2(CORES_PER_LANE) : 1;
   localparam int unsigned LANE_IDX_W = $clog2(NUM_LANES);
   localparam int unsigned EVENT_IDX_W = (NUM_EVENTS > 1) ? $clog2(NUM_EVENTS) : 1;
+  localparam int unsigned UNIT_RECIP_W = 17;
 
   // Hold the lanes back until the first core in the pipeline can find its
   // rail's reciprocal. The divider delivers it RECIP_W + 3 cycles after the
@@ -56,6 +57,11 @@ module msk_power_estimator
   scale_t [NUM_RAILS-1:0] scale;
   recip_t [NUM_RAILS-1:0] recip;
   logic [NUM_RAILS-1:0] recip_busy;
+
+  // Core frequency terms
+  freq_t [NUM_CORES-1:0] favg;
+  logic [NUM_CORES-1:0][UNIT_RECIP_W-1:0] unit_recip;
+  logic [NUM_CORES-1:0] unit_recip_busy;
 
   // Leakage
   logic leak_valid;
@@ -96,6 +102,9 @@ module msk_power_estimator
   activity_t pipe_activity;
 
   // Per-core results
+  logic unit_valid;
+  logic [CORE_IDX_W-1:0] unit_core;
+  activity_t unit;
   logic power_valid;
   logic [CORE_IDX_W-1:0] power_core;
   power_t power;
@@ -107,6 +116,7 @@ module msk_power_estimator
   // Committed bank
   logic window_done;
   activity_t [NUM_CORES-1:0] bank_activity;
+  activity_t [NUM_CORES-1:0] bank_act_unit;
   power_t [NUM_CORES-1:0] bank_leakage;
   power_t [NUM_CORES-1:0] bank_power;
   current_t [NUM_CORES-1:0] bank_current;
@@ -156,6 +166,31 @@ module msk_power_estimator
         .vavg (vavg[r]),
         .busy (recip_busy[r]),
         .recip(recip[r])
+    );
+  end
+
+  msk_est_fsum #(
+      .NUM_CORES(NUM_CORES)
+  ) u_fsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_close(window_close),
+      .powered(idle.powered),
+      .level(opstate.level),
+      .level_freq(cfg.level_freq),
+      .favg(favg)
+  );
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_unit_recip
+    msk_est_unit_recip #(
+        .QUOTIENT_W(UNIT_RECIP_W)
+    ) u_unit_recip (
+        .clk(clk),
+        .rst_n(rst_n),
+        .start(vavg_done),
+        .favg(favg[c]),
+        .busy(unit_recip_busy[c]),
+        .quotient(unit_recip[c])
     );
   end
 
@@ -302,7 +337,8 @@ module msk_power_estimator
 
   msk_est_core_pipe #(
       .NUM_CORES(NUM_CORES),
-      .NUM_RAILS(NUM_RAILS)
+      .NUM_RAILS(NUM_RAILS),
+      .UNIT_RECIP_W(UNIT_RECIP_W)
   ) u_core_pipe (
       .clk(clk),
       .rst_n(rst_n),
@@ -313,6 +349,10 @@ module msk_power_estimator
       .scale(scale),
       .leak(leak_work),
       .recip(recip),
+      .unit_recip(unit_recip),
+      .unit_valid(unit_valid),
+      .unit_core(unit_core),
+      .unit(unit),
       .power_valid(power_valid),
       .power_core(power_core),
       .power(power),
@@ -332,6 +372,9 @@ module msk_power_estimator
       .activity_valid(pipe_valid),
       .activity_core(pipe_core),
       .activity_in(pipe_activity),
+      .unit_valid(unit_valid),
+      .unit_core(unit_core),
+      .unit_in(unit),
       .leak_valid(leak_valid),
       .leak_core(leak_core),
       .leak_in(leak),
@@ -350,6 +393,7 @@ module msk_power_estimator
       .leak_work(leak_work),
       .window_done(window_done),
       .activity(bank_activity),
+      .act_unit(bank_act_unit),
       .leakage(bank_leakage),
       .power(bank_power),
       .current(bank_current),
@@ -367,6 +411,7 @@ module msk_power_estimator
   assign est.window_close = window_close;
   assign est.window_done = window_done;
   assign est.activity = bank_activity;
+  assign est.act_unit = bank_act_unit;
   assign est.leakage = bank_leakage;
   assign est.power = bank_power;
   assign est.current = bank_current;

@@ -12,6 +12,7 @@ interface msk_est_if #(
 
   // Committed bank
   activity_t [NUM_CORES-1:0] activity;
+  activity_t [NUM_CORES-1:0] act_unit;
   power_t [NUM_CORES-1:0] leakage;
   power_t [NUM_CORES-1:0] power;
   current_t [NUM_CORES-1:0] current;
@@ -28,6 +29,7 @@ interface msk_est_if #(
       output window_close,
       output window_done,
       output activity,
+      output act_unit,
       output leakage,
       output power,
       output current,
@@ -45,6 +47,7 @@ interface msk_est_if #(
       input window_close,
       input window_done,
       input activity,
+      input act_unit,
       input leakage,
       input power,
       input current,

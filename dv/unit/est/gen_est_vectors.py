@@ -217,10 +217,13 @@ class Builder:
 
     def _write_expected(self, path, data, bank, closes, flags_of_window):
         """Write close cycle, flags, the bit-exact bank, the float results
-        rounded to codes, the per-cycle truth and its bound, level and
-        gated."""
+        rounded to codes, the per-cycle truth and its bound, level, gated,
+        act_unit, its float value in 1/16 codes and the cores whose float
+        value is checked."""
         rst_n = data["rst_n"]
         count = 0
+        tables = np.stack([entry.level_freq for entry in self.banks])
+        freq = em.frequency_in_force(data["level"], tables[bank])
         with open(path, "w", encoding="ascii") as out:
             for index, close in enumerate(closes):
                 span = slice(close - em.WINDOW_CYCLES + 1, close + 1)
@@ -228,7 +231,8 @@ class Builder:
                 window = em.window_from_cycles(data["act"][span],
                                                data["vforce"][span],
                                                data["powered"][span],
-                                               data["temp"][close])
+                                               data["temp"][close],
+                                               freq=freq[span])
                 fixed = em.estimate_fixed(window, entry)
                 real = em.estimate_float(window, entry)
                 truth = em.dynamic_truth(data["act"][span],
@@ -244,6 +248,8 @@ class Builder:
                              or np.any(fixed["current"] >= (1 << 24) - 1))
                 if saturated or np.any(fixed["rail_vavg"] < em.RECIP_VMIN):
                     flags &= ~(FLAG_FLOAT | FLAG_TRUTH)
+                unit_checked = em.unit_checked(window, fixed)
+                unit_real = np.where(unit_checked, real["act_unit"], 0.0)
                 if (np.any(rst_n[close + 1:close + 162] == 0)
                         or close + 162 > len(rst_n)):
                     flags |= FLAG_ABORT
@@ -268,6 +274,9 @@ class Builder:
                     pack(np.ceil(bound) + 1, 32),
                     pack(data["level"][close], 4),
                     pack(window.powered < em.WINDOW_CYCLES, 1),
+                    pack(fixed["act_unit"], 24),
+                    pack(np.rint(unit_real * 16), 32),
+                    pack(unit_checked, 1),
                 ]) + "\n")
                 count += 1
         return count
@@ -308,14 +317,15 @@ def slew(start, stop, begin, length, count):
 
 
 def case_dr02(builder):
-    """Level changes and voltage slews in mid-window."""
+    """Level changes and voltage slews in mid-window and late in it."""
     rng = builder.rng
     cores, events, rails = builder.cores, builder.events, builder.rails
     builder.reset(RESET_CYCLES)
     prob = np.full((cores, events), 0.6)
     plans = [(128, 6, 12, 0), (64, 12, 4, 60), (200, 2, 15, 40),
              (30, 15, 1, 120), (128, 9, 9, 100), (96, 4, 13, 200),
-             (160, 13, 5, 16), (1, 8, 11, 254)]
+             (160, 13, 5, 16), (1, 8, 11, 254), (250, 3, 14, 4),
+             (255, 14, 2, 1)]
     for change, low, high, ramp in plans:
         level = np.where(np.arange(em.WINDOW_CYCLES)[:, None] < change,
                          low, high)

@@ -103,6 +103,9 @@ module tb_est #(
   core_stat_t truth_bound[MAX_WINDOWS];
   logic [NUM_CORES*LEVEL_W-1:0] exp_level[MAX_WINDOWS];
   logic [NUM_CORES-1:0] exp_gated[MAX_WINDOWS];
+  core_word_t exp_act_unit[MAX_WINDOWS];
+  core_stat_t flt_act_unit[MAX_WINDOWS];
+  logic [NUM_CORES-1:0] unit_checked[MAX_WINDOWS];
 
   // Scoreboard
   int errors = 0;
@@ -116,6 +119,8 @@ module tb_est #(
   int worst_latency = 0;
   int level_gated_diffs = 0;
   longint worst_float = 0;
+  int units_checked = 0;
+  real worst_unit_ratio = 0.0;
   longint worst_truth = 0;
   real worst_truth_ratio = 0.0;
   string case_name;
@@ -124,7 +129,7 @@ module tb_est #(
   logic verdict_given = 1'b0;
 
   // Result bank as one vector for the stability check
-  localparam int unsigned BANK_BITS = 4 * NUM_CORES * ACTIVITY_W + NUM_CORES * LEVEL_W
+  localparam int unsigned BANK_BITS = 5 * NUM_CORES * ACTIVITY_W + NUM_CORES * LEVEL_W
       + NUM_CORES + 2 * NUM_RAILS * RAIL_POWER_W + 2 * NUM_RAILS * VRAIL_W
       + NUM_RAILS * RECIP_W + PKG_POWER_W;
   logic [BANK_BITS-1:0] bank_now;
@@ -134,6 +139,7 @@ module tb_est #(
 
   assign bank_now = {
     est_if.activity,
+    est_if.act_unit,
     est_if.leakage,
     est_if.power,
     est_if.current,
@@ -217,7 +223,7 @@ module tb_est #(
     ) && exp_count < MAX_WINDOWS) begin
       code = $fscanf(
           fd,
-          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           exp_close[exp_count],
           exp_flags[exp_count],
           exp_activity[exp_count],
@@ -238,9 +244,12 @@ module tb_est #(
           truth_dyn[exp_count],
           truth_bound[exp_count],
           exp_level[exp_count],
-          exp_gated[exp_count]
+          exp_gated[exp_count],
+          exp_act_unit[exp_count],
+          flt_act_unit[exp_count],
+          unit_checked[exp_count]
       );
-      if (code == 21) exp_count++;
+      if (code == 24) exp_count++;
       else if (code > 0) stop_failed($sformatf("bad line %0d in %s", exp_count + 1, path));
     end
     $fclose(fd);
@@ -256,6 +265,14 @@ module tb_est #(
              c,
              exp_activity[w][c*ACTIVITY_W+:ACTIVITY_W],
              est_if.activity[c]
+             ));
+      if (est_if.act_unit[c] !== exp_act_unit[w][c*ACTIVITY_W+:ACTIVITY_W])
+        fail($sformatf(
+             "window %0d core %0d act_unit: expected %h, seen %h",
+             exp_close[w],
+             c,
+             exp_act_unit[w][c*ACTIVITY_W+:ACTIVITY_W],
+             est_if.act_unit[c]
              ));
       if (est_if.leakage[c] !== exp_leakage[w][c*POWER_W+:POWER_W])
         fail($sformatf(
@@ -395,6 +412,33 @@ module tb_est #(
     windows_float++;
   endtask
 
+  // Check the activity per clock against float64, in 1/16 codes
+  task automatic check_unit(int w);
+    longint seen;
+    longint expected;
+    longint allowed;
+    longint diff;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (unit_checked[w][c]) begin
+        seen = longint'(est_if.act_unit[c]) * 16;
+        expected = longint'(flt_act_unit[w][c*STAT_W+:STAT_W]);
+        allowed = expected / 1000 + 3 * 16 + 1;
+        diff = abs_diff(seen, expected);
+        if (real'(diff) / real'(allowed) > worst_unit_ratio)
+          worst_unit_ratio = real'(diff) / real'(allowed);
+        if (diff > allowed)
+          fail($sformatf(
+               "window %0d core %0d act_unit %0d vs float %f",
+               exp_close[w],
+               c,
+               est_if.act_unit[c],
+               real'(expected) / 16.0
+               ));
+        units_checked++;
+      end
+    end
+  endtask
+
   // Check the dynamic term against the per-cycle truth
   task automatic check_truth(int w);
     longint dynamic;
@@ -457,6 +501,7 @@ module tb_est #(
         latency = cycle - exp_close[w];
         if (latency > worst_latency) worst_latency = latency;
         if ((exp_flags[w] & FLAG_EXACT) != 0) check_exact(w);
+        if ((exp_flags[w] & FLAG_EXACT) != 0) check_unit(w);
         if ((exp_flags[w] & FLAG_FLOAT) != 0) check_float(w);
         if ((exp_flags[w] & FLAG_TRUTH) != 0) check_truth(w);
         $display("[%0d] window closed at %0d committed, latency %0d, errors so far %0d", cycle,
@@ -535,11 +580,14 @@ module tb_est #(
         fail($sformatf("window closed at %0d never committed", exp_close[pending[i]]));
     end
     if (windows_exact == 0) fail("no window was compared");
+    if (units_checked == 0) fail("no act_unit value was float checked");
 
     $display("tb_est: %0d windows bit-exact checked, %0d float checked, %0d truth checked",
              windows_exact, windows_float, windows_truth);
     $display("tb_est: worst float64 error %0d LSB = %f %% of full scale", worst_float,
              100.0 * real'(worst_float) / real'(FULL_SCALE));
+    $display("tb_est: %0d act_unit values float checked, worst %f of the bound", units_checked,
+             worst_unit_ratio);
     $display("tb_est: worst latency %0d cycles (limit %0d)", worst_latency, MAX_LATENCY);
     $display("tb_est: worst dynamic error against per-cycle truth %0d LSB, %f of its bound",
              worst_truth, worst_truth_ratio);

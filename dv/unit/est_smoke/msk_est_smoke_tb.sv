@@ -66,12 +66,14 @@ module msk_est_smoke_tb
   int unsigned window_index;
   longint count_sum[NUM_CORES][NUM_EVENTS];
   longint powered_sum[NUM_CORES];
+  longint fsum[NUM_CORES];
   longint vsum[NUM_RAILS];
   longint v2sum[NUM_RAILS];
 
   // Snapshot of the closed window
   longint snap_count[NUM_CORES][NUM_EVENTS];
   longint snap_powered[NUM_CORES];
+  longint snap_fsum[NUM_CORES];
   longint snap_temp[NUM_CORES];
   longint snap_level[NUM_CORES];
   longint snap_vsum[NUM_RAILS];
@@ -82,6 +84,7 @@ module msk_est_smoke_tb
   bit expect_valid;
   int unsigned expect_close;
   longint exp_activity[NUM_CORES];
+  longint exp_act_unit[NUM_CORES];
   longint exp_leakage[NUM_CORES];
   longint exp_power[NUM_CORES];
   longint exp_current[NUM_CORES];
@@ -124,6 +127,10 @@ module msk_est_smoke_tb
     end
     for (int i = 0; i < LEAK_ENTRIES; i++) begin
       cfg_if.leak_grid[i] <= leak_t'($urandom);
+    end
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if ($urandom_range(7, 0) == 0) cfg_if.level_freq[l] <= freq_t'($urandom_range(2047, 0));
+      else cfg_if.level_freq[l] <= freq_t'($urandom);
     end
     cfg_if.ret_frac <= RET_FRAC_W'($urandom);
   endtask
@@ -211,10 +218,14 @@ module msk_est_smoke_tb
       int r = c / 8;
       longint a = 0;
       longint pdyn, vl, vi, vf, ti, tf, l00, l01, l10, l11, la, lb, lvt, w, leak, p, i;
+      longint favg, q;
       for (int e = 0; e < NUM_EVENTS; e++) begin
         a += longint'(cfg_if.coef[e]) * snap_count[c][e];
       end
       a = a >> 8;
+      favg = snap_fsum[c] >> 8;
+      q = (64'd1 << 27) / max64(favg, 2048);
+      exp_act_unit[c] = min64((a * q) >> 15, MAX24);
       pdyn = min64((a * scale[r]) >> 14, MAX24);
       vl = min64(max64(vavg[r], 'h4000), 'hBFFF) - 'h4000;
       vi = vl >> 12;
@@ -258,6 +269,8 @@ module msk_est_smoke_tb
     for (int c = 0; c < NUM_CORES; c++) begin
       if (longint'(est_if.activity[c]) != exp_activity[c])
         report("activity", c, exp_activity[c], longint'(est_if.activity[c]));
+      if (longint'(est_if.act_unit[c]) != exp_act_unit[c])
+        report("act_unit", c, exp_act_unit[c], longint'(est_if.act_unit[c]));
       if (longint'(est_if.leakage[c]) != exp_leakage[c])
         report("leakage", c, exp_leakage[c], longint'(est_if.leakage[c]));
       if (longint'(est_if.power[c]) != exp_power[c])
@@ -313,6 +326,7 @@ module msk_est_smoke_tb
       compute_next = 1'b0;
       for (int c = 0; c < NUM_CORES; c++) begin
         powered_sum[c] = 0;
+        fsum[c] = 0;
         for (int e = 0; e < NUM_EVENTS; e++) count_sum[c][e] = 0;
       end
       for (int r = 0; r < NUM_RAILS; r++) begin
@@ -352,6 +366,7 @@ module msk_est_smoke_tb
 
       for (int c = 0; c < NUM_CORES; c++) begin
         powered_sum[c] += longint'(idle_if.powered[c]);
+        if (idle_if.powered[c]) fsum[c] += longint'(cfg_if.level_freq[opstate_if.level[c]]);
         for (int e = 0; e < NUM_EVENTS; e++) begin
           count_sum[c][e] += longint'(activity[c][e]);
         end
@@ -368,6 +383,8 @@ module msk_est_smoke_tb
         end
         for (int c = 0; c < NUM_CORES; c++) begin
           snap_powered[c] = powered_sum[c];
+          snap_fsum[c] = fsum[c];
+          fsum[c] = 0;
           snap_temp[c] = longint'(temp_if.temp[c]);
           snap_level[c] = longint'(opstate_if.level[c]);
           powered_sum[c] = 0;
