@@ -231,23 +231,24 @@ class Pricer:
         return sat(dynamic + (leak << 4))
 
 
-def commit_terms(cfg, activity, level, gated):
-    """a[c] and wk[c] of the commit work."""
+def commit_terms(cfg, activity, act_unit, gated):
+    """a[c] and wk[c] of the commit work.
+
+    act_unit is the estimator's activity per clock, the window's activity
+    term over the core's average frequency in the window.
+    """
     terms = []
     wake = []
-    for value, lvl, off in zip(activity, level, gated):
+    for value, unit, off in zip(activity, act_unit, gated):
         idle = bool(off) or value < cfg.min_activity
         wake.append(idle)
-        if idle:
-            terms.append(cfg.wake_activity)
-        else:
-            terms.append(sat((value * cfg.level_freq_inv[lvl]) >> 15))
+        terms.append(cfg.wake_activity if idle else int(unit))
     return terms, wake
 
 
-def activity_per_clock(cfg, activity, level, gated):
+def activity_per_clock(cfg, activity, act_unit, gated):
     """a[c] of the grant-independent work."""
-    return commit_terms(cfg, activity, level, gated)[0]
+    return commit_terms(cfg, activity, act_unit, gated)[0]
 
 
 def rail_members(num_cores):

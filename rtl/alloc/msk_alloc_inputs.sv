@@ -62,11 +62,6 @@ module msk_alloc_inputs
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
-  localparam int unsigned HALVES = 2;
-  localparam int unsigned ACT_HALF_W = ACTIVITY_W / HALVES;
-  localparam int unsigned INV_HALF_W = FREQ_W / HALVES;
-  localparam int unsigned PREP_PART_W = ACT_HALF_W + INV_HALF_W;
-  localparam int unsigned UNIT_W = ACTIVITY_W + FREQ_W;
 
   typedef logic [NUM_LEVELS-1:0] reach_t;
 
@@ -89,15 +84,13 @@ module msk_alloc_inputs
 
   vrail_t vrail_l[NUM_LEVELS];
 
-  // Scale each core's activity to unit frequency. Each half of one operand
-  // has its own copy of the other, kept apart because synthesis joins equal
-  // registers.
+  // Take each core's activity per clock and its wake flag
+  // Two stages are kept so that the commit work keeps its schedule.
   logic [1:0] prep_valid;
   logic [GROUP_W-1:0] prep_tag[2];
-  (* keep *) activity_t prep_activity[PER_RAIL][HALVES];
-  (* keep *) freq_t prep_inv[PER_RAIL][HALVES];
+  activity_t prep_unit[PER_RAIL];
+  activity_t prep_unit2[PER_RAIL];
   logic [PER_RAIL-1:0] prep_wake, prep_wake2;
-  logic [PREP_PART_W-1:0] prep_part[PER_RAIL][HALVES][HALVES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,21 +105,14 @@ module msk_alloc_inputs
     prep_tag[1] <= prep_tag[0];
     for (int j = 0; j < PER_RAIL; j++) begin
       automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_group) * PER_RAIL + j);
-      for (int h = 0; h < HALVES; h++) begin
-        prep_activity[j][h] <= est.activity[c];
-        prep_inv[j][h] <= cfg.level_freq_inv[est.level[c]];
-      end
-      prep_wake[j] <= est.gated[c] || (est.activity[c] < cfg.min_activity);
-      for (int a = 0; a < HALVES; a++) begin
-        for (int f = 0; f < HALVES; f++) begin
-          prep_part[j][a][f] <= prep_activity[j][f][a*ACT_HALF_W+:ACT_HALF_W] *
-              prep_inv[j][a][f*INV_HALF_W+:INV_HALF_W];
-        end
-      end
+      prep_unit[j]  <= est.act_unit[c];
+      prep_wake[j]  <= est.gated[c] || (est.activity[c] < cfg.min_activity);
+      prep_unit2[j] <= prep_unit[j];
     end
     prep_wake2 <= prep_wake;
   end
 
+  // Substitute the wake activity for gated and idle cores
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CORES; c++) act_unit[c] <= '0;
@@ -134,21 +120,8 @@ module msk_alloc_inputs
     end else if (prep_valid[1]) begin
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_tag[1]) * PER_RAIL + j);
-        automatic logic [UNIT_W-1:0] full = '0;
-        wake_l[c] <= prep_wake2[j];
-        for (int a = 0; a < HALVES; a++) begin
-          for (int f = 0; f < HALVES; f++) begin
-            full = full + (UNIT_W'(prep_part[j][a][f]) << (a * ACT_HALF_W + f * INV_HALF_W));
-          end
-        end
-        full = full >> FREQ_INV_FRAC;
-        if (prep_wake2[j]) begin
-          act_unit[c] <= cfg.wake_activity;
-        end else if (full > UNIT_W'({ACTIVITY_W{1'b1}})) begin
-          act_unit[c] <= {ACTIVITY_W{1'b1}};
-        end else begin
-          act_unit[c] <= full[ACTIVITY_W-1:0];
-        end
+        wake_l[c]   <= prep_wake2[j];
+        act_unit[c] <= prep_wake2[j] ? cfg.wake_activity : prep_unit2[j];
       end
     end
   end

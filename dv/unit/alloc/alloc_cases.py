@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 from dv.model import msk_control_model as cm  # noqa: E402
+from dv.model import msk_est_model as em  # noqa: E402
 
 BUILDS = {"large": (64, 8), "small": (16, 2)}
 PER_RAIL = cm.CORES_PER_RAIL
@@ -26,13 +27,23 @@ LOAD_FIELDS = [
     ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
     ("finv", LEVELS), ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
     ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
-    ("level", "C"), ("gated", "C"), ("power", "C"), ("rail_recip", "R"),
+    ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("power", "C"),
+    ("rail_recip", "R"),
     ("temp", "C"), ("thermal_cap", "C"), ("droop_cap", "C"),
     ("idle_cap", "C"), ("committed", "C"), ("ceiling", "C"),
     ("core_fault", "C"), ("rail_fault", "R"), ("policy", 0),
     ("pol_count", 0), ("pol_class", "C"), ("grant", 0),
     ("rail_budget", "R"), ("thermal_budget", "C"),
 ]
+
+
+def unit_of(values):
+    """act_unit of every core, as the estimator gives it for a window spent
+    at the core's level."""
+    if "act_unit" in values:
+        return [int(v) for v in values["act_unit"]]
+    freq = [values["freq"][lvl] for lvl in values["level"]]
+    return [int(v) for v in em.act_unit_steady(values["activity"], freq)]
 
 
 def base_inputs(rng, cores, rails):
@@ -258,7 +269,7 @@ def branches(result, bank, inputs, policy, count, cores):
 def plan(inputs, cores, previous_power=None):
     """Bank and floor price sum the model gives a settled case."""
     cfg = config_of(inputs)
-    terms, _ = cm.commit_terms(cfg, inputs["activity"], inputs["level"],
+    terms, _ = cm.commit_terms(cfg, inputs["activity"], unit_of(inputs),
                                inputs["gated"])
     limits = cm.core_limits(cfg, caps_of(inputs), opstate_of(inputs), cores)
     if previous_power is None:
@@ -343,7 +354,7 @@ def simulate(script):
         values = at(commits[index])
         cfg = config_of(values)
         terms, wake = cm.commit_terms(cfg, values["activity"],
-                                      values["level"], values["gated"])
+                                      unit_of(values), values["gated"])
         previous, power = power, list(values["power"])
         commit_terms.append({"cfg": cfg, "a": terms, "wake": wake,
                              "pw": power, "pwp": previous, "inputs": values})
@@ -480,7 +491,10 @@ def write_test(script, out_dir, build):
         words = [when, kind]
         if kind == LOAD:
             for name, _ in LOAD_FIELDS:
-                words += flatten(payload[name])
+                if name == "act_unit":
+                    words += unit_of(payload)
+                else:
+                    words += flatten(payload[name])
         elif kind == POLICY:
             words += list(payload)
         elif kind in (CLASS, POWER):
