@@ -179,6 +179,7 @@ class Log:
                               "force_vsum": [None] * self.num_rails,
                               "force_v2sum": [None] * self.num_rails,
                               "powered": [0] * self.num_cores,
+                              "fsum": [0] * self.num_cores,
                               "temp": [0] * self.num_cores,
                               "counts": [[0] * self.num_events
                                          for _ in range(self.num_cores)]}
@@ -197,6 +198,8 @@ class Log:
                     window["powered"][core] = int(words[3])
                     window["temp"][core] = int(words[5])
                     window["counts"][core] = [int(w) for w in words[7:]]
+                elif kind == "fsum" and window is not None:
+                    window["fsum"] = [int(w) for w in words[1:]]
 
     def _parse_control(self, segment, kind, words):
         """Parse a line of what the capping loop and predictor work on."""
@@ -497,7 +500,7 @@ class Checker:
             inputs = em.Window(counts=window["counts"],
                                powered=window["powered"],
                                vsum=window["vsum"], v2sum=window["v2sum"],
-                               temp=window["temp"])
+                               temp=window["temp"], fsum=window["fsum"])
             self.estimates[w] = em.estimate_fixed(
                 inputs, self.log.est_bank(window["bank"]))
         return self.estimates[w]
@@ -1007,7 +1010,7 @@ class Checker:
         cfg = self.alloc_config(w, self.commits[w])
         gated = [p < em.WINDOW_CYCLES for p in self.committed[w]["powered"]]
         activity = cm.activity_per_clock(cfg, self.estimate(w)["activity"],
-                                         levels, gated)
+                                         self.estimate(w)["act_unit"], gated)
         recip = [int(v) for v in estimate["rail_recip"]]
         deltas = cm.predict(cfg, activity, temps, levels, committed, recip,
                             self.rails, rail_level)
@@ -1091,7 +1094,7 @@ class Checker:
                      for p in self.committed[index]["powered"]]
             terms, wake = cm.commit_terms(
                 cfg, [int(v) for v in self.estimate(index)["activity"]],
-                levels, gated)
+                self.estimate(index)["act_unit"], gated)
             work = {"cfg": cfg, "a": terms, "wake": wake, "pw": power,
                     "pwp": previous, "logged": unsure}
         self.works[index] = work

@@ -29,6 +29,7 @@ class Log:
         self.banks = {}
         self.windows = {}
         self.results = []
+        self.units = []
         self.num_cores = 0
         self.num_rails = 0
         self.num_events = 0
@@ -59,6 +60,7 @@ class Log:
                         "steady": True,
                         "temp": np.zeros(self.num_cores, dtype=np.int64),
                         "powered": np.zeros(self.num_cores, dtype=np.int64),
+                        "fsum": np.zeros(self.num_cores, dtype=np.int64),
                         "counts": np.zeros((self.num_cores, self.num_events),
                                            dtype=np.int64),
                     }
@@ -73,8 +75,13 @@ class Log:
                     window["powered"][core] = int(words[3])
                     window["temp"][core] = int(words[5])
                     window["counts"][core] = [int(w) for w in words[7:]]
+                elif kind == "fsum" and window is not None:
+                    window["fsum"][:] = [int(w) for w in words[1:]]
                 elif kind == "result":
                     self.results.append((segment, words))
+                elif kind == "estunit":
+                    self.units.append((segment, int(words[1]),
+                                       [int(w) for w in words[2:]]))
 
     def _parse_bank(self, words):
         tag = int(words[1])
@@ -115,28 +122,75 @@ def expected_values(words):
     return window_index, label, checks
 
 
+class Estimates:
+    """Fixed-point and float64 estimates of the logged windows."""
+
+    def __init__(self, log):
+        self.log = log
+        self.cache = {}
+
+    def get(self, key):
+        """(window inputs, fixed, float) of a window, or None."""
+        window = self.log.windows.get(key)
+        if window is None:
+            return None
+        if key not in self.cache:
+            inputs = em.Window(counts=window["counts"],
+                               powered=window["powered"],
+                               vsum=window["vsum"], v2sum=window["v2sum"],
+                               temp=window["temp"], fsum=window["fsum"])
+            bank = self.log.bank(window["bank"])
+            self.cache[key] = (inputs, em.estimate_fixed(inputs, bank),
+                               em.estimate_float(inputs, bank))
+        return self.cache[key]
+
+
+def check_units(log, estimates):
+    """Compare the logged act_unit of every committed window bit-exact and
+    with the float64 form; return (checked, failures, worst ratio)."""
+    checked = 0
+    failures = []
+    worst = 0.0
+    for segment, window_index, seen in log.units:
+        label = f"window {window_index} act_unit"
+        found = estimates.get((segment, window_index))
+        if found is None:
+            failures.append(f"{label}: no logged inputs")
+            continue
+        inputs, fixed, flt = found
+        keep = em.unit_checked(inputs, fixed)
+        allowed = em.unit_tolerance(np.where(keep, flt["act_unit"], 0.0))
+        for core, value in enumerate(seen):
+            checked += 1
+            model = int(fixed["act_unit"][core])
+            if value != model:
+                failures.append(f"{label} core {core}: read {value}, "
+                                f"model {model}")
+            if keep[core]:
+                ratio = abs(value - flt["act_unit"][core]) / allowed[core]
+                worst = max(worst, ratio)
+                if ratio > 1.0:
+                    failures.append(f"{label} core {core}: read {value}, "
+                                    f"float model "
+                                    f"{flt['act_unit'][core]:.1f}")
+    return checked, failures, worst
+
+
 def check_log(log, tolerance):
     """Compare every result of one log; return (checked, exact, failures)."""
     checked = exact = 0
     failures = []
     worst = 0.0
-    cache = {}
+    estimates = Estimates(log)
     for segment, words in log.results:
         window_index, label, checks = expected_values(words)
         key = (segment, window_index)
         window = log.windows.get(key)
-        if window is None:
+        found = estimates.get(key)
+        if found is None:
             failures.append(f"{label}: no logged inputs")
             continue
-        if key not in cache:
-            inputs = em.Window(counts=window["counts"],
-                               powered=window["powered"],
-                               vsum=window["vsum"], v2sum=window["v2sum"],
-                               temp=window["temp"])
-            bank = log.bank(window["bank"])
-            cache[key] = (em.estimate_fixed(inputs, bank),
-                          em.estimate_float(inputs, bank))
-        fixed, flt = cache[key]
+        _, fixed, flt = found
         for name, index, seen in checks:
             model = fixed[name] if index is None else fixed[name][index]
             checked += 1
@@ -182,11 +236,20 @@ def main():
             print(f"check_estimates: {path.name}")
             log = Log(path)
             checked, exact, failures, worst = check_log(log, tolerance)
+            units, unit_failures, unit_worst = check_units(log,
+                                                           Estimates(log))
+            failures += unit_failures
             print(f"check_estimates: {path.name}: {checked} values, {exact} "
                   f"bit-exact, worst float deviation {worst / 65536:.4f} "
-                  f"W or A, {len(failures)} failures")
+                  f"W or A, {units} act_unit values bit-exact checked, "
+                  f"worst {unit_worst:.3f} of the float bound, "
+                  f"{len(failures)} failures")
             for text in failures[:20]:
                 print(f"check_estimates: FAIL {text}")
+            if units < args.min_exact:
+                print(f"check_estimates: fewer than {args.min_exact} "
+                      "act_unit comparisons")
+                failed = True
             if failures or checked == 0 or exact < args.min_exact:
                 if exact < args.min_exact:
                     print(f"check_estimates: fewer than {args.min_exact} "

@@ -34,6 +34,10 @@ int unsigned window_vfirst[NUM_RAILS];
 bit window_steady[NUM_RAILS];
 int unsigned window_powered[NUM_CORES];
 
+// Window sums of the frequency in force of the level the sequencer reports
+longint unsigned window_fsum[NUM_CORES];
+int logged_window = -1;
+
 // Window sums of the sequencer's own voltage in force (RAIL_VFORCE)
 longint unsigned force_vsum[NUM_RAILS];
 longint unsigned force_v2sum[NUM_RAILS];
@@ -116,6 +120,7 @@ end
 function automatic void clear_window();
   for (int c = 0; c < core_count; c++) begin
     window_powered[c] = 0;
+    window_fsum[c] = 0;
     for (int e = 0; e < event_count; e++) window_counts[c][e] = 0;
   end
   for (int r = 0; r < NUM_RAILS; r++) begin
@@ -156,7 +161,10 @@ always @(posedge clk) begin
 
     // Add this cycle's samples and voltages
     for (int c = 0; c < core_count; c++) begin
-      if (core_powered[c]) window_powered[c]++;
+      if (core_powered[c]) begin
+        window_powered[c]++;
+        window_fsum[c] += bank_freq[active_bank_tag][u_dut.opstate.level[c]];
+      end
       for (int e = 0; e < event_count; e++) begin
         window_counts[c][e] += core_activity[(c*NUM_EVENTS+e)*ACT_W+:ACT_W];
       end
@@ -271,8 +279,7 @@ function automatic void step_vforce();
     else if (!vf_known[r]) vf_value[r] = vf_high[r] * VRAIL_PER_VCODE;
     else if (vf_ramping[r] && vf_up[r])
       vf_value[r] = vf_code[r] * VRAIL_PER_VCODE - int'(vf_distance[r] >> 8);
-    else if (vf_ramping[r])
-      vf_value[r] = vf_code[r] * VRAIL_PER_VCODE + int'(vf_distance[r] >> 8);
+    else if (vf_ramping[r]) vf_value[r] = vf_code[r] * VRAIL_PER_VCODE + int'(vf_distance[r] >> 8);
     else vf_value[r] = vf_code[r] * VRAIL_PER_VCODE;
   end
 endfunction
@@ -298,7 +305,7 @@ bit apb_was_reset;
 
 initial begin
   apb_setup_cycle = 0;
-  apb_was_reset = 1'b1;
+  apb_was_reset   = 1'b1;
 end
 
 always @(posedge clk) begin
@@ -398,6 +405,7 @@ endfunction
 function automatic void log_window(int unsigned temps[NUM_CORES]);
   string line;
   $fdisplay(log_fd, "window %0d close %0d bank %0d", window_index, cycle, active_bank_tag);
+  logged_window = int'(window_index);
   for (int r = 0; r < NUM_RAILS; r++) begin
     $fdisplay(log_fd, "rail %0d vsum %0d v2sum %0d steady %0d", r, window_vsum[r], window_v2sum[r],
               window_steady[r]);
@@ -408,7 +416,21 @@ function automatic void log_window(int unsigned temps[NUM_CORES]);
     for (int e = 0; e < event_count; e++) line = {line, $sformatf(" %0d", window_counts[c][e])};
     $fdisplay(log_fd, "%s", line);
   end
+  line = "fsum";
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", window_fsum[c])};
+  $fdisplay(log_fd, "%s", line);
 endfunction
+
+// Write the committed activity per clock of every core, which no register shows
+always @(posedge clk) begin
+  string line;
+  if (rst_n && logging && u_dut.est.window_done && window_index > 0 &&
+      logged_window == int'(window_index) - 1) begin
+    line = $sformatf("estunit %0d", window_index - 1);
+    for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", u_dut.est.act_unit[c])};
+    $fdisplay(log_fd, "%s", line);
+  end
+end
 
 // Average plant power over a span of cycles
 function automatic real average_power(longint unsigned first, longint unsigned count);
