@@ -157,9 +157,9 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
    J(l)    = max(l, kf[r], kc[r])                         at the rail's present voltage
    b[c]    = min(max(lc[c], fl[c]), ce[c])                present level within the limits
    bu[c]   = min(b[c] + 1, ce[c]),   bd[c] = max(b[c] - 1, fl[c])    (b - 1 taken as 0 at 0)
-   cs[c]   = fl[c] if not act[c],  else sw_ceiling[c]       ceiling without the caps
-   kt[r]   = max over the rail's cores of cs[c]           highest ceiling of the rail
-   dm[c]   = P(c, cs[c], K(kt[r])) if act[c],  else P(c, cs[c], kf[r])      demand
+   kt[r]   = max over the rail's cores of ce[c]           highest ceiling of the rail
+   dm[c]   = P(c, ce[c], K(kt[r])) if act[c],  else P(c, fl[c], kf[r])      demand
+   cd[c]   = ce[c]                                        ceiling the demand is priced at
    fd[c]   = P(c, fl[c], kf[r])                           floor price
    qh[c]   = P(c, b[c], J(b[c])),  qu[c] = P(c, bu[c], J(bu[c])),  qd[c] = P(c, bd[c], J(bd[c]))
    ua[c]   = act[c] and b[c] < ce[c]                      can be raised
@@ -174,19 +174,19 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
 
 The demand values are 24 bits. They are only used to split the grant, and
 every rule on budgets below holds whatever they are. The demand is priced at
-the software ceiling rather than at ``ce[c]``, because the demand pass runs
-with the limits of the last allocation. A thermal, droop or idle cap that is
-lifted between two periods would otherwise leave the core with the demand of
-its capped level for one more period, and a cap that toggles every period
-would hold it there. The demand is priced at the voltage of the highest
-ceiling of the rail, because a core held low by its own ceiling runs at the
-voltage that a faster core of the rail sets. Priced at its own ceiling's
-voltage, such a core was given a share below its price at the rail's voltage,
-and the plan drew more than the grant (``top_mixed_rail_small``, 21.19 W
-against a 19.87 W grant). An inactive core (a faulted core included) is
-priced at its floor, so its demand is 0. A core held below its software ceiling by a cap
-can be given a share that it cannot use for as long as the cap lasts, and the
-fill and trim passes spend only part of it (review cases RD-1 and RD-2).
+the effective ceiling ``ce[c]``, which includes the thermal, droop and idle
+caps, so a capped core asks for no more than it can draw and the rest of the
+grant goes to the other cores. The demand is priced at the voltage of the
+highest ceiling of the rail, because a core held low by its own ceiling runs
+at the voltage that a faster core of the rail sets. Priced at its own
+ceiling's voltage, such a core was given a share below its price at the
+rail's voltage, and the plan drew more than the grant
+(``top_mixed_rail_small``, 21.19 W against a 19.87 W grant). An inactive core
+(a faulted core included) is priced at its floor, so its demand is 0.
+
+The bank keeps ``cd[c]``, the ceiling that the demand was priced at. A core
+whose ceiling has risen since then is marked at the allocation and takes the
+water level (see *Ceiling changes between periods*).
 
 Demand scan
 ~~~~~~~~~~~
@@ -244,8 +244,8 @@ confirms (``alloc_cases`` in ``make test``). ``y2`` is within 6 codes of that
 bound.
 
 The scan runs on its own hardware after the demand pass and writes a shadow
-bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, every key and
-rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
+bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, ``cd``, every
+key and rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
 in the first cycle, once the scan has ended, in which ``budget.valid`` is low
 and no allocation is pending or running. An allocation reads only the bank in
 force, so it uses the bank in force in the cycle of its ``budget.valid``.
@@ -272,28 +272,41 @@ Shares
 Each policy gives every core a share ``sh[c]`` of the package remainder
 ``R``. An inactive core (``act[c]`` low) gets a share of 0 under every
 policy. Every share rule below keeps the sum of the shares at or below ``R``.
+``ce`` is latched at ``budget.valid`` and ``cd`` comes from the bank in
+force:
+
+.. code-block:: none
+
+   up[c]   = act[c] and ce[c] > cd[c]                    ceiling rose since the demand pass
 
 Equal share and Hybrid water-fill the demands:
 
 .. code-block:: none
 
-   sat[c]  = ek[c] <= R
+   sat[c]  = ek[c] <= R  and not up[c]
    S       = sum of h[c] over active cores with sat[c]
    n       = count of active cores without sat[c]
    wl      = q(R - S, n)
-   sh[c]   = h[c] if sat[c],  else min(h[c], wl)
+   sh[c]   = h[c] if sat[c],  else wl if up[c],  else min(h[c], wl)
+
+A core with ``up`` takes the water level whatever its stale demand says. The
+sum still fits ``R``, because ``S`` is at most the key of the largest
+``sat`` core, which is at most ``R``, and at most ``n`` cores share ``R - S``.
 
 Priority water-fills the class that runs out, and gives later classes
 nothing:
 
 .. code-block:: none
 
-   sat[c]  = qk[c] <= R
+   sat[c]  = qk[c] <= R  and not up[c]
    p*      = lowest cl[c] over active cores without sat[c]  (none if every active core has sat)
    S       = sum of h[c] over active cores with sat[c]
    n       = count of active cores without sat[c] and with cl[c] = p*
    wl      = q(R - S, n)
-   sh[c]   = h[c] if sat[c],  else min(h[c], wl) if cl[c] = p*,  else 0
+   sh[c]   = h[c] if sat[c],  else (wl if up[c], else min(h[c], wl)) if cl[c] = p*,  else 0
+
+A core with ``up`` in a class before the one that runs out makes its own
+class the one that runs out for that allocation.
 
 Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
 
@@ -328,11 +341,11 @@ Each rail's remainder is water-filled among its cores, under every policy:
 
 .. code-block:: none
 
-   rs[c]   = rk[c] <= Q[r]
+   rs[c]   = rk[c] <= Q[r]  and not up[c]
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = (h[c] if rs[c], else min(h[c], wr[r])) if act[c], else 0
+   rh[c]   = (h[c] if rs[c], else wr[r] if up[c], else min(h[c], wr[r])) if act[c], else 0
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
@@ -519,10 +532,27 @@ Output                    Value
 ``pkg_floored``           ``F > G``
 ``rail_floored[r]``       ``F[r] > RB[r]``
 ``thermal_floored[c]``    ``fp[c] > TB[c]``
-``pkg_saturated``         every core has ``level == ce`` and ``sum of pf <= G``
-``rail_saturated[r]``     every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
-``thermal_saturated[c]``  ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
+``pkg_saturated``         every core has ``full`` and ``sum of pf <= G``
+``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
 ========================  =========================================================
+
+.. code-block:: none
+
+   full[c] = level[c] == ce[c]  or  wk[c]
+
+A saturated flag tells the capping loop that its scope has nothing left to
+spend, and it stops the loop integrating upward. A core at its effective
+ceiling cannot take more, and that includes a core held below its software
+ceiling by a thermal, droop or idle cap. A core priced at wake activity
+(``wk``, gated or below ``min_activity`` in its last window) draws far less
+than its plan, so its budget counts as spent too. Without it the package
+grant climbs while cores sleep, and every core that wakes at once finds it
+(review case DR-10, ``top_wake_all``). A power-gated core has an idle cap of
+0 and a core held at the wake level has that level as its idle cap, so both
+are at their ceiling already. The ``wk`` term adds the cores whose last
+window was gated in part and the cores below ``min_activity``, whose plans
+are priced at wake activity rather than at their load.
 
 A core left at its floor on a rail whose voltage another core sets can be
 priced above its budget although its floor price at the rail's floor voltage
@@ -533,6 +563,38 @@ core sets.
 
 The flags change in the cycle of ``target.valid`` and hold until the next one,
 so a flag stays raised for as long as its condition lasts.
+
+Ceiling changes between periods
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The demand pass runs after an estimate commit with the limits latched at the
+last ``budget.valid``, so the bank in force at an allocation was priced with
+the ceilings of an earlier allocation. The pass cannot wait for the capping
+result, because the demand pass and the scan together take 95 cycles in the
+large build and the allocation itself 148, which would not fit 200 cycles.
+A ceiling change between two allocations therefore reaches the demand one
+allocation late. The rules above keep that lag from costing any spending:
+
+* A core whose ceiling rose (a cap lifted or ``sw_ceiling`` raised) has
+  ``up``, so under equal share, Hybrid and Priority it takes the water level
+  of the package and of its rail in the first allocation after the rise. Its
+  level search runs to its new ceiling with the latched ``ce``.
+* A core whose ceiling fell is searched up to its new ceiling, so it never
+  runs above it. Its share, priced at the old ceiling, is unspent for one
+  allocation, and because the core is at its ceiling it counts as ``full``,
+  so the loop does not integrate upward on it.
+
+Demand-weighted, Power and Gradient do not use ``up``. Under them a raised
+ceiling is used from the second allocation after the rise. Power and
+Gradient move a core by one level per allocation anyway, and Demand-weighted
+gives the core its old demand scaled by the same ratio as every other core,
+so for one allocation the core stays at or below its old ceiling and its
+share goes to the other cores.
+
+The unit case with a raised ceiling (``alloc_large``, ``alloc_small``) raises
+the software ceiling of four cores from 6 to 15 between two allocations
+under equal share and priority, and fails unless those cores get the water
+level and rise above level 6 in the first allocation after the raise.
 
 Predictor
 ~~~~~~~~~
@@ -753,6 +815,15 @@ runs with the remainder below and above the demand sum, and Hybrid as equal
 share. The policy is changed between allocations, in the cycle of
 ``budget.valid`` and while an allocation is in flight, and the classes are
 changed before a demand pass and during one.
+
+The cases for review cases RD-1 and RD-2 cap four class-0 cores of the small
+build at level 3 with a thermal cap under priority and equal share, with a
+grant of 32 W. They fail unless the model spends at least 99% of the grant,
+where the demand at the software ceiling spent 20.02 W and 29.69 W. A case
+with every core gated, one with four cores held at a thermal cap and the
+others at their ceiling, and one with every core at the wake level check that
+``pkg_saturated`` and ``rail_saturated`` are raised, and a case with one
+active core below its ceiling checks that they are not.
 
 The overlap tests fail unless all but two of their capping results get a
 different allocation from the bank before and the bank after the swap, so a

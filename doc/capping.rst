@@ -237,7 +237,17 @@ dropped only when it would push the scope further into saturation. Upward
 steps are dropped while the previous output was at max or while the
 allocator reports the scope saturated (nothing left to spend). Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
-the scope floored. A step toward the range is never dropped. For example,
+the scope floored. A step toward the range is never dropped.
+
+Budget that the cores of a scope cannot draw counts as nothing to spend. The
+allocator treats a core as full when it sits at its effective ceiling, which
+includes the thermal, droop and idle caps, or when it is priced at wake
+activity because it was gated or nearly idle in its last window (see
+*Reasons and flags* in the chapter *Budget allocator*). A scope whose cores
+are all full is reported saturated, so the package grant holds while cores
+sleep or wait at the wake level, and it does not climb for a wake that would
+then draw it all at once. The proportional term still follows the error in
+these periods, and it falls back as soon as the woken cores are measured. For example,
 when a package limit below the sum of the floor powers is raised again, the
 first period after the raise integrates upward even with ``kp_pkg = 0``,
 because the floored flag blocks only downward steps. The output then rises by
@@ -285,6 +295,34 @@ cycles on a copy of ``msk_cap_pi.sv`` that drops every step while the scope
 is blocked upward or downward, because the floored flag or the ``low`` flag
 then holds the integrator at 0. Thermal scopes and the loop's scope order
 and period timer are not part of the proof.
+
+Recommended gains
+-----------------
+
+The gains reset to 0, and with zero gains every integrator stays at its max,
+so the grant never leaves ``pkg_max``. You must write the gains before you set
+``LOOP_EN``. The values below are those that the top-level tests run with.
+Write them in this order:
+
+==================  ==============  ===============  ========================
+Register            ``KP``          ``KI``           Value written
+==================  ==============  ===============  ========================
+``CAP_PKG_GAIN``    0.125 (0x0020)  0.125 (0x0020)   ``0x0020_0020``
+``CAP_RAIL_GAIN``   0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
+``CAP_THERM_GAIN``  0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
+==================  ==============  ===============  ========================
+
+Then write the limits (``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``,
+``CAP_THERM_LIMIT``) and the output tops (``CAP_PKG_MAX``, ``CAP_RAIL_MAX``,
+``CAP_CORE_MAX``), and set ``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` to a
+value you can accept as the package's power for one period, because the first
+period after the enable starts every integrator at its max. The package gains
+were chosen on the settling tests (``top_settle_*``). The proportional term
+answers the swing of the allocation between periods at once, which halved the
+worst overshoot of a pure integral gain of 0.125. The rail and thermal gains
+are those of the settling tests too. A package limit below the sum of the
+floor prices floors the cores and raises ``pkg_floored`` whatever the gains,
+and the loop leaves the floor as *Recovery from the floor* states.
 
 Enable and start values
 -----------------------
