@@ -277,19 +277,19 @@ force:
 
 .. code-block:: none
 
-   up[c]   = act[c] and ce[c] > cd[c]                    ceiling rose since the demand pass
+   cr[c]   = act[c] and ce[c] > cd[c] and POLICY is 0 or 5      ceiling rose since the demand pass
 
 Equal share and Hybrid water-fill the demands:
 
 .. code-block:: none
 
-   sat[c]  = ek[c] <= R  and not up[c]
+   sat[c]  = ek[c] <= R  and not cr[c]
    S       = sum of h[c] over active cores with sat[c]
    n       = count of active cores without sat[c]
    wl      = q(R - S, n)
-   sh[c]   = h[c] if sat[c],  else wl if up[c],  else min(h[c], wl)
+   sh[c]   = h[c] if sat[c],  else wl if cr[c],  else min(h[c], wl)
 
-A core with ``up`` takes the water level whatever its stale demand says. The
+A core with ``cr`` takes the water level whatever its stale demand says. The
 sum still fits ``R``, because ``S`` is at most the key of the largest
 ``sat`` core, which is at most ``R``, and at most ``n`` cores share ``R - S``.
 
@@ -298,15 +298,12 @@ nothing:
 
 .. code-block:: none
 
-   sat[c]  = qk[c] <= R  and not up[c]
+   sat[c]  = qk[c] <= R
    p*      = lowest cl[c] over active cores without sat[c]  (none if every active core has sat)
    S       = sum of h[c] over active cores with sat[c]
    n       = count of active cores without sat[c] and with cl[c] = p*
    wl      = q(R - S, n)
-   sh[c]   = h[c] if sat[c],  else (wl if up[c], else min(h[c], wl)) if cl[c] = p*,  else 0
-
-A core with ``up`` in a class before the one that runs out makes its own
-class the one that runs out for that allocation.
+   sh[c]   = h[c] if sat[c],  else min(h[c], wl) if cl[c] = p*,  else 0
 
 Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
 
@@ -341,11 +338,11 @@ Each rail's remainder is water-filled among its cores, under every policy:
 
 .. code-block:: none
 
-   rs[c]   = rk[c] <= Q[r]  and not up[c]
+   rs[c]   = rk[c] <= Q[r]  and not cr[c]
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = (h[c] if rs[c], else wr[r] if up[c], else min(h[c], wr[r])) if act[c], else 0
+   rh[c]   = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
@@ -576,25 +573,29 @@ A ceiling change between two allocations therefore reaches the demand one
 allocation late. The rules above keep that lag from costing any spending:
 
 * A core whose ceiling rose (a cap lifted or ``sw_ceiling`` raised) has
-  ``up``, so under equal share, Hybrid and Priority it takes the water level
-  of the package and of its rail in the first allocation after the rise. Its
-  level search runs to its new ceiling with the latched ``ce``.
+  ``cr``, so under equal share and Hybrid it takes the water level of the
+  package and of its rail in the first allocation after the rise. Its level
+  search runs to its new ceiling with the latched ``ce``.
 * A core whose ceiling fell is searched up to its new ceiling, so it never
   runs above it. Its share, priced at the old ceiling, is unspent for one
   allocation, and because the core is at its ceiling it counts as ``full``,
   so the loop does not integrate upward on it.
 
-Demand-weighted, Power and Gradient do not use ``up``. Under them a raised
-ceiling is used from the second allocation after the rise. Power and
-Gradient move a core by one level per allocation anyway, and Demand-weighted
-gives the core its old demand scaled by the same ratio as every other core,
-so for one allocation the core stays at or below its old ceiling and its
-share goes to the other cores.
+Priority, Demand-weighted, Power and Gradient leave ``cr`` at 0. Under them
+a raised ceiling is used from the second allocation after the rise, and for
+one allocation the core stays at or below its old ceiling while its share
+goes to the other cores. Power and Gradient move a core by one level per
+allocation anyway, and Demand-weighted scales the old demand by the same
+ratio as every other demand. Under Priority the water level was tried and
+dropped. A raised core in class 0 made its own class the one that runs out,
+so the cores of class 1 got nothing, and only 20.22 W of a 32 W grant was
+priced in the small build's unit case (44.64 W of 128 W in the large one).
 
-The unit case with a raised ceiling (``alloc_large``, ``alloc_small``) raises
+The unit cases with a raised ceiling (``alloc_large``, ``alloc_small``) raise
 the software ceiling of four cores from 6 to 15 between two allocations
-under equal share and priority, and fails unless those cores get the water
-level and rise above level 6 in the first allocation after the raise.
+under equal share, Hybrid and Priority. They fail unless the first
+allocation after the raise prices at least 99% of the grant, and under equal
+share and Hybrid unless a raised core rises above level 6.
 
 Predictor
 ~~~~~~~~~

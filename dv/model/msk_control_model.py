@@ -260,13 +260,12 @@ def rail_members(num_cores):
 
 @dataclass
 class CoreLimits:
-    """Limits latched at budget.valid: ce, fl, kf, act and cs."""
+    """Limits latched at budget.valid: ce, fl, kf and act."""
 
     ceiling: list
     floor: list
     rail_floor: list
     active: list
-    soft_ceiling: list
 
 
 def core_limits(cfg, caps, opstate, num_cores):
@@ -274,30 +273,27 @@ def core_limits(cfg, caps, opstate, num_cores):
     members = rail_members(num_cores)
     ceiling = []
     floor = []
-    soft = []
     for c in range(num_cores):
         pinned = (opstate["core_fault"][c]
                   or opstate["rail_fault"][c // CORES_PER_RAIL])
         if pinned:
             ceiling.append(opstate["ceiling"][c])
             floor.append(opstate["ceiling"][c])
-            soft.append(opstate["ceiling"][c])
         else:
             top = min(cfg.sw_ceiling[c], caps[0][c], caps[1][c], caps[2][c])
             bottom = min(cfg.sw_floor[c], top)
             ceiling.append(top)
             floor.append(bottom)
-            soft.append(cfg.sw_ceiling[c] if top > bottom else bottom)
     rail_floor = [max(floor[c] for c in cores) for cores in members]
     active = [ceiling[c] > floor[c] for c in range(num_cores)]
-    return CoreLimits(ceiling, floor, rail_floor, active, soft)
+    return CoreLimits(ceiling, floor, rail_floor, active)
 
 
 def zero_limits(num_cores):
     """Limits before the first capping result."""
     num_rails = len(rail_members(num_cores))
     return CoreLimits([0] * num_cores, [0] * num_cores, [0] * num_rails,
-                      [False] * num_cores, [0] * num_cores)
+                      [False] * num_cores)
 
 
 def committed_levels(opstate, num_cores):
@@ -324,7 +320,7 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
     pricer = Pricer(cfg)
     num_cores = len(activity)
     committed, rail_committed = committed_levels(opstate, num_cores)
-    rail_top = [max(limits.soft_ceiling[c] for c in cores)
+    rail_top = [max(limits.ceiling[c] for c in cores)
                 for cores in rail_members(num_cores)]
     entries = []
     for c in range(num_cores):
@@ -341,8 +337,11 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
         held = min(max(committed[c], bottom), top)
         raised = min(held + 1, top)
         cut = max(max(held - 1, 0), bottom)
-        soft = limits.soft_ceiling[c]
-        demand = price(soft, max(rail_top[r], kf) if limits.active[c] else kf)
+        # Demand at the capped ceiling, at the rail's highest ceiling
+        if limits.active[c]:
+            demand = price(top, max(rail_top[r], kf))
+        else:
+            demand = price(bottom, kf)
         floor = price(bottom, kf)
         hold = price(held, max(held, kf, kc))
         up = price(raised, max(raised, kf, kc))
@@ -363,6 +362,7 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
             "can_raise": limits.active[c] and held < top,
             "can_cut": limits.active[c] and held > bottom,
             "class_id": pol_class[c],
+            "ceiling": top,
         })
     return entries
 
@@ -462,6 +462,7 @@ def demand_scan(entries):
         "can_raise": ua,
         "can_cut": da,
         "class_id": cls,
+        "ceiling": [e["ceiling"] for e in entries],
         "equal_key": equal_key,
         "priority_key": priority_key,
         "rail_key": rail_key,
@@ -489,7 +490,7 @@ def empty_bank(num_cores):
     return {
         "demand": zeros, "hold": zeros, "raise": zeros, "saving": zeros,
         "can_raise": [False] * num_cores, "can_cut": [False] * num_cores,
-        "class_id": zeros, "equal_key": zeros, "priority_key": zeros,
+        "class_id": zeros, "ceiling": zeros, "equal_key": zeros, "priority_key": zeros,
         "rail_key": zeros, "power_key": zeros, "gradient_key": zeros,
         "power_rank": zeros, "power_cut_rank": zeros,
         "gradient_rank": zeros, "gradient_cut_rank": zeros,
@@ -507,27 +508,49 @@ def share(amount, count):
     return (amount * ((1 << 17) // count)) >> 17
 
 
-def water_fill(demand, keys, active, remainder, members=None):
-    """Water-filled shares of ``remainder`` among ``members``."""
+def water_fill(demand, keys, active, remainder, members=None, risen=None):
+    """Water-filled shares of ``remainder`` among ``members``.
+
+    A core in ``risen`` (its ceiling rose since the demand pass) takes the
+    water level whatever its demand.
+    """
     if members is None:
         members = range(len(demand))
-    filled = [keys[c] <= remainder for c in members]
+    if risen is None:
+        risen = [False] * len(demand)
+    filled = [keys[c] <= remainder and not risen[c] for c in members]
     below = sum(demand[c] for c, full in zip(members, filled)
                 if active[c] and full)
     count = sum(1 for c, full in zip(members, filled)
                 if active[c] and not full)
     level = share(remainder - below, count)
-    return {c: (demand[c] if full else min(demand[c], level))
-            for c, full in zip(members, filled)}
+    shares = {}
+    for c, full in zip(members, filled):
+        if full:
+            shares[c] = demand[c]
+        elif risen[c]:
+            shares[c] = level
+        else:
+            shares[c] = min(demand[c], level)
+    return shares
 
 
-def policy_shares(policy, count, bank, active, remainder):
+def risen_cores(limits, bank):
+    """up[c]: active cores whose ceiling rose since the bank's demand pass."""
+    return [limits.active[c] and limits.ceiling[c] > bank["ceiling"][c]
+            for c in range(len(limits.active))]
+
+
+def policy_shares(policy, count, bank, active, remainder, risen=None):
     """sh[c] of every core under a policy."""
     num_cores = len(active)
     h = bank["demand"]
+    if risen is None:
+        risen = [False] * num_cores
 
     def equal():
-        return water_fill(h, bank["equal_key"], active, remainder)
+        return water_fill(h, bank["equal_key"], active, remainder,
+                          risen=risen)
 
     if policy in (POLICY_EQUAL, POLICY_HYBRID):
         shares = equal()
@@ -825,11 +848,13 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     rail_remainder = [rail_budget[r] - rail_floor[r] for r in range(num_rails)]
 
     # Shares of the package and of every rail
-    pkg_share = policy_shares(policy, count, bank, active, remainder)
+    risen = risen_cores(limits, bank)
+    water = risen if policy in (POLICY_EQUAL, POLICY_HYBRID) else None
+    pkg_share = policy_shares(policy, count, bank, active, remainder, water)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
         filled = water_fill(bank["demand"], bank["rail_key"], active,
-                            rail_remainder[r], cores)
+                            rail_remainder[r], cores, water)
         for c in cores:
             rail_share[c] = filled[c] if active[c] else 0
 
@@ -902,7 +927,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                 reason.append(LIMIT_RAIL)
             else:
                 reason.append(LIMIT_PACKAGE)
-    at_top = [level[c] == ceiling[c] for c in range(num_cores)]
+    # A core at its ceiling or priced at wake activity has nothing to spend
+    at_top = [level[c] == ceiling[c] or wake[c] for c in range(num_cores)]
     return {
         "level": level,
         "budget": out_budget,

@@ -19,6 +19,7 @@ module msk_alloc_flags
     input limit_e binding[NUM_CORES],
     input level_t ceil_level[NUM_CORES],
     input level_t floor_level[NUM_CORES],
+    input logic [NUM_CORES-1:0] wake,
     input power_t thermal[NUM_CORES],
     input budget_t grant,
     input budget_t rail_budget[NUM_RAILS],
@@ -49,13 +50,15 @@ module msk_alloc_flags
     end
   end
 
-  // Give each core its reason
-  logic [NUM_CORES-1:0] at_ceiling;
+  // Give each core its reason. A core priced at wake activity counts as
+  // full, because it draws far less than its plan.
+  logic [NUM_CORES-1:0] full;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      at_ceiling[c] <= final_level[c] == ceil_level[c];
-      thermal_saturated[c] <= (final_level[c] == ceil_level[c]) && (final_price[c] <= thermal[c]);
+      full[c] <= (final_level[c] == ceil_level[c]) || wake[c];
+      thermal_saturated[c] <= ((final_level[c] == ceil_level[c]) || wake[c]) &&
+          (final_price[c] <= thermal[c]);
       if (final_level[c] == ceil_level[c]) begin
         final_reason[c] <= LIMIT_NONE;
       end else if (final_level[c] == floor_level[c] && final_price[c] > core_budget[c]) begin
@@ -69,9 +72,9 @@ module msk_alloc_flags
   // Check saturation against the final prices
   always_ff @(posedge clk) begin
     if (sat_capture) begin
-      pkg_saturated <= (&at_ceiling) && (BUDGET_W'(final_total) <= grant);
+      pkg_saturated <= (&full) && (BUDGET_W'(final_total) <= grant);
       for (int r = 0; r < NUM_RAILS; r++) begin
-        rail_saturated[r] <= (&at_ceiling[r*PER_RAIL+:PER_RAIL]) &&
+        rail_saturated[r] <= (&full[r*PER_RAIL+:PER_RAIL]) &&
             (BUDGET_W'(final_rail[r]) <= rail_budget[r]);
       end
     end

@@ -18,12 +18,14 @@ module msk_alloc_scan
     input power_t window_power[NUM_CORES],
     input power_t previous_power[NUM_CORES],
     input class_t class_id[NUM_CORES],
+    input level_t ceiling[NUM_CORES],
     input logic [NUM_CORES-1:0] can_raise,
     input logic [NUM_CORES-1:0] can_cut,
     input logic hold,
 
     output logic busy,
     output demand_entry_t bank[NUM_CORES],
+    output level_t bank_ceiling[NUM_CORES],
     output key_t demand_total,
     output key_t hold_total,
     output logic [DEMAND_RECIP_W-1:0] demand_recip,
@@ -108,6 +110,7 @@ module msk_alloc_scan
   power_t saving[NUM_CORES];
   power_t raise_cost[NUM_CORES];
   class_t class_copy[NUM_CORES];
+  level_t ceiling_copy[NUM_CORES];
   logic [NUM_CORES-1:0] raise_copy;
   logic [NUM_CORES-1:0] cut_copy;
   power_t power_copy[NUM_CORES];
@@ -149,8 +152,9 @@ module msk_alloc_scan
         end
 
         class_copy[c] <= class_id[c];
+        ceiling_copy[c] <= ceiling[c];
         power_copy[c] <= window_power[c];
-        gradient[c]   <= {1'b0, window_power[c]} - {1'b0, previous_power[c]};
+        gradient[c] <= {1'b0, window_power[c]} - {1'b0, previous_power[c]};
       end
     end
   end
@@ -266,6 +270,7 @@ module msk_alloc_scan
     if (!rst_n) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         bank[c] <= '0;
+        bank_ceiling[c] <= '0;
       end
       demand_total <= '0;
       hold_total   <= '0;
@@ -291,6 +296,7 @@ module msk_alloc_scan
             can_raise: raise_copy[c],
             can_cut: cut_copy[c]
         };
+        bank_ceiling[c] <= ceiling_copy[c];
       end
       demand_total <= KEY_W'(demand_sum);
       hold_total   <= KEY_W'(hold_sum);

@@ -16,6 +16,8 @@ module msk_alloc_share
     input policy_e policy,
     input logic [POL_COUNT_W-1:0] count,
     input logic [NUM_CORES-1:0] active,
+    input level_t ceiling[NUM_CORES],
+    input level_t bank_ceiling[NUM_CORES],
     input logic [PKG_SUM_W-1:0] floor_total,
     input logic [RAIL_SUM_W-1:0] floor_rail[NUM_RAILS],
     input power_t floor_price[NUM_CORES],
@@ -44,6 +46,7 @@ module msk_alloc_share
   localparam int unsigned RAIL_COUNT_W = LOCAL_W + 1;
   localparam int unsigned NUM_CLASSES = 1 << CLASS_W;
   localparam int unsigned DEMAND_STEPS = 4;
+  localparam power_t POWER_MAX = '1;
 
   // Step the pipeline strobes
   logic [LATENCY:1] stage_valid;
@@ -78,6 +81,7 @@ module msk_alloc_share
 
   // Latch the core inputs and take the remainders above the floor sums
   logic [NUM_CORES-1:0] active_q;
+  logic [NUM_CORES-1:0] risen;
   power_t floor_q[NUM_CORES];
   power_t thermal_q[NUM_CORES];
   logic signed [REM_W-1:0] pkg_difference;
@@ -98,6 +102,10 @@ module msk_alloc_share
   always_ff @(posedge clk) begin
     if (capture) begin
       active_q <= active;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        risen[c] <= active[c] && (ceiling[c] > bank_ceiling[c]) &&
+            (policy inside {POLICY_EQUAL, POLICY_HYBRID});
+      end
       remainder <= pkg_difference;
       excess <= pkg_difference[REM_W-1] ? '0 : pkg_difference[KEY_W-1:0];
       pkg_slice <= grant >> CORE_W;
@@ -164,8 +172,8 @@ module msk_alloc_share
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      pkg_sat[c] <= pkg_key[c] <= remainder[KEY_W-1:0];
-      rail_sat[c] <= bank[c].rail_key <= rail_remainder[c/PER_RAIL][KEY_W-1:0];
+      pkg_sat[c] <= (pkg_key[c] <= remainder[KEY_W-1:0]) && !risen[c];
+      rail_sat[c] <= (bank[c].rail_key <= rail_remainder[c/PER_RAIL][KEY_W-1:0]) && !risen[c];
       raise_ranked[c] <= bank[c].can_raise && (raise_rank[c] < count_q);
       cut[c] <= bank[c].can_cut && ($signed({2'b0, cut_rank[c]}) >= cut_start);
     end
@@ -408,9 +416,16 @@ module msk_alloc_share
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic power_t need = bank[c].demand;
-      automatic power_t filled = (BUDGET_W'(need) <= water_level) ? need : POWER_W'(water_level);
       automatic budget_t rail_water = rail_level[c/PER_RAIL];
-      automatic power_t rail_filled = (BUDGET_W'(need) <= rail_water) ? need : POWER_W'(rail_water);
+      // Give a core whose ceiling rose the water level, clipped to the share width
+      automatic
+      power_t
+      water_top = (water_level > BUDGET_W'(POWER_MAX)) ? POWER_MAX : POWER_W'(water_level);
+      automatic
+      power_t
+      rail_top = (rail_water > BUDGET_W'(POWER_MAX)) ? POWER_MAX : POWER_W'(rail_water);
+      automatic power_t filled = (risen[c] || BUDGET_W'(need) > water_level) ? water_top : need;
+      automatic power_t rail_filled = (risen[c] || BUDGET_W'(need) > rail_water) ? rail_top : need;
       automatic power_t water_share = pkg_sat[c] ? need : filled;
       automatic power_t value;
       case (policy_q)

@@ -355,8 +355,10 @@ module msk_budget_allocator
       .class_l(class_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
-      .demand_ceil(demand_ceil),
-      .demand_ceil_volt(demand_ceil_volt),
+      // verilator lint_off PINCONNECTEMPTY
+      .demand_ceil(),
+      .demand_ceil_volt(),
+      // verilator lint_on PINCONNECTEMPTY
       .demand_hold(demand_hold),
       .demand_hold_volt(demand_hold_volt),
       .demand_up(demand_up),
@@ -367,6 +369,18 @@ module msk_budget_allocator
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
       .kcommit(kcommit)
+  );
+
+  msk_alloc_demand_ceiling #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_demand_ceiling (
+      .clk(clk),
+      .ceil_l(ceil_l),
+      .floor_l(floor_l),
+      .kfloor(kfloor),
+      .demand_ceil(demand_ceil),
+      .demand_ceil_volt(demand_ceil_volt)
   );
 
   // ---------------------------------------------------------------------------
@@ -675,6 +689,7 @@ module msk_budget_allocator
 
   logic scan_hold;
   demand_entry_t bank[NUM_CORES];
+  level_t bank_ceiling[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
   logic [DEMAND_RECIP_W-1:0] demand_recip;
@@ -705,11 +720,13 @@ module msk_budget_allocator
       .window_power(window_power),
       .previous_power(previous_power),
       .class_id(class_l),
+      .ceiling(ceil_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
       .hold(scan_hold),
       .busy(scan_busy),
       .bank(bank),
+      .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
       .demand_recip(demand_recip),
@@ -736,6 +753,8 @@ module msk_budget_allocator
       .policy(policy_l),
       .count(count_l),
       .active(active),
+      .ceiling(ceil_l),
+      .bank_ceiling(bank_ceiling),
       .floor_total(sum_total),
       .floor_rail(sum_rail),
       .floor_price(floor_price),
@@ -855,6 +874,7 @@ module msk_budget_allocator
       .binding(binding),
       .ceil_level(ceil_l),
       .floor_level(floor_l),
+      .wake(wake_l),
       .thermal(thermal_l),
       .grant(grant_l),
       .rail_budget(rail_budget_l),

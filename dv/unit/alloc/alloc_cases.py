@@ -18,6 +18,7 @@ POWER_MAX = (1 << 24) - 1
 WATT = 1 << 16
 LATENCY_LIMIT = 200
 POLICY_NAMES = ["equal", "priority", "power", "gradient", "demand", "hybrid"]
+SPEND_PERCENT = 99
 
 # Event kinds, as the testbench reads them
 LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER = range(7)
@@ -214,6 +215,23 @@ def branches(result, bank, inputs, policy, count, cores):
         tags.add("thermal_floored")
     if cm.LIMIT_FLOOR in result["reason"]:
         tags.add("limit_floor")
+
+    # Spending, saturation and raised ceilings
+    if sum(result["price"]) * 100 >= inputs["grant"] * SPEND_PERCENT:
+        tags.add("spent")
+    tags.add("pkg_saturated" if result["pkg_saturated"]
+             else "not_saturated")
+    if all(result["rail_saturated"]):
+        tags.add("rail_saturated")
+    limits = cm.core_limits(config_of(inputs), caps_of(inputs),
+                            opstate_of(inputs), cores)
+    if any(limits.active[c] and result["level"][c] < limits.ceiling[c]
+           and inputs["gated"][c] for c in range(cores)):
+        tags.add("gated_below_ceiling")
+    if any(limits.active[c] and limits.ceiling[c] > bank["ceiling"][c]
+           and result["level"][c] > bank["ceiling"][c]
+           for c in range(cores)):
+        tags.add("risen_raised")
     if policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
         if policy == cm.POLICY_POWER:
             ranks = bank["power_rank"]
@@ -654,6 +672,42 @@ def directed(build, cores, rails, jobs, seed):
     # Hybrid shares as equal share
     case("hybrid", policy=cm.POLICY_HYBRID)
 
+    # Cores held by a thermal cap, priced at their capped ceiling
+    capped = [3 if c < 4 else 15 for c in range(cores)]
+    first_four = [0 if c < 4 else 1 for c in range(cores)]
+    case("capped_priority", ("spent",), policy=cm.POLICY_PRIORITY,
+         pol_class=first_four, thermal_cap=capped)
+    case("capped_equal", ("spent",), thermal_cap=capped)
+
+    # Ceilings raised between two allocations take the water level at once
+    for policy in (cm.POLICY_EQUAL, cm.POLICY_HYBRID, cm.POLICY_PRIORITY):
+        low = base_inputs(rng, cores, rails)
+        low.update(policy=policy, pol_class=first_four,
+                   sw_ceiling=[6 if c < 4 else 15 for c in range(cores)])
+        script.settled(f"ceiling_low_{POLICY_NAMES[policy]}", low)
+        script.commit()
+        script.wait(script.settle)
+        script.load(dict(low, sw_ceiling=[15] * cores))
+        script.wait(2)
+        script.grant(f"ceiling_raised_{POLICY_NAMES[policy]}",
+                     ("risen_raised", "spent")
+                     if policy != cm.POLICY_PRIORITY else ("spent",))
+        script.wait(script.allocation_gap())
+
+    # Saturation with gated, capped and wake-level cores
+    case("saturated_all_gated", ("pkg_saturated", "rail_saturated"),
+         gated=[1] * cores, activity=[0] * cores)
+    sleeping = [0 if c < 4 else 1 for c in range(cores)]
+    case("saturated_capped_and_gated",
+         ("pkg_saturated", "gated_below_ceiling"), gated=sleeping,
+         thermal_cap=capped)
+    case("saturated_wake_level", ("pkg_saturated", "rail_saturated"),
+         idle_cap=[4] * cores)
+    open_core = list(capped)
+    open_core[0] = 15
+    case("unsaturated_one_open", ("not_saturated",), gated=sleeping,
+         thermal_cap=open_core, thermal_budget=[int(1.0 * WATT)] * cores)
+
     # Policy changes between allocations and while one is in flight
     inputs = base_inputs(rng, cores, rails)
     inputs.update(pol_class=classes, committed=[9] * cores,
@@ -842,7 +896,8 @@ def report(build, targets, summary):
             faults.append(f"{build} {item['label']}: latency "
                           f"{item['latency']} above {LATENCY_LIMIT}")
         if item["label"] in ("equal_load", "one_busy_per_rail",
-                             "equal_level8"):
+                             "equal_level8", "capped_priority",
+                             "capped_equal"):
             summary[(item["label"], build)] = (priced, grant)
 
     # Results during the commit work, predictor, demand pass and scan must
@@ -893,7 +948,8 @@ def main():
 
     # Spending of the grant under equal share
     print("spending of the grant, equal share (priced sum of grant)")
-    for label in ("equal_load", "one_busy_per_rail", "equal_level8"):
+    for label in ("equal_load", "one_busy_per_rail", "equal_level8",
+                  "capped_priority", "capped_equal"):
         row = [label]
         for build in BUILDS:
             priced, grant = summary[(label, build)]

@@ -23,6 +23,7 @@ rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv
 rtl/alloc/msk_alloc_trim.sv
+rtl/alloc/msk_alloc_demand_ceiling.sv
 rtl/alloc/msk_alloc_flags.sv
 rtl/alloc/msk_alloc_predictor.sv
 rtl/alloc/msk_alloc_guard.sv
