@@ -26,6 +26,8 @@ module msk_alloc_scan_tb #(
   power_t window_power[NUM_CORES];
   power_t previous_power[NUM_CORES];
   class_t class_id[NUM_CORES];
+  level_t ceiling[NUM_CORES];
+  level_t bank_ceiling[NUM_CORES];
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] can_cut;
   logic busy;
@@ -50,16 +52,23 @@ module msk_alloc_scan_tb #(
       .window_power(window_power),
       .previous_power(previous_power),
       .class_id(class_id),
+      .ceiling(ceiling),
       .can_raise(can_raise),
       .can_cut(can_cut),
       .hold(hold),
       .busy(busy),
       .bank(bank),
+      .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift)
   );
+
+  // Feed each core's class as its ceiling, so the bank carries a known value
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) ceiling[c] = level_t'(class_id[c]);
+  end
 
   // Reciprocal pipeline on its own, for every mantissa
   key_t newton_total = '0;
@@ -201,6 +210,8 @@ module msk_alloc_scan_tb #(
     for (int c = 0; c < NUM_CORES; c++) begin
       want = exp_bank[c*ENTRY_W+:ENTRY_W];
       seen = bank[c];
+      if (bank_ceiling[c] !== level_t'(want.class_id))
+        fail($sformatf("core %0d ceiling %0h, expected %0h", c, bank_ceiling[c], want.class_id));
       if (seen !== want) begin
         if (seen.demand !== want.demand)
           fail($sformatf("core %0d demand %0h, expected %0h", c, seen.demand, want.demand));

@@ -23,6 +23,8 @@ module msk_alloc_share_tb #(
   policy_e policy;
   logic [POL_COUNT_W-1:0] count;
   logic [NUM_CORES-1:0] active;
+  level_t ceiling[NUM_CORES];
+  level_t bank_ceiling[NUM_CORES];
   logic [PKG_SUM_W-1:0] floor_total;
   logic [RAIL_SUM_W-1:0] floor_rail[NUM_RAILS];
   power_t floor_price[NUM_CORES];
@@ -41,6 +43,14 @@ module msk_alloc_share_tb #(
   logic [NUM_RAILS-1:0] rail_floored;
   logic [NUM_CORES-1:0] thermal_floored;
 
+  // Keep every ceiling where the bank priced it, so no core takes the water level
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      ceiling[c] = '0;
+      bank_ceiling[c] = '0;
+    end
+  end
+
   msk_alloc_share #(
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS)
@@ -51,6 +61,8 @@ module msk_alloc_share_tb #(
       .policy(policy),
       .count(count),
       .active(active),
+      .ceiling(ceiling),
+      .bank_ceiling(bank_ceiling),
       .floor_total(floor_total),
       .floor_rail(floor_rail),
       .floor_price(floor_price),
