@@ -739,10 +739,11 @@ its predictor run to a capping result had its deltas 230 cycles after it.
 Spending of the grant
 ---------------------
 
-The table gives the sum of the final prices ``pf`` against the grant in four
-equal-share unit cases, from the reference model, as ``alloc_cases`` prints
-them in ``make test``. Every core has a thermal budget of 3.5 W, except in the
-last case, which has no thermal or rail limit.
+The table gives the sum of the final prices ``pf`` against the grant in six
+unit cases, from the reference model, as ``alloc_cases`` prints them in
+``make test``. All but the last run under equal share. Every core has a
+thermal budget of 3.5 W, except in the equal cores at level 8, which have no
+thermal or rail limit.
 
 ==========================================================  ======================  ======================
 Case                                                        Large build             Small build
@@ -751,7 +752,13 @@ Equal activity, grant 2 W per core                          127.854 W of 128 W  
 One busy core per rail, the others at low activity          55.349 W of 128 W       13.823 W of 32 W
 One busy core per rail, the others gated                    108.847 W of 128 W      27.162 W of 32 W
 Equal cores at level 8, grant 2.035 W per core              130.139 W of 130.240 W  32.556 W of 32.560 W
+Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.884 W of 32 W
+As above under Priority, the capped cores in class 0        127.904 W of 128 W      31.853 W of 32 W
 ==========================================================  ======================  ======================
+
+With the demand at the software ceiling, the small build's capped cases
+spent 29.69 W (equal share) and 20.02 W (Priority) of the same grant
+(review cases RD-2 and RD-1).
 
 With one busy core per rail, cores whose activity is low but above
 ``min_activity`` afford level 15 at their own voltage and set their rail's
@@ -817,14 +824,13 @@ share. The policy is changed between allocations, in the cycle of
 ``budget.valid`` and while an allocation is in flight, and the classes are
 changed before a demand pass and during one.
 
-The cases for review cases RD-1 and RD-2 cap four class-0 cores of the small
-build at level 3 with a thermal cap under priority and equal share, with a
-grant of 32 W. They fail unless the model spends at least 99% of the grant,
-where the demand at the software ceiling spent 20.02 W and 29.69 W. A case
-with every core gated, one with four cores held at a thermal cap and the
-others at their ceiling, and one with every core at the wake level check that
-``pkg_saturated`` and ``rail_saturated`` are raised, and a case with one
-active core below its ceiling checks that they are not.
+The cases for review cases RD-1 and RD-2 cap four class-0 cores at level 3
+with a thermal cap under Priority and equal share, with a grant of 2 W per
+core. They fail unless the model prices at least 99% of the grant. A case
+with every core gated, one with four busy cores held at a thermal cap and the
+others gated below their ceiling, and one with every core at the wake level
+fail unless ``pkg_saturated`` is raised, and a case with one busy core below
+its ceiling among gated cores fails unless it is clear.
 
 The overlap tests fail unless all but two of their capping results get a
 different allocation from the bank before and the bank after the swap, so a
