@@ -314,9 +314,11 @@ Register            ``KP``          ``KI``           Value written
 
 Then write the limits (``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``,
 ``CAP_THERM_LIMIT``) and the output tops (``CAP_PKG_MAX``, ``CAP_RAIL_MAX``,
-``CAP_CORE_MAX``), and set ``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` to a
-value you can accept as the package's power for one period, because the first
-period after the enable starts every integrator at its max. The package gains
+``CAP_CORE_MAX``), and set ``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` close
+to the package's uncapped power. The first period after the enable starts
+every integrator at its max, and from there the integrator comes down by
+only ``(ki_pkg * e) >>> 8`` per period, for example about 1.2 W per period
+with ``ki_pkg = 0.125`` and the package 9 W above its limit. The package gains
 were chosen on the settling tests (``top_settle_*``). The proportional term
 answers the swing of the allocation between periods at once, which halved the
 worst overshoot of a pure integral gain of 0.125. The rail and thermal gains
