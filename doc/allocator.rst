@@ -540,16 +540,11 @@ Output                    Value
 
 A saturated flag tells the capping loop that its scope has nothing left to
 spend, and it stops the loop integrating upward. A core at its effective
-ceiling cannot take more, and that includes a core held below its software
-ceiling by a thermal, droop or idle cap. A core priced at wake activity
-(``wk``, gated or below ``min_activity`` in its last window) draws far less
-than its plan, so its budget counts as spent too. Without it the package
-grant climbs while cores sleep, and every core that wakes at once finds it
-(review case DR-10, ``top_wake_all``). A power-gated core has an idle cap of
-0 and a core held at the wake level has that level as its idle cap, so both
-are at their ceiling already. The ``wk`` term adds the cores whose last
-window was gated in part and the cores below ``min_activity``, whose plans
-are priced at wake activity rather than at their load.
+ceiling cannot take more. That includes a core held below its software
+ceiling by a thermal, droop or idle cap, a power-gated core (its idle cap is
+0) and a core held at the wake level. A core priced at wake activity (``wk``,
+gated in part or below ``min_activity`` in its last window) draws far less
+than its plan, so it counts as full too, even below its ceiling.
 
 A core left at its floor on a rail whose voltage another core sets can be
 priced above its budget although its floor price at the rail's floor voltage

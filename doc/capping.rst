@@ -244,10 +244,12 @@ allocator treats a core as full when it sits at its effective ceiling, which
 includes the thermal, droop and idle caps, or when it is priced at wake
 activity because it was gated or nearly idle in its last window (see
 *Reasons and flags* in the chapter *Budget allocator*). A scope whose cores
-are all full is reported saturated, so the package grant holds while cores
-sleep or wait at the wake level, and it does not climb for a wake that would
-then draw it all at once. The proportional term still follows the error in
-these periods, and it falls back as soon as the woken cores are measured. For example,
+are all full is reported saturated, so the package integrator holds while
+cores sleep or wait at the wake level, and it does not climb for a wake that
+would then draw it all at once. The proportional term still follows the
+error in these periods. In ``top_wake_all_small`` the grant rose by 9.3 W
+while every core was gated, which is ``kp_pkg`` times the rise of the error,
+and the integrator did not move. For example,
 when a package limit below the sum of the floor powers is raised again, the
 first period after the raise integrates upward even with ``kp_pkg = 0``,
 because the floored flag blocks only downward steps. The output then rises by
