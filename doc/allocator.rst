@@ -565,7 +565,7 @@ the ceilings of an earlier allocation. The pass cannot wait for the capping
 result, because the demand pass and the scan together take 95 cycles in the
 large build and the allocation itself 148, which would not fit 200 cycles.
 A ceiling change between two allocations therefore reaches the demand one
-allocation late. The rules above keep that lag from costing any spending:
+allocation late. The rules above limit what the lag costs:
 
 * A core whose ceiling rose (a cap lifted or ``sw_ceiling`` raised) has
   ``cr``, so under equal share and Hybrid it takes the water level of the
@@ -751,9 +751,11 @@ Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W  
 As above under Priority, the capped cores in class 0        127.904 W of 128 W      31.853 W of 32 W
 ==========================================================  ======================  ======================
 
-With the demand at the software ceiling, the small build's capped cases
-spent 29.69 W (equal share) and 20.02 W (Priority) of the same grant
-(review cases RD-2 and RD-1).
+With the demand at the software ceiling, as the model stood before the
+capped demand, ``alloc_cases`` priced 27.99 W (equal share) and 15.42 W
+(Priority) in the two capped cases of the small build, and 127.92 W and
+116.32 W in the large build, and it fails on three of the four. Review cases
+RD-2 and RD-1 measured 29.69 W and 20.02 W of 32 W on their own inputs.
 
 With one busy core per rail, cores whose activity is low but above
 ``min_activity`` afford level 15 at their own voltage and set their rail's
