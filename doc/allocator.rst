@@ -162,9 +162,9 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
    J(l)    = max(l, kf[r], kc[r])                         at the rail's present voltage
    b[c]    = min(max(lc[c], fl[c]), ce[c])                present level within the limits
    bu[c]   = min(b[c] + 1, ce[c]),   bd[c] = max(b[c] - 1, fl[c])    (b - 1 taken as 0 at 0)
-   cs[c]   = fl[c] if not act[c],  else sw_ceiling[c]       ceiling without the caps
-   kt[r]   = max over the rail's cores of cs[c]           highest ceiling of the rail
-   dm[c]   = P(c, cs[c], K(kt[r])) if act[c],  else P(c, cs[c], kf[r])      demand
+   kt[r]   = max over the rail's cores of ce[c]           highest ceiling of the rail
+   dm[c]   = P(c, ce[c], K(kt[r])) if act[c],  else P(c, fl[c], kf[r])      demand
+   cd[c]   = ce[c]                                        ceiling the demand is priced at
    fd[c]   = P(c, fl[c], kf[r])                           floor price
    qh[c]   = P(c, b[c], J(b[c])),  qu[c] = P(c, bu[c], J(bu[c])),  qd[c] = P(c, bd[c], J(bd[c]))
    ua[c]   = act[c] and b[c] < ce[c]                      can be raised
@@ -179,19 +179,19 @@ and ``kc[r]`` are the predictor's committed level and committed rail level
 
 The demand values are 24 bits. They are only used to split the grant, and
 every rule on budgets below holds whatever they are. The demand is priced at
-the software ceiling rather than at ``ce[c]``, because the demand pass runs
-with the limits of the last allocation. A thermal, droop or idle cap that is
-lifted between two periods would otherwise leave the core with the demand of
-its capped level for one more period, and a cap that toggles every period
-would hold it there. The demand is priced at the voltage of the highest
-ceiling of the rail, because a core held low by its own ceiling runs at the
-voltage that a faster core of the rail sets. Priced at its own ceiling's
-voltage, such a core was given a share below its price at the rail's voltage,
-and the plan drew more than the grant (``top_mixed_rail_small``, 21.19 W
-against a 19.87 W grant). An inactive core (a faulted core included) is
-priced at its floor, so its demand is 0. A core held below its software ceiling by a cap
-can be given a share that it cannot use for as long as the cap lasts, and the
-fill and trim passes spend only part of it (review cases RD-1 and RD-2).
+the effective ceiling ``ce[c]``, which includes the thermal, droop and idle
+caps, so a capped core asks for no more than it can draw and the rest of the
+grant goes to the other cores. The demand is priced at the voltage of the
+highest ceiling of the rail, because a core held low by its own ceiling runs
+at the voltage that a faster core of the rail sets. Priced at its own
+ceiling's voltage, such a core was given a share below its price at the
+rail's voltage, and the plan drew more than the grant
+(``top_mixed_rail_small``, 21.19 W against a 19.87 W grant). An inactive core
+(a faulted core included) is priced at its floor, so its demand is 0.
+
+The bank keeps ``cd[c]``, the ceiling that the demand was priced at. A core
+whose ceiling has risen since then is marked at the allocation and takes the
+water level (see *Ceiling changes between periods*).
 
 Demand scan
 ~~~~~~~~~~~
@@ -249,8 +249,8 @@ confirms (``alloc_cases`` in ``make test``). ``y2`` is within 6 codes of that
 bound.
 
 The scan runs on its own hardware after the demand pass and writes a shadow
-bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, every key and
-rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
+bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, ``cd``, every
+key and rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
 in the first cycle, once the scan has ended, in which ``budget.valid`` is low
 and no allocation is pending or running. An allocation reads only the bank in
 force, so it uses the bank in force in the cycle of its ``budget.valid``.
@@ -277,16 +277,26 @@ Shares
 Each policy gives every core a share ``sh[c]`` of the package remainder
 ``R``. An inactive core (``act[c]`` low) gets a share of 0 under every
 policy. Every share rule below keeps the sum of the shares at or below ``R``.
+``ce`` is latched at ``budget.valid`` and ``cd`` comes from the bank in
+force:
+
+.. code-block:: none
+
+   cr[c]   = act[c] and ce[c] > cd[c] and POLICY is 0 or 5      ceiling rose since the demand pass
 
 Equal share and Hybrid water-fill the demands:
 
 .. code-block:: none
 
-   sat[c]  = ek[c] <= R
+   sat[c]  = ek[c] <= R  and not cr[c]
    S       = sum of h[c] over active cores with sat[c]
    n       = count of active cores without sat[c]
    wl      = q(R - S, n)
-   sh[c]   = h[c] if sat[c],  else min(h[c], wl)
+   sh[c]   = h[c] if sat[c],  else wl if cr[c],  else min(h[c], wl)
+
+A core with ``cr`` takes the water level whatever its stale demand says. The
+sum still fits ``R``, because ``S`` is at most the key of the largest
+``sat`` core, which is at most ``R``, and at most ``n`` cores share ``R - S``.
 
 Priority water-fills the class that runs out, and gives later classes
 nothing:
@@ -333,11 +343,11 @@ Each rail's remainder is water-filled among its cores, under every policy:
 
 .. code-block:: none
 
-   rs[c]   = rk[c] <= Q[r]
+   rs[c]   = rk[c] <= Q[r]  and not cr[c]
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = (h[c] if rs[c], else min(h[c], wr[r])) if act[c], else 0
+   rh[c]   = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
@@ -524,10 +534,22 @@ Output                    Value
 ``pkg_floored``           ``F > G``
 ``rail_floored[r]``       ``F[r] > RB[r]``
 ``thermal_floored[c]``    ``fp[c] > TB[c]``
-``pkg_saturated``         every core has ``level == ce`` and ``sum of pf <= G``
-``rail_saturated[r]``     every core of the rail has ``level == ce`` and ``sum of pf over the rail <= RB[r]``
-``thermal_saturated[c]``  ``level[c] == ce[c]`` and ``pf[c] <= TB[c]``
+``pkg_saturated``         every core has ``full`` and ``sum of pf <= G``
+``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
 ========================  =========================================================
+
+.. code-block:: none
+
+   full[c] = level[c] == ce[c]  or  wk[c]
+
+A saturated flag tells the capping loop that its scope has nothing left to
+spend, and it stops the loop integrating upward. A core at its effective
+ceiling cannot take more. That includes a core held below its software
+ceiling by a thermal, droop or idle cap, a power-gated core (its idle cap is
+0) and a core held at the wake level. A core priced at wake activity (``wk``,
+gated in part or below ``min_activity`` in its last window) draws far less
+than its plan, so it counts as full too, even below its ceiling.
 
 A core left at its floor on a rail whose voltage another core sets can be
 priced above its budget although its floor price at the rail's floor voltage
@@ -538,6 +560,42 @@ core sets.
 
 The flags change in the cycle of ``target.valid`` and hold until the next one,
 so a flag stays raised for as long as its condition lasts.
+
+Ceiling changes between periods
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The demand pass runs after an estimate commit with the limits latched at the
+last ``budget.valid``, so the bank in force at an allocation was priced with
+the ceilings of an earlier allocation. The pass cannot wait for the capping
+result, because the demand pass and the scan together take 95 cycles in the
+large build and the allocation itself 148, which would not fit 200 cycles.
+A ceiling change between two allocations therefore reaches the demand one
+allocation late. The rules above limit what the lag costs:
+
+* A core whose ceiling rose (a cap lifted or ``sw_ceiling`` raised) has
+  ``cr``, so under equal share and Hybrid it takes the water level of the
+  package and of its rail in the first allocation after the rise. Its level
+  search runs to its new ceiling with the latched ``ce``.
+* A core whose ceiling fell is searched up to its new ceiling, so it never
+  runs above it. Its share, priced at the old ceiling, is unspent for one
+  allocation, and because the core is at its ceiling it counts as ``full``,
+  so the loop does not integrate upward on it.
+
+Priority, Demand-weighted, Power and Gradient leave ``cr`` at 0. Under them
+a raised ceiling is used from the second allocation after the rise, and for
+one allocation the core stays at or below its old ceiling while its share
+goes to the other cores. Power and Gradient move a core by one level per
+allocation anyway, and Demand-weighted scales the old demand by the same
+ratio as every other demand. Under Priority the water level was tried and
+dropped. A raised core in class 0 made its own class the one that runs out,
+so the cores of class 1 got nothing, and only 20.22 W of a 32 W grant was
+priced in the small build's unit case (44.64 W of 128 W in the large one).
+
+The unit cases with a raised ceiling (``alloc_large``, ``alloc_small``) raise
+the software ceiling of four cores from 6 to 15 between two allocations
+under equal share, Hybrid and Priority. They fail unless the first
+allocation after the raise prices at least 99% of the grant, and under equal
+share and Hybrid unless a raised core rises above level 6.
 
 Predictor
 ~~~~~~~~~
@@ -681,10 +739,11 @@ its predictor run to a capping result had its deltas 230 cycles after it.
 Spending of the grant
 ---------------------
 
-The table gives the sum of the final prices ``pf`` against the grant in four
-equal-share unit cases, from the reference model, as ``alloc_cases`` prints
-them in ``make test``. Every core has a thermal budget of 3.5 W, except in the
-last case, which has no thermal or rail limit.
+The table gives the sum of the final prices ``pf`` against the grant in six
+unit cases, from the reference model, as ``alloc_cases`` prints them in
+``make test``. All but the last run under equal share. Every core has a
+thermal budget of 3.5 W, except in the equal cores at level 8, which have no
+thermal or rail limit.
 
 ==========================================================  ======================  ======================
 Case                                                        Large build             Small build
@@ -693,7 +752,15 @@ Equal activity, grant 2 W per core                          127.854 W of 128 W  
 One busy core per rail, the others at low activity          55.349 W of 128 W       13.823 W of 32 W
 One busy core per rail, the others gated                    108.847 W of 128 W      27.162 W of 32 W
 Equal cores at level 8, grant 2.035 W per core              130.139 W of 130.240 W  32.556 W of 32.560 W
+Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.884 W of 32 W
+As above under Priority, the capped cores in class 0        127.904 W of 128 W      31.853 W of 32 W
 ==========================================================  ======================  ======================
+
+With the demand at the software ceiling, as the model stood before the
+capped demand, ``alloc_cases`` priced 27.99 W (equal share) and 15.42 W
+(Priority) in the two capped cases of the small build, and 127.92 W and
+116.32 W in the large build, and it fails on three of the four. Review cases
+RD-2 and RD-1 measured 29.69 W and 20.02 W of 32 W on their own inputs.
 
 With one busy core per rail, cores whose activity is low but above
 ``min_activity`` afford level 15 at their own voltage and set their rail's
@@ -758,6 +825,14 @@ runs with the remainder below and above the demand sum, and Hybrid as equal
 share. The policy is changed between allocations, in the cycle of
 ``budget.valid`` and while an allocation is in flight, and the classes are
 changed before a demand pass and during one.
+
+The cases for review cases RD-1 and RD-2 cap four class-0 cores at level 3
+with a thermal cap under Priority and equal share, with a grant of 2 W per
+core. They fail unless the model prices at least 99% of the grant. A case
+with every core gated, one with four busy cores held at a thermal cap and the
+others gated below their ceiling, and one with every core at the wake level
+fail unless ``pkg_saturated`` is raised, and a case with one busy core below
+its ceiling among gated cores fails unless it is clear.
 
 The overlap tests fail unless all but two of their capping results get a
 different allocation from the bank before and the bank after the swap, so a
