@@ -215,8 +215,10 @@ module msk_budget_allocator
       .class_l(class_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
-      .demand_ceil(demand_ceil),
-      .demand_ceil_volt(demand_ceil_volt),
+      // verilator lint_off PINCONNECTEMPTY
+      .demand_ceil(),
+      .demand_ceil_volt(),
+      // verilator lint_on PINCONNECTEMPTY
       .demand_hold(demand_hold),
       .demand_hold_volt(demand_hold_volt),
       .demand_up(demand_up),
@@ -227,6 +229,18 @@ module msk_budget_allocator
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
       .kcommit(kcommit)
+  );
+
+  msk_alloc_demand_ceiling #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS)
+  ) u_demand_ceiling (
+      .clk(clk),
+      .ceil_l(ceil_l),
+      .floor_l(floor_l),
+      .kfloor(kfloor),
+      .demand_ceil(demand_ceil),
+      .demand_ceil_volt(demand_ceil_volt)
   );
 
   // ---------------------------------------------------------------------------
@@ -352,6 +366,7 @@ module msk_budget_allocator
 
   logic scan_hold;
   demand_entry_t bank[NUM_CORES];
+  level_t bank_ceiling[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
   logic [DEMAND_RECIP_W-1:0] demand_recip;
@@ -382,11 +397,13 @@ module msk_budget_allocator
       .window_power(window_power),
       .previous_power(previous_power),
       .class_id(class_l),
+      .ceiling(ceil_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
       .hold(scan_hold),
       .busy(scan_busy),
       .bank(bank),
+      .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
       .demand_recip(demand_recip),
@@ -413,6 +430,8 @@ module msk_budget_allocator
       .policy(policy_l),
       .count(count_l),
       .active(active),
+      .ceiling(ceil_l),
+      .bank_ceiling(bank_ceiling),
       .floor_total(sum_total),
       .floor_rail(sum_rail),
       .floor_price(floor_price),
