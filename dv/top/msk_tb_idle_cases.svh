@@ -309,7 +309,9 @@ task automatic test_wake_all();
   localparam int unsigned RATE = 32'h800;
   localparam int unsigned STEP = 32'h1000;
   localparam int unsigned WAKE_LEVEL = 2;
+  localparam int unsigned WAKE_SETTLE_PERIODS = 50;
   logic [NUM_CORES-1:0] all_cores;
+  longint unsigned hold_end;
   logic [15:0] addrs[];
   logic [31:0] data[];
   longint unsigned sampled[];
@@ -466,7 +468,19 @@ task automatic test_wake_all();
     rail_wake_grants(r, request, cycles, cores);
     check_wake_slots(cycles, r, "wake_all with the loop");
   end
-  wait_periods(24);
+
+  // Find the cycle in which the last wake hold ends
+  do begin
+    done = 1'b1;
+    for (int c = 0; c < core_count; c++) if (u_idle.hold[c]) done = 1'b0;
+    if (!done) @(negedge clk);
+  end while (!done && cycle < request + 8 * WINDOW_CYCLES);
+  if (!done) report_error("wake_all: a wake hold did not end within 8 windows");
+  hold_end = cycle;
+  check_idle_word(0, IDLE_ACTIVE, 1'b1, 15, "wake hold ended");
+  $display("tb: cycle %0d every wake hold ended, %0d cycles after the wake", hold_end,
+           hold_end - request);
+  while (cycle < hold_end + WAKE_SETTLE_PERIODS * PERIOD_CYCLES) @(negedge clk);
   peak = 0.0;
   over = 0;
   for (int p = 0; p < 24; p++) begin
@@ -478,6 +492,9 @@ task automatic test_wake_all();
   $display(
       "wake_all: cap %.2f W, highest period average after the wake %.2f W, overshoot %.2f %%, %0d of 24 periods more than 3 %% above the cap",
       cap_watts, peak, 100.0 * (peak - cap_watts) / cap_watts, over);
+
+  // From the end of the hold, at most 3 % over the cap and within 1 % in 40 periods
+  measure_step(cap_watts, 0.0, hold_end, WAKE_SETTLE_PERIODS, "wake_all after the wake hold");
   check_transitions("wake_all");
 endtask
 
