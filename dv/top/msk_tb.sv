@@ -331,6 +331,7 @@ module msk_tb
   `include "msk_tb_control_tests.svh"
   `include "msk_tb_policy_tests.svh"
   `include "msk_tb_reset_cases.svh"
+  `include "msk_tb_pricing_cases.svh"
 
   // Run the test named on the command line
   // Each test has an initial block of its own, so that Verilator compiles
@@ -505,11 +506,19 @@ module msk_tb
     else unclaimed++;
   end
 
+  initial begin
+    bit known;
+    wait (test_ready);
+    run_pricing_test(test_name, known);
+    if (known) finish_test();
+    else unclaimed++;
+  end
+
   // Refuse a test that no block knows
   initial begin
     wait (test_ready);
     if (!(test_name inside {"smoke", "random", "coef_swap", "latency", "budget_sum", "settle", "floor", "floor_kp0", "vreg_noack", "clk_late_ack", "reset_midseq", "cap_in_slew", "thermal_trip", "mixed_rail"})) begin
-      wait (unclaimed == 5);
+      wait (unclaimed == 6);
       report_error($sformatf("unknown test %s", test_name));
       finish_test();
     end
