@@ -117,8 +117,8 @@ TT and TR. With the usual settings (``SR <= ST`` and ``TR <= TT``) this is
 crossed setting can never release while a threshold is being crossed.
 
 Each core has a 16-bit quiet counter q. In a cycle that is not quiet, and in a
-cycle with a grant, q is cleared. In any other cycle q increments while
-``q < R`` and holds once ``q >= R``, so it never wraps.
+cycle with a grant that takes effect, q is cleared. In any other cycle q
+increments while ``q < R`` and holds once ``q >= R``, so it never wraps.
 
 A release step is requested in a cycle in which the core is quiet,
 ``q >= R``, no request of the core is waiting, and throttle is set or the cap
@@ -128,25 +128,43 @@ is below 15. ``ramp.req[c]`` is high from the next cycle, with these fields:
 Case                   ``full``  ``from_level``                     ``to_level``
 =====================  ========  =================================  ==================
 throttle set           1         ``opstate.level[c]``               same as from
-throttle clear, cap    0         cap                                cap + 1
+throttle clear, cap    0         cap + 1                            cap + 1
 below 15
 =====================  ========  =================================  ==================
 
 The fields are taken in the cycle in which the step is requested. Throttle is
 therefore always released before the cap is raised. The request and its fields
 stay unchanged until the cycle in which ``ramp.grant[c]`` is high, and the
-request is low from the cycle after the grant. Requests are never withdrawn,
-and a core has at most one request waiting.
+request is low from the cycle after the grant. A core has at most one request
+waiting.
 
-A grant in cycle g takes effect only if the core is quiet in cycle g. A
-throttle grant then clears ``issue_throttle[c]`` from cycle g+1. A cap grant
-raises the cap by one from cycle g+1, unless an escalation occurs in cycle g,
-which wins and consumes the grant. A grant in a cycle that is not quiet is
-consumed without effect, and the step is requested again in the (R+1)th
-quiet cycle in a row. The droop cap therefore never rises while ``clk_stretch[c]`` is
-high, and throttle never falls while ``code >= TR``. If an escalation lowers
-the cap while a cap request is waiting, the request keeps its fields and its
-grant raises the new cap by one.
+A cap raise is charged no current by the ramp limiter, because its levels are
+equal and its step is therefore 0. Raising the cap draws no current by
+itself. The current rises when the sequencer raises the core's clock to the
+new cap, and that frequency increase asks for its own grant, which is charged
+the step from the core's level. A cap raise that was charged as well would
+count the same step twice. The cap request still takes a slot for
+``RAMP_TIME`` and its place in the rail's round-robin order, so the release
+steps of a rail are spaced as before. Throttle releases keep the whole step
+of the present level, because releasing throttle raises the core's current
+at an unchanged clock.
+
+A request is withdrawn by the first cycle after it was requested that is not
+quiet. A withdrawn request stays raised with its fields until its grant,
+because the ramp interface lets no requester drop a request (the limiter may
+already have decided on it), but its grant has no effect. A grant in cycle g
+therefore takes effect only if the core has been quiet in every cycle from
+the one in which the step was requested to cycle g. A throttle grant then
+clears ``issue_throttle[c]`` from cycle g+1, and a cap grant raises the cap by
+one from cycle g+1. The grant of a withdrawn request leaves q as it is, so
+the next step is requested in the first cycle after that grant in which the
+core is quiet and ``q >= R``. It is therefore never requested before R quiet
+cycles have followed the last crossing. The droop cap never rises and
+throttle never falls in reply to a request that a crossing has overtaken,
+which also covers a grant in the first quiet cycle after a crossing. An
+escalation needs ``clk_stretch[c]``, which follows a cycle that was not
+quiet, so a cap request that is waiting when the cap falls is always
+withdrawn and never raises the new cap.
 
 For example, let the core be quiet from cycle q0 on (the code has dropped at
 the port in cycle q0-1) and let every request be granted in its first cycle.
@@ -186,8 +204,10 @@ A new P is compared with p from the cycle in which it changes. If it is at or
 below the present count while stretch is high, the escalation occurs in that
 cycle. A larger P lets the count run on to the new value. R behaves the same
 way for q: a value at or below the present count makes a step due in the
-first quiet cycle that sees it, provided no request is waiting. A waiting
-request is not changed or withdrawn by any register write.
+first quiet cycle that sees it, provided no request is waiting. A register
+write never changes the fields of a waiting request. It withdraws the request
+only through the quiet rule, when a level lowered to or below ``code`` makes
+the cycle not quiet.
 
 Outputs
 -------
@@ -252,7 +272,8 @@ Event in cycle t                             First cycle of the effect
 ``clk_stretch[c]`` rises (t = s)             first escalation in s+P, cap lower at s+P+1
 escalation                                   cap and ``escalations`` at t+1
 release step due                             ``ramp.req`` at t+1
-grant in a quiet cycle                       throttle low or cap + 1 at t+1, ``req`` low at t+1
+grant, quiet since the step was requested    throttle low or cap + 1 at t+1, ``req`` low at t+1
+grant of a withdrawn request                 ``req`` low at t+1, nothing else
 ===========================================  =============================================
 
 Verification
@@ -262,6 +283,30 @@ The checker ``msk_droop_response_chk`` is bound to every instance of the unit
 and runs in every simulation. It asserts the two-cycle rule from the port for
 both outputs, the stretch and throttle hysteresis, that the cap never rises
 while ``clk_stretch`` is high and only by one with a cap grant, that throttle
-falls only with a throttle grant, the request rules of the ramp interface,
-the ``droop_set`` pulse and the escalation count. The unit has no testbench
-of its own and is tested at the top level.
+falls only with a throttle grant, that neither happens on the grant of a
+request that a cycle not quiet has followed, the request rules of the ramp
+interface, the equal levels of a cap request, the ``droop_set`` pulse and the
+escalation count.
+
+The unit testbench in ``dv/unit/droop`` drives the small build's instance
+with codes and grants cycle by cycle and compares every output with a
+reference model of this chapter written in the testbench.
+
+=====================  ==========================================================
+Test                   Stimulus and check
+=====================  ==========================================================
+``release_withdraw``   a crossing in each cycle between a release request and
+                       its grant, for throttle and cap requests, including the
+                       first quiet cycle after the crossing; the grant changes
+                       nothing and the next request follows R quiet cycles
+``cap_charge``         every cap raise from 0 to 15 under a table of rising
+                       steps; the request's step by the ramp chapter's formula
+                       is 0, and a throttle release keeps the whole step
+``random``             random codes, grant delays and register changes against
+                       the model
+=====================  ==========================================================
+
+The top-level tests ``top_droop_*`` run the unit with the sequencer and the
+ramp limiter, and ``top_seq_charge_*`` reads the rail's tokens around a cap
+raise and the clock raise that follows it, which together are charged one
+step.

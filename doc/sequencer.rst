@@ -30,6 +30,9 @@ Caps therefore win over the software floor. The effective target is
 computed in three pipeline stages. A change of a cap or of the software
 floor or ceiling is seen in ``opstate.committed`` and by the rail engines
 three cycles later, and a new target four cycles after ``target.valid``.
+Frequency increases do not wait for this pipeline. They also compare with
+the droop and thermal caps of the cycle in which they are issued, as given
+in `Frequency increases`_.
 
 The op-point table gives for each level a clock-generator code
 (``cfg.op_clk_code``) and a minimum regulator code (``cfg.op_vmin``). The
@@ -128,7 +131,11 @@ order:
    (a core with a clock fault counts with its ceiling only). If that is below
    ``setpoint``, the decrease is issued as soon as no core of the rail has
    ``droop_hold`` high, and the phase waits for the acknowledge, the slew
-   wait and the settle time.
+   wait and the settle time. While a droop hold keeps the decrease waiting,
+   the phase ends without a request as soon as a core of the rail without a
+   clock fault has an effective target above its ``last_req``. The rail then
+   starts a new sequence, which raises that core and computes the decrease
+   again in its own ``VOLT_DOWN``.
 
 Each phase waits ``log2(cores per rail) + 2`` cycles (five in both builds)
 after it is entered before it acts, and so does ``IDLE`` when normal
@@ -149,6 +156,16 @@ queued one. A change of target in mid-sequence trims the running sequence:
 Handshakes already issued and slew waits already started run to completion.
 A target above the plan waits for the next sequence.
 
+A decrease that a droop hold keeps waiting is given up for such a target,
+because the order of the two does not matter to the safety rules. Until it
+is issued, the decrease changes neither ``setpoint`` nor ``vfloor``, and the
+new sequence raises a core only where ``op_vmin[max(ceiling, L)] <= vfloor``
+holds, after its own ``VOLT_UP`` if the core needs more voltage. The rail is
+lowered later than it would be without the increase, and while the droop
+lasts it could not be lowered anyway. A rail whose droop hold stays high
+therefore serves increases with the latency of a quiet rail plus at most one
+phase wait.
+
 Frequency decreases
 ~~~~~~~~~~~~~~~~~~~
 
@@ -162,19 +179,37 @@ Decreases do not use the ramp limiter.
 Frequency increases
 ~~~~~~~~~~~~~~~~~~~
 
+Let ``fast_cap[c]`` be the lower of ``droop_cap[c]`` and ``thermal_cap[c]``
+as presented in the present cycle, without the three cycles of the
+effective-target pipeline.
+
 In ``FREQ_UP``, a core with goal ``G = min(plan[c], committed[c])`` above its
 ``last_req`` raises ``ramp.req[c]`` with ``from_level = last_req`` and
-``to_level = G``, provided that its clock channel is ready, neither the core
-nor its rail has a fault, and ``op_vmin[max(ceiling, G)] <= vfloor``. The ramp
-request is held until ``ramp.grant[c]`` is seen high. In that cycle the clock
-request is issued with ``L = min(to_level, G)``, where ``G`` is taken again
-from the effective target of that cycle, so a cap that fell in the meantime
-is obeyed. No request is issued if ``L`` is not above ``last_req``, if the
-channel is no longer ready or if the floor rule fails for ``L``. Ramp
-requests are raised only in ``FREQ_UP`` and only for increases. A grant
-that arrives after ``FREQ_UP`` has ended only clears the ramp request.
-``FREQ_UP`` never ends in a cycle in which a ramp request is pending or
-raised.
+``to_level = G``, provided that ``fast_cap[c]`` is also above ``last_req``, its
+clock channel is ready, neither the core nor its rail has a fault, and
+``op_vmin[max(ceiling, G)] <= vfloor``. The ramp request is held until
+``ramp.grant[c]`` is seen high. In that cycle the clock request is issued
+with::
+
+   L = min(to_level, G, fast_cap[c])
+
+where ``G`` is taken again from the effective target of that cycle. A droop
+escalation or a thermal trip that lowers a cap in the grant cycle, or in
+either of the two cycles before it, is therefore obeyed, although
+``committed`` does not show it yet. No request is issued if ``L`` is not
+above ``last_req``, if the channel is no longer ready or if the floor rule
+fails for ``min(to_level, G)``. That level is at least ``L`` and the table is
+non-decreasing, so the rule then holds for ``L`` as well. Ramp requests are
+raised only in ``FREQ_UP`` and only for increases. A grant that arrives after
+``FREQ_UP`` has ended only clears the ramp request. ``FREQ_UP`` never ends in
+a cycle in which a ramp request is pending or raised.
+
+The idle cap and the software ceiling reach increases through ``committed``
+only. The idle cap falls when a core is gated, and the gated core's clock
+comes back only once its ``ceiling`` is at or below the level its wake was
+charged at, so an increase issued in the three cycles does not make it run
+faster. The software ceiling is changed by register writes, which have no
+timing rule of this kind.
 
 Handshakes and timeouts
 -----------------------
@@ -335,6 +370,13 @@ Test                   Stimulus and check
                        then the fault is cleared
 ``idle_latency``       core 1 raised on a quiet rail at 40 offsets; the latency
                        is the same at every offset and at most 32 cycles
+``cap_at_grant``       a droop cap, then a thermal cap, lowered two cycles
+                       before, one cycle before and in the cycle of a ramp
+                       grant; the clock request is at or below the new cap
+``hold_raise``         a droop hold keeps rail 0's decrease waiting; a core
+                       raised to a level the rail already serves gets its
+                       clock request within the quiet-rail latency plus one
+                       phase wait, the decrease is issued only after the hold
 =====================  ==========================================================
 
 Each test runs at both builds and passes.
