@@ -277,11 +277,27 @@ module msk_seq_formal
 `endif
 
 `ifdef SEQ_COVER
-  // Reach initialization, a raise and a lowering of a rail
+  localparam int unsigned PH_VOLT_DOWN = 4;
+
+  logic capped_grant;
+  logic held_decrease_left;
+
+  // An increase cut by a cap of its own cycle, and a held decrease left for an increase
+  assign capped_grant = u_dut.g_rail[0].u_rail.grant_issue[0] &&
+      (u_dut.g_rail[0].u_rail.grant_capped[0] < u_dut.g_rail[0].u_rail.grant_level[0]);
+  assign held_decrease_left = (u_dut.g_rail[0].u_rail.phase == PH_VOLT_DOWN) &&
+      !u_dut.g_rail[0].u_rail.vreg_sent && !u_dut.g_rail[0].u_rail.raised &&
+      u_dut.g_rail[0].u_rail.hold_done && u_dut.g_rail[0].u_rail.droop_any &&
+      u_dut.g_rail[0].u_rail.up_any && !u_dut.g_rail[0].u_rail.rail_fault &&
+      (u_dut.g_rail[0].u_rail.volt_down < u_dut.g_rail[0].u_rail.setpoint);
+
+  // Reach initialization, a raise and a lowering of a rail, and both cases above
   always_comb begin
     cover (!first && opstate.init_done);
     cover (!first && opstate.init_done && vreg_req[0] && (vreg_code[0] < op_vmin[TOP_LEVEL]));
     cover (!first && opstate.init_done && (ramp.req != '0));
+    cover (!first && capped_grant);
+    cover (!first && held_decrease_left);
   end
 `endif
 

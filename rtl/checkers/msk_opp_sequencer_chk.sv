@@ -14,12 +14,16 @@ module msk_opp_sequencer_chk
     input timer_t vreg_timeout,
     input timer_t clk_timeout,
     input logic [NUM_CORES-1:0] droop_hold,
+    input level_t [NUM_CORES-1:0] droop_cap,
+    input level_t [NUM_CORES-1:0] thermal_cap,
 
     input logic   [NUM_CORES-1:0] ramp_req,
     input level_t [NUM_CORES-1:0] ramp_from,
     input level_t [NUM_CORES-1:0] ramp_to,
     input logic   [NUM_CORES-1:0] ramp_grant,
 
+    input logic   [NUM_CORES-1:0] clk_issue,
+    input level_t [NUM_CORES-1:0] clk_issue_level,
     input level_t [NUM_CORES-1:0] ceiling,
     input level_t [NUM_CORES-1:0] last_req,
     input vcode_t [NUM_RAILS-1:0] vfloor,
@@ -142,6 +146,11 @@ module msk_opp_sequencer_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         ramp_req[core] |-> (ramp_to[core] > ramp_from[core]));
 
+    // An increase obeys the droop and thermal caps of its own cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_running[RAIL] && clk_issue[core] && (clk_issue_level[core] > last_req[core]) |->
+        (clk_issue_level[core] <= droop_cap[core]) && (clk_issue_level[core] <= thermal_cap[core]));
+
     // The rail floor covers the core ceiling
     assert property (@(posedge clk) disable iff (!rst_n)
         rail_running[RAIL] |-> (op_vmin[ceiling[core]] <= vfloor[RAIL]));
@@ -160,10 +169,14 @@ bind msk_opp_sequencer msk_opp_sequencer_chk #(
     .vreg_timeout(cfg.vreg_timeout),
     .clk_timeout(cfg.clk_timeout),
     .droop_hold(droop_hold),
+    .droop_cap(droop_cap.cap),
+    .thermal_cap(thermal_cap.cap),
     .ramp_req(ramp.req),
     .ramp_from(ramp.from_level),
     .ramp_to(ramp.to_level),
     .ramp_grant(ramp.grant),
+    .clk_issue(clk_issue),
+    .clk_issue_level(clk_issue_level),
     .ceiling(ceiling),
     .last_req(last_req),
     .vfloor(vfloor),

@@ -42,6 +42,7 @@ module msk_opp_sequencer
   level_t [NUM_CORES-1:0] cap_hard;
   level_t [NUM_CORES-1:0] cap_all;
   level_t [NUM_CORES-1:0] committed;
+  level_t [NUM_CORES-1:0] fast_cap;
 
   // Clock channel state
   logic [NUM_CORES-1:0] clk_issue;
@@ -104,6 +105,10 @@ module msk_opp_sequencer
         committed[core] <= (floored_q[core] < cap_all[core]) ? floored_q[core] : cap_all[core];
       end
     end
+
+    // Droop and thermal caps of the present cycle, for frequency increases
+    assign fast_cap[core] = (droop_cap.cap[core] < thermal_cap.cap[core]) ? droop_cap.cap[core]
+        : thermal_cap.cap[core];
   end
 
   // Clock channels
@@ -164,6 +169,7 @@ module msk_opp_sequencer
         .init_level(cfg.init_level),
         .op_vmin(cfg.op_vmin),
         .committed(committed[BASE+:RAIL_CORES]),
+        .fast_cap(fast_cap[BASE+:RAIL_CORES]),
         .droop_hold(droop_hold[BASE+:RAIL_CORES]),
         .ramp_req(ramp.req[BASE+:RAIL_CORES]),
         .ramp_from(ramp.from_level[BASE+:RAIL_CORES]),

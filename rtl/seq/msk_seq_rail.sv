@@ -13,8 +13,9 @@ module msk_seq_rail
     input level_t init_level,
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
 
-    // Targets and holds of the rail's cores
+    // Targets, caps of the present cycle and holds of the rail's cores
     input level_t [RAIL_CORES-1:0] committed,
+    input level_t [RAIL_CORES-1:0] fast_cap,
     input logic   [RAIL_CORES-1:0] droop_hold,
 
     // Ramp limiter
@@ -76,7 +77,9 @@ module msk_seq_rail
   level_t [RAIL_CORES-1:0] goal;
   logic [RAIL_CORES-1:0] floor_ok_goal;
   logic [RAIL_CORES-1:0] floor_ok_grant;
+  logic [RAIL_CORES-1:0] cap_allows;
   level_t [RAIL_CORES-1:0] grant_level;
+  level_t [RAIL_CORES-1:0] grant_capped;
   logic [RAIL_CORES-1:0] raise;
   logic [RAIL_CORES-1:0] lower;
   logic [RAIL_CORES-1:0] grant_issue;
@@ -92,11 +95,13 @@ module msk_seq_rail
   vcode_t volt_down;
   logic work;
   logic droop_any;
+  logic up_any;
   logic hold_done;
 
   assign droop_any = |droop_hold;
+  assign up_any = |up_want;
   assign hold_done = (hold == '0);
-  assign running   = (mode == MODE_RUN);
+  assign running = (mode == MODE_RUN);
 
   // Per-core goals, floor checks and issue decisions
   for (genvar core = 0; core < RAIL_CORES; core++) begin : g_core
@@ -110,13 +115,19 @@ module msk_seq_rail
     assign floor_ok_goal[core] = (op_vmin[goal_top] <= vfloor);
     assign floor_ok_grant[core] = (op_vmin[grant_top] <= vfloor);
 
+    // The caps of this cycle, which committed shows three cycles later
+    assign cap_allows[core] = (fast_cap[core] > last_req[core]);
+    assign grant_capped[core] = (grant_level[core] < fast_cap[core]) ? grant_level[core]
+        : fast_cap[core];
+
     assign raise[core] = running && (phase == PH_FREQ_UP) && hold_done && !ramp_pend[core]
         && clk_ready[core] && !core_fault[core] && !rail_fault
-        && (goal[core] > last_req[core]) && floor_ok_goal[core];
+        && (goal[core] > last_req[core]) && cap_allows[core] && floor_ok_goal[core];
 
+    // The floor is checked on the uncapped level, which covers the capped one
     assign grant_issue[core] = running && (phase == PH_FREQ_UP) && ramp_pend[core] && ramp_grant[core] && clk_ready[core]
         && !core_fault[core] && !rail_fault && (grant_level[core] > last_req[core])
-        && floor_ok_grant[core];
+        && cap_allows[core] && floor_ok_grant[core];
 
     assign lower[core] = running && clk_ready[core] && (committed[core] < last_req[core]);
 
@@ -124,7 +135,7 @@ module msk_seq_rail
 
     assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core];
     assign clk_issue_level[core] = init_issue[core] ? init_level :
-        lower[core] ? committed[core] : grant_level[core];
+        lower[core] ? committed[core] : grant_capped[core];
 
     assign ramp_req[core] = ramp_pend[core];
 
@@ -294,6 +305,10 @@ module msk_seq_rail
               end else if (vreg_sent) begin
                 if (vreg_idle && !vreg_issue) phase <= PH_IDLE;
               end else if (hold_done && !vreg_issue && (raised || (volt_down >= setpoint))) begin
+                phase <= PH_IDLE;
+                // Give up a decrease held by a droop for a waiting increase, the next sequence
+                // computes it again
+              end else if (hold_done && droop_any && up_any) begin
                 phase <= PH_IDLE;
               end
             end

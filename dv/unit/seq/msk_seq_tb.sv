@@ -101,6 +101,8 @@ module msk_seq_tb
   longint init_ack_cycle[NUM_RAILS];
   logic [NUM_CORES-1:0] init_seen;
   logic [NUM_CORES-1:0] droop_hold_q;
+  logic [NUM_CORES-1:0] grant_by_test;
+  logic [NUM_CORES-1:0] grant_force;
 
   // Device models
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
@@ -239,11 +241,12 @@ module msk_seq_tb
     end
   end
 
-  // Grant ramp requests after a short delay
+  // Grant ramp requests after a short delay, or when a test says so
   always @(posedge clk) begin
     for (int core = 0; core < NUM_CORES; core++) begin
-      ramp.grant[core] <= 1'b0;
-      if (rst_n && ramp.req[core] && !ramp.grant[core]) begin
+      ramp.grant[core] <= grant_by_test[core] & grant_force[core] & ramp.req[core];
+      if (grant_by_test[core] && grant_force[core] && ramp.req[core]) grant_cycle[core] <= cycle;
+      if (rst_n && ramp.req[core] && !ramp.grant[core] && !grant_by_test[core]) begin
         if (ramp_count[core] >= ramp_delay[core]) begin
           ramp.grant[core]  <= 1'b1;
           grant_cycle[core] <= cycle;
@@ -871,6 +874,147 @@ module msk_seq_tb
     check_settled("after raises");
   endtask
 
+  // Wait for a clock request of one core and return its level
+  task automatic wait_clock_request(int core, int limit, output int level, output int waited);
+    longint start = cycle;
+    logic   was_high = clkgen_req[core];
+    level = -1;
+    while (!clkgen_req[core] || was_high) begin
+      was_high = clkgen_req[core];
+      step(1);
+      if (cycle - start > limit) begin
+        waited = int'(cycle - start);
+        return;
+      end
+    end
+    waited = int'(cycle - start);
+    level  = code_level(clkgen_code[core]);
+  endtask
+
+  // Lower one cap of one core at the edge that starts the present cycle
+  task automatic lower_cap(bit droop, int core, int level);
+    level_t [NUM_CORES-1:0] caps;
+    if (droop) begin
+      caps = droop_cap.cap;
+      caps[core] = level_t'(level);
+      droop_cap.cap <= caps;
+    end else begin
+      caps = thermal_cap.cap;
+      caps[core] = level_t'(level);
+      thermal_cap.cap <= caps;
+    end
+  endtask
+
+  task automatic test_cap_at_grant();
+    localparam int CORE = 1;
+    localparam int LOW = 5;
+    start_up();
+    set_all_targets(4);
+    wait_quiet();
+    check_settled("low start");
+    grant_by_test[CORE] = 1'b1;
+    for (int source = 0; source < 2; source++) begin
+      for (int lead = 2; lead >= 0; lead--) begin
+        int level;
+        int waited;
+        string what;
+        what = $sformatf("%s cap lowered %0d cycles before the grant",
+                         (source == 0) ? "droop" : "thermal", lead);
+        $display("[%0d] %s", cycle, what);
+
+        // Raise core 1 and hold its ramp request
+        tgt[CORE] = 12;
+        set_targets(tgt);
+        while (!ramp.req[CORE]) step(1);
+        step(20);
+
+        // Grant in cycle g with the cap lowered in cycle g - lead
+        @(posedge clk);
+        if (lead == 2) lower_cap(source == 0, CORE, LOW);
+        @(posedge clk);
+        if (lead == 1) lower_cap(source == 0, CORE, LOW);
+        grant_force[CORE] <= 1'b1;
+        @(posedge clk);
+        if (lead == 0) lower_cap(source == 0, CORE, LOW);
+        grant_force[CORE] <= 1'b0;
+        #1;
+        if (!ramp.grant[CORE]) fail($sformatf("%s: no grant in the intended cycle", what));
+
+        // The increase goes no higher than the new cap
+        wait_clock_request(CORE, 200, level, waited);
+        if (level != expected_level(CORE)) begin
+          fail($sformatf(
+               "%s: clock request to level %0d, expected %0d", what, level, expected_level(CORE)));
+        end else begin
+          $display("[%0d] %s: clock request to level %0d", cycle, what, level);
+        end
+        wait_quiet();
+        check_settled(what);
+
+        // Lift the cap and lower the core again
+        tgt[CORE] = 4;
+        set_targets(tgt);
+        @(posedge clk);
+        lower_cap(source == 0, CORE, 15);
+        wait_quiet();
+        check_settled($sformatf("%s, back to the start", what));
+      end
+    end
+    grant_by_test[CORE] = 1'b0;
+  endtask
+
+  task automatic test_hold_raise();
+    localparam int HELD = 2;
+    localparam int RAISED = 1;
+    int level_of[NUM_CORES];
+    int level;
+    int waited;
+    int count_before;
+    start_up();
+    set_all_targets(12);
+    wait_quiet();
+    check_settled("high start");
+
+    $display("[%0d] droop hold on core %0d, rail 0 lowered to level 4", cycle, HELD);
+    droop_hold[HELD] <= 1'b1;
+    foreach (level_of[core]) level_of[core] = (core < RAIL_CORES) ? 4 : 12;
+    set_targets(level_of);
+    step(600);
+    for (int core = 0; core < RAIL_CORES; core++) begin
+      if (code_level(clk_taken[core]) != 4) fail($sformatf("core %0d not lowered to 4", core));
+    end
+    if (int'(vreg_taken[0]) != vmin_table[12]) fail("rail 0 lowered during the droop hold");
+    count_before = vreg_req_count[0];
+
+    // A raise that needs no more voltage goes ahead of the held decrease
+    $display("[%0d] core %0d raised to 6 while the decrease waits", cycle, RAISED);
+    level_of[RAISED] = 6;
+    set_targets(level_of);
+    wait_clock_request(RAISED, 2000, level, waited);
+    if (level != 6) begin
+      fail($sformatf(
+           "core %0d not raised during the droop hold (request level %0d after %0d cycles)",
+           RAISED,
+           level,
+           waited
+           ));
+    end else begin
+      $display("[%0d] core %0d raised %0d cycles after its target, limit %0d", cycle, RAISED,
+               waited, RAISE_LATENCY + PHASE_WAIT + 1);
+      if (waited > RAISE_LATENCY + PHASE_WAIT + 1) begin
+        fail($sformatf("raise took %0d cycles, limit %0d", waited, RAISE_LATENCY + PHASE_WAIT + 1));
+      end
+    end
+    step(400);
+    if (vreg_req_count[0] != count_before) fail("regulator request during the droop hold");
+
+    // The decrease follows once the hold ends
+    $display("[%0d] droop hold released", cycle);
+    droop_hold[HELD] <= 1'b0;
+    wait_quiet();
+    check_settled("after the hold");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -899,6 +1043,8 @@ module msk_seq_tb
     droop_cap.cap = '1;
     idle_cap.cap = '1;
     ramp.grant = '0;
+    grant_by_test = '0;
+    grant_force = '0;
     droop_hold = '0;
     vreg_preset = '0;
     vreg_stray = '0;
@@ -945,6 +1091,8 @@ module msk_seq_tb
       "vforce_down": test_vforce_down();
       "clk_ack_hold": test_clk_ack_hold();
       "idle_latency": test_idle_latency();
+      "cap_at_grant": test_cap_at_grant();
+      "hold_raise": test_hold_raise();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
