@@ -52,6 +52,9 @@ module msk_droop_response_chk
     logic stretch_expected_prev;
     level_t lower_prev;
     level_t escalated;
+    logic quiet;
+    logic crossed_q;
+    logic spent_prev;
 
     assign code = droop_code[c*DROOP_W+:DROOP_W];
 
@@ -74,9 +77,25 @@ module msk_droop_response_chk
     assign stretch_expected = (code_prev >= stretch_threshold) ||
         (code_prev >= throttle_threshold) || (clk_stretch[c] && code_prev >= stretch_release);
 
+    // Quiet as the unit sees it, and a crossing since the waiting request rose
+    assign quiet = (code_prev < stretch_threshold) && (code_prev < stretch_release) &&
+        (code_prev < throttle_threshold) && (code_prev < throttle_release);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !ramp_req[c] || ramp_grant[c]) begin
+        crossed_q <= 1'b0;
+      end else if (!quiet) begin
+        crossed_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      spent_prev <= rst_n && ramp_req[c] && ramp_grant[c] && (crossed_q || !quiet);
+    end
+
     // Escalated cap from last cycle's cap and level
     assign lower_prev = (cap_prev < level_prev) ? cap_prev : level_prev;
-    assign escalated = (lower_prev == '0) ? '0 : lower_prev - level_t'(1);
+    assign escalated  = (lower_prev == '0) ? '0 : lower_prev - level_t'(1);
 
     // Reset values
     reset_state :
@@ -111,6 +130,11 @@ module msk_droop_response_chk
     throttle_release_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
       live_q && throttle_prev && !issue_throttle[c] |-> granted_prev && full_prev);
+
+    // The grant of a withdrawn request changes nothing
+    withdrawn_grant_spent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live_q && spent_prev |-> cap[c] <= cap_prev && (issue_throttle[c] || !throttle_prev));
 
     // Droop cap
     cap_steady_under_stretch :
@@ -163,11 +187,10 @@ module msk_droop_response_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       ramp_req[c] && ramp_full[c] |-> issue_throttle[c] && ramp_from[c] == ramp_to[c]);
 
+    // A cap raise carries equal levels, so the limiter charges it nothing
     cap_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_full[c] |->
-        cap[c] <= ramp_from[c] && ramp_from[c] != CAP_OPEN &&
-          ramp_to[c] == ramp_from[c] + level_t'(1));
+      ramp_req[c] && !ramp_full[c] |-> cap[c] < ramp_to[c] && ramp_from[c] == ramp_to[c]);
   end
 
 endmodule

@@ -52,6 +52,7 @@ module msk_droop_core
   timer_t quiet_q;
   logic quiet_long;
   logic granted;
+  logic withdrawn_q;
   logic step_applied;
   logic step_due;
   logic req_q;
@@ -77,9 +78,9 @@ module msk_droop_core
   assign stretch_next = over_stretch | over_throttle | (stretch_q & holds_stretch);
   assign quiet = ~(over_stretch | over_throttle | holds_stretch | holds_throttle);
 
-  // Release steps
+  // Release steps, a request that a crossing followed is spent without effect
   assign granted = req_q & grant;
-  assign step_applied = granted & quiet;
+  assign step_applied = granted & quiet & ~withdrawn_q;
   assign quiet_long = quiet_q >= release_cycles;
   assign step_due = quiet & quiet_long & ~req_q & (throttle_q | (cap_q != CAP_OPEN));
 
@@ -138,7 +139,7 @@ module msk_droop_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet_q <= '0;
-    end else if (!quiet || granted) begin
+    end else if (!quiet || step_applied) begin
       quiet_q <= '0;
     end else if (!quiet_long) begin
       quiet_q <= quiet_q + timer_t'(1);
@@ -146,6 +147,8 @@ module msk_droop_core
   end
 
   // Ramp request, throttle before cap
+  // A cap raise carries equal levels, so it is charged no current. The clock
+  // raise that follows it is charged the step.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_q <= 1'b0;
@@ -155,10 +158,21 @@ module msk_droop_core
     end else if (step_due) begin
       req_q <= 1'b1;
       req_full_q <= throttle_q;
-      req_from_q <= throttle_q ? level : cap_q;
+      req_from_q <= throttle_q ? level : cap_q + level_t'(1);
       req_to_q <= throttle_q ? level : cap_q + level_t'(1);
     end else if (granted) begin
       req_q <= 1'b0;
+    end
+  end
+
+  // Withdraw a waiting request on the first cycle that is not quiet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      withdrawn_q <= 1'b0;
+    end else if (granted) begin
+      withdrawn_q <= 1'b0;
+    end else if (req_q && !quiet) begin
+      withdrawn_q <= 1'b1;
     end
   end
 
