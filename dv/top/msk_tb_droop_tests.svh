@@ -301,6 +301,7 @@ endfunction
 `include "msk_tb_droop_cases.svh"
 `include "msk_tb_ramp_cases.svh"
 `include "msk_tb_rail_cases.svh"
+`include "msk_tb_seq_cases.svh"
 
 // Run a test of this file, telling whether the name is one of them
 task automatic run_droop_test(string name, output bit known);
@@ -312,6 +313,9 @@ task automatic run_droop_test(string name, output bit known);
     "droop_reset": test_droop_reset();
     "ramp_stagger": test_ramp_stagger();
     "rail_model": test_rail_model();
+    "seq_hold_raise": test_seq_hold_raise();
+    "seq_droop_charge": test_seq_droop_charge();
+    "seq_withdraw": test_seq_withdraw();
     default: known = 1'b0;
   endcase
 endtask
