@@ -295,10 +295,11 @@ reference model of this chapter written in the testbench.
 =====================  ==========================================================
 Test                   Stimulus and check
 =====================  ==========================================================
-``release_withdraw``   a crossing in each cycle between a release request and
-                       its grant, for throttle and cap requests, including the
-                       first quiet cycle after the crossing; the grant changes
-                       nothing and the next request follows R quiet cycles
+``release_withdraw``   a one-cycle crossing two to four cycles after a throttle or
+                       cap request rises, and its grant from the crossing cycle
+                       to nine cycles later, the first quiet cycle included; the
+                       grant changes nothing and the next request follows R
+                       quiet cycles
 ``cap_charge``         every cap raise from 0 to 15 under a table of rising
                        steps; the request's step by the ramp chapter's formula
                        is 0, and a throttle release keeps the whole step
@@ -307,6 +308,8 @@ Test                   Stimulus and check
 =====================  ==========================================================
 
 The top-level tests ``top_droop_*`` run the unit with the sequencer and the
-ramp limiter, and ``top_seq_charge_*`` reads the rail's tokens around a cap
-raise and the clock raise that follows it, which together are charged one
-step.
+ramp limiter. ``top_seq_withdraw_*`` crosses the release level just after a
+throttle release request and checks that its grant leaves throttle set, and
+``top_seq_droop_charge_*`` reads the rail's tokens through a release of three
+escalations, in which each cap raise and the clock raise that follows it are
+charged one step together.

@@ -379,7 +379,10 @@ Test                   Stimulus and check
                        phase wait, the decrease is issued only after the hold
 =====================  ==========================================================
 
-Each test runs at both builds and passes.
+Each test runs at both builds and passes. At the top level,
+``top_seq_hold_raise_*`` raises a core's software limits during a droop hold
+on its rail and checks that the clock request comes while the hold lasts and
+that the decrease follows its end.
 
 Formal proofs
 ~~~~~~~~~~~~~
