@@ -60,13 +60,14 @@ task automatic test_seq_hold_raise();
   wait_cycles(300);
   if (u_vreg.target_code[0] != high_code) report_error("rail 0 lowered during the droop");
 
-  // Pick the highest level that the held rail voltage already serves
+  // Pick the highest level that the held rail voltage serves with a decrease still due
   raised_level = 0;
   for (int l = LOW_LEVEL + 1; l <= TOP_LEVEL; l++) begin
-    if (level_vmin(l) <= high_code) raised_level = l;
+    if (level_vmin(l) < high_code) raised_level = l;
   end
   if (raised_level == 0) begin
-    report_error($sformatf("rail 0 code %0d serves no level above %0d", high_code, LOW_LEVEL));
+    report_error($sformatf(
+                 "rail 0 code %0d leaves no level above %0d to raise", high_code, LOW_LEVEL));
     raised_level = LOW_LEVEL + 1;
   end
 
