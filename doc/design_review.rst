@@ -206,13 +206,13 @@ chapter. Cases marked open are in the known issues of the README.
      - A release grant that arrives in the first quiet cycle after a new crossing drops throttle or raises the droop cap one cycle after the crossing.
      - medium
      - Fixed. A cycle that is not quiet withdraws a waiting request. The request stays raised until its grant, because the ramp interface allows no withdrawal before the grant, but that grant changes nothing and a new step is requested only after the release time.
-     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants from the crossing cycle to nine cycles later), ``droop_random``, ``top_seq_withdraw_large``, ``top_seq_withdraw_small``
+     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants from the crossing cycle to nine cycles later), ``droop_random``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large`` (not run in this round)
      - passes
    * - RV-7
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
      - Fixed. While a droop hold keeps the decrease waiting, ``VOLT_DOWN`` ends without a request when a core wants an increase, and the next sequence computes the decrease again. The sequencer chapter shows why the order of the two does not matter to the safety rules.
-     - ``seq_hold_raise_large``, ``seq_hold_raise_small``, ``top_seq_hold_raise_large``, ``top_seq_hold_raise_small``, cover ``seq_cover``
+     - ``seq_hold_raise_large``, ``seq_hold_raise_small``, ``top_seq_hold_raise_small``, ``top_seq_hold_raise_large`` (not run in this round)
      - passes
    * - RV-8
      - Enabled under load, the rail model starts from zero inductor current and rings for tens of microseconds before it follows the circuit within 1 mV.
@@ -248,7 +248,7 @@ chapter. Cases marked open are in the known issues of the README.
      - A droop cap raise and the sequencer's following frequency increase are both charged the same current step.
      - low
      - Fixed. A cap raise carries equal levels, so it is charged nothing, and the clock raise that follows it is charged the step.
-     - ``droop_cap_charge``, ``top_seq_droop_charge_large``, ``top_seq_droop_charge_small`` (the rail's tokens read around each step)
+     - ``droop_cap_charge``, ``top_seq_droop_charge_small`` (the rail's tokens read around each step), ``top_seq_droop_charge_large`` (not run in this round)
      - passes
    * - RV-14
      - An unmapped word of the telemetry space was said to read 0 in one document and to end in PSLVERR in another.
