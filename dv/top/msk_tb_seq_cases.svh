@@ -105,6 +105,7 @@ task automatic test_seq_hold_raise();
   u_rail.set_override(HELD_CORE, 1'b1, 0);
   released = cycle;
   $display("tb: cycle %0d droop ends", released);
+  wait_cycles(HOLD_RESUME_LIMIT + 8);
   wait_devices_quiet(20000, quiet);
   if (!quiet || u_vreg.target_code[0] != level_vmin(raised_level)) begin
     report_error($sformatf(
