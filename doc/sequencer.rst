@@ -452,14 +452,15 @@ File               Task         Mode    Depth              Engine           Resu
 ``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    22 min 14 s  60 min
 ``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 58 s  60 min
 ``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    12 min 34 s  60 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict yet          over 48 min  60 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict              60 min       60 min
 ``seq_cover``      none         cover   120                smtbmc yices     3 of 5 reached, at      over 15 min  40 min
                                                                             steps 11, 27 and 27
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
-The two unfinished rows were still running when this chapter was last
-changed. The third cover was the increase cut by a cap of its own grant
-cycle, and the voltage decrease and the held decrease left for an increase
+The handshake task ``small_build`` reached its limit without a verdict in
+this round, and the cover run was still going when this chapter was last
+changed. The third cover reached was the increase cut by a cap of its own
+grant cycle. The voltage decrease and the held decrease left for an increase
 had not yet been reached.
 
 The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
