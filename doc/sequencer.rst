@@ -453,15 +453,14 @@ File               Task         Mode    Depth              Engine           Resu
 ``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 58 s  60 min
 ``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    12 min 34 s  60 min
 ``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict              60 min       60 min
-``seq_cover``      none         cover   120                smtbmc yices     3 of 5 reached, at      over 15 min  40 min
-                                                                            steps 11, 27 and 27
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       29 min       40 min
+                                                                            steps 11, 27, 27, 43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
 The handshake task ``small_build`` reached its limit without a verdict in
-this round, and the cover run was still going when this chapter was last
-changed. The third cover reached was the increase cut by a cap of its own
-grant cycle. The voltage decrease and the held decrease left for an increase
-had not yet been reached.
+this round. The covers are listed in the order given above, so the increase
+cut by a cap of its own grant cycle was reached at step 27, the held decrease
+left for an increase at step 43 and the voltage decrease at step 44.
 
 The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
 build's 16 cores on 2 rails.
