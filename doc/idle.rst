@@ -22,6 +22,7 @@ Port                 Dir   Width or modport             Description
 ===================  ====  ===========================  ==============================================
 ``clk``              in    1                            clock
 ``rst_n``            in    1                            synchronous reset, active low
+``warm_rst``         in    1                            reset of the block alone, read while ``rst_n`` is low
 ``idle_req``         in    NUM_CORES                    core asks to idle (level)
 ``wake_event``       in    NUM_CORES                    wake request (a one-cycle pulse is enough)
 ``ret_save_ack``     in    NUM_CORES                    retention save acknowledge
@@ -216,14 +217,17 @@ State                                                     Cap
 ``RAMP_POWER`` to ``CLOCK_WAIT``, ``FAULT_WAKE``          ``min(cfg.wake_level, charged level)``
 ========================================================  ========================================
 
-The wake hold is set in every cycle in which the core is not active, and it
-is cleared by the first ``est.window_done`` that follows a window in which the
-core was active in all 256 cycles, the closing cycle included
-(``est.window_close`` marks the closing cycle). The core must still be
-active when ``window_done`` arrives. A core woken in the middle of a window
-therefore keeps the wake level for the rest of that window, the whole next
-window and the estimate latency. A core that is active when reset ends starts
-with the hold clear.
+The wake hold is set in every cycle in which the core is not active. It is
+cleared by an ``est.window_done`` only when the core has been active in every
+cycle from the first cycle of the window that has just been estimated up to
+and including the ``window_done`` cycle (``est.window_close`` marks the
+closing cycle of a window). A core woken in the middle of a window therefore
+keeps the wake level for the rest of that window, the whole next window and
+the estimate latency. This also holds for a core that was gated and woken
+between a window close and its ``window_done``, even though it was active in
+all of the window being estimated, because that estimate does not show the
+core at full activity after its wake. A core that is active when a power-on
+reset ends starts with the hold clear.
 
 Because the cap is 0 while a core is power-gated and the wake level while it
 is clock-gated, the sequencer lowers the clock of a gated core. Its
@@ -304,16 +308,51 @@ through the sequencer, which can only let the clock come back sooner.
 Reset
 -----
 
-While ``rst_n`` is low, ``pwr_sw_on[c]`` and ``core_clk_en[c]`` equal
-``pwr_good[c]``, ``core_iso[c]`` equals its inverse, and ``ret_save``,
-``ret_restore`` and ``ramp.req`` are low. These outputs follow ``pwr_good``
-combinationally in every reset cycle, the first one included, so a gated core
-stays gated and isolated and a running core keeps running. At the last reset
-edge each core starts in ``ACTIVE`` if ``pwr_good[c]`` was high and in
-``POWER_GATED`` otherwise. A gated core is then woken only by a wake event
-through the ramp-limited wake sequence, which runs the retention restore like
-any other wake. The wake hold is clear, no wake is remembered, the idle
-request is disarmed and no fault is set.
+The unit tells a reset of the block alone from a power-on reset by the
+``warm_rst`` input, which is high in every reset cycle of a reset of the block
+alone. The two kinds act as below, one reset cycle at a time.
+
+In a cycle with ``rst_n`` low and ``warm_rst`` high, every core keeps its state
+and its ``core_clk_en``, ``core_iso`` and ``pwr_sw_on`` flops, and ``ret_save``,
+``ret_restore`` and ``ramp.req`` are low. No switch closes and no clock is
+enabled during the reset, because those outputs do not change. The timeout
+and dwell counters restart, and the wake hold, the remembered wake, the armed
+idle request, the charged level and the fault are kept. Three states are moved
+back at the same edge, so that a handshake cut by the reset is run again from
+its start after reset:
+
+=================  =================  =============================================
+State              State after        Reason
+=================  =================  =============================================
+``SAVE``           ``ISO_ON``         the save is raised again once its acknowledge
+                                      is low
+``RESTORE``        ``SWITCH_ON``      the restore is raised again once its
+                                      acknowledge is low
+``CLOCK_WAIT``     ``RAMP_CLOCK``     the sequencer has been reset, so the wake
+                                      asks for a new grant
+``RAMP_CLOCK``     unchanged          the request is raised again after reset
+``RAMP_POWER``     unchanged          as above
+=================  =================  =============================================
+
+A core in ``RAMP_POWER`` or ``RAMP_CLOCK`` after such a reset raises its
+request in the second cycle after reset, with the charged level taken in the
+first cycle after reset by the rule of `Ramp requests and the clock enable`_.
+Because the sequencer is reset as well, that level is the ceiling, 15, until
+the loop is enabled again. A core caught in the middle of its entry therefore
+completes the entry, a core caught in the middle of its wake completes the
+wake with its retention restore, and a clock-gated or power-gated core stays
+so until a wake event brings it back through a ramp grant.
+
+In a cycle with ``rst_n`` low and ``warm_rst`` low (a power-on reset),
+``pwr_sw_on[c]`` and ``core_clk_en[c]`` equal ``pwr_good[c]``,
+``core_iso[c]`` equals its inverse, and ``ret_save``, ``ret_restore`` and
+``ramp.req`` are low. These outputs follow ``pwr_good`` combinationally, so a
+powered core runs and an unpowered one stays gated and isolated. At the edge
+that ends such a cycle each core is placed in ``ACTIVE`` if ``pwr_good[c]``
+is high and in ``POWER_GATED`` otherwise. The wake hold is clear, no wake is
+remembered, the idle request is disarmed and no fault is set. The flops of
+the unit hold unknown values before the first power-on reset cycle, so a
+power-on reset must have ``warm_rst`` low in its first cycle.
 
 Registers
 ---------
@@ -344,10 +383,15 @@ acknowledge or its timeout, no request is raised before the acknowledge of
 the previous one has fallen, entry runs clock off before isolation, isolation
 before save and save before switch off, a wake runs grant before switch on,
 power good before restore, restore before isolation off and isolation off
-before clock on, the switch never closes without a wake grant after reset,
-and the outputs follow ``pwr_good`` during reset. The unit is tested at the
+before clock on, the switch never closes and the clock is never enabled in a reset of the
+block alone, the switch never closes without a wake grant after reset, and the
+outputs follow ``pwr_good`` during a power-on reset. The unit is tested at the
 top level of both builds (``make test``): ``top_idle_cycle``, ``top_wake_all``,
 ``top_reset_gated``, ``top_wake_clock_gated``, ``top_idle_timeout``,
 ``top_idle_races`` and ``top_residency``, against a cycle model of this
-chapter in the testbench. Critical shutdown while a core is gated and the
+chapter in the testbench. The resets of the block alone in the middle of an
+entry, in the middle of a wake and with cores clock-gated are tested by
+``top_rv_reset_entry``, ``top_rv_reset_wake`` and ``top_rv_reset_clock_gated``,
+and the wake hold after a gate and wake between a window close and its estimate
+by ``top_rv_wake_hold``. Critical shutdown while a core is gated and the
 ``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested.

@@ -77,6 +77,7 @@ Port                 Dir   Width                       Description
 ===================  ====  ==========================  ================================================
 ``clk``              in    1                           clock
 ``rst_n``            in    1                           synchronous reset, active low
+``warm_rst``         in    1                           high with ``rst_n`` low for a reset of the block alone
 ``paddr``            in    16                          APB4 byte address
 ``psel``             in    1                           APB4 select
 ``penable``          in    1                           APB4 enable
@@ -134,16 +135,27 @@ the worst case: every rail's voltage floor is regulator code 0 and every
 core's frequency ceiling is level 15 until the initialization sequence of the
 first enable has run (see the chapter *Operating-point sequencer*).
 
-A core that is power-gated when the block alone is reset must not be powered
-at once beside running cores, because the inrush would pull down the shared
-rail. While ``rst_n`` is low, ``pwr_sw_on`` and ``core_clk_en`` of each core
-follow its ``pwr_good`` input and ``core_iso`` follows its inverse, so a gated
-core stays gated and isolated. After reset such a core is woken through the
-ramp-limited wake sequence when a wake event arrives. The idle-state unit
-(``msk_idle_states``) applies this rule, and ``idle.state`` of such a core
-reads ``IDLE_POWER_GATED`` from the first cycle after reset. Until that unit
-is connected in the top, the block drives ``pwr_sw_on`` and ``core_clk_en``
-high and ``core_iso`` low during reset as well.
+A reset of the block alone must not close a power switch or enable a core
+clock, because cores that close their switches or start their clocks together
+pull down the shared rail. The block cannot tell such a reset from a power-on
+reset at ``rst_n`` alone, so the reset controller drives ``warm_rst`` high in
+every cycle of a reset of the block alone and low in a power-on reset. The
+first cycle of a power-on reset must have ``warm_rst`` low. The rules are:
+
+* With ``warm_rst`` high, every core keeps ``pwr_sw_on``, ``core_iso`` and
+  ``core_clk_en`` as they were before the reset and keeps its idle state. A
+  core caught in the middle of its entry or its wake completes it after reset,
+  with the retention handshake that was cut run again, and a gated core stays
+  gated until a wake event brings it back through a ramp grant.
+* With ``warm_rst`` low, ``pwr_sw_on`` and ``core_clk_en`` of each core follow
+  its ``pwr_good`` input and ``core_iso`` follows its inverse, so a powered core
+  runs and an unpowered core stays gated and isolated. After reset such a core
+  is woken through the ramp-limited wake sequence, and ``idle.state`` of such
+  a core reads ``IDLE_POWER_GATED`` from the first cycle after reset.
+
+In both kinds ``ret_save``, ``ret_restore`` and every ramp request are low
+during reset. The idle-state unit (``msk_idle_states``) applies these rules,
+and the chapter *Idle states* gives them cycle by cycle.
 
 Handshakes
 ----------

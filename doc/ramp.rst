@@ -28,7 +28,8 @@ Port              Dir   Width or modport             Description
 ``clk``           in    1                            clock
 ``rst_n``         in    1                            synchronous reset, active low
 ``cfg``           in    ``msk_cfg_if.ramp``          ``ramp_concurrent``, ``ramp_bucket``,
-                                                     ``ramp_refill``, ``ramp_time``, ``ramp_step``
+                                                     ``ramp_refill``, ``ramp_time``, ``ramp_age``,
+                                                     ``ramp_step``
 ``seq_ramp``      in    ``msk_ramp_if.limiter``      frequency increases from the sequencer
 ``idle_ramp``     in    ``msk_ramp_if.limiter``      wakes from the idle-state unit
 ``droop_ramp``    in    ``msk_ramp_if.limiter``      throttle releases and cap raises from the droop
@@ -89,11 +90,22 @@ grant pulse is a register, so it is seen in the cycle after the last stage.
 
 A decision sees the bucket, the slots and the pointer only after every earlier
 grant of its rail has been charged. To keep it so, a grant cancels the two
-decisions behind it in the pipeline. A rail can therefore grant at most once
-every three cycles. This is the rate of the limiter: one grant per rail every
-three cycles, eight grants every three cycles in the large build. A decision
-that grants nothing cancels nothing, so a request that becomes eligible is
-seen in the next cycle.
+decisions behind it in the pipeline. A decision that grants nothing cancels
+nothing, so a request that becomes eligible is seen in the next cycle.
+
+The rate of the limiter is one grant per rail every three cycles, eight grants
+every three cycles in the large build, and this rate is part of the design. A
+grant every cycle would need the charge of one grant, the refill and the
+compare of the next request in one stage, which does not fit 450 MHz at one
+compare-select per stage. The bounds below are stated at this rate.
+
+Small requests raised again right after their grants could keep the tokens
+below a large waiting step forever, because round-robin lets every eligible
+request pass one that does not fit. An age limit prevents this. A request
+that has waited longer than ``AGE`` cycles is aged, and while a rail has an
+aged request, only aged requests of that rail are granted, each only when the
+bucket is full. Later requests therefore wait behind every aged one, and the
+bucket refills to the largest step before each aged grant.
 
 Cycle timing
 ------------
@@ -109,6 +121,12 @@ Requester k is a candidate in cycle t when its ``req`` was high in cycle t-2
 and it received no grant pulse in cycles t-2, t-1 or t. Put simply, a request
 raised in cycle a is a candidate from cycle a+2 until its grant pulse.
 
+Requester k is aged in cycle t when it is a candidate in cycle t, its
+request was high and had no grant pulse in cycle t-1, and its wait in cycle
+t-1 was at least ``AGE`` of cycle t-1. The wait of a request raised in cycle a
+is t - a in cycle t, saturating at 65535, so the request is aged from cycle
+a + max(2, ``AGE`` + 1) until its grant pulse.
+
 Decisions
 ~~~~~~~~~
 
@@ -121,6 +139,8 @@ x). In a decision cycle t, requester k is eligible when all of these hold:
   use in cycle t,
 * ``step(k) <= T(t)`` or ``T(t) >= SIZE``, where ``T(t)`` is the rail's
   tokens in cycle t.
+* if some requester of the rail is aged in cycle t, k is aged and
+  ``T(t) >= SIZE``.
 
 The bucket is full when ``T >= SIZE``, and a request larger than the bucket is
 then granted, so no request waits forever for tokens it can never reach. T can
@@ -169,47 +189,78 @@ grant.
 Worst-case latency
 ------------------
 
-The bound below covers all 24 requesters of a rail raising their requests in
-the same cycle a. Let
+Both bounds below use these terms, from the register fields of the rail:
 
 .. code-block:: none
 
    M = max(MAX, 1)
    H = TIME
    J = ceil(min(STEP_MAX, SIZE) / RATE), or 0 when min(STEP_MAX, SIZE) is 0
+   F = ceil(SIZE / RATE), or 0 when SIZE is 0
    G = 2 + max(1, J)
    E = max(0, H + 3 - M * G)
 
-where ``STEP_MAX`` is the largest ``RAMP_STEP`` entry. Every one of the 24
-requests then has its grant pulse no later than cycle a + B, with
+where ``STEP_MAX`` is the largest ``RAMP_STEP`` entry. G is the longest gap
+between two grants that the bucket and the cancelled decisions allow, and E is
+the further wait for a slot on every M-th grant when the slots, not the
+bucket, set the pace. F is the time to fill an empty bucket.
+
+Every request
+~~~~~~~~~~~~~
+
+A request raised in cycle a has its grant pulse no later than cycle a + W,
+with
+
+.. code-block:: none
+
+   W = 3 + max(2, AGE + 1) + max(2, F + 1, H + 2) + 23 * G + floor(23 / M) * E
+
+The request is aged from cycle a + max(2, ``AGE`` + 1) at the latest. From
+then on only aged requests are granted, and only with a full bucket, so the
+request is eligible in every decision that grants. Round-robin then lets each
+of the other 23 requesters pass it at most once, because a requester granted
+after the request aged is placed behind it by the pointer and needs ``AGE``
+more cycles to age again. The term max(2, F + 1, H + 2) covers the
+grants still in flight when the request ages, an empty bucket and slots held
+by them. The bound holds when all of these are true:
+
+* ``MAX``, ``SIZE``, ``RATE``, ``TIME``, ``AGE`` and ``RAMP_STEP`` do not
+  change from cycle a until the grant,
+* every slot in use in cycle a was taken with the present ``TIME``.
+
+Requests raised together
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When all 24 requesters of a rail raise their requests in the same cycle a,
+every one of them has its grant pulse no later than cycle a + B, with
 
 .. code-block:: none
 
    B = 3 + max(2, J, H) + 23 * G + floor(23 / M) * E
 
-G is the longest gap between two grants that the bucket and the cancelled
-decisions allow, and E is the further wait for a slot on every M-th grant when
-the slots, not the bucket, set the pace. The term max(2, J, H) covers the
-first decision and slots still held by earlier grants. The bound holds when
-all of these are true:
+The term max(2, J, H) covers the first decision and slots still held by
+earlier grants. B holds when the conditions of W hold and also:
 
 * no request of the rail was waiting in cycle a-1,
-* ``MAX``, ``SIZE``, ``RATE``, ``TIME`` and ``RAMP_STEP`` do not change from
-  cycle a until the last grant,
-* every slot in use in cycle a was taken with the present ``TIME``,
+* ``AGE`` is at least B, so no request of the burst ages,
 * if other requests of the rail are raised after cycle a, no requester of the
   rail is granted twice before the last of the 24 grants.
+
+Register values
+~~~~~~~~~~~~~~~
 
 With ``RATE`` 0 and a nonzero step, J has no bound, and a request whose step
 exceeds the tokens waits until you raise ``RATE`` or lower ``SIZE``.
 
 With the reset values (``MAX`` 8, ``SIZE`` 0x7FFFFFF, ``RATE`` 0xFFFFFF,
-``TIME`` 0, every step at most 0xFFFFFF) J is at most 1, G is 3, E is 0 and B
-is 74 cycles. A single request is granted after 5 cycles.
+``TIME`` 0, ``AGE`` 128, every step at most 0xFFFFFF) J is at most 1, F is 9,
+G is 3 and E is 0. B is then 74 cycles and W is 211 cycles. A single request is
+granted after 5 cycles.
 
-Requests that keep coming can hold back a large request for longer than B:
-while smaller requests keep the tokens below its step and below ``SIZE``,
-they stay eligible and it does not.
+A lower ``AGE`` gives a shorter W. Aged grants wait for a full bucket,
+though, so an ``AGE`` below B can slow a burst beyond B. You should keep
+``AGE`` at or above B of your settings unless single requests matter more
+than bursts.
 
 Status
 ------
@@ -248,6 +299,7 @@ Field             Effect
                   it at the end of that cycle
 ``RATE``          the refill at the end of the same cycle
 ``TIME``          slots taken at the end of the same cycle, while slots in use keep their time
+``AGE``           the aged flags of the next cycle
 ``RAMP_STEP[l]``  decisions two cycles later, and the charge of a decision one cycle earlier than that
 ================  ==================================================================================
 
@@ -256,8 +308,8 @@ Reset
 
 While ``rst_n`` is low every grant is low. Reset fills every bucket to
 0x7FFFFFF (the reset value of ``SIZE``), frees every slot, sets every pointer
-to 0, empties the pipelines and clears ``waiting``, ``longest_wait`` and the
-wait counters. In the first cycle after reset the rails decide normally, and
+to 0, empties the pipelines and clears ``waiting``, ``longest_wait``, the
+wait counters and the aged flags. In the first cycle after reset the rails decide normally, and
 a request that was high during reset is a candidate from the third cycle after
 reset.
 
@@ -271,6 +323,7 @@ Offset                 Register                 Bits     Field     Access  Reset
 ``0x0A84``             ``RAMP_BUCKET``          [26:0]   SIZE      RW      0x7FFFFFF  bucket size, 2^-16 A
 ``0x0A88``             ``RAMP_REFILL``          [23:0]   RATE      RW      0xFFFFFF   refill per cycle, 2^-16 A
 ``0x0A8C``             ``RAMP_TIME``            [15:0]   CYCLES    RW      0          cycles a grant holds a slot, 0 holds none
+``0x0A90``             ``RAMP_AGE``             [15:0]   CYCLES    RW      128        wait after which a request is aged
 ``0x0AC0 + 0x4 l``     ``RAMP_STEP[l]``         [23:0]   CURRENT   RW      0          worst-case step to level l, 2^-16 A
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [4:0]    WAITING   RO      0          ``stat.waiting[r]``
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [11:8]   ACTIVE    RO      0          ``stat.active[r]``
@@ -294,6 +347,7 @@ decision in cycle x picks w                grant pulse at x+3, charge, slot and 
 slot taken at the end of x+2               in use from x+3 to x+2+``TIME``
 grant pulse in cycle g                     ``longest_wait`` from g+2
 request state in cycle t                   ``waiting`` at t+1, ``hold`` at t
+request raised in cycle a, not granted     aged from a + max(2, ``AGE`` + 1)
 =========================================  ===============================================
 
 Checks
@@ -303,7 +357,9 @@ The bound checker ``msk_ramp_limiter_chk`` is bound into each rail of the
 limiter. It asserts that a grant comes only with its request, that a rail
 grants at most once in three cycles, that a new slot never takes the count
 above the limit of its decision, that the tokens follow the refill and charge
-formula above exactly and never exceed ``SIZE`` of the previous cycle, and that
-a request meeting the conditions of the bound is granted within B. It also
+formula above exactly and never exceed ``SIZE`` of the previous cycle, that
+every request meeting the conditions of W is granted within W, and that a
+burst meeting the conditions of B is granted within B. The grant latency is
+checked on every grant, whatever the traffic. It also
 asserts the requester rules of the handshake. The unit tests of the limiter
 are listed in ``dv/unit/ramp/testlist``.
