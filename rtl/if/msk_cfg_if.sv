@@ -81,6 +81,7 @@ interface msk_cfg_if #(
   rail_current_t ramp_bucket;
   current_t ramp_refill;
   timer_t ramp_time;
+  timer_t ramp_age;
   current_t [NUM_LEVELS-1:0] ramp_step;
 
   // Idle states
@@ -150,6 +151,7 @@ interface msk_cfg_if #(
       output ramp_bucket,
       output ramp_refill,
       output ramp_time,
+      output ramp_age,
       output ramp_step,
       output idle_timeout,
       output wake_level,
@@ -234,6 +236,7 @@ interface msk_cfg_if #(
       input ramp_bucket,
       input ramp_refill,
       input ramp_time,
+      input ramp_age,
       input ramp_step,
       input wake_level
   );

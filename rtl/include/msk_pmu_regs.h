@@ -529,6 +529,11 @@
 #define MSK_RAMP_TIME_RESET 0x00000000u
 #define MSK_RAMP_TIME_CYCLES_SHIFT 0u
 #define MSK_RAMP_TIME_CYCLES_MASK 0x0000FFFFu
+/* ramp request age */
+#define MSK_RAMP_AGE_OFFSET 0x0A90u
+#define MSK_RAMP_AGE_RESET 0x00000080u
+#define MSK_RAMP_AGE_CYCLES_SHIFT 0u
+#define MSK_RAMP_AGE_CYCLES_MASK 0x0000FFFFu
 /* worst-case current table */
 #define MSK_RAMP_STEP_OFFSET(n) (0x0AC0u + 0x4u * (n))
 #define MSK_RAMP_STEP_STRIDE 0x4u

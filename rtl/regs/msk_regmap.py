@@ -456,6 +456,10 @@ def describe():
             bits("CYCLES", 15, 0, "RW", 0,
                  "slot hold time of a grant, 0 holds none (cfg.ramp_time)"),
         ], "ramp time"),
+        Register("RAMP_AGE", 0x0A90, [
+            bits("CYCLES", 15, 0, "RW", 128,
+                 "wait after which a request is aged (cfg.ramp_age)"),
+        ], "ramp request age"),
         Register("RAMP_STEP", 0x0AC0, [
             bits("CURRENT", 23, 0, "RW", 0,
                  "worst-case current step to level l, 2^-16 A (cfg.ramp_step)"),

@@ -189,6 +189,8 @@ package msk_regmap_pkg;
   localparam logic [31:0] RESET_RAMP_REFILL = 32'h00FFFFFF;
   localparam logic [15:0] ADDR_RAMP_TIME = 16'h0A8C;
   localparam logic [31:0] RESET_RAMP_TIME = 32'h00000000;
+  localparam logic [15:0] ADDR_RAMP_AGE = 16'h0A90;
+  localparam logic [31:0] RESET_RAMP_AGE = 32'h00000080;
   localparam logic [15:0] ADDR_RAMP_STEP = 16'h0AC0;
   localparam int unsigned STRIDE_RAMP_STEP = 4;
   localparam logic [31:0] RESET_RAMP_STEP = 32'h00000000;

@@ -44,6 +44,7 @@ module msk_regs_units
   localparam logic [WORD_W-1:0] W_RAMP_BUCKET = WORD_W'(ADDR_RAMP_BUCKET >> 2);
   localparam logic [WORD_W-1:0] W_RAMP_REFILL = WORD_W'(ADDR_RAMP_REFILL >> 2);
   localparam logic [WORD_W-1:0] W_RAMP_TIME = WORD_W'(ADDR_RAMP_TIME >> 2);
+  localparam logic [WORD_W-1:0] W_RAMP_AGE = WORD_W'(ADDR_RAMP_AGE >> 2);
   localparam logic [WORD_W-1:0] W_RAMP_STEP = WORD_W'(ADDR_RAMP_STEP >> 2);
   localparam logic [WORD_W-1:0] W_IDLE_TIMEOUT = WORD_W'(ADDR_IDLE_TIMEOUT >> 2);
   localparam logic [WORD_W-1:0] W_IDLE_WAKE = WORD_W'(ADDR_IDLE_WAKE >> 2);
@@ -74,6 +75,7 @@ module msk_regs_units
   rail_current_t ramp_bucket_q;
   current_t ramp_refill_q;
   timer_t ramp_time_q;
+  timer_t ramp_age_q;
   current_t [NUM_LEVELS-1:0] ramp_step_q;
 
   // Idle states and telemetry
@@ -93,6 +95,7 @@ module msk_regs_units
     logic [APB_DATA_W-1:0] ramp_bucket;
     logic [APB_DATA_W-1:0] ramp_refill;
     logic [APB_DATA_W-1:0] ramp_time;
+    logic [APB_DATA_W-1:0] ramp_age;
     logic [APB_DATA_W-1:0] idle_timeout;
     logic [APB_DATA_W-1:0] idle_wake;
     logic [APB_DATA_W-1:0] tel_scale;
@@ -113,6 +116,7 @@ module msk_regs_units
     images.ramp_bucket = APB_DATA_W'(ramp_bucket_q);
     images.ramp_refill = APB_DATA_W'(ramp_refill_q);
     images.ramp_time = APB_DATA_W'(ramp_time_q);
+    images.ramp_age = APB_DATA_W'(ramp_age_q);
     images.idle_timeout = APB_DATA_W'(idle_timeout_q);
     images.idle_wake = APB_DATA_W'(wake_level_q);
     images.tel_scale = APB_DATA_W'(tel_scale_q);
@@ -160,6 +164,7 @@ module msk_regs_units
       W_RAMP_BUCKET: return {1'b1, state.ramp_bucket};
       W_RAMP_REFILL: return {1'b1, state.ramp_refill};
       W_RAMP_TIME: return {1'b1, state.ramp_time};
+      W_RAMP_AGE: return {1'b1, state.ramp_age};
       W_IDLE_TIMEOUT: return {1'b1, state.idle_timeout};
       W_IDLE_WAKE: return {1'b1, state.idle_wake};
       W_TEL_CTRL: return {1'b1, APB_DATA_W'(0)};
@@ -210,6 +215,7 @@ module msk_regs_units
       ramp_bucket_q <= RAIL_CURRENT_W'(RESET_RAMP_BUCKET);
       ramp_refill_q <= CURRENT_W'(RESET_RAMP_REFILL);
       ramp_time_q <= TIMER_W'(RESET_RAMP_TIME);
+      ramp_age_q <= TIMER_W'(RESET_RAMP_AGE);
       for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
         ramp_step_q[level] <= CURRENT_W'(RESET_RAMP_STEP);
       end
@@ -234,6 +240,7 @@ module msk_regs_units
         W_RAMP_BUCKET: ramp_bucket_q <= write_next[RAIL_CURRENT_W-1:0];
         W_RAMP_REFILL: ramp_refill_q <= write_next[CURRENT_W-1:0];
         W_RAMP_TIME: ramp_time_q <= write_next[TIMER_W-1:0];
+        W_RAMP_AGE: ramp_age_q <= write_next[TIMER_W-1:0];
         W_IDLE_TIMEOUT: idle_timeout_q <= write_next[TIMER_W-1:0];
         W_IDLE_WAKE: wake_level_q <= write_next[LEVEL_W-1:0];
         W_TEL_SCALE: tel_scale_q <= write_next[TEL_SCALE_W-1:0];
@@ -267,6 +274,7 @@ module msk_regs_units
   assign cfg.ramp_bucket = ramp_bucket_q;
   assign cfg.ramp_refill = ramp_refill_q;
   assign cfg.ramp_time = ramp_time_q;
+  assign cfg.ramp_age = ramp_age_q;
   assign cfg.ramp_step = ramp_step_q;
   assign cfg.idle_timeout = idle_timeout_q;
   assign cfg.wake_level = wake_level_q;
