@@ -20,6 +20,7 @@ module msk_ramp_limiter_chk
     input rail_current_t size,
     input current_t rate,
     input timer_t hold_time,
+    input timer_t age_limit,
     input current_t [NUM_LEVELS-1:0] ramp_step,
 
     input rail_current_t tokens,
@@ -82,10 +83,34 @@ module msk_ramp_limiter_chk
     return 3 + first + (wide_t'(NUM_REQ) - 1) * gap + per_slot_rounds * slot_wait;
   endfunction
 
+  // Grant latency bound of the chapter for every request
+  function automatic wide_t request_bound(wide_t slots, wide_t bucket, wide_t refill,
+                                          wide_t slot_time, wide_t age_cycles, wide_t step_max);
+    wide_t needed;
+    wide_t refill_cycles;
+    wide_t fill_cycles;
+    wide_t gap;
+    wide_t slot_wait;
+    wide_t aged;
+    wide_t first;
+    needed = (step_max < bucket) ? step_max : bucket;
+    if ((needed != 0 || bucket != 0) && refill == 0) return NEVER;
+    refill_cycles = (needed == 0) ? 0 : ceil_quotient(needed, refill);
+    fill_cycles = (bucket == 0) ? 0 : ceil_quotient(bucket, refill);
+    gap = 2 + ((refill_cycles > 1) ? refill_cycles : 1);
+    slot_wait = (slot_time + 3 > slots * gap) ? slot_time + 3 - slots * gap : 0;
+    aged = (age_cycles + 1 > 2) ? age_cycles + 1 : 2;
+    first = (fill_cycles + 1 > slot_time + 2) ? fill_cycles + 1 : slot_time + 2;
+    return 3 + aged + first + (wide_t'(NUM_REQ) - 1) * gap +
+        ((wide_t'(NUM_REQ) - 1) / slots) * slot_wait;
+  endfunction
+
   logic live_q;
   logic [NUM_REQ-1:0] pending;
   wide_t step_max;
   wide_t bound;
+  wide_t every_bound;
+  wide_t slots_used;
 
   always_comb begin
     step_max = 0;
@@ -96,6 +121,9 @@ module msk_ramp_limiter_chk
     end
     bound =
         latency_bound(wide_t'(limit), wide_t'(size), wide_t'(rate), wide_t'(hold_time), step_max);
+    slots_used = (limit == 0) ? 1 : wide_t'(limit);
+    every_bound = request_bound(slots_used, wide_t'(size), wide_t'(rate), wide_t'(hold_time),
+                                wide_t'(age_limit), step_max);
   end
 
   assign pending = req & ~grant;
@@ -202,6 +230,7 @@ module msk_ramp_limiter_chk
   rail_current_t size_prev;
   current_t rate_prev;
   timer_t hold_prev;
+  timer_t age_prev;
   current_t [NUM_LEVELS-1:0] step_prev;
 
   always_ff @(posedge clk) begin
@@ -209,6 +238,7 @@ module msk_ramp_limiter_chk
     size_prev  <= size;
     rate_prev  <= rate;
     hold_prev  <= hold_time;
+    age_prev   <= age_limit;
     step_prev  <= ramp_step;
   end
 
@@ -220,12 +250,13 @@ module msk_ramp_limiter_chk
       end
     end
     config_changed = live_q && (limit != limit_prev || size != size_prev || rate != rate_prev ||
-                                hold_time != hold_prev || ramp_step != step_prev);
+                                hold_time != hold_prev || age_limit != age_prev ||
+                                ramp_step != step_prev);
     start = (|pending) && !pending_prev_q;
     armed = start ? pending : armed_q;
     granted = start ? '0 : granted_q;
     age = start ? 0 : age_q;
-    broken = start ? (!slots_settled || bound == NEVER) :
+    broken = start ? (!slots_settled || bound == NEVER || wide_t'(age_limit) < bound) :
         (broken_q || config_changed || (|(grant & granted_q)));
   end
 
@@ -253,6 +284,43 @@ module msk_ramp_limiter_chk
       armed[k] && pending[k] && !broken |-> age < (start ? bound : bound_q));
   end
 
+  // Bounded latency for every request, whatever the traffic
+  logic  [NUM_REQ-1:0] req_prev_q;
+  logic  [NUM_REQ-1:0] counted_q;
+  wide_t [NUM_REQ-1:0] wait_q;
+  logic  [NUM_REQ-1:0] raised;
+  logic  [NUM_REQ-1:0] counted;
+  wide_t [NUM_REQ-1:0] waited;
+
+  always_comb begin
+    raised = req & ~req_prev_q;
+    for (int k = 0; k < NUM_REQ; k++) begin
+      counted[k] = raised[k] ? (slots_settled && !config_changed) :
+          (counted_q[k] && !config_changed);
+      waited[k] = raised[k] ? 0 : wait_q[k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_prev_q <= '0;
+      counted_q <= '0;
+      wait_q <= '0;
+    end else begin
+      req_prev_q <= req & ~grant;
+      counted_q  <= counted & req & ~grant;
+      for (int k = 0; k < NUM_REQ; k++) begin
+        wait_q[k] <= waited[k] + 1;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_REQ; k++) begin : g_every
+    granted_within_request_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req[k] && counted[k] && every_bound != NEVER |-> waited[k] <= every_bound);
+  end
+
 endmodule
 
 bind msk_ramp_rail msk_ramp_limiter_chk #(
@@ -270,6 +338,7 @@ bind msk_ramp_rail msk_ramp_limiter_chk #(
     .size(size),
     .rate(rate),
     .hold_time(hold_time),
+    .age_limit(age_limit),
     .ramp_step(ramp_step),
     .tokens(tokens),
     .active(active),

@@ -72,6 +72,7 @@ module msk_ramp_limiter
         .size(cfg.ramp_bucket),
         .rate(cfg.ramp_refill),
         .hold_time(cfg.ramp_time),
+        .age_limit(cfg.ramp_age),
         .ramp_step(cfg.ramp_step),
         .tokens(stat.tokens[r]),
         .active(stat.active[r]),

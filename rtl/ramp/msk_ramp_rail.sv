@@ -22,6 +22,7 @@ module msk_ramp_rail
     input rail_current_t size,
     input current_t rate,
     input timer_t hold_time,
+    input timer_t age_limit,
     input current_t [NUM_LEVELS-1:0] ramp_step,
 
     // State
@@ -33,12 +34,15 @@ module msk_ramp_rail
 
   logic [NUM_REQ-1:0] grant_q;
   logic [NUM_REQ-1:0] candidate;
+  logic [NUM_REQ-1:0] old;
   current_t [NUM_REQ-1:0] step;
 
   // Compare stage
   logic [NUM_REQ-1:0] fits;
   logic bucket_full;
   logic slot_free;
+  logic [NUM_REQ-1:0] aged;
+  logic any_aged;
   logic [NUM_REQ-1:0] eligible;
   logic [NUM_REQ-1:0] eligible_q;
 
@@ -80,7 +84,20 @@ module msk_ramp_rail
     for (int k = 0; k < NUM_REQ; k++) begin
       fits[k] = RAIL_CURRENT_W'(step[k]) <= tokens;
     end
-    eligible = candidate & (fits | {NUM_REQ{bucket_full}}) & {NUM_REQ{slot_free}};
+  end
+
+  // Aged requests go first, each on a full bucket
+  // Without this, small requests raised again after their grants keep the
+  // tokens below a large step and overtake it for as long as they come.
+  assign aged = candidate & old;
+  assign any_aged = |aged;
+
+  always_comb begin
+    if (any_aged) begin
+      eligible = aged & {NUM_REQ{bucket_full && slot_free}};
+    end else begin
+      eligible = candidate & (fits | {NUM_REQ{bucket_full}}) & {NUM_REQ{slot_free}};
+    end
   end
 
   // A grant cancels the two decisions behind it, which did not see its charge
@@ -199,6 +216,8 @@ module msk_ramp_rail
       .rst_n(rst_n),
       .req(req),
       .grant(grant_q),
+      .age_limit(age_limit),
+      .old(old),
       .waiting(waiting),
       .longest_wait(longest_wait)
   );

@@ -9,12 +9,15 @@ module msk_ramp_wait
     input logic rst_n,
     input logic [NUM_REQ-1:0] req,
     input logic [NUM_REQ-1:0] grant,
+    input timer_t age_limit,
+    output logic [NUM_REQ-1:0] old,
     output logic [RAMP_WAIT_W-1:0] waiting,
     output timer_t longest_wait
 );
 
   logic [NUM_REQ-1:0] pending;
   timer_t [NUM_REQ-1:0] wait_q;
+  logic [NUM_REQ-1:0] old_q;
   timer_t granted_wait;
   timer_t granted_wait_q;
   logic granted_q;
@@ -35,6 +38,17 @@ module msk_ramp_wait
         end else if (wait_q[k] != '1) begin
           wait_q[k] <= wait_q[k] + 1'b1;
         end
+      end
+    end
+  end
+
+  // Mark the requests past the age limit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      old_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_REQ; k++) begin
+        old_q[k] <= pending[k] && wait_q[k] >= age_limit;
       end
     end
   end
@@ -83,6 +97,7 @@ module msk_ramp_wait
     end
   end
 
+  assign old = old_q;
   assign waiting = waiting_q;
   assign longest_wait = longest_q;
 

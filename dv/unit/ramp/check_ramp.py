@@ -10,10 +10,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.unit.ramp.ramp_model import (  # noqa: E402
     CORES_PER_RAIL, NUM_CLASSES, NUM_LEVELS, RampConfig, RampInputs,
-    RampModel, latency_bound, step_of)
+    RampModel, latency_bound, request_bound, step_of)
 
 BUILDS = {"large": (64, 8), "small": (16, 2)}
-CASES = ("reset", "random", "burst")
+CASES = ("reset", "random", "burst", "starve")
+SETTLE_CYCLES = 64
 MAX_REPORTS = 12
 failures = []
 
@@ -41,7 +42,8 @@ def read_trace(path, cores, rails):
         if kind == "c":
             cfg = RampConfig(max=int(words[1], 16), size=int(words[2], 16),
                              rate=int(words[3], 16), time=int(words[4], 16),
-                             steps=split(words[5], NUM_LEVELS, 24))
+                             steps=split(words[5], NUM_LEVELS, 24),
+                             age=int(words[6], 16))
         elif kind == "l":
             levels = [split(word, cores, 4) for word in words[1:7]]
         elif kind == "s":
@@ -146,6 +148,53 @@ def check_bursts(case, rows, bursts, cores):
               f"last grant after {last} of {bound} cycles")
 
 
+def check_requests(case, rows, cores):
+    """Every request granted within W of the chapter.
+
+    A request counts when no register changed and no reset ended in the
+    SETTLE_CYCLES before its raise, so every slot in use was taken with the
+    present TIME, and none changes until its grant.
+    """
+    settled_from = 0
+    raised = {}
+    checked = 0
+    longest = (0, None)
+    for t, (inputs, seen) in enumerate(rows):
+        if t and (not inputs.rst_n or inputs.cfg != rows[t - 1][0].cfg):
+            settled_from = t + 1 + SETTLE_CYCLES
+            raised = {key: None for key in raised}
+        bound = request_bound(inputs.cfg)
+        for k in range(NUM_CLASSES):
+            for c in range(cores):
+                key = (k, c)
+                if not inputs.req[k][c]:
+                    raised.pop(key, None)
+                    continue
+                if key not in raised:
+                    raised[key] = t if t >= settled_from else None
+                start = raised[key]
+                if start is None or bound is None:
+                    continue
+                if seen["grant"][k][c]:
+                    checked += 1
+                    if t - start > longest[0]:
+                        longest = (t - start, bound)
+                    raised[key] = None
+                if t - start > bound:
+                    fail(f"{case}: cycle {t}: request of class {k} core {c} "
+                         f"raised at {start} exceeds W = {bound}")
+                    raised[key] = None
+        for k in range(NUM_CLASSES):
+            for c in range(cores):
+                if seen["grant"][k][c]:
+                    raised.pop((k, c), None)
+    print(f"check_ramp: {case}: {checked} grants checked against W, longest "
+          f"wait {longest[0]} cycles (W {longest[1]})")
+    if not checked:
+        fail(f"{case}: no grant checked against W")
+    return longest
+
+
 def check_case(build_dir, case, cores, rails):
     path = build_dir / "ramp" / case / "trace"
     if not path.is_file():
@@ -181,6 +230,9 @@ def check_case(build_dir, case, cores, rails):
           f"bucket; {counts['slot_wait']} rail cycles waited for a slot, "
           f"{counts['cut']} held tokens above a lowered size")
     check_bursts(case, rows, bursts, cores)
+    longest = check_requests(case, rows, cores)
+    if case.startswith("starve") and longest[0] <= rows[-1][0].cfg.age:
+        fail(f"{case}: no request waited past the age limit")
     if grants == 0:
         fail(f"{case}: no grant")
 

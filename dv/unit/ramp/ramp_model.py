@@ -12,6 +12,8 @@ LONGEST_MAX = (1 << 16) - 1
 DECISION_GAP = 3
 GRANT_DELAY = 3
 CANDIDATE_DELAY = 2
+WAIT_MAX = (1 << 16) - 1
+RESET_AGE = 128
 
 
 @dataclass
@@ -22,6 +24,7 @@ class RampConfig:
     size: int = RESET_TOKENS
     rate: int = (1 << 24) - 1
     time: int = 0
+    age: int = RESET_AGE
     steps: list = field(default_factory=lambda: [0] * NUM_LEVELS)
 
 
@@ -56,20 +59,45 @@ def step_of(cfg, full, from_level, to_level):
     return max(cfg.steps[to_level] - cfg.steps[from_level], 0)
 
 
-def latency_bound(cfg):
-    """Cycles from a burst of all 24 requests of a rail to its last grant."""
-    slots = max(cfg.max, 1)
-    largest = min(max(cfg.steps), cfg.size)
-    if largest == 0:
-        refill = 0
-    elif cfg.rate == 0:
+def refill_cycles(amount, rate):
+    """Cycles of refill that bring amount tokens, None if never."""
+    if amount == 0:
+        return 0
+    if rate == 0:
         return None
-    else:
-        refill = -(-largest // cfg.rate)
+    return -(-amount // rate)
+
+
+def bound_terms(cfg):
+    """J, G and E of the chapter, or None when the refill is zero."""
+    refill = refill_cycles(min(max(cfg.steps), cfg.size), cfg.rate)
+    if refill is None:
+        return None
+    slots = max(cfg.max, 1)
     gap = 2 + max(1, refill)
     extra = max(0, cfg.time + 3 - slots * gap)
-    return (3 + max(2, refill, cfg.time) + (REQUESTERS - 1) * gap
-            + ((REQUESTERS - 1) // slots) * extra)
+    rounds = ((REQUESTERS - 1) // slots) * extra
+    return refill, gap, rounds
+
+
+def latency_bound(cfg):
+    """Cycles from a burst of all 24 requests of a rail to its last grant."""
+    terms = bound_terms(cfg)
+    if terms is None:
+        return None
+    refill, gap, rounds = terms
+    return 3 + max(2, refill, cfg.time) + (REQUESTERS - 1) * gap + rounds
+
+
+def request_bound(cfg):
+    """Cycles from any request to its grant, W of the chapter."""
+    terms = bound_terms(cfg)
+    fill = refill_cycles(cfg.size, cfg.rate)
+    if terms is None or fill is None:
+        return None
+    _, gap, rounds = terms
+    return (3 + max(2, cfg.age + 1) + max(2, fill + 1, cfg.time + 2)
+            + (REQUESTERS - 1) * gap + rounds)
 
 
 class RailState:
@@ -138,6 +166,8 @@ class RampModel:
         if state.active(cycle) >= max(cfg.max, 1):
             return None
         step_cfg = earlier.cfg
+        age_cfg = self.past(cycle, 1).cfg
+        candidates = []
         for offset in range(REQUESTERS):
             index = (state.pointer + offset) % REQUESTERS
             kind, core = self.requester(rail, index)
@@ -146,6 +176,16 @@ class RampModel:
             if any(self.granted_in(cycle - back, rail, index)
                    for back in range(CANDIDATE_DELAY + 1)):
                 continue
+            waited = min(cycle - 1 - self.raised[(kind, core)], WAIT_MAX)
+            candidates.append((index, kind, core, waited >= age_cfg.age))
+
+        # Aged requests only, each on a full bucket
+        if any(aged for *_, aged in candidates):
+            if state.tokens < cfg.size:
+                return None
+            return next(index for index, *_, aged in candidates if aged)
+
+        for index, kind, core, _ in candidates:
             step = step_of(step_cfg, earlier.full[kind][core],
                            earlier.from_level[kind][core],
                            earlier.to_level[kind][core])

@@ -82,12 +82,14 @@ module tb_ramp #(
   rail_current_t cfg_size;
   current_t cfg_rate;
   timer_t cfg_time;
+  timer_t cfg_age;
   current_t [NUM_LEVELS-1:0] cfg_step;
 
   assign cfg_if.ramp_concurrent = cfg_max;
   assign cfg_if.ramp_bucket = cfg_size;
   assign cfg_if.ramp_refill = cfg_rate;
   assign cfg_if.ramp_time = cfg_time;
+  assign cfg_if.ramp_age = cfg_age;
   assign cfg_if.ramp_step = cfg_step;
   assign cfg_if.wake_level = '0;
 
@@ -103,6 +105,11 @@ module tb_ramp #(
   bit burst_active = 1'b0;
   int burst_limit = 0;
   int burst_longest = 0;
+  int config_changed_at = 0;
+  int request_checks = 0;
+  int request_longest = 0;
+  int request_limit = 0;
+  bit overdue[NUM_CLASSES][NUM_CORES];
   string case_name;
   string build_dir;
   string case_dir;
@@ -128,6 +135,7 @@ module tb_ramp #(
     cfg_size = '1;
     cfg_rate = '1;
     cfg_time = '0;
+    cfg_age  = 16'd128;
     cfg_step = '0;
   endtask
 
@@ -138,6 +146,8 @@ module tb_ramp #(
 
   // Random register set in one of four styles
   task automatic config_random();
+    if (($urandom % 2) == 0) random_age();
+    else cfg_age = 16'd128;
     case ($urandom % 4)
       0: begin
         config_reset();
@@ -166,9 +176,19 @@ module tb_ramp #(
     endcase
   endtask
 
+  // Random age limit, most often near the bound
+  task automatic random_age();
+    case ($urandom % 3)
+      0: cfg_age = timer_t'(pick(0, 40));
+      1: cfg_age = timer_t'(pick(40, 400));
+      default: cfg_age = 16'd128;
+    endcase
+  endtask
+
   // One register field changed in flight
   task automatic config_nudge();
-    case ($urandom % 5)
+    case ($urandom % 6)
+      5: random_age();
       0: cfg_max = RAMP_CONC_W'($urandom);
       1: cfg_size = rail_current_t'(pick(0, 32'h40_0000));
       2: cfg_rate = current_t'(pick(1, 32'h4_0000));
@@ -184,6 +204,7 @@ module tb_ramp #(
     from_level[k][c] = level_t'($urandom);
     to_level[k][c] = level_t'($urandom);
     raised_at[k][c] = cycle;
+    overdue[k][c] = 1'b0;
   endtask
 
   // Requester rules: hold until granted, drop after, rest one cycle
@@ -204,6 +225,64 @@ module tb_ramp #(
     end
   endtask
 
+  // Latency bound of the chapter for every request, -1 when there is none
+  function automatic int request_bound();
+    longint slots = cfg_max == 0 ? 64'd1 : longint'(cfg_max);
+    longint hold = longint'(cfg_time);
+    longint rate = longint'(cfg_rate);
+    longint size = longint'(cfg_size);
+    longint largest = 0;
+    longint refill;
+    longint fill;
+    longint gap;
+    longint extra;
+    longint aged;
+    longint first;
+    for (int l = 0; l < NUM_LEVELS; l++)
+    if (longint'(cfg_step[l]) > largest) largest = longint'(cfg_step[l]);
+    if (size < largest) largest = size;
+    if ((largest != 0 || size != 0) && rate == 0) return -1;
+    refill = largest == 0 ? 64'd0 : (largest + rate - 1) / rate;
+    fill = size == 0 ? 64'd0 : (size + rate - 1) / rate;
+    gap = 2 + (refill > 1 ? refill : 1);
+    extra = hold + 3 > slots * gap ? hold + 3 - slots * gap : 0;
+    aged = longint'(cfg_age) + 1 > 2 ? longint'(cfg_age) + 1 : 2;
+    first = fill + 1 > hold + 2 ? fill + 1 : hold + 2;
+    if (first < 2) first = 2;
+    return int'(3 + aged + first + longint'(REQUESTERS - 1) * gap +
+                (longint'(REQUESTERS - 1) / slots) * extra);
+  endfunction
+
+  // Slots taken before a register change hold at most 63 cycles in these tests
+  function automatic bit settled_since(int raised);
+    return rst_n && raised - config_changed_at >= 64;
+  endfunction
+
+  // Every request within W, granted or still waiting
+  task automatic watch_requests();
+    int limit = request_bound();
+    if (config_logged && (cfg_max != last_max || cfg_size != last_size || cfg_rate != last_rate ||
+                          cfg_time != last_time || cfg_step != last_step || cfg_age != last_age))
+      config_changed_at = cycle;
+    request_limit = limit;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (req[k][c] && grant[k][c] !== 1'b1 && limit >= 0 && !overdue[k][c] && settled_since(
+                raised_at[k][c]
+            ) && cycle - raised_at[k][c] > limit) begin
+          overdue[k][c] = 1'b1;
+          fail($sformatf(
+               "request of class %0d core %0d waiting %0d cycles, bound %0d",
+               k,
+               c,
+               cycle - raised_at[k][c],
+               limit
+               ));
+        end
+      end
+    end
+  endtask
+
   // Check the handshake and record grants
   task automatic watch_grants();
     int rail_grants[NUM_RAILS];
@@ -217,6 +296,11 @@ module tb_ramp #(
           ready_at[k][c] = cycle + 1;
           rail_grants[c/CORES_PER_RAIL]++;
           grants++;
+          if (request_limit >= 0 && settled_since(raised_at[k][c])) begin
+            request_checks++;
+            if (cycle - raised_at[k][c] > request_longest)
+              request_longest = cycle - raised_at[k][c];
+          end
           if (burst_active) begin
             if (cycle - raised_at[k][c] > burst_longest) burst_longest = cycle - raised_at[k][c];
             if (cycle - raised_at[k][c] > burst_limit)
@@ -247,13 +331,17 @@ module tb_ramp #(
   rail_current_t last_size;
   current_t last_rate;
   timer_t last_time;
+  timer_t last_age;
   current_t [NUM_LEVELS-1:0] last_step;
   bit config_logged = 1'b0;
 
   task automatic log_cycle();
     if (!config_logged || cfg_max != last_max || cfg_size != last_size || cfg_rate != last_rate ||
-        cfg_time != last_time || cfg_step != last_step) begin
-      $fdisplay(trace_fd, "c %h %h %h %h %h", cfg_max, cfg_size, cfg_rate, cfg_time, cfg_step);
+        cfg_time != last_time || cfg_step != last_step || cfg_age != last_age) begin
+      if (config_logged) config_changed_at = cycle;
+      $fdisplay(trace_fd, "c %h %h %h %h %h %h", cfg_max, cfg_size, cfg_rate, cfg_time, cfg_step,
+                cfg_age);
+      last_age = cfg_age;
       last_max = cfg_max;
       last_size = cfg_size;
       last_rate = cfg_rate;
@@ -291,6 +379,7 @@ module tb_ramp #(
       #1;
       drive_requests();
       @(negedge clk);
+      watch_requests();
       watch_grants();
       log_cycle();
       cycle++;
@@ -321,6 +410,7 @@ module tb_ramp #(
     rst_n = 1'b0;
     run(count);
     rst_n = 1'b1;
+    config_changed_at = cycle + 1;
   endtask
 
   // Stop requests and wait until every request is granted
@@ -377,6 +467,8 @@ module tb_ramp #(
     allow_requests = 1'b0;
     run(80);
     if (waiting_requests() != 0) fail("requests still waiting before a burst");
+    if (32'(cfg_age) < 32'(bound())) cfg_age = timer_t'(bound());
+    run(1);
     burst_limit   = bound();
     burst_longest = 0;
     run(1);
@@ -455,6 +547,46 @@ module tb_ramp #(
     burst();
   endtask
 
+  // Seven small requesters of every rail raised again at once, then a wake
+  task automatic case_starve();
+    bit repeater[NUM_CORES];
+    int start;
+    config_reset();
+    cfg_max = 4'd15;
+    cfg_size = 27'h10_0000;
+    cfg_rate = 24'h1000;
+    cfg_step = '0;
+    cfg_step[0] = 24'h4000;
+    cfg_step[1] = 24'hF_0000;
+    run(8);
+    for (int c = 0; c < NUM_CORES; c++) repeater[c] = (c % CORES_PER_RAIL) != 0;
+    for (int n = 0; n < 3000; n++) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (repeater[c] && !req[0][c] && cycle >= ready_at[0][c]) begin
+          raise(0, c);
+          full[0][c] = 1'b1;
+          to_level[0][c] = '0;
+        end
+      end
+      if (n == 60) begin
+        start = cycle;
+        for (int c = 0; c < NUM_CORES; c += CORES_PER_RAIL) begin
+          raise(1, c);
+          full[1][c] = 1'b1;
+          to_level[1][c] = level_t'(1);
+        end
+      end
+      run(1);
+      if (n > 60 && n % 500 == 0) begin
+        int left = 0;
+        for (int c = 0; c < NUM_CORES; c += CORES_PER_RAIL) left += int'(req[1][c]);
+        $display("[%0d] starve: %0d wakes waiting %0d cycles after they were raised", cycle, left,
+                 cycle - start);
+      end
+    end
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
     if (!$value$plusargs("build_dir=%s", build_dir)) $fatal(1, "+build_dir= is required");
@@ -473,6 +605,7 @@ module tb_ramp #(
       "reset":  case_reset_values();
       "random": case_random();
       "burst":  case_burst();
+      "starve": case_starve();
       default:  $fatal(1, "unknown case %s", case_name);
     endcase
     run(8);
@@ -481,6 +614,9 @@ module tb_ramp #(
     if (grants == 0) fail("no grant was seen");
     $display("tb_ramp: %0d cycles, %0d grants, %0d bursts, %0d mid-run resets", cycle, grants,
              bursts, reset_cycles);
+    $display("tb_ramp: %0d grants checked against W, longest wait %0d cycles", request_checks,
+             request_longest);
+    if (request_checks == 0) fail("no grant was checked against W");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -8,7 +8,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.unit.ramp.ramp_model import (  # noqa: E402
-    RESET_TOKENS, RampConfig, RampInputs, RampModel, latency_bound)
+    RESET_TOKENS, RampConfig, RampInputs, RampModel, latency_bound,
+    request_bound)
 
 CORES = 16
 RAILS = 2
@@ -196,6 +197,71 @@ def test_bound():
           f"(last grant after {last} cycles)")
 
 
+STARVE_CFG = dict(max=15, size=0x10_0000, rate=0x1000, time=0,
+                  steps=[0x4000, 0xF_0000] + [0] * 14)
+
+
+def starve(cfg, cycles):
+    """Seven small requesters raised again at once, then one large wake.
+
+    Returns the wait of the large request, or None if it was not granted.
+    """
+    bench = Bench(cfg)
+    small = [(0, core) for core in range(1, 8)]
+    last = {}
+    for when in range(cycles):
+        for kind, core in small:
+            granted = last.get((kind, core), -9)
+            if not bench.req[kind][core] and bench.cycle >= granted + 2:
+                bench.raise_request(kind, core, to_level=0, full=1)
+        if when == 60:
+            start = bench.cycle
+            bench.raise_request(1, 0, to_level=1, full=1)
+        count = len(bench.grants)
+        bench.step()
+        for t, kind, core in bench.grants[count:]:
+            last[(kind, core)] = t
+    waits = [t - start for t, k, c in bench.grants if (k, c) == (1, 0)]
+    return waits[0] if waits else None
+
+
+def test_starvation():
+    """Small requests raised again cannot hold back an aged large one."""
+    check("reset bound for every request",
+          request_bound(RampConfig()) == 211,
+          f"({request_bound(RampConfig())})")
+    unaged = RampConfig(age=0xFFFF, **STARVE_CFG)
+    waited = starve(unaged, 4000)
+    check("without ageing the large wake starves", waited is None,
+          f"(granted after {waited} cycles)")
+    cfg = RampConfig(age=128, **STARVE_CFG)
+    bound = request_bound(cfg)
+    waited = starve(cfg, 4000)
+    check("aged large wake within W", waited is not None and waited <= bound,
+          f"(granted after {waited} of {bound} cycles)")
+
+
+def test_age_order():
+    """An aged request holds back a later one that fits."""
+    cfg = RampConfig(max=15, size=1000, rate=10, time=0, age=20,
+                     steps=[0, 100, 900] + [0] * 13)
+    bench = Bench(cfg)
+    bench.raise_request(0, 0, to_level=2, full=1)
+    bench.step(8)
+    start = bench.cycle
+    bench.raise_request(0, 1, to_level=2, full=1)
+    bench.step(25)
+    bench.raise_request(0, 2, to_level=1, full=1)
+    bench.step(250)
+    order = [(t - start, c) for t, _, c in bench.grants]
+    # Core 2 fits from its raise but waits behind aged core 1, then ages
+    # itself and waits for the bucket to refill the 900 that core 1 took.
+    check("aged request first, on a full bucket",
+          [c for _, c in order] == [0, 1, 2]
+          and order[2][0] - order[1][0] >= 90,
+          f"({order})")
+
+
 def main():
     test_single()
     test_round_robin()
@@ -203,6 +269,8 @@ def main():
     test_slots()
     test_reset()
     test_bound()
+    test_starvation()
+    test_age_order()
     print(f"test_ramp_model: {len(failures)} failures")
     print("TEST PASSED" if not failures else "TEST FAILED")
     return 1 if failures else 0
