@@ -22,6 +22,7 @@ module msk_tb
   // Clock and reset
   logic clk;
   logic rst_n;
+  logic warm_rst;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -84,6 +85,7 @@ module msk_tb
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .warm_rst       (warm_rst),
       .paddr          (paddr),
       .psel           (psel),
       .penable        (penable),
@@ -267,6 +269,7 @@ module msk_tb
   ) u_idle (
       .clk            (clk),
       .rst_n          (rst_n),
+      .warm_rst       (warm_rst),
       .psel           (psel),
       .penable        (penable),
       .pready         (pready),
@@ -298,6 +301,7 @@ module msk_tb
     wake_event = '0;
     ext_hot_async = 1'b0;
     rst_n = 1'b0;
+    warm_rst = 1'b0;
   end
 
   // Cycle counts

@@ -7,6 +7,7 @@ module msk_idle_states_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic [NUM_CORES-1:0] ret_save,
     input logic [NUM_CORES-1:0] ret_save_ack,
     input logic [NUM_CORES-1:0] ret_restore,
@@ -28,6 +29,7 @@ module msk_idle_states_chk
   logic   [NUM_CORES-1:0] saved;
   logic   [NUM_CORES-1:0] needs_restore;
   logic   [NUM_CORES-1:0] switch_prev;
+  logic                   held_q;
 
   // Count the cycles each retention request has been high
   always_ff @(posedge clk) begin
@@ -43,16 +45,21 @@ module msk_idle_states_chk
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       switch_prev[c] <= pwr_sw_on[c];
-      if (!rst_n) begin
+      if (!rst_n && !warm_rst) begin
         saved[c] <= 1'b0;
         needs_restore[c] <= !pwr_good[c];
-      end else begin
+      end else if (rst_n) begin
         if (ret_save[c] && ret_save_ack[c]) saved[c] <= 1'b1;
         else if (!core_iso[c] || (pwr_sw_on[c] && !switch_prev[c])) saved[c] <= 1'b0;
         if (!pwr_sw_on[c]) needs_restore[c] <= 1'b1;
         else if (ret_restore[c] && ret_restore_ack[c]) needs_restore[c] <= 1'b0;
       end
     end
+  end
+
+  // Ports are flops in the cycle before a reset of the block alone
+  always_ff @(posedge clk) begin
+    held_q <= rst_n || warm_rst;
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -181,9 +188,19 @@ module msk_idle_states_chk
     // Outputs during reset
     reset_follows_power_good :
     assert property (@(posedge clk)
-      !rst_n |-> pwr_sw_on[c] == pwr_good[c] && core_clk_en[c] == pwr_good[c] &&
+      !rst_n && !warm_rst |-> pwr_sw_on[c] == pwr_good[c] && core_clk_en[c] == pwr_good[c] &&
         core_iso[c] == !pwr_good[c] && !ret_save[c] && !ret_restore[c] && !ramp_req[c])
-    else $error("core %0d: outputs do not follow power good during reset", c);
+    else $error("core %0d: outputs do not follow power good during a power-on reset", c);
+
+    warm_reset_holds :
+    assert property (@(posedge clk) !rst_n && warm_rst && held_q |-> $stable(
+        pwr_sw_on[c]
+    ) && $stable(
+        core_clk_en[c]
+    ) && $stable(
+        core_iso[c]
+    ) && !ret_save[c] && !ret_restore[c] && !ramp_req[c])
+    else $error("core %0d: switch, clock or isolation changed in a reset of the block alone", c);
   end
 
 endmodule
@@ -193,6 +210,7 @@ bind msk_idle_states msk_idle_states_chk #(
 ) u_idle_states_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .warm_rst(warm_rst),
     .ret_save(ret_save),
     .ret_save_ack(ret_save_ack),
     .ret_restore(ret_restore),

@@ -5,6 +5,7 @@ module msk_idle_core
 (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     // Core handshakes
     input  logic idle_req,
@@ -97,6 +98,10 @@ module msk_idle_core
   logic clean_q;
   logic full_q;
   logic hold_q;
+
+  logic cold_reset;
+  logic warm_reset;
+  core_state_e warm_state;
 
   idle_state_e state_out_q;
   logic powered_q;
@@ -219,9 +224,30 @@ module msk_idle_core
   // Charge a faulted or uninitialized clock channel at its ceiling
   assign charge_level = (clock_fault || !sequencer_ready) ? ceiling : wake_level;
 
+  // Reset kinds
+  assign cold_reset   = !rst_n && !warm_rst;
+  assign warm_reset   = !rst_n && warm_rst;
+
+  // Restart the handshakes that a reset of the block alone cuts
+  always_comb begin
+    unique case (state_q)
+      CORE_SAVE: warm_state = CORE_ISO_ON;
+      CORE_RESTORE: warm_state = CORE_SWITCH_ON;
+      CORE_CLOCK_WAIT: warm_state = CORE_RAMP_CLOCK;
+      default: warm_state = state_q;
+    endcase
+  end
+
   // State and port flops
+  // A reset of the block alone keeps the switch, isolation and clock enable,
+  // because the core domains are not reset with the block.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (warm_reset) begin
+      state_q <= warm_state;
+      save_q <= 1'b0;
+      restore_q <= 1'b0;
+      ramp_q <= 1'b0;
+    end else if (cold_reset) begin
       state_q <= pwr_good ? CORE_ACTIVE : CORE_POWER_GATED;
       clk_en_q <= pwr_good;
       iso_q <= !pwr_good;
@@ -252,14 +278,14 @@ module msk_idle_core
     end
   end
 
-  // Request bookkeeping
+  // Request bookkeeping, kept through a reset of the block alone
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold_reset) begin
       wake_pending_q <= 1'b0;
       armed_q <= 1'b0;
       fault_q <= 1'b0;
       charged_q <= '0;
-    end else begin
+    end else if (rst_n) begin
       wake_pending_q <= wake_seen & keeps_wake;
       armed_q <= (state_q == CORE_ACTIVE) && (armed_q || !idle_req);
       if (timed_out) fault_q <= 1'b1;
@@ -272,10 +298,13 @@ module msk_idle_core
   assign active_now = state_q == CORE_ACTIVE;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold_reset) begin
       clean_q <= 1'b1;
       full_q  <= 1'b0;
       hold_q  <= 1'b0;
+    end else if (warm_reset) begin
+      clean_q <= 1'b1;
+      full_q  <= 1'b0;
     end else begin
       clean_q <= window_close || (clean_q && active_now);
       full_q  <= active_now && ((window_close && clean_q) || (full_q && !window_done));
@@ -289,12 +318,12 @@ module msk_idle_core
                                    CORE_FAULT_WAKE};
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold_reset) begin
       state_out_q <= pwr_good ? IDLE_ACTIVE : IDLE_POWER_GATED;
       powered_q <= pwr_good;
       waking_q <= 1'b0;
       cap_q <= pwr_good ? LEVEL_W'(TOP_LEVEL) : '0;
-    end else begin
+    end else if (rst_n) begin
       unique case (state_q)
         CORE_ACTIVE: state_out_q <= IDLE_ACTIVE;
         CORE_CLOCK_GATED: state_out_q <= IDLE_CLOCK_GATED;
@@ -315,10 +344,10 @@ module msk_idle_core
     end
   end
 
-  // Ports follow power good during reset
-  assign core_clk_en = rst_n ? clk_en_q : pwr_good;
-  assign core_iso = rst_n ? iso_q : !pwr_good;
-  assign pwr_sw_on = rst_n ? switch_q : pwr_good;
+  // Ports follow power good during a power-on reset
+  assign core_clk_en = cold_reset ? pwr_good : clk_en_q;
+  assign core_iso = cold_reset ? !pwr_good : iso_q;
+  assign pwr_sw_on = cold_reset ? pwr_good : switch_q;
   assign ret_save = save_q && rst_n;
   assign ret_restore = restore_q && rst_n;
 

@@ -11,6 +11,7 @@ module msk_idle_states
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic [NUM_CORES-1:0] idle_req,
     input logic [NUM_CORES-1:0] wake_event,
     input logic [NUM_CORES-1:0] ret_save_ack,
@@ -44,6 +45,7 @@ module msk_idle_states
     msk_idle_core u_core (
         .clk(clk),
         .rst_n(rst_n),
+        .warm_rst(warm_rst),
         .idle_req(idle_req[c]),
         .wake_event(wake_event[c]),
         .ret_save_ack(ret_save_ack[c]),

@@ -9,6 +9,7 @@ module msk_pmu
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     // APB4 slave
     input logic [APB_ADDR_W-1:0] paddr,
@@ -301,6 +302,7 @@ module msk_pmu
   ) u_idle (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .idle_req(idle_req),
       .wake_event(wake_event),
       .ret_save_ack(ret_save_ack),
