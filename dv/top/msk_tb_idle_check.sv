@@ -13,6 +13,7 @@ module msk_tb_idle_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic psel,
     input logic penable,
     input logic pready,
@@ -228,6 +229,36 @@ module msk_tb_idle_check
       word_history[core][i] = '0;
       cap_history[core][i]  = TOP_LEVEL;
     end
+  endfunction
+
+  // Keep a core through a reset of the block alone, restarting a cut handshake
+  function automatic void warm_core(int unsigned core);
+    state_e kept;
+    kept = state[core];
+    case (kept)
+      ST_SAVE: kept = ST_ISO_ON;
+      ST_RESTORE: kept = ST_SWITCH_ON;
+      ST_CLOCK_WAIT: kept = ST_WAKE_CLOCK;
+      default: ;
+    endcase
+    if (kept != state[core]) transitions[state[core]][kept]++;
+    state[core] = kept;
+    wait_count[core] = 0;
+    gate_count[core] = 0;
+    state_start[core] = cycle + 1;
+    window_active[core] = 1'b1;
+    closed_active[core] = 1'b0;
+    if (kept inside {ST_RAMP_POWER, ST_WAKE_CLOCK}) begin
+      charged[core] = TOP_LEVEL;
+      wake_start[core] = cycle + 2;
+    end
+    ceiling[core] = TOP_LEVEL;
+    ceiling_update[core] = 1'b0;
+    ceiling_next[core] = TOP_LEVEL;
+    requested[core] = TOP_LEVEL;
+    clock_fault[core] = 1'b0;
+    clock_acked[core] = 1'b0;
+    ceiling_high_cycle[core] = 0;
   endfunction
 
   // Port outputs of a state: clock enable, isolation, switch, save, restore
@@ -585,7 +616,27 @@ module msk_tb_idle_check
     if (!rst_n) begin
       reset_config();
       for (int c = 0; c < core_count; c++) begin
-        reset_core(c, pwr_good[c]);
+        if (warm_rst) begin
+          if (!lost[c] && port_outputs(
+                  c
+              ) != (state_outputs(
+                  state[c]
+              ) & 5'b11100) && !resolve_hidden(
+                  c, port_outputs(c)
+              )) begin
+            fail(c, $sformatf(
+                 "outputs clk_en,iso,sw,save,restore = %05b in a reset of the block alone in %s",
+                 port_outputs(
+                     c
+                 ),
+                 state[c].name()
+                 ));
+            lost[c] = 1'b1;
+          end
+          warm_core(c);
+        end else begin
+          reset_core(c, pwr_good[c]);
+        end
         clock_req_before[c] = 1'b0;
         clock_ack_before[c] = clkgen_ack[c];
       end
@@ -715,6 +766,7 @@ module msk_tb_idle_check
         hold_before[c] = hold[c];
         active_now = state[c] == ST_ACTIVE;
         if (!active_now) window_active[c] = 1'b0;
+        if (!active_now) closed_active[c] = 1'b0;
         if (!active_now) hold[c] = 1'b1;
         else if (commit && closed_active[c]) hold[c] = 1'b0;
         if (closing) begin
