@@ -366,6 +366,7 @@ function automatic void check_transitions(string what);
 endfunction
 
 `include "msk_tb_idle_cases.svh"
+`include "msk_tb_rv_cases.svh"
 `include "msk_tb_tel_tests.svh"
 
 // Run a test of this file, telling whether the name is one of them
@@ -380,6 +381,6 @@ task automatic run_idle_test(string name, output bit known);
     "idle_races": test_idle_races();
     "energy": test_energy();
     "residency": test_residency();
-    default: known = 1'b0;
+    default: run_rv_test(name, known);
   endcase
 endtask
