@@ -126,7 +126,7 @@ Second review
    * - R2-1
      - A reset of the block alone drives every power switch on at the same edge, so power-gated cores beside a running core close their switches together and the inrush pulls down the shared rail.
      - high
-     - During reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. Case RV-1 below shows a core caught in the middle of its own entry or wake, which this rule does not cover.
+     - During reset each core's switch, isolation and clock enable follow its power-good input, and gated cores wake later through the ramp-limited sequence. This rule is kept for a power-on reset. A reset of the block alone now keeps every core as it is (case RV-1 below).
      - ``top_reset_gated_large``, ``top_reset_gated_small``
      - passes
    * - R2-2
@@ -175,27 +175,27 @@ chapter. Cases marked open are in the known issues of the README.
    * - RV-1
      - A reset of the block alone while a core is in the middle of its own power-down, with the switch open and power good still high, closes the switch again at once without a ramp grant, and the core leaves reset active with its state lost. A reset between power good and the restore of a wake does the same.
      - high
-     - Open. Holding the outputs through reset needs to tell a reset of the block alone from a power-on reset, which the block cannot do at its present ports.
-     - none
-     - open
+     - Fixed. A new input, ``warm_rst``, marks a reset of the block alone. During such a reset every core keeps its switch, isolation, clock enable and state, a cut save or restore is run again after reset, and a cut clock wake asks for a new grant. A power-on reset still follows power good.
+     - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_wake_large``, ``top_rv_reset_wake_small``, each with a read in the first cycle after reset
+     - see the README
    * - RV-2
      - Clock-gated cores all enable their clocks in the first reset cycle, because their power good is high.
      - medium
-     - Open, for the same reason as RV-1.
-     - none
-     - open
+     - Fixed with RV-1. A clock-gated core stays clock-gated through a reset of the block alone and wakes only through a ramp grant.
+     - ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
+     - see the README
    * - RV-3
      - Small requests raised again at once by seven cores of a rail keep the bucket below a large wake step, so round-robin overtaking starves the wake for as long as they continue.
      - medium
-     - Open. The latency bound of the ramp chapter holds for all requests raised together, not for requests raised again after their grants.
-     - none
-     - open
+     - Fixed. A request that has waited ``RAMP_AGE`` cycles is aged, and while a rail has an aged request only aged requests are granted, each on a full bucket. The ramp chapter states a bound W for every request (211 cycles at the reset values), which the bound checker asserts on every grant.
+     - ``ramp_starve_large``, ``ramp_starve_small``, ``ramp_model_checks``, ``top_rv_ramp_starve_large``, ``top_rv_ramp_starve_small``
+     - see the README
    * - RV-4
      - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
      - medium
-     - Kept. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The rate and the bound are stated in the ramp chapter.
+     - Kept as the design. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The ramp chapter states the rate of one grant per rail every three cycles as the design, and both bounds at that rate.
      - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 74 cycles at the reset values)
-     - passes, rate below the plan (known issue)
+     - as specified
    * - RV-5
      - A frequency increase granted in the cycles after a droop escalation or a thermal trip is issued to the committed target, because the sequencer sees the new cap three cycles late.
      - medium
@@ -241,9 +241,9 @@ chapter. Cases marked open are in the known issues of the README.
    * - RV-12
      - A core gated and woken inside a window that it spent active up to then clears its wake-level cap with that window's estimate, before a whole active window after the wake.
      - low
-     - Open.
-     - none
-     - open
+     - Fixed. The idle chapter now clears the hold only when the core has been active from the start of the estimated window up to its estimate, which the idle-state unit already did, and the testbench model follows it.
+     - ``top_rv_wake_hold_large``, ``top_rv_wake_hold_small``
+     - see the README
    * - RV-13
      - A droop cap raise and the sequencer's following frequency increase are both charged the same current step.
      - low

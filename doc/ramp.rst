@@ -359,7 +359,14 @@ grants at most once in three cycles, that a new slot never takes the count
 above the limit of its decision, that the tokens follow the refill and charge
 formula above exactly and never exceed ``SIZE`` of the previous cycle, that
 every request meeting the conditions of W is granted within W, and that a
-burst meeting the conditions of B is granted within B. The grant latency is
-checked on every grant, whatever the traffic. It also
-asserts the requester rules of the handshake. The unit tests of the limiter
-are listed in ``dv/unit/ramp/testlist``.
+burst meeting the conditions of B is granted within B. W is checked on every
+grant, whatever the traffic. The checker also asserts the requester rules of
+the handshake.
+
+The unit tests of the limiter are listed in ``dv/unit/ramp/testlist``.
+``ramp_starve_large`` and ``ramp_starve_small`` replay the starvation pattern
+against the cycle model: seven small requesters of every rail are raised again
+at once after their grants, beside one large wake. ``top_rv_ramp_starve_large``
+and ``top_rv_ramp_starve_small`` replay it at the top level with clock-gated
+wakes, where the large wake is that of a core whose faulted clock channel
+charges it at its ceiling.
