@@ -146,7 +146,7 @@ task automatic test_rv_reset_entry();
 
   // Cores 1 to 3 reach the switch-off with power good still high, 4 to 7 are saving
   raise_idle(early);
-  wait_cycles(8);
+  wait_cycles(5);
   raise_idle(late);
   start = cycle;
   while (!(!pwr_sw_on[1] && pwr_good[1]) && cycle - start < 3 * IDLE_GATE_LIMIT) @(negedge clk);
@@ -294,7 +294,8 @@ task automatic test_rv_ramp_starve();
   localparam int unsigned STEP = 32'h1000;
   localparam int unsigned SIZE = 32'hD000;
   localparam int unsigned RATE = 32'h800;
-  localparam int unsigned CHURN_CYCLES = 3000;
+  localparam int unsigned CHURN_CYCLES = 4000;
+  localparam int unsigned LARGE_AT = 1000;
   logic [NUM_CORES-1:0] churn;
   logic [31:0] word;
   longint unsigned when;
@@ -356,12 +357,12 @@ task automatic test_rv_ramp_starve();
         end
       end
     end
-    if (n == 200) begin
+    if (n == LARGE_AT) begin
       wake_event[4] = 1'b1;
       when = cycle;
       $display("tb: cycle %0d large wake of core 4 among %0d small wakes so far", cycle, wakes);
     end
-    if (n > 200 && !big_done && u_idle.state[4] == msk_tb_idle_pkg::ST_ACTIVE) begin
+    if (n > LARGE_AT && !big_done && u_idle.state[4] == msk_tb_idle_pkg::ST_ACTIVE) begin
       big_done = 1'b1;
       waited   = u_idle.clock_on_cycle[4] - when;
     end
@@ -371,10 +372,11 @@ task automatic test_rv_ramp_starve();
   $display("tb: %0d small wakes in %0d cycles", wakes, CHURN_CYCLES);
   if (wakes < CHURN_CYCLES / 40) report_error($sformatf("only %0d small wakes", wakes));
   if (!big_done) begin
-    report_error(
-        $sformatf(
-        "large wake not granted in %0d cycles of small wakes, W is %0d", CHURN_CYCLES - 200, bound
-        ));
+    report_error($sformatf(
+                 "large wake not granted in %0d cycles of small wakes, W is %0d",
+                 CHURN_CYCLES - LARGE_AT,
+                 bound
+                 ));
   end else begin
     $display("tb: large wake clocked %0d cycles after its event, W %0d, age limit %0d", waited,
              bound, RAMP_AGE_RESET);
@@ -382,6 +384,7 @@ task automatic test_rv_ramp_starve();
     if (waited <= RAMP_AGE_RESET) report_error("large wake granted before it aged");
   end
   wait_idle_all(churn | one_core(4), msk_tb_idle_pkg::ST_ACTIVE, 4 * bound, "end of the churn");
+  read_idle(4, word);
   u_clkgen.mode[4] = DEV_NORMAL;
   check_transitions("rv_ramp_starve");
 endtask
