@@ -14,6 +14,7 @@ localparam logic [15:0] REG_RAMP_CONCURRENT = 16'h0A80;
 localparam logic [15:0] REG_RAMP_BUCKET = 16'h0A84;
 localparam logic [15:0] REG_RAMP_REFILL = 16'h0A88;
 localparam logic [15:0] REG_RAMP_TIME = 16'h0A8C;
+localparam logic [15:0] REG_RAMP_AGE = 16'h0A90;
 localparam logic [15:0] REG_RAMP_STEP = 16'h0AC0;
 localparam int unsigned RM_STRIDE = 32'h40;
 localparam int unsigned CORE_DROOP = 32'h800;
@@ -235,6 +236,9 @@ task automatic program_ramp(int unsigned max_slots, int unsigned time_cycles, in
                             int unsigned rate, int unsigned step_per_level);
   u_apb.write(REG_RAMP_CONCURRENT, 32'(max_slots));
   u_apb.write(REG_RAMP_TIME, 32'(time_cycles));
+
+  // Keep every request unaged, so that the burst bound and the predicted grants hold
+  u_apb.write(REG_RAMP_AGE, 32'hFFFF);
   u_apb.write(REG_RAMP_BUCKET, 32'(size));
   u_apb.write(REG_RAMP_REFILL, 32'(rate));
   for (int l = 0; l < NUM_LEVELS; l++) begin

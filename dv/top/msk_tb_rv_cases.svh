@@ -1,6 +1,5 @@
 // Review cases of the ramp limiter and the idle states
 
-localparam logic [15:0] REG_RAMP_AGE = 16'h0A90;
 localparam int unsigned RAMP_AGE_RESET = 128;
 
 // Estimate commit after each window close, from the estimator's schedule
@@ -189,6 +188,7 @@ task automatic test_rv_reset_wake();
 
   // One slot of 40 cycles spreads the wakes, so the reset finds every stage of a wake
   program_ramp(1, 40, 32'h7FF_FFFF, 32'hFF_FFFF, 32'h1000);
+  u_apb.write(REG_RAMP_AGE, 32'(RAMP_AGE_RESET));
   u_idle.grant_limit = ramp_request_bound(RAMP_AGE_RESET);
   for (int c = 0; c < core_count; c++) restores[c] = u_idle_dev.restores[c];
   pulse_wake(gated, when);
@@ -238,6 +238,7 @@ task automatic test_rv_reset_clock_gated();
 
   // The clocks come back one slot at a time
   program_ramp(1, SLOT_TIME, 32'h7FF_FFFF, 32'hFF_FFFF, 32'h1000);
+  u_apb.write(REG_RAMP_AGE, 32'(RAMP_AGE_RESET));
   u_idle.grant_limit = ramp_request_bound(RAMP_AGE_RESET);
   wake_and_count(gated, 1'b0, "wake of the clock-gated cores");
   for (int c = 1; c < 8; c++) on.push_back(u_idle.clock_on_cycle[c]);
