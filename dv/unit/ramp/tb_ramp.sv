@@ -59,6 +59,7 @@ module tb_ramp #(
   core_levels_t to_level[NUM_CLASSES];
   core_bits_t grant[NUM_CLASSES];
   int ready_at[NUM_CLASSES][NUM_CORES];
+  int granted_at[NUM_CLASSES][NUM_CORES];
   int raised_at[NUM_CLASSES][NUM_CORES];
 
   assign seq_if.req = req[0];
@@ -293,7 +294,8 @@ module tb_ramp #(
           if (!rst_n) fail($sformatf("grant of class %0d core %0d during reset", k, c));
           if (!req[k][c]) fail($sformatf("grant of class %0d core %0d without a request", k, c));
           if (ready_at[k][c] == cycle) fail($sformatf("grant of class %0d core %0d twice", k, c));
-          ready_at[k][c] = cycle + 1;
+          ready_at[k][c]   = cycle + 1;
+          granted_at[k][c] = cycle;
           rail_grants[c/CORES_PER_RAIL]++;
           grants++;
           if (request_limit >= 0 && settled_since(raised_at[k][c])) begin
@@ -369,8 +371,9 @@ module tb_ramp #(
       from_level[k] = '0;
       to_level[k] = '0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        ready_at[k][c]  = 0;
-        raised_at[k][c] = 0;
+        ready_at[k][c]   = 0;
+        raised_at[k][c]  = 0;
+        granted_at[k][c] = -1;
       end
     end
     config_reset();
@@ -551,6 +554,7 @@ module tb_ramp #(
   task automatic case_starve();
     bit repeater[NUM_CORES];
     int start;
+    int alone;
     config_reset();
     cfg_max = 4'd15;
     cfg_size = 27'h10_0000;
@@ -582,6 +586,27 @@ module tb_ramp #(
         for (int c = 0; c < NUM_CORES; c += CORES_PER_RAIL) left += int'(req[1][c]);
         $display("[%0d] starve: %0d wakes waiting %0d cycles after they were raised", cycle, left,
                  cycle - start);
+      end
+    end
+
+    // The small requests never age, so no other aged request is ahead of a wake and
+    // W comes down to its first three terms.
+    alone = 3 + (int'(cfg_age) + 1 > 2 ? int'(cfg_age) + 1 : 2) +
+        int'((longint'(cfg_size) + longint'(cfg_rate) - 1) / longint'(cfg_rate)) + 1;
+    for (int c = 0; c < NUM_CORES; c += CORES_PER_RAIL) begin
+      if (granted_at[1][c] < start) begin
+        fail($sformatf(
+             "wake of core %0d not granted in %0d cycles, bound %0d", c, cycle - start, alone));
+      end else begin
+        $display("[%0d] starve: wake of core %0d granted after %0d cycles, bound %0d", cycle, c,
+                 granted_at[1][c] - start, alone);
+        if (granted_at[1][c] - start > alone)
+          fail($sformatf(
+               "wake of core %0d granted after %0d cycles, bound %0d",
+               c,
+               granted_at[1][c] - start,
+               alone
+               ));
       end
     end
     drain();
