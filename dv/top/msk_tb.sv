@@ -187,6 +187,7 @@ module msk_tb
   ) u_checks (
       .clk           (clk),
       .rst_n         (rst_n),
+      .warm_rst      (warm_rst),
       .psel          (psel),
       .penable       (penable),
       .pready        (pready),

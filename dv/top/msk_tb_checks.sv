@@ -13,6 +13,7 @@ module msk_tb_checks
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic psel,
     input logic penable,
     input logic pready,
@@ -158,11 +159,14 @@ module msk_tb_checks
   end
 
   // Check the reset values of the outputs
+  // A reset of the block alone keeps the switches, isolation and clock enables, which the idle
+  // checker follows.
   always @(posedge clk) begin
     if (!rst_n) begin
       if (pready || vreg_req != '0 || clkgen_req != '0 || ret_save != '0 || ret_restore != '0 ||
-          clk_stretch != '0 || issue_throttle != '0 || core_clk_en != pwr_good ||
-          pwr_sw_on != pwr_good || core_iso != ~pwr_good) begin
+          clk_stretch != '0 || issue_throttle != '0 ||
+          (!warm_rst && (core_clk_en != pwr_good || pwr_sw_on != pwr_good ||
+                         core_iso != ~pwr_good))) begin
         reset_errors++;
         if (reset_errors <= 10) begin
           report_error($sformatf(

@@ -57,9 +57,9 @@ module msk_idle_states_chk
     end
   end
 
-  // Ports are flops in the cycle before a reset of the block alone
+  // Ports may still move at the edge that starts a reset of the block alone
   always_ff @(posedge clk) begin
-    held_q <= rst_n || warm_rst;
+    held_q <= !rst_n && warm_rst;
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
