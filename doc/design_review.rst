@@ -177,19 +177,19 @@ chapter. Cases marked open are in the known issues of the README.
      - high
      - Fixed. A new input, ``warm_rst``, marks a reset of the block alone. During such a reset every core keeps its switch, isolation, clock enable and state, a cut save or restore is run again after reset, and a cut clock wake asks for a new grant. A power-on reset still follows power good.
      - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_wake_large``, ``top_rv_reset_wake_small``, each with a read in the first cycle after reset
-     - passes in the small build and fails with the old reset rule (large build not run)
+     - passes in both builds and fails with the old reset rule (small build)
    * - RV-2
      - Clock-gated cores all enable their clocks in the first reset cycle, because their power good is high.
      - medium
      - Fixed with RV-1. A clock-gated core stays clock-gated through a reset of the block alone and wakes only through a ramp grant.
      - ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
-     - passes in the small build and fails with the old reset rule (large build not run)
+     - passes in both builds and fails with the old reset rule (small build)
    * - RV-3
      - Small requests raised again at once by seven cores of a rail keep the bucket below a large wake step, so round-robin overtaking starves the wake for as long as they continue.
      - medium
      - Fixed. A request that has waited ``RAMP_AGE`` cycles is aged, and while a rail has an aged request only aged requests are granted, each on a full bucket. The ramp chapter states a bound W for every request (211 cycles at the reset values), which the bound checker asserts on every grant.
      - ``ramp_starve_large``, ``ramp_starve_small``, ``ramp_model_checks``, ``top_rv_ramp_starve_large``, ``top_rv_ramp_starve_small``
-     - passes, the starved wake granted after 199 cycles in the unit tests and 158 at the top (small build), never with the old rule
+     - passes, the starved wake granted after 199 cycles in the unit tests and 158 at the top (both builds), never with the old rule
    * - RV-4
      - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
      - medium
@@ -243,7 +243,7 @@ chapter. Cases marked open are in the known issues of the README.
      - low
      - Fixed. The idle chapter now clears the hold only when the core has been active from the start of the estimated window up to its estimate, which the idle-state unit already did, and the testbench model follows it.
      - ``top_rv_wake_hold_large``, ``top_rv_wake_hold_small``
-     - passes in the small build and fails with the old rule in the testbench model (large build not run)
+     - passes in both builds and fails with the old rule in the testbench model (small build)
    * - RV-13
      - A droop cap raise and the sequencer's following frequency increase are both charged the same current step.
      - low
