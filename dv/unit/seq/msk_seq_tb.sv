@@ -101,6 +101,7 @@ module msk_seq_tb
   longint init_ack_cycle[NUM_RAILS];
   logic [NUM_CORES-1:0] init_seen;
   logic [NUM_CORES-1:0] droop_hold_q;
+  logic reset_applied = 1'b0;
 
   // Device models
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
@@ -263,11 +264,19 @@ module msk_seq_tb
     end
   end
 
+  // Track the edges that applied the reset
+  // The sequencer resets synchronously, so its requests are checked only from the second edge
+  // of a reset. At the first edge they still hold the state from before the reset, which is
+  // random at time 0.
+  always @(posedge clk) begin
+    reset_applied <= !rst_n;
+  end
+
   // Clock requests: ramp grant for increases, cap watch, init order, timeouts
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int core = 0; core < NUM_CORES; core++) last_clk_req[core] <= -1;
-      if (clkgen_req != '0) fail("clock request during reset");
+      if (reset_applied && (clkgen_req != '0)) fail("clock request during reset");
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
         int rail;
@@ -320,7 +329,7 @@ module msk_seq_tb
     droop_hold_q <= droop_hold;
     if (!rst_n) begin
       for (int rail = 0; rail < NUM_RAILS; rail++) last_vreg_req[rail] <= -1;
-      if (vreg_req != '0) fail("regulator request during reset");
+      if (reset_applied && (vreg_req != '0)) fail("regulator request during reset");
     end else begin
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
         if (vreg_req[rail] && (req_start_v[rail] < 0)) begin

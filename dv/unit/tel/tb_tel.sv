@@ -271,9 +271,12 @@ module tb_tel #(
   endtask
 
   // Count the sampled cycle, flushing first when an input changed
+  // Compare with !== because the held inputs start as X in a four-state simulator, where != would
+  // never load them and every count would stay zero.
   task automatic count_cycle();
-    if (state != held_state || reason != held_reason || trip != held_trip ||
-        (ext_hot | critical) != held_hot || droop_active != held_droop || ramp_hold != held_ramp) begin
+    if (state !== held_state || reason !== held_reason || trip !== held_trip ||
+        (ext_hot | critical) !== held_hot || droop_active !== held_droop ||
+        ramp_hold !== held_ramp) begin
       flush_counts();
       held_state = state;
       held_reason = reason;
