@@ -35,3 +35,8 @@ SIM_COMMAND_poppy := poppy sim -f {filelist} +incdir+{incdir} --top {top} \
 	--seed {seed} --cache {work} --stop-after-errors 1 \
 	--two-state=random:{seed} $(addprefix --two-state-module ,$(TWO_STATE_MODULES)) \
 	{plusargs}
+
+# Simulator of the checker run
+# The tests of dv/sim_checks.txt run in it with every bound checker's
+# assertions on; Poppy stops a test at the first failed assertion.
+CHECK_SIM := poppy
