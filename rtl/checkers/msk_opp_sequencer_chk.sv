@@ -13,6 +13,7 @@ module msk_opp_sequencer_chk
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
     input timer_t vreg_timeout,
     input timer_t clk_timeout,
+    input slew_t slew_step,
     input logic [NUM_CORES-1:0] droop_hold,
 
     input logic   [NUM_CORES-1:0] ramp_req,
@@ -36,6 +37,10 @@ module msk_opp_sequencer_chk
 );
 
   localparam int unsigned RAIL_CORES = NUM_CORES / NUM_RAILS;
+  localparam int unsigned VOLT_W = VRAIL_W + SLEW_FRAC;
+  localparam int unsigned VOLT_PER_CODE = VRAIL_PER_VCODE << SLEW_FRAC;
+
+  typedef logic [VOLT_W-1:0] volt_t;
 
   timer_t vreg_limit;
   timer_t clk_limit;
@@ -93,6 +98,63 @@ module msk_opp_sequencer_chk
     // No voltage decrease under droop hold
     assert property (@(posedge clk) disable iff (!rst_n)
         rise && (vreg_code[rail] < code_q) |-> !hold_q);
+
+    // A timeout leaves the floor at or below the dropped code
+    vreg_timeout_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fall && !ack_q |-> vreg_timeout_fault[rail] && (vfloor[rail] <= code_q));
+  end
+
+  // Lowest voltage each rail can be at. A regulator may take a lower code as soon as it is
+  // requested and land on it at once, but a higher code only from its acknowledge and at the
+  // programmed slew. The rail is unknown until its first acknowledge after reset, and is then
+  // taken to start from zero.
+  volt_t [NUM_RAILS-1:0] rail_volt;
+  logic [NUM_RAILS-1:0] rail_known;
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail_volt
+    vcode_t taken;
+    volt_t  goal;
+    volt_t  step;
+
+    assign goal = volt_t'(taken) * volt_t'(VOLT_PER_CODE);
+    assign step = (slew_step == '0) ? volt_t'(1) : volt_t'(slew_step);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rail_known[rail] <= 1'b0;
+        taken <= '0;
+        rail_volt[rail] <= '0;
+      end else begin
+        if (vreg_req[rail] && vreg_ack[rail]) rail_known[rail] <= 1'b1;
+        if (vreg_req[rail] && (vreg_ack[rail] || (vreg_code[rail] < taken))) begin
+          taken <= vreg_code[rail];
+        end
+        if (!rail_known[rail] || (goal <= rail_volt[rail])) rail_volt[rail] <= goal;
+        else if (goal - rail_volt[rail] > step) rail_volt[rail] <= rail_volt[rail] + step;
+        else rail_volt[rail] <= goal;
+      end
+    end
+  end
+
+  // Highest level each core's clock can run at. A clock generator may take a higher level as
+  // soon as it is requested, but a lower one only from its acknowledge.
+  level_t [NUM_CORES-1:0] core_level;
+  logic [NUM_CORES-1:0] core_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      core_known <= '0;
+      core_level <= '0;
+    end else begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (clkgen_req[core] && (clkgen_ack[core] || !core_known[core]
+            || (last_req[core] > core_level[core]))) begin
+          core_known[core] <= 1'b1;
+          core_level[core] <= last_req[core];
+        end
+      end
+    end
   end
 
   // Clock channels, ramp requests and the voltage invariant
@@ -145,6 +207,12 @@ module msk_opp_sequencer_chk
     // The rail floor covers the core ceiling
     assert property (@(posedge clk) disable iff (!rst_n)
         rail_running[RAIL] |-> (op_vmin[ceiling[core]] <= vfloor[RAIL]));
+
+    // No rail is below the table voltage of a core's level
+    rail_voltage_safe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rail_known[RAIL] && core_known[core] |->
+        (rail_volt[RAIL] >= volt_t'(op_vmin[core_level[core]]) * volt_t'(VOLT_PER_CODE)));
   end
 
 endmodule
@@ -159,6 +227,7 @@ bind msk_opp_sequencer msk_opp_sequencer_chk #(
     .op_vmin(cfg.op_vmin),
     .vreg_timeout(cfg.vreg_timeout),
     .clk_timeout(cfg.clk_timeout),
+    .slew_step(cfg.slew_step),
     .droop_hold(droop_hold),
     .ramp_req(ramp.req),
     .ramp_from(ramp.from_level),
