@@ -9,11 +9,14 @@ module msk_telemetry_chk
     parameter int unsigned CYCLE_W = RES_W,
     parameter int unsigned COUNTERS = 3 + NUM_REASONS,
     parameter int unsigned COMMIT_DELAY = NUM_CORES / NUM_RAILS + 5,
-    parameter int unsigned READ_LATENCY = 4
+    parameter int unsigned READ_LATENCY = 4,
+    parameter int unsigned SCALE_WIDTH = TEL_SCALE_W
 ) (
     input logic clk,
     input logic rst_n,
     input logic window_done,
+    input power_t [NUM_CORES-1:0] power,
+    input logic [SCALE_WIDTH-1:0] scale,
     input logic snapshot,
     input logic commit,
     input logic [NUM_CORES-1:0][COUNTER_W-1:0] core_energy,
@@ -137,8 +140,29 @@ module msk_telemetry_chk
     ));
   end
 
+  // Energy given to each core, taken at window_done
+  logic [NUM_CORES-1:0][COUNTER_W-1:0] increment_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      increment_q <= '0;
+    end else if (window_done) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        increment_q[c] <= COUNTER_W'(power[c]) * COUNTER_W'(scale);
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic [CYCLE_W-1:0] residency;
+
+    core_given_at_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+        commit
+    ) |-> core_energy[c] == $past(
+        core_energy[c] + increment_q[c]
+    ))
+    else $error("core %0d energy %0h lost part of its increment", c, core_energy[c]);
 
     assign residency = cycles[c][0] + cycles[c][1] + cycles[c][2];
 
@@ -202,11 +226,14 @@ bind msk_telemetry msk_telemetry_chk #(
     .NUM_CORES(NUM_CORES),
     .NUM_RAILS(NUM_RAILS),
     .COUNTER_W(COUNTER_W),
-    .CYCLE_W  (CYCLE_WIDTH)
+    .CYCLE_W(CYCLE_WIDTH),
+    .SCALE_WIDTH(SCALE_WIDTH)
 ) u_telemetry_chk (
     .clk(clk),
     .rst_n(rst_n),
     .window_done(est.window_done),
+    .power(est.power),
+    .scale(cfg.tel_scale[SCALE_WIDTH-1:0]),
     .snapshot(cfg.tel_snapshot),
     .commit(commit),
     .core_energy(core_energy),
