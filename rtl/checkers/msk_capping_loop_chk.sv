@@ -24,7 +24,10 @@ module msk_capping_loop_chk
     input logic hybrid,
     input budget_t pkg_limit,
     input budget_t pkg_trim,
-    input budget_t pkg_setpoint
+    input budget_t pkg_setpoint,
+    input logic fresh,
+    input logic out_valid,
+    input logic [$clog2(1+NUM_RAILS+NUM_CORES)-1:0] out_scope
 );
 
   localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
@@ -117,6 +120,28 @@ module msk_capping_loop_chk
       valid |-> thermal_budget[c] <= core_max && integ[1+NUM_RAILS+c] <= BUDGET_W'(core_max));
   end
 
+
+  // Scopes whose history was written since reset, and whether a period started
+  logic [NUM_SCOPES-1:0] written;
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= '0;
+      started <= 1'b0;
+    end else begin
+      if (out_valid) written[out_scope] <= 1'b1;
+      if (start) started <= 1'b1;
+    end
+  end
+
+  // History read only after the first period wrote every scope
+  history_written_before_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !fresh |-> written == '1);
+
+  busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> started);
+
 endmodule
 
 bind msk_capping_loop msk_capping_loop_chk #(
@@ -141,5 +166,8 @@ bind msk_capping_loop msk_capping_loop_chk #(
     .hybrid(snap_hybrid),
     .pkg_limit(snap_pkg_limit),
     .pkg_trim(pkg_trim_q),
-    .pkg_setpoint(pkg_setpoint_q)
+    .pkg_setpoint(pkg_setpoint_q),
+    .fresh(fresh_q),
+    .out_valid(out_valid),
+    .out_scope(out_scope)
 );
