@@ -71,6 +71,18 @@ module msk_cap_pi_chk
       in_integ, INTEG_LAG
   ));
 
+  // A step up lands its whole integral step, or the maximum
+  wide_t full_up;
+
+  assign full_up = (wide_t'(in_integ) + step_wide > wide_t'(in_max)) ? wide_t'(in_max)
+      : wide_t'(in_integ) + step_wide;
+
+  integ_full_step_up :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid && step_up |-> ##INTEG_LAG wide_t'(integ_value) >= $past(
+      full_up, INTEG_LAG
+  ));
+
   integ_within_max :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     in_valid |-> ##INTEG_LAG integ_value <= $past(
