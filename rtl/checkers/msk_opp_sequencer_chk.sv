@@ -110,7 +110,7 @@ module msk_opp_sequencer_chk
   // programmed slew. The rail is unknown until its first acknowledge after reset, and is then
   // taken to start from zero.
   volt_t [NUM_RAILS-1:0] rail_volt;
-  logic [NUM_RAILS-1:0] rail_known;
+  logic  [NUM_RAILS-1:0] rail_known;
 
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail_volt
     vcode_t taken;
@@ -140,7 +140,7 @@ module msk_opp_sequencer_chk
   // Highest level each core's clock can run at. A clock generator may take a higher level as
   // soon as it is requested, but a lower one only from its acknowledge.
   level_t [NUM_CORES-1:0] core_level;
-  logic [NUM_CORES-1:0] core_known;
+  logic   [NUM_CORES-1:0] core_known;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
