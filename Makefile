@@ -49,7 +49,7 @@ endif
 export MSK_SIM_COMMAND := $(SIM_COMMAND_$(SIM))
 endif
 
-.PHONY: all lint test elab synth formal coverage mutants clean
+.PHONY: all lint test elab synth formal coverage mutants sim-checks clean
 
 all: lint test elab
 
@@ -122,5 +122,15 @@ formal-%: dv/formal/%.sby
 mutants:
 	$(PYTHON) dv/mutants/run.py
 
+# Checker run: the tests of dv/sim_checks.txt in the simulator that CHECK_SIM
+# names, with every bound checker's assertions on
+CHECK_TESTS = $(shell grep -v '^\#' dv/sim_checks.txt)
+
+sim-checks:
+	@test -n "$(SIM_COMMAND_$(CHECK_SIM))" || { echo "sim-checks: no simulator command for CHECK_SIM"; exit 1; }
+	@test -n "$(CHECK_TESTS)" || { echo "sim-checks: no tests in dv/sim_checks.txt"; exit 1; }
+	$(PYTHON) dv/run_tests.py --sim-command '$(SIM_COMMAND_$(CHECK_SIM))' \
+	  --build-dir $(BUILD_DIR)/sim_checks $(foreach test,$(CHECK_TESTS),-k '^$(test)$$') -j $(NPROC)
+
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test elab synth formal mutants)
+	rm -rf $(addprefix $(BUILD_DIR)/,test elab synth formal mutants sim_checks)

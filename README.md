@@ -91,7 +91,7 @@ the step each one runs are described in [tools/README.rst](tools/README.rst).
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint coverage elab formal mutants
+make lint coverage sim-checks elab formal mutants
 ```
 
 CI runs the tests once, under `make coverage`, which builds every testbench
@@ -110,6 +110,7 @@ hit (`doc/verification.rst` describes both).
 | `make formal` | Every proof in `dv/formal/`, each of which must pass; an undecided proof fails |
 | `make coverage` | The tests with line, branch and cover-point coverage, judged per build into `build/test/coverage/` |
 | `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
+| `make sim-checks` | The tests of `dv/sim_checks.txt` in the team's simulator, with every bound checker's assertions on |
 | `make clean` | Removes the outputs of these targets from `build/` |
 
 Proofs run from `dv/formal/`, so the paths in the files section of a proof
