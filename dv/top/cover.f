@@ -4,3 +4,4 @@ dv/top/msk_tb_cover_alloc.sv
 dv/top/msk_tb_cover_droop.sv
 dv/top/msk_tb_cover_idle.sv
 dv/top/msk_tb_cover_seq.sv
+dv/top/msk_tb_cover_ramp.sv
