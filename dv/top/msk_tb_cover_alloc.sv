@@ -56,9 +56,9 @@ bind msk_budget_allocator msk_tb_cover_alloc #(
 ) u_tb_cover_alloc (
     .clk(clk),
     .rst_n(rst_n),
-    .publish(publish && alloc_ready),
+    .publish(u_output.publish && u_output.alloc_ready),
     .policy(policy_l),
-    .reason(final_reason),
+    .reason(u_output.final_reason),
     .pkg_floored(share_pkg_floored),
     .rail_floored(|share_rail_floored),
     .thermal_floored(|share_thermal_floored)
