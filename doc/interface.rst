@@ -121,9 +121,16 @@ Reset
 ``rst_n`` is synchronous and active low, and it must be synchronized to
 ``clk`` outside the block. While it is low, no port completes a transfer:
 ``pready`` is low, every request output is low and every acknowledge input is
-ignored. Reset leaves a powered core running (``core_clk_en`` and
-``pwr_sw_on`` high, ``core_iso`` low), ``ret_save``, ``ret_restore``,
-``clk_stretch`` and ``issue_throttle`` low, and the control loop disabled. ``crit_shutdown`` is low.
+ignored. Every reset leaves ``ret_save``, ``ret_restore``, ``clk_stretch``
+and ``issue_throttle`` low, the control loop disabled and ``crit_shutdown``
+low, and returns every register to its reset value, those of the ramp limiter
+included. A power-on reset (``warm_rst`` low) leaves a powered core running
+(``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso`` low). A reset of the
+block alone (``warm_rst`` high) changes none of ``core_clk_en``,
+``pwr_sw_on`` and ``core_iso``, so a clock-gated core keeps its clock off and
+a core in the middle of its entry stays isolated. Such a reset also keeps
+each core's idle state, wake hold, remembered wake, armed idle request,
+charged level and fault. The rules for both kinds are given below.
 
 After reset every handshake channel waits until its acknowledge input has been
 seen low before it raises its first request. An APB access may start in the
@@ -312,8 +319,10 @@ To load new tables, you write the shadow bank and then write 1 to
 closing edge of the next window (the edge that ends a cycle with
 ``est.window_close`` high) a pending swap flips ``ACTIVE_BANK`` and clears
 ``SWAP_PENDING``. The flipped bank is on ``cfg`` from the cycle after that
-edge, which is the bank the estimator uses for the window that just closed. A
-second swap request while one is pending has no further effect.
+edge, which is the bank the estimator uses for the window that just closed.
+The frequency sum of that window is the exception, because it took the level
+frequencies of the bank active in each of its cycles (see the chapter *Power
+estimator*). A second swap request while one is pending has no further effect.
 
 Note that the swap exchanges the banks and copies nothing. After a swap the
 shadow bank holds the tables that were active before it, so you must write
@@ -646,19 +655,21 @@ Estimation tables
 
 Reads and writes reach the shadow bank. ``EST_LEAK`` holds the 9 by 9
 leakage grid, so ``LEAK_ENTRIES`` is 81, and entry i is grid point
-i = 9 vi + ti (see the chapter *Power estimator*).
+i = 9 vi + ti (see the chapter *Power estimator*). ``EST_FREQ.FREQ_INV`` is
+kept so that existing software can still write and read it, but the hardware
+no longer reads it. The estimator and the allocator use ``FREQ`` alone.
 
 .. regmap-begin: estimation-tables
 
-==================  ================  =======  ========  ======  =====  =====================================================
+==================  ================  =======  ========  ======  =====  ==========================================================
 Offset              Register          Bits     Field     Access  Reset  Meaning
-==================  ================  =======  ========  ======  =====  =====================================================
+==================  ================  =======  ========  ======  =====  ==========================================================
 ``0x0200 + 0x4 e``  ``EST_COEF[e]``   [15:0]   COEF      RW      0      event coefficient, UQ0.16 (cfg.coef)
 ``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [15:0]   FREQ      RW      0      level frequency, UQ4.12 (cfg.level_freq)
-``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [31:16]  FREQ_INV  RW      0      its reciprocal, UQ1.15 (cfg.level_freq_inv)
+``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [31:16]  FREQ_INV  RW      0      reciprocal, unused, kept for software (cfg.level_freq_inv)
 ``0x0280``          ``EST_RET_FRAC``  [7:0]    FRAC      RW      0      retention fraction of leakage, 1/256 (cfg.ret_frac)
 ``0x0300 + 0x4 i``  ``EST_LEAK[i]``   [15:0]   LEAK      RW      0      leakage grid entry 9 vi + ti, 2^-12 W (cfg.leak_grid)
-==================  ================  =======  ========  ======  =====  =====================================================
+==================  ================  =======  ========  ======  =====  ==========================================================
 
 ===============  ============  ======
 Register         Entries       Stride

@@ -378,7 +378,7 @@ def describe():
             bits("FREQ", 15, 0, "RW", 0,
                  "level frequency, UQ4.12 (cfg.level_freq)"),
             bits("FREQ_INV", 31, 16, "RW", 0,
-                 "its reciprocal, UQ1.15 (cfg.level_freq_inv)"),
+                 "reciprocal, unused, kept for software (cfg.level_freq_inv)"),
         ], "per-level frequency", count=("NUM_LEVELS", 1), index="l", table=True),
         Register("EST_RET_FRAC", 0x0280, [
             bits("FRAC", 7, 0, "RW", 0,
