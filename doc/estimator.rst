@@ -31,7 +31,8 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
   a cycle in which it is power-gated. The table is the one active in that
   cycle (24 bits, UQ4.12 clocks per PMU cycle summed over cycles).
 
-The tables are those of the bank active in the cycle after the closing edge.
+The tables are those of the bank active in the cycle after the closing edge,
+except the level frequencies summed into ``fsum``.
 
 .. code-block:: none
 
@@ -75,10 +76,16 @@ its steady value, and never the value that the closing cycle's level alone
 would give. Power-gated cycles add no frequency and no activity, so ``U`` of
 a core gated for part of the window is its energy per clock while it ran. A
 core gated for the whole window has ``A = 0`` and so ``U = 0``. A clock-gated
-core keeps its level and stays powered, so its clock-gated cycles count at
-that level's frequency and lower ``U`` in proportion. The clamp at 2048 (half
-a clock per PMU cycle) keeps ``Q`` within 17 bits and acts only on a core
-that was powered for less than about half of the window at one clock per
+core stays powered, so each of its clock-gated cycles adds the frequency of
+its level in force, although it runs no clock. While the core is clock-gated
+its idle cap is the wake level, so once the sequencer has lowered it, these
+cycles count at the wake level's frequency. They lower ``U`` below the
+core's energy per clock while it ran. For example, with the unit-case table
+(1.0 + 0.9 l clocks per cycle), 56 active cycles at level 12 followed by 200
+clock-gated cycles at wake level 0 give ``U`` of about 0.77 of that energy,
+and about 0.22 with a wake level of 15, which leaves the core at level 12. The
+clamp at 2048 (half a clock per PMU cycle) keeps ``Q`` within 17 bits and
+acts only on a core that was powered for less than about half of the window at one clock per
 cycle, or whose table frequencies are below that.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
@@ -145,6 +152,15 @@ per-core 24-bit sum one cycle later, and the sum is closed by the same
 delayed copy of ``window_close`` as ``vsum``. The register is reset to zero.
 ``fsum`` is at most 256 times 0xFFFF, so 24 bits hold it and ``Favg`` is its
 top 16 bits.
+
+The frequency of each cycle comes from the table active in that cycle, not
+from the bank active after the close that serves the rest of the estimate.
+When you swap the tables at a close, ``A`` of that window uses the new
+coefficients and ``Favg`` the old level frequencies, and the allocator then
+prices ``U`` with the new frequencies. Every core is therefore priced off by
+the ratio of the new to the old frequency of its level for that one window,
+about 10% high after a swap that raises every frequency by 10%. The next
+window is summed with the new table.
 
 Schedule
 --------
