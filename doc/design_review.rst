@@ -484,3 +484,87 @@ change was reviewed the same way, in the reference model.
      - Fixed. An inactive core is priced at its floor, so its demand is 0.
      - ``alloc_large``, ``alloc_small``
      - passes
+
+Review of the activity, capping, ramp, idle and sequencer changes
+-----------------------------------------------------------------
+
+The chapters changed in this round (activity per clock in the estimator, the
+saturated flags and ceiling rules of the allocator and capping loop, the ramp
+age rule and the reset of the block alone, and the sequencer's droop and cap
+paths) were reviewed against the requirements by a reviewer who had no part
+in them, from the documents only. The allocator cases were worked in the
+reference model at the small build, and the ramp cases in a cycle model of
+the ramp chapter. The review found the precision of the activity per clock,
+the age bound W, the reset of the block alone state by state, and the
+sequencer's cap and droop paths sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RE-2
+     - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
+     - low
+     - Open. The estimator chapter now states what clock-gated cycles add. The proposed fix adds 0 to the sum in cycles with ``core_clk_en`` low, as in power-gated cycles, or prices a core that was not clocked in every cycle of its window at wake activity, as gated cores are.
+     - none
+     - open
+   * - RE-3
+     - The frequency sum takes the level frequencies of the table active in each cycle, while the rest of the estimate takes the bank active after the close. After a swap at a close to a bank whose level frequencies are 10% higher, every core is priced about 10% high for one window.
+     - low
+     - Documented. The estimator chapter and the table-swap rules of the interface chapter state the exception and its cost. A sum kept for each bank, with the one active after the close taken, is not built.
+     - none
+     - documented
+   * - RE-4
+     - The allocator no longer reads ``cfg.level_freq_inv``, but the interface chapter still described ``EST_FREQ.FREQ_INV`` as the reciprocal in use.
+     - low
+     - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
+     - ``regmap_in_step``
+     - passes
+   * - RF-2
+     - Every core whose ceiling rose since its demand pass (``cr``) takes the water level, whatever it can use. Small build, equal share, grant 32 W, four busy cores and twelve cores woken to wake level 2: the allocation prices 17.846 W with the busy cores at level 6, against 31.009 W with the busy cores at level 10 from a bank priced at the new caps. The package is not saturated, so the loop integrates upward on the 41% gap and overshoots once it is spent. A release of external hot gives a plain equal split in the same way.
+     - medium
+     - Open, not fixed in this round. The proposed fix prices each ``cr`` core at its new ceiling in the floor-price pass, gives it the smaller of that demand and the water level, and computes the water level of the other unsaturated cores again from what the ``cr`` cores leave. It costs one adder tree and one reciprocal multiply, about 10 of the 38 cycles left below 200.
+     - none
+     - open
+   * - RF-3
+     - The allocator chapter says that a core whose ceiling fell counts as full, so the loop does not integrate upward on it. Saturation is per scope, not per core. When the thermal cap of core 5 of 16 falls from 15 to 3, its share of about 3 W is unspent, and because the other 15 cores are below their ceilings the package still takes its upward step (0.125 x 2.5 W).
+     - low
+     - Open, wording. The sentence is to be reworded, or the windup of one period accepted and stated.
+     - none
+     - open
+   * - RF-4
+     - The capping chapter recommends the gains of the settling tests, which miss the 1% band within 40 periods, without saying what the gains achieve. Its example of about 1.2 W per period for ``ki_pkg`` 0.125 and a 9 W error should read about 1.1 W, because (32 x 9 W) >>> 8 is 1.125 W.
+     - low
+     - Open, wording. The section is to give the settling time and overshoot measured with these gains, say that the target is not met and name the test.
+     - ``top_settle_large``, ``top_settle_small`` (the settling figures)
+     - open
+   * - RG-1
+     - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
+     - high
+     - Open, not fixed in this round. The options are to keep the ramp configuration registers and ``IDLE_WAKE`` through a reset with ``warm_rst`` high, to give them reset values that stagger safely (for example ``MAX`` 1 and a nonzero ``TIME``) with the bound at those values stated, or to hold every wake request after reset until software sets a ramp enable.
+     - none
+     - open
+   * - RG-2
+     - The interface chapter said that reset leaves a powered core running. With ``warm_rst`` high, a clock-gated core keeps its clock off and a core in the middle of its entry stays isolated.
+     - low
+     - Fixed. The reset paragraph of the interface chapter gives that rule for a power-on reset and lists what a reset of the block alone keeps, as the idle chapter does.
+     - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
+     - see RV-1 and RV-2
+   * - RG-3
+     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the first instead of about 2,065. This is still within B and W.
+     - low
+     - Documented. The ramp chapter already asked for ``AGE`` at or above B, and now gives the reason for the reset value and tells you to set ``AGE`` again when you change ``RATE``, ``SIZE`` or the steps. Granting an aged request as soon as its own step fits, oldest first, is not built.
+     - none
+     - documented
+   * - RH-1
+     - The initialization sends ``cfg.init_level`` to every core whatever the droop and thermal caps, and the caps lower a core only after the initialization. A thermal trip, external hot or droop escalation present during the initialization's full-range slew is therefore passed over. Voltage safety holds, because the rail is at its top code. RV-5 covers the increases of a running sequence only.
+     - low
+     - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
+     - none
+     - open
