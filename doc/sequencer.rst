@@ -454,7 +454,8 @@ File               Task         Mode    Depth              Engine           Resu
 ``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    12 min 34 s  60 min
 ``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict              60 min       60 min
 ``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       29 min       40 min
-                                                                            steps 11, 27, 27, 43, 44
+                                                                            steps 11, 27, 27,
+                                                                            43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
 The handshake task ``small_build`` reached its limit without a verdict in
@@ -468,9 +469,26 @@ build's 16 cores on 2 rails.
 The unbounded safety tasks replace the bounded ones of earlier versions
 (depth 40 on two rails and 50 on one rail). With the yices solver, the
 induction step of ``two_rails`` had not finished after 33 minutes and was
-stopped, which is why the safety proof uses bitwuzla. The ``small_build``
-task over the full configuration range was also tried, and its induction
-step had not finished after 50 minutes with bitwuzla or 26 minutes with
-boolector, so that task keeps the bounded configuration. A copy of the rail
+stopped, which is why the safety proof uses bitwuzla. A copy of the rail
 engine whose voltage-down target ignored ``ceiling`` failed the one-rail
 induction within seconds, so the proof does notice a lost floor.
+
+The bounded configuration of the small-build tasks (timeouts at most 3,
+``op_vmin[15]`` at most 2, ``slew_step`` at least 0xC00, ``settle`` at most
+1) is taken to stand for longer values for the following reasons, which make
+an argument and not a proof. The safety tasks ``two_rails`` and
+``one_rail`` leave every value free and are unbounded proofs. Each rail's
+engine and each core's channels are separate instances, and the only inputs
+they share are the configuration and reset, so a longer value changes what
+one instance does, which those tasks cover, and not how the instances act
+together. A timer acts on control only through the compare that marks its
+expiry, so a longer timeout or settle time adds cycles between the same
+decisions. What the small-build tasks add to the two-rail ones is the rail's
+eight-core max trees, whose result does not depend on the values in the
+table.
+
+Runs with every value free did not finish. The ``small_build`` safety task
+gave no verdict in 45 minutes, and in earlier runs its induction step had not
+finished after 50 minutes with bitwuzla or 26 minutes with boolector. A
+two-rail handshake task with every value free (``abc pdr``) was still running
+after 25 minutes when it was last checked.

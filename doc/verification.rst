@@ -679,6 +679,48 @@ File               Unit                   Property                              
 ``tel_energy``     ``msk_telemetry``      no energy count lost, bounded to one window        Telemetry
 =================  =====================  =================================================  ================
 
+Each proved property is also stated as a concurrent assertion in the unit's
+bound checker under ``rtl/checkers/``, so it is checked in every simulation
+of the unit as well:
+
+=================  ==============================  ================================================
+Proof              Bound checker                   Assertions
+=================  ==============================  ================================================
+``alloc_budget``   ``msk_budget_allocator_chk``    ``a_thermal_fit``, ``a_rail_fit``, ``a_pkg_fit``
+``cap_floor``      ``msk_cap_pi_chk``              ``integ_full_step_up``, ``integ_rises_up``
+``cap_history``    ``msk_capping_loop_chk``        ``history_written_before_use``,
+                                                   ``busy_after_start``
+``cap_recover``    ``msk_cap_pi_chk``              ``integ_never_falls_up``,
+                                                   ``integ_never_rises_down``, ``integ_rises_up``,
+                                                   ``integ_falls_down``, ``integ_within_max``
+``seq_safety``     ``msk_opp_sequencer_chk``       ``rail_voltage_safe``
+``seq_handshake``  ``msk_opp_sequencer_chk``       the request-age assertions of each regulator
+                                                   and clock channel (``age < vreg_limit``,
+                                                   ``age < clk_limit``), ``vreg_timeout_floor``
+``tel_energy``     ``msk_telemetry_chk``           ``core_given_at_commit``,
+                                                   ``rail_is_sum_of_cores``,
+                                                   ``package_is_sum_of_rails``, the snapshot
+                                                   assertions (``*_snapshot_exact``,
+                                                   ``*_snapshot_held``),
+                                                   ``commit_after_window``
+=================  ==============================  ================================================
+
+For ``cap_floor`` the checker states the part that holds in each step: an
+upward step that is not blocked lands its whole integral step, or the max.
+The bound of ``K`` steps depends on the harness's constants and is left to
+the proof.
+``rail_voltage_safe`` compares each rail with a worst-case regulator model,
+in which a lower code lands as soon as it is requested and a higher one
+slews at ``slew_step`` from its acknowledge. The helper assertions that the
+harnesses add to close an induction (for example those under
+``SEQ_HELPERS``) are not mirrored in the checkers. ``seq_cover`` proves no
+property and has no row.
+
+The energy proof ``tel_energy`` stays bounded, at depth 18 with a 1-bit
+scale and 24-bit counters. An unbounded proof at the small build's own
+widths was tried once, by k-induction at depth 16 with bitwuzla, and gave no
+answer in 45 minutes.
+
 The proofs were timed on commit c2fc7d1 beside other engineers' jobs, with a
 load average of 30 to 80 on the 8 cores, so the wall-clock times are far
 longer than on an idle machine and the processor time that SymbiYosys
