@@ -557,7 +557,7 @@ sequencer's cap and droop paths sound.
      - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
      - see RV-1 and RV-2
    * - RG-3
-     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the first instead of about 2,065. This is still within B and W.
+     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
      - low
      - Documented. The ramp chapter already asked for ``AGE`` at or above B, and now gives the reason for the reset value and tells you to set ``AGE`` again when you change ``RATE``, ``SIZE`` or the steps. Granting an aged request as soon as its own step fits, oldest first, is not built.
      - none

@@ -266,9 +266,9 @@ The reset value of ``AGE``, 128, is chosen for the reset values of the other
 registers, whose B is 74 cycles. B grows as ``RATE`` falls and the steps
 grow. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, every step 1 A,
 ``MAX`` 8 and ``TIME`` 0, B is 6,193 cycles, and at ``AGE`` 128 the last of
-a burst of 24 requests is granted about 5,900 cycles after the first instead
-of about 2,065. You should therefore set ``AGE`` again whenever you change
-``RATE``, ``SIZE`` or the steps.
+a burst of 24 requests is granted about 5,900 cycles after the burst is
+raised, against about 2,065 without aging. You should therefore set ``AGE``
+again whenever you change ``RATE``, ``SIZE`` or the steps.
 
 Status
 ------
