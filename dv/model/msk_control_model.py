@@ -928,8 +928,9 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                 reason.append(LIMIT_RAIL)
             else:
                 reason.append(LIMIT_PACKAGE)
-    # A core at its ceiling or priced at wake activity has nothing to spend
-    at_top = [level[c] == ceiling[c] or wake[c] for c in range(num_cores)]
+    # A core at its effective ceiling has nothing to spend. A core priced at
+    # wake activity below its ceiling can still take more.
+    at_top = [level[c] == ceiling[c] for c in range(num_cores)]
     return {
         "level": level,
         "budget": out_budget,

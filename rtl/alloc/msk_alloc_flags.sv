@@ -19,7 +19,6 @@ module msk_alloc_flags
     input limit_e binding[NUM_CORES],
     input level_t ceil_level[NUM_CORES],
     input level_t floor_level[NUM_CORES],
-    input logic [NUM_CORES-1:0] wake,
     input power_t thermal[NUM_CORES],
     input budget_t grant,
     input budget_t rail_budget[NUM_RAILS],
@@ -50,15 +49,14 @@ module msk_alloc_flags
     end
   end
 
-  // Give each core its reason. A core priced at wake activity counts as
-  // full, because it draws far less than its plan.
+  // Give each core its reason. A core priced at wake activity is full only at
+  // its ceiling, because its raw activity falls with its level.
   logic [NUM_CORES-1:0] full;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      full[c] <= (final_level[c] == ceil_level[c]) || wake[c];
-      thermal_saturated[c] <= ((final_level[c] == ceil_level[c]) || wake[c]) &&
-          (final_price[c] <= thermal[c]);
+      full[c] <= final_level[c] == ceil_level[c];
+      thermal_saturated[c] <= (final_level[c] == ceil_level[c]) && (final_price[c] <= thermal[c]);
       if (final_level[c] == ceil_level[c]) begin
         final_reason[c] <= LIMIT_NONE;
       end else if (final_level[c] == floor_level[c] && final_price[c] > core_budget[c]) begin

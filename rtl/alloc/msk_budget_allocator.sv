@@ -559,7 +559,6 @@ module msk_budget_allocator
       .binding(binding),
       .ceil_l(ceil_l),
       .floor_l(floor_l),
-      .wake_l(wake_l),
       .thermal_l(thermal_l),
       .grant_l(grant_l),
       .rail_budget_l(rail_budget_l),

@@ -239,6 +239,10 @@ def branches(result, bank, inputs, policy, count, cores):
     if any(limits.active[c] and result["level"][c] < limits.ceiling[c]
            and inputs["gated"][c] for c in range(cores)):
         tags.add("gated_below_ceiling")
+    if all(limits.active[c] and result["level"][c] < limits.ceiling[c]
+           and inputs["activity"][c] < inputs["min_activity"]
+           and not inputs["gated"][c] for c in range(cores)):
+        tags.add("light_below_ceiling")
     if any(limits.active[c] and limits.ceiling[c] > bank["ceiling"][c]
            and result["level"][c] > bank["ceiling"][c]
            for c in range(cores)):
@@ -708,15 +712,25 @@ def directed(build, cores, rails, jobs, seed):
                      if policy != cm.POLICY_PRIORITY else ("spent",))
         script.wait(script.allocation_gap())
 
-    # Saturation with gated, capped and wake-level cores
+    # Saturation with gated, capped and wake-level cores. A gated core sits
+    # at its idle cap of 0.
     case("saturated_all_gated", ("pkg_saturated", "rail_saturated"),
-         gated=[1] * cores, activity=[0] * cores)
+         gated=[1] * cores, activity=[0] * cores, idle_cap=[0] * cores)
     sleeping = [0 if c < 4 else 1 for c in range(cores)]
-    case("saturated_capped_and_gated",
-         ("pkg_saturated", "gated_below_ceiling"), gated=sleeping,
-         thermal_cap=capped)
+    case("saturated_capped_and_gated", ("pkg_saturated",), gated=sleeping,
+         thermal_cap=capped, idle_cap=[15 if c < 4 else 0
+                                       for c in range(cores)])
     case("saturated_wake_level", ("pkg_saturated", "rail_saturated"),
          idle_cap=[4] * cores)
+
+    # Light cores priced at wake activity and held at level 0, far below
+    # their ceilings, with a grant just above the floor sum
+    case("unsaturated_light_at_floor", ("not_saturated", "light_below_ceiling"),
+         activity=[500] * cores, level=[0] * cores, committed=[0] * cores,
+         sw_floor=[0] * cores, temp=[400] * cores,
+         thermal_budget=[POWER_MAX] * cores,
+         rail_budget=[(1 << 30) - 1] * rails,
+         plan_grant=lambda bank, floor_sum: floor_sum + 16)
     open_core = list(capped)
     open_core[0] = 15
     case("unsaturated_one_open", ("not_saturated",), gated=sleeping,
