@@ -18,7 +18,8 @@ module msk_cap_floor_formal
     input gain_t in_ki,
     input budget_t in_max,
     input logic saturated,
-    input logic floored
+    input logic floored,
+    input budget_t priced
 );
 
   localparam int unsigned SCOPE_W = 1;
@@ -71,6 +72,8 @@ module msk_cap_floor_formal
       .in_integ(integ_q),
       .in_block_up(block_up),
       .in_block_down(block_down),
+      .in_clamp(saturated),
+      .in_priced(priced),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

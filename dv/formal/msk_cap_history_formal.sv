@@ -27,6 +27,9 @@ module msk_cap_history_formal
     input logic pkg_saturated,
     input logic [NUM_RAILS-1:0] rail_saturated,
     input logic [NUM_CORES-1:0] thermal_saturated,
+    input budget_t pkg_priced,
+    input budget_t [NUM_RAILS-1:0] rail_priced,
+    input power_t [NUM_CORES-1:0] thermal_priced,
     input logic pred_valid,
     input logic signed [PKG_POWER_W:0] pkg_pred_delta,
     input logic [NUM_RAILS-1:0][RAIL_CURRENT_W:0] rail_pred_delta,
@@ -89,11 +92,14 @@ module msk_cap_history_formal
   assign budget.pkg_saturated = pkg_saturated;
   assign budget.rail_saturated = rail_saturated;
   assign budget.thermal_saturated = thermal_saturated;
+  assign budget.pkg_priced = pkg_priced;
   assign budget.pred_valid = pred_valid;
   assign budget.pkg_pred_delta = pkg_pred_delta;
 
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) budget.rail_pred_delta[r] = rail_pred_delta[r];
+    for (int r = 0; r < NUM_RAILS; r++) budget.rail_priced[r] = rail_priced[r];
+    for (int c = 0; c < NUM_CORES; c++) budget.thermal_priced[c] = thermal_priced[c];
   end
 
   msk_capping_loop #(

@@ -19,7 +19,9 @@ module msk_cap_pi_formal
     input budget_t in_max,
     input budget_t in_integ,
     input logic in_block_up,
-    input logic in_block_down
+    input logic in_block_down,
+    input logic in_clamp,
+    input budget_t in_priced
 );
 
   localparam int unsigned INTEG_LAG = 8;
@@ -54,6 +56,8 @@ module msk_cap_pi_formal
       .in_integ(in_integ),
       .in_block_up(in_block_up),
       .in_block_down(in_block_down),
+      .in_clamp(in_clamp),
+      .in_priced(in_priced),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),
@@ -83,11 +87,15 @@ module msk_cap_pi_formal
   end
 
   // Error and integral step of the issued slot, computed wide
-  wide_t error_wide;
-  wide_t step_wide;
+  wide_t   error_wide;
+  wide_t   step_wide;
+  budget_t ceiling;
 
   assign error_wide = wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
   assign step_wide  = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6 : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
+
+  // Integrator range of the slot, lowered to the priced sum while clamped
+  assign ceiling = (in_clamp && (in_priced < in_max)) ? in_priced : in_max;
 
   // Shadow the slots through the pipeline
   logic [INTEG_LAG-1:0] shadow_valid;
@@ -113,7 +121,7 @@ module msk_cap_pi_formal
     shadow_floored <= {shadow_floored[INTEG_LAG-2:0], in_block_down};
     shadow_scope <= {shadow_scope[INTEG_LAG-2:0], in_scope};
     shadow_integ <= {shadow_integ[INTEG_LAG-2:0], in_integ};
-    shadow_max <= {shadow_max[INTEG_LAG-2:0], in_max};
+    shadow_max <= {shadow_max[INTEG_LAG-2:0], ceiling};
   end
 
   budget_t slot_integ;

@@ -56,12 +56,14 @@ class PiScope:
 
 
 def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
-            floored=False):
+            floored=False, priced=None):
     """Run one period of one controller and return its output.
 
     ``scope`` is updated in place. ``core_scope`` selects the thermal
     scaling (products shifted left by 6) instead of the power and current
-    scaling (products shifted right by 8).
+    scaling (products shifted right by 8). While ``saturated`` is set the
+    integrator is held at or below ``priced``, the allocator's priced sum
+    for the scope.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -76,7 +78,10 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     if (step > 0 and block_up) or (step < 0 and block_down):
         step = 0
 
-    scope.integrator = min(max(scope.integrator + step, 0), top)
+    ceiling = top
+    if saturated and priced is not None:
+        ceiling = min(top, priced)
+    scope.integrator = min(max(scope.integrator + step, 0), ceiling)
     total = proportional + scope.integrator
     scope.high = total >= top
     scope.low = total <= 0
@@ -152,7 +157,7 @@ class CappingLoop:
         error = (cfg.pkg_limit - self.trim) - (pkg_power + pkg_delta)
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
                         cfg.pkg_max, False, flags["pkg_saturated"],
-                        flags["pkg_floored"])
+                        flags["pkg_floored"], flags["pkg_priced"])
         rails = []
         for rail in range(self.num_rails):
             error = cfg.rail_limit[rail] - (rail_current[rail]
@@ -160,14 +165,16 @@ class CappingLoop:
             rails.append(pi_step(self.rails[rail], error, cfg.kp_rail,
                                  cfg.ki_rail, cfg.rail_max, False,
                                  flags["rail_saturated"][rail],
-                                 flags["rail_floored"][rail]))
+                                 flags["rail_floored"][rail],
+                                 flags["rail_priced"][rail]))
         cores = []
         for core in range(self.num_cores):
             error = cfg.therm_limit - temp[core]
             cores.append(pi_step(self.cores[core], error, cfg.kp_therm,
                                  cfg.ki_therm, cfg.core_max, True,
                                  flags["thermal_saturated"][core],
-                                 flags["thermal_floored"][core]))
+                                 flags["thermal_floored"][core],
+                                 flags["thermal_priced"][core]))
         return grant, rails, cores
 
 
@@ -180,6 +187,9 @@ def empty_flags(num_cores, num_rails):
         "pkg_saturated": False,
         "rail_saturated": [False] * num_rails,
         "thermal_saturated": [False] * num_cores,
+        "pkg_priced": 0,
+        "rail_priced": [0] * num_rails,
+        "thermal_priced": [0] * num_cores,
     }
 
 
@@ -948,6 +958,10 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "thermal_saturated": [at_top[c] and final_price[c]
                               <= thermal_budget[c]
                               for c in range(num_cores)],
+        "pkg_priced": sum(final_price),
+        "rail_priced": [sum(final_price[c] for c in cores)
+                        for cores in members],
+        "thermal_priced": list(final_price),
         "price": final_price,
         "floor_price": floor_price,
         "rail_floor_price": rail_floor,

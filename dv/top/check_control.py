@@ -262,7 +262,11 @@ def flag_fields(words, num_cores, num_rails):
     def bits(text, count):
         value = int(text, 16)
         return [bool(value >> i & 1) for i in range(count)]
+    priced = [int(w, 16) for w in words[12:13 + num_rails + num_cores]]
     return {
+        "pkg_priced": priced[0],
+        "rail_priced": priced[1:1 + num_rails],
+        "thermal_priced": priced[1 + num_rails:],
         "pkg_saturated": words[3] == "1",
         "pkg_floored": words[4] == "1",
         "rail_saturated": bits(words[6], num_rails),
@@ -337,13 +341,14 @@ class ScopeChain:
     def start(self, top):
         self.state = cm.PiScope(integrator=top)
 
-    def step(self, error, saturated, floored, kp, ki, top, core_scope):
+    def step(self, error, saturated, floored, kp, ki, top, core_scope,
+             priced):
         """Run one period; return the output, or None without a state."""
         if self.state is None or error is None:
             self.state = None
             return None
         return cm.pi_step(self.state, error, kp, ki, top, core_scope,
-                          saturated, floored)
+                          saturated, floored, priced)
 
 
 class Checker:
@@ -776,7 +781,8 @@ class Checker:
         error = (pkg_limit - trim) - (pkg_power + deltas[0])
         grant = package.step(
             error, flags["pkg_saturated"], flags["pkg_floored"],
-            gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False)
+            gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
+            flags["pkg_priced"])
 
         # Rail scopes
         rail_budget = []
@@ -785,7 +791,8 @@ class Checker:
             rail_budget.append(rails[r].step(
                 limit - (rail_current[r] + deltas[1][r]),
                 flags["rail_saturated"][r], flags["rail_floored"][r],
-                gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False))
+                gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False,
+                flags["rail_priced"][r]))
 
         # Thermal scopes on the filtered temperatures
         temps = self.seg.temps.get(start)
@@ -795,7 +802,8 @@ class Checker:
             thermal.append(therms[c].step(
                 error, flags["thermal_saturated"][c],
                 flags["thermal_floored"][c], gains[2] & 0xFFFF,
-                gains[2] >> 16, core_max, True))
+                gains[2] >> 16, core_max, True,
+                flags["thermal_priced"][c]))
 
         self.compare_results(period, grant, rail_budget, thermal, seen)
         logged = self.seg.results.get(period["V"])

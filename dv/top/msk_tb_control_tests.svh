@@ -87,12 +87,17 @@ function automatic void log_seq_state();
   $fdisplay(log_fd, "%s", line);
 endfunction
 
-// Write the allocator flags in force, as hexadecimal masks
+// Write the allocator flags in force, as hexadecimal masks, and the priced sums
 function automatic void log_alloc_flags();
-  $fdisplay(log_fd, "flags %0d pkg %0d %0d rail %0h %0h core %0h %0h", cycle,
-            u_dut.budget.pkg_saturated, u_dut.budget.pkg_floored, u_dut.budget.rail_saturated,
-            u_dut.budget.rail_floored, u_dut.budget.thermal_saturated,
-            u_dut.budget.thermal_floored);
+  string line;
+  line = $sformatf("flags %0d pkg %0d %0d rail %0h %0h core %0h %0h priced %0h", cycle,
+                   u_dut.budget.pkg_saturated, u_dut.budget.pkg_floored,
+                   u_dut.budget.rail_saturated, u_dut.budget.rail_floored,
+                   u_dut.budget.thermal_saturated, u_dut.budget.thermal_floored,
+                   u_dut.budget.pkg_priced);
+  for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0h", u_dut.budget.rail_priced[r])};
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0h", u_dut.budget.thermal_priced[c])};
+  $fdisplay(log_fd, "%s", line);
 endfunction
 
 // Write the package grant, rail budgets and thermal budgets of a capping result

@@ -28,7 +28,9 @@ module msk_alloc_flags
     output limit_e final_reason[NUM_CORES],
     output logic pkg_saturated,
     output logic [NUM_RAILS-1:0] rail_saturated,
-    output logic [NUM_CORES-1:0] thermal_saturated
+    output logic [NUM_CORES-1:0] thermal_saturated,
+    output logic [PKG_SUM_W-1:0] pkg_priced,
+    output logic [RAIL_SUM_W-1:0] rail_priced[NUM_RAILS]
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -71,6 +73,8 @@ module msk_alloc_flags
   always_ff @(posedge clk) begin
     if (sat_capture) begin
       pkg_saturated <= (&full) && (BUDGET_W'(final_total) <= grant);
+      pkg_priced <= final_total;
+      rail_priced <= final_rail;
       for (int r = 0; r < NUM_RAILS; r++) begin
         rail_saturated[r] <= (&full[r*PER_RAIL+:PER_RAIL]) &&
             (BUDGET_W'(final_rail[r]) <= rail_budget[r]);

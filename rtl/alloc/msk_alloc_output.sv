@@ -42,7 +42,10 @@ module msk_alloc_output
     output logic [NUM_CORES-1:0] thermal_floored,
     output logic pkg_saturated,
     output logic [NUM_RAILS-1:0] rail_saturated,
-    output logic [NUM_CORES-1:0] thermal_saturated
+    output logic [NUM_CORES-1:0] thermal_saturated,
+    output budget_t pkg_priced,
+    output budget_t rail_priced[NUM_RAILS],
+    output power_t thermal_priced[NUM_CORES]
 );
 
   power_t proposed[NUM_CORES];
@@ -50,6 +53,8 @@ module msk_alloc_output
   logic pkg_sat_n;
   logic [NUM_RAILS-1:0] rail_sat_n;
   logic [NUM_CORES-1:0] thermal_sat_n;
+  logic [PKG_SUM_W-1:0] pkg_priced_n;
+  logic [RAIL_SUM_W-1:0] rail_priced_n[NUM_RAILS];
 
   msk_alloc_flags #(
       .NUM_CORES(NUM_CORES),
@@ -73,7 +78,9 @@ module msk_alloc_output
       .final_reason(final_reason),
       .pkg_saturated(pkg_sat_n),
       .rail_saturated(rail_sat_n),
-      .thermal_saturated(thermal_sat_n)
+      .thermal_saturated(thermal_sat_n),
+      .pkg_priced(pkg_priced_n),
+      .rail_priced(rail_priced_n)
   );
 
   power_t guard_budget[NUM_CORES];
@@ -119,6 +126,9 @@ module msk_alloc_output
       pkg_saturated <= 1'b0;
       rail_saturated <= '0;
       thermal_saturated <= '0;
+      pkg_priced <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
+      for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;
     end else begin
       tgt_valid <= publish;
       if (publish && alloc_ready) begin
@@ -133,6 +143,9 @@ module msk_alloc_output
         pkg_saturated <= pkg_sat_n;
         rail_saturated <= rail_sat_n;
         thermal_saturated <= thermal_sat_n;
+        pkg_priced <= BUDGET_W'(pkg_priced_n);
+        for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= BUDGET_W'(rail_priced_n[r]);
+        for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= final_price[c];
       end else if (publish) begin
         for (int c = 0; c < NUM_CORES; c++) begin
           tgt_level[c]  <= floor_l[c];
@@ -145,6 +158,9 @@ module msk_alloc_output
         pkg_saturated <= 1'b0;
         rail_saturated <= '0;
         thermal_saturated <= '0;
+        pkg_priced <= '0;
+        for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
+        for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;
       end
     end
   end

@@ -577,7 +577,10 @@ module msk_budget_allocator
       .thermal_floored(budget.thermal_floored),
       .pkg_saturated(budget.pkg_saturated),
       .rail_saturated(budget.rail_saturated),
-      .thermal_saturated(budget.thermal_saturated)
+      .thermal_saturated(budget.thermal_saturated),
+      .pkg_priced(budget.pkg_priced),
+      .rail_priced(budget.rail_priced),
+      .thermal_priced(budget.thermal_priced)
   );
 
   assign target.valid = tgt_valid;

@@ -21,6 +21,8 @@ module msk_cap_pi
     input budget_t in_integ,
     input logic in_block_up,
     input logic in_block_down,
+    input logic in_clamp,
+    input budget_t in_priced,
 
     output logic integ_valid,
     output logic [SCOPE_W-1:0] integ_scope,
@@ -75,6 +77,8 @@ module msk_cap_pi
   budget_t s1_integ;
   logic s1_block_up;
   logic s1_block_down;
+  logic s1_clamp;
+  budget_t s1_priced;
 
   // Error registers
   err_t s2_err;
@@ -83,6 +87,7 @@ module msk_cap_pi
   gain_t s2_ki;
   budget_t s2_max;
   budget_t s2_integ;
+  budget_t s2_integ_max;
   logic s2_block_up;
   logic s2_block_down;
 
@@ -92,6 +97,7 @@ module msk_cap_pi
   logic s3_thermal;
   budget_t s3_max;
   budget_t s3_integ;
+  budget_t s3_integ_max;
   logic s3_block_up;
   logic s3_block_down;
 
@@ -103,6 +109,7 @@ module msk_cap_pi
   logic s4_thermal;
   budget_t s4_max;
   budget_t s4_integ;
+  budget_t s4_integ_max;
   logic s4_block_up;
   logic s4_block_down;
 
@@ -111,6 +118,7 @@ module msk_cap_pi
   scaled_t s5_step;
   budget_t s5_max;
   budget_t s5_integ;
+  budget_t s5_integ_max;
   logic s5_block_up;
   logic s5_block_down;
 
@@ -119,11 +127,13 @@ module msk_cap_pi
   term_t s6_step;
   budget_t s6_max;
   budget_t s6_integ;
+  budget_t s6_integ_max;
 
   // Integrator sum registers
   sum_t s7_sum;
   term_t s7_prop;
   budget_t s7_max;
+  budget_t s7_integ_max;
 
   // Clamped integrator registers
   budget_t s8_integ;
@@ -238,11 +248,14 @@ module msk_cap_pi
     s1_integ <= in_integ;
     s1_block_up <= in_block_up;
     s1_block_down <= in_block_down;
+    s1_clamp <= in_clamp;
+    s1_priced <= in_priced;
   end
 
-  // Stage 1: error
+  // Stage 1: error, integrator ceiling
   always_ff @(posedge clk) begin
     s2_err <= error(s1_limit, s1_meas, s1_delta);
+    s2_integ_max <= (s1_clamp && (s1_priced < s1_max)) ? s1_priced : s1_max;
     s2_thermal <= s1_thermal;
     s2_kp <= s1_kp;
     s2_ki <= s1_ki;
@@ -259,6 +272,7 @@ module msk_cap_pi
     s3_thermal <= s2_thermal;
     s3_max <= s2_max;
     s3_integ <= s2_integ;
+    s3_integ_max <= s2_integ_max;
     s3_block_up <= s2_block_up;
     s3_block_down <= s2_block_down;
   end
@@ -272,6 +286,7 @@ module msk_cap_pi
     s4_thermal <= s3_thermal;
     s4_max <= s3_max;
     s4_integ <= s3_integ;
+    s4_integ_max <= s3_integ_max;
     s4_block_up <= s3_block_up;
     s4_block_down <= s3_block_down;
   end
@@ -292,6 +307,7 @@ module msk_cap_pi
     s5_step <= step_scaled;
     s5_max <= s4_max;
     s5_integ <= s4_integ;
+    s5_integ_max <= s4_integ_max;
     s5_block_up <= s4_block_up;
     s5_block_down <= s4_block_down;
   end
@@ -307,25 +323,29 @@ module msk_cap_pi
   end
 
   always_ff @(posedge clk) begin
-    s6_prop  <= prop_term;
-    s6_step  <= step_term;
-    s6_max   <= s5_max;
+    s6_prop <= prop_term;
+    s6_step <= step_term;
+    s6_max <= s5_max;
     s6_integ <= s5_integ;
+    s6_integ_max <= s5_integ_max;
   end
 
   // Stage 6: integrate
   always_ff @(posedge clk) begin
-    s7_sum  <= split_add(sum_t'({1'b0, s6_integ}), sum_t'(s6_step), 1'b0);
+    s7_sum <= split_add(sum_t'({1'b0, s6_integ}), sum_t'(s6_step), 1'b0);
     s7_prop <= s6_prop;
-    s7_max  <= s6_max;
+    s7_max <= s6_max;
+    s7_integ_max <= s6_integ_max;
   end
 
-  // Stage 7: clamp the integrator
+  // Stage 7: clamp the integrator. While the scope is saturated its ceiling is
+  // the allocator's priced sum, so that power the cores cannot draw is not
+  // kept for a mass wake.
   always_ff @(posedge clk) begin
     if (s7_sum[SUM_W-1]) begin
       s8_integ <= '0;
-    end else if (s7_sum > sum_t'({1'b0, s7_max})) begin
-      s8_integ <= s7_max;
+    end else if (s7_sum > sum_t'({1'b0, s7_integ_max})) begin
+      s8_integ <= s7_integ_max;
     end else begin
       s8_integ <= budget_t'(s7_sum);
     end

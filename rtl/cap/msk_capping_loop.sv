@@ -59,6 +59,9 @@ module msk_capping_loop
   logic [NUM_RAILS-1:0] snap_rail_saturated;
   logic [NUM_CORES-1:0] snap_core_floored;
   logic [NUM_CORES-1:0] snap_core_saturated;
+  budget_t snap_pkg_priced;
+  budget_t [NUM_RAILS-1:0] snap_rail_priced;
+  power_t [NUM_CORES-1:0] snap_core_priced;
   budget_t snap_pkg_limit;
   rail_current_t [NUM_RAILS-1:0] snap_rail_limit;
   temp_t snap_therm_limit;
@@ -135,6 +138,8 @@ module msk_capping_loop
   budget_t op_integ;
   logic op_block_up;
   logic op_block_down;
+  logic op_clamp;
+  budget_t op_priced;
 
   logic integ_valid;
   logic [SCOPE_W-1:0] integ_scope;
@@ -182,6 +187,9 @@ module msk_capping_loop
       snap_rail_saturated <= '0;
       snap_core_floored <= '0;
       snap_core_saturated <= '0;
+      snap_pkg_priced <= '0;
+      snap_rail_priced <= '0;
+      snap_core_priced <= '0;
       snap_pkg_limit <= '0;
       snap_rail_limit <= '0;
       snap_therm_limit <= '0;
@@ -212,6 +220,13 @@ module msk_capping_loop
       snap_rail_saturated <= budget.rail_saturated;
       snap_core_floored <= budget.thermal_floored;
       snap_core_saturated <= budget.thermal_saturated;
+      snap_pkg_priced <= budget.pkg_priced;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        snap_rail_priced[r] <= budget.rail_priced[r];
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        snap_core_priced[c] <= budget.thermal_priced[c];
+      end
       snap_pkg_limit <= cfg.pkg_limit;
       snap_rail_limit <= cfg.rail_limit;
       snap_therm_limit <= cfg.therm_limit;
@@ -367,6 +382,8 @@ module msk_capping_loop
     op_max = snap_pkg_max;
     op_block_up = snap_pkg_saturated;
     op_block_down = snap_pkg_floored;
+    op_clamp = snap_pkg_saturated;
+    op_priced = snap_pkg_priced;
     if (is_rail) begin
       op_limit = BUDGET_W'(snap_rail_limit[rail_idx]);
       op_meas = BUDGET_W'(snap_rail_meas[rail_idx]);
@@ -376,6 +393,8 @@ module msk_capping_loop
       op_max = snap_rail_max;
       op_block_up = snap_rail_saturated[rail_idx];
       op_block_down = snap_rail_floored[rail_idx];
+      op_clamp = snap_rail_saturated[rail_idx];
+      op_priced = snap_rail_priced[rail_idx];
     end else if (is_core) begin
       op_thermal = 1'b1;
       op_limit = BUDGET_W'(snap_therm_limit);
@@ -386,6 +405,8 @@ module msk_capping_loop
       op_max = BUDGET_W'(snap_core_max);
       op_block_up = snap_core_saturated[core_idx];
       op_block_down = snap_core_floored[core_idx];
+      op_clamp = snap_core_saturated[core_idx];
+      op_priced = BUDGET_W'(snap_core_priced[core_idx]);
     end
 
     // Start the first period from max with no saturation history
@@ -417,6 +438,8 @@ module msk_capping_loop
       .in_integ(op_integ),
       .in_block_up(op_block_up),
       .in_block_down(op_block_down),
+      .in_clamp(op_clamp),
+      .in_priced(op_priced),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

@@ -16,6 +16,8 @@ module msk_cap_pi_chk
     input budget_t in_integ,
     input logic in_block_up,
     input logic in_block_down,
+    input logic in_clamp,
+    input budget_t in_priced,
     input logic integ_valid,
     input budget_t integ_value
 );
@@ -31,6 +33,7 @@ module msk_cap_pi_chk
   logic step_up;
   logic step_down;
   wide_t step_wide;
+  budget_t ceiling;
   budget_t start_value;
 
   // Direction of the slot's error and its clamped starting point
@@ -38,13 +41,14 @@ module msk_cap_pi_chk
       : wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
   assign push_up = (error_wide > 0) && !in_block_up;
   assign push_down = (error_wide < 0) && !in_block_down;
-  assign start_value = (in_integ > in_max) ? in_max : in_integ;
+  assign ceiling = (in_clamp && (in_priced < in_max)) ? in_priced : in_max;
+  assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
 
   // Slots whose integral step is at least one code
   assign step_wide = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6
       : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
-  assign step_up = push_up && (step_wide >= 1) && (in_integ < in_max);
-  assign step_down = push_down && (step_wide <= -1) && (in_integ != '0) && (in_integ <= in_max);
+  assign step_up = push_up && (step_wide >= 1) && (in_integ < ceiling);
+  assign step_down = push_down && (step_wide <= -1) && (in_integ != '0) && (in_integ <= ceiling);
 
   // Integration toward the range is never blocked, also while floored
   integ_never_falls_up :
@@ -74,7 +78,7 @@ module msk_cap_pi_chk
   integ_within_max :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     in_valid |-> ##INTEG_LAG integ_value <= $past(
-      in_max, INTEG_LAG
+      ceiling, INTEG_LAG
   ));
 
 endmodule
@@ -93,6 +97,8 @@ bind msk_cap_pi msk_cap_pi_chk u_cap_pi_chk (
     .in_integ(in_integ),
     .in_block_up(in_block_up),
     .in_block_down(in_block_down),
+    .in_clamp(in_clamp),
+    .in_priced(in_priced),
     .integ_valid(integ_valid),
     .integ_value(integ_value)
 );

@@ -20,6 +20,11 @@ interface msk_budget_if #(
   logic [NUM_RAILS-1:0] rail_saturated;
   logic [NUM_CORES-1:0] thermal_saturated;
 
+  // Priced sums of the allocation, for the integrator clamp
+  budget_t pkg_priced;
+  budget_t rail_priced[NUM_RAILS];
+  power_t thermal_priced[NUM_CORES];
+
   // Predicted change from the window's levels to the committed targets
   logic pred_valid;
   logic signed [PKG_POWER_W:0] pkg_pred_delta;
@@ -43,6 +48,9 @@ interface msk_budget_if #(
       input pkg_saturated,
       input rail_saturated,
       input thermal_saturated,
+      input pkg_priced,
+      input rail_priced,
+      input thermal_priced,
       input pred_valid,
       input pkg_pred_delta,
       input rail_pred_delta,
@@ -62,6 +70,9 @@ interface msk_budget_if #(
       output pkg_saturated,
       output rail_saturated,
       output thermal_saturated,
+      output pkg_priced,
+      output rail_priced,
+      output thermal_priced,
       output pred_valid,
       output pkg_pred_delta,
       output rail_pred_delta
@@ -78,6 +89,9 @@ interface msk_budget_if #(
       input pkg_saturated,
       input rail_saturated,
       input thermal_saturated,
+      input pkg_priced,
+      input rail_priced,
+      input thermal_priced,
       input pred_valid,
       input pkg_pred_delta,
       input rail_pred_delta,

@@ -91,7 +91,7 @@ module msk_cap_tb
   int trims_checked = 0;
   int grants_checked = 0;
 
-  int branch_count[8];
+  int branch_count[9];
   int errors = 0;
   int periods_checked = 0;
   int ticks_seen = 0;
@@ -117,7 +117,7 @@ module msk_cap_tb
   // Evaluate every scope from the inputs of the start cycle
   function automatic void model_period(bit use_pred);
     for (int s = 0; s < NUM_SCOPES; s++) begin
-      longint limit, meas, delta, kp, ki, top, e, p, step, integ, sum;
+      longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, step, integ, sum;
       bit thermal, saturated, floored, block_up, block_down;
       thermal = 0;
       if (s == 0) begin
@@ -129,6 +129,7 @@ module msk_cap_tb
         top = longint'(cfg.pkg_max);
         saturated = budget.pkg_saturated;
         floored = budget.pkg_floored;
+        priced = longint'(budget.pkg_priced);
       end else if (s < 1 + NUM_RAILS) begin
         limit = longint'(cfg.rail_limit[s-1]);
         meas = longint'(est.rail_current[s-1]);
@@ -138,6 +139,7 @@ module msk_cap_tb
         top = longint'(cfg.rail_max);
         saturated = budget.rail_saturated[s-1];
         floored = budget.rail_floored[s-1];
+        priced = longint'(budget.rail_priced[s-1]);
       end else begin
         thermal = 1;
         limit = longint'(cfg.therm_limit);
@@ -148,6 +150,7 @@ module msk_cap_tb
         top = longint'(cfg.core_max);
         saturated = budget.thermal_saturated[s-1-NUM_RAILS];
         floored = budget.thermal_floored[s-1-NUM_RAILS];
+        priced = longint'(budget.thermal_priced[s-1-NUM_RAILS]);
       end
       e = limit - (meas + delta);
       if (thermal) begin
@@ -170,9 +173,11 @@ module msk_cap_tb
         step = 0;
         branch_count[1]++;
       end
+      ceiling = (saturated && priced < top) ? priced : top;
       if (integ + step > top) branch_count[2]++;
       if (integ + step < 0) branch_count[3]++;
-      integ = clamp(integ + step, top);
+      if (integ + step > ceiling && ceiling < top) branch_count[8]++;
+      integ = clamp(integ + step, ceiling);
       sum   = p + integ;
       if (sum > top) branch_count[4]++;
       if (sum < 0) branch_count[5]++;
@@ -298,6 +303,9 @@ module msk_cap_tb
     budget.rail_saturated = '0;
     budget.thermal_floored = '0;
     budget.thermal_saturated = '0;
+    budget.pkg_priced = '0;
+    for (int r = 0; r < NUM_RAILS; r++) budget.rail_priced[r] = '0;
+    for (int c = 0; c < NUM_CORES; c++) budget.thermal_priced[c] = '0;
     budget.pred_valid = 0;
     budget.pkg_pred_delta = '0;
     for (int r = 0; r < NUM_RAILS; r++) budget.rail_pred_delta[r] = '0;
@@ -392,6 +400,7 @@ module msk_cap_tb
     cfg.kp_pkg = 16'd0;
     cfg.pkg_limit = budget_t'(100 * WATT);
     budget.pkg_saturated = 1;
+    budget.pkg_priced = budget_t'(200 * WATT);
     wait_valid();
     wait_valid();
     held_grant = longint'(budget.pkg_grant);
@@ -403,6 +412,44 @@ module msk_cap_tb
     wait_valid();
     if (longint'(budget.pkg_grant) >= held_grant)
       fail("integrator held a decrease while saturated");
+  endtask
+
+  task automatic test_windup_priced();
+    longint priced;
+    $display("windup priced: package, rail 0 and core 0 wound up to max");
+    cfg.kp_pkg = 16'd0;
+    cfg.kp_rail = 16'd0;
+    cfg.kp_therm = 16'd0;
+    cfg.pkg_limit = budget_t'(190 * WATT);
+    est.pkg_power = pkg_power_t'(50 * WATT);
+    cfg.loop_en = 1;
+    repeat (4) wait_valid();
+    if (longint'(budget.pkg_grant) != 200 * WATT) fail("package grant not at max");
+    $display("windup priced: saturated at a priced sum of 60 W, rail 0 at 12 W, core 0 at 3 W");
+    priced = 60 * WATT;
+    budget.pkg_saturated = 1;
+    budget.pkg_priced = budget_t'(priced);
+    budget.rail_saturated[0] = 1;
+    budget.rail_priced[0] = budget_t'(12 * WATT);
+    budget.thermal_saturated[0] = 1;
+    budget.thermal_priced[0] = power_t'(3 * WATT);
+    repeat (2) wait_valid();
+    if (longint'(budget.pkg_grant) != priced)
+      fail($sformatf(
+           "package grant %0d while saturated, expected the priced sum %0d",
+           longint'(budget.pkg_grant),
+           priced
+           ));
+    if (longint'(budget.rail_budget[0]) != 12 * WATT) fail("rail 0 budget not at its priced sum");
+    if (longint'(budget.thermal_budget[0]) != 3 * WATT) fail("core 0 budget not at its price");
+    $display("windup priced: a higher priced sum does not lift the held integrator");
+    budget.pkg_priced = budget_t'(90 * WATT);
+    repeat (2) wait_valid();
+    if (longint'(budget.pkg_grant) != priced) fail("integrator rose while saturated");
+    $display("windup priced: saturation ends, the integrator rises again");
+    budget.pkg_saturated = 0;
+    repeat (2) wait_valid();
+    if (longint'(budget.pkg_grant) <= priced) fail("integrator did not rise after saturation");
   endtask
 
   task automatic test_windup_low();
@@ -576,6 +623,10 @@ module msk_cap_tb
       budget.thermal_floored[c]   = $urandom_range(0, 3) == 0;
       budget.thermal_saturated[c] = $urandom_range(0, 3) == 0;
     end
+    budget.pkg_priced = one_in(3) ? budget_t'($urandom) :
+        budget_t'($urandom_range(0, 32'(300 * WATT)));
+    for (int r = 0; r < NUM_RAILS; r++) budget.rail_priced[r] = budget_t'($urandom);
+    for (int c = 0; c < NUM_CORES; c++) budget.thermal_priced[c] = power_t'($urandom);
     budget.pkg_pred_delta = 31'($urandom);
     budget.pred_valid = $urandom_range(0, 30) == 0;
 
@@ -607,7 +658,8 @@ module msk_cap_tb
         branch_count[5]);
     $display("random: terms beyond 2^30, proportional %0d, integral %0d", branch_count[6],
              branch_count[7]);
-    for (int b = 0; b < 8; b++) begin
+    $display("random: integrator clamped to the priced sum %0d", branch_count[8]);
+    for (int b = 0; b < 9; b++) begin
       if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
     end
   endtask
@@ -780,6 +832,7 @@ module msk_cap_tb
       "step": test_step();
       "windup_high": test_windup_high();
       "windup_low": test_windup_low();
+      "windup_priced": test_windup_priced();
       "pred": test_pred();
       "carry": test_carry();
       "random": test_random();
