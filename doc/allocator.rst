@@ -35,7 +35,7 @@ Interface              Modport         Signals used
 ``msk_cfg_if``         ``alloc``       ``level_freq``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
 ``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``gated``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
-``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags and predictor out
+``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags, priced sums and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
 ``msk_cap_if`` (x3)    ``consumer``    thermal, droop and idle caps
 ``msk_target_if``      ``allocator``   ``valid``, ``level``, ``budget``, ``reason``
@@ -537,19 +537,31 @@ Output                    Value
 ``pkg_saturated``         every core has ``full`` and ``sum of pf <= G``
 ``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
 ``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
+``pkg_priced``            ``sum of pf``
+``rail_priced[r]``        ``sum of pf over the rail``
+``thermal_priced[c]``     ``pf[c]``
 ========================  =========================================================
 
 .. code-block:: none
 
-   full[c] = level[c] == ce[c]  or  wk[c]
+   full[c] = level[c] == ce[c]
 
 A saturated flag tells the capping loop that its scope has nothing left to
-spend, and it stops the loop integrating upward. A core at its effective
-ceiling cannot take more. That includes a core held below its software
-ceiling by a thermal, droop or idle cap, a power-gated core (its idle cap is
-0) and a core held at the wake level. A core priced at wake activity (``wk``,
-gated in part or below ``min_activity`` in its last window) draws far less
-than its plan, so it counts as full too, even below its ceiling.
+spend. It stops the loop integrating upward, and it holds the scope's
+integrator at or below the matching priced sum (see *Anti-windup* in the
+chapter *Capping loop*). A core at its effective ceiling cannot take more.
+That includes a core held below its software ceiling by a thermal, droop or
+idle cap, a power-gated core (its idle cap is 0) and a core held at the wake
+level.
+
+A core priced at wake activity (``wk``, gated in part or below
+``min_activity`` in its last window) is full only at its ceiling. Its raw
+activity falls with its frequency, so light cores held at level 0 stay below
+``min_activity`` although they could take a higher level. Counting them as
+full raised ``pkg_saturated`` far below the ceilings, and with ``kp_pkg = 0``
+and a limit between the power at level 0 and at level 1 the grant then
+settled just above the floor sum and never rose again, even for a limit of
+100 W.
 
 A core left at its floor on a rail whose voltage another core sets can be
 priced above its budget although its floor price at the rail's floor voltage
@@ -558,8 +570,9 @@ would stop the package controller integrating downward while the package is
 above its grant, and a lower grant is what lowers the voltage that another
 core sets.
 
-The flags change in the cycle of ``target.valid`` and hold until the next one,
-so a flag stays raised for as long as its condition lasts.
+The flags and priced sums change in the cycle of ``target.valid`` and hold
+until the next one, so a flag stays raised for as long as its condition
+lasts. An allocation on zero tables publishes every flag and priced sum as 0.
 
 Ceiling changes between periods
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,9 +843,12 @@ The cases for review cases RD-1 and RD-2 cap four class-0 cores at level 3
 with a thermal cap under Priority and equal share, with a grant of 2 W per
 core. They fail unless the model prices at least 99% of the grant. A case
 with every core gated, one with four busy cores held at a thermal cap and the
-others gated below their ceiling, and one with every core at the wake level
-fail unless ``pkg_saturated`` is raised, and a case with one busy core below
-its ceiling among gated cores fails unless it is clear.
+others gated at an idle cap of 0, and one with every core at the wake level
+fail unless ``pkg_saturated`` is raised. A case with one busy core below its
+ceiling among gated cores and one with light cores priced at wake activity
+at level 0, far below their ceilings, with a grant just above the floor sum,
+fail unless it is clear. The second fails on the model with ``wk`` in
+``full``.
 
 The overlap tests fail unless all but two of their capping results get a
 different allocation from the bank before and the bank after the swap, so a

@@ -214,7 +214,9 @@ gains. ``>>>`` is an arithmetic shift (floor).
               = 0     if step < 0 and block_down
               = step  otherwise
 
-   I[s]   = min(max(I[s] + step', 0), max)
+   top[s] = min(priced[s], max)   if saturated[s]
+          = max                   otherwise
+   I[s]   = min(max(I[s] + step', 0), top[s])
    u      = p + I[s]                                 with the new I[s]
    out[s] = min(max(u, 0), max)
    high[s] = (u >= max)
@@ -222,7 +224,9 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
 ``saturated[s]`` and ``floored[s]`` are the allocator's flags for the scope
 (``budget.pkg_saturated``, ``rail_saturated[r]``, ``thermal_saturated[c]``
-and the matching ``*_floored``), as latched at the start.
+and the matching ``*_floored``), and ``priced[s]`` is what the same
+allocation priced for the scope (``budget.pkg_priced``, ``rail_priced[r]``
+and ``thermal_priced[c]``), all as latched at the start.
 
 The products are exact. The shift of 6 for cores follows from the units: an
 error of one code is 0.25 C, a gain code is 2^-8 W/C and a budget code is
@@ -239,18 +243,41 @@ allocator reports the scope saturated (nothing left to spend). Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
 the scope floored. A step toward the range is never dropped.
 
-Budget that the cores of a scope cannot draw counts as nothing to spend. The
-allocator treats a core as full when it sits at its effective ceiling, which
-includes the thermal, droop and idle caps, or when it is priced at wake
-activity because it was gated or nearly idle in its last window (see
-*Reasons and flags* in the chapter *Budget allocator*). A scope whose cores
-are all full is reported saturated, so the package integrator holds while
-cores sleep or wait at the wake level, and it does not climb for a wake that
-would then draw it all at once. The proportional term still follows the
-error in these periods. In ``top_wake_all_small`` the grant rose by 9.3 W
-while every core was gated, which is ``kp_pkg`` times the rise of the error,
-and the integrator did not move. For example,
-when a package limit below the sum of the floor powers is raised again, the
+While the allocator reports a scope saturated, the integrator is also held at
+or below what the allocator priced for the scope in that allocation. That is
+the sum of the final prices for the package, the rail's sum for rail r and
+the core's final price for the thermal scope of core c. The allocator
+publishes these sums with its flags. An integrator above its priced sum is
+pulled down to it in one period, whatever the error. The clamp only lowers
+the integrator, so a step toward the range is still never dropped, and it
+does not apply to the output, so ``kp`` times the error can still raise the
+grant above the priced sum.
+
+The clamp matters most after the loop is enabled. Every integrator starts
+at its max (``CAP_PKG_MAX`` for the package) and comes down only by
+``(ki * e) >>> 8`` per period. While the cores sit at
+their ceilings the package is saturated, and without the clamp its
+integrator would merely stop there, far above what the cores can draw. A
+mass wake would then meet a grant well above the limit.
+
+The tests ``cap_windup_priced_large`` and ``cap_windup_priced_small`` wind the
+package, rail 0 and core 0 up to max with every ``kp`` at 0, then raise their
+saturated flags with priced sums of 60 W, 12 W and 3 W. They fail unless
+each output falls to its priced sum within two periods, stays there when the
+priced sum rises while the flag is raised, and rises once the flag clears.
+Both fail on a copy of ``msk_cap_pi.sv`` without the clamp. ``cap_random_*``
+draws random priced sums and compares every scope with the testbench's own
+model of the step.
+
+The allocator reports a scope saturated when every core of it sits at its
+effective ceiling, which includes the thermal, droop and idle caps (see
+*Reasons and flags* in the chapter *Budget allocator*). A power-gated core
+(idle cap 0) and a core held at the wake level count, but a core that is
+only priced at wake activity below its ceiling does not, because it can
+still take more. The proportional term still follows the error in saturated
+periods.
+
+When a package limit below the sum of the floor powers is raised again, the
 first period after the raise integrates upward even with ``kp_pkg = 0``,
 because the floored flag blocks only downward steps. The output then rises by
 ``(ki_pkg * e) >>> 8`` per period until the error is gone or max is reached.
@@ -387,7 +414,7 @@ Scope s enters in issue slot i, where rail r has slot r, core c has slot
 Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 =====  ===========================================================
 0      select the scope's latched operands, the set point for the package
-1      error
+1      error, integrator ceiling of the scope
 2      eight partial products, error halves times gain halves
 3      add the partial products of each error half
 4      join the halves, scale to budget units

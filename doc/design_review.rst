@@ -484,3 +484,23 @@ change was reviewed the same way, in the reference model.
      - Fixed. An inactive core is priced at its floor, so its demand is 0.
      - ``alloc_large``, ``alloc_small``
      - passes
+
+A later review of the saturated flags found the case below. It was reproduced
+in the reference model and fixed in the allocator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RF-1
+     - The saturated flags counted a core priced at wake activity as full. Its raw activity falls with its frequency, so light cores held at level 0, far below their ceilings, raised ``pkg_saturated``. With ``kp_pkg = 0`` and a limit between the power at level 0 and at level 1, the grant settled just above the floor sum, every upward step was dropped, and raising the limit to 100 W never lifted it.
+     - high
+     - Fixed. A core is full only at its effective ceiling. A gated core and a core held at the wake level still count through the idle cap.
+     - Case ``unsaturated_light_at_floor`` of ``alloc_large`` and ``alloc_small``
+     - passes
