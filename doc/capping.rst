@@ -304,7 +304,10 @@ The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
 operands limited to temperature codes as the loop issues them. The proof
 fails on a copy with the blocking rule of the planted fault of the design
 review (a step dropped whenever the scope is saturated or floored). The
-bound checker ``msk_cap_pi_chk`` asserts the same rule in every simulation.
+clamp input and the priced sum are free too, and the range that the proof
+checks is ``[0, top[s]]``, so it also fails after 9 steps on a copy without
+the priced-sum clamp. The bound checker ``msk_cap_pi_chk`` asserts the same
+rules in every simulation.
 
 The bound over several periods is proved for one controller by ``cap_floor``
 in ``make formal``. Its harness keeps the integrator and the ``high`` and
