@@ -84,7 +84,7 @@ Findings on the plan
      - high
      - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table. While a scope is saturated its integrator is held at or below what the allocator priced for it, so the package grant does not sit far above what the cores can draw before a mass wake.
      - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``cap_windup_priced_large`` and ``cap_windup_priced_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
-     - ``alloc`` and ``cap`` tests pass. With the loop on, package power in ``top_wake_all_small`` now stays below the cap after the wake-level hold (69% above it before the clamp) but settles within 1% only after 41 periods, against 40 (known issue). ``top_wake_all_large`` was measured 33% above the cap before the clamp and has not been run with it (known issue).
+     - ``alloc`` and ``cap`` tests pass. With the loop on, package power in ``top_wake_all_small`` now stays below the cap after the wake-level hold (69% above it before the clamp) but settles within 1% only after 41 periods, against 40 (known issue). ``top_wake_all_large`` also stays below the cap (33% above it before) but is still 1.6% below it after 50 periods (known issue).
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high
