@@ -82,9 +82,9 @@ Findings on the plan
    * - DR-10
      - Idle cores priced at near-zero activity were sent to the top level for free and then woke together far above the cap.
      - high
-     - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table.
-     - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
-     - passes; with the loop on, package power after the wake-level hold ends was measured up to 69% (small) and 40% (large) above the cap (known issue)
+     - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table. While a scope is saturated its integrator is held at or below what the allocator priced for it, so the package grant does not sit far above what the cores can draw before a mass wake.
+     - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``cap_windup_priced_large`` and ``cap_windup_priced_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
+     - ``alloc`` and ``cap`` tests pass. With the loop on, package power in ``top_wake_all_small`` now stays below the cap after the wake-level hold (69% above it before the clamp) but settles within 1% only after 41 periods, against 40 (known issue). ``top_wake_all_large`` also stays below the cap (33% above it before) but is still 1.6% below it after 50 periods (known issue).
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high
@@ -525,6 +525,12 @@ sequencer's cap and droop paths sound.
      - low
      - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
      - ``regmap_in_step``
+     - passes
+   * - RF-1
+     - The saturated flags counted a core priced at wake activity as full. Its raw activity falls with its frequency, so light cores held at level 0, far below their ceilings, raised ``pkg_saturated``. With ``kp_pkg = 0`` and a limit between the power at level 0 and at level 1, the grant settled just above the floor sum, every upward step was dropped, and raising the limit to 100 W never lifted it.
+     - high
+     - Fixed. A core is full only at its effective ceiling. A gated core and a core held at the wake level still count through the idle cap.
+     - Case ``unsaturated_light_at_floor`` of ``alloc_large`` and ``alloc_small``
      - passes
    * - RF-2
      - Every core whose ceiling rose since its demand pass (``cr``) takes the water level, whatever it can use. Small build, equal share, grant 32 W, four busy cores and twelve cores woken to wake level 2: the allocation prices 17.846 W with the busy cores at level 6, against 31.009 W with the busy cores at level 10 from a bank priced at the new caps. The package is not saturated, so the loop integrates upward on the 41% gap and overshoots once it is spent. A release of external hot gives a plain equal split in the same way.
