@@ -38,9 +38,10 @@ Built and tested in both builds:
 
 - Power estimate per core every 256-cycle window from 4-bit event counts,
   with window-average V² scaling, leakage interpolated in voltage and
-  temperature, current from the reciprocal of the window-average voltage, and
-  a result bank committed to every consumer at once, on eight shared
-  multiply lanes.
+  temperature, current from the reciprocal of the window-average voltage,
+  each core's activity term per unit of its window-average frequency, and a
+  result bank committed to every consumer at once, on eight shared multiply
+  lanes.
 - Rail model: an exact second-order discretization of each rail's regulator,
   package inductance, resistance and decoupling, with first-order-hold terms
   for regulator slews, every rail every 8 cycles on one shared pipeline,
@@ -51,25 +52,34 @@ Built and tested in both builds:
   ramp limiter.
 - Ramp limiter: per rail a token bucket and a limit on concurrent ramps for
   wakes, droop releases and frequency increases, charged from a per-level
-  worst-case current table, with a stated latency bound.
+  worst-case current table, and an age after which later requests of a rail
+  wait behind an old one, so that every request is granted within a stated
+  bound.
 - PI capping loops with anti-windup and a Smith predictor for package power,
   rail current and core temperature, run every 450 cycles on one pipeline.
-  The predictor terms of every result can be read back.
+  While a scope has nothing left to spend, its integrator is held at or below
+  what the allocator priced for it. The predictor terms of every result can
+  be read back.
 - Budget allocator with six policies chosen at run time: water-filled equal
   share, priority classes, power, gradient, demand-weighted, and a hybrid
   whose package set point the capping loop trims from the rail model's
   voltage margin. Demands, keys and ranks are computed when the estimate bank
   commits, so an allocation ends within 162 cycles of the capping result.
-  Prices are taken at the rail's resulting voltage, a fill round spends what
+  A core held low by a thermal, droop or idle cap asks for no more than its
+  capped ceiling. Prices are taken at the rail's resulting voltage, a fill round spends what
   rounding left and can lift a rail's voltage, a trim pass accepts one more
   lift by lowering other cores, budgets always fit, and floored flags are
   raised per scope.
 - Operating-point sequencer with regulator and clock-generator handshakes,
   slew waits, timeouts, faults, and voltage floors and frequency ceilings that
-  keep every rail above the table voltage of its cores.
+  keep every rail above the table voltage of its cores. A frequency increase
+  obeys the droop and thermal caps of the cycle it is granted in.
 - Idle states per core: clock gating, power gating with retention, wake
-  through a ramp grant, acknowledge timeouts with faults, a wake-level cap,
-  and gated cores kept gated through a reset of the block alone.
+  through a ramp grant, acknowledge timeouts with faults, a wake-level cap
+  held until a full powered window is estimated, and, during a reset of the
+  block alone (`warm_rst` high), every core's switch, isolation, clock enable
+  and state kept, so that nothing turns on after it except through a ramp
+  grant.
 - Thermal manager with per-core filtering, trip, external hot input with hold
   time, and latched critical shutdown.
 - Telemetry: 64-bit energy counters per core, per rail and for the package
@@ -154,85 +164,66 @@ seeds that the testlists fix. The targets are the specification's.
 ## Known issues
 
 Each line is a missing feature, a missed target, a test that fails or a
-weakness found by review, with its reason. The review cases RV-1 to RV-15 are
-described in `doc/design_review.rst`.
+weakness found by review, with its reason. The review cases are described in
+`doc/design_review.rst`.
 
 - Package settling misses the specification's 1% within 40 periods, under
-  3% overshoot, under every policy on both builds (`top_settle_*`, listed
-  with their figures in `dv/known_issues.txt`). The allocator now spends the
-  grant within about 0.6% in steady unit cases, and two attempts were made
-  at the loop: the rotation of the fill and trim passes was slowed to once
-  every 16 allocations, which removed a 5% swing with equal cores, and the
-  test gains were moved from a pure integral gain of 0.125 to kp and ki of
-  0.125. The allocations still swing by several levels between periods at a
-  nearly steady grant, mostly because each core's activity term is the
-  window's activity scaled by the frequency of its level in the window's
-  closing cycle: for a core whose level changed late in the window it came
-  out 0.52 to 4.06 times its steady value (large build, equal share). Scaling
-  by the window's average frequency, or keeping the last activity term of a
-  core whose level changed, would need a change of the allocator chapter and
-  its RTL. The reset values of the package gains are still 0
-  (software sets them), so the retuned gains are the test's only.
+  3% overshoot, under every policy on both builds (`top_settle_*`, each
+  listed with its figures in `dv/known_issues.txt`). The allocator now prices
+  each core at its activity term per unit of its window-average frequency,
+  which removed the mispricing of cores whose level changed late in a
+  window, and on the small build the misses fell from 29 to 21 of 36 steps
+  (@@SETTLE@@). Review case RE-1 found that the predictor's
+  from-term still prices the whole window at the closing cycle's level
+  (@@RE1@@). The reset values of the package gains are still 0, and the
+  capping chapter gives the tests' gains as the recommended settings.
+- With the loop on and every core woken at once, package power no longer
+  overshoots the cap after the wake-level hold (69% above it on the small
+  build and 33% on the large build before the integrator was held at the
+  priced sum), but it climbs back slowly: within 1% only after 41 periods on
+  the small build and still 1.6% below after 50 periods on the large build
+  (`top_wake_all_*`, against 40 periods).
+- After a reset of the block alone the ramp limiter runs with the reset
+  values of its registers, so cores whose wake was cut by the reset ask for
+  grants at once with a limit of 8 ramps, no hold time and steps of 0, and
+  can close their switches within a few tens of cycles (review RG-1, high,
+  open). The options are in the review table.
+- A core whose ceiling rose since its demand pass takes the water level
+  whatever it can use, so after a mass wake part of the grant stays unspent
+  for one allocation (review RF-2, medium, open: 17.8 W of 32 W in the
+  reference-model case). Under priority, demand-weighted, power and gradient
+  a raised ceiling is used from the second allocation after the rise.
+- Under priority classes with four class-0 cores tripped to level 3, one
+  allocation of `top_capped_pricing_priority` spends 31.68 W of a 32 W grant
+  where pricing every demand at the capped ceiling spends more, by more than
+  one raise.
 - With one busy core per rail among lightly loaded cores that are not
   priced at wake activity, the light cores reach their ceiling at their own
   voltage and set the rail's voltage, so the busy cores are priced at the top
-  voltage (55.4 W of a 128 W grant in the unit case, where the busy cores'
-  thermal budgets allow at most about 57.7 W). At low grants the priced sum
-  of such a rail can exceed the grant, and the output guard then holds the
-  budgets (review RA-1). A rule that let cores at their ceiling follow the
-  rail spent less in most cases and was not adopted (RB-1 to RB-5). With
-  gated idle cores the allocator prices 108.8 W of the same grant.
-- A core held below its software ceiling by a thermal, droop or idle cap is
-  given a share priced at its software ceiling for as long as the cap
-  lasts, so part of the grant stays unspent (20.02 W of 32 W under priority
-  with four class-0 cores capped at level 3, 29.69 W of 32 W under equal
-  share) and the capping loop raises the grant to make up for it, which can
-  overshoot when the cap is lifted (review RD-1, RD-2, measured in the
-  reference model only). The fix proposed by the review prices the demand at
-  the capped ceiling and lets a core whose ceiling rose since its demand pass
-  take the water level. The allocation policies other than equal share were
-  checked at the top level by `top_control_policies` and the settling tests
-  only.
-- The allocator's demand pass runs with the limits and temperatures of the
-  last allocation, so a software ceiling raised between two periods takes
-  effect on the demand one period later.
-- A core left at its floor on a rail whose voltage another core sets can be
-  priced above its budget. Its reason is `LIMIT_FLOOR`, but no floored flag
-  is raised, because a flag would stop the package controller integrating
-  downward while the package is above its grant (review RA-1).
-- `make synth` misses 450 MHz with ideal clocks by 190.5 ps, worst in the
-  allocator's Newton reciprocal (a 17 x 17 multiply in every stage; about
-  four more cycles of the scan's slack would fix it) and next in the
-  predictor's partial products (-182 ps), the estimator's leakage products
-  (-163 ps), the ramp limiter's token bucket (-148 ps) and the capping
-  loop's products (-145 ps), while the layout estimate meets it (+10.2 ps).
-  Single endpoints moved by 50 to 120 ps between runs of unchanged RTL. The
-  design is now 1,761,099 cells; the demand bank, scan and share step of the
-  reworked allocator added about 420,000.
-- The ramp limiter grants at most once every three cycles per rail, against
-  one grant per rail per cycle in the plan (RV-4), so 24 requests at once
-  take 74 cycles at the reset values instead of about 28. Its latency bound
-  holds for requests raised together. Small requests raised again at once
-  after their grants can starve a large wake for as long as they continue,
-  because eligible requests overtake one that lacks tokens (RV-3).
-- With the loop on, every core power-gated for four periods and then woken
-  at once, package power rises after the wake-level hold ends to up to 69%
-  (small build) and 40% (large build) above the cap, and stays more than 3%
-  above it in 15 of the 24 periods after the wake (`top_wake_all`, measured
-  only). The capping loop's grant climbs while the gated cores draw little.
-- A reset of the block alone while a core is in the middle of its own entry
-  or wake can close its switch without a ramp grant, and clock-gated cores
-  enable their clocks together during reset, because the reset rule follows
-  power good and the block cannot tell its own reset from a power-on reset
-  (RV-1, RV-2). A core gated and woken inside a window can leave the
-  wake-level cap with that window's estimate (RV-12).
-- The sequencer sees a lowered droop or thermal cap three cycles late, so a
-  frequency increase granted in those cycles goes to the committed target
-  (RV-5). A droop hold that keeps a voltage decrease waiting also holds back
-  frequency increases that need no more voltage (RV-7).
-- A droop release grant that arrives in the first quiet cycle after a new
-  crossing acts at once (RV-6), and a droop cap raise is charged the same
-  current step as the frequency increase that follows it (RV-13).
+  voltage (review RA-1). At low grants the priced sum of such a rail can
+  exceed the grant, and the output guard then holds the budgets. A core left
+  at its floor on a rail whose voltage another core sets can be priced above
+  its budget; its reason is `LIMIT_FLOOR`, but no floored flag is raised.
+- `make synth` misses 450 MHz with ideal clocks by 245.8 ps (worst in the
+  capping loop's hybrid trim product, then the ramp limiter's token bucket,
+  the predictor's partial products, the demand reciprocal's Newton stages and
+  the fill round's delta), while the layout estimate meets it (+29.2 ps), on
+  an earlier commit of this round with 1,767,864 cells. Two attempts were
+  made in the RTL (the Newton, leakage, predictor, share and capping
+  products split over more stages); the synthesis tool pads every path up to
+  its own estimate and counts high-fanout nets unbuffered with ideal clocks,
+  so closing needs fewer loads on the critical registers. The final commit
+  was not synthesized.
+- A droop release request that a new crossing overtakes is withdrawn only in
+  effect (RV-6): it stays raised until its grant, because the ramp interface
+  lets no requester drop a request, so the limiter still charges it and holds
+  a slot for it. Frequency increases obey the droop and thermal caps of their
+  grant cycle (RV-5), but the idle cap and the software ceiling still reach
+  them three cycles late. The initialization sets every core to its initial
+  level whatever the droop and thermal caps (RH-1, voltage safety holds).
+- A clock-gated core's cycles add its level's frequency to the window's sum,
+  so it is priced below its cost per clock (RE-2), and after a table swap the
+  frequency sum of one window uses the old table (RE-3).
 - The rail model starts from zero inductor current, so enabled under load it
   rings for tens of microseconds, and enabled before the first coefficient
   apply it steps with an all-zero set (RV-8, RV-9). The rail model chapter
@@ -243,42 +234,36 @@ described in `doc/design_review.rst`.
   bit.
 - The proof that no energy count is lost (`tel_energy`) is bounded at depth
   18, one window and its commit, with the scale narrowed to 1 bit and the
-  counters to 24 bits. An unbounded attempt by k-induction gave no answer in
-  25 minutes.
+  counters to 24 bits. One attempt at the small build's own widths by
+  k-induction (depth 16, with the harness's stage invariants) had no answer
+  in 45 minutes.
 - The capping loop's recovery from the floor over several periods
   (`cap_floor`) is proved for one package or rail controller at two
   configurations. Thermal scopes, the loop's scope order and the period
   timer are outside that proof.
 - The sequencer's handshake proof and its safety proof at the small build's
   size hold for a bounded configuration (timeouts of at most 3 cycles, a
-  table top of at most code 2, fast slews), and the proofs set every clock
-  code equal to its level. The safety proof at 4 cores on 2 rails covers
-  every configuration. In every safety task the droop caps and holds are
-  free in every cycle, so every escalation sequence is covered.
+  table top of at most code 2, fast slews); the safety proofs at 4 cores on
+  2 rails and 2 cores on 1 rail cover every configuration. The sequencer
+  chapter argues why the bounded values stand for longer ones; that argument
+  is not a proof. A small-build safety task and a two-rail handshake task
+  with every value free had no verdict in 45 and 40 minutes.
 - In windows whose voltage the testbench does not know to the cycle, the
   top-level check compares the committed bank with the estimator model on
   the sequencer's own voltage in force, so the voltage in force is not
   checked there, and allocator flags after an allocation the model did not
   decide are used unchecked. `check_control.py` counts both.
-- M014 is proved equivalent only at 2 cores on 1 rail, not at the small
-  build. It was proved again after the capping loop gained the hybrid trim.
-  At the small build, signal correspondence and PDR with the multipliers cut
-  ended without a verdict (54 s and 900 s), as did the earlier attempts.
-  M011 is shown equivalent by the history proof `cap_history` together with
-  the fact that its register is read only after the first period.
-- The simulator named in `tools/` ran the rail model and ramp limiter unit
-  tests of this round, which pass there. The other tests of this round were
-  not run in it.
-- Coverage was measured on an earlier commit of this round (87a37a6); the
-  later allocator changes were not measured. `rtl/regs`, `rtl/seq`,
-  `rtl/rail`, `rtl/ramp` and `rtl/telemetry` are below 90% of their line
-  points, mostly in points that Verilator cannot count; without those only
-  `rtl/seq` stays below (88.9%). Coverage is not part of CI.
+- M014 is proved equivalent only at 2 cores on 1 rail (@@M014@@), not at the
+  small build. M011 is shown equivalent by the history proof `cap_history`
+  together with the fact that its register is read only after the first
+  period. No new mutant rows were drawn for the reworked allocator and
+  telemetry files in this round.
 - The top-level testbench is compiled with `--unroll-count 4`, because
   Verilator then builds each test into a function of moderate size. Verilator
   keeps only the last nonblocking write to an element of a packed array made
   in a loop that it does not unroll in an initial block or its tasks; the 36
   logs of the small build's top-level tests were identical with and without
   the option.
-- The gate-level test, layout, equivalence of the routed netlist and the
-  release flow have not been run.
+- The layout flow (`make pnr`), the equivalence of routed netlists, the
+  gate-level test and the check of the synthesized netlist from unknown
+  values are not built, so this is not release 1.0.
