@@ -63,8 +63,9 @@ The tables are those of the bank active in the cycle after the closing edge.
    pkg_power       = sum over all cores of P[c]
 
 The bank also carries, per core, ``level``, the core's acknowledged level
-(``opstate.level``) in the closing cycle, and ``gated``, which is 1 when
-``powered[c]`` is below 256.
+(``opstate.level``) in the closing cycle, ``gated``, which is 1 when
+``powered[c]`` is below 256, and ``favg``, which is ``Favg[c]``. The
+allocator's predictor prices the window at ``favg``.
 
 ``U[c]`` is published as ``act_unit``. It is the window's dynamic energy at
 Vref over the core's average frequency in the window, in 2^-16 W per core

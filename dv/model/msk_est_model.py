@@ -208,7 +208,7 @@ def leakage_fixed(vavg_core, temp, powered, bank):
 def estimate_fixed(window, bank):
     """Bit-exact estimate of one window.
 
-    Returns a dict of int64 arrays: activity, act_unit, leakage, power,
+    Returns a dict of int64 arrays: activity, act_unit, favg, leakage, power,
     current (per core), rail_vavg, rail_scale, rail_recip, rail_power, rail_current (per
     rail) and pkg_power (0-d).
     """
@@ -221,7 +221,7 @@ def estimate_fixed(window, bank):
     pdyn = sat((activity * scale[rails]) >> SCALE_FRAC, POWER_W)
 
     # Activity per clock
-    _, unit_recip = unit_terms_fixed(window)
+    favg, unit_recip = unit_terms_fixed(window)
     act_unit = sat((activity * unit_recip) >> UNIT_RECIP_FRAC, ACTIVITY_W)
 
     # Leakage and totals
@@ -237,6 +237,7 @@ def estimate_fixed(window, bank):
     return {
         "activity": activity,
         "act_unit": act_unit,
+        "favg": favg,
         "leakage": leakage,
         "power": power,
         "current": current,

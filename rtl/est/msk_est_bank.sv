@@ -34,6 +34,7 @@ module msk_est_bank
     input current_t current_in,
 
     input level_t [NUM_CORES-1:0] level_snap,
+    input freq_t [NUM_CORES-1:0] favg_snap,
     input logic [NUM_CORES-1:0][POWERED_W-1:0] powered_snap,
     input vrail_t [NUM_RAILS-1:0] vavg,
     input scale_t [NUM_RAILS-1:0] scale,
@@ -44,6 +45,7 @@ module msk_est_bank
     output logic window_done,
     output activity_t [NUM_CORES-1:0] activity,
     output activity_t [NUM_CORES-1:0] act_unit,
+    output freq_t [NUM_CORES-1:0] favg,
     output power_t [NUM_CORES-1:0] leakage,
     output power_t [NUM_CORES-1:0] power,
     output current_t [NUM_CORES-1:0] current,
@@ -129,6 +131,7 @@ module msk_est_bank
     if (!rst_n) begin
       activity     <= '0;
       act_unit     <= '0;
+      favg         <= '0;
       leakage      <= '0;
       power        <= '0;
       current      <= '0;
@@ -143,6 +146,7 @@ module msk_est_bank
     end else if (commit) begin
       activity <= activity_work;
       act_unit <= unit_work;
+      favg     <= favg_snap;
       leakage  <= leak_work;
       power    <= power_work;
       current  <= current_work;

@@ -117,6 +117,7 @@ module msk_power_estimator
   logic window_done;
   activity_t [NUM_CORES-1:0] bank_activity;
   activity_t [NUM_CORES-1:0] bank_act_unit;
+  freq_t [NUM_CORES-1:0] bank_favg;
   power_t [NUM_CORES-1:0] bank_leakage;
   power_t [NUM_CORES-1:0] bank_power;
   current_t [NUM_CORES-1:0] bank_current;
@@ -386,6 +387,7 @@ module msk_power_estimator
       .current_core(current_core),
       .current_in(current),
       .level_snap(level_snap),
+      .favg_snap(favg),
       .powered_snap(powered_snap),
       .vavg(vavg),
       .scale(scale),
@@ -394,6 +396,7 @@ module msk_power_estimator
       .window_done(window_done),
       .activity(bank_activity),
       .act_unit(bank_act_unit),
+      .favg(bank_favg),
       .leakage(bank_leakage),
       .power(bank_power),
       .current(bank_current),
@@ -412,6 +415,7 @@ module msk_power_estimator
   assign est.window_done = window_done;
   assign est.activity = bank_activity;
   assign est.act_unit = bank_act_unit;
+  assign est.favg = bank_favg;
   assign est.leakage = bank_leakage;
   assign est.power = bank_power;
   assign est.current = bank_current;

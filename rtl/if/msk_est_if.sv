@@ -13,6 +13,7 @@ interface msk_est_if #(
   // Committed bank
   activity_t [NUM_CORES-1:0] activity;
   activity_t [NUM_CORES-1:0] act_unit;
+  freq_t [NUM_CORES-1:0] favg;
   power_t [NUM_CORES-1:0] leakage;
   power_t [NUM_CORES-1:0] power;
   current_t [NUM_CORES-1:0] current;
@@ -30,6 +31,7 @@ interface msk_est_if #(
       output window_done,
       output activity,
       output act_unit,
+      output favg,
       output leakage,
       output power,
       output current,
@@ -48,6 +50,7 @@ interface msk_est_if #(
       input window_done,
       input activity,
       input act_unit,
+      input favg,
       input leakage,
       input power,
       input current,

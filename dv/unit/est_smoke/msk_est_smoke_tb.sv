@@ -85,6 +85,7 @@ module msk_est_smoke_tb
   int unsigned expect_close;
   longint exp_activity[NUM_CORES];
   longint exp_act_unit[NUM_CORES];
+  longint exp_favg[NUM_CORES];
   longint exp_leakage[NUM_CORES];
   longint exp_power[NUM_CORES];
   longint exp_current[NUM_CORES];
@@ -224,6 +225,7 @@ module msk_est_smoke_tb
       end
       a = a >> 8;
       favg = snap_fsum[c] >> 8;
+      exp_favg[c] = favg;
       q = (64'd1 << 27) / max64(favg, 2048);
       exp_act_unit[c] = min64((a * q) >> 15, MAX24);
       pdyn = min64((a * scale[r]) >> 14, MAX24);
@@ -271,6 +273,8 @@ module msk_est_smoke_tb
         report("activity", c, exp_activity[c], longint'(est_if.activity[c]));
       if (longint'(est_if.act_unit[c]) != exp_act_unit[c])
         report("act_unit", c, exp_act_unit[c], longint'(est_if.act_unit[c]));
+      if (longint'(est_if.favg[c]) != exp_favg[c])
+        report("favg", c, exp_favg[c], longint'(est_if.favg[c]));
       if (longint'(est_if.leakage[c]) != exp_leakage[c])
         report("leakage", c, exp_leakage[c], longint'(est_if.leakage[c]));
       if (longint'(est_if.power[c]) != exp_power[c])
