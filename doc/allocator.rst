@@ -33,7 +33,7 @@ Interfaces
 Interface              Modport         Signals used
 =====================  ==============  ===========================================================
 ``msk_cfg_if``         ``alloc``       ``level_freq``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
-``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``gated``, ``rail_recip``
+``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``favg``, ``gated``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
 ``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
@@ -124,6 +124,11 @@ The price of core ``c`` at level ``l`` on a rail at the voltage of level ``k``
 The leakage term is the estimator's interpolation with the rail voltage
 ``v[k]`` and a fully powered core, so a core priced at the levels and voltage
 of its last window costs what the estimator measured, apart from rounding.
+
+The predictor also prices a core at a frequency ``f`` in place of a level.
+``P(c, f, k)`` is ``P(c, l, k)`` with ``f`` taken for ``level_freq[l]``, so
+only the dynamic term changes. The frequency enters the pipeline where the
+level's frequency is read, and the price takes the same 8 cycles.
 
 
 Limits of each core
@@ -606,14 +611,24 @@ the last ``budget.valid``:
 
 .. code-block:: none
 
-   lw[c]   = est.level[c]
+   lw[c]   = est.level[c],   fw[c] = est.favg[c]
    lc[c]   = ceiling[c] if core_fault[c] or rail_fault[r(c)], else committed[c]
    kw[r], kc[r] = max over the rail of lw, lc
-   D[r]    = sum over the rail of (P(c, lc[c], kc[r]) - P(c, lw[c], kw[r]))
+   D[r]    = sum over the rail of (P(c, lc[c], kc[r]) - P(c, fw[c], kw[r]))
    pkg_pred_delta     = sum over rails of D[r]
    rail_pred_delta[r] = sign(D[r]) * sat((|D[r]| * rail_recip[r]) >> 20, 27)     2^-16 A
 
 ``pred_valid`` is a one-cycle strobe in the cycle the deltas change.
+
+The window's term is priced at the core's average frequency in the window
+(``Favg`` of the estimator chapter), because ``a`` is the window's energy per
+clock and the measured power is the window's average. Priced at the closing
+level, a core that was raised late in its window would have the whole window
+charged at the new level. For a core that kept one level through a fully
+powered window, ``Favg`` equals ``level_freq[lw]``, so ``D`` is 0 when the
+commit keeps the levels. A core that was power-gated for part of the window
+has a lower ``Favg``, and its window term is lower by the same ratio. The
+leakage term is priced at ``kw`` and the latched temperature, as before.
 
 Schedule and latency
 --------------------
@@ -833,6 +848,13 @@ with every core gated, one with four busy cores held at a thermal cap and the
 others gated below their ceiling, and one with every core at the wake level
 fail unless ``pkg_saturated`` is raised, and a case with one busy core below
 its ceiling among gated cores fails unless it is clear.
+
+The case for review case RE-1 gives the even cores a window that closed at
+level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
+window, and commits level 4. Its predictor deltas are compared with the model
+as every other update is. The case generator stops unless the model's delta
+with the window priced at ``Favg`` differs from the delta with the window
+priced at the closing level, so the case can tell the two rules apart.
 
 The overlap tests fail unless all but two of their capping results get a
 different allocation from the bank before and the bank after the swap, so a

@@ -211,10 +211,13 @@ class Pricer:
         self.vi = [(v >> 12) & 0x7 for v in clipped]
         self.vf = [v & 0xFFF for v in clipped]
 
-    def price(self, activity, temp, level, rail_level):
-        """P(c, l, k) in 2^-16 W."""
+    def price(self, activity, temp, level, rail_level, freq=None):
+        """P(c, l, k) in 2^-16 W. ``freq`` replaces the level's frequency
+        in the dynamic term where it is given."""
         cfg = self.cfg
-        fs = (cfg.level_freq[level] * self.scale[rail_level]) >> 14
+        if freq is None:
+            freq = cfg.level_freq[level]
+        fs = (freq * self.scale[rail_level]) >> 14
         dynamic = (activity * fs) >> 12
         ti = (temp >> 7) & 0x7
         tf = temp & 0x7F
@@ -961,10 +964,13 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 # Predictor
 
 
-def predict(cfg, activity, temp, window_level, committed, recip,
-            num_rails, rail_committed=None):
+def predict(cfg, activity, temp, window_level, window_freq, committed,
+            recip, num_rails, rail_committed=None):
     """Predictor deltas from the window's levels to the committed levels.
 
+    The window's price of a core takes its average frequency in the window
+    (``window_freq``, the estimator's Favg) in place of its closing level's
+    frequency, because the measured power holds the window's average.
     ``committed`` already holds the ceiling of a faulted core.
     ``rail_committed`` gives the committed rail level kc[r] where it was
     sampled apart from the cores' levels; None takes the maximum over the
@@ -985,7 +991,8 @@ def predict(cfg, activity, temp, window_level, committed, recip,
             kc = rail_committed[r]
         delta = sum(pricer.price(activity[c], temp[c], committed[c], kc)
                     - pricer.price(activity[c], temp[c], window_level[c],
-                                   rail_window) for c in members)
+                                   rail_window, window_freq[c])
+                    for c in members)
         pkg_delta += delta
         scaled = sat((abs(delta) * recip[r]) >> 20, 27)
         rail_delta.append(-scaled if delta < 0 else scaled)

@@ -1012,8 +1012,9 @@ class Checker:
         activity = cm.activity_per_clock(cfg, self.estimate(w)["activity"],
                                          self.estimate(w)["act_unit"], gated)
         recip = [int(v) for v in estimate["rail_recip"]]
-        deltas = cm.predict(cfg, activity, temps, levels, committed, recip,
-                            self.rails, rail_level)
+        favg = [int(v) for v in self.estimate(w)["favg"]]
+        deltas = cm.predict(cfg, activity, temps, levels, favg, committed,
+                            recip, self.rails, rail_level)
         return deltas, logged
 
     def logged_levels(self, cycle):

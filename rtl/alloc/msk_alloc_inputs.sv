@@ -56,6 +56,7 @@ module msk_alloc_inputs
     output level_t demand_down[NUM_CORES],
     output level_t demand_down_volt[NUM_CORES],
     output level_t lvl_window[NUM_CORES],
+    output freq_t freq_window[NUM_CORES],
     output level_t lvl_commit[NUM_CORES],
     output level_t kwindow[NUM_RAILS],
     output level_t kcommit[NUM_RAILS]
@@ -278,6 +279,7 @@ module msk_alloc_inputs
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       lvl_window[c] <= est.level[c];
+      freq_window[c] <= est.favg[c];
       lvl_commit[c] <= (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
           opstate.ceiling[c] : opstate.committed[c];
     end

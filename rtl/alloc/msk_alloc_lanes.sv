@@ -36,6 +36,7 @@ module msk_alloc_lanes
     input level_t demand_down[NUM_CORES],
     input level_t demand_down_volt[NUM_CORES],
     input level_t lvl_window[NUM_CORES],
+    input freq_t freq_window[NUM_CORES],
     input level_t lvl_commit[NUM_CORES],
     input level_t kwindow[NUM_RAILS],
     input level_t kcommit[NUM_RAILS],
@@ -90,6 +91,8 @@ module msk_alloc_lanes
     for (genvar k = 0; k < PRICERS; k++) begin : g_pricer
       level_t in_level;
       level_t in_vlevel;
+      freq_t in_freq;
+      logic in_use_freq;
       logic [CORE_W-1:0] core;
       logic [GROUP_W-1:0] rail;
 
@@ -98,6 +101,8 @@ module msk_alloc_lanes
         rail = pass_group;
         in_level = '0;
         in_vlevel = '0;
+        in_freq = '0;
+        in_use_freq = 1'b0;
         unique case (pass_kind)
           PASS_FLOOR: begin
             in_level  = floor_l[core];
@@ -135,9 +140,12 @@ module msk_alloc_lanes
             in_level  = (k == 0) ? demand_up[core] : demand_down[core];
             in_vlevel = (k == 0) ? demand_up_volt[core] : demand_down_volt[core];
           end
+          // Price the window at its average frequency and the committed level
           PASS_PRED: begin
-            in_level  = (k == 0) ? lvl_window[core] : lvl_commit[core];
+            in_level = (k == 0) ? lvl_window[core] : lvl_commit[core];
             in_vlevel = (k == 0) ? kwindow[rail] : kcommit[rail];
+            in_freq = freq_window[core];
+            in_use_freq = (k == 0);
           end
           default: ;
         endcase
@@ -154,6 +162,8 @@ module msk_alloc_lanes
           .in_temp(temp_l[core]),
           .in_level(in_level),
           .in_vlevel(in_vlevel),
+          .in_freq(in_freq),
+          .in_use_freq(in_use_freq),
           .level_freq(freq_l),
           .vscale(vscale_l),
           .voffset(voffset_l),

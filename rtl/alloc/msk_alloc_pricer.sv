@@ -14,6 +14,8 @@ module msk_alloc_pricer
     input temp_t in_temp,
     input level_t in_level,
     input level_t in_vlevel,
+    input freq_t in_freq,
+    input logic in_use_freq,
 
     input freq_t [NUM_LEVELS-1:0] level_freq,
     input scale_t [NUM_LEVELS-1:0] vscale,
@@ -132,7 +134,7 @@ module msk_alloc_pricer
   // Datapath
   always_ff @(posedge clk) begin
     s1_activity <= in_activity;
-    s1_freq <= level_freq[in_level];
+    s1_freq <= in_use_freq ? in_freq : level_freq[in_level];
     s1_scale <= vscale[in_vlevel];
     s1_temp <= in_temp;
     s1_vlevel <= in_vlevel;

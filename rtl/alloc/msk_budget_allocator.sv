@@ -96,6 +96,7 @@ module msk_budget_allocator
 
   // Window and committed levels for the predictor
   level_t lvl_window[NUM_CORES];
+  freq_t freq_window[NUM_CORES];
   level_t lvl_commit[NUM_CORES];
   level_t kwindow[NUM_RAILS];
   level_t kcommit[NUM_RAILS];
@@ -226,6 +227,7 @@ module msk_budget_allocator
       .demand_down(demand_down),
       .demand_down_volt(demand_down_volt),
       .lvl_window(lvl_window),
+      .freq_window(freq_window),
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
       .kcommit(kcommit)
@@ -282,6 +284,7 @@ module msk_budget_allocator
       .demand_down(demand_down),
       .demand_down_volt(demand_down_volt),
       .lvl_window(lvl_window),
+      .freq_window(freq_window),
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
       .kcommit(kcommit),

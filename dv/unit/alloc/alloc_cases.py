@@ -28,7 +28,8 @@ LOAD_FIELDS = [
     ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
     ("finv", LEVELS), ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
     ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
-    ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("power", "C"),
+    ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("favg", "C"),
+    ("power", "C"),
     ("rail_recip", "R"),
     ("temp", "C"), ("thermal_cap", "C"), ("droop_cap", "C"),
     ("idle_cap", "C"), ("committed", "C"), ("ceiling", "C"),
@@ -45,6 +46,14 @@ def unit_of(values):
         return [int(v) for v in values["act_unit"]]
     freq = [values["freq"][lvl] for lvl in values["level"]]
     return [int(v) for v in em.act_unit_steady(values["activity"], freq)]
+
+
+def favg_of(values):
+    """Favg of every core, its level's frequency unless the window changed
+    level."""
+    if "favg" in values:
+        return [int(v) for v in values["favg"]]
+    return [values["freq"][lvl] for lvl in values["level"]]
 
 
 def base_inputs(rng, cores, rails):
@@ -113,6 +122,10 @@ def random_inputs(rng, cores, rails):
         pol_count=int(rng.integers(0, 64)),
         pol_class=[int(x) for x in rng.integers(0, 4, cores)],
     )
+
+    # Set Favg halfway between the window and committed levels
+    inputs["favg"] = [(inputs["freq"][w] + inputs["freq"][c]) // 2
+                      for w, c in zip(inputs["level"], inputs["committed"])]
     return inputs
 
 
@@ -489,7 +502,8 @@ def simulate(script):
         committed, _ = cm.committed_levels(opstate_of(values), cores)
         window = work["inputs"]
         delta = cm.predict(work["cfg"], work["a"], temp, window["level"],
-                           committed, window["rail_recip"], rails)
+                           favg_of(window), committed, window["rail_recip"],
+                           rails)
         preds.append({"index": number, "cycle": cycle, "delta": delta})
     return targets, preds, finish, timeline
 
@@ -511,6 +525,8 @@ def write_test(script, out_dir, build):
             for name, _ in LOAD_FIELDS:
                 if name == "act_unit":
                     words += unit_of(payload)
+                elif name == "favg":
+                    words += favg_of(payload)
                 else:
                     words += flatten(payload[name])
         elif kind == POLICY:
@@ -755,7 +771,41 @@ def directed(build, cores, rails, jobs, seed):
     script.wait(script.settle)
     script.grant("class_change_next_bank", ("changed", "bank_matters"))
     script.wait(script.allocation_gap())
+
+    # Late level change: the even cores ran at level 4 and were raised to 12
+    # for the last 32 cycles of the window, then committed back to 4
+    inputs = base_inputs(rng, cores, rails)
+    freq = inputs["freq"]
+    late = [c % 2 == 0 for c in range(cores)]
+    fsum = (em.WINDOW_CYCLES - 32) * freq[4] + 32 * freq[12]
+    inputs["level"] = [12 if x else 8 for x in late]
+    inputs["committed"] = [4 if x else 8 for x in late]
+    inputs["favg"] = [fsum // em.WINDOW_CYCLES if x else freq[8] for x in late]
+    inputs["act_unit"] = [int(v) for v in em.act_unit_steady(
+        inputs["activity"], inputs["favg"])]
+    check_late_change(inputs, cores, rails)
+    script.settled("late_level_change", inputs)
     return script
+
+
+def check_late_change(inputs, cores, rails):
+    """Stop unless the late change's window price at Favg differs from the
+    price at its closing level, so that the case can catch the old rule."""
+    cfg = config_of(inputs)
+    terms, _ = cm.commit_terms(cfg, inputs["activity"], unit_of(inputs),
+                               inputs["gated"])
+    window_freq = favg_of(inputs)
+    closing = [inputs["freq"][lvl] for lvl in inputs["level"]]
+    args = (inputs["committed"], inputs["rail_recip"], rails)
+    at_favg = cm.predict(cfg, terms, inputs["temp"], inputs["level"],
+                         window_freq, *args)
+    at_close = cm.predict(cfg, terms, inputs["temp"], inputs["level"],
+                          closing, *args)
+    print(f"late_level_change: pkg_pred_delta {at_favg[0] / WATT:.3f} W at "
+          f"Favg, {at_close[0] / WATT:.3f} W at the closing level")
+    if at_favg == at_close:
+        raise ValueError("late_level_change does not tell Favg from the "
+                         "closing level")
 
 
 def overlaps(build, cores, rails, jobs, seed):

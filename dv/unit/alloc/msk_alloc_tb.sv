@@ -153,6 +153,7 @@ module msk_alloc_tb
     for (int c = 0; c < NUM_CORES; c++) est.level[c] = level_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) est.gated[c] = 1'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) est.act_unit[c] = activity_t'(read_value(stim_fd));
+    for (int c = 0; c < NUM_CORES; c++) est.favg[c] = freq_t'(read_value(stim_fd));
     read_power();
     for (int r = 0; r < NUM_RAILS; r++) est.rail_recip[r] = recip_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(read_value(stim_fd));
