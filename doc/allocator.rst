@@ -628,7 +628,7 @@ charged at the new level. For a core that kept one level through a fully
 powered window, ``Favg`` equals ``level_freq[lw]``, so ``D`` is 0 when the
 commit keeps the levels. A core that was power-gated for part of the window
 has a lower ``Favg``, and its window term is lower by the same ratio. The
-leakage term is priced at ``kw`` and the latched temperature, as before.
+leakage term is priced at ``kw`` and the latched temperature.
 
 Schedule and latency
 --------------------
@@ -862,13 +862,15 @@ wrong bank in force cannot go unseen. The reset test's last allocation is on
 equal cores whose fill round depends on the rotation, which shows that the
 allocations before the first commit advance it.
 
-The results of the last run of ``make test`` on these tests are given below.
+The results of the last run of ``make test`` on these tests are given below,
+summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``
+and ``alloc_rotation`` of each build.
 
 ===============================================  ===========  ===========
 Result                                           Large build  Small build
 ===============================================  ===========  ===========
-Allocations compared with the model              252          252
-Predictor updates compared with the model        214          214
+Allocations compared with the model              1347         579
+Predictor updates compared with the model        239          239
 Values or cycles that differ from the model      0            0
 Longest latency, under each of the six policies  162 cycles   122 cycles
 ===============================================  ===========  ===========
