@@ -505,6 +505,6 @@ reviewed by a reviewer who had no part in them.
    * - RE-1
      - The predictor priced the window's term at the closing level, while ``a`` is now the window's energy per clock at its average frequency. A core that ran at level 4 (4.6 clocks per cycle) was raised to level 12 (11.8) 32 cycles before the close, and the allocation committed level 4 again. With ``A = 5.5 e``, ``Favg = 5.5`` and ``a = e``, ``D = 4.6 e - 11.8 e = -7.2 e``, so the predicted power was ``5.5 e - 7.2 e = -1.7 e`` against a real ``4.6 e`` (2.14 e with the previous activity term). The error enters the Smith predictor of the package loop.
      - medium
-     - Fixed. The estimator's bank carries ``Favg`` of every core, and the predictor prices the window's dynamic term at ``a x Favg x s[kw]``. The leakage term is unchanged. The price takes the frequency in place of the level's frequency at the same pipeline stage, so the predictor's length and bound are unchanged. The case now predicts ``4.6 e``.
-     - ``alloc_large``, ``alloc_small`` (late level change), ``est_smoke_large``, ``est_smoke_small`` (bank ``favg``)
+     - Fixed. The estimator's bank carries ``Favg`` of every core, and the predictor prices the window's dynamic term at ``a x Favg x s[kw]``. The leakage term is unchanged. The price takes the frequency in place of the level's frequency at the same pipeline stage, so the predictor's length and bound are unchanged. The case now predicts ``4.6 e``. The small build's settling tests still miss their targets after the fix (known issues).
+     - ``alloc_large``, ``alloc_small`` (late level change), ``est_smoke_large``, ``est_smoke_small`` (bank ``favg``), ``top_control_policies`` (every predictor term of the small build's policy settling runs)
      - passes
