@@ -27,6 +27,7 @@ module msk_power_estimator_chk
 
     input activity_t [NUM_CORES-1:0] activity,
     input activity_t [NUM_CORES-1:0] act_unit,
+    input freq_t [NUM_CORES-1:0] favg,
     input power_t [NUM_CORES-1:0] leakage,
     input power_t [NUM_CORES-1:0] power,
     input current_t [NUM_CORES-1:0] current,
@@ -114,6 +115,8 @@ module msk_power_estimator_chk
       activity
   ) && $stable(
       act_unit
+  ) && $stable(
+      favg
   ) && $stable(
       leakage
   ) && $stable(
@@ -214,6 +217,7 @@ bind msk_power_estimator msk_power_estimator_chk #(
     .leak_read_core(u_core_pipe.core_pipe[2]),
     .activity(bank_activity),
     .act_unit(bank_act_unit),
+    .favg(bank_favg),
     .leakage(bank_leakage),
     .power(bank_power),
     .current(bank_current),
