@@ -508,6 +508,12 @@ sequencer's cap and droop paths sound.
      - Outcome
      - Covered by
      - Result
+   * - RE-1
+     - The predictor priced the window's term at the closing level, while ``a`` is now the window's energy per clock at its average frequency. A core that ran at level 4 (4.6 clocks per cycle) was raised to level 12 (11.8) 32 cycles before the close, and the allocation committed level 4 again. With ``A = 5.5 e``, ``Favg = 5.5`` and ``a = e``, ``D = 4.6 e - 11.8 e = -7.2 e``, so the predicted power was ``5.5 e - 7.2 e = -1.7 e`` against a real ``4.6 e`` (2.14 e with the previous activity term). The error enters the Smith predictor of the package loop.
+     - medium
+     - Fixed. The estimator's bank carries ``Favg`` of every core, and the predictor prices the window's dynamic term at ``a x Favg x s[kw]``. The leakage term is unchanged. The price takes the frequency in place of the level's frequency at the same pipeline stage, so the predictor's length and bound are unchanged. The case now predicts ``4.6 e``. The small build's settling tests still miss their targets after the fix (known issues).
+     - ``alloc_large``, ``alloc_small`` (late level change), ``est_smoke_large``, ``est_smoke_small`` (bank ``favg``), ``top_control_policies`` (every predictor term of the small build's policy settling runs)
+     - passes
    * - RE-2
      - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
      - low
