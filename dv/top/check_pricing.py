@@ -81,8 +81,8 @@ def review_allocation(recorder, record):
     now = cm.core_limits(alloc_cfg, caps, alloc_state, len(activity))
     soft = [max(limits.ceiling[c], now.ceiling[c]) if limits.active[c]
             else limits.floor[c] for c in range(len(activity))]
-    capped = cm.CoreLimits(limits.ceiling, limits.floor, limits.rail_floor,
-                           limits.active, soft)
+    capped = cm.CoreLimits(soft, limits.floor, limits.rail_floor,
+                           limits.active)
     entries = recorder.demand_pass(cfg, activity, temp, capped, opstate,
                                    power, previous, classes)
     options = dict(record["options"])
