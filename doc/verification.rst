@@ -8,7 +8,9 @@ Verilator is the default simulator and also measures coverage. The team's
 own simulator runs the same tests through a command in ``tools/tools.mk``,
 and ``tools/README.rst`` names it.
 
-The figures on this page were measured on commit 405be0b.
+Each figure on this page is given with the command that measured it, and
+where a commit is named, with that commit. The page does not claim that a
+figure still holds for the present tree unless it says so.
 
 Running the tests
 -----------------
@@ -19,6 +21,7 @@ Command                              Simulator                                  
 ``make test``                        Verilator, every register random at start   ``build/test/logs/``
 ``make test SIM=<name>``             the simulator ``<name>`` of ``tools.mk``     ``build/test/logs/``
 ``make coverage``                    Verilator with line and branch coverage     ``build/test/coverage/``
+``make sim-checks``                  the team's simulator, ``CHECK_SIM``          ``build/sim_checks/logs/``
 ===================================  ==========================================  ===========================
 
 Each run also writes ``results.json`` with the outcome of every test, and
@@ -42,7 +45,41 @@ tests were selected as follows:
        --build-dir build/sim -j 2'
 
 Leave out ``SIM`` to run the same selection in Verilator, and replace
-``test`` by ``coverage`` to measure coverage.
+``test`` by ``coverage`` to measure coverage. The offline check
+``top_capped_pricing_equal`` reads the logs of ``top_capped_price_*``, and
+``top_capped_pricing_priority`` those of ``top_capped_price_priority_*``, so
+select them together as well.
+
+Checker run
+~~~~~~~~~~~
+
+``make sim-checks`` runs the tests named in ``dv/sim_checks.txt``, one name
+a line, in the simulator that ``CHECK_SIM`` in ``tools/tools.mk`` names, with
+the assertions of every bound checker on. Each name is selected as an exact
+match, and the tests run on as many jobs as the machine has cores. The design
+under test starts every test from a random state in two-state values, seeded
+by the test's seed as in Verilator, while the testbench stays in four states.
+The simulator stops a test at its first failed assertion. The run fails at
+once if ``tools.mk`` gives no command for ``CHECK_SIM`` or the list is empty.
+
+The list holds ``characterize`` and ``top_prepare``, which write the inputs
+of the top-level tests, the top-level tests ``smoke``, ``random``,
+``budget_sum`` and ``reset_midseq`` in both builds, ``vreg_noack``,
+``clk_late_ack``, ``cap_in_slew``, ``floor`` and ``hybrid`` in the small
+build, and the unit tests of the sequencer, the budget allocator, the capping
+loop and telemetry in both builds. The offline checks of the top-level logs
+are not in the list. To add a test, add its name to the list together with
+every script that writes its inputs.
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` installs Verilator, ``ccache`` and the other missing Debian
+packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
+solvers are missing, and installs SciPy into ``build/venv``. It then runs
+``make lint coverage sim-checks elab formal mutants``. ``make coverage``
+runs every test once, so CI does not run ``make test`` as well. The run
+fails if any of these targets fails.
 
 Compile options and order
 -------------------------
@@ -151,7 +188,8 @@ Load average during the run               0.7 rising to 30.4  5.5 to 7.0
 
 The same compile run by hand, with the runner's Verilator command and
 ``-j 2``, took 1,168 s of processor time before the change and 41 s after
-it. ``make test`` and ``.ci/run`` were not timed after the change.
+it. This page gives no time for ``make test`` or ``.ci/run`` after the
+change.
 
 Results in Verilator
 --------------------
@@ -162,8 +200,11 @@ The selection above, run by ``make coverage``, gave 102 passed, 0 failed and
 Results in the team's simulator
 -------------------------------
 
-The team's simulator starts every register at X, where Verilator starts it
-at a random value. It ran the selection above as follows.
+In the runs below the team's simulator started every register at X, where
+Verilator starts it at a random value. The command in ``tools/tools.mk`` now
+starts the design under test from a random two-state state instead, and the
+page does not claim that the results below hold with it. The simulator ran
+the selection above as follows.
 
 ==========================  =====  ======  ======  =================
 Testlist                    Tests  Passed  Failed  Expected failure
@@ -226,17 +267,17 @@ the same steps as in Verilator.
 
 Both causes are now removed: the assertion takes ``out_of_reset`` in its
 antecedent, and the top-level test waits one time step before it configures
-the models. On the present tree the team's simulator passed every estimator
-test (``make test SIM=<name> TEST_ARGS='-k ^est'``, 21 passed, 0 failed), and
+the models. On the tree with both changes the team's simulator passed every
+estimator test (``make test SIM=<name> TEST_ARGS='-k ^est'``, 21 passed, 0 failed), and
 ``top_floor_small``, ``top_floor_kp0_small`` and ``top_random_small``, with
 ``top_settle_small`` an expected failure as in Verilator. In Verilator the
 estimator tests and ``top_smoke_small``, ``top_floor_small`` and
-``top_random_small`` passed again with both changes. The whole selection was
-not run again in the team's simulator.
+``top_random_small`` passed again with both changes. This page gives no
+result of the whole selection in the team's simulator after the changes.
 
-Every top-level test of the large build then ran in the team's simulator on
-the present tree, with ``characterize``, ``top_prepare`` and the two offline
-checks. All nine passed and ``top_settle_large`` failed as the expected
+Every top-level test that the large build then had ran in the team's
+simulator on that tree, with ``characterize``, ``top_prepare`` and the two
+offline checks. All nine passed and ``top_settle_large`` failed as the expected
 failure, with the same settling times as in Verilator. ``top_estimates``
 passed. ``top_control`` found no fault in any log, but failed because the
 logs of ``vreg_noack`` and ``clk_late_ack``, which run at the small build
@@ -344,7 +385,7 @@ The ramp model also matched the status outputs in every cycle outside reset.
 The same 27 tests also passed in the team's simulator (``make test
 SIM=<name>`` with the same selection), with the same voltage errors. Its
 random sequences differ, so the ramp requesters there made other requests.
-The coverage of the rail model and the ramp limiter was not measured.
+This page gives no coverage figure for the rail model or the ramp limiter.
 
 Telemetry
 ---------
@@ -424,16 +465,17 @@ answer, because the register block cannot issue both at once and the
 chapter does not say in which read stage the snapshot is taken. An answer
 due in a cycle in which ``rst_n`` is low is accepted with or without
 ``valid``. The fraction of a counter cannot be read and is seen only through
-its carries into the integer part. The testbench has not run in the team's
-simulator, and its coverage was not measured.
+its carries into the integer part. ``make sim-checks`` runs the telemetry
+tests in the team's simulator, but this page gives no result of that run and
+no coverage figure for the telemetry testbench.
 
 Coverage
 --------
 
 ``make coverage`` builds every testbench with ``--coverage-line`` and
 ``--coverage-user`` and runs every test, with the same assertions and checks
-as ``make test``. CI runs the tests this way only, so ``.ci/run`` calls
-``make lint coverage elab formal mutants``. Each simulation writes
+as ``make test``. CI runs the tests this way only (see *Continuous
+integration*). Each simulation writes
 ``build/test/coverage/<build>/<test>.dat``, and ``dv/coverage/report.py``
 judges the data of each build on its own.
 
@@ -499,13 +541,16 @@ selections, and the report was run on their data together. All passed, the
 six settling tests as expected failures. Over these tests alone, without the
 unit tests, the small build reached 98.1 % of its line points (991 of 1,010)
 and 98.6 % of its branch points (947 of 960), with ``rtl/seq`` lowest at
-88.7 % of its line points. 45 of the 53 cover points were hit. The eight
-missed ones are listed in ``dv/known_issues.txt``: droop escalation to level
-0, a rail and a thermal scope flagged floored, clock handshake faults during
-initialization and while frequencies are lowered, regulator faults during
-initialization and while the voltage is raised, and a swap in the commit
-cycle. The large build, the unit tests and the whole ``make coverage`` were
-not run.
+88.7 % of its line points. The plan then had 53 cover points, and 45 of them
+were hit. The eight missed ones are listed in ``dv/known_issues.txt``: droop
+escalation to level 0, a rail and a thermal scope flagged floored, clock
+handshake faults during initialization and while frequencies are lowered,
+regulator faults during initialization and while the voltage is raised, and
+a swap in the commit cycle. That run left out the large build and the unit
+tests. The top-level tests added since then and ``c_ramp_age_holds``, the
+54th point, were not in it, and this page does not claim that
+``c_ramp_age_holds`` is hit. It has no line in ``dv/known_issues.txt``, so a
+coverage run in which no test hits it fails.
 
 ==========================================  ================================  ================================================
 Cover points                                Module                            Hit when
@@ -520,6 +565,8 @@ Cover points                                Module                            Hi
                                                                               or in a fault, in each sequencer state that
                                                                               issues it
 ``c_droop_escalate_to_zero``                ``msk_tb_cover_droop``            a droop escalation takes a core's cap to level 0
+``c_ramp_age_holds``                        ``msk_tb_cover_ramp``             an aged ramp request holds back a younger one
+                                                                              that fits, with a slot free
 ``c_swap_*``                                ``msk_tb_cover``                  a coefficient swap requested with the window
                                                                               open, at its close, during the estimate and at
                                                                               the commit
@@ -657,6 +704,11 @@ you set it). It fails if a task fails or ends without a verdict, and a file
 stopped at ``FORMAL_TIMEOUT`` (3,600 s) has none. The log of each file is
 ``build/formal/<file>.log``, and the run prints each file's verdict, its wall
 clock time and the processor time that SymbiYosys reports.
+Every file runs even when another has failed, and ``make formal`` fails at
+the end if any file's verdict is not ``passed``. The verdict line is also
+kept in ``build/formal/<file>.verdict``, and the lines of the log that give
+each task's result follow it. ``make formal`` fails at once if
+``dv/formal/`` holds no ``.sby`` file.
 ``make formal-<file>`` runs one file. SymbiYosys starts the tasks of one
 file at the same time. To run a single task, name it after the file:
 
@@ -797,14 +849,17 @@ tests on the unmutated tree and reported both rows as equivalent (47 s and
 clean clone of commit 5ba43bb, gave 32 killed, 5 equivalent and 2 waived of
 the table's 39 rows.
 
-What was not run
-----------------
+What this page does not claim
+-----------------------------
 
-- The large build's top-level tests in Verilator, and all of them but
-  ``top_smoke_large`` and ``top_random_large`` in the team's simulator.
-- Coverage of ``top_droop_escalate_small`` and ``top_ramp_stagger_small``,
-  which stopped at their error limit before they wrote their data.
-- The top-level tests in the team's simulator without the time-0 race,
-  other than the four named above, which were run in a copy of the
-  testbench of commit 9d381ce.
+- Any result of the top-level tests added in this round: ``reset_traffic``,
+  ``capped_price`` and its offline checks ``top_capped_pricing_equal`` and
+  ``top_capped_pricing_priority``, the ``rv_*`` and ``seq_*`` tests, and
+  ``wake_all`` with its settling measured from the end of the wake hold.
+  ``dv/known_issues.txt`` gives the reason for every test that is expected
+  to fail.
+- Any result of ``make sim-checks``, or of a CI run that includes it.
+- Coverage of ``top_droop_escalate_small`` and ``top_ramp_stagger_small`` in
+  the run of commit 87a37a6, which stopped at their error limit before they
+  wrote their data.
 - Toggle, expression and FSM coverage, and any gate-level simulation.
