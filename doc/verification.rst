@@ -78,8 +78,8 @@ Continuous integration
 packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
 ``make lint coverage sim-checks elab formal mutants``. ``make coverage``
-runs every test once, so CI does not run ``make test`` as well. The run
-fails if any of these targets fails.
+runs every test once, so CI does not run ``make test`` as well. Make stops
+at the first target that fails, and the run ends with its status.
 
 Compile options and order
 -------------------------
