@@ -77,6 +77,7 @@ task automatic test_ramp_stagger();
   int unsigned start_level[NUM_CORES];
   int unsigned longest_before[NUM_RAILS];
   int unsigned step;
+  int unsigned rail_level;
   int unsigned expected_count;
   int unsigned bound;
   int unsigned next_index;
@@ -167,20 +168,26 @@ task automatic test_ramp_stagger();
     $display("tb: cycle %0d %0d clock increases of %0d expected, %0d reads of rail 0", cycle,
              raises, expected_count, poll_state.size());
 
-    // Check every rail against its own prediction
-    step = ramp_steps[TOP_LEVEL] - ramp_steps[HOT_LEVEL];
+    // Check every rail against its own prediction. While every core sits at
+    // the hot cap the package is saturated and its integrator is held at the
+    // priced sum, so the first allocation after the release may give a level
+    // below the start level; every core of a rail must rise to one level,
+    // which sets the charged step.
     for (int r = 0; r < NUM_RAILS; r++) begin
       raised_at.delete();
       raised_core.delete();
+      rail_level = 0;
       foreach (clock_rise_cycle[i]) begin
         if (clock_rise_core[i] / 8 != r || clock_rise_level[i] <= clock_rise_from[i]) continue;
         raised_at.push_back(clock_rise_cycle[i]);
         raised_core.push_back(clock_rise_core[i]);
-        if (clock_rise_level[i] != start_level[clock_rise_core[i]]) begin
+        if (raised_at.size() == 1) rail_level = clock_rise_level[i];
+        if (clock_rise_level[i] != rail_level || rail_level > start_level[clock_rise_core[i]]) begin
           report_error($sformatf(
-                       "core %0d raised to level %0d, expected %0d",
+                       "core %0d raised to level %0d, expected the rail's level %0d, at most %0d",
                        clock_rise_core[i],
                        clock_rise_level[i],
+                       rail_level,
                        start_level[clock_rise_core[i]]
                        ));
         end
@@ -213,6 +220,7 @@ task automatic test_ramp_stagger();
       end
 
       // Grant times and round-robin order, from the first grant on
+      step = ramp_steps[rail_level] - ramp_steps[HOT_LEVEL];
       predict_rail(raised_at[0] - 1 - RAMP_PIPE, 8, step);
       request_cycle = raised_at[0] - 1 - RAMP_FIRST_GRANT;
       errors_before = error_count;
