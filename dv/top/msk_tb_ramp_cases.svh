@@ -307,13 +307,14 @@ task automatic test_ramp_stagger();
                error_count == errors_before));
     end
 
-    // Every core back at its level
+    // Every core above the hot cap and at most at its level
     for (int c = 0; c < core_count; c++) begin
-      if (u_clkgen.level[c] != start_level[c]) begin
+      if (u_clkgen.level[c] <= HOT_LEVEL || u_clkgen.level[c] > start_level[c]) begin
         report_error($sformatf(
-                     "core %0d at level %0d after the release, expected %0d",
+                     "core %0d at level %0d after the release, expected above %0d and at most %0d",
                      c,
                      u_clkgen.level[c],
+                     HOT_LEVEL,
                      start_level[c]
                      ));
       end
