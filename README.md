@@ -136,30 +136,68 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the tests and
-seeds that the testlists fix. The targets are the specification's.
+seeds that the testlists fix. The targets are the specification's. The
+`make coverage` figures come from `.ci/run` on a clean clone of commit
+90af031 with an empty HOME; `make sim-checks`, `make elab`, `make formal` and
+`make mutants` then ran on the same clone at commit 9b798df, which changes
+only the ramp stagger test and the known-issues list. Rows whose figures were
+not measured again in this round keep those of earlier rounds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator suite and on every top-level window without a slew, both builds | `make test` |
 | Estimate against the float64 model | within 0.25% of full scale | worst 0.187% (large), 0.061% (small) | `make test` |
+| Activity term per unit of the window-average frequency against the float64 model | within 0.1% plus 3 codes (the estimator chapter's bound) | worst 0.44 of the bound (`est_bank_large`), and bit-exact with the fixed-point model on every window | `make test` |
 | Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
 | Rail voltage against a SciPy simulation of the circuit, over step, ramp and resonance (Q 10 to 20) | within 1 mV | worst 0.055 mV (large), 0.056 mV (small), and bit-exact with the fixed-point model on every update | `make test` |
 | Droop-sensor crossing to clock stretch | at most 2 cycles, every time | 2 cycles on all 47,849 stretch and 43,363 throttle crossings (large) and 11,086 and 8,307 (small) | `make test` |
 | Ramp grants, all 24 requests of a rail at once | within the bound the ramp chapter states | within the bound in all 21 bursts of each build, and exactly at it (74 cycles) at the reset values; at most one grant per rail every 3 cycles | `make test` |
+| Ramp grant of every request, starvation pattern included | within the bound W the ramp chapter states | longest waits 74, 432 and 649 cycles against W of 211, 2,796 and 2,115 (`ramp_reset_large`, `ramp_random_large`, `ramp_burst_large`), 74, 455 and 649 against 211, 683 and 1,467 (small); the starved wake of `ramp_starve_*` granted after 199 cycles; the bound checker asserts W on every grant | `make test` |
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,617 reads (large) and 18,150 (small), snapshots in every phase of a window | `make test` |
 | Allocation latency after the capping result, every policy | 200 cycles | 162 (large) and 122 (small) at most in the unit tests, with a commit in the same cycle; 150 and 116 with the allocator idle | `make test` |
 | Predictor terms after an estimate commit | stated bound | bound 220 cycles (large) and 164 (small) from the schedule, below the 256 cycles between commits; 230 seen in `alloc_random_large`, whose capping results come closer than 450 cycles | `make test` |
 | Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | missed by every policy; closest: demand-weighted on the large build (two steps settle in 44 and 46 periods, overshoot at most 0.78%) and hybrid on the small build (two steps in 42 periods, overshoot at most 1.77%); equal share misses 3 of 6 steps (large, overshoot up to 5.34%, final error up to -3.98%) and 4 of 6 (small); power, gradient and priority miss most steps with overshoot up to 13%; every missed step in `dv/known_issues.txt` | `make test` |
-| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction | `make formal` |
-| Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8); handshake bound unbounded by PDR | `make formal` |
-| No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 396 to 462 s | `make formal` |
-| Capping controller step: integration toward the range never blocked | proved | unbounded by k-induction at depth 10 | `make formal` |
-| Capping controller floor recovery over several steps | proved | within K = 2 steps (F = 0) and K = 4 (F = 767 codes) by k-induction at depth 12 | `make formal` |
-| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | all 39 rows of the table: 32 killed, 5 proved equivalent, 2 waived (M024 left the table with the equal-share limits module) | `make mutants` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +10.2 ps by the layout estimate, -190.5 ps with ideal clocks, 1,761,099 cells | `make synth` |
-| Line and branch coverage of the RTL | 90% of lines and branches | 92.0% of line points and 98.9% of branch points over every RTL folder; 98.9% and 99.3% without the points Verilator cannot count (`doc/verification.rst`) | `make coverage` |
-| Run time on 8 cores | `make test` 10 minutes, `.ci/run` 20 minutes | `.ci/run` 1,092 s (18.2 minutes) on a clean clone with an empty HOME and the machine otherwise idle, of which the environment set-up, lint and `make test` took about 11 minutes and the mutants about 8; `make test` was not timed on its own in this round (an earlier run with other jobs on the machine took 1,391 s in all) | `.ci/run` |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met by demand-weighted on the large build (all 6 steps) and missed by every other policy and build: 42 of the 72 steps miss; hybrid misses 1 step on the small build, equal share 2 on the large build and 4 on the small, gradient 6 on the large build; every missed step with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, overshoot under 3% | no overshoot; within 1% after 41 periods (small, final -0.36%); -0.74% after 50 periods but not within 1% in 40 (large) | `make coverage` (`top_wake_all_*`) |
+| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass (top-level tests of both builds, every sequencer, allocator, capping and telemetry unit test) | `make sim-checks` |
+| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, passed in 177 s | `make formal` |
+| Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8), 303 s for the three tasks side by side; handshake bound unbounded by PDR, 409 s; covers reached, 457 s | `make formal` |
+| No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 667 s | `make formal` |
+| Capping controller step: integration toward the range never blocked, with the integrator held at the priced sum | proved | unbounded by k-induction at depth 10, 86 s | `make formal` |
+| Capping controller floor recovery over several steps | proved | within K = 2 steps (F = 0) and K = 4 (F = 767 codes) by k-induction at depth 12, 304 s with the cover tasks | `make formal` |
+| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | all 39 rows: 32 killed, 5 proved equivalent, 2 waived; M036 to M039 were run again on their own after their catching tests were corrected (the ramp trace check needs the new starvation test, and the wake-all test is a known issue) | `make mutants` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +29.2 ps by the layout estimate, -245.8 ps with ideal clocks, 1,767,864 cells, on an earlier commit of this round (before the capping loop's priced clamp and the predictor's window term); the final commit was not synthesized | `make synth` |
+| Line and branch coverage of the RTL, per build | 90% of lines and branches, the test plan's cover points | large build 99.1% of line points (1,043 of 1,053) and 98.9% of branch points (989 of 1,000); small build 99.1% and 99.2% (992 of 1,000), after the exclusions listed in `dv/coverage/exclusions.txt`; 48 of the 54 cover points hit, the 6 missed listed in `dv/known_issues.txt` | `make coverage` |
+| Run time on 8 cores | `.ci/run` 30 minutes on 8 cores, 90 minutes on 2 | lint and coverage 835 s, `make sim-checks` 91 s, `make elab` under 5 s, `make formal` 667 s (set by `tel_energy`), `make mutants` 251 s without the four rows run again: about 31 minutes in all, above the 30-minute aim; the run on 2 cores was not measured | `.ci/run` |
+
+### Cells per unit
+
+`make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
+reports its cells. The figures below come from one such run on an earlier
+commit of this round; grouping worsened the ideal-clock timing (-843 ps), so
+a plain `make synth` stays flat and reports the total only.
+
+| Unit | Cells | Cells per core |
+|---|---|---|
+| Budget allocator | 871,757 | 13,621 |
+| Telemetry | 329,619 | 5,150 |
+| Power estimator | 158,323 | 2,474 |
+| Ramp limiter | 130,204 | 2,034 |
+| Sequencer | 72,921 | 1,139 |
+| Register block | 47,253 | 738 |
+| Rail model | 45,588 | 712 |
+| Capping loop | 25,122 | 393 |
+| Droop response | 21,133 | 330 |
+| Idle states | 19,512 | 305 |
+| Thermal manager | 16,104 | 252 |
+| Top-level glue | 27,824 | 435 |
+
+The allocator is half the design because each of its passes keeps a
+datapath for all 64 cores: the demand scan's 64 units (about 155,000 cells),
+the 24 pricers (143,000), the share step (111,000), the fill, trim and round
+passes (175,000), the inputs (59,000), the price registers (51,000) and the
+output guard (43,000). Telemetry's size is its 576 residency and
+throttle-reason counters with their snapshots (195,000).
 
 ## Known issues
 
@@ -172,17 +210,29 @@ weakness found by review, with its reason. The review cases are described in
   listed with its figures in `dv/known_issues.txt`). The allocator now prices
   each core at its activity term per unit of its window-average frequency,
   which removed the mispricing of cores whose level changed late in a
-  window, and on the small build the misses fell from 29 to 21 of 36 steps
-  (@@SETTLE@@). Review case RE-1 found that the predictor's
-  from-term still prices the whole window at the closing cycle's level
-  (@@RE1@@). The reset values of the package gains are still 0, and the
-  capping chapter gives the tests' gains as the recommended settings.
+  window. Review case RE-1 then found that the predictor priced the whole
+  window at the closing cycle's level; it now prices the window at the
+  window-average frequency. With both changes and the integrator held at the
+  priced sum while a scope is saturated, 42 of the 72 steps miss (52 before
+  this round); demand-weighted on the large build meets the target on all
+  six steps. The reset values of the package gains are still 0, and the
+  capping chapter gives the tests' gains as the recommended settings. A
+  hybrid settling case whose guard is met under load, so that the trim is
+  zero, is not written: with the testbench's rail plant the margin under
+  load is always below any guard.
 - With the loop on and every core woken at once, package power no longer
   overshoots the cap after the wake-level hold (69% above it on the small
   build and 33% on the large build before the integrator was held at the
   priced sum), but it climbs back slowly: within 1% only after 41 periods on
-  the small build and still 1.6% below after 50 periods on the large build
+  the small build, and not within 1% inside 40 periods on the large build
   (`top_wake_all_*`, against 40 periods).
+- `top_ramp_stagger_large` fails: it predicts each rail's grants with one
+  current step for all of the rail's cores, and since the capping integrator
+  is held at the priced sum while every core sits at the hot cap, the first
+  allocation after the release gives the cores of one rail levels 11 and 12.
+  The grants stay within the limiter's bound, which its checker asserts on
+  every grant; the small build's test passes. The test's prediction needs a
+  step per request.
 - After a reset of the block alone the ramp limiter runs with the reset
   values of its registers, so cores whose wake was cut by the reset ask for
   grants at once with a limit of 8 ramps, no hold time and steps of 0, and
@@ -253,7 +303,8 @@ weakness found by review, with its reason. The review cases are described in
   the sequencer's own voltage in force, so the voltage in force is not
   checked there, and allocator flags after an allocation the model did not
   decide are used unchecked. `check_control.py` counts both.
-- M014 is proved equivalent only at 2 cores on 1 rail (@@M014@@), not at the
+- M014 is proved equivalent only at 2 cores on 1 rail (proved again after the
+  integrator clamp, scorr, 76 s), not at the
   small build. M011 is shown equivalent by the history proof `cap_history`
   together with the fact that its register is read only after the first
   period. No new mutant rows were drawn for the reworked allocator and
@@ -264,6 +315,9 @@ weakness found by review, with its reason. The review cases are described in
   in a loop that it does not unroll in an initial block or its tasks; the 36
   logs of the small build's top-level tests were identical with and without
   the option.
+- `.ci/run` takes about 31 minutes on 8 cores, above the 30-minute aim; the
+  top-level testbench compiles under coverage and the bounded energy proof
+  (667 s) take most of it. The run pinned to 2 cores was not measured.
 - The layout flow (`make pnr`), the equivalence of routed netlists, the
   gate-level test and the check of the synthesized netlist from unknown
   values are not built, so this is not release 1.0.
