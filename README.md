@@ -140,7 +140,10 @@ seeds that the testlists fix. The targets are the specification's. The
 `make coverage` figures come from `.ci/run` on a clean clone of commit
 90af031 with an empty HOME; `make sim-checks`, `make elab`, `make formal` and
 `make mutants` then ran on the same clone at commit 9b798df, which changes
-only the ramp stagger test and the known-issues list. Rows whose figures were
+only the ramp stagger test and the known-issues list. The commits after it change the ramp
+stagger test again (run alone: `top_ramp_stagger_small` passes and
+`top_ramp_stagger_large` fails as listed), the catching tests of M036 to M039
+(run again: all four killed) and text. Rows whose figures were
 not measured again in this round keep those of earlier rounds.
 
 | Figure | Target | Measured | Make target |
