@@ -2,6 +2,7 @@
 
 module msk_alloc_demand_ceiling
   import msk_pkg::*;
+  import msk_alloc_pkg::*;
 #(
     parameter int unsigned NUM_CORES = 64,
     parameter int unsigned NUM_RAILS = 8
@@ -15,24 +16,6 @@ module msk_alloc_demand_ceiling
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
-
-  typedef logic [NUM_LEVELS-1:0] reach_t;
-
-  // Set bit k when the level is at least k
-  function automatic reach_t reach_of(level_t value);
-    reach_t reach;
-    for (int k = 0; k < NUM_LEVELS; k++) reach[k] = value >= level_t'(k);
-    return reach;
-  endfunction
-
-  // Take the top level of an OR of reach codes
-  function automatic level_t top_of(reach_t reach);
-    level_t top = '0;
-    for (int k = 1; k < NUM_LEVELS; k++) begin
-      if (reach[k]) top = level_t'(k);
-    end
-    return top;
-  endfunction
 
   // Find the highest capped ceiling of every rail
   level_t rail_top[NUM_RAILS];
