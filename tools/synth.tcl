@@ -34,6 +34,10 @@ proc read_file_list {path} {
     } elseif {[string match {[-+]*} $word]} {
       puts stderr "synth: $path: option $word is not understood"
       exit 2
+    } elseif {[string match rtl/checkers/* $word]} {
+      # Leave the bound checkers out, because they only watch the design in
+      # simulation and their bound arithmetic need not be synthesizable
+      lappend ::list_skipped $word
     } else {
       lappend ::list_sources $word
     }
@@ -65,10 +69,11 @@ if {[llength $dont_use] > 0} {
 
 # Name the sources and the build parameters
 set ::list_sources {}
+set ::list_skipped {}
 set ::list_params [dict create]
 set ::list_dirs {}
 read_file_list $file_list
-puts "synth: $file_list: [llength $::list_sources] sources"
+puts "synth: $file_list: [llength $::list_sources] sources, [llength $::list_skipped] checkers left out"
 set read_options [list -top $top -ignore_assertions]
 dict for {name value} $::list_params {
   puts "synth: parameter $name = $value"
@@ -92,9 +97,18 @@ set_thread_count $threads
 set_reset_inputs $reset_port
 read_sdc $sdc_file
 
+# Keep each register's polarity and the stage records for the equivalence
+# check on request
+set synth_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  set_design_rules -same_polarity
+  file mkdir $::env(SYNTH_STAGES)
+  lappend synth_options -stages $::env(SYNTH_STAGES)
+}
+
 # Build
 puts "synth: synthesizing $top on $threads threads"
-synthesize
+synthesize {*}$synth_options
 write_netlist -flat $out_dir/$top.v
 
 # Report
@@ -156,6 +170,11 @@ if {$ideal_slack >= 1e29 || $estimate_slack eq ""} {
 puts [format "synth: %s: %s cells, worst setup slack %.1f ps with layout estimate, %.1f ps with ideal clocks" \
   $top $cells $estimate_slack $ideal_slack]
 if {$estimate_slack < 0 || $ideal_slack < 0} {
+  # A unit synthesized for layout is judged by the layout's own timing
+  if {[info exists ::env(SYNTH_SLACK_CHECK)] && $::env(SYNTH_SLACK_CHECK) eq "0"} {
+    puts "synth: negative slack, left to the layout to judge"
+    exit 0
+  }
   puts "synth: FAILED, negative slack (paths in $out_dir/estimate.txt and paths.txt)"
   exit 1
 }
