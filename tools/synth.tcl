@@ -49,7 +49,10 @@ set sdc_file [require_env SYNTH_SDC]
 set out_dir [require_env SYNTH_OUT_DIR]
 set top [require_env SYNTH_TOP]
 set libs [require_env SYNTH_LIBS]
-set reset_port [require_env SYNTH_RESET]
+set reset_port ""
+if {[info exists ::env(SYNTH_RESET)]} {
+  set reset_port $::env(SYNTH_RESET)
+}
 set dont_use {}
 if {[info exists ::env(SYNTH_DONT_USE)]} {
   set dont_use $::env(SYNTH_DONT_USE)
@@ -90,12 +93,6 @@ if {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS) eq "1"} {
   set unit_counts 1
   set_keep_hierarchy -all -across
 }
-read_rtl {*}$read_options {*}$::list_sources
-
-# Constrain
-set_thread_count $threads
-set_reset_inputs $reset_port
-read_sdc $sdc_file
 
 # Keep each register's polarity and the stage records for the equivalence
 # check on request
@@ -105,6 +102,17 @@ if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   file mkdir $::env(SYNTH_STAGES)
   lappend synth_options -stages $::env(SYNTH_STAGES)
 }
+
+read_rtl {*}$read_options {*}$::list_sources
+
+# Constrain
+set_thread_count $threads
+if {$reset_port ne ""} {
+  set_reset_inputs $reset_port
+} else {
+  puts "synth: $top has no reset input"
+}
+read_sdc $sdc_file
 
 # Build
 puts "synth: synthesizing $top on $threads threads"

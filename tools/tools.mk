@@ -45,3 +45,38 @@ SIM_COMMAND_poppy := poppy sim -f {filelist} +incdir+{incdir} --top {top} \
 # The tests of dv/sim_checks.txt run in it with every bound checker's
 # assertions on; Poppy stops a test at the first failed assertion.
 CHECK_SIM := poppy
+
+# Tool check
+# Each flow target calls this with the tools it runs, so that a missing one
+# fails the target before any report is read.
+require_tools = for tool in $(1); do \
+	command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+# Layout
+# The stock OpenROAD-flow-scripts flow runs with laypnr in OpenROAD's place,
+# from the netlist of the unit's own synthesis. The synthesis keeps each
+# register's polarity and writes its stages for the equivalence check, and a
+# negative slack there is left to the layout to judge.
+PNR_TOOLS := gatesyn laypnr yosys
+unit_synth_command = SYNTH_STAGES=$(4)/stages SYNTH_SLACK_CHECK=0 \
+	$(call synth_command,$(1),$(2),$(3),$(4))
+layout_command = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath layout/config.mk) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(2) \
+	SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) NUM_CORES=$(NPROC) \
+	OPENROAD_EXE=$$(command -v laypnr)
+
+# Equivalence of routed units
+# The reference is the unit's RTL as the synthesis reads it, and the stages
+# of the unit's synthesis guide the proof. Only exit 0 passes.
+EQUIV_TOOLS := gatesyn eqcheck
+eqcheck_command = EQCHECK_THREADS=$(NPROC) tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) $(5) $(SLOW_LIB_FILES)
+
+# Gate-level simulation of the small build
+# The kit's cell models run without their specify blocks, so the netlist
+# starts from unknown values and switches with zero delay.
+GATE_TOOLS := gatesyn poppy
+GATE_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_SIM_COMMAND := poppy sim -nospecify -f {filelist} -f $(BUILD_DIR)/gate/shadow.f \
+	+incdir+{incdir} --top {top} --seed {seed} --cache {work} --stop-after-errors 1 {plusargs}
+gate_xcheck_command = poppy sim -nospecify -f $(1) --top $(2) --seed 1 --cache $(3)
