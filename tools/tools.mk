@@ -69,7 +69,7 @@ layout_command = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefil
 # The reference is the unit's RTL as the synthesis reads it, and the stages
 # of the unit's synthesis guide the proof. Only exit 0 passes.
 EQUIV_TOOLS := gatesyn eqcheck
-eqcheck_command = EQCHECK_THREADS=$(NPROC) tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) $(5) $(SLOW_LIB_FILES)
+equiv_command = EQCHECK_THREADS=$(NPROC) tools/eqcheck_unit.sh $(1) $(2) $(3) $(4) $(5) $(SLOW_LIB_FILES)
 
 # Gate-level simulation of the small build
 # The kit's cell models run without their specify blocks, so the netlist
