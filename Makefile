@@ -29,6 +29,11 @@ SLOW_LIB_FILES := \
 	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Layout of the units in layout/units.mk, outside CI
+LAYOUT_DIR := $(BUILD_DIR)/layout
+routed_netlist = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
+include layout/units.mk
+
 # Formal
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_NAMES = $(basename $(notdir $(FORMAL_PROOFS)))
@@ -49,7 +54,7 @@ endif
 export MSK_SIM_COMMAND := $(SIM_COMMAND_$(SIM))
 endif
 
-.PHONY: all lint test elab synth formal coverage mutants sim-checks clean
+.PHONY: all lint test elab synth pnr pnr-report equiv gate-netlist gate-test gate-xcheck formal coverage mutants sim-checks clean
 
 all: lint test elab
 
@@ -89,6 +94,82 @@ synth:
 	@echo "synth: $(SYNTH_BUILD) build at the slow corner, reports in $(BUILD_DIR)/synth/$(SYNTH_BUILD)"
 	$(call synth_command,$(TOP),rtl/$(TOP)_$(SYNTH_BUILD).f,$(SDC),$(BUILD_DIR)/synth/$(SYNTH_BUILD)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/$(SYNTH_BUILD)/synth.log
+
+# Layout
+# Each unit is synthesized alone and laid out by the stock flow, one after
+# another, and layout/figures.py then judges every run.
+pnr:
+	@for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || echo "pnr: $$unit FAILED"; \
+	done
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	$(PYTHON) layout/figures.py --layout-dir $(LAYOUT_DIR) $(LAYOUT_UNITS)
+
+pnr-%:
+	@$(call require_tools,$(PNR_TOOLS))
+	@test -n "$($*_TOP)" || { echo "pnr: no unit $* in layout/units.mk"; exit 1; }
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
+	@rm -rf $(LAYOUT_DIR)/$*
+	@mkdir -p $(LAYOUT_DIR)/$*/synth
+	@{ $(foreach parameter,$($*_PARAMETERS),echo -G$(parameter);) \
+	   grep -v '^rtl/checkers/' rtl/$(TOP).f; \
+	   $(foreach source,$($*_SOURCES),echo $(source);) } > $(LAYOUT_DIR)/$*/unit.f
+	@echo "pnr: $* ($($*_TOP) $($*_PARAMETERS)), synthesis"
+	@$(call unit_synth_command,$($*_TOP),$(LAYOUT_DIR)/$*/unit.f,$(SDC),$(LAYOUT_DIR)/$*/synth) \
+	  > $(LAYOUT_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(LAYOUT_DIR)/$*/synth/synth.log; exit 1; }
+	@grep '^synth: $($*_TOP):' $(LAYOUT_DIR)/$*/synth/synth.log
+	@echo "pnr: $*, layout from floorplan to the final report, log $(LAYOUT_DIR)/$*/layout.log"
+	@start=$$(date +%s); \
+	$(call layout_command,$($*_TOP),$*,$(LAYOUT_DIR)/$*/synth/$($*_TOP).v,$(LAYOUT_DIR)/$*/flow) \
+	  > $(LAYOUT_DIR)/$*/layout.log 2>&1 || { tail -30 $(LAYOUT_DIR)/$*/layout.log; exit 1; }; \
+	echo "pnr: $* laid out in $$(( $$(date +%s) - start )) s"
+
+# Equivalence of every routed unit with its RTL
+equiv:
+	@$(call require_tools,$(EQUIV_TOOLS))
+	@status=0; \
+	$(foreach unit,$(LAYOUT_UNITS), \
+	  echo "equiv: $(unit), routed netlist $(call routed_netlist,$(unit))"; \
+	  $(call equiv_command,$($(unit)_TOP),$(LAYOUT_DIR)/$(unit)/unit.f,$(LAYOUT_DIR)/$(unit)/synth/stages,$(call routed_netlist,$(unit)),$(LAYOUT_DIR)/$(unit)/equiv) \
+	    || { echo "equiv: $(unit) FAILED"; status=1; };) \
+	if [ $$status -ne 0 ]; then echo "equiv: FAILED"; exit 1; fi; \
+	echo "equiv: every routed unit is equivalent to its RTL"
+
+# Gate-level checks of the small build
+# The netlist is renamed so that it can run beside the RTL. The top-level
+# test runs the RTL in the testbench with the netlist bound beside it, and
+# every output of the netlist must equal every known output of the RTL.
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_TEST := top_smoke_small
+
+gate-netlist:
+	@$(call require_tools,$(GATE_TOOLS))
+	@mkdir -p $(GATE_DIR)/synth
+	@echo "gate-netlist: small build, log $(GATE_DIR)/synth/synth.log"
+	@SYNTH_SLACK_CHECK=0 $(call synth_command,$(TOP),rtl/$(TOP)_small.f,$(SDC),$(GATE_DIR)/synth) \
+	  > $(GATE_DIR)/synth/synth.log 2>&1 || { tail -20 $(GATE_DIR)/synth/synth.log; exit 1; }
+	@grep '^synth: $(TOP):' $(GATE_DIR)/synth/synth.log
+	@sed 's/^module $(TOP)\b/module $(TOP)_gates/' $(GATE_DIR)/synth/$(TOP).v > $(GATE_DIR)/$(TOP)_gates.v
+	@grep -q '^module $(TOP)_gates\b' $(GATE_DIR)/$(TOP)_gates.v || { echo "gate-netlist: no $(TOP) in the netlist"; exit 1; }
+	@printf '%s\n' $(GATE_CELL_MODELS) $(abspath $(GATE_DIR))/$(TOP)_gates.v > $(GATE_DIR)/cells.f
+	@{ echo "-f $(abspath $(GATE_DIR))/cells.f"; echo dv/gate/msk_gate_shadow.sv; } > $(GATE_DIR)/shadow.f
+	@{ echo "-f $(abspath $(GATE_DIR))/cells.f"; echo rtl/pkg/msk_pkg.sv; echo dv/gate/msk_gate_xcheck_tb.sv; } \
+	  > $(GATE_DIR)/xcheck.f
+
+gate-test:
+	@$(call require_tools,$(GATE_TOOLS))
+	@test -f $(GATE_DIR)/shadow.f || { echo "gate-test: no netlist, run make gate-netlist"; exit 1; }
+	$(PYTHON) dv/run_tests.py --sim-command '$(GATE_SIM_COMMAND)' --build-dir $(GATE_DIR)/test \
+	  --no-known-issues -k '^(characterize|top_prepare|$(GATE_TEST))$$' -j 1
+
+gate-xcheck:
+	@$(call require_tools,$(GATE_TOOLS))
+	@test -f $(GATE_DIR)/xcheck.f || { echo "gate-xcheck: no netlist, run make gate-netlist"; exit 1; }
+	@$(call gate_xcheck_command,$(GATE_DIR)/xcheck.f,msk_gate_xcheck_tb,$(GATE_DIR)/xcheck) \
+	  2>&1 | tee $(GATE_DIR)/xcheck.log
+	@grep -q '^xcheck: PASSED' $(GATE_DIR)/xcheck.log || { echo "gate-xcheck: FAILED"; exit 1; }
 
 # Proofs run side by side, each into its own log and verdict file
 formal:
@@ -133,4 +214,4 @@ sim-checks:
 	  --build-dir $(BUILD_DIR)/sim_checks $(foreach test,$(CHECK_TESTS),-k '^$(test)$$') -j $(NPROC)
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test elab synth formal mutants sim_checks)
+	rm -rf $(addprefix $(BUILD_DIR)/,test elab synth layout gate formal mutants sim_checks)

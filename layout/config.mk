@@ -1,0 +1,33 @@
+# Mudskipper-PMU unit layout on ASAP7
+
+# Unit and netlist
+# make pnr sets DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES for each
+# unit of layout/units.mk.
+LAYOUT_HOME := $(abspath $(dir $(DESIGN_CONFIG)))
+export PLATFORM = asap7
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(LAYOUT_HOME)/../syn/msk_pmu.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.1
+
+# Timing repair
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 10
+
+# Hooks
+# The reset is timed from the repair after placement on, and the figures of
+# the finished unit are written for layout/figures.py.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_HOME)/time_reset.tcl
+export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl
