@@ -66,7 +66,9 @@ JOB
 # Prove, and pass on exit 0 alone
 cd "$work"
 status=0
+start=$(date +%s)
 eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$?
+echo "eqcheck_unit: $top checked in $(( $(date +%s) - start )) s"
 tail -5 eqcheck.log
 case $status in
   0) echo "eqcheck_unit: $top equivalent" ;;
