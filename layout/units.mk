@@ -3,7 +3,7 @@
 # Each unit has a top module, its parameters and any wrapper it needs. The
 # sizes are those of the small build, or those of both builds where a unit is
 # built per rail or once for the whole block.
-LAYOUT_UNITS := newton ramp_rail capping share_demand core_pipe predictor
+LAYOUT_UNITS := newton ramp_rail capping share_demand core_pipe predictor round
 
 newton_TOP := msk_alloc_newton
 newton_PARAMETERS :=
@@ -24,3 +24,7 @@ core_pipe_PARAMETERS := NUM_CORES=16 NUM_RAILS=2 UNIT_RECIP_W=17
 
 predictor_TOP := msk_alloc_predictor
 predictor_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
+
+round_TOP := msk_alloc_round
+round_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
+pnr-round: RESET_PORT :=

@@ -4,7 +4,12 @@
 # ASAP7 libraries count time in picoseconds.
 set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks clk]
+
+# Clock uncertainty
+# Hold compares two edges of the same cycle, so it carries no jitter and
+# keeps only a margin for skew between clock trees.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port groups
 set data_inputs [all_inputs -no_clocks]
@@ -14,10 +19,11 @@ set reset_inputs [get_ports -quiet rst_n]
 # Input budget
 # Every input is launched by a flop in a neighbouring block, whose clock-to-q
 # and wiring may take 30 % of the cycle. The minimum is a fast flop on a short
-# wire. ext_hot_async feeds the first synchronizer flop directly and meets the
-# same budget without an exception.
+# wire behind a clock tree like this block's own, whose insertion delay at the
+# fast corner is about 45 ps. ext_hot_async feeds the first synchronizer flop
+# directly and meets the same budget without an exception.
 set_input_delay -clock clk -max 660 $data_inputs
-set_input_delay -clock clk -min 25 $data_inputs
+set_input_delay -clock clk -min 60 $data_inputs
 
 # Output budget
 # Every output is captured by a flop in a neighbouring block, which keeps 30 %
