@@ -187,6 +187,16 @@ module msk_gate_xcheck_tb;
     ext_hot_async = '0;
     unknown_cycles = 0;
     checked = 0;
+
+    // Make sure that the netlist starts unknown, or the check could not fail.
+    // The outputs are gated by rst_n, so the reset is lifted for this look.
+    rst_n = 1'b1;
+    #1;
+    if (!$isunknown({vreg_req, clkgen_req, pwr_sw_on, core_iso, core_clk_en, irq})) begin
+      $error("xcheck: the control outputs are known before any clock edge");
+    end
+    $display("xcheck: control outputs unknown at the start, as expected");
+    rst_n = 1'b0;
     $display("xcheck: reset held for %0d cycles", RESET_CYCLES);
     repeat (RESET_CYCLES) @(posedge clk);
     #1 rst_n = 1'b1;
