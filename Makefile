@@ -163,6 +163,8 @@ gate-test:
 	@test -f $(GATE_DIR)/shadow.f || { echo "gate-test: no netlist, run make gate-netlist"; exit 1; }
 	$(PYTHON) dv/run_tests.py --sim-command '$(GATE_SIM_COMMAND)' --build-dir $(GATE_DIR)/test \
 	  --no-known-issues -k '^(characterize|top_prepare|$(GATE_TEST))$$' -j 1
+	@grep -E '^gate: [1-9][0-9]* cycles compared, 0 output mismatches' $(GATE_DIR)/test/logs/$(GATE_TEST).log \
+	  || { echo "gate-test: FAILED, the netlist was not compared"; exit 1; }
 
 gate-xcheck:
 	@$(call require_tools,$(GATE_TOOLS))
