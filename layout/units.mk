@@ -3,7 +3,7 @@
 # Each unit has a top module, its parameters and any wrapper it needs. The
 # sizes are those of the small build, or those of both builds where a unit is
 # built per rail or once for the whole block.
-LAYOUT_UNITS := newton ramp_rail capping share_demand core_pipe predictor round
+LAYOUT_UNITS := newton ramp_rail capping share_demand core_pipe predictor round trim
 
 newton_TOP := msk_alloc_newton
 newton_PARAMETERS :=
@@ -28,3 +28,7 @@ predictor_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
 round_TOP := msk_alloc_round
 round_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
 pnr-round: RESET_PORT :=
+
+trim_TOP := msk_alloc_trim
+trim_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
+pnr-trim: RESET_PORT :=
