@@ -11,7 +11,8 @@ VARIANT = "base"
 NETS = re.compile(r"^nets (\d+) routed (\d+)$")
 CORNER = re.compile(r"^corner (\w+) setup (-?[\d.]+) hold (-?[\d.]+)$")
 CELLS = re.compile(r"^cells (\d+) area ([\d.]+)$")
-DRC_COUNT = re.compile(r"violation type:", re.I)
+DRC_COUNT = re.compile(r"^violation type:", re.I)
+DRC_DETAIL = re.compile(r"^\s+\S|^(srcs|comment|bbox)\b", re.I)
 
 
 class ReportError(Exception):
@@ -44,7 +45,13 @@ def count_drc(path):
     # Count the router's violations; its report is empty when there are none
     if not path.is_file():
         raise ReportError(f"no router DRC report {path}")
-    return sum(1 for line in path.read_text().splitlines() if DRC_COUNT.search(line))
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if DRC_COUNT.match(line):
+            count += 1
+        elif line.strip() and not DRC_DETAIL.match(line):
+            raise ReportError(f"{path}:{number}: line not understood: {line.strip()!r}")
+    return count
 
 
 def main():
