@@ -81,6 +81,17 @@ solvers are missing, and installs SciPy into ``build/venv``. It then runs
 runs every test once, so CI does not run ``make test`` as well. Make stops
 at the first target that fails, and the run ends with its status.
 
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+Three targets outside CI check the synthesized netlist of the small build.
+``make gate-netlist`` synthesizes it, ``make gate-test`` runs
+``top_smoke_small`` with the netlist bound beside the RTL and compares every
+output on every cycle out of reset, and ``make gate-xcheck`` resets the
+netlist from unknown values and checks that every control output is known
+afterwards. ``layout/README.rst`` describes them with the layout flow and
+gives their results.
+
 Compile options and order
 -------------------------
 
