@@ -244,12 +244,34 @@ def classify(text):
     return "control" if words and words[-1] in CONTROL_WORDS else "datapath"
 
 
-def candidates(path, unit):
-    found = []
-    in_comment, in_reset = False, False
+def code_lines(path):
+    """Returns each line's number, raw text and code, comments removed."""
+    lines, in_comment = [], False
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         code, in_comment = code_part(raw, in_comment)
-        text = " ".join(code.split())
+        lines.append((number, raw, " ".join(code.split())))
+    return lines
+
+
+def guards_message(lines, index):
+    """Tells whether a block opened here only prints a message.
+
+    Such a block is an elaboration check of the parameters, not logic.
+    """
+    if not lines[index][2].endswith("begin") and \
+            not re.search(r"\bbegin\s*:\s*\w+$", lines[index][2]):
+        return False
+    following = [text for _, _, text in lines[index + 1:] if text]
+    return len(following) >= 2 and \
+        bool(SIMULATION_ONLY.search(following[0])) and \
+        following[1].startswith("end")
+
+
+def candidates(path, unit):
+    found = []
+    in_reset = False
+    lines = code_lines(path)
+    for index, (number, raw, text) in enumerate(lines):
 
         # Follow the reset branch of a register block
         reset_line = bool(RESET_CONDITION.search(text))
@@ -259,7 +281,7 @@ def candidates(path, unit):
             in_reset = False
         if not text or text != raw.strip() or STRUCTURE.match(text) or \
                 DECLARATION.match(text) or TYPED_DECLARATION.match(text) or \
-                SIMULATION_ONLY.search(text):
+                SIMULATION_ONLY.search(text) or guards_message(lines, index):
             continue
 
         # Try every operator on the line
@@ -314,6 +336,10 @@ def main():
                         help="unit folders under rtl/ (est, regs, ...)")
     parser.add_argument("-n", "--count", type=int, required=True,
                         help="rows to add, half of them in control logic")
+    parser.add_argument("--file", dest="files", action="append", default=[],
+                        metavar="PATH",
+                        help="draw only from this source of the units "
+                             "(repeatable)")
     parser.add_argument("--dry-run", action="store_true",
                         help="print the rows without writing the table")
     options = parser.parse_args()
@@ -324,9 +350,17 @@ def main():
     taken = {(row["file"], row["old"]) for row in rows}
 
     # Gather candidate lines
+    chosen = {(ROOT / name).resolve() for name in options.files}
+    sources = {path.resolve() for unit in options.units
+               for path in unit_files(unit)}
+    for path in sorted(chosen - sources):
+        sys.exit(f"draw: {path.relative_to(ROOT)} is not a source of "
+                 f"{', '.join(options.units)}")
     pool = {}
     for unit in options.units:
         for path in unit_files(unit):
+            if chosen and path.resolve() not in chosen:
+                continue
             for found in candidates(path, unit):
                 key = f"{found['file']}:{found['line']}"
                 if (found["file"], found["old"]) not in taken:
