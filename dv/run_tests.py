@@ -2,9 +2,12 @@
 """Mudskipper-PMU test runner."""
 
 import argparse
+import heapq
+import itertools
 import json
 import os
 import re
+import select
 import shlex
 import shutil
 import signal
@@ -12,8 +15,9 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 import zlib
-from concurrent.futures import ThreadPoolExecutor, wait
+from concurrent.futures import Future, ThreadPoolExecutor, as_completed, wait
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -31,6 +35,7 @@ COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 # the model is compiled at -O1 and its run-once code at -O0.
 CXX_OPT = "-O1"
 COMPILE_SECONDS = "compile_seconds.json"
+TEST_SECONDS = "test_seconds.json"
 COVER_LIST = "cover.f"
 BUILD_NAMES = ("large", "small")
 
@@ -65,6 +70,14 @@ class Console:
     def say(self, text):
         with self.lock:
             print(text, flush=True)
+
+
+def cpu_count():
+    # Count only the CPUs this process may run on, so that a run pinned with
+    # taskset starts no more compiles and tests than it has cores.
+    if hasattr(os, "sched_getaffinity"):
+        return len(os.sched_getaffinity(0)) or 1
+    return os.cpu_count() or 1
 
 
 def sanitize(text):
@@ -235,9 +248,72 @@ class JobServer:
     def fds(self):
         return (self.read_fd, self.write_fd)
 
+    def take(self, needed):
+        """Waits for a free slot while needed() holds; None once it doesn't.
+
+        Make may set the pipe to non-blocking, so the read waits in select.
+        """
+        while needed():
+            select.select([self.read_fd], [], [], 1.0)
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+        return None
+
+    def give(self, token):
+        os.write(self.write_fd, token)
+
     def close(self):
         os.close(self.read_fd)
         os.close(self.write_fd)
+
+
+class TestPool:
+    """Runs tests on a fixed number of threads, the longest expected first."""
+
+    def __init__(self, workers):
+        self.queue = []
+        self.order = itertools.count()
+        self.condition = threading.Condition()
+        self.closed = False
+        self.threads = [threading.Thread(target=self.work, daemon=True)
+                        for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, function, expected):
+        future = Future()
+        with self.condition:
+            heapq.heappush(self.queue,
+                           (-expected, next(self.order), future, function))
+            self.condition.notify()
+        return future
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.queue and not self.closed:
+                    self.condition.wait()
+                if not self.queue:
+                    return
+                _, _, future, function = heapq.heappop(self.queue)
+            if not future.set_running_or_notify_cancel():
+                continue
+            try:
+                future.set_result(function())
+            except BaseException as error:
+                traceback.print_exc()
+                future.set_exception(error)
+
+    def shutdown(self):
+        with self.condition:
+            self.closed = True
+            self.condition.notify_all()
+        for thread in self.threads:
+            thread.join()
 
 
 class Runner:
@@ -252,7 +328,9 @@ class Runner:
         self.compile_errors = {}
         self.compiles = {}
         self.compile_seconds = {}
+        self.expected_seconds = {}
         self.jobserver = None
+        self.compiling = False
         self.finished = 0
         self.total = 0
         self.count_lock = threading.Lock()
@@ -322,24 +400,30 @@ class Runner:
             self.console.say(f"COMPILE FAILED {filelist} {top} ({why}), "
                              f"log {relative(log_path)}")
 
-    def seconds_path(self):
-        return self.build_dir / COMPILE_SECONDS
-
-    def read_compile_seconds(self):
+    def read_seconds(self, name):
         try:
-            return json.loads(self.seconds_path().read_text())
+            return json.loads((self.build_dir / name).read_text())
         except (OSError, ValueError):
             return {}
 
-    def write_compile_seconds(self):
-        if not self.compile_seconds:
+    def write_seconds(self, name, values):
+        if not values:
             return
-        seconds = self.read_compile_seconds()
-        for (filelist, top), value in self.compile_seconds.items():
-            seconds[f"{filelist} {top}"] = round(value, 1)
-        self.seconds_path().parent.mkdir(parents=True, exist_ok=True)
-        self.seconds_path().write_text(
-            json.dumps(seconds, indent=2, sort_keys=True) + "\n")
+        seconds = self.read_seconds(name)
+        seconds.update({key: round(value, 1) for key, value in values.items()})
+        path = self.build_dir / name
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(json.dumps(seconds, indent=2, sort_keys=True) + "\n")
+
+    def write_compile_seconds(self):
+        self.write_seconds(COMPILE_SECONDS, {
+            f"{filelist} {top}": value
+            for (filelist, top), value in self.compile_seconds.items()})
+
+    def write_test_seconds(self, tests):
+        self.write_seconds(TEST_SECONDS, {
+            test.name: test.seconds for test in tests
+            if test.outcome in ("pass", "fail")})
 
     def compile_order(self, pairs):
         """Puts the longest compiles first.
@@ -348,7 +432,7 @@ class Runner:
         could be long, so it goes ahead of the timed ones. Untimed
         compiles go by the size of their sources, the large build first.
         """
-        seconds = self.read_compile_seconds()
+        seconds = self.read_seconds(COMPILE_SECONDS)
 
         def key(pair):
             known = seconds.get(f"{pair[0]} {pair[1]}")
@@ -368,11 +452,19 @@ class Runner:
             return None
         workers = max(1, min(len(pairs), self.options.jobs))
         self.jobserver = JobServer(self.options.jobs)
+        self.compiling = True
         pool = ThreadPoolExecutor(max_workers=workers)
         for pair in pairs:
             self.compiles[pair] = pool.submit(
                 self.compile_pair, pair, self.jobserver)
+        for future in self.compiles.values():
+            future.add_done_callback(self.compile_done)
         return pool
+
+    def compile_done(self, _):
+        with self.count_lock:
+            if all(future.done() for future in self.compiles.values()):
+                self.compiling = False
 
     def sim_command(self, test):
         values = {
@@ -416,6 +508,17 @@ class Runner:
                 / f"{sanitize(test.name)}.dat")
 
     def run_test(self, test):
+        # Share the compile slots while models are still being built
+        token = None
+        if self.compiling:
+            token = self.jobserver.take(lambda: self.compiling)
+        try:
+            self.run_test_in_slot(test)
+        finally:
+            if token:
+                self.jobserver.give(token)
+
+    def run_test_in_slot(self, test):
         self.console.say(f"start    {test.name}")
         start = time.monotonic()
         try:
@@ -488,6 +591,22 @@ class Runner:
         else:
             test.status = "FAIL"
 
+    def submit(self, pool, test):
+        # Untimed tests could be long, so they go ahead of the timed ones
+        expected = self.expected_seconds.get(test.name, float("inf"))
+        return pool.submit(lambda: self.run_test(test), expected)
+
+    def run_stage(self, pool, stage):
+        """Starts each test of a stage once its own model is built."""
+        groups = {}
+        for test in stage:
+            pair = (test.filelist, test.top)
+            groups.setdefault(self.compiles.get(pair), []).append(test)
+        futures = [self.submit(pool, test) for test in groups.pop(None, [])]
+        for compiled in as_completed(list(groups)):
+            futures += [self.submit(pool, test) for test in groups[compiled]]
+        wait(futures)
+
     def run_testlist(self, pool, tests):
         # Keep py tests in order against their neighbours, since they write
         # inputs for later tests or check what earlier ones wrote.
@@ -495,21 +614,21 @@ class Runner:
         for test in tests + [None]:
             if test is None or test.kind == "py":
                 if stage:
-                    wait([self.compiles[(t.filelist, t.top)] for t in stage
-                          if (t.filelist, t.top) in self.compiles])
-                    wait([pool.submit(self.run_test, t) for t in stage])
+                    self.run_stage(pool, stage)
                     stage = []
                 if test is not None:
-                    pool.submit(self.run_test, test).result()
+                    self.submit(pool, test).result()
             else:
                 stage.append(test)
 
     def run_all(self, tests):
         self.total = len(tests)
+        self.expected_seconds = self.read_seconds(TEST_SECONDS)
         by_list = {}
         for test in tests:
             by_list.setdefault(test.testlist, []).append(test)
-        with ThreadPoolExecutor(max_workers=self.options.jobs) as pool:
+        pool = TestPool(self.options.jobs)
+        try:
             drivers = [threading.Thread(target=self.run_testlist,
                                         args=(pool, group))
                        for group in by_list.values()]
@@ -517,6 +636,9 @@ class Runner:
                 driver.start()
             for driver in drivers:
                 driver.join()
+        finally:
+            pool.shutdown()
+        self.write_test_seconds(tests)
 
     def report_coverage(self, tests):
         """Writes the manifest of the data files and runs the report."""
@@ -581,9 +703,9 @@ def parse_arguments():
                         help="list the selected tests and stop")
     parser.add_argument("--timeout", type=float, default=600.0,
                         help="wall-clock limit per test in seconds")
-    parser.add_argument("--compile-timeout", type=float, default=1800.0,
+    parser.add_argument("--compile-timeout", type=float, default=3600.0,
                         help="wall-clock limit per compile in seconds")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("-j", "--jobs", type=int, default=cpu_count(),
                         help="tests run at once")
     parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
                         help="gcc optimization of the model's code "
