@@ -101,6 +101,8 @@ def run_tests(tree, names, options, jobs):
     command = [sys.executable, "dv/run_tests.py", "--no-known-issues",
                "-k", pattern, "-j", str(jobs),
                "--timeout", str(options.timeout)]
+    if options.cxx_opt:
+        command.append(f"--cxx-opt={options.cxx_opt}")
     log_path = tree / "build" / "mutant_run.log"
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
@@ -193,6 +195,9 @@ def main():
                         help="mutants run at once")
     parser.add_argument("--timeout", type=float, default=600.0,
                         help="wall-clock limit per test in seconds")
+    parser.add_argument("--cxx-opt", default="", metavar="FLAG",
+                        help="gcc optimization of the models, passed to "
+                             "the test runner")
     parser.add_argument("--keep", action="store_true",
                         help="keep the mutated trees")
     options = parser.parse_args()
