@@ -77,9 +77,19 @@ Continuous integration
 ``.ci/run`` installs Verilator, ``ccache`` and the other missing Debian
 packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
-``make lint coverage sim-checks elab formal mutants``. ``make coverage``
-runs every test once, so CI does not run ``make test`` as well. Make stops
-at the first target that fails, and the run ends with its status.
+``make lint coverage sim-checks mutants`` one target after the other and,
+beside them, ``make elab formal``. The proofs run beside the simulations
+because neither keeps every core busy to its end: the longest proof runs
+alone for minutes, and so do the last long tests of the coverage run.
+``make coverage`` runs every test once, so CI does not run ``make test`` as
+well.
+
+Every target runs even when an earlier one fails. The output of the
+simulation targets is shown as they run, and that of ``elab`` and
+``formal`` after them. Each target's log is kept in ``build/ci/``. The run
+ends with a table of every target, its result, wall-clock time and
+processor time, then the test counts of ``make coverage`` and ``make
+sim-checks`` as the runner printed them, and fails if any target failed.
 
 Compile options and order
 -------------------------
@@ -111,6 +121,17 @@ The runner starts the compiles that took longest in the last run in the same
 build folder first, and keeps their times in ``compile_seconds.json`` there.
 A compile without a recorded time could be long, so it starts ahead of the
 timed ones, in the order of the size of its sources, the large build first.
+Tests are ordered the same way by ``test_seconds.json``: among the tests
+that are ready, the one that took longest in the last run starts first, and
+a test without a recorded time starts ahead of the timed ones, in testlist
+order. A test starts as soon as its own model is built, without waiting for
+the other models of its testlist.
+
+By default the runner runs as many tests at once as the processes it may
+use, which ``taskset`` limits. While models are still being compiled, every
+test takes one of the compile slots described below, so that tests and C++
+compiles share the ``-j`` slots. Each running compile keeps one job of its
+own beyond them.
 
 Each compile has two steps. Verilator writes the model's C++ into the
 model's folder, one file for about every 20,000 statements, and ``make``
