@@ -55,6 +55,7 @@ class Test:
     status: str = ""
     reason: str = ""
     seconds: float = 0.0
+    cpu_seconds: float = 0.0
 
     @property
     def seed(self):
@@ -200,11 +201,35 @@ def kill_group(process):
         pass
 
 
+def wait_process(process, timeout):
+    """Reaps a process; returns its exit status, processor time and timeout.
+
+    The processor time is that of the process and every child it waited for.
+    """
+    deadline = time.monotonic() + timeout
+    delay = 0.01
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            timed_out = True
+            kill_group(process)
+            pid, status, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(delay)
+        delay = min(0.5, delay * 2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, timed_out
+
+
 def run_command(command, log_path, timeout, env=None, append=False,
-                pass_fds=()):
+                pass_fds=(), cpu=None):
     """Runs a command from the repository root into a log.
 
-    Returns the exit code, the log text and whether the limit was hit.
+    Returns the exit code, the log text and whether the limit was hit, and
+    adds the processor time to the list cpu.
     """
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "a" if append else "w") as log:
@@ -214,13 +239,9 @@ def run_command(command, log_path, timeout, env=None, append=False,
             [str(word) for word in command], cwd=ROOT, env=env,
             stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
             start_new_session=True, pass_fds=pass_fds)
-        timed_out = False
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            timed_out = True
-            kill_group(process)
-            process.wait()
+        _, seconds, timed_out = wait_process(process, timeout)
+        if cpu is not None:
+            cpu.append(seconds)
         if timed_out:
             log.write(f"\nrunner: wall-clock limit of {timeout} s reached\n")
     return process.returncode, log_path.read_text(errors="replace"), timed_out
@@ -328,6 +349,7 @@ class Runner:
         self.compile_errors = {}
         self.compiles = {}
         self.compile_seconds = {}
+        self.compile_cpu = 0.0
         self.expected_seconds = {}
         self.jobserver = None
         self.compiling = False
@@ -356,10 +378,11 @@ class Runner:
         note = f" with {' '.join(extra)}" if extra else ""
         self.console.say(f"compile  {filelist} {top}{note}")
         start = time.monotonic()
+        cpu = []
         env = dict(os.environ)
         env.pop("MAKEFLAGS", None)
         rc, text, timed_out = run_command(
-            command, log_path, self.options.compile_timeout, env)
+            command, log_path, self.options.compile_timeout, env, cpu=cpu)
 
         # Build the model's C++ in the shared compile slots
         if rc == 0 and not timed_out:
@@ -382,8 +405,10 @@ class Runner:
                        - (time.monotonic() - start))
             rc, text, timed_out = run_command(
                 make, log_path, left, jobserver.environment(), append=True,
-                pass_fds=jobserver.fds())
+                pass_fds=jobserver.fds(), cpu=cpu)
         seconds = time.monotonic() - start
+        with self.count_lock:
+            self.compile_cpu += sum(cpu)
 
         # Keep the time of the last real build, not of an up-to-date check
         if "is up to date" not in text and "Nothing to be done" not in text:
@@ -392,7 +417,8 @@ class Runner:
         if rc == 0 and not timed_out and binary.is_file():
             self.binaries[pair] = binary
             self.console.say(
-                f"compiled {filelist} {top} ({seconds:.1f} s)")
+                f"compiled {filelist} {top} ({seconds:.1f} s, "
+                f"{sum(cpu):.1f} s of processor time)")
         else:
             why = "timed out" if timed_out else f"exit {rc}"
             self.compile_errors[pair] = (
@@ -532,7 +558,8 @@ class Runner:
             count = f"[{self.finished}/{self.total}]"
         detail = f" ({test.reason})" if test.status != "PASS" else ""
         self.console.say(f"{test.status:<8} {test.name} "
-                         f"{test.seconds:.1f} s {count}{detail}")
+                         f"{test.seconds:.1f} s ({test.cpu_seconds:.1f} s "
+                         f"of processor time) {count}{detail}")
 
     def execute(self, test):
         log_path = self.log_dir / f"{test.name}.log"
@@ -545,8 +572,10 @@ class Runner:
             test.outcome, test.reason = "error", test.error
         elif test.kind == "py":
             command = [sys.executable, test.script, *test.args]
+            cpu = []
             rc, text, timed_out = run_command(
-                command, log_path, self.options.timeout, env)
+                command, log_path, self.options.timeout, env, cpu=cpu)
+            test.cpu_seconds = sum(cpu)
             self.judge(test, rc, None, timed_out)
             # A script that prints a failure fails even if it exits 0
             if test.outcome == "pass" and text is not None and "TEST FAILED" in text:
@@ -556,8 +585,10 @@ class Runner:
             if problem:
                 test.outcome, test.reason = "build-error", problem
             else:
+                cpu = []
                 rc, text, timed_out = run_command(
-                    command, log_path, self.options.timeout, env)
+                    command, log_path, self.options.timeout, env, cpu=cpu)
+                test.cpu_seconds = sum(cpu)
                 self.judge(test, rc, text, timed_out)
 
     def judge(self, test, rc, text, timed_out):
@@ -687,7 +718,8 @@ def write_results(path, tests):
     rows = [{"name": t.name, "kind": t.kind,
              "testlist": relative(t.testlist), "outcome": t.outcome,
              "status": t.status, "reason": t.reason,
-             "seconds": round(t.seconds, 2)} for t in tests]
+             "seconds": round(t.seconds, 2),
+             "cpu_seconds": round(t.cpu_seconds, 2)} for t in tests]
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text(json.dumps(rows, indent=2) + "\n")
 
@@ -791,6 +823,9 @@ def main():
         for name in sorted(set(known) - names):
             if not name.startswith("cover."):
                 print(f"known issues: {name} is in no testlist")
+    test_cpu = sum(t.cpu_seconds for t in tests)
+    print(f"processor time: {runner.compile_cpu:.0f} s in compiles, "
+          f"{test_cpu:.0f} s in tests")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or problems or not coverage_ok else 0
 
