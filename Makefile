@@ -53,14 +53,25 @@ endif
 
 all: lint test elab
 
+# Each build and linter runs beside the others, into its own log
 lint:
-	@status=0; \
+	@mkdir -p $(BUILD_DIR)/lint
+	@pids=(); \
 	for build in $(BUILDS); do \
 	  list=rtl/$(TOP)_$$build.f; \
-	  echo "lint: $$build build, Verilator"; \
-	  $(VERILATOR_LINT) $(LINT_WAIVERS) -f $$list --top-module $(TOP) || status=1; \
-	  echo "lint: $$build build, slang"; \
-	  $(SLANG_LINT) -f $$list --top $(TOP) || status=1; \
+	  echo "lint: $$build build, Verilator and slang"; \
+	  ( $(VERILATOR_LINT) $(LINT_WAIVERS) -f $$list --top-module $(TOP) \
+	    > $(BUILD_DIR)/lint/$$build.verilator.log 2>&1 ) & pids+=($$!); \
+	  ( $(SLANG_LINT) -f $$list --top $(TOP) \
+	    > $(BUILD_DIR)/lint/$$build.slang.log 2>&1 ) & pids+=($$!); \
+	done; \
+	status=0; \
+	for pid in "$${pids[@]}"; do wait $$pid || status=1; done; \
+	for build in $(BUILDS); do \
+	  for tool in verilator slang; do \
+	    echo "lint: $$build build, $$tool"; \
+	    cat $(BUILD_DIR)/lint/$$build.$$tool.log; \
+	  done; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; exit 1; fi; \
 	echo "lint: passed"
@@ -133,4 +144,4 @@ sim-checks:
 	  --build-dir $(BUILD_DIR)/sim_checks $(foreach test,$(CHECK_TESTS),-k '^$(test)$$') -j $(NPROC)
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test elab synth formal mutants sim_checks)
+	rm -rf $(addprefix $(BUILD_DIR)/,test elab lint synth formal mutants sim_checks ci)
