@@ -99,6 +99,10 @@ def shell_text(tree, module, build):
     if ports_part.startswith("("):
         ports_part = ports_part[1:]
 
+    unknown = sorted(set(build) - set(SMALL_BUILD) - set(parameters))
+    if unknown:
+        sys.exit(f"equiv: {module} has no parameter {', '.join(unknown)}")
+
     lines = [f"module {SHELL}"] + [f"  {line}" for line in imports] + [" ();"]
     for name, (kind, value) in parameters.items():
         value = build.get(name, value)
@@ -488,16 +492,17 @@ def build_text(build):
     if build == SMALL_BUILD:
         return "the small build"
     return ", ".join(f"{name}={value}" for name, value in build.items()
-                     if value != SMALL_BUILD[name])
+                     if value != SMALL_BUILD.get(name))
 
 
 def parse_build(items):
     build = dict(SMALL_BUILD)
     for item in items:
         name, _, value = item.partition("=")
-        if name not in SMALL_BUILD or not value.isdigit():
-            sys.exit(f"equiv: --build takes one of "
-                     f"{', '.join(SMALL_BUILD)} with a number, not {item}")
+        if not re.fullmatch(r"[A-Z_][A-Z0-9_]*", name) or \
+                not value.isdigit():
+            sys.exit(f"equiv: --build takes a parameter name with a number, "
+                     f"not {item}")
         build[name] = int(value)
     return build
 
@@ -529,8 +534,9 @@ def main():
                         help="prove at an enclosing module instead")
     parser.add_argument("--build", action="append", default=[],
                         metavar="NAME=VALUE",
-                        help="change a parameter of the small build, for a "
-                             "proof that does not finish there")
+                        help="change a parameter of the small build or of "
+                             "the module, for a proof that does not finish "
+                             "there")
     parser.add_argument("--cut-multipliers", action="store_true",
                         help="replace matching multipliers of the two copies "
                              "by free values that agree on equal operands")
