@@ -36,6 +36,7 @@ COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 CXX_OPT = "-O1"
 COMPILE_SECONDS = "compile_seconds.json"
 TEST_SECONDS = "test_seconds.json"
+UNTIMED = 1e12
 COVER_LIST = "cover.f"
 BUILD_NAMES = ("large", "small")
 
@@ -622,10 +623,23 @@ class Runner:
         else:
             test.status = "FAIL"
 
+    def expected(self, test):
+        """Orders the tests, the longest in the last run first.
+
+        Untimed tests could be long, so they go ahead of the timed ones,
+        those with the longest watchdog first.
+        """
+        if test.name in self.expected_seconds:
+            return self.expected_seconds[test.name]
+        watchdog = 0
+        for word in test.args:
+            name, _, value = word.partition("=")
+            if name == "+watchdog" and value.isdigit():
+                watchdog = int(value)
+        return UNTIMED + watchdog
+
     def submit(self, pool, test):
-        # Untimed tests could be long, so they go ahead of the timed ones
-        expected = self.expected_seconds.get(test.name, float("inf"))
-        return pool.submit(lambda: self.run_test(test), expected)
+        return pool.submit(lambda: self.run_test(test), self.expected(test))
 
     def run_stage(self, pool, stage):
         """Starts each test of a stage once its own model is built."""
