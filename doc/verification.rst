@@ -870,6 +870,80 @@ tests on the unmutated tree and reported both rows as equivalent (47 s and
 clean clone of commit 5ba43bb, gave 32 killed, 5 equivalent and 2 waived of
 the table's 39 rows.
 
+New rows for telemetry and the allocator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were reworked after their first rows were drawn, so four more rows
+were drawn for each, which brings the table to 47 rows. The allocator's
+pricing passes were being changed at the time of the draw, so its rows were
+drawn only from the sources whose lines that change was not expected to
+touch, with ``draw.py --file``: the job sequencer, the scan tree, the demand
+total reciprocal and the rail sum tree. The draw gave three rows in the job
+sequencer and one in the scan tree. The table was committed with the
+catching tests before any row was run.
+
+======  ===========================================  ==========================================
+Row     Change                                       Result
+======  ===========================================  ==========================================
+M042    ``msk_tel_read``: the request is decoded     equivalent at ``msk_tel_read``, ``abc
+        in every cycle, not only with ``start``      pdr``, 37 s
+M043    ``msk_tel_lane``: the products are loaded    equivalent at ``msk_tel_lane`` with the
+        in every cycle, not only after a select      multipliers cut, ``abc pdr``, 46 s
+M044    ``msk_tel_split_add``: the low half resets   equivalent at ``msk_tel_energy`` at 2
+        to all ones                                  cores on 1 rail with narrow counters,
+                                                     ``abc pdr``, 116 s
+M045    ``msk_tel_energy``: the window's scale       equivalent at 2 cores on 1 rail with
+        resets to all ones                           narrow counters, ``abc pdr``, 137 s
+M046    ``msk_alloc_sequencer``: the rotation        killed by ``alloc_small``,
+        never steps                                  ``alloc_random_small``,
+                                                     ``alloc_rotation_small`` and
+                                                     ``alloc_reset_small``
+M047    ``msk_alloc_sequencer``: no price pass       killed by the same four tests
+        issues
+M048    ``msk_alloc_scan_tree``: the tree subtracts  killed by ``alloc_small``,
+        the right node                               ``alloc_random_small`` and
+                                                     ``alloc_scan_small``
+M049    ``msk_alloc_sequencer``: the rotation        killed by the same four tests as M046
+        count never steps
+======  ===========================================  ==========================================
+
+No test can kill the four telemetry rows. In M042 and M043, a register that
+is loaded only with a valid strobe is loaded in every cycle instead, and it is
+read only in the cycle after the strobe, when both copies hold the same value.
+M044 and M045 change a reset value that is never read: the low half of the
+split adder is read only after an add has loaded it, and the window's scale
+only after a ``window_done`` has loaded it. M044 is proved at
+``msk_tel_energy``, which holds every instance of the adder, because the
+adder's own output shows the reset value.
+
+M044 and M045 are proved with the counter and scale widths of the energy
+proof (``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1) at 2 cores on
+1 rail. Like the proof of M014, they do not cover the small build. At the
+small build, ``abc pdr`` had no answer within 900 s for either row with the
+narrow widths, nor within 1,200 s for M045 at full width with the
+multipliers cut. These limits are wall-clock times on a machine with a load
+average of 20 to 47, where each proof got a small share of a core.
+
+.. code-block:: none
+
+   python3 dv/mutants/run.py --id M042 --id M043 --id M044 --id M045 -j 1
+   python3 dv/mutants/run.py --id M046 --id M047 --id M048 --id M049 -j 1
+   python3 dv/mutants/equiv.py M042 --record
+   python3 dv/mutants/equiv.py M043 --cut-multipliers --record
+   python3 dv/mutants/equiv.py M044 --scope M044=msk_tel_energy \
+       --build NUM_CORES=2 --build NUM_RAILS=1 \
+       --build SCALE_WIDTH=1 --build INT_W=8 --record
+   python3 dv/mutants/equiv.py M045 \
+       --build NUM_CORES=2 --build NUM_RAILS=1 \
+       --build SCALE_WIDTH=1 --build INT_W=8 --record
+
+Both runs were limited to 2 cores with ``taskset`` and passed every catching
+test on the unmutated tree first, on commit ab63766. The telemetry rows all
+survived their five catching tests, and the allocator rows were all killed.
+The table now holds 47 rows: the 39 earlier ones, 4 new rows killed and 4
+new rows proved equivalent, with the two earlier waivers (M002 and M015). A
+full ``make mutants`` over the 47 rows was not run for this page.
+
 What this page does not claim
 -----------------------------
 
