@@ -31,7 +31,11 @@ DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Formal
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_NAMES = $(basename $(notdir $(FORMAL_PROOFS)))
+# Start the longest proofs first, so that none of them is left running alone
+FORMAL_FIRST := tel_energy seq_cover seq_handshake seq_safety cap_floor
+FORMAL_ALL = $(basename $(notdir $(FORMAL_PROOFS)))
+FORMAL_NAMES = $(foreach name,$(FORMAL_FIRST),$(filter $(name),$(FORMAL_ALL))) \
+	$(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
 FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS ?= $(NPROC)
 
