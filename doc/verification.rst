@@ -157,13 +157,14 @@ compile at another level with ``--cxx-opt`` (for example
 in the model's folder and rebuilds every object when they change, because
 make itself would keep the old objects. When
 ``ccache`` is installed the runner compiles through it, and ``.ci/run``
-keeps its cache in ``build/ccache``. Within one run this saves only the
-runtime library, which every model compiles with the same flags, and the
-compiles of a testbench that a mutant does not change. A one-line change of
-the RTL changes the model's main header, which every file of the model
-includes, so a mutant's model misses the cache in every file: in a copy of
-the tree with M038 applied, 63 of the 72 C++ files of ``tb_small.f`` were
-identical to those of the unchanged tree, but the header was not.
+keeps its cache in ``build/ccache``. Within one run this saves the runtime
+library, which every model compiles with the same flags, and most of a
+mutant's compile. In a run of M034 alone, limited to 2 cores and started
+with an empty cache, the unmutated ``tb_small.f`` model took 376 s of
+processor time at ``-O1`` and the mutated one 36 s, because most of its C++
+files were found in the cache. At ``-O0`` the same two compiles took 180 s
+and 114 s, and the three droop tests took 51 s instead of 9 s, so the mutant
+run keeps ``-O1``.
 
 The top-level testbench of the small build was compiled by hand from one
 Verilator output with each setting, two jobs each. The ``-O0`` and ``-Os``
