@@ -124,7 +124,8 @@ timed ones, in the order of the size of its sources, the large build first.
 Tests are ordered the same way by ``test_seconds.json``: among the tests
 that are ready, the one that took longest in the last run starts first. A
 test without a recorded time starts ahead of the timed ones, those with the
-longest ``+watchdog`` first and the others in testlist order. A test starts as soon as its own model is built, without waiting for
+largest ``+watchdog`` or ``+max_cycles`` first and the others in testlist
+order. A test starts as soon as its own model is built, without waiting for
 the other models of its testlist.
 
 By default the runner runs as many tests at once as the processes it may

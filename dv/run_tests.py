@@ -627,16 +627,16 @@ class Runner:
         """Orders the tests, the longest in the last run first.
 
         Untimed tests could be long, so they go ahead of the timed ones,
-        those with the longest watchdog first.
+        those with the largest cycle limit first.
         """
         if test.name in self.expected_seconds:
             return self.expected_seconds[test.name]
-        watchdog = 0
+        cycles = 0
         for word in test.args:
             name, _, value = word.partition("=")
-            if name == "+watchdog" and value.isdigit():
-                watchdog = int(value)
-        return UNTIMED + watchdog
+            if name in ("+watchdog", "+max_cycles") and value.isdigit():
+                cycles = max(cycles, int(value))
+        return UNTIMED + cycles
 
     def submit(self, pool, test):
         return pool.submit(lambda: self.run_test(test), self.expected(test))
