@@ -91,6 +91,45 @@ ends with a table of every target, its result, wall-clock time and
 processor time, then the test counts of ``make coverage`` and ``make
 sim-checks`` as the runner printed them, and fails if any target failed.
 
+Run time
+~~~~~~~~
+
+The figures below come from ``taskset -c 6,7 bash .ci/run`` on a clean clone
+of commit 2815523 with an empty ``HOME``, started while other engineers' jobs
+kept the load average of the 8 cores between 14 and 47. The run had not
+ended when this page was written and was stopped after about 90 minutes,
+with 131 of the 254 tests and 4 of the 8 proof files done. Its wall-clock
+times are several times the processor times and say more about the load
+than about the run, so the processor time is the figure to use. Every
+figure is an upper bound for an idle machine.
+
+==========================  ====================  ===============================
+Part                        Processor time        Source
+==========================  ====================  ===============================
+``make lint``               102 s                 this run (613 s wall clock)
+``make elab``               2 s                   this run
+Coverage compiles (27)      2,648 s               this run, ``tb_large.f`` 771 s
+                                                  and ``tb_small.f`` 372 s
+Coverage, 131 tests         2,145 s               this run, every top-level
+                                                  simulation among them
+``make formal``, 4 files    501 s                 this run: ``alloc_budget``
+                                                  130 s, ``cap_floor`` 307 s,
+                                                  ``cap_recover`` 61 s,
+                                                  ``cap_history`` 3 s
+==========================  ====================  ===============================
+
+The rest was not measured in this run. The remaining 123 tests are unit
+tests and the offline checks, and the two telemetry wrap tests among them
+run for millions of cycles. The other four proof files took about 2,300 s
+in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s over its three
+tasks, ``seq_cover`` 457 s and ``seq_handshake`` 409 s). ``make
+sim-checks`` and ``make mutants`` took 91 s and 251 s of wall clock on 8
+cores in the last CI run, so at most about 730 s and 2,000 s of processor
+time. Together these give an estimate of about 11,000 s of processor time,
+or about 90 minutes on 2 cores if both stay busy, which is at the aim of 90
+minutes and inside the limit of 120. On 8 cores the same work is at least
+23 minutes. Neither figure was measured.
+
 Compile options and order
 -------------------------
 
