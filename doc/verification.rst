@@ -96,39 +96,49 @@ Run time
 
 The figures below come from ``taskset -c 6,7 bash .ci/run`` on a clean clone
 of commit 2815523 with an empty ``HOME``, started while other engineers' jobs
-kept the load average of the 8 cores between 14 and 47. The run had not
-ended when this page was written and was stopped after about 90 minutes,
-with 131 of the 254 tests and 4 of the 8 proof files done. Its wall-clock
+kept the load average of the 8 cores between 14 and 47. The run was stopped
+after about 95 minutes, when ``make coverage`` had ended and ``make
+sim-checks`` had begun, with 5 of the 8 proof files done. Its wall-clock
 times are several times the processor times and say more about the load
 than about the run, so the processor time is the figure to use. Every
 figure is an upper bound for an idle machine.
 
 ==========================  ====================  ===============================
-Part                        Processor time        Source
+Part                        Processor time        Wall clock in this run
 ==========================  ====================  ===============================
-``make lint``               102 s                 this run (613 s wall clock)
-``make elab``               2 s                   this run
-Coverage compiles (27)      2,648 s               this run, ``tb_large.f`` 771 s
-                                                  and ``tb_small.f`` 372 s
-Coverage, 131 tests         2,145 s               this run, every top-level
-                                                  simulation among them
-``make formal``, 4 files    501 s                 this run: ``alloc_budget``
-                                                  130 s, ``cap_floor`` 307 s,
-                                                  ``cap_recover`` 61 s,
-                                                  ``cap_history`` 3 s
+``make lint``               102 s                 613 s
+``make elab``               2 s                   36 s
+``make coverage``           5,673 s               4,483 s
+of which 27 compiles        2,648 s               ``tb_large.f`` 771 s and
+                                                  ``tb_small.f`` 372 s of
+                                                  processor time
+of which 254 tests          3,015 s
+``make formal``, 5 files    1,025 s               ``seq_cover`` 524 s,
+                                                  ``cap_floor`` 307 s,
+                                                  ``alloc_budget`` 130 s,
+                                                  ``cap_recover`` 61 s and
+                                                  ``cap_history`` 3 s of
+                                                  processor time
 ==========================  ====================  ===============================
 
-The rest was not measured in this run. The remaining 123 tests are unit
-tests and the offline checks, and the two telemetry wrap tests among them
-run for millions of cycles. The other four proof files took about 2,300 s
-in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s over its three
-tasks, ``seq_cover`` 457 s and ``seq_handshake`` 409 s). ``make
-sim-checks`` and ``make mutants`` took 91 s and 251 s of wall clock on 8
-cores in the last CI run, so at most about 730 s and 2,000 s of processor
-time. Together these give an estimate of about 11,000 s of processor time,
-or about 90 minutes on 2 cores if both stay busy, which is at the aim of 90
-minutes and inside the limit of 120. On 8 cores the same work is at least
-23 minutes. Neither figure was measured.
+The rest was not measured in this run. The other three proof files took
+about 1,800 s in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s
+over its three tasks and ``seq_handshake`` 409 s).
+``make sim-checks`` and ``make mutants`` took 91 s and 251 s of wall clock
+on 8 cores in the last CI run, so at most about 730 s and 2,000 s of
+processor time. Together these give an estimate of about 11,300 s of
+processor time, or about 95 minutes on 2 cores if both stay busy, which is
+above the aim of 90 minutes and inside the limit of 120. On 8 cores the same
+work is at least 24 minutes. Neither figure was measured.
+
+In this run ``make coverage`` failed on ``tel_wrap_large`` and
+``tel_wrap_small`` alone. They run for 4 and 30 million cycles, and each had
+used about 330 s of processor time when the runner's wall-clock limit of
+600 s stopped it. Every other test passed or failed as a known issue, and
+both builds met the line and branch minimums. The runner's limit is now
+1,800 s, because each test ends on its own watchdog or cycle limit and the
+wall-clock limit only has to catch a hang on a loaded machine, and the
+untimed tests with the largest cycle limits now start first.
 
 Compile options and order
 -------------------------
@@ -960,8 +970,8 @@ adder's own output shows the reset value.
 M044 and M045 are proved with the counter and scale widths of the energy
 proof (``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1) at 2 cores on
 1 rail. Like the proof of M014, they do not cover the small build. At the
-small build, ``abc pdr`` had no answer within 900 s for either row with the
-narrow widths, nor within 1,200 s for M045 at full width with the
+small build, ``abc pdr`` had no answer within 2,700 s for either row with
+the narrow widths, nor within 1,200 s for M045 at full width with the
 multipliers cut. These limits are wall-clock times on a machine with a load
 average of 20 to 47, where each proof got a small share of a core.
 

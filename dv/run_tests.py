@@ -747,7 +747,7 @@ def parse_arguments():
                              "expression (repeatable)")
     parser.add_argument("--list", action="store_true",
                         help="list the selected tests and stop")
-    parser.add_argument("--timeout", type=float, default=600.0,
+    parser.add_argument("--timeout", type=float, default=1800.0,
                         help="wall-clock limit per test in seconds")
     parser.add_argument("--compile-timeout", type=float, default=3600.0,
                         help="wall-clock limit per compile in seconds")
