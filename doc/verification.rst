@@ -97,8 +97,8 @@ Run time
 The figures below come from ``taskset -c 6,7 bash .ci/run`` on a clean clone
 of commit 2815523 with an empty ``HOME``, started while other engineers' jobs
 kept the load average of the 8 cores between 14 and 47. The run was stopped
-after about 95 minutes, when ``make coverage`` had ended and ``make
-sim-checks`` had begun, with 5 of the 8 proof files done. Its wall-clock
+after 94 minutes, when ``make sim-checks`` had ended and ``make mutants``
+had begun, with 5 of the 8 proof files done. Its wall-clock
 times are several times the processor times and say more about the load
 than about the run, so the processor time is the figure to use. Every
 figure is an upper bound for an idle machine.
@@ -113,6 +113,7 @@ of which 27 compiles        2,648 s               ``tb_large.f`` 771 s and
                                                   ``tb_small.f`` 372 s of
                                                   processor time
 of which 254 tests          3,015 s
+``make sim-checks``         479 s                 453 s
 ``make formal``, 5 files    1,025 s               ``seq_cover`` 524 s,
                                                   ``cap_floor`` 307 s,
                                                   ``alloc_budget`` 130 s,
@@ -124,12 +125,12 @@ of which 254 tests          3,015 s
 The rest was not measured in this run. The other three proof files took
 about 1,800 s in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s
 over its three tasks and ``seq_handshake`` 409 s).
-``make sim-checks`` and ``make mutants`` took 91 s and 251 s of wall clock
-on 8 cores in the last CI run, so at most about 730 s and 2,000 s of
-processor time. Together these give an estimate of about 11,300 s of
-processor time, or about 95 minutes on 2 cores if both stay busy, which is
-above the aim of 90 minutes and inside the limit of 120. On 8 cores the same
-work is at least 24 minutes. Neither figure was measured.
+``make mutants`` took 251 s of wall clock on 8 cores in the last CI run, so
+at most about 2,000 s of processor time. Together these give an estimate of
+about 11,100 s of processor time, or about 93 minutes on 2 cores if both
+stay busy, which is above the aim of 90 minutes and inside the limit of 120.
+On 8 cores the same work is at least 23 minutes. Neither figure was
+measured.
 
 In this run ``make coverage`` failed on ``tel_wrap_large`` and
 ``tel_wrap_small`` alone. They run for 4 and 30 million cycles, and each had
