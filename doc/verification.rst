@@ -77,9 +77,69 @@ Continuous integration
 ``.ci/run`` installs Verilator, ``ccache`` and the other missing Debian
 packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
-``make lint coverage sim-checks elab formal mutants``. ``make coverage``
-runs every test once, so CI does not run ``make test`` as well. Make stops
-at the first target that fails, and the run ends with its status.
+``make lint coverage sim-checks mutants`` one target after the other and,
+beside them, ``make elab formal``. The proofs run beside the simulations
+because neither keeps every core busy to its end: the longest proof runs
+alone for minutes, and so do the last long tests of the coverage run.
+``make coverage`` runs every test once, so CI does not run ``make test`` as
+well.
+
+Every target runs even when an earlier one fails. The output of the
+simulation targets is shown as they run, and that of ``elab`` and
+``formal`` after them. Each target's log is kept in ``build/ci/``. The run
+ends with a table of every target, its result, wall-clock time and
+processor time, then the test counts of ``make coverage`` and ``make
+sim-checks`` as the runner printed them, and fails if any target failed.
+
+Run time
+~~~~~~~~
+
+The figures below come from ``taskset -c 6,7 bash .ci/run`` on a clean clone
+of commit 2815523 with an empty ``HOME``, started while other engineers' jobs
+kept the load average of the 8 cores between 14 and 47. The run was stopped
+after 94 minutes, when ``make sim-checks`` had ended and ``make mutants``
+had begun, with 5 of the 8 proof files done. Its wall-clock
+times are several times the processor times and say more about the load
+than about the run, so the processor time is the figure to use. Every
+figure is an upper bound for an idle machine.
+
+==========================  ====================  ===============================
+Part                        Processor time        Wall clock in this run
+==========================  ====================  ===============================
+``make lint``               102 s                 613 s
+``make elab``               2 s                   36 s
+``make coverage``           5,673 s               4,483 s
+of which 27 compiles        2,648 s               ``tb_large.f`` 771 s and
+                                                  ``tb_small.f`` 372 s of
+                                                  processor time
+of which 254 tests          3,015 s
+``make sim-checks``         479 s                 453 s
+``make formal``, 5 files    1,025 s               ``seq_cover`` 524 s,
+                                                  ``cap_floor`` 307 s,
+                                                  ``alloc_budget`` 130 s,
+                                                  ``cap_recover`` 61 s and
+                                                  ``cap_history`` 3 s of
+                                                  processor time
+==========================  ====================  ===============================
+
+The rest was not measured in this run. The other three proof files took
+about 1,800 s in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s
+over its three tasks and ``seq_handshake`` 409 s).
+``make mutants`` took 251 s of wall clock on 8 cores in the last CI run, so
+at most about 2,000 s of processor time. Together these give an estimate of
+about 11,100 s of processor time, or about 93 minutes on 2 cores if both
+stay busy, which is above the aim of 90 minutes and inside the limit of 120.
+On 8 cores the same work is at least 23 minutes. Neither figure was
+measured.
+
+In this run ``make coverage`` failed on ``tel_wrap_large`` and
+``tel_wrap_small`` alone. They run for 4 and 30 million cycles, and each had
+used about 330 s of processor time when the runner's wall-clock limit of
+600 s stopped it. Every other test passed or failed as a known issue, and
+both builds met the line and branch minimums. The runner's limit is now
+1,800 s, because each test ends on its own watchdog or cycle limit and the
+wall-clock limit only has to catch a hang on a loaded machine, and the
+untimed tests with the largest cycle limits now start first.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -122,6 +182,18 @@ The runner starts the compiles that took longest in the last run in the same
 build folder first, and keeps their times in ``compile_seconds.json`` there.
 A compile without a recorded time could be long, so it starts ahead of the
 timed ones, in the order of the size of its sources, the large build first.
+Tests are ordered the same way by ``test_seconds.json``: among the tests
+that are ready, the one that took longest in the last run starts first. A
+test without a recorded time starts ahead of the timed ones, those with the
+largest ``+watchdog`` or ``+max_cycles`` first and the others in testlist
+order. A test starts as soon as its own model is built, without waiting for
+the other models of its testlist.
+
+By default the runner runs as many tests at once as the processes it may
+use, which ``taskset`` limits. While models are still being compiled, every
+test takes one of the compile slots described below, so that tests and C++
+compiles share the ``-j`` slots. Each running compile keeps one job of its
+own beyond them.
 
 Each compile has two steps. Verilator writes the model's C++ into the
 model's folder, one file for about every 20,000 statements, and ``make``
@@ -147,13 +219,14 @@ compile at another level with ``--cxx-opt`` (for example
 in the model's folder and rebuilds every object when they change, because
 make itself would keep the old objects. When
 ``ccache`` is installed the runner compiles through it, and ``.ci/run``
-keeps its cache in ``build/ccache``. Within one run this saves only the
-runtime library, which every model compiles with the same flags, and the
-compiles of a testbench that a mutant does not change. A one-line change of
-the RTL changes the model's main header, which every file of the model
-includes, so a mutant's model misses the cache in every file: in a copy of
-the tree with M038 applied, 63 of the 72 C++ files of ``tb_small.f`` were
-identical to those of the unchanged tree, but the header was not.
+keeps its cache in ``build/ccache``. Within one run this saves the runtime
+library, which every model compiles with the same flags, and most of a
+mutant's compile. In a run of M034 alone, limited to 2 cores and started
+with an empty cache, the unmutated ``tb_small.f`` model took 376 s of
+processor time at ``-O1`` and the mutated one 36 s, because most of its C++
+files were found in the cache. At ``-O0`` the same two compiles took 180 s
+and 114 s, and the three droop tests took 51 s instead of 9 s, so the mutant
+run keeps ``-O1``.
 
 The top-level testbench of the small build was compiled by hand from one
 Verilator output with each setting, two jobs each. The ``-O0`` and ``-Os``
@@ -859,6 +932,80 @@ tests on the unmutated tree and reported both rows as equivalent (47 s and
 45 s, on commit 351de1d). The whole ``make mutants``, run by ``.ci/run`` on a
 clean clone of commit 5ba43bb, gave 32 killed, 5 equivalent and 2 waived of
 the table's 39 rows.
+
+New rows for telemetry and the allocator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were reworked after their first rows were drawn, so four more rows
+were drawn for each, which brings the table to 47 rows. The allocator's
+pricing passes were being changed at the time of the draw, so its rows were
+drawn only from the sources whose lines that change was not expected to
+touch, with ``draw.py --file``: the job sequencer, the scan tree, the demand
+total reciprocal and the rail sum tree. The draw gave three rows in the job
+sequencer and one in the scan tree. The table was committed with the
+catching tests before any row was run.
+
+======  ===========================================  ==========================================
+Row     Change                                       Result
+======  ===========================================  ==========================================
+M042    ``msk_tel_read``: the request is decoded     equivalent at ``msk_tel_read``, ``abc
+        in every cycle, not only with ``start``      pdr``, 37 s
+M043    ``msk_tel_lane``: the products are loaded    equivalent at ``msk_tel_lane`` with the
+        in every cycle, not only after a select      multipliers cut, ``abc pdr``, 46 s
+M044    ``msk_tel_split_add``: the low half resets   equivalent at ``msk_tel_energy`` at 2
+        to all ones                                  cores on 1 rail with narrow counters,
+                                                     ``abc pdr``, 116 s
+M045    ``msk_tel_energy``: the window's scale       equivalent at 2 cores on 1 rail with
+        resets to all ones                           narrow counters, ``abc pdr``, 137 s
+M046    ``msk_alloc_sequencer``: the rotation        killed by ``alloc_small``,
+        never steps                                  ``alloc_random_small``,
+                                                     ``alloc_rotation_small`` and
+                                                     ``alloc_reset_small``
+M047    ``msk_alloc_sequencer``: no price pass       killed by the same four tests
+        issues
+M048    ``msk_alloc_scan_tree``: the tree subtracts  killed by ``alloc_small``,
+        the right node                               ``alloc_random_small`` and
+                                                     ``alloc_scan_small``
+M049    ``msk_alloc_sequencer``: the rotation        killed by the same four tests as M046
+        count never steps
+======  ===========================================  ==========================================
+
+No test can kill the four telemetry rows. In M042 and M043, a register that
+is loaded only with a valid strobe is loaded in every cycle instead, and it is
+read only in the cycle after the strobe, when both copies hold the same value.
+M044 and M045 change a reset value that is never read: the low half of the
+split adder is read only after an add has loaded it, and the window's scale
+only after a ``window_done`` has loaded it. M044 is proved at
+``msk_tel_energy``, which holds every instance of the adder, because the
+adder's own output shows the reset value.
+
+M044 and M045 are proved with the counter and scale widths of the energy
+proof (``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1) at 2 cores on
+1 rail. Like the proof of M014, they do not cover the small build. At the
+small build, ``abc pdr`` had no answer within 2,700 s for either row with
+the narrow widths, nor within 1,200 s for M045 at full width with the
+multipliers cut. These limits are wall-clock times on a machine with a load
+average of 20 to 47, where each proof got a small share of a core.
+
+.. code-block:: none
+
+   python3 dv/mutants/run.py --id M042 --id M043 --id M044 --id M045 -j 1
+   python3 dv/mutants/run.py --id M046 --id M047 --id M048 --id M049 -j 1
+   python3 dv/mutants/equiv.py M042 --record
+   python3 dv/mutants/equiv.py M043 --cut-multipliers --record
+   python3 dv/mutants/equiv.py M044 --scope M044=msk_tel_energy \
+       --build NUM_CORES=2 --build NUM_RAILS=1 \
+       --build SCALE_WIDTH=1 --build INT_W=8 --record
+   python3 dv/mutants/equiv.py M045 \
+       --build NUM_CORES=2 --build NUM_RAILS=1 \
+       --build SCALE_WIDTH=1 --build INT_W=8 --record
+
+Both runs were limited to 2 cores with ``taskset`` and passed every catching
+test on the unmutated tree first, on commit ab63766. The telemetry rows all
+survived their five catching tests, and the allocator rows were all killed.
+The table now holds 47 rows: the 39 earlier ones, 4 new rows killed and 4
+new rows proved equivalent, with the two earlier waivers (M002 and M015). A
+full ``make mutants`` over the 47 rows was not run for this page.
 
 What this page does not claim
 -----------------------------
