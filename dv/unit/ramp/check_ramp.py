@@ -9,8 +9,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
 
 from dv.unit.ramp.ramp_model import (  # noqa: E402
-    CORES_PER_RAIL, NUM_CLASSES, NUM_LEVELS, RampConfig, RampInputs,
-    RampModel, latency_bound, request_bound, step_of)
+    CORES_PER_RAIL, NUM_CLASSES, NUM_LEVELS, RESET_HOLD, RampConfig,
+    RampInputs, RampModel, latency_bound, request_bound, step_of)
 
 BUILDS = {"large": (64, 8), "small": (16, 2)}
 CASES = ("reset", "random", "burst", "starve")
@@ -57,10 +57,12 @@ def read_trace(path, cores, rails):
                 "active": split(words[15], rails, 4),
                 "tokens": split(words[16], rails, 27),
             }
+            # warm_rst is an optional last word, 0 when absent
+            warm = int(words[17]) if len(words) > 17 else 0
             inputs = RampInputs(rst_n=rst_n, req=bits[0:3],
                                 from_level=levels[0::2],
                                 to_level=levels[1::2], full=bits[3:6],
-                                cfg=cfg)
+                                cfg=cfg, warm_rst=warm)
             if cycle != len(rows):
                 raise ValueError(f"{path}:{number}: cycle {cycle} out of "
                                  "order")
@@ -83,7 +85,8 @@ def rail_grants(grant, rail):
 def check_invariants(case, rows, rails):
     """Rules that hold whatever the exact timing, on the logged outputs."""
     last_grant = [None] * rails
-    counts = {"grants": 0, "full": 0, "cut": 0, "slot_wait": 0}
+    counts = {"grants": 0, "full": 0, "cut": 0, "slot_wait": 0,
+              "withdrawn": 0}
     for t, (inputs, seen) in enumerate(rows):
         for rail in range(rails):
             if inputs.rst_n and seen["tokens"][rail] > inputs.cfg.size:
@@ -92,22 +95,35 @@ def check_invariants(case, rows, rails):
                     and seen["active"][rail] >= max(inputs.cfg.max, 1)):
                 counts["slot_wait"] += 1
             won = rail_grants(seen["grant"], rail)
+            if t and inputs.rst_n:
+                first = rail * CORES_PER_RAIL
+                before = rows[t - 1]
+                counts["withdrawn"] += sum(
+                    1 for k in range(NUM_CLASSES)
+                    for c in range(first, first + CORES_PER_RAIL)
+                    if before[0].req[k][c] and not inputs.req[k][c]
+                    and not before[1]["grant"][k][c])
             if not won:
                 continue
             counts["grants"] += len(won)
+            for index in won:
+                kind, core = index // 8, rail * 8 + index % 8
+                if not inputs.req[kind][core]:
+                    fail(f"{case}: cycle {t} rail {rail}: grant of class {kind} "
+                         f"core {core} without its request")
             if len(won) > 1:
                 fail(f"{case}: cycle {t} rail {rail}: {len(won)} grants")
             if last_grant[rail] is not None and t - last_grant[rail] < 3:
                 fail(f"{case}: cycle {t} rail {rail}: grants {t - last_grant[rail]} "
                      "cycles apart")
             last_grant[rail] = t
-            if t < 5 or not all(rows[t - b][0].rst_n for b in range(6)):
+            if t < 4 or not all(rows[t - b][0].rst_n for b in range(5)):
                 continue
 
-            # The decision three cycles back saw enough tokens or a full bucket
-            decision, _ = rows[t - 3]
-            tokens = rows[t - 3][1]["tokens"][rail]
-            request = rows[t - 5][0]
+            # The decision two cycles back saw enough tokens or a full bucket
+            decision, _ = rows[t - 2]
+            tokens = rows[t - 2][1]["tokens"][rail]
+            request = rows[t - 4][0]
             for index in won:
                 kind, core = index // 8, rail * 8 + index % 8
                 step = step_of(request.cfg, request.full[kind][core],
@@ -153,36 +169,54 @@ def check_requests(case, rows, cores):
 
     A request counts when no register changed and no reset ended in the
     SETTLE_CYCLES before its raise, so every slot in use was taken with the
-    present TIME, and none changes until its grant.
+    present TIME, and none changes until its grant. After a reset with
+    warm_rst high the slots are held for the longest hold first. Each
+    withdrawal on the rail while a request waits lengthens its W by two.
     """
     settled_from = 0
     raised = {}
+    extra = {}
     checked = 0
     longest = (0, None)
     for t, (inputs, seen) in enumerate(rows):
         if t and (not inputs.rst_n or inputs.cfg != rows[t - 1][0].cfg):
-            settled_from = t + 1 + SETTLE_CYCLES
+            hold = RESET_HOLD if (not inputs.rst_n and inputs.warm_rst) else 0
+            settled_from = t + 1 + hold + SETTLE_CYCLES
             raised = {key: None for key in raised}
         bound = request_bound(inputs.cfg)
+
+        # Withdrawals of this cycle lengthen the bound of the rail's other requests
+        if t and inputs.rst_n:
+            previous = rows[t - 1]
+            for k in range(NUM_CLASSES):
+                for c in range(cores):
+                    if (previous[0].req[k][c] and not inputs.req[k][c]
+                            and not previous[1]["grant"][k][c]):
+                        for key in raised:
+                            if key[1] // CORES_PER_RAIL == c // CORES_PER_RAIL:
+                                extra[key] = extra.get(key, 0) + 2
         for k in range(NUM_CLASSES):
             for c in range(cores):
                 key = (k, c)
                 if not inputs.req[k][c]:
                     raised.pop(key, None)
+                    extra.pop(key, None)
                     continue
                 if key not in raised:
                     raised[key] = t if t >= settled_from else None
+                    extra[key] = 0
                 start = raised[key]
                 if start is None or bound is None:
                     continue
+                limit = bound + extra.get(key, 0)
                 if seen["grant"][k][c]:
                     checked += 1
                     if t - start > longest[0]:
-                        longest = (t - start, bound)
+                        longest = (t - start, limit)
                     raised[key] = None
-                if t - start > bound:
+                if t - start > limit:
                     fail(f"{case}: cycle {t}: request of class {k} core {c} "
-                         f"raised at {start} exceeds W = {bound}")
+                         f"raised at {start} exceeds W = {limit}")
                     raised[key] = None
         for k in range(NUM_CLASSES):
             for c in range(cores):
@@ -228,7 +262,8 @@ def check_case(build_dir, case, cores, rails):
     print(f"check_ramp: {case}: {counts['grants']} grants checked for "
           f"tokens, slots and spacing, {counts['full']} of them from a full "
           f"bucket; {counts['slot_wait']} rail cycles waited for a slot, "
-          f"{counts['cut']} held tokens above a lowered size")
+          f"{counts['cut']} held tokens above a lowered size, "
+          f"{counts['withdrawn']} requests withdrawn")
     check_bursts(case, rows, bursts, cores)
     longest = check_requests(case, rows, cores)
     if case.startswith("starve") and longest[0] <= rows[-1][0].cfg.age:
@@ -238,7 +273,8 @@ def check_case(build_dir, case, cores, rails):
 
     # Conditions each case is meant to reach
     goals = {"random": ("full", "slot_wait", "cut"),
-             "burst": ("full", "slot_wait")}.get(case.rsplit("_", 1)[0], ())
+             "burst": ("full", "slot_wait"),
+             "withdraw": ("withdrawn",)}.get(case.rsplit("_", 1)[0], ())
     for goal in goals:
         if not counts[goal]:
             fail(f"{case}: never reached {goal}")
@@ -249,10 +285,12 @@ def check_case(build_dir, case, cores, rails):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", choices=sorted(BUILDS), required=True)
+    parser.add_argument("--cases", nargs="+", default=list(CASES),
+                        help="trace cases to check, without the build")
     options = parser.parse_args()
     build_dir = Path(os.environ.get("MSK_BUILD_DIR", "build/test"))
     cores, rails = BUILDS[options.build]
-    for name in CASES:
+    for name in options.cases:
         case = f"{name}_{options.build}"
         try:
             check_case(build_dir, case, cores, rails)

@@ -7,25 +7,27 @@ NUM_CLASSES = 3
 CORES_PER_RAIL = 8
 REQUESTERS = NUM_CLASSES * CORES_PER_RAIL
 NUM_LEVELS = 16
-RESET_TOKENS = (1 << 27) - 1
+RESET_SIZE = (1 << 27) - 1
+RESET_STEP = (1 << 24) - 1
+RESET_HOLD = (1 << 16) - 1
 LONGEST_MAX = (1 << 16) - 1
-DECISION_GAP = 3
-GRANT_DELAY = 3
+GRANT_DELAY = 2
 CANDIDATE_DELAY = 2
 WAIT_MAX = (1 << 16) - 1
 RESET_AGE = 128
+SLOTS = 15
 
 
 @dataclass
 class RampConfig:
-    """Register fields seen by the limiter in one cycle."""
+    """Register fields seen by the limiter in one cycle, at reset by default."""
 
-    max: int = 8
-    size: int = RESET_TOKENS
-    rate: int = (1 << 24) - 1
-    time: int = 0
+    max: int = 1
+    size: int = RESET_SIZE
+    rate: int = 1
+    time: int = RESET_HOLD
     age: int = RESET_AGE
-    steps: list = field(default_factory=lambda: [0] * NUM_LEVELS)
+    steps: list = field(default_factory=lambda: [RESET_STEP] * NUM_LEVELS)
 
 
 @dataclass
@@ -38,6 +40,7 @@ class RampInputs:
     to_level: list
     full: list
     cfg: RampConfig
+    warm_rst: int = 0
 
 
 @dataclass
@@ -86,7 +89,7 @@ def latency_bound(cfg):
     if terms is None:
         return None
     refill, gap, rounds = terms
-    return 3 + max(2, refill, cfg.time) + (REQUESTERS - 1) * gap + rounds
+    return 2 + max(2, refill, cfg.time) + (REQUESTERS - 1) * gap + rounds
 
 
 def request_bound(cfg):
@@ -96,20 +99,19 @@ def request_bound(cfg):
     if terms is None or fill is None:
         return None
     _, gap, rounds = terms
-    return (3 + max(2, cfg.age + 1) + max(2, fill + 1, cfg.time + 2)
+    return (2 + max(2, cfg.age + 1) + max(2, fill + 1, cfg.time + 2)
             + (REQUESTERS - 1) * gap + rounds)
 
 
 class RailState:
     """Bucket, slots, pointer and decision pipeline of one rail."""
 
-    def __init__(self):
-        self.tokens = RESET_TOKENS
-        self.slots = []
+    def __init__(self, slots=()):
+        self.tokens = 0
+        self.slots = list(slots)
         self.pointer = 0
-        self.next_decision = 0
-        self.charges = {}
-        self.grants = {}
+        self.decisions = {}
+        self.blocked_until = -1
         self.waiting = 0
         self.longest = 0
         self.longest_updates = {}
@@ -122,7 +124,9 @@ class RampModel:
     """Cycle-accurate limiter for every rail.
 
     cycle() takes the inputs of one cycle and returns the outputs seen in
-    it, then applies the edge at its end.
+    it, then applies the edge at its end. The grant of a decision in cycle x
+    comes in cycle x+2, qualified by the request of that cycle, so it is
+    settled only once the inputs of cycle x+2 are known.
     """
 
     def __init__(self, cores, rails):
@@ -130,17 +134,18 @@ class RampModel:
         self.rails = rails
         self.cycle_index = 0
         self.history = deque(maxlen=4)
-        self.reset(0)
+        self.state = [RailState() for _ in range(rails)]
+        self.reset(0, 0)
         self.decisions = []
+        self.withdrawn = []
 
-    def reset(self, next_cycle):
-        self.state = [RailState() for _ in range(self.rails)]
-        for rail in self.state:
-            rail.next_decision = next_cycle
+    def reset(self, next_cycle, warm):
+        """One reset cycle ending before next_cycle."""
+        busy = [(next_cycle, next_cycle + RESET_HOLD - 1)] * SLOTS if warm else []
+        self.state = [RailState(busy) for _ in range(self.rails)]
         self.history.clear()
         self.raised = {}
         self.previous_req = None
-        self.recent_grants = {}
 
     def requester(self, rail, index):
         """(class, core) of requester index of a rail."""
@@ -153,28 +158,24 @@ class RampModel:
                 return inputs
         return None
 
-    def granted_in(self, cycle, rail, index):
-        return index in self.state[rail].grants.get(cycle, ())
-
     def decide(self, cycle, rail, inputs):
         """Winner of the decision of one rail in this cycle, or None."""
         state = self.state[rail]
         earlier = self.past(cycle, CANDIDATE_DELAY)
-        if cycle < state.next_decision or earlier is None:
+        before = self.past(cycle, 1)
+        if cycle <= state.blocked_until or earlier is None or before is None:
             return None
         cfg = inputs.cfg
         if state.active(cycle) >= max(cfg.max, 1):
             return None
         step_cfg = earlier.cfg
-        age_cfg = self.past(cycle, 1).cfg
+        age_cfg = before.cfg
         candidates = []
         for offset in range(REQUESTERS):
             index = (state.pointer + offset) % REQUESTERS
             kind, core = self.requester(rail, index)
-            if not earlier.req[kind][core]:
-                continue
-            if any(self.granted_in(cycle - back, rail, index)
-                   for back in range(CANDIDATE_DELAY + 1)):
+            if not (earlier.req[kind][core] and before.req[kind][core]
+                    and inputs.req[kind][core]):
                 continue
             waited = min(cycle - 1 - self.raised[(kind, core)], WAIT_MAX)
             candidates.append((index, kind, core, waited >= age_cfg.age))
@@ -198,11 +199,22 @@ class RampModel:
         t = self.cycle_index
         self.cycle_index += 1
         grant = [[0] * self.cores for _ in range(NUM_CLASSES)]
+        winners = [None] * self.rails
+
+        # Grants of the decisions two cycles back, qualified by this cycle's request
         if inputs.rst_n:
             for rail, state in enumerate(self.state):
-                for index in state.grants.get(t, ()):
-                    kind, core = self.requester(rail, index)
+                won = state.decisions.pop(t - GRANT_DELAY, None)
+                if won is None:
+                    continue
+                kind, core = self.requester(rail, won)
+                if inputs.req[kind][core]:
                     grant[kind][core] = 1
+                    winners[rail] = won
+                    state.decisions.pop(t - 1, None)
+                    state.blocked_until = t
+                else:
+                    self.withdrawn.append((t, rail, won))
         hold = [int(any(inputs.req[k][c] and not grant[k][c]
                         for k in range(NUM_CLASSES)))
                 for c in range(self.cores)]
@@ -214,7 +226,7 @@ class RampModel:
             tokens=[s.tokens for s in self.state])
 
         if not inputs.rst_n:
-            self.reset(t + 1)
+            self.reset(t + 1, inputs.warm_rst)
             return outputs
 
         # Raise cycles, counted from the first cycle after reset
@@ -228,18 +240,16 @@ class RampModel:
 
         cfg = inputs.cfg
         for rail, state in enumerate(self.state):
-            # Decision of this cycle
+            # Decision of this cycle, unless a grant of this cycle cancels it
             winner = self.decide(t, rail, inputs)
             if winner is not None:
-                state.next_decision = t + DECISION_GAP
-                state.charges[t + 2] = winner
-                state.grants.setdefault(t + GRANT_DELAY, set()).add(winner)
+                state.decisions[t] = winner
                 self.decisions.append((t, rail, winner))
 
-            # Charge, slot and pointer of the decision two cycles back
+            # Charge, slot and pointer of this cycle's grant
             charge = 0
-            if t in state.charges:
-                won = state.charges.pop(t)
+            won = winners[rail]
+            if won is not None:
                 kind, core = self.requester(rail, won)
                 source = self.past(t, 3)
                 step = step_of(source.cfg, source.full[kind][core],
@@ -269,5 +279,4 @@ class RampModel:
                 state.longest = min(max(state.longest,
                                         state.longest_updates.pop(t + 1)),
                                     LONGEST_MAX)
-            state.grants.pop(t - CANDIDATE_DELAY, None)
         return outputs
