@@ -2,31 +2,43 @@
 
 // Predicted decisions of one rail whose requests all rise in one cycle
 longint unsigned predicted_grant[$];
+int unsigned predicted_index[$];
 longint unsigned predicted_first;
 int unsigned predicted_tokens[$];
 
-// Run the limiter rules of one rail from its first granting decision. Every
-// request has the same step, the bucket is full and no slot is in use then.
-function automatic void predict_rail(longint unsigned first_decision, int unsigned requests,
-                                     int unsigned step);
+// Run the limiter rules of one rail from its first granting decision, with
+// each request's own step. The bucket is full and no slot is in use then, so
+// the first decision picks the first request in pointer order, which is the
+// request granted first.
+function automatic void predict_rail(longint unsigned first_decision, int unsigned indices[$],
+                                     int unsigned steps[$]);
   longint unsigned tokens;
   longint unsigned charge;
   longint unsigned slot_free[$];
   longint unsigned last_decision;
   longint unsigned t;
+  int unsigned pending[$];
+  int unsigned pointer;
+  int unsigned winner;
   int unsigned active;
   int unsigned slots;
+  int unsigned index;
   bit decided;
+  bit found;
 
   predicted_grant.delete();
+  predicted_index.delete();
   predicted_tokens.delete();
   predicted_first = first_decision;
   slots = (ramp_max == 0) ? 1 : ramp_max;
   tokens = ramp_size;
   last_decision = 0;
   decided = 1'b0;
+  pointer = (indices.size() > 0) ? indices[0] : 0;
+  winner = 0;
+  foreach (indices[i]) pending.push_back(i);
   t = first_decision;
-  while ((predicted_grant.size() < requests || t <= last_decision + 2 * RAMP_PIPE) &&
+  while ((pending.size() > 0 || t <= last_decision + 2 * RAMP_PIPE) &&
          t < first_decision + 200000) begin
     predicted_tokens.push_back(tokens);
 
@@ -34,17 +46,35 @@ function automatic void predict_rail(longint unsigned first_decision, int unsign
     if (!decided || t > last_decision + 2) begin
       active = 0;
       foreach (slot_free[i]) if (t < slot_free[i]) active++;
-      if (predicted_grant.size() < requests && active < slots &&
-          (step <= tokens || tokens >= ramp_size)) begin
+      found = 1'b0;
+      if (active < slots) begin
+        for (int offset = 0; offset < 24 && !found; offset++) begin
+          index = (pointer + offset) % 24;
+          foreach (pending[p]) begin
+            if (!found && indices[pending[p]] == index &&
+                (steps[pending[p]] <= tokens || tokens >= ramp_size)) begin
+              found  = 1'b1;
+              winner = pending[p];
+              pending.delete(p);
+            end
+          end
+        end
+      end
+      if (found) begin
         predicted_grant.push_back(t + RAMP_PIPE);
+        predicted_index.push_back(indices[winner]);
         last_decision = t;
         decided = 1'b1;
+        pointer = (indices[winner] + 1) % 24;
         if (ramp_time != 0) slot_free.push_back(t + RAMP_PIPE + ramp_time);
       end
     end
 
     // Charge two cycles after a grant, then refill
-    charge = (decided && t == last_decision + 2) ? ((step < tokens) ? step : tokens) : 0;
+    charge = 0;
+    if (decided && t == last_decision + 2) begin
+      charge = (steps[winner] < tokens) ? steps[winner] : tokens;
+    end
     tokens = tokens - charge + ramp_rate;
     if (tokens > ramp_size) tokens = ramp_size;
     t++;
@@ -80,7 +110,8 @@ task automatic test_ramp_stagger();
   int unsigned rail_level;
   int unsigned expected_count;
   int unsigned bound;
-  int unsigned next_index;
+  int unsigned request_index[$];
+  int unsigned request_step[$];
   int unsigned errors_before;
   longint unsigned raised_at[$];
   int unsigned raised_core[$];
@@ -170,23 +201,29 @@ task automatic test_ramp_stagger();
 
     // Check every rail against its own prediction. While every core sits at
     // the hot cap the package is saturated and its integrator is held at the
-    // priced sum, so the first allocation after the release may give a level
-    // below the start level; every core of a rail must rise to one level,
-    // which sets the charged step.
+    // priced sum, so the first allocation after the release may give a core a
+    // level below its start level, and cores of one rail different levels.
+    // Each request is charged the step from the hot cap to its own level.
     for (int r = 0; r < NUM_RAILS; r++) begin
       raised_at.delete();
       raised_core.delete();
-      rail_level = 0;
+      request_index.delete();
+      request_step.delete();
       foreach (clock_rise_cycle[i]) begin
         if (clock_rise_core[i] / 8 != r || clock_rise_level[i] <= clock_rise_from[i]) continue;
         raised_at.push_back(clock_rise_cycle[i]);
         raised_core.push_back(clock_rise_core[i]);
-        if (raised_at.size() == 1) rail_level = clock_rise_level[i];
-        if (clock_rise_level[i] != rail_level || rail_level > start_level[clock_rise_core[i]]) begin
+        request_index.push_back(clock_rise_core[i] % 8);
+        rail_level = clock_rise_level[i];
+        step = (ramp_steps[rail_level] > ramp_steps[HOT_LEVEL]) ?
+            ramp_steps[rail_level] - ramp_steps[HOT_LEVEL] : 0;
+        request_step.push_back(step);
+        $display("tb: rail %0d core %0d raised from level %0d to %0d in cycle %0d, step 0x%0h", r,
+                 clock_rise_core[i], clock_rise_from[i], rail_level, clock_rise_cycle[i], step);
+        if (rail_level > start_level[clock_rise_core[i]]) begin
           report_error($sformatf(
-                       "core %0d raised to level %0d, expected the rail's level %0d, at most %0d",
+                       "core %0d raised to level %0d, above its start level %0d",
                        clock_rise_core[i],
-                       clock_rise_level[i],
                        rail_level,
                        start_level[clock_rise_core[i]]
                        ));
@@ -219,11 +256,14 @@ task automatic test_ramp_stagger();
         end
       end
 
-      // Grant times and round-robin order, from the first grant on
-      step = ramp_steps[rail_level] - ramp_steps[HOT_LEVEL];
-      predict_rail(raised_at[0] - 1 - RAMP_PIPE, 8, step);
+      // Grant times and order from the bucket, slot and pointer, from the first grant on
+      predict_rail(raised_at[0] - 1 - RAMP_PIPE, request_index, request_step);
       request_cycle = raised_at[0] - 1 - RAMP_FIRST_GRANT;
       errors_before = error_count;
+      if (predicted_grant.size() != 8) begin
+        report_error($sformatf("rail %0d: %0d grants predicted, expected 8", r,
+                               predicted_grant.size()));
+      end
       for (int i = 0; i < 8; i++) begin
         if (i < predicted_grant.size() && raised_at[i] - 1 != predicted_grant[i]) begin
           report_error($sformatf(
@@ -234,6 +274,15 @@ task automatic test_ramp_stagger();
                        predicted_grant[i]
                        ));
         end
+        if (i < predicted_index.size() && raised_core[i] != predicted_index[i] + 8 * r) begin
+          report_error($sformatf(
+                       "rail %0d: grant %0d to core %0d, expected core %0d",
+                       r,
+                       i + 1,
+                       raised_core[i],
+                       predicted_index[i] + 8 * r
+                       ));
+        end
         if (raised_at[i] - 1 > request_cycle + bound) begin
           report_error($sformatf(
                        "rail %0d: grant %0d waited %0d cycles, above the bound %0d",
@@ -242,23 +291,6 @@ task automatic test_ramp_stagger();
                        raised_at[i] - 1 - request_cycle,
                        bound
                        ));
-        end
-        if (i > 0) begin
-          next_index = (raised_core[i-1] + 1) % 8;
-          while (is_raised_before(
-              raised_core, i, next_index + 8 * r
-          )) begin
-            next_index = (next_index + 1) % 8;
-          end
-          if (next_index + 8 * r != raised_core[i]) begin
-            report_error($sformatf(
-                         "rail %0d: core %0d granted after core %0d, expected core %0d",
-                         r,
-                         raised_core[i],
-                         raised_core[i-1],
-                         next_index + 8 * r
-                         ));
-          end
         end
       end
       $display("tb: rail %0d grants from cycle %0d, %0d cycles from the first to the last, %s", r,
@@ -326,11 +358,4 @@ endtask
 function automatic string verdict(bit held);
   if (held) return "as predicted";
   return "NOT as predicted";
-endfunction
-
-// Tell whether a core is among the first grants of a list
-function automatic bit is_raised_before(int unsigned cores[$], int unsigned count,
-                                        int unsigned core);
-  for (int i = 0; i < int'(count); i++) if (cores[i] == core) return 1'b1;
-  return 1'b0;
 endfunction
