@@ -225,6 +225,7 @@ module msk_tb
   ) u_droop (
       .clk           (clk),
       .rst_n         (rst_n),
+      .warm_rst      (warm_rst),
       .psel          (psel),
       .penable       (penable),
       .pready        (pready),

@@ -160,11 +160,11 @@ module msk_tb_checks
 
   // Check the reset values of the outputs
   // A reset of the block alone keeps the switches, isolation and clock enables, which the idle
-  // checker follows.
+  // checker follows, and throttle, which the droop checker follows.
   always @(posedge clk) begin
     if (!rst_n) begin
       if (pready || vreg_req != '0 || clkgen_req != '0 || ret_save != '0 || ret_restore != '0 ||
-          clk_stretch != '0 || issue_throttle != '0 ||
+          clk_stretch != '0 || (!warm_rst && issue_throttle != '0) ||
           (!warm_rst && (core_clk_en != pwr_good || pwr_sw_on != pwr_good ||
                          core_iso != ~pwr_good))) begin
         reset_errors++;

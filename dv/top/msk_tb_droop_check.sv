@@ -12,6 +12,7 @@ module msk_tb_droop_check
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic psel,
     input logic penable,
     input logic pready,
@@ -112,8 +113,8 @@ module msk_tb_droop_check
 
   initial begin
     cycle = 0;
-    grant_min = 5;
-    grant_limit = 74;
+    grant_min = 4;
+    grant_limit = 73;
     verbose = 1'b0;
     set_reset_config();
     for (int c = 0; c < core_count; c++) begin
@@ -231,13 +232,21 @@ module msk_tb_droop_check
 
     if (!rst_n) begin
       for (int c = 0; c < core_count; c++) begin
-        if (clk_stretch[c] || issue_throttle[c]) begin
-          mismatch(
-              $sformatf(
-              "core %0d stretch %0b throttle %0b during reset", c, clk_stretch[c], issue_throttle[c]
-              ));
+        bit kept;
+
+        // A reset of the block alone keeps throttle, a power-on reset clears it
+        kept = warm_rst && throttle[c];
+        if (clk_stretch[c] || issue_throttle[c] != kept) begin
+          mismatch($sformatf(
+                   "core %0d stretch %0b throttle %0b during reset, expected throttle %0b",
+                   c,
+                   clk_stretch[c],
+                   issue_throttle[c],
+                   kept
+                   ));
         end
         reset_core(c);
+        throttle[c] = kept;
         port_before[c] = droop_code[c*DROOP_W+:DROOP_W];
         status_bit[c] = 1'b0;
         level[c] = TOP_LEVEL;

@@ -27,8 +27,8 @@ localparam int unsigned IRQ_RM_OVERFLOW = 10;
 localparam int unsigned IRQ_DROOP = 11;
 
 // Ramp limiter timing: a lone request is granted five cycles after it rises
-localparam int unsigned RAMP_FIRST_GRANT = 5;
-localparam int unsigned RAMP_PIPE = 3;
+localparam int unsigned RAMP_FIRST_GRANT = 4;
+localparam int unsigned RAMP_PIPE = 2;
 
 // Rail model timing: outputs change 11 cycles after the sample of a step
 localparam int unsigned RM_OUTPUT_DELAY = 11;
@@ -223,13 +223,7 @@ int unsigned ramp_size;
 int unsigned ramp_rate;
 int unsigned ramp_steps[NUM_LEVELS];
 
-initial begin
-  ramp_max  = 8;
-  ramp_time = 0;
-  ramp_size = 32'h7FF_FFFF;
-  ramp_rate = 32'hFF_FFFF;
-  for (int l = 0; l < NUM_LEVELS; l++) ramp_steps[l] = 0;
-end
+initial ramp_reset_values();
 
 // Program the ramp limiter and keep a copy of its settings
 task automatic program_ramp(int unsigned max_slots, int unsigned time_cycles, int unsigned size,
@@ -256,12 +250,41 @@ endtask
 
 // Forget the ramp settings after a reset
 function automatic void ramp_reset_values();
+  ramp_max  = 1;
+  ramp_time = 32'hFFFF;
+  ramp_size = 32'h7FF_FFFF;
+  ramp_rate = 1;
+  for (int l = 0; l < NUM_LEVELS; l++) ramp_steps[l] = 32'hFF_FFFF;
+endfunction
+
+// Keep the copy of settings that grant at once, as every test expects unless it programs its own
+function automatic void ramp_open_values();
   ramp_max  = 8;
   ramp_time = 0;
   ramp_size = 32'h7FF_FFFF;
   ramp_rate = 32'hFF_FFFF;
   for (int l = 0; l < NUM_LEVELS; l++) ramp_steps[l] = 0;
 endfunction
+
+// Open a limiter left at its reset values: eight slots, no hold, the largest refill and no steps.
+// The reset values let a rail grant nothing for a very long time, so software sets these
+// before it wakes a core or enables the loop.
+task automatic open_ramp_after_reset();
+  logic [31:0] slots;
+  logic [31:0] hold;
+  u_apb.read(REG_RAMP_CONCURRENT, slots);
+  u_apb.read(REG_RAMP_TIME, hold);
+  if (slots == 32'd1 && hold == 32'hFFFF) begin
+    u_apb.write(REG_RAMP_CONCURRENT, 32'd8);
+    u_apb.write(REG_RAMP_TIME, 32'd0);
+    u_apb.write(REG_RAMP_REFILL, 32'hFF_FFFF);
+    for (int l = 0; l < NUM_LEVELS; l++) u_apb.write(REG_RAMP_STEP + 16'(4 * l), 32'd0);
+    ramp_open_values();
+    $display("tb: cycle %0d ramp limiter opened from its reset values", cycle);
+  end else if (slots == 32'd8 && hold == 32'd0) begin
+    ramp_open_values();
+  end
+endtask
 
 // Worst-case grant latency of the ramp chapter for the present settings
 function automatic int unsigned ramp_bound();
@@ -281,7 +304,7 @@ function automatic int unsigned ramp_bound();
   first = 2;
   if (refill_wait > first) first = refill_wait;
   if (ramp_time > first) first = ramp_time;
-  return int'(3 + first + 23 * gap + (23 / slots) * extra);
+  return int'(2 + first + 23 * gap + (23 / slots) * extra);
 endfunction
 
 // Read one core's droop word

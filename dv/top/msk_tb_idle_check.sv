@@ -57,7 +57,7 @@ module msk_tb_idle_check
   localparam int unsigned COMMIT_CYCLES = (NUM_CORES > 16) ? 152 : 48;
 
   // Shortest ramp latency and the clock step after a grant
-  localparam int unsigned FIRST_GRANT = 5;
+  localparam int unsigned FIRST_GRANT = 4;
 
 
   // Settings, changed by the tests

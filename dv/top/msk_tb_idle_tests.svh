@@ -10,9 +10,9 @@ localparam int unsigned IRQ_IDLE_FAULT = 12;
 // Device answer delay of the switch and retention models
 localparam int unsigned IDLE_DELAY = 4;
 
-// Wake timing with a lone ramp request: grant 5 cycles after the request,
+// Wake timing with a lone ramp request: grant 4 cycles after the request,
 // which rises in the cycle after the wake event
-localparam int unsigned IDLE_GRANT = 1 + 5;
+localparam int unsigned IDLE_GRANT = 1 + 4;
 
 // Constant leakage grid entry and retention fraction of the idle tests
 localparam int unsigned IDLE_LEAK = 16'h0800;
@@ -322,7 +322,8 @@ endtask
 task automatic idle_bring_up();
   apply_reset();
   ramp_reset_values();
-  u_idle.init_done   = 1'b0;
+  u_idle.init_done = 1'b0;
+  open_ramp_after_reset();
   u_idle.grant_limit = ramp_bound();
   program_op_table();
 endtask

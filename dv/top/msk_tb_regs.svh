@@ -161,6 +161,7 @@ task automatic program_defaults(real cap_watts, int unsigned kp = 16'h0040,
   u_apb.write(REG_CAP_THERM_GAIN, {16'(ki), 16'(kp)});
   u_apb.write(REG_ALLOC_WAKE_ACTIVITY, 32'h0000_2000);
   u_apb.write(REG_ALLOC_MIN_ACTIVITY, 32'h0000_0010);
+  open_ramp_after_reset();
   set_pkg_cap(cap_watts);
 endtask
 

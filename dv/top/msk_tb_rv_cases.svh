@@ -2,6 +2,14 @@
 
 localparam int unsigned RAMP_AGE_RESET = 128;
 
+// First cycle in which the ramp slots that the last reset of the block alone made busy are free
+longint unsigned warm_slots_free = 0;
+
+// Cycles left until those slots are free
+function automatic longint unsigned hold_left();
+  return (warm_slots_free > cycle) ? warm_slots_free - cycle : 0;
+endfunction
+
 // Estimate commit after each window close, from the estimator's schedule
 localparam int unsigned COMMIT_CYCLES_TB = (NUM_CORES > 16) ? 152 : 48;
 
@@ -32,6 +40,7 @@ task automatic warm_reset(int unsigned cycles, string what);
   end
   rst_n = 1'b1;
   warm_rst = 1'b0;
+  warm_slots_free = cycle + 32'hFFFF;
   $display("tb: reset released at cycle %0d", cycle);
 endtask
 
@@ -39,7 +48,7 @@ endtask
 function automatic void after_warm_reset();
   ramp_reset_values();
   u_idle.init_done   = 1'b0;
-  u_idle.grant_limit = ramp_request_bound(RAMP_AGE_RESET);
+  u_idle.grant_limit = 32'h7FFF_FFFF;
 endfunction
 
 // Check the state field of a read made in the first cycle after reset
@@ -101,7 +110,7 @@ function automatic int unsigned ramp_request_bound(int unsigned age);
   extra = (ramp_time + 3 > slots * gap) ? ramp_time + 3 - slots * gap : 0;
   aged = (age + 1 > 2) ? age + 1 : 2;
   first = (fill + 1 > ramp_time + 2) ? fill + 1 : ramp_time + 2;
-  return int'(3 + aged + first + 23 * gap + (23 / slots) * extra);
+  return int'(2 + aged + first + 23 * gap + (23 / slots) * extra);
 endfunction
 
 // Wake a set of cores and check that each woke once, through a restore if power-gated
@@ -114,7 +123,7 @@ task automatic wake_and_count(logic [NUM_CORES-1:0] cores, bit powered_off, stri
     power_ons[c] = u_idle_dev.power_ons[c];
   end
   pulse_wake(cores, when);
-  wait_idle_all(cores, msk_tb_idle_pkg::ST_ACTIVE, 40 * ramp_bound() + 400, what);
+  wait_idle_all(cores, msk_tb_idle_pkg::ST_ACTIVE, hold_left() + 40 * ramp_bound() + 400, what);
   for (int c = 0; c < core_count; c++) begin
     if (!cores[c]) continue;
     if (powered_off && u_idle_dev.restores[c] != restores[c] + 1)
@@ -165,7 +174,7 @@ task automatic test_rv_reset_entry();
   // Every core then wakes once, through a grant and a restore
   program_ramp(1, 20, 32'h7FF_FFFF, 32'hFF_FFFF, 32'h1000);
   u_apb.write(REG_RAMP_AGE, 32'(RAMP_AGE_RESET));
-  u_idle.grant_limit = ramp_request_bound(RAMP_AGE_RESET);
+  u_idle.grant_limit = hold_left() + ramp_request_bound(RAMP_AGE_RESET);
   wake_and_count(gated, 1'b1, "wake after the entry reset");
   require(msk_tb_idle_pkg::ST_SWITCH_OFF, msk_tb_idle_pkg::ST_POWER_GATED);
   require(msk_tb_idle_pkg::ST_SAVE, msk_tb_idle_pkg::ST_ISO_ON);
@@ -203,7 +212,10 @@ task automatic test_rv_reset_wake();
   // The read in the first cycle after reset sees the wake still running
   check_first_read(1, IDLE_TRANSITION, "wake");
   after_warm_reset();
-  wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, 40 * ramp_bound() + 400, "wake after reset");
+  open_ramp_after_reset();
+  u_idle.grant_limit = hold_left() + ramp_request_bound(RAMP_AGE_RESET);
+  wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, hold_left() + 40 * ramp_bound() + 400,
+                "wake after reset");
   for (int c = 1; c < 8; c++) begin
     if (u_idle_dev.restores[c] != restores[c] + 1)
       report_error($sformatf("core %0d woke without exactly one restore", c));
@@ -239,7 +251,7 @@ task automatic test_rv_reset_clock_gated();
   // The clocks come back one slot at a time
   program_ramp(1, SLOT_TIME, 32'h7FF_FFFF, 32'hFF_FFFF, 32'h1000);
   u_apb.write(REG_RAMP_AGE, 32'(RAMP_AGE_RESET));
-  u_idle.grant_limit = ramp_request_bound(RAMP_AGE_RESET);
+  u_idle.grant_limit = hold_left() + ramp_request_bound(RAMP_AGE_RESET);
   wake_and_count(gated, 1'b0, "wake of the clock-gated cores");
   for (int c = 1; c < 8; c++) on.push_back(u_idle.clock_on_cycle[c]);
   on.sort();
