@@ -447,6 +447,125 @@ task automatic test_droop_escalate();
   u_droop.report("escalation");
 endtask
 
+// A droop that persists until a low core's cap reaches level 0, then its release
+task automatic test_droop_escalate_zero();
+  localparam int unsigned PERSIST = 200;
+  localparam int unsigned RELEASE = 100;
+  localparam int unsigned LOW_LEVEL = 2;
+  localparam int unsigned ESCALATIONS = 4;
+  int unsigned core;
+  int unsigned found;
+  int unsigned expected_cap;
+  longint unsigned stretch_at;
+  longint unsigned limit;
+  logic [31:0] word;
+  logic [31:0] data;
+  bit quiet;
+
+  core = 1;
+  set_equal_load(200);
+  bring_up(6.0 * NUM_CORES);
+  wait_periods(4);
+
+  // Pin every core of the rail low, so that two escalations take the cap to 0
+  for (int c = 8 * (core / 8); c < 8 * (core / 8) + 8 && c < core_count; c++) begin
+    set_core_limits(c, LOW_LEVEL, LOW_LEVEL);
+  end
+  wait_devices_quiet(40000, quiet);
+  if (u_clkgen.level[core] != LOW_LEVEL) begin
+    report_error($sformatf("core %0d at level %0d, expected %0d", core, u_clkgen.level[core],
+                           LOW_LEVEL));
+  end
+  program_droop(6, 4, 9, 7, PERSIST, RELEASE);
+  program_ramp(8, 0, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
+  u_droop.grant_limit = ramp_bound();
+  u_droop.clear_tallies();
+  clear_request_log();
+
+  // Hold the droop for four escalations
+  u_rail.set_override(core, 1'b1, 10);
+  do @(negedge clk); while (!clk_stretch[core]);
+  stretch_at = cycle;
+  wait_cycles(PERSIST + (ESCALATIONS - 1) * (PERSIST + 1) + 40);
+  word = model_droop_word(core);
+  u_apb.read(core_reg(core, CORE_DROOP), data);
+  $display("tb: cycle %0d core %0d CORE_DROOP 0x%04h, model 0x%04h", cycle, core, data[15:0],
+           word[15:0]);
+  if (data[3:0] != 0 || data[15:8] != ESCALATIONS) begin
+    report_error($sformatf(
+                 "CORE_DROOP[%0d] cap %0d after %0d escalations, expected cap 0 and count %0d",
+                 core,
+                 data[3:0],
+                 data[15:8],
+                 ESCALATIONS
+                 ));
+  end
+  if ((data & 32'hFFFF) != word) report_error("CORE_DROOP differs from the droop model");
+
+  // Each escalation: cap one below the lower of cap and level, down to 0
+  found = 0;
+  expected_cap = LOW_LEVEL;
+  for (int i = 0; i < u_droop.escalation_cycle.size(); i++) begin
+    if (u_droop.escalation_core[i] != core) continue;
+    expected_cap = (expected_cap > 0) ? expected_cap - 1 : 0;
+    if (u_droop.escalation_cycle[i] != stretch_at + PERSIST + found * (PERSIST + 1) ||
+        u_droop.escalation_cap[i] != expected_cap) begin
+      report_error($sformatf(
+                   "escalation %0d in cycle %0d to cap %0d, expected cycle %0d and cap %0d",
+                   found + 1,
+                   u_droop.escalation_cycle[i],
+                   u_droop.escalation_cap[i],
+                   stretch_at + PERSIST + found * (PERSIST + 1),
+                   expected_cap
+                   ));
+    end
+    found++;
+  end
+  if (found != ESCALATIONS) report_error($sformatf("%0d escalations, expected %0d", found,
+                                                   ESCALATIONS));
+  found = 0;
+  foreach (clock_rise_cycle[i]) begin
+    if (clock_rise_core[i] != core) continue;
+    $display("tb: core %0d clock request to level %0d in cycle %0d", core, clock_rise_level[i],
+             clock_rise_cycle[i]);
+    if (clock_rise_level[i] != LOW_LEVEL - 1 - found) begin
+      report_error($sformatf(
+                   "clock request %0d to level %0d, expected %0d",
+                   found + 1,
+                   clock_rise_level[i],
+                   LOW_LEVEL - 1 - found
+                   ));
+    end
+    found++;
+  end
+  if (found != LOW_LEVEL) report_error($sformatf("%0d clock requests, expected %0d", found,
+                                                 LOW_LEVEL));
+  if (u_clkgen.level[core] != 0)
+    report_error($sformatf("core %0d at level %0d under cap 0", core, u_clkgen.level[core]));
+
+  // The release raises the cap to 15 and the core back to its own level
+  u_rail.set_override(core, 1'b1, 0);
+  limit = cycle + 20 * (RELEASE + ramp_bound() + 100);
+  while ((u_droop.cap[core] != 15 || issue_throttle[core]) && cycle < limit) @(negedge clk);
+  wait_devices_quiet(20000, quiet);
+  u_apb.read(core_reg(core, CORE_DROOP), data);
+  if (data[3:0] != 15 || data[5]) begin
+    report_error($sformatf("CORE_DROOP[%0d] 0x%04h after the release", core, data[15:0]));
+  end
+  if (u_clkgen.level[core] != LOW_LEVEL) begin
+    report_error($sformatf(
+                 "core %0d at level %0d after the release, expected %0d",
+                 core,
+                 u_clkgen.level[core],
+                 LOW_LEVEL
+                 ));
+  end
+  $display("tb: cycle %0d core %0d back at level %0d with cap %0d", cycle, core,
+           u_clkgen.level[core], data[3:0]);
+  u_droop.report("escalation to zero");
+  u_rail.release_overrides();
+endtask
+
 // A droop on rail 0 during its voltage decrease holds the decrease until it ends
 task automatic test_droop_vdown();
   localparam int unsigned LOW_LEVEL = 3;

@@ -343,6 +343,10 @@ task automatic run_droop_test(string name, output bit known);
     "seq_hold_raise": test_seq_hold_raise();
     "seq_droop_charge": test_seq_droop_charge();
     "seq_withdraw": test_seq_withdraw();
+    "seq_init_faults": test_seq_init_faults();
+    "seq_fault_moves": test_seq_fault_moves();
+    "seq_init_caps": test_seq_init_caps();
+    "droop_escalate_zero": test_droop_escalate_zero();
     default: known = 1'b0;
   endcase
 endtask

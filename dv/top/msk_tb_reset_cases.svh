@@ -255,8 +255,8 @@ task automatic test_reset_traffic();
   u_apb.read_check(REG_THERM_TRIP, 32'h3FF, '1, "THERM_TRIP after reset");
   u_apb.read_check(REG_RESET_IDLE_WAKE, 32'h0, '1, "IDLE_WAKE after reset");
   u_apb.read_check(REG_RESET_IDLE_FAULT, 32'h0, '1, "IDLE_FAULT after reset");
-  u_apb.read_check(REG_RESET_RAMP_CONCURRENT, 32'h8, '1, "RAMP_CONCURRENT after reset");
-  u_apb.read_check(REG_RESET_RAMP_TIME, 32'h0, '1, "RAMP_TIME after reset");
+  u_apb.read_check(REG_RESET_RAMP_CONCURRENT, 32'h1, '1, "RAMP_CONCURRENT after reset");
+  u_apb.read_check(REG_RESET_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
   u_apb.read_check(rail_reg(0, RESET_RAMP_STATE), 32'h0, '1, "RAMP_STATE[0] after reset");
   u_apb.read_check(REG_OP_POINT + 16'(4 * (NUM_LEVELS - 1)), 32'h0, '1, "OP_POINT[15] after reset");
 
@@ -289,6 +289,7 @@ task automatic test_reset_traffic();
   u_apb.read_check(REG_CTRL, 32'h0, 32'h1, "CTRL.LOOP_EN with the loop disabled");
 
   // Wake the gated cores before the loop starts, charged at the ceiling
+  open_ramp_after_reset();
   u_idle.grant_limit = ramp_bound();
   pulse_wake(~powered_at_reset & (gated | woken), wake_cycle);
   wait_idle_all(gated | woken, msk_tb_idle_pkg::ST_ACTIVE, ramp_bound() + 400,
@@ -310,11 +311,231 @@ task automatic test_reset_traffic();
   ack_rule_watch = 1'b0;
 endtask
 
+// Slots held busy by a reset of the block alone, and their first free cycle after reset
+localparam int unsigned RESET_HOLD_CYCLES = 32'hFFFF;
+
+// Switch closures and throttle falls as they happen at the ports
+longint unsigned closure_cycle[$];
+int unsigned closure_core[$];
+logic [NUM_CORES-1:0] switch_before;
+logic [NUM_CORES-1:0] throttle_before;
+
+initial begin
+  switch_before   = '0;
+  throttle_before = '0;
+end
+
+always @(posedge clk) begin
+  for (int c = 0; c < core_count; c++) begin
+    if ((pwr_sw_on[c] && !switch_before[c]) || (!issue_throttle[c] && throttle_before[c])) begin
+      closure_cycle.push_back(cycle);
+      closure_core.push_back(c);
+    end
+  end
+  switch_before   <= pwr_sw_on;
+  throttle_before <= issue_throttle;
+end
+
+// Write only the steps and the refill, leaving the slots and the hold as they are
+task automatic program_ramp_steps(int unsigned rate, int unsigned step_per_level);
+  u_apb.write(REG_RAMP_REFILL, 32'(rate));
+  for (int l = 0; l < NUM_LEVELS; l++) begin
+    u_apb.write(REG_RAMP_STEP + 16'(4 * l), 32'(l * step_per_level));
+    ramp_steps[l] = l * step_per_level;
+  end
+  ramp_rate = rate;
+  $display("tb: cycle %0d ramp steps 0x%0h per level, refill 0x%0h, slots and hold kept", cycle,
+           step_per_level, rate);
+endtask
+
+// Reset of the block alone during a mass wake and a droop release on every rail
+task automatic test_reset_ramp();
+  localparam int unsigned SLOT_TIME = 200;
+  localparam int unsigned STEP = 32'h1000;
+  localparam int unsigned RATE = 32'h400;
+  localparam int unsigned RELEASE = 50;
+  localparam int unsigned OBSERVE = 4000;
+  logic [NUM_CORES-1:0] gated;
+  logic [NUM_CORES-1:0] throttled;
+  logic [NUM_CORES-1:0] still_throttled;
+  logic [NUM_CORES-1:0] still_gated;
+  logic [15:0] addrs[];
+  logic [31:0] words[];
+  longint unsigned sampled[];
+  logic [31:0] data;
+  longint unsigned when;
+  longint unsigned release_cycle;
+  longint unsigned free_from;
+  longint unsigned first_event[NUM_RAILS];
+  int unsigned events[NUM_RAILS];
+  int unsigned pending[NUM_RAILS];
+  longint unsigned restores[NUM_CORES];
+  longint unsigned transfers_before;
+  longint signed token_error;
+  int unsigned marks;
+  int unsigned n;
+
+  gated = '0;
+  throttled = '0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    for (int c = 1; c < 6; c++) gated[8*r+c] = 1'b1;
+    throttled[8*r+6] = 1'b1;
+    throttled[8*r+7] = 1'b1;
+  end
+  set_equal_load(160);
+  idle_bring_up();
+  power_gate(gated);
+  for (int c = 0; c < core_count; c++) restores[c] = u_idle_dev.restores[c];
+
+  // Throttle two cores of every rail, with no escalation
+  program_droop(6, 4, 9, 7, 16'hFFFF, RELEASE);
+  for (int c = 0; c < core_count; c++) if (throttled[c]) u_rail.set_override(c, 1'b1, 10);
+  wait_cycles(20);
+  if ((issue_throttle & throttled) != throttled) report_error("cores not throttled at code 10");
+
+  // One slot of 200 cycles spreads the wakes and the releases
+  program_ramp(1, SLOT_TIME, 32'h7FF_FFFF, 32'hFF_FFFF, STEP);
+  u_idle.grant_limit  = 16 * ramp_bound();
+  u_droop.grant_limit = 16 * ramp_bound();
+  for (int c = 0; c < core_count; c++) if (throttled[c]) u_rail.set_override(c, 1'b1, 0);
+  pulse_wake(gated, when);
+  $display("tb: cycle %0d cores 0x%0h woken, cores 0x%0h quiet", when, gated, throttled);
+
+  // Reset once two of rail 0's seven requests have been granted
+  closure_cycle.delete();
+  closure_core.delete();
+  do begin
+    @(negedge clk);
+    n = 0;
+    foreach (closure_core[i]) if (closure_core[i] < 8) n++;
+  end while (n < 2 && cycle < when + 8 * SLOT_TIME);
+  wait_cycles(SLOT_TIME / 2);
+  still_gated = gated & ~pwr_sw_on;
+  still_throttled = throttled & issue_throttle;
+  $display("tb: cycle %0d %0d grants before the reset, cores 0x%0h still gated, 0x%0h throttled",
+           cycle, closure_cycle.size(), still_gated, still_throttled);
+  if (still_gated == '0 || still_throttled == '0) report_error("nothing left to ramp at the reset");
+  warm_reset(8, "mass wake and droop release");
+
+  // Write and read in the first cycle after the reset, then the limiter's reset state
+  release_cycle = cycle;
+  u_apb.max_gap = 0;
+  transfers_before = u_apb.transfers;
+  u_apb.write(REG_CAP_PKG_GAIN, 32'h0012_0034);
+  u_apb.read_check(REG_CAP_PKG_GAIN, 32'h0012_0034, '1, "CAP_PKG_GAIN written after reset");
+  if (u_apb.transfers != transfers_before + 2) begin
+    report_error("the first transfers after the reset did not complete");
+  end
+  u_apb.max_gap = 2;
+  after_warm_reset();
+  free_from = release_cycle + RESET_HOLD_CYCLES;
+  u_idle.grant_limit  = 3 * RESET_HOLD_CYCLES;
+  u_droop.grant_limit = 3 * RESET_HOLD_CYCLES;
+  addrs = new[2 * NUM_RAILS];
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    addrs[2*r]   = rail_reg(r, RAMP_STATE);
+    addrs[2*r+1] = rail_reg(r, RAMP_TOKENS);
+  end
+  u_apb.read_burst(addrs, words, sampled);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    $display("tb: cycle %0d RAMP_STATE[%0d] 0x%08h, RAMP_TOKENS[%0d] 0x%0h in cycle %0d", cycle, r,
+             words[2*r], r, words[2*r+1], sampled[2*r+1]);
+    if (words[2*r][11:8] != 15) begin
+      report_error($sformatf(
+                   "RAMP_STATE[%0d] shows %0d slots in use after the reset, expected 15",
+                   r,
+                   words[2*r][11:8]
+                   ));
+    end
+
+    // An empty bucket refilled by one token a cycle from the first cycle after reset
+    token_error = longint'(words[2*r+1]) - longint'(sampled[2*r+1] - release_cycle);
+    if (token_error > 1 || token_error < -1) begin
+      report_error($sformatf(
+                   "RAMP_TOKENS[%0d] 0x%0h in cycle %0d, expected about %0d after an empty bucket",
+                   r,
+                   words[2*r+1],
+                   sampled[2*r+1],
+                   sampled[2*r+1] - release_cycle
+                   ));
+    end
+  end
+  u_apb.read_check(REG_RAMP_CONCURRENT, 32'h1, '1, "RAMP_CONCURRENT after reset");
+  u_apb.read_check(REG_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
+  u_apb.read_check(REG_RAMP_REFILL, 32'h1, '1, "RAMP_REFILL after reset");
+  u_apb.read_check(REG_RAMP_BUCKET, 32'h7FF_FFFF, '1, "RAMP_BUCKET after reset");
+  u_apb.read_check(REG_RAMP_STEP, 32'hFF_FFFF, '1, "RAMP_STEP[0] after reset");
+  u_apb.read_check(REG_RAMP_STEP + 16'(4 * TOP_LEVEL), 32'hFF_FFFF, '1, "RAMP_STEP[15] after reset");
+  if ((issue_throttle & still_throttled) != still_throttled) begin
+    report_error("a throttled core was released by the reset");
+  end
+
+  // Software sets small steps and a fast refill, the slots and the hold stay at reset
+  program_droop(6, 4, 9, 7, 16'hFFFF, RELEASE);
+  program_ramp_steps(RATE, STEP);
+  u_apb.read(rail_reg(0, RAMP_STATE), data);
+  if (data[4:0] == 0) report_error("no request waits after the reset");
+
+  // Nothing ramps until the slots of the reset are free, then one ramp per rail
+  closure_cycle.delete();
+  closure_core.delete();
+  while (cycle < free_from + 1 + RAMP_PIPE + OBSERVE) @(negedge clk);
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    events[r] = 0;
+    first_event[r] = 0;
+    pending[r] = 0;
+    for (int c = 8 * r; c < 8 * r + 8; c++) if (still_gated[c] || still_throttled[c]) pending[r]++;
+  end
+  foreach (closure_cycle[i]) begin
+    if (!(still_gated[closure_core[i]] || still_throttled[closure_core[i]])) continue;
+    if (closure_cycle[i] <= free_from + RAMP_PIPE) begin
+      report_error($sformatf(
+                   "core %0d ramped in cycle %0d, before the slots of the reset free in cycle %0d",
+                   closure_core[i],
+                   closure_cycle[i],
+                   free_from + 1
+                   ));
+    end
+    if (events[closure_core[i]/8] == 0) first_event[closure_core[i]/8] = closure_cycle[i];
+    events[closure_core[i]/8]++;
+  end
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    $display("tb: rail %0d: %0d of %0d ramps in the %0d cycles after the slots free, first in cycle %0d",
+             r, events[r], pending[r], OBSERVE, first_event[r]);
+    if (pending[r] > 0 && events[r] != 1) begin
+      report_error($sformatf(
+                   "rail %0d: %0d ramps while one slot holds for %0d cycles, expected 1",
+                   r,
+                   events[r],
+                   RESET_HOLD_CYCLES
+                   ));
+    end
+  end
+
+  // Open the limiter: the rest ramp, every woken core through one restore
+  program_ramp(8, SLOT_TIME, 32'h7FF_FFFF, RATE, STEP);
+  wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, RESET_HOLD_CYCLES + 40 * ramp_bound(),
+                "wake after the reset");
+  while ((issue_throttle & throttled) != '0 && cycle < free_from + 3 * RESET_HOLD_CYCLES) begin
+    @(negedge clk);
+  end
+  if ((issue_throttle & throttled) != '0) report_error("throttle never released after the reset");
+  for (int c = 0; c < core_count; c++) begin
+    if (gated[c] && u_idle_dev.restores[c] != restores[c] + 1)
+      report_error($sformatf("core %0d woke without exactly one restore", c));
+  end
+  $display("tb: cycle %0d every core woken and released", cycle);
+  for (int c = 0; c < 8; c++) if (gated[c]) read_idle(c, data);
+  u_droop.report("reset in a release");
+  check_transitions("reset_ramp");
+endtask
+
 // Run a test of this file, telling whether the name is one of them
 task automatic run_reset_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "reset_traffic": test_reset_traffic();
+    "reset_ramp": test_reset_ramp();
     default: known = 1'b0;
   endcase
 endtask

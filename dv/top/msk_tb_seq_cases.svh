@@ -255,34 +255,70 @@ task automatic test_seq_droop_charge();
   u_rail.release_overrides();
 endtask
 
-// A crossing just after a throttle release request, whose grant then comes in a quiet cycle
+// A crossing just after a throttle release request withdraws it: no grant, no charge, no slot
 task automatic test_seq_withdraw();
   localparam int unsigned RELEASE = 50;
+  localparam int unsigned HOLD = 400;
+  localparam int unsigned SIZE = 32'h4_0000;
+  localparam int unsigned RATE = 32'h100;
+  localparam int unsigned STEP = 32'h1000;
+  localparam int unsigned WATCH = 12;
   int unsigned core;
+  int unsigned rail;
   longint unsigned raised;
   longint unsigned crossed;
-  longint unsigned granted;
+  longint unsigned dropped;
   longint unsigned fell;
   longint unsigned waited;
+  logic [15:0] addrs[];
+  logic [31:0] data[];
+  longint unsigned sampled[];
+  int unsigned grants;
   bit quiet;
 
   core = 1;
+  rail = core / 8;
   set_equal_load(200);
   bring_up(6.0 * NUM_CORES);
   wait_periods(6);
   wait_devices_quiet(20000, quiet);
   if (!quiet) report_error("devices still busy before the droop");
+
+  // Pin the rail's cores where they run, so that only the droop response asks for grants
+  for (int c = 8 * rail; c < 8 * rail + 8 && c < core_count; c++) begin
+    set_core_limits(c, u_clkgen.level[c], u_clkgen.level[c]);
+  end
   program_droop(6, 4, 9, 7, 16'hFFFF, RELEASE);
-  program_ramp(8, 0, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
+  program_ramp(8, HOLD, SIZE, RATE, STEP);
   u_droop.clear_tallies();
+  addrs = new[2];
+  addrs[0] = rail_reg(rail, RAMP_STATE);
+  addrs[1] = rail_reg(rail, RAMP_TOKENS);
 
   for (int offset = 0; offset < 3; offset++) begin
-    // Throttle the core and wait for its release request
+    // Wait for a full bucket and a free slot, then throttle the core
+    waited = 0;
+    do begin
+      wait_cycles(16);
+      waited += 16;
+      u_apb.read_burst(addrs, data, sampled);
+    end while ((data[0][11:8] != 0 || data[1] != SIZE) && waited < 4 * HOLD + SIZE / RATE);
+    if (data[0][11:8] != 0 || data[1] != SIZE) begin
+      report_error($sformatf(
+                   "offset %0d: rail %0d not idle before the release (RAMP_STATE 0x%08h, RAMP_TOKENS 0x%0h)",
+                   offset,
+                   rail,
+                   data[0],
+                   data[1]
+                   ));
+    end
     u_rail.set_override(core, 1'b1, 10);
     wait_cycles(10);
     u_rail.set_override(core, 1'b1, 0);
+
+    // Catch the release request as it rises
     waited = 0;
-    while (!u_dut.droop_ramp.req[core] && waited < RELEASE + 100) begin
+    while (!u_dut.droop_ramp.req[core] && waited < 2 * RELEASE + 100) begin
       @(negedge clk);
       waited++;
     end
@@ -295,33 +331,51 @@ task automatic test_seq_withdraw();
     // One code over the stretch release level, below both thresholds
     wait_cycles(offset);
     u_rail.set_override(core, 1'b1, 5);
-    wait_cycles(1);
     crossed = cycle;
+    wait_cycles(1);
     u_rail.set_override(core, 1'b1, 0);
 
-    // The grant of the withdrawn request leaves throttle set
-    waited = 0;
-    while (!u_dut.droop_ramp.grant[core] && waited < 40) begin
+    // The request drops before its grant and stays low for two cycles
+    grants = 0;
+    dropped = 0;
+    for (int n = 0; n < int'(WATCH); n++) begin
       @(negedge clk);
-      waited++;
+      if (u_dut.droop_ramp.grant[core]) grants++;
+      if (!u_dut.droop_ramp.req[core] && dropped == 0) dropped = cycle;
     end
-    granted = cycle;
-    if (!u_dut.droop_ramp.grant[core]) begin
-      report_error($sformatf("offset %0d: no grant within 40 cycles", offset));
-    end
-    wait_cycles(2);
-    $display("tb: offset %0d: request in cycle %0d, crossing in cycle %0d, grant in cycle %0d",
-             offset, raised, crossed, granted);
-    if (!issue_throttle[core]) begin
+    $display("tb: offset %0d: request in cycle %0d, crossing in cycle %0d, request low in cycle %0d",
+             offset, raised, crossed, dropped);
+    if (grants != 0) begin
       report_error($sformatf(
-                   "offset %0d: throttle dropped by the grant in cycle %0d of a request that a crossing followed",
+                   "offset %0d: %0d grants of a request that a crossing overtook", offset, grants));
+    end
+    if (dropped == 0 || dropped > crossed + 2) begin
+      report_error($sformatf(
+                   "offset %0d: request still high %0d cycles after the crossing",
                    offset,
-                   granted
+                   dropped == 0 ? WATCH : dropped - crossed
                    ));
-      continue;
+    end
+    if (!issue_throttle[core]) report_error($sformatf("offset %0d: throttle released", offset));
+
+    // Neither charged nor holding a slot
+    u_apb.read_burst(addrs, data, sampled);
+    $display("tb: offset %0d: cycle %0d RAMP_STATE[%0d] 0x%08h, RAMP_TOKENS[%0d] 0x%0h", offset,
+             sampled[0], rail, data[0], rail, data[1]);
+    if (data[0][11:8] != 0) begin
+      report_error($sformatf(
+                   "offset %0d: %0d slots in use after a withdrawn request", offset, data[0][11:8]));
+    end
+    if (data[1] != SIZE) begin
+      report_error($sformatf(
+                   "offset %0d: tokens 0x%0h after a withdrawn request, expected a full bucket 0x%0h",
+                   offset,
+                   data[1],
+                   SIZE
+                   ));
     end
 
-    // A new request after the release time releases throttle
+    // A new request after the release time releases throttle and is charged
     waited = 0;
     while (issue_throttle[core] && waited < 2 * RELEASE + 100) begin
       @(negedge clk);
@@ -341,9 +395,507 @@ task automatic test_seq_withdraw();
                      RELEASE
                      ));
       end
+      u_apb.read_burst(addrs, data, sampled);
+      if (data[0][11:8] != 1 || data[1] >= SIZE) begin
+        report_error($sformatf(
+                     "offset %0d: the granted release shows RAMP_STATE 0x%08h and tokens 0x%0h",
+                     offset,
+                     data[0],
+                     data[1]
+                     ));
+      end
     end
-    wait_cycles(20);
   end
   u_droop.report("withdraw");
+  u_rail.release_overrides();
+endtask
+
+// Count the clock requests of a set of cores logged from an index on, and the highest level
+function automatic int unsigned clock_rises_of(logic [NUM_CORES-1:0] cores, int unsigned from_index,
+                                               output int unsigned highest);
+  int unsigned count;
+  count   = 0;
+  highest = 0;
+  for (int i = int'(from_index); i < clock_rise_cycle.size(); i++) begin
+    if (!cores[clock_rise_core[i]]) continue;
+    count++;
+    if (clock_rise_level[i] > highest) highest = clock_rise_level[i];
+  end
+  return count;
+endfunction
+
+// Cores of one rail
+function automatic logic [NUM_CORES-1:0] rail_cores(int unsigned rail);
+  logic [NUM_CORES-1:0] cores;
+  cores = '0;
+  for (int c = 8 * rail; c < 8 * rail + 8 && c < core_count; c++) cores[c] = 1'b1;
+  return cores;
+endfunction
+
+// Read STATUS.INIT_DONE
+task automatic read_init_done(output bit done);
+  logic [31:0] data;
+  u_apb.read(REG_STATUS, data);
+  done = data[STATUS_INIT_DONE];
+endtask
+
+// Reset, program every table and enable the loop without waiting for the initialization
+task automatic start_without_wait();
+  apply_reset();
+  program_op_table();
+  program_defaults(6.0 * NUM_CORES);
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(6.0 * NUM_CORES));
+  load_bank(BANK_CHAR);
+  clear_request_log();
+  enable_loop();
+endtask
+
+// Regulator and clock handshake faults during the initialization
+task automatic test_seq_init_faults();
+  localparam int unsigned CORE = 1;
+  logic [31:0] data;
+  logic [NUM_CORES-1:0] rail0;
+  longint unsigned start;
+  longint unsigned cleared;
+  int unsigned mark;
+  int unsigned highest;
+  int unsigned count;
+  int unsigned reissue;
+  bit done;
+
+  rail0 = rail_cores(0);
+  set_equal_load(200);
+
+  // Rail 0's regulator never answers the first request of the initialization
+  $display("tb: rail 0 regulator silent from the first enable");
+  u_vreg.mode[0] = DEV_NEVER_ACK;
+  start_without_wait();
+  start = cycle;
+  wait_cycles(2 * SEQ_VREG_TIMEOUT + 2000);
+  u_apb.read(REG_VREG_FAULT, data);
+  if (!data[0]) report_error("VREG_FAULT.TIMEOUT[0] not set by the initialization's request");
+  u_apb.read(rail_reg(0, RAIL_VCODE), data);
+  if (!data[16]) report_error("RAIL_VCODE[0].FAULT not set");
+  read_init_done(done);
+  if (done) report_error("STATUS.INIT_DONE set while rail 0 has not reached the top voltage");
+  count = clock_rises_of(rail0, 0, highest);
+  if (count != 0) report_error($sformatf("%0d clock requests on rail 0 before its voltage", count));
+  if (NUM_RAILS > 1) begin
+    count = clock_rises_of(~rail0, 0, highest);
+    $display("tb: %0d clock requests on the other rails, highest level %0d", count, highest);
+    if (count == 0) report_error("no clock request on the rails whose regulators answer");
+  end
+  foreach (vreg_rise_cycle[i]) begin
+    if (vreg_rise_rail[i] == 0 && vreg_rise_code[i] != level_vmin(TOP_LEVEL)) begin
+      report_error($sformatf(
+                   "rail 0 asked for code %0d, expected the top voltage %0d",
+                   vreg_rise_code[i],
+                   level_vmin(
+                       TOP_LEVEL
+                   )
+                   ));
+    end
+  end
+
+  // Mend it and clear the fault: the request is issued again and the initialization ends
+  u_vreg.mode[0] = DEV_NORMAL;
+  mark = vreg_rise_cycle.size();
+  u_apb.write(REG_VREG_FAULT, 32'hFFFF);
+  cleared = cycle;
+  $display("tb: cycle %0d rail 0 fault cleared", cleared);
+  wait_init_done(40000);
+  reissue = 0;
+  for (int i = int'(mark); i < vreg_rise_cycle.size(); i++) begin
+    if (vreg_rise_rail[i] != 0) continue;
+    reissue++;
+    if (reissue == 1 && vreg_rise_code[i] != level_vmin(TOP_LEVEL)) begin
+      report_error($sformatf(
+                   "rail 0 re-issued code %0d, expected %0d", vreg_rise_code[i], level_vmin(
+                   TOP_LEVEL)));
+    end
+  end
+  if (reissue == 0) report_error("rail 0 request not issued again after the clear");
+  for (int i = 0; i < clock_rise_cycle.size(); i++) begin
+    if (rail0[clock_rise_core[i]] && clock_rise_cycle[i] < cleared) begin
+      report_error($sformatf("core %0d clock request before the clear", clock_rise_core[i]));
+    end
+  end
+  u_apb.read(REG_VREG_FAULT, data);
+  if (data[0]) report_error("VREG_FAULT.TIMEOUT[0] still set after the re-issue");
+
+  // Core 1's clock generator never answers its initial request
+  $display("tb: core %0d clock generator silent from the first enable", CORE);
+  u_clkgen.mode[CORE] = DEV_NEVER_ACK;
+  start_without_wait();
+  start = cycle;
+  wait_cycles(2 * SEQ_CLK_TIMEOUT + 6000);
+  u_apb.read(REG_CLK_TIMEOUT, data);
+  if (!data[CORE]) report_error("CLK_TIMEOUT of core 1 not set by its initial request");
+  read_core_level(CORE, data);
+  $display("tb: cycle %0d core %0d level word 0x%08h, rail 0 regulator target %0d", cycle, CORE,
+           data, u_vreg.target_code[0]);
+  if (!data[28]) report_error("CORE_LEVEL[1].FAULT not set");
+  if (data[7:4] != TOP_LEVEL) begin
+    report_error($sformatf(
+                 "core %0d ceiling %0d after a timed-out request, expected %0d",
+                 CORE,
+                 data[7:4],
+                 TOP_LEVEL
+                 ));
+  end
+
+  // The faulted core keeps rail 0 at the top voltage and is never raised
+  mark = clock_rise_cycle.size();
+  repeat (4 * PERIOD_CYCLES) begin
+    @(negedge clk);
+    if (u_vreg.target_code[0] < level_vmin(TOP_LEVEL) || u_vreg.voltage[0] < level_vmin(
+            TOP_LEVEL
+        ) * VRAIL_PER_VCODE) begin
+      report_error($sformatf(
+                   "rail 0 below the top voltage with core %0d's clock unknown (target %0d)",
+                   CORE,
+                   u_vreg.target_code[0]
+                   ));
+      break;
+    end
+  end
+  count = clock_rises_of(one_core(CORE), mark, highest);
+  if (count != 0) report_error($sformatf("core %0d asked %0d times while faulted", CORE, count));
+
+  // Mend it and clear: the initial request is sent again and the core follows the loop
+  u_clkgen.mode[CORE] = DEV_NORMAL;
+  mark = clock_rise_cycle.size();
+  u_apb.write(REG_CLK_TIMEOUT, 32'(1 << CORE));
+  u_apb.write(REG_CLK_STRAY, 32'(1 << CORE));
+  cleared = cycle;
+  wait_init_done(40000);
+  wait_periods(6);
+  count = 0;
+  for (int i = int'(mark); i < clock_rise_cycle.size(); i++) begin
+    if (clock_rise_core[i] != CORE) continue;
+    count++;
+    if (count == 1 && clock_rise_level[i] != init_level) begin
+      report_error($sformatf(
+                   "core %0d re-issued level %0d, expected the initial level %0d",
+                   CORE,
+                   clock_rise_level[i],
+                   init_level
+                   ));
+    end
+  end
+  if (count == 0) report_error($sformatf("core %0d request not issued again", CORE));
+  read_core_level(CORE, data);
+  if (data[28]) report_error("CORE_LEVEL[1].FAULT still set after the clear");
+  if (data[3:0] != u_clkgen.level[CORE]) begin
+    report_error($sformatf(
+                 "core %0d level %0d, the clock generator runs at %0d",
+                 CORE,
+                 data[3:0],
+                 u_clkgen.level[CORE]
+                 ));
+  end
+  $display("tb: cycle %0d core %0d at level %0d after the clear", cycle, CORE, data[3:0]);
+endtask
+
+// Clock handshake fault while a rail lowers frequencies, then a regulator fault while it raises
+task automatic test_seq_fault_moves();
+  localparam int unsigned CORE = 1;
+  logic [31:0] data;
+  logic [NUM_CORES-1:0] rail0;
+  longint unsigned raises[NUM_CORES];
+  int unsigned held_level;
+  int unsigned mark;
+  int unsigned highest;
+  int unsigned count;
+  int unsigned code;
+  int unsigned low_code;
+  int unsigned reissue;
+  bit quiet;
+
+  rail0 = rail_cores(0);
+  set_equal_load(200);
+  bring_up(6.0 * NUM_CORES);
+  measure_full_power();
+  wait_devices_quiet(20000, quiet);
+  held_level = u_clkgen.level[CORE];
+  $display("tb: cycle %0d core %0d at level %0d", cycle, CORE, held_level);
+
+  // Core 1's clock generator stops answering, then the cap falls
+  u_clkgen.mode[CORE] = DEV_NEVER_ACK;
+  clear_request_log();
+  set_pkg_cap(0.3 * full_watts);
+  wait_periods(8);
+  u_apb.read(REG_CLK_TIMEOUT, data);
+  if (!data[CORE]) report_error("CLK_TIMEOUT of core 1 not set by its decrease");
+  read_core_level(CORE, data);
+  $display("tb: cycle %0d core %0d level word 0x%08h, device level %0d, rail 0 target %0d", cycle,
+           CORE, data, u_clkgen.level[CORE], u_vreg.target_code[0]);
+  if (!data[28]) report_error("CORE_LEVEL[1].FAULT not set");
+  if (data[7:4] < held_level) begin
+    report_error($sformatf(
+                 "core %0d ceiling %0d below the level %0d it may still run at",
+                 CORE,
+                 data[7:4],
+                 held_level
+                 ));
+  end
+  count = clock_rises_of(rail0 & ~one_core(CORE), 0, highest);
+  if (count == 0) report_error("no other core of rail 0 lowered");
+
+  // The rail is never set below the need of the faulted core
+  mark = clock_rise_cycle.size();
+  repeat (4 * PERIOD_CYCLES) begin
+    @(negedge clk);
+    if (u_vreg.target_code[0] < level_vmin(held_level)) begin
+      report_error($sformatf(
+                   "rail 0 set to code %0d below core %0d's need %0d",
+                   u_vreg.target_code[0],
+                   CORE,
+                   level_vmin(
+                       held_level
+                   )
+                   ));
+      break;
+    end
+  end
+  foreach (vreg_rise_cycle[i]) begin
+    if (vreg_rise_rail[i] == 0 && vreg_rise_code[i] < level_vmin(held_level)) begin
+      report_error($sformatf("rail 0 asked for code %0d in cycle %0d", vreg_rise_code[i],
+                             vreg_rise_cycle[i]));
+    end
+  end
+  for (int i = int'(mark); i < clock_rise_cycle.size(); i++) begin
+    if (clock_rise_core[i] == CORE && clock_rise_level[i] > clock_rise_from[i]) begin
+      report_error($sformatf("core %0d raised while faulted", CORE));
+    end
+  end
+
+  // Mend and clear: the decrease is sent again
+  u_clkgen.mode[CORE] = DEV_NORMAL;
+  mark = clock_rise_cycle.size();
+  u_apb.write(REG_CLK_TIMEOUT, 32'(1 << CORE));
+  u_apb.write(REG_CLK_STRAY, 32'(1 << CORE));
+  wait_periods(6);
+  count = clock_rises_of(one_core(CORE), mark, highest);
+  if (count == 0) report_error($sformatf("core %0d decrease not issued again", CORE));
+  read_core_level(CORE, data);
+  if (data[28]) report_error("CORE_LEVEL[1].FAULT still set after the clear");
+  if (u_clkgen.level[CORE] >= held_level) begin
+    report_error($sformatf(
+                 "core %0d still at level %0d after the clear", CORE, u_clkgen.level[CORE]));
+  end
+  wait_devices_quiet(20000, quiet);
+
+  // Rail 0's regulator stops answering, then the cap rises
+  $display("tb: cycle %0d rail 0 regulator silent, cap raised", cycle);
+  u_vreg.mode[0] = DEV_NEVER_ACK;
+  clear_request_log();
+  low_code = u_vreg.target_code[0];
+  for (int c = 0; c < core_count; c++) raises[c] = u_clkgen.raises[c];
+  set_pkg_cap(6.0 * NUM_CORES);
+  wait_periods(8);
+  u_apb.read(REG_VREG_FAULT, data);
+  if (!data[0]) report_error("VREG_FAULT.TIMEOUT[0] not set by the increase");
+  u_apb.read(rail_reg(0, RAIL_VCODE), data);
+  if (!data[16]) report_error("RAIL_VCODE[0].FAULT not set");
+  code = 0;
+  foreach (vreg_rise_cycle[i]) begin
+    if (vreg_rise_rail[i] == 0 && code == 0) code = vreg_rise_code[i];
+  end
+  if (code <= low_code) begin
+    report_error($sformatf(
+                 "no voltage increase asked on rail 0 (code %0d, regulator at %0d)",
+                 code,
+                 low_code
+                 ));
+  end
+  for (int c = 0; c < core_count; c++) begin
+    if (rail0[c] && u_clkgen.raises[c] != raises[c])
+      report_error($sformatf("core %0d raised on a rail that faulted in its increase", c));
+  end
+  if (NUM_RAILS > 1) begin
+    count = 0;
+    for (int c = 0; c < core_count; c++) if (!rail0[c]) count += u_clkgen.raises[c] - raises[c];
+    if (count == 0) report_error("no core raised on the rails whose regulators answer");
+  end
+
+  // Mend and clear: the same code is asked again, then rail 0's cores rise
+  u_vreg.mode[0] = DEV_NORMAL;
+  mark = vreg_rise_cycle.size();
+  u_apb.write(REG_VREG_FAULT, 32'hFFFF);
+  wait_periods(10);
+  reissue = 0;
+  for (int i = int'(mark); i < vreg_rise_cycle.size(); i++) begin
+    if (vreg_rise_rail[i] != 0) continue;
+    reissue++;
+    if (reissue == 1 && vreg_rise_code[i] != code) begin
+      report_error($sformatf(
+                   "rail 0 re-issued code %0d, expected %0d", vreg_rise_code[i], code));
+    end
+  end
+  if (reissue == 0) report_error("rail 0 request not issued again after the clear");
+  count = 0;
+  for (int c = 0; c < core_count; c++) if (rail0[c]) count += u_clkgen.raises[c] - raises[c];
+  $display("tb: cycle %0d %0d raises on rail 0 after the clear", cycle, count);
+  if (count == 0) report_error("no core of rail 0 raised after the clear");
+endtask
+
+// First enable with hot cores and cores under a persisting droop on every rail
+task automatic test_seq_init_caps();
+  localparam int unsigned TRIP_LEVEL = 2;
+  localparam int unsigned PERSIST = 2000;
+  localparam int unsigned ENABLE_CAP = 5;
+  localparam int unsigned SETTLE_AFTER_FALL = 2 * CLKGEN_RELOCK;
+  logic [NUM_CORES-1:0] hot;
+  logic [NUM_CORES-1:0] drooping;
+  logic [NUM_CORES-1:0] seen_req;
+  logic [31:0] data;
+  int unsigned limit;
+  int unsigned cap_before[NUM_CORES];
+  int unsigned cap_older[NUM_CORES];
+  int unsigned first_level[NUM_CORES];
+  longint unsigned cap_fall[NUM_CORES];
+  longint unsigned enabled;
+  longint unsigned start;
+  int unsigned level;
+  int unsigned allowed;
+  int unsigned errors_before;
+  bit tripped;
+  bit done;
+
+  hot = '0;
+  drooping = '0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    hot[8*r+1] = 1'b1;
+    drooping[8*r+2] = 1'b1;
+  end
+  set_equal_load(200);
+  apply_reset();
+  program_op_table();
+  program_defaults(6.0 * NUM_CORES);
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(6.0 * NUM_CORES));
+  load_bank(BANK_CHAR);
+
+  // Trip the hot cores above every other core's temperature
+  limit = 0;
+  for (int c = 0; c < core_count; c++) begin
+    u_apb.read(core_reg(c, CORE_TEMP), data);
+    if (data[9:0] > limit) limit = data[9:0];
+  end
+  limit += 40;
+  u_apb.write(REG_THERM_TRIP, 32'(TRIP_LEVEL << 16) | limit);
+  for (int c = 0; c < core_count; c++) if (hot[c]) u_plant.sensor_offset_c[c] = 40.0;
+  start = cycle;
+  do begin
+    wait_cycles(64);
+    tripped = 1'b1;
+    for (int c = 0; c < core_count; c++) begin
+      if (!hot[c]) continue;
+      u_apb.read(core_reg(c, CORE_TEMP), data);
+      tripped &= data[16];
+    end
+  end while (!tripped && cycle - start < 20 * SENSOR_PERIOD);
+  if (!tripped) report_error("hot cores not tripped before the enable");
+  $display("tb: cycle %0d hot cores 0x%0h tripped at limit %0d, trip level %0d", cycle, hot, limit,
+           TRIP_LEVEL);
+
+  // Hold a droop on the other cores until their caps are just above the trip level
+  program_droop(6, 4, 15, 15, PERSIST, 16'hFFFF);
+  for (int c = 0; c < core_count; c++) if (drooping[c]) u_rail.set_override(c, 1'b1, 10);
+  start = cycle;
+  do @(negedge clk); while (u_droop.cap[2] > ENABLE_CAP && cycle - start < 20 * (PERSIST + 1));
+  if (u_droop.cap[2] > ENABLE_CAP) report_error("droop cap of core 2 did not fall");
+  $display("tb: cycle %0d drooping cores 0x%0h at cap %0d", cycle, drooping, u_droop.cap[2]);
+
+  // Enable, then follow every clock request against the caps of its cycle
+  clear_request_log();
+  for (int c = 0; c < core_count; c++) begin
+    cap_before[c]  = u_droop.cap[c];
+    cap_older[c]   = u_droop.cap[c];
+    first_level[c] = 99;
+    cap_fall[c]    = 0;
+  end
+  seen_req = clkgen_req;
+  enable_loop();
+  enabled = cycle;
+  errors_before = error_count;
+  done = 1'b0;
+  start = cycle;
+  while (cycle - start < 40000 && !(done && cycle - start > 12 * (PERSIST + 1))) begin
+    @(negedge clk);
+    for (int c = 0; c < core_count; c++) begin
+      if (clkgen_req[c] && !seen_req[c]) begin
+        level = clk_code_level(clkgen_code[c*CLK_CODE_W+:CLK_CODE_W]);
+        allowed = TOP_LEVEL;
+        if (hot[c]) allowed = TRIP_LEVEL;
+        if (drooping[c]) allowed = cap_older[c];
+        if (first_level[c] == 99) first_level[c] = level;
+        if (level > allowed && error_count < errors_before + 10) begin
+          report_error($sformatf(
+                       "core %0d asked for level %0d in cycle %0d, cap %0d", c, level, cycle, allowed
+                       ));
+        end
+      end
+
+      // The device may run above a droop cap only for one handshake after the cap falls
+      if (u_droop.cap[c] < cap_before[c]) cap_fall[c] = cycle;
+      if (u_clkgen.level[c] > u_droop.cap[c] && cycle > cap_fall[c] + SETTLE_AFTER_FALL &&
+          done && error_count < errors_before + 10) begin
+        report_error($sformatf(
+                     "core %0d runs at level %0d, droop cap %0d since cycle %0d",
+                     c,
+                     u_clkgen.level[c],
+                     u_droop.cap[c],
+                     cap_fall[c]
+                     ));
+      end
+      if (hot[c] && u_clkgen.level[c] > TRIP_LEVEL && first_level[c] != 99 && !clkgen_req[c] &&
+          error_count < errors_before + 10) begin
+        report_error($sformatf(
+                     "tripped core %0d runs at level %0d", c, u_clkgen.level[c]));
+      end
+      cap_older[c]  = cap_before[c];
+      cap_before[c] = u_droop.cap[c];
+    end
+    seen_req = clkgen_req;
+    if (!done && (cycle - start) % 256 == 0) read_init_done(done);
+  end
+  if (!done) report_error("STATUS.INIT_DONE never set under the caps");
+  $display("tb: cycle %0d clock requests followed for %0d cycles after the enable", cycle,
+           cycle - enabled);
+
+  // The initial requests: the initial level lowered to each core's caps
+  for (int c = 0; c < core_count; c++) begin
+    $display("tb: core %0d first request level %0d%s%s", c, first_level[c], hot[c] ? ", tripped" :
+             "", drooping[c] ? ", under droop" : "");
+    if (first_level[c] == 99) begin
+      report_error($sformatf("core %0d got no initial request", c));
+    end else if (hot[c] && first_level[c] != TRIP_LEVEL) begin
+      report_error($sformatf(
+                   "tripped core %0d set to level %0d, expected %0d", c, first_level[c], TRIP_LEVEL
+                   ));
+    end else if (drooping[c] && first_level[c] >= init_level) begin
+      report_error($sformatf(
+                   "core %0d under droop set to level %0d, at or above the initial level %0d",
+                   c,
+                   first_level[c],
+                   init_level
+                   ));
+    end else if (!hot[c] && !drooping[c] && first_level[c] != init_level) begin
+      report_error($sformatf(
+                   "core %0d set to level %0d, expected the initial level %0d",
+                   c,
+                   first_level[c],
+                   init_level
+                   ));
+    end
+  end
+  for (int c = 0; c < core_count; c++) begin
+    if (drooping[c] && u_droop.cap[c] != 0)
+      report_error($sformatf("core %0d droop cap %0d, expected 0 by now", c, u_droop.cap[c]));
+  end
+
+  // Release both and let the loop raise the cores
+  for (int c = 0; c < core_count; c++) u_plant.sensor_offset_c[c] = 0.0;
   u_rail.release_overrides();
 endtask

@@ -560,6 +560,22 @@ task automatic test_coef_swap();
                    "TABLE_CTRL one close after the late swap");
   read_estimate_results();
   read_estimate_results();
+
+  // Request swaps around the commit of the closed window, each one for the next close
+  for (int offset = -1; offset <= 1; offset++) begin
+    $display("tb: swap requested %0d cycles from the commit", offset);
+    program_bank((offset == 0) ? BANK_CHAR : BANK_SWAP);
+    wait_window_phase(int'(COMMIT_DELAY) - 2 + offset);
+    request_swap();
+    u_apb.read_check(REG_TABLE_CTRL, table_status(1'b1), 32'h300,
+                     "TABLE_CTRL while a swap at the commit waits");
+    read_estimate_results();
+    wait_windows(1);
+    u_apb.read_check(REG_TABLE_CTRL, table_status(1'b0), 32'h300,
+                     "TABLE_CTRL one close after a swap at the commit");
+    read_estimate_results();
+    read_estimate_results();
+  end
 endtask
 
 // Estimate and allocation latency on every window and period
