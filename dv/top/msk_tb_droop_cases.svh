@@ -357,10 +357,10 @@ task automatic test_droop_escalate();
   // The slot of each grant delays the next one: cap step, clock raise, cap step
   grant.push_back(u_droop.throttle_fall_cycle[core] - 1);
   for (int step = 0; step < int'(15 - cap_expected); step++) begin
-    cap_grant.push_back(grant[grant.size()-1] + SLOT + RAMP_PIPE);
+    cap_grant.push_back(grant[grant.size()-1] + SLOT + RAMP_SLOT_GAP);
     grant.push_back(cap_grant[step]);
-    grant.push_back(cap_grant[step] + SLOT + RAMP_PIPE);
-    raise_at.push_back(cap_grant[step] + SLOT + RAMP_PIPE + 1);
+    grant.push_back(cap_grant[step] + SLOT + RAMP_SLOT_GAP);
+    raise_at.push_back(cap_grant[step] + SLOT + RAMP_SLOT_GAP + 1);
     raise_level.push_back(cap_expected + step + 1);
   end
   last_expected = raise_at[raise_at.size()-1];
@@ -392,7 +392,7 @@ task automatic test_droop_escalate();
     end
     slots_expected = 0;
     foreach (grant[g]) begin
-      if (grant[g] <= sampled[1] && sampled[1] < grant[g] + SLOT) slots_expected++;
+      if (grant[g] < sampled[1] && sampled[1] <= grant[g] + SLOT) slots_expected++;
     end
     if (data[1][11:8] != slots_expected) begin
       report_error($sformatf(
@@ -448,7 +448,7 @@ task automatic test_droop_escalate();
 endtask
 
 // A droop that persists until a low core's cap reaches level 0, then its release
-task automatic test_droop_escalate_zero();
+task automatic test_droop_to_zero();
   localparam int unsigned PERSIST = 200;
   localparam int unsigned RELEASE = 100;
   localparam int unsigned LOW_LEVEL = 2;
@@ -674,6 +674,10 @@ endtask
 // Reset in mid-droop and during release, with an access in the first cycle after each
 task automatic test_droop_reset();
   logic [31:0] data;
+  logic [15:0] addrs[];
+  logic [31:0] words[];
+  longint unsigned sampled[];
+  longint unsigned released;
   int unsigned cycles;
 
   apply_reset();
@@ -708,6 +712,7 @@ task automatic test_droop_reset();
     $display("tb: cycle %0d reset for %0d cycles (stretch %b, throttle %b)", cycle, cycles,
              clk_stretch[3:0], issue_throttle[3:0]);
     apply_reset(cycles);
+    released = cycle;
     ramp_reset_values();
     u_apb.read_check(core_reg(0, CORE_DROOP), 32'h0000_000F, '1,
                      "CORE_DROOP[0] in the first cycle after reset");
@@ -715,10 +720,22 @@ task automatic test_droop_reset();
     u_apb.read_check(REG_DROOP_THROTTLE, 32'h0000_0F0F, '1, "DROOP_THROTTLE after reset");
     u_apb.read_check(REG_DROOP_PERSIST, 32'h0000_FFFF, '1, "DROOP_PERSIST after reset");
     u_apb.read_check(REG_DROOP_RELEASE, 32'h0000_FFFF, '1, "DROOP_RELEASE after reset");
-    u_apb.read_check(REG_RAMP_CONCURRENT, 32'h8, '1, "RAMP_CONCURRENT after reset");
-    u_apb.read_check(REG_RAMP_TIME, 32'h0, '1, "RAMP_TIME after reset");
+    u_apb.read_check(REG_RAMP_CONCURRENT, 32'h1, '1, "RAMP_CONCURRENT after reset");
+    u_apb.read_check(REG_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
     u_apb.read_check(rail_reg(0, RAMP_STATE), 32'h0, '1, "RAMP_STATE[0] after reset");
-    u_apb.read_check(rail_reg(0, RAMP_TOKENS), 32'h7FF_FFFF, '1, "RAMP_TOKENS[0] after reset");
+
+    // The bucket starts empty and refills by one token a cycle
+    addrs = new[1];
+    addrs[0] = rail_reg(0, RAMP_TOKENS);
+    u_apb.read_burst(addrs, words, sampled);
+    if (words[0] + 1 < sampled[0] - released || words[0] > sampled[0] - released + 1) begin
+      report_error($sformatf(
+                   "RAMP_TOKENS[0] 0x%0h in cycle %0d, expected about %0d after an empty bucket",
+                   words[0],
+                   sampled[0],
+                   sampled[0] - released
+                   ));
+    end
 
     // Only core 3's code 15 reaches the reset thresholds
     for (int c = 0; c < 4; c++) begin
@@ -735,6 +752,7 @@ task automatic test_droop_reset();
           $sformatf(
           "DROOP_STATUS[0] 0x%08h after reset, expected 0x%08h", data, u_droop.status_word(0)));
     end
+    open_ramp_after_reset();
     u_rail.release_overrides();
     wait_cycles(50);
   end

@@ -30,6 +30,10 @@ localparam int unsigned IRQ_DROOP = 11;
 localparam int unsigned RAMP_FIRST_GRANT = 4;
 localparam int unsigned RAMP_PIPE = 2;
 
+// Grant to grant when the next decision waits for the slot of the first: the slot is free one
+// cycle after its hold, and that decision's grant follows RAMP_PIPE cycles later
+localparam int unsigned RAMP_SLOT_GAP = RAMP_PIPE + 1;
+
 // Rail model timing: outputs change 11 cycles after the sample of a step
 localparam int unsigned RM_OUTPUT_DELAY = 11;
 
@@ -346,7 +350,7 @@ task automatic run_droop_test(string name, output bit known);
     "seq_init_faults": test_seq_init_faults();
     "seq_fault_moves": test_seq_fault_moves();
     "seq_init_caps": test_seq_init_caps();
-    "droop_escalate_zero": test_droop_escalate_zero();
+    "droop_to_zero": test_droop_to_zero();
     default: known = 1'b0;
   endcase
 endtask

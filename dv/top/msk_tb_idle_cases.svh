@@ -225,10 +225,10 @@ function automatic void predict_wake_grants(longint unsigned request, int unsign
     if (t >= request + 2 && (!decided || t > last_decision + 2)) begin
       if (wake_grant.size() < count && active < slots && (step <= tokens || tokens >= ramp_size))
       begin
-        wake_grant.push_back(t + 3);
+        wake_grant.push_back(t + RAMP_PIPE);
         last_decision = t;
         decided = 1'b1;
-        if (ramp_time != 0) free_at.push_back(t + 3 + ramp_time);
+        if (ramp_time != 0) free_at.push_back(t + RAMP_SLOT_GAP + ramp_time);
       end
     end
 

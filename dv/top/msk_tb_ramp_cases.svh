@@ -66,7 +66,7 @@ function automatic void predict_rail(longint unsigned first_decision, int unsign
         last_decision = t;
         decided = 1'b1;
         pointer = (indices[winner] + 1) % 24;
-        if (ramp_time != 0) slot_free.push_back(t + RAMP_PIPE + ramp_time);
+        if (ramp_time != 0) slot_free.push_back(t + RAMP_SLOT_GAP + ramp_time);
       end
     end
 
@@ -307,7 +307,7 @@ task automatic test_ramp_stagger();
         foreach (raised_at[n]) begin
           if (poll_cycle[2*i] >= request_cycle + 1 && raised_at[n] - 1 > poll_cycle[2*i] - 1)
             waiting++;
-          if (raised_at[n] - 1 <= poll_cycle[2*i] && poll_cycle[2*i] < raised_at[n] - 1 + slot)
+          if (raised_at[n] - 1 < poll_cycle[2*i] && poll_cycle[2*i] <= raised_at[n] - 1 + slot)
             active++;
           if (raised_at[n] - 1 + 2 <= poll_cycle[2*i] && raised_at[n] - 1 - request_cycle > longest) begin
             longest = raised_at[n] - 1 - request_cycle;
