@@ -548,6 +548,7 @@ task automatic test_droop_to_zero();
   limit = cycle + 20 * (RELEASE + ramp_bound() + 100);
   while ((u_droop.cap[core] != 15 || issue_throttle[core]) && cycle < limit) @(negedge clk);
   wait_devices_quiet(20000, quiet);
+  if (!quiet) report_error("devices still busy after the release");
   u_apb.read(core_reg(core, CORE_DROOP), data);
   if (data[3:0] != 15 || data[5]) begin
     report_error($sformatf("CORE_DROOP[%0d] 0x%04h after the release", core, data[15:0]));

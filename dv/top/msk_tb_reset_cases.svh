@@ -372,7 +372,6 @@ task automatic test_reset_ramp();
   longint unsigned restores[NUM_CORES];
   longint unsigned transfers_before;
   longint signed token_error;
-  int unsigned marks;
   int unsigned n;
 
   gated = '0;

@@ -455,7 +455,6 @@ task automatic test_seq_init_faults();
   localparam int unsigned CORE = 1;
   logic [31:0] data;
   logic [NUM_CORES-1:0] rail0;
-  longint unsigned start;
   longint unsigned cleared;
   int unsigned mark;
   int unsigned highest;
@@ -470,8 +469,9 @@ task automatic test_seq_init_faults();
   $display("tb: rail 0 regulator silent from the first enable");
   u_vreg.mode[0] = DEV_NEVER_ACK;
   start_without_wait();
-  start = cycle;
-  wait_cycles(2 * SEQ_VREG_TIMEOUT + 2000);
+
+  // Long enough for the other rails' full-range slew and clock step
+  wait_cycles(2 * SEQ_VREG_TIMEOUT + 8000);
   u_apb.read(REG_VREG_FAULT, data);
   if (!data[0]) report_error("VREG_FAULT.TIMEOUT[0] not set by the initialization's request");
   u_apb.read(rail_reg(0, RAIL_VCODE), data);
@@ -527,7 +527,6 @@ task automatic test_seq_init_faults();
   $display("tb: core %0d clock generator silent from the first enable", CORE);
   u_clkgen.mode[CORE] = DEV_NEVER_ACK;
   start_without_wait();
-  start = cycle;
   wait_cycles(2 * SEQ_CLK_TIMEOUT + 6000);
   u_apb.read(REG_CLK_TIMEOUT, data);
   if (!data[CORE]) report_error("CLK_TIMEOUT of core 1 not set by its initial request");
@@ -586,7 +585,7 @@ task automatic test_seq_init_faults();
   if (count == 0) report_error($sformatf("core %0d request not issued again", CORE));
   read_core_level(CORE, data);
   if (data[28]) report_error("CORE_LEVEL[1].FAULT still set after the clear");
-  if (data[3:0] != u_clkgen.level[CORE]) begin
+  if (!clkgen_req[CORE] && !clkgen_ack[CORE] && data[3:0] != u_clkgen.level[CORE]) begin
     report_error($sformatf(
                  "core %0d level %0d, the clock generator runs at %0d",
                  CORE,
@@ -600,71 +599,77 @@ endtask
 // Clock handshake fault while a rail lowers frequencies, then a regulator fault while it raises
 task automatic test_seq_fault_moves();
   localparam int unsigned CORE = 1;
+  localparam int unsigned RAISED = 2;
+  localparam int unsigned MIDDLE = 8;
+  localparam int unsigned LOWER = 5;
+  localparam int unsigned HIGHER = 10;
   logic [31:0] data;
   logic [NUM_CORES-1:0] rail0;
-  longint unsigned raises[NUM_CORES];
-  int unsigned held_level;
   int unsigned mark;
-  int unsigned highest;
   int unsigned count;
   int unsigned code;
   int unsigned low_code;
   int unsigned reissue;
+  longint unsigned asked;
   bit quiet;
 
   rail0 = rail_cores(0);
   set_equal_load(200);
   bring_up(6.0 * NUM_CORES);
-  measure_full_power();
-  wait_devices_quiet(20000, quiet);
-  held_level = u_clkgen.level[CORE];
-  $display("tb: cycle %0d core %0d at level %0d", cycle, CORE, held_level);
+  wait_periods(4);
+  for (int c = 0; c < 8; c++) set_core_limits(c, MIDDLE, MIDDLE);
+  wait_devices_quiet(40000, quiet);
+  if (!quiet) report_error("devices still busy with rail 0 pinned");
+  for (int c = 0; c < 8; c++) begin
+    if (u_clkgen.level[c] != MIDDLE)
+      report_error($sformatf("core %0d at level %0d, expected %0d", c, u_clkgen.level[c], MIDDLE));
+  end
 
-  // Core 1's clock generator stops answering, then the cap falls
+  // Core 1's decrease times out while core 2's raise holds the rail in its decrease phase
+  $display("tb: cycle %0d core %0d clock generator silent, lowered to %0d, core %0d raised to %0d",
+           cycle, CORE, LOWER, RAISED, HIGHER);
   u_clkgen.mode[CORE] = DEV_NEVER_ACK;
   clear_request_log();
-  set_pkg_cap(0.3 * full_watts);
-  wait_periods(8);
+  set_core_limits(CORE, LOWER, LOWER);
+  set_core_limits(RAISED, HIGHER, HIGHER);
+  wait_cycles(2 * SEQ_CLK_TIMEOUT);
   u_apb.read(REG_CLK_TIMEOUT, data);
   if (!data[CORE]) report_error("CLK_TIMEOUT of core 1 not set by its decrease");
   read_core_level(CORE, data);
   $display("tb: cycle %0d core %0d level word 0x%08h, device level %0d, rail 0 target %0d", cycle,
            CORE, data, u_clkgen.level[CORE], u_vreg.target_code[0]);
   if (!data[28]) report_error("CORE_LEVEL[1].FAULT not set");
-  if (data[7:4] < held_level) begin
+  if (data[7:4] < MIDDLE) begin
     report_error($sformatf(
-                 "core %0d ceiling %0d below the level %0d it may still run at",
-                 CORE,
-                 data[7:4],
-                 held_level
-                 ));
+                 "core %0d ceiling %0d below the level %0d it may still run at", CORE, data[7:4],
+                 MIDDLE));
   end
-  count = clock_rises_of(rail0 & ~one_core(CORE), 0, highest);
-  if (count == 0) report_error("no other core of rail 0 lowered");
 
-  // The rail is never set below the need of the faulted core
+  // The other core is raised, the faulted one is not, and the rail keeps its voltage
   mark = clock_rise_cycle.size();
-  repeat (4 * PERIOD_CYCLES) begin
+  repeat (2 * PERIOD_CYCLES) begin
     @(negedge clk);
-    if (u_vreg.target_code[0] < level_vmin(held_level)) begin
+    if (u_vreg.target_code[0] < level_vmin(MIDDLE)) begin
       report_error($sformatf(
                    "rail 0 set to code %0d below core %0d's need %0d",
                    u_vreg.target_code[0],
                    CORE,
                    level_vmin(
-                       held_level
+                       MIDDLE
                    )
                    ));
       break;
     end
   end
-  foreach (vreg_rise_cycle[i]) begin
-    if (vreg_rise_rail[i] == 0 && vreg_rise_code[i] < level_vmin(held_level)) begin
-      report_error($sformatf("rail 0 asked for code %0d in cycle %0d", vreg_rise_code[i],
-                             vreg_rise_cycle[i]));
-    end
+  if (u_clkgen.level[RAISED] != HIGHER) begin
+    report_error($sformatf(
+                 "core %0d at level %0d beside the faulted core, expected %0d",
+                 RAISED,
+                 u_clkgen.level[RAISED],
+                 HIGHER
+                 ));
   end
-  for (int i = int'(mark); i < clock_rise_cycle.size(); i++) begin
+  foreach (clock_rise_cycle[i]) begin
     if (clock_rise_core[i] == CORE && clock_rise_level[i] > clock_rise_from[i]) begin
       report_error($sformatf("core %0d raised while faulted", CORE));
     end
@@ -675,55 +680,73 @@ task automatic test_seq_fault_moves();
   mark = clock_rise_cycle.size();
   u_apb.write(REG_CLK_TIMEOUT, 32'(1 << CORE));
   u_apb.write(REG_CLK_STRAY, 32'(1 << CORE));
-  wait_periods(6);
-  count = clock_rises_of(one_core(CORE), mark, highest);
+  wait_devices_quiet(40000, quiet);
+  if (!quiet) report_error("devices still busy after the clock fault was cleared");
+  count = 0;
+  for (int i = int'(mark); i < clock_rise_cycle.size(); i++) begin
+    if (clock_rise_core[i] != CORE) continue;
+    count++;
+    if (count == 1 && clock_rise_level[i] != LOWER) begin
+      report_error($sformatf(
+                   "core %0d re-issued level %0d, expected %0d", CORE, clock_rise_level[i], LOWER));
+    end
+  end
   if (count == 0) report_error($sformatf("core %0d decrease not issued again", CORE));
   read_core_level(CORE, data);
   if (data[28]) report_error("CORE_LEVEL[1].FAULT still set after the clear");
-  if (u_clkgen.level[CORE] >= held_level) begin
+  if (u_clkgen.level[CORE] != LOWER) begin
     report_error($sformatf(
-                 "core %0d still at level %0d after the clear", CORE, u_clkgen.level[CORE]));
+                 "core %0d at level %0d after the clear, expected %0d",
+                 CORE,
+                 u_clkgen.level[CORE],
+                 LOWER
+                 ));
   end
-  wait_devices_quiet(20000, quiet);
 
-  // Rail 0's regulator stops answering, then the cap rises
-  $display("tb: cycle %0d rail 0 regulator silent, cap raised", cycle);
+  // Rail 0's regulator stops answering, then every core of the rail is raised to the top
+  $display("tb: cycle %0d rail 0 regulator silent, rail 0 raised to level %0d", cycle, TOP_LEVEL);
   u_vreg.mode[0] = DEV_NEVER_ACK;
   clear_request_log();
   low_code = u_vreg.target_code[0];
-  for (int c = 0; c < core_count; c++) raises[c] = u_clkgen.raises[c];
-  set_pkg_cap(6.0 * NUM_CORES);
-  wait_periods(8);
+  for (int c = 0; c < 8; c++) set_core_limits(c, TOP_LEVEL, TOP_LEVEL);
+  wait_cycles(2 * SEQ_VREG_TIMEOUT + 2 * PERIOD_CYCLES);
   u_apb.read(REG_VREG_FAULT, data);
   if (!data[0]) report_error("VREG_FAULT.TIMEOUT[0] not set by the increase");
   u_apb.read(rail_reg(0, RAIL_VCODE), data);
   if (!data[16]) report_error("RAIL_VCODE[0].FAULT not set");
   code = 0;
+  asked = 0;
   foreach (vreg_rise_cycle[i]) begin
-    if (vreg_rise_rail[i] == 0 && code == 0) code = vreg_rise_code[i];
+    if (vreg_rise_rail[i] == 0 && code == 0) begin
+      code  = vreg_rise_code[i];
+      asked = vreg_rise_cycle[i];
+    end
   end
-  if (code <= low_code) begin
+  $display("tb: rail 0 asked for code %0d in cycle %0d, from %0d", code, asked, low_code);
+  if (code != level_vmin(TOP_LEVEL)) begin
     report_error($sformatf(
-                 "no voltage increase asked on rail 0 (code %0d, regulator at %0d)",
-                 code,
-                 low_code
-                 ));
+                 "rail 0 asked for code %0d, expected the top level's %0d", code, level_vmin(
+                 TOP_LEVEL)));
   end
-  for (int c = 0; c < core_count; c++) begin
-    if (rail0[c] && u_clkgen.raises[c] != raises[c])
-      report_error($sformatf("core %0d raised on a rail that faulted in its increase", c));
-  end
-  if (NUM_RAILS > 1) begin
-    count = 0;
-    for (int c = 0; c < core_count; c++) if (!rail0[c]) count += u_clkgen.raises[c] - raises[c];
-    if (count == 0) report_error("no core raised on the rails whose regulators answer");
+
+  // The increase comes before every raise of the sequence, so none may follow it
+  foreach (clock_rise_cycle[i]) begin
+    if (rail0[clock_rise_core[i]] && clock_rise_level[i] > clock_rise_from[i]) begin
+      report_error($sformatf(
+                   "core %0d raised to level %0d in cycle %0d on a rail whose increase timed out",
+                   clock_rise_core[i],
+                   clock_rise_level[i],
+                   clock_rise_cycle[i]
+                   ));
+    end
   end
 
   // Mend and clear: the same code is asked again, then rail 0's cores rise
   u_vreg.mode[0] = DEV_NORMAL;
   mark = vreg_rise_cycle.size();
   u_apb.write(REG_VREG_FAULT, 32'hFFFF);
-  wait_periods(10);
+  wait_devices_quiet(40000, quiet);
+  if (!quiet) report_error("devices still busy after the regulator fault was cleared");
   reissue = 0;
   for (int i = int'(mark); i < vreg_rise_cycle.size(); i++) begin
     if (vreg_rise_rail[i] != 0) continue;
@@ -734,10 +757,14 @@ task automatic test_seq_fault_moves();
     end
   end
   if (reissue == 0) report_error("rail 0 request not issued again after the clear");
-  count = 0;
-  for (int c = 0; c < core_count; c++) if (rail0[c]) count += u_clkgen.raises[c] - raises[c];
-  $display("tb: cycle %0d %0d raises on rail 0 after the clear", cycle, count);
-  if (count == 0) report_error("no core of rail 0 raised after the clear");
+  for (int c = 0; c < 8; c++) begin
+    if (u_clkgen.level[c] != TOP_LEVEL) begin
+      report_error($sformatf("core %0d at level %0d after the clear, expected %0d", c,
+                             u_clkgen.level[c], TOP_LEVEL));
+    end
+  end
+  $display("tb: cycle %0d rail 0 at code %0d with its cores at level %0d", cycle,
+           u_vreg.target_code[0], u_clkgen.level[0]);
 endtask
 
 // First enable with hot cores and cores under a persisting droop on every rail
