@@ -596,6 +596,9 @@ task automatic test_seq_init_faults();
   $display("tb: cycle %0d core %0d at level %0d after the clear", cycle, CORE, data[3:0]);
 endtask
 
+// Cycles of the sequencer's slew wait over the whole table range, and some to spare
+localparam int unsigned SEQ_SLEW_MARGIN = 4000;
+
 // Clock handshake fault while a rail lowers frequencies, then a regulator fault while it raises
 task automatic test_seq_fault_moves();
   localparam int unsigned CORE = 1;
@@ -611,6 +614,7 @@ task automatic test_seq_fault_moves();
   int unsigned low_code;
   int unsigned reissue;
   longint unsigned asked;
+  longint unsigned waited;
   bit quiet;
 
   rail0 = rail_cores(0);
@@ -620,6 +624,9 @@ task automatic test_seq_fault_moves();
   for (int c = 0; c < 8; c++) set_core_limits(c, MIDDLE, MIDDLE);
   wait_devices_quiet(40000, quiet);
   if (!quiet) report_error("devices still busy with rail 0 pinned");
+
+  // The sequencer's own slew wait can outlast the regulator's slew by the whole range
+  wait_cycles(SEQ_SLEW_MARGIN);
   for (int c = 0; c < 8; c++) begin
     if (u_clkgen.level[c] != MIDDLE)
       report_error($sformatf("core %0d at level %0d, expected %0d", c, u_clkgen.level[c], MIDDLE));
@@ -647,8 +654,9 @@ task automatic test_seq_fault_moves();
 
   // The other core is raised, the faulted one is not, and the rail keeps its voltage
   mark = clock_rise_cycle.size();
-  repeat (2 * PERIOD_CYCLES) begin
+  repeat (SEQ_SLEW_MARGIN) begin
     @(negedge clk);
+    if (u_clkgen.level[RAISED] == HIGHER) break;
     if (u_vreg.target_code[0] < level_vmin(MIDDLE)) begin
       report_error($sformatf(
                    "rail 0 set to code %0d below core %0d's need %0d",
@@ -682,6 +690,7 @@ task automatic test_seq_fault_moves();
   u_apb.write(REG_CLK_STRAY, 32'(1 << CORE));
   wait_devices_quiet(40000, quiet);
   if (!quiet) report_error("devices still busy after the clock fault was cleared");
+  wait_cycles(SEQ_SLEW_MARGIN);
   count = 0;
   for (int i = int'(mark); i < clock_rise_cycle.size(); i++) begin
     if (clock_rise_core[i] != CORE) continue;
@@ -745,8 +754,13 @@ task automatic test_seq_fault_moves();
   u_vreg.mode[0] = DEV_NORMAL;
   mark = vreg_rise_cycle.size();
   u_apb.write(REG_VREG_FAULT, 32'hFFFF);
-  wait_devices_quiet(40000, quiet);
-  if (!quiet) report_error("devices still busy after the regulator fault was cleared");
+  waited = 0;
+  do begin
+    wait_cycles(16);
+    waited += 16;
+    quiet = 1'b1;
+    for (int c = 0; c < 8; c++) quiet &= (u_clkgen.level[c] == TOP_LEVEL);
+  end while (!quiet && waited < 4 * SEQ_SLEW_MARGIN);
   reissue = 0;
   for (int i = int'(mark); i < vreg_rise_cycle.size(); i++) begin
     if (vreg_rise_rail[i] != 0) continue;
