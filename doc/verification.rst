@@ -547,7 +547,11 @@ escalation to level 0, a rail and a thermal scope flagged floored, clock
 handshake faults during initialization and while frequencies are lowered,
 regulator faults during initialization and while the voltage is raised, and
 a swap in the commit cycle. That run left out the large build and the unit
-tests. The top-level tests added since then and ``c_ramp_age_holds``, the
+tests. The six sequencer, droop and swap points among them are now reached by
+``top_seq_init_faults``, ``top_seq_fault_moves``, ``top_droop_to_zero`` and
+the commit steps of ``top_coef_swap``, each of which also checks the outcome
+that its chapter gives. A coverage run of the small build's four tests hit
+all six, so they are no longer listed. The top-level tests added since then and ``c_ramp_age_holds``, the
 54th point, were not in it, and this page does not claim that
 ``c_ramp_age_holds`` is hit. It has no line in ``dv/known_issues.txt``, so a
 coverage run in which no test hits it fails.
