@@ -726,8 +726,10 @@ task automatic test_wake_clock_gated();
   addrs = new[1];
   addrs[0] = rail_reg(0, RAMP_TOKENS);
   u_apb.read_burst(addrs, data, sampled);
-  grant  = u_idle.clock_on_cycle[4] - 2;
-  charge = longint'(SIZE) + 1 + (sampled[0] - grant) - data[0][26:0];
+  grant = u_idle.clock_on_cycle[4] - 2;
+
+  // Charged at the end of the grant cycle, then refilled by one token a cycle
+  charge = longint'(SIZE) + (sampled[0] - grant) - data[0][26:0];
   $display("tb: faulted core charged 0x%0h, step of level %0d is 0x%0h", charge, HIGH,
            ramp_steps[HIGH]);
   if (charge != ramp_steps[HIGH]) begin

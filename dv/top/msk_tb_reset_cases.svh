@@ -314,38 +314,44 @@ endtask
 // Slots held busy by a reset of the block alone, and their first free cycle after reset
 localparam int unsigned RESET_HOLD_CYCLES = 32'hFFFF;
 
-// Switch closures and throttle falls as they happen at the ports
+// Ramped steps as they happen at the ports: switch closures, clock enables and throttle falls
 longint unsigned closure_cycle[$];
 int unsigned closure_core[$];
 logic [NUM_CORES-1:0] switch_before;
+logic [NUM_CORES-1:0] clock_before;
 logic [NUM_CORES-1:0] throttle_before;
 
 initial begin
   switch_before   = '0;
+  clock_before    = '0;
   throttle_before = '0;
 end
 
 always @(posedge clk) begin
   for (int c = 0; c < core_count; c++) begin
-    if ((pwr_sw_on[c] && !switch_before[c]) || (!issue_throttle[c] && throttle_before[c])) begin
+    if ((pwr_sw_on[c] && !switch_before[c]) || (core_clk_en[c] && !clock_before[c]) ||
+        (!issue_throttle[c] && throttle_before[c])) begin
       closure_cycle.push_back(cycle);
       closure_core.push_back(c);
     end
   end
   switch_before   <= pwr_sw_on;
+  clock_before    <= core_clk_en;
   throttle_before <= issue_throttle;
 end
 
-// Write only the steps and the refill, leaving the slots and the hold as they are
-task automatic program_ramp_steps(int unsigned rate, int unsigned step_per_level);
+// Write only the bucket, the refill and the steps, leaving the slots and the hold as they are
+task automatic program_ramp_steps(int unsigned size, int unsigned rate, int unsigned step_per_level);
+  u_apb.write(REG_RAMP_BUCKET, 32'(size));
   u_apb.write(REG_RAMP_REFILL, 32'(rate));
   for (int l = 0; l < NUM_LEVELS; l++) begin
     u_apb.write(REG_RAMP_STEP + 16'(4 * l), 32'(l * step_per_level));
     ramp_steps[l] = l * step_per_level;
   end
+  ramp_size = size;
   ramp_rate = rate;
-  $display("tb: cycle %0d ramp steps 0x%0h per level, refill 0x%0h, slots and hold kept", cycle,
-           step_per_level, rate);
+  $display("tb: cycle %0d ramp steps 0x%0h per level, bucket 0x%0h, refill 0x%0h, slots and hold kept",
+           cycle, step_per_level, size, rate);
 endtask
 
 // Reset of the block alone during a mass wake and a droop release on every rail
@@ -353,12 +359,14 @@ task automatic test_reset_ramp();
   localparam int unsigned SLOT_TIME = 200;
   localparam int unsigned STEP = 32'h1000;
   localparam int unsigned RATE = 32'h400;
+  localparam int unsigned BUCKET = 32'h10_0000;
   localparam int unsigned RELEASE = 50;
   localparam int unsigned OBSERVE = 4000;
   logic [NUM_CORES-1:0] gated;
   logic [NUM_CORES-1:0] throttled;
   logic [NUM_CORES-1:0] still_throttled;
   logic [NUM_CORES-1:0] still_gated;
+  logic [NUM_CORES-1:0] waiting_cores;
   logic [15:0] addrs[];
   logic [31:0] words[];
   longint unsigned sampled[];
@@ -400,7 +408,8 @@ task automatic test_reset_ramp();
   pulse_wake(gated, when);
   $display("tb: cycle %0d cores 0x%0h woken, cores 0x%0h quiet", when, gated, throttled);
 
-  // Reset once two of rail 0's seven requests have been granted
+  // Reset once two of rail 0's requests have been granted, the first switch closure and the
+  // clock of the core it woke, or a throttle release
   closure_cycle.delete();
   closure_core.delete();
   do begin
@@ -414,6 +423,7 @@ task automatic test_reset_ramp();
   $display("tb: cycle %0d %0d grants before the reset, cores 0x%0h still gated, 0x%0h throttled",
            cycle, closure_cycle.size(), still_gated, still_throttled);
   if (still_gated == '0 || still_throttled == '0) report_error("nothing left to ramp at the reset");
+  waiting_cores = (gated & ~core_clk_en) | still_throttled;
   warm_reset(8, "mass wake and droop release");
 
   // Write and read in the first cycle after the reset, then the limiter's reset state
@@ -469,9 +479,11 @@ task automatic test_reset_ramp();
     report_error("a throttled core was released by the reset");
   end
 
-  // Software sets small steps and a fast refill, the slots and the hold stay at reset
+  // Software sets small steps, a small bucket and a fast refill, the slots and the hold stay at
+  // reset. The requests age while the slots are held, and an aged request waits for a full
+  // bucket, which at the reset size would take 131,072 cycles to fill at this refill.
   program_droop(6, 4, 9, 7, 16'hFFFF, RELEASE);
-  program_ramp_steps(RATE, STEP);
+  program_ramp_steps(BUCKET, RATE, STEP);
   u_apb.read(rail_reg(0, RAMP_STATE), data);
   if (data[4:0] == 0) report_error("no request waits after the reset");
 
@@ -483,10 +495,10 @@ task automatic test_reset_ramp();
     events[r] = 0;
     first_event[r] = 0;
     pending[r] = 0;
-    for (int c = 8 * r; c < 8 * r + 8; c++) if (still_gated[c] || still_throttled[c]) pending[r]++;
+    for (int c = 8 * r; c < 8 * r + 8; c++) if (waiting_cores[c]) pending[r]++;
   end
   foreach (closure_cycle[i]) begin
-    if (!(still_gated[closure_core[i]] || still_throttled[closure_core[i]])) continue;
+    if (!(gated[closure_core[i]] || throttled[closure_core[i]])) continue;
     if (closure_cycle[i] <= free_from + RAMP_PIPE) begin
       report_error($sformatf(
                    "core %0d ramped in cycle %0d, before the slots of the reset free in cycle %0d",

@@ -382,6 +382,15 @@ task automatic test_rv_ramp_starve();
   end
   wake_event = '0;
   idle_req   = idle_req & ~churn;
+
+  // Wake the cores that gated in the last cycles of the churn
+  @(negedge clk);
+  for (int c = 1; c < 8; c++) begin
+    wake_event[c] = churn[c] && u_idle.state[c] == msk_tb_idle_pkg::ST_CLOCK_GATED &&
+        !u_idle.wake_remembered[c];
+  end
+  @(negedge clk);
+  wake_event = '0;
   $display("tb: %0d small wakes in %0d cycles", wakes, CHURN_CYCLES);
   if (wakes < CHURN_CYCLES / 40) report_error($sformatf("only %0d small wakes", wakes));
   if (!big_done) begin
