@@ -367,6 +367,7 @@ task automatic test_reset_ramp();
   logic [NUM_CORES-1:0] still_throttled;
   logic [NUM_CORES-1:0] still_gated;
   logic [NUM_CORES-1:0] waiting_cores;
+  logic [NUM_CORES-1:0] ramped;
   logic [15:0] addrs[];
   logic [31:0] words[];
   longint unsigned sampled[];
@@ -491,6 +492,7 @@ task automatic test_reset_ramp();
   closure_cycle.delete();
   closure_core.delete();
   while (cycle < free_from + 1 + RAMP_PIPE + OBSERVE) @(negedge clk);
+  ramped = '0;
   for (int r = 0; r < NUM_RAILS; r++) begin
     events[r] = 0;
     first_event[r] = 0;
@@ -508,14 +510,17 @@ task automatic test_reset_ramp();
                    ));
     end
     if (events[closure_core[i]/8] == 0) first_event[closure_core[i]/8] = closure_cycle[i];
-    events[closure_core[i]/8]++;
+
+    // A power wake's switch closure and clock enable follow one grant
+    if (!ramped[closure_core[i]]) events[closure_core[i]/8]++;
+    ramped[closure_core[i]] = 1'b1;
   end
   for (int r = 0; r < NUM_RAILS; r++) begin
-    $display("tb: rail %0d: %0d of %0d ramps in the %0d cycles after the slots free, first in cycle %0d",
+    $display("tb: rail %0d: %0d of %0d cores ramped in the %0d cycles after the slots free, first in cycle %0d",
              r, events[r], pending[r], OBSERVE, first_event[r]);
     if (pending[r] > 0 && events[r] != 1) begin
       report_error($sformatf(
-                   "rail %0d: %0d ramps while one slot holds for %0d cycles, expected 1",
+                   "rail %0d: %0d cores ramped while one slot holds for %0d cycles, expected 1",
                    r,
                    events[r],
                    RESET_HOLD_CYCLES
@@ -523,8 +528,9 @@ task automatic test_reset_ramp();
     end
   end
 
-  // Open the limiter: the rest ramp, every woken core through one restore
-  program_ramp(8, SLOT_TIME, 32'h7FF_FFFF, RATE, STEP);
+  // Open the limiter: the rest ramp, every woken core through one restore. The requests have
+  // waited past any age, so each is granted on a full bucket, which must stay small.
+  program_ramp(8, SLOT_TIME, BUCKET, RATE, STEP);
   wait_idle_all(gated, msk_tb_idle_pkg::ST_ACTIVE, RESET_HOLD_CYCLES + 40 * ramp_bound(),
                 "wake after the reset");
   while ((issue_throttle & throttled) != '0 && cycle < free_from + 3 * RESET_HOLD_CYCLES) begin
