@@ -357,10 +357,10 @@ task automatic test_droop_escalate();
   // The slot of each grant delays the next one: cap step, clock raise, cap step
   grant.push_back(u_droop.throttle_fall_cycle[core] - 1);
   for (int step = 0; step < int'(15 - cap_expected); step++) begin
-    cap_grant.push_back(grant[grant.size()-1] + SLOT + RAMP_PIPE);
+    cap_grant.push_back(grant[grant.size()-1] + SLOT + RAMP_SLOT_GAP);
     grant.push_back(cap_grant[step]);
-    grant.push_back(cap_grant[step] + SLOT + RAMP_PIPE);
-    raise_at.push_back(cap_grant[step] + SLOT + RAMP_PIPE + 1);
+    grant.push_back(cap_grant[step] + SLOT + RAMP_SLOT_GAP);
+    raise_at.push_back(cap_grant[step] + SLOT + RAMP_SLOT_GAP + 1);
     raise_level.push_back(cap_expected + step + 1);
   end
   last_expected = raise_at[raise_at.size()-1];
@@ -392,7 +392,7 @@ task automatic test_droop_escalate();
     end
     slots_expected = 0;
     foreach (grant[g]) begin
-      if (grant[g] <= sampled[1] && sampled[1] < grant[g] + SLOT) slots_expected++;
+      if (grant[g] < sampled[1] && sampled[1] <= grant[g] + SLOT) slots_expected++;
     end
     if (data[1][11:8] != slots_expected) begin
       report_error($sformatf(
@@ -445,6 +445,126 @@ task automatic test_droop_escalate();
                  ));
   end
   u_droop.report("escalation");
+endtask
+
+// A droop that persists until a low core's cap reaches level 0, then its release
+task automatic test_droop_to_zero();
+  localparam int unsigned PERSIST = 200;
+  localparam int unsigned RELEASE = 100;
+  localparam int unsigned LOW_LEVEL = 2;
+  localparam int unsigned ESCALATIONS = 4;
+  int unsigned core;
+  int unsigned found;
+  int unsigned expected_cap;
+  longint unsigned stretch_at;
+  longint unsigned limit;
+  logic [31:0] word;
+  logic [31:0] data;
+  bit quiet;
+
+  core = 1;
+  set_equal_load(200);
+  bring_up(6.0 * NUM_CORES);
+  wait_periods(4);
+
+  // Pin every core of the rail low, so that two escalations take the cap to 0
+  for (int c = 8 * (core / 8); c < 8 * (core / 8) + 8 && c < core_count; c++) begin
+    set_core_limits(c, LOW_LEVEL, LOW_LEVEL);
+  end
+  wait_devices_quiet(40000, quiet);
+  if (u_clkgen.level[core] != LOW_LEVEL) begin
+    report_error($sformatf("core %0d at level %0d, expected %0d", core, u_clkgen.level[core],
+                           LOW_LEVEL));
+  end
+  program_droop(6, 4, 9, 7, PERSIST, RELEASE);
+  program_ramp(8, 0, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
+  u_droop.grant_limit = ramp_bound();
+  u_droop.clear_tallies();
+  clear_request_log();
+
+  // Hold the droop for four escalations
+  u_rail.set_override(core, 1'b1, 10);
+  do @(negedge clk); while (!clk_stretch[core]);
+  stretch_at = cycle;
+  wait_cycles(PERSIST + (ESCALATIONS - 1) * (PERSIST + 1) + 40);
+  word = model_droop_word(core);
+  u_apb.read(core_reg(core, CORE_DROOP), data);
+  $display("tb: cycle %0d core %0d CORE_DROOP 0x%04h, model 0x%04h", cycle, core, data[15:0],
+           word[15:0]);
+  if (data[3:0] != 0 || data[15:8] != ESCALATIONS) begin
+    report_error($sformatf(
+                 "CORE_DROOP[%0d] cap %0d after %0d escalations, expected cap 0 and count %0d",
+                 core,
+                 data[3:0],
+                 data[15:8],
+                 ESCALATIONS
+                 ));
+  end
+  if ((data & 32'hFFFF) != word) report_error("CORE_DROOP differs from the droop model");
+
+  // Each escalation: cap one below the lower of cap and level, down to 0
+  found = 0;
+  expected_cap = LOW_LEVEL;
+  for (int i = 0; i < u_droop.escalation_cycle.size(); i++) begin
+    if (u_droop.escalation_core[i] != core) continue;
+    expected_cap = (expected_cap > 0) ? expected_cap - 1 : 0;
+    if (u_droop.escalation_cycle[i] != stretch_at + PERSIST + found * (PERSIST + 1) ||
+        u_droop.escalation_cap[i] != expected_cap) begin
+      report_error($sformatf(
+                   "escalation %0d in cycle %0d to cap %0d, expected cycle %0d and cap %0d",
+                   found + 1,
+                   u_droop.escalation_cycle[i],
+                   u_droop.escalation_cap[i],
+                   stretch_at + PERSIST + found * (PERSIST + 1),
+                   expected_cap
+                   ));
+    end
+    found++;
+  end
+  if (found != ESCALATIONS) report_error($sformatf("%0d escalations, expected %0d", found,
+                                                   ESCALATIONS));
+  found = 0;
+  foreach (clock_rise_cycle[i]) begin
+    if (clock_rise_core[i] != core) continue;
+    $display("tb: core %0d clock request to level %0d in cycle %0d", core, clock_rise_level[i],
+             clock_rise_cycle[i]);
+    if (clock_rise_level[i] != LOW_LEVEL - 1 - found) begin
+      report_error($sformatf(
+                   "clock request %0d to level %0d, expected %0d",
+                   found + 1,
+                   clock_rise_level[i],
+                   LOW_LEVEL - 1 - found
+                   ));
+    end
+    found++;
+  end
+  if (found != LOW_LEVEL) report_error($sformatf("%0d clock requests, expected %0d", found,
+                                                 LOW_LEVEL));
+  if (u_clkgen.level[core] != 0)
+    report_error($sformatf("core %0d at level %0d under cap 0", core, u_clkgen.level[core]));
+
+  // The release raises the cap to 15 and the core back to its own level
+  u_rail.set_override(core, 1'b1, 0);
+  limit = cycle + 20 * (RELEASE + ramp_bound() + 100);
+  while ((u_droop.cap[core] != 15 || issue_throttle[core]) && cycle < limit) @(negedge clk);
+  wait_devices_quiet(20000, quiet);
+  if (!quiet) report_error("devices still busy after the release");
+  u_apb.read(core_reg(core, CORE_DROOP), data);
+  if (data[3:0] != 15 || data[5]) begin
+    report_error($sformatf("CORE_DROOP[%0d] 0x%04h after the release", core, data[15:0]));
+  end
+  if (u_clkgen.level[core] != LOW_LEVEL) begin
+    report_error($sformatf(
+                 "core %0d at level %0d after the release, expected %0d",
+                 core,
+                 u_clkgen.level[core],
+                 LOW_LEVEL
+                 ));
+  end
+  $display("tb: cycle %0d core %0d back at level %0d with cap %0d", cycle, core,
+           u_clkgen.level[core], data[3:0]);
+  u_droop.report("escalation to zero");
+  u_rail.release_overrides();
 endtask
 
 // A droop on rail 0 during its voltage decrease holds the decrease until it ends
@@ -555,6 +675,10 @@ endtask
 // Reset in mid-droop and during release, with an access in the first cycle after each
 task automatic test_droop_reset();
   logic [31:0] data;
+  logic [15:0] addrs[];
+  logic [31:0] words[];
+  longint unsigned sampled[];
+  longint unsigned released;
   int unsigned cycles;
 
   apply_reset();
@@ -589,6 +713,7 @@ task automatic test_droop_reset();
     $display("tb: cycle %0d reset for %0d cycles (stretch %b, throttle %b)", cycle, cycles,
              clk_stretch[3:0], issue_throttle[3:0]);
     apply_reset(cycles);
+    released = cycle;
     ramp_reset_values();
     u_apb.read_check(core_reg(0, CORE_DROOP), 32'h0000_000F, '1,
                      "CORE_DROOP[0] in the first cycle after reset");
@@ -596,10 +721,22 @@ task automatic test_droop_reset();
     u_apb.read_check(REG_DROOP_THROTTLE, 32'h0000_0F0F, '1, "DROOP_THROTTLE after reset");
     u_apb.read_check(REG_DROOP_PERSIST, 32'h0000_FFFF, '1, "DROOP_PERSIST after reset");
     u_apb.read_check(REG_DROOP_RELEASE, 32'h0000_FFFF, '1, "DROOP_RELEASE after reset");
-    u_apb.read_check(REG_RAMP_CONCURRENT, 32'h8, '1, "RAMP_CONCURRENT after reset");
-    u_apb.read_check(REG_RAMP_TIME, 32'h0, '1, "RAMP_TIME after reset");
+    u_apb.read_check(REG_RAMP_CONCURRENT, 32'h1, '1, "RAMP_CONCURRENT after reset");
+    u_apb.read_check(REG_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
     u_apb.read_check(rail_reg(0, RAMP_STATE), 32'h0, '1, "RAMP_STATE[0] after reset");
-    u_apb.read_check(rail_reg(0, RAMP_TOKENS), 32'h7FF_FFFF, '1, "RAMP_TOKENS[0] after reset");
+
+    // The bucket starts empty and refills by one token a cycle
+    addrs = new[1];
+    addrs[0] = rail_reg(0, RAMP_TOKENS);
+    u_apb.read_burst(addrs, words, sampled);
+    if (words[0] + 1 < sampled[0] - released || words[0] > sampled[0] - released + 1) begin
+      report_error($sformatf(
+                   "RAMP_TOKENS[0] 0x%0h in cycle %0d, expected about %0d after an empty bucket",
+                   words[0],
+                   sampled[0],
+                   sampled[0] - released
+                   ));
+    end
 
     // Only core 3's code 15 reaches the reset thresholds
     for (int c = 0; c < 4; c++) begin
@@ -616,6 +753,7 @@ task automatic test_droop_reset();
           $sformatf(
           "DROOP_STATUS[0] 0x%08h after reset, expected 0x%08h", data, u_droop.status_word(0)));
     end
+    open_ramp_after_reset();
     u_rail.release_overrides();
     wait_cycles(50);
   end
