@@ -50,7 +50,7 @@ Field              Bits   Use
 ``core_max``       24     top of every core thermal budget, 2^-16 W
 ``policy``         3      allocation policy, 5 (hybrid) trims the package set point
 ``pol_gain``       16     hybrid trim per rail code of shortfall, UQ8.8, W per code
-``pol_guard``      16     rail margin the hybrid trim keeps, rail codes
+``pol_guard``      16     rail margin the hybrid trim keeps, signed rail codes
 =================  =====  ======================================================
 
 Results
@@ -143,8 +143,9 @@ The loop reads ``rail.margin`` of every rail in every cycle and keeps each
 rail's smallest margin since the last start. In a start cycle it latches these
 minimums, which cover every cycle of the period that ends (from its start
 cycle to the cycle before the new start), and starts them again from the
-margins of the start cycle. With ``mg`` the smallest latched minimum, a signed
-rail code:
+margins of the start cycle. With ``mg`` the smallest latched minimum and the
+guard ``pol_guard`` both taken as signed rail codes (two's complement, -32768
+to 32767 for the guard):
 
 .. code-block:: none
 
@@ -160,6 +161,16 @@ period's set point in proportion to the deepest shortfall, and the set point
 returns to ``pkg_limit`` once every rail has stayed at or above the guard for
 a whole period. For example, with a gain of 0.25 W per code (64) and a guard
 of 400 codes (10 mV), a dip to 240 codes lowers the next set point by 40 W.
+
+The margin is measured against the table voltage of the rail's fastest core,
+and the regulator sits at that voltage, so the drop across the supply
+resistance keeps the margin below 0 under every load. A guard of 0 or above
+would trim the set point in every period. Set the guard to the static drop
+that you accept, as a negative code, so the trim acts only on a droop deeper
+than that drop. For example, a guard of -400 codes (-10 mV, ``0xFE70``)
+leaves the set point at ``pkg_limit`` while every rail stays within 10 mV of
+its table voltage and trims it for a dip to -560 codes as the 400-code guard
+does for a dip to 240.
 
 The trim has a short pipeline of its own after the start: one level of the
 minimum over the rails per cycle (3 levels in the large build, 1 in the
@@ -328,35 +339,101 @@ is blocked upward or downward, because the floored flag or the ``low`` flag
 then holds the integrator at 0. Thermal scopes and the loop's scope order
 and period timer are not part of the proof.
 
+Loop model
+----------
+
+The package loop can be designed from three facts, which hold while the
+package is neither saturated nor floored.
+
+Gain. The allocator spends the grant ``u`` on levels whose price is what the
+estimator then measures at those levels (see *Price* in the chapter *Budget
+allocator*). The price falls short of the grant by less than the cheapest
+raise left, so the gain from grant to measured power is 1.
+
+Delay. The predictor adds to each estimate the change from the window's
+levels to the targets committed since, priced in the same way, so
+``pkg_power + d_pkg`` is the price of the latest committed targets. The
+allocation of period n commits its targets within 200 cycles of
+``budget.valid``, and they enter the measurement of the first period start
+that follows a predictor run after that commit. In the small build this is
+always the start of period n+1. In the large build it is period n+1 when an
+estimate is committed between the allocation's commit and about 40 cycles
+before the next start, and n+2 otherwise, so the delay alternates between
+one and two periods. This holds only if the predictor delta is 0 once the
+levels stop changing. A standing delta is an offset on the measurement and
+holds the package off its limit by the same amount.
+
+Resolution. The price moves in steps of one level of one core. A raise that
+leaves the rail's voltage where it is costs the frequency step alone, and one
+that lifts the rail costs the voltage step of every core on it. With the
+op-point table of the top-level testbench, a raise at level 13 costs about
+0.15 W of dynamic power at the rail's voltage and about 0.3 W when it lifts
+the rail. 1% of the cap is 0.29 W at the small build's high settling cap
+(28.6 W) and 1.1 W at the large build's (114 W). The small build can therefore
+hold 1% only through raises that lift no rail, and the equal-load cases have
+such raises only on a rail whose cores are not all at the same level.
+
+With ``y[n] = u[n - d]``, ``e[n] = L - y[n]`` and the PI law of *PI
+arithmetic* with gains ``kp`` and ``ki`` as fractions (code / 256), the closed
+loop has the characteristic polynomial
+
+.. code-block:: none
+
+   (z - 1) z^d + (kp + ki) z - kp
+
+and it is stable when every root lies inside the unit circle. The largest
+root magnitude ``rho`` sets the settling: an error shrinks by about ``rho``
+per period, so a 30% step comes within 1% after about
+``ln(0.033) / ln(rho)`` periods.
+
+=====================  ==========  ==========  ==========  =====================
+``kp``, ``ki``         rho, d = 1  rho, d = 2  rho, d = 3  30% step within 1%
+=====================  ==========  ==========  ==========  =====================
+0.125, 0.125           0.89        0.88        0.86        32 periods
+0.125, 0.25            0.78        0.72        0.64        16 periods
+0, 0.25                0.75        0.50        0.77        14 periods
+0, 0.5                 0.50        0.71        0.94        11 periods, 6% over
+=====================  ==========  ==========  ==========  =====================
+
+The settling column comes from stepping the model with the delay drawn at
+random from 1 and 2 in every period, 300 sequences, steps of +30% and -30%.
+With ``kp`` at 0.125 the loop is stable for ``ki`` below 1.74 at a delay of
+one period, below 0.98 at two and below 0.63 at three. A third period of delay
+appears when the sequencer takes longer than about 200 cycles or the
+predictor misses a commit.
+
 Recommended gains
 -----------------
 
-The gains reset to 0, and with zero gains every integrator stays at its max,
-so the grant never leaves ``pkg_max``. You must write the gains before you set
-``LOOP_EN``. The values below are those that the top-level tests run with.
-Write them in this order:
+The package gains below leave a factor of about 4 to the stability limit at
+the model's delay of two periods and 2.5 at three, settle the model in 16
+periods with no overshoot, and leave the rest of the 40 periods to the
+estimator's noise and the price resolution. The proportional term adds
+damping at the longer delays, where a pure integral gain of the same speed
+would ring. The rail and thermal gains are those of the settling tests.
 
 ==================  ==============  ===============  ========================
 Register            ``KP``          ``KI``           Value written
 ==================  ==============  ===============  ========================
-``CAP_PKG_GAIN``    0.125 (0x0020)  0.125 (0x0020)   ``0x0020_0020``
+``CAP_PKG_GAIN``    0.125 (0x0020)  0.25 (0x0040)    ``0x0040_0020``
 ``CAP_RAIL_GAIN``   0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
 ``CAP_THERM_GAIN``  0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
 ==================  ==============  ===============  ========================
 
-Then write the limits (``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``,
-``CAP_THERM_LIMIT``) and the output tops (``CAP_PKG_MAX``, ``CAP_RAIL_MAX``,
-``CAP_CORE_MAX``), and set ``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` close
-to the package's uncapped power. The first period after the enable starts
-every integrator at its max, and from there the integrator comes down by
-only ``(ki_pkg * e) >>> 8`` per period, for example about 1.2 W per period
-with ``ki_pkg = 0.125`` and the package 9 W above its limit. The package gains
-were chosen on the settling tests (``top_settle_*``). The proportional term
-answers the swing of the allocation between periods at once, which halved the
-worst overshoot of a pure integral gain of 0.125. The rail and thermal gains
-are those of the settling tests too. A package limit below the sum of the
-floor prices floors the cores and raises ``pkg_floored`` whatever the gains,
-and the loop leaves the floor as *Recovery from the floor* states.
+The gains reset to 0, and with zero gains every integrator stays at its max,
+so the grant never leaves ``pkg_max``. Write the gains first, then the limits
+(``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``, ``CAP_THERM_LIMIT``) and the
+output tops (``CAP_PKG_MAX``, ``CAP_RAIL_MAX``, ``CAP_CORE_MAX``), and set
+``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` close to the package's uncapped
+power. The first period after the enable starts every integrator at its max,
+and from there the integrator comes down by only ``(ki_pkg * e) >>> 8`` per
+period, for example about 2.25 W per period with ``ki_pkg = 0.25`` and the
+package 9 W above its limit. A package limit below the sum of the floor
+prices floors the cores and raises ``pkg_floored`` whatever the gains, and
+the loop leaves the floor as *Recovery from the floor* states.
+
+The settling tests (``top_settle_*``) confirm the gains. Their figures per
+step are given in the known issues while a step misses the target.
 
 Enable and start values
 -----------------------

@@ -27,9 +27,10 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
 - ``T[c]`` is the core's filtered temperature in the closing cycle.
 - ``fsum[c]`` is the sum over the window's cycles of the core's frequency in
   force, ``level_freq[level]`` for the level that the sequencer reports in
-  force (``opstate.level``) in a cycle in which the core is powered, and 0 in
-  a cycle in which it is power-gated. The table is the one active in that
-  cycle (24 bits, UQ4.12 clocks per PMU cycle summed over cycles).
+  force (``opstate.level``) in a cycle in which the core is powered and its
+  clock runs (``core_clk_en`` high), and 0 in a cycle in which it is
+  power-gated or clock-gated. The table is the one active in that cycle (24
+  bits, UQ4.12 clocks per PMU cycle summed over cycles).
 
 The tables are those of the bank active in the cycle after the closing edge,
 except the level frequencies summed into ``fsum``.
@@ -74,19 +75,17 @@ clock per PMU cycle, the unit in which the allocator prices a level. A level
 change in mid-window or over the close is weighted by the cycles that each
 level was in force, so a core that changed level late in a window gets about
 its steady value, and never the value that the closing cycle's level alone
-would give. Power-gated cycles add no frequency and no activity, so ``U`` of
-a core gated for part of the window is its energy per clock while it ran. A
-core gated for the whole window has ``A = 0`` and so ``U = 0``. A clock-gated
-core stays powered, so each of its clock-gated cycles adds the frequency of
-its level in force, although it runs no clock. While the core is clock-gated
-its idle cap is the wake level, so once the sequencer has lowered it, these
-cycles count at the wake level's frequency. They lower ``U`` below the
-core's energy per clock while it ran. For example, with the unit-case table
-(1.0 + 0.9 l clocks per cycle), 56 active cycles at level 12 followed by 200
-clock-gated cycles at wake level 0 give ``U`` of about 0.77 of that energy,
-and about 0.22 with a wake level of 15, which leaves the core at level 12. The
+would give. Power-gated and clock-gated cycles add no frequency and no
+activity, so ``U`` of a core gated for part of the window is its energy per
+clock while it ran, and the allocator prices it at that energy per clock
+whatever level it sat at while its clock was off. A core gated for the whole
+window has ``A = 0`` and so ``U = 0``. For example, with the unit-case table
+(1.0 + 0.9 l clocks per cycle), a core that runs 56 cycles at level 12 and is
+then clock-gated for 200 cycles gets ``Favg`` of 56/256 of 11.8 clocks and
+``U`` equal to its energy per clock at level 12, whether the sequencer lowered
+it to the wake level or not. The
 clamp at 2048 (half a clock per PMU cycle) keeps ``Q`` within 17 bits and
-acts only on a core that was powered for less than about half of the window at one clock per
+acts only on a core that ran its clock for less than about half of the window at one clock per
 cycle, or whose table frequencies are below that.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
@@ -148,7 +147,7 @@ never acts.
 
 The frequency sum is built in the same way. Each cycle, the frequency of the
 core's level in force is looked up in the active table, or zero is taken
-while the core is power-gated, and registered. The register is added into a
+while the core is power-gated or ``core_clk_en`` is low, and registered. The register is added into a
 per-core 24-bit sum one cycle later, and the sum is closed by the same
 delayed copy of ``window_close`` as ``vsum``. The register is reset to zero.
 ``fsum`` is at most 256 times 0xFFFF, so 24 bits hold it and ``Favg`` is its
@@ -158,10 +157,19 @@ The frequency of each cycle comes from the table active in that cycle, not
 from the bank active after the close that serves the rest of the estimate.
 When you swap the tables at a close, ``A`` of that window uses the new
 coefficients and ``Favg`` the old level frequencies, and the allocator then
-prices ``U`` with the new frequencies. Every core is therefore priced off by
-the ratio of the new to the old frequency of its level for that one window,
-about 10% high after a swap that raises every frequency by 10%. The next
-window is summed with the new table.
+prices ``U`` with the new frequencies. A core that stays at level ``l`` is
+therefore priced at ``U * fn[l]`` where the window measured ``U * fo[l]``,
+with ``fo`` and ``fn`` the old and new frequencies of the level. The price is
+off by the ratio ``fn[l] / fo[l]`` for that one window, about 10% high after
+a swap that raises every frequency by 10%, and the predictor's term for the
+core is off by the same amount. The next window is summed with the new table
+and the error is gone. A sum kept for each bank is not built, because a swap
+is rare and the loop integrates the one-window error by ``ki`` only.
+``est_bank`` measures the error. For every core that held one level ``l``
+through a window, it divides the price ``U * fn[l] >> 12`` by the window's
+``A`` and prints the largest ratio of the windows that closed on a swap and of
+the others. The test fails unless the ratio is ``fn[l] / fo[l]`` in the first
+and 1 in the others, each within the rounding of ``U``.
 
 Schedule
 --------
@@ -317,7 +325,8 @@ Test                   Stimulus
 ``est_dr02``           level changes and voltage slews in mid-window and in the
                        closing cycles
 ``est_bank``           a different table bank for every window
-``est_gating``         power-gated cores and cores gated part-way through a window
+``est_gating``         power-gated cores, clock-gated cores and cores gated part-way
+                       through a window
 ``est_reset``          resets in mid-window, in mid-estimate and in a closing cycle
 ``est_corner``         clamps of the leakage axes and the reciprocal, and saturation
 ``est_random_s1``,     random levels, slews, gating, banks and rare resets, two seeds
