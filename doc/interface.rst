@@ -594,7 +594,7 @@ Offset              Register          Bits     Field   Access  Reset  Meaning
 ==================  ================  =======  ======  ======  =====  ===================================================================
 ``0x0B40``          ``POL_COUNT``     [5:0]    COUNT   RW      1      cores moved per period, power and gradient policies (cfg.pol_count)
 ``0x0B44``          ``POL_HYBRID``    [15:0]   GAIN    RW      0      set-point trim per rail code of shortfall, UQ8.8 (cfg.pol_gain)
-``0x0B44``          ``POL_HYBRID``    [31:16]  GUARD   RW      0      rail margin to keep, rail codes (cfg.pol_guard)
+``0x0B44``          ``POL_HYBRID``    [31:16]  GUARD   RW      0      rail margin to keep, signed rail codes (cfg.pol_guard)
 ``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [3:0]    CLASS0  RW      0      priority class of core 8w + 0 (cfg.pol_class)
 ``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [7:4]    CLASS1  RW      0      priority class of core 8w + 1 (cfg.pol_class)
 ``0x0B80 + 0x4 w``  ``POL_CLASS[w]``  [11:8]   CLASS2  RW      0      priority class of core 8w + 2 (cfg.pol_class)

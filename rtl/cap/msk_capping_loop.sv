@@ -77,7 +77,7 @@ module msk_capping_loop
   margin_t [NUM_RAILS-1:0] snap_rail_low;
   logic snap_hybrid;
   gain_t snap_trim_gain;
-  vrail_t snap_guard;
+  logic signed [VRAIL_W-1:0] snap_guard;
   logic use_pred;
 
   // Hybrid trim state
@@ -243,7 +243,7 @@ module msk_capping_loop
       // Keep the limit in the first period after enable, which has no whole period of margins before it
       snap_hybrid <= (cfg.policy == POLICY_HYBRID) && !fresh_q;
       snap_trim_gain <= cfg.pol_gain;
-      snap_guard <= cfg.pol_guard;
+      snap_guard <= $signed(cfg.pol_guard);
     end
   end
 
@@ -284,8 +284,8 @@ module msk_capping_loop
     assign smallest = node_q[0];
   end
 
-  // Shortfall below the guard, 0 unless the hybrid trim applies
-  assign shortfall_diff = $signed({2'b00, snap_guard}) - DIFF_W'(smallest);
+  // Shortfall below the signed guard, 0 unless the hybrid trim applies
+  assign shortfall_diff = DIFF_W'(snap_guard) - DIFF_W'(smallest);
 
   always_ff @(posedge clk) begin
     if (snap_hybrid && !shortfall_diff[DIFF_W-1]) begin

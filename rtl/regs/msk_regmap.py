@@ -659,7 +659,7 @@ def describe():
             bits("GAIN", 15, 0, "RW", 0,
                  "set-point trim per rail code of shortfall, UQ8.8 (cfg.pol_gain)"),
             bits("GUARD", 31, 16, "RW", 0,
-                 "rail margin to keep, rail codes (cfg.pol_guard)"),
+                 "rail margin to keep, signed rail codes (cfg.pol_guard)"),
         ], "hybrid set-point trim"),
         Register("POL_CLASS", 0x0B80, [
             bits(f"CLASS{core}", 4 * core + 3, 4 * core, "RW", 0,

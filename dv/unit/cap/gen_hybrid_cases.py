@@ -17,7 +17,8 @@ PERIOD_CYCLES = 450
 WATT = 1 << 16
 BUDGET_TOP = (1 << 30) - 1
 GAIN_TOP = (1 << 16) - 1
-GUARD_TOP = (1 << 16) - 1
+GUARD_TOP = (1 << 15) - 1
+GUARD_BOTTOM = -(1 << 15)
 MARGIN_MIN = -(1 << 16)
 MARGIN_MAX = (1 << 16) - 1
 RANDOM_PERIODS = 40
@@ -62,6 +63,15 @@ def directed(rails):
     periods.append(Period(guard=900, events=level(rails, 899)))
     periods.append(Period(guard=900, events=level(rails, 1000)))
 
+    # Negative guard: margin exactly at it, then one code below it
+    periods.append(Period(guard=-400, events=level(rails, -401)))
+    periods.append(Period(guard=-400, events=level(rails, -400)))
+    periods.append(Period(guard=-400, events=level(rails, 300)))
+
+    # Lowest guard against the deepest margin
+    periods.append(Period(guard=GUARD_BOTTOM, events=level(rails, MARGIN_MIN)))
+    periods.append(Period(guard=GUARD_BOTTOM, events=level(rails, 0)))
+
     # Deepest margin, largest gain and guard: the trim clamps to the limit
     periods.append(Period(events=level(rails, MARGIN_MIN, 17)))
     periods.append(Period(gain=GAIN_TOP, guard=GUARD_TOP, limit=BUDGET_TOP,
@@ -103,8 +113,9 @@ def random_period(rng, rails):
         period.policy = POLICY_HYBRID
     period.gain = rng.choice([0, 1, GAIN_TOP, rng.randint(1, 64),
                               rng.randint(1, 64), rng.randint(0, GAIN_TOP)])
-    period.guard = rng.choice([0, GUARD_TOP, rng.randint(0, 4000),
-                               rng.randint(0, GUARD_TOP)])
+    period.guard = rng.choice([0, GUARD_TOP, GUARD_BOTTOM,
+                               rng.randint(-4000, 4000),
+                               rng.randint(GUARD_BOTTOM, GUARD_TOP)])
     period.limit = rng.choice([0, BUDGET_TOP, rng.randint(0, 1 << 20),
                                rng.randint(20 * WATT, 300 * WATT)])
     period.power = rng.randint(0, 300 * WATT)
@@ -191,8 +202,12 @@ def main():
         write_cases(path, periods, results)
         print(f"{name}: {len(periods)} periods, {trimmed} with a trim, "
               f"{clamped} of them clamped to the limit, written to {path}")
-        if trimmed - clamped < 8 or clamped < 3:
-            print(f"TEST FAILED: too few trimmed or clamped periods in {name}")
+        negative = sum(1 for period, (trim, _) in zip(periods, results)
+                       if trim and period.guard < 0)
+        print(f"{name}: {negative} trimmed periods with a negative guard")
+        if trimmed - clamped < 8 or clamped < 3 or negative < 3:
+            print(f"TEST FAILED: too few trimmed, clamped or negative-guard "
+                  f"periods in {name}")
             return 1
     print("TEST PASSED")
     return 0
