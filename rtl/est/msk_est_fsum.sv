@@ -10,6 +10,7 @@ module msk_est_fsum
 
     input logic window_close,
     input logic [NUM_CORES-1:0] powered,
+    input logic [NUM_CORES-1:0] clocked,
     input level_t [NUM_CORES-1:0] level,
     input freq_t [NUM_LEVELS-1:0] level_freq,
 
@@ -34,10 +35,11 @@ module msk_est_fsum
 
   // Look up the frequency in force
   // The register starts from zero so that the first window after reset
-  // counts only its own 256 cycles.
+  // counts only its own 256 cycles. A power-gated or clock-gated core runs
+  // no clock and adds nothing.
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (!rst_n || !powered[c]) begin
+      if (!rst_n || !powered[c] || !clocked[c]) begin
         freq_q[c] <= '0;
       end else begin
         freq_q[c] <= level_freq[level[c]];

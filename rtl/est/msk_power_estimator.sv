@@ -11,6 +11,7 @@ module msk_power_estimator
     input logic rst_n,
 
     input act_t [NUM_CORES-1:0][NUM_EVENTS-1:0] activity,
+    input logic [NUM_CORES-1:0] core_clk_en,
 
     msk_cfg_if.est cfg,
     msk_opstate_if.consumer opstate,
@@ -177,6 +178,7 @@ module msk_power_estimator
       .rst_n(rst_n),
       .window_close(window_close),
       .powered(idle.powered),
+      .clocked(core_clk_en),
       .level(opstate.level),
       .level_freq(cfg.level_freq),
       .favg(favg)

@@ -167,6 +167,7 @@ module msk_pmu
       .clk(clk),
       .rst_n(rst_n),
       .activity(core_activity),
+      .core_clk_en(core_clk_en),
       .cfg(cfg),
       .opstate(opstate),
       .temp(temperature),

@@ -96,6 +96,7 @@ class Builder:
         self.chunks.append({
             "rst_n": np.zeros(count, dtype=np.int64),
             "powered": rng.integers(0, 2, (count, self.cores)),
+            "clocked": rng.integers(0, 2, (count, self.cores)),
             "level": rng.integers(0, 16, (count, self.cores)),
             "vforce": rng.integers(0, 1 << 16, (count, self.rails)),
             "temp": rng.integers(0, 1024, (count, self.cores)),
@@ -103,7 +104,7 @@ class Builder:
         })
 
     def cycles(self, count, clocks, prob, powered=1, level=None,
-               vforce=None, temp=512):
+               vforce=None, temp=512, clocked=1):
         """Append count running cycles.
 
         clocks:   core clocks per PMU cycle, (C,) or (count, C)
@@ -113,11 +114,13 @@ class Builder:
         level:    reported level, defaults to the nearest to clocks
         vforce:   rail voltage in force, (R,) or (count, R)
         temp:     filtered temperature, scalar, (C,) or (count, C)
+        clocked:  1 while the core's clock runs, scalar, (C,) or (count, C)
         """
         cores, events = self.cores, self.events
         clocks = self._broadcast(clocks, count, (cores,), np.float64)
         prob = self._broadcast(prob, count, (cores, events), np.float64)
         powered = self._broadcast(powered, count, (cores,), np.int64)
+        clocked = self._broadcast(clocked, count, (cores,), np.int64)
         if level is None:
             level = nearest_level(clocks)
         level = self._broadcast(level, count, (cores,), np.int64)
@@ -135,10 +138,11 @@ class Builder:
         self.clock_phase = edges[-1] - np.floor(edges[-1])
 
         act = self.rng.binomial(ticks[:, :, None], np.clip(prob, 0, 1))
-        act = act * powered[:, :, None]
+        act = act * (powered * clocked)[:, :, None]
         self.chunks.append({
             "rst_n": np.ones(count, dtype=np.int64),
             "powered": powered,
+            "clocked": clocked,
             "level": level,
             "vforce": vforce,
             "temp": temp,
@@ -157,7 +161,8 @@ class Builder:
         """Plan windows, compute expected results and write the files.
 
         folder/banks holds BANK_WORDS $readmemh words per bank, folder/stim
-        one line per cycle (rst_n bank powered level vforce temp activity)
+        one line per cycle (rst_n bank powered level vforce temp activity
+        clocked)
         and folder/exp one line per window close.
         """
         data = self.stitch()
@@ -213,6 +218,7 @@ class Builder:
                     pack(data["vforce"][cycle], 16),
                     pack(data["temp"][cycle], 10),
                     pack_nibbles(data["act"][cycle]),
+                    pack(data["clocked"][cycle], 1),
                 ]) + "\n")
 
     def _write_expected(self, path, data, bank, closes, flags_of_window):
@@ -224,6 +230,9 @@ class Builder:
         count = 0
         tables = np.stack([entry.level_freq for entry in self.banks])
         freq = em.frequency_in_force(data["level"], tables[bank])
+
+        # Take no frequency while the core's clock is stopped
+        freq = freq * data["clocked"]
         with open(path, "w", encoding="ascii") as out:
             for index, close in enumerate(closes):
                 span = slice(close - em.WINDOW_CYCLES + 1, close + 1)
@@ -359,7 +368,7 @@ def case_bank(builder):
 
 
 def case_gating(builder):
-    """Power-gated cores and cores gated part-way through a window."""
+    """Power-gated and clock-gated cores, also part-way through a window."""
     rng = builder.rng
     cores, events = builder.cores, builder.events
     for ret in (0, 15, 255):
@@ -379,11 +388,26 @@ def case_gating(builder):
             [np.zeros((1, cores)), cycle < edge[None, :],
              cycle >= edge[None, :], np.ones((1, cores))],
             default=(cycle // 16 + window) % 2)
-        builder.cycles(em.WINDOW_CYCLES, rng.uniform(1.0, 15.0, cores),
+        # Stop the clock of powered cores, and move some to a wake level
+        # while it is stopped
+        stop = rng.integers(0, em.WINDOW_CYCLES + 1, cores)
+        clock_mode = (np.arange(cores) // 2 + window) % 4
+        clocked = np.select(
+            [clock_mode[None, :] == 0, clock_mode[None, :] == 1,
+             clock_mode[None, :] == 2],
+            [np.ones((1, cores)), cycle < stop[None, :],
+             np.zeros((1, cores))],
+            default=cycle >= stop[None, :]).astype(np.int64)
+        clocks = rng.uniform(1.0, 15.0, cores)
+        wake = rng.choice([0, 15], cores)
+        level = np.where((clock_mode[None, :] == 1)
+                         & (cycle >= stop[None, :] + 4),
+                         wake[None, :], nearest_level(clocks)[None, :])
+        builder.cycles(em.WINDOW_CYCLES, clocks,
                        rng.uniform(0.0, 1.0, (cores, events)),
-                       powered=powered.astype(np.int64),
+                       powered=powered.astype(np.int64), level=level,
                        vforce=rng.integers(20000, 46000, builder.rails),
-                       temp=rng.integers(0, 1024, cores))
+                       temp=rng.integers(0, 1024, cores), clocked=clocked)
     builder.bank_for_next_windows(1, 3)
     builder.bank_for_next_windows(2, 4)
     builder.bank_for_next_windows(3, 3)

@@ -29,6 +29,7 @@ module tb_est #(
   logic clk;
   logic rst_n = 1'b0;
   act_t [NUM_CORES-1:0][NUM_EVENTS-1:0] activity;
+  logic [NUM_CORES-1:0] core_clk_en;
 
   msk_cfg_if #(
       .NUM_CORES (NUM_CORES),
@@ -54,6 +55,7 @@ module tb_est #(
       .clk(clk),
       .rst_n(rst_n),
       .activity(activity),
+      .core_clk_en(core_clk_en),
       .cfg(cfg_if),
       .opstate(opstate_if),
       .temp(temp_if),
@@ -76,6 +78,7 @@ module tb_est #(
   logic [NUM_RAILS*VRAIL_W-1:0] stim_vforce;
   logic [NUM_CORES*TEMP_W-1:0] stim_temp;
   logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] stim_act;
+  logic [NUM_CORES-1:0] stim_clocked;
 
   // Table banks
   logic [15:0] bank_mem[MAX_BANKS*BANK_WORDS];
@@ -107,6 +110,14 @@ module tb_est #(
   core_stat_t flt_act_unit[MAX_WINDOWS];
   logic [NUM_CORES-1:0] unit_checked[MAX_WINDOWS];
 
+  // Cores that held one level, powered and clocked, through each window, and
+  // the bank in force during the window
+  logic [NUM_CORES-1:0] held_now;
+  logic [NUM_CORES-1:0] held_snap[MAX_WINDOWS];
+  int unsigned window_bank[MAX_WINDOWS];
+  level_t level_last[NUM_CORES];
+  logic window_open = 1'b0;
+
   // Scoreboard
   int errors = 0;
   int cycle = 0;
@@ -121,6 +132,10 @@ module tb_est #(
   longint worst_float = 0;
   int units_checked = 0;
   real worst_unit_ratio = 0.0;
+  int swap_prices = 0;
+  int steady_prices = 0;
+  real worst_swap_ratio = 1.0;
+  real worst_steady_ratio = 1.0;
   longint worst_truth = 0;
   real worst_truth_ratio = 0.0;
   string case_name;
@@ -191,6 +206,7 @@ module tb_est #(
       opstate_if.level[c] = stim_level[c*LEVEL_W+:LEVEL_W];
       temp_if.temp[c] = stim_temp[c*TEMP_W+:TEMP_W];
       idle_if.powered[c] = stim_powered[c];
+      core_clk_en[c] = stim_clocked[c];
       idle_if.state[c] = stim_powered[c] ? IDLE_ACTIVE : IDLE_POWER_GATED;
     end
     for (int r = 0; r < NUM_RAILS; r++) opstate_if.vforce[r] = stim_vforce[r*VRAIL_W+:VRAIL_W];
@@ -464,6 +480,68 @@ module tb_est #(
     windows_truth++;
   endtask
 
+  // Price each core that held level l at fn[l], the frequency of the bank in
+  // force after the close, and compare with A * fn[l] / fo[l], fo[l] being
+  // the frequency of the bank in force during the window
+  task automatic check_swap_price(int w);
+    int unsigned old_base;
+    int unsigned new_base;
+    bit swapped;
+    longint fo;
+    longint fn;
+    longint price;
+    longint expected;
+    longint allowed;
+    real ratio;
+    old_base = window_bank[w] * BANK_WORDS + NUM_LEVELS;
+    new_base = int'(stim_bank) * BANK_WORDS + NUM_LEVELS;
+    swapped = window_bank[w] != int'(stim_bank);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (held_snap[w][c] && est_if.activity[c] >= 4096 &&
+          est_if.act_unit[c] < {ACTIVITY_W{1'b1}}) begin
+        fo = longint'(bank_mem[old_base+est_if.level[c]]);
+        fn = longint'(bank_mem[new_base+est_if.level[c]]);
+        if (fo >= 2048) begin
+          price = (longint'(est_if.act_unit[c]) * fn) >> 12;
+          expected = (longint'(est_if.activity[c]) * fn) / fo;
+          allowed = expected / 1000 + (4 * fn >> 12) + 1;
+          ratio = real'(price) / real'(est_if.activity[c]);
+          if (abs_diff(price, expected) > allowed)
+            fail($sformatf(
+                 "window %0d core %0d priced %0d at the new table, expected %0d",
+                 exp_close[w],
+                 c,
+                 price,
+                 expected
+                 ));
+          if (swapped) begin
+            swap_prices++;
+            if (abs_diff(longint'(ratio * 1e6), 1000000) >
+                abs_diff(longint'(worst_swap_ratio * 1e6), 1000000))
+              worst_swap_ratio = ratio;
+          end else begin
+            steady_prices++;
+            if (abs_diff(longint'(ratio * 1e6), 1000000) >
+                abs_diff(longint'(worst_steady_ratio * 1e6), 1000000))
+              worst_steady_ratio = ratio;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Follow which cores hold one level, powered and clocked, in the open window
+  task automatic track_held();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!window_open) held_now[c] = 1'b1;
+      if (!idle_if.powered[c] || !core_clk_en[c] ||
+          (window_open && opstate_if.level[c] != level_last[c]))
+        held_now[c] = 1'b0;
+      level_last[c] = opstate_if.level[c];
+    end
+    window_open = 1'b1;
+  endtask
+
   // Check the outputs of one running cycle
   task automatic check_cycle();
     int w;
@@ -475,9 +553,14 @@ module tb_est #(
     bank_prev = bank_now;
     bank_seen = 1'b1;
 
+    track_held();
+
     // Window close at the planned cycle
     if (est_if.window_close !== 1'b0) begin
       if (next_window < int'(exp_count) && exp_close[next_window] == cycle) begin
+        held_snap[next_window] = held_now;
+        window_bank[next_window] = int'(stim_bank);
+        window_open = 1'b0;
         pending.push_back(next_window);
         next_window++;
       end else begin
@@ -502,6 +585,7 @@ module tb_est #(
         if (latency > worst_latency) worst_latency = latency;
         if ((exp_flags[w] & FLAG_EXACT) != 0) check_exact(w);
         if ((exp_flags[w] & FLAG_EXACT) != 0) check_unit(w);
+        if ((exp_flags[w] & FLAG_EXACT) != 0) check_swap_price(w);
         if ((exp_flags[w] & FLAG_FLOAT) != 0) check_float(w);
         if ((exp_flags[w] & FLAG_TRUTH) != 0) check_truth(w);
         $display("[%0d] window closed at %0d committed, latency %0d, errors so far %0d", cycle,
@@ -542,16 +626,17 @@ module tb_est #(
       #1;
       code = $fscanf(
           fd,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h\n",
           stim_rst,
           stim_bank,
           stim_powered,
           stim_level,
           stim_vforce,
           stim_temp,
-          stim_act
+          stim_act,
+          stim_clocked
       );
-      if (code != 7) break;
+      if (code != 8) break;
       if (int'(stim_bank) >= MAX_BANKS)
         stop_failed($sformatf("bank index %0d out of range", stim_bank));
       apply_stim();
@@ -561,6 +646,7 @@ module tb_est #(
       end else begin
         windows_aborted += pending.size();
         pending.delete();
+        window_open = 1'b0;
       end
       prev_rst_n = rst_n;
       cycle++;
@@ -589,6 +675,12 @@ module tb_est #(
     $display("tb_est: %0d act_unit values float checked, worst %f of the bound", units_checked,
              worst_unit_ratio);
     $display("tb_est: worst latency %0d cycles (limit %0d)", worst_latency, MAX_LATENCY);
+    $display("tb_est: price at the new table over A, %0d cores of windows closed on a swap, worst %f",
+             swap_prices, worst_swap_ratio);
+    $display("tb_est: price at the table in force over A, %0d cores of other windows, worst %f",
+             steady_prices, worst_steady_ratio);
+    if (case_name.substr(0, 3) == "bank" && swap_prices == 0)
+      fail("no steady core in a window closed on a table swap");
     $display("tb_est: worst dynamic error against per-cycle truth %0d LSB, %f of its bound",
              worst_truth, worst_truth_ratio);
     $display("tb_est: %0d window estimates dropped by reset, %0d level or gated differences",

@@ -19,6 +19,7 @@ module msk_est_smoke_tb
   logic clk;
   logic rst_n;
   act_t [NUM_CORES-1:0][NUM_EVENTS-1:0] activity;
+  logic [NUM_CORES-1:0] core_clk_en;
 
   msk_cfg_if #(
       .NUM_CORES (NUM_CORES),
@@ -44,6 +45,7 @@ module msk_est_smoke_tb
       .clk(clk),
       .rst_n(rst_n),
       .activity(activity),
+      .core_clk_en(core_clk_en),
       .cfg(cfg_if),
       .opstate(opstate_if),
       .temp(temp_if),
@@ -57,6 +59,8 @@ module msk_est_smoke_tb
   int voltage_to[NUM_RAILS];
   int gate_from[NUM_CORES];
   int gate_to[NUM_CORES];
+  int clock_from[NUM_CORES];
+  int clock_to[NUM_CORES];
   int density[NUM_CORES];
   bit hot_window;
 
@@ -104,6 +108,7 @@ module msk_est_smoke_tb
   int saturated_power;
   int saturated_current;
   int gated_seen;
+  longint clock_gated_cycles;
 
   initial begin
     clk = 1'b0;
@@ -168,6 +173,22 @@ module msk_est_smoke_tb
         end
       endcase
       density[c] = hot_window ? $urandom_range(16, 12) : $urandom_range(16, 1);
+
+      // Stop the clock of some powered cores for a stretch, or for the whole window
+      case ($urandom_range(7, 0))
+        0: begin
+          clock_from[c] = 0;
+          clock_to[c]   = WINDOW_CYCLES;
+        end
+        1, 2: begin
+          clock_from[c] = $urandom_range(250, 0);
+          clock_to[c]   = clock_from[c] + $urandom_range(200, 1);
+        end
+        default: begin
+          clock_from[c] = 0;
+          clock_to[c]   = 0;
+        end
+      endcase
     end
   endtask
 
@@ -183,8 +204,11 @@ module msk_est_smoke_tb
       opstate_if.vforce[r] = vrail_t'((v > 65535) ? 65535 : v);
     end
     for (int c = 0; c < NUM_CORES; c++) begin
-      bit on = !(int'(at) >= gate_from[c] && int'(at) < gate_to[c]);
-      idle_if.powered[c] = on;
+      bit powered = !(int'(at) >= gate_from[c] && int'(at) < gate_to[c]);
+      bit clocked = !(int'(at) >= clock_from[c] && int'(at) < clock_to[c]);
+      bit on = powered && clocked;
+      idle_if.powered[c] = powered;
+      core_clk_en[c] = clocked;
       temp_if.temp[c] = temp_t'($urandom);
       opstate_if.level[c] = level_t'($urandom);
       for (int e = 0; e < NUM_EVENTS; e++) begin
@@ -370,7 +394,10 @@ module msk_est_smoke_tb
 
       for (int c = 0; c < NUM_CORES; c++) begin
         powered_sum[c] += longint'(idle_if.powered[c]);
-        if (idle_if.powered[c]) fsum[c] += longint'(cfg_if.level_freq[opstate_if.level[c]]);
+        if (idle_if.powered[c] && core_clk_en[c]) begin
+          fsum[c] += longint'(cfg_if.level_freq[opstate_if.level[c]]);
+        end
+        if (idle_if.powered[c] && !core_clk_en[c]) clock_gated_cycles++;
         for (int e = 0; e < NUM_EVENTS; e++) begin
           count_sum[c][e] += longint'(activity[c][e]);
         end
@@ -427,6 +454,7 @@ module msk_est_smoke_tb
     saturated_power = 0;
     saturated_current = 0;
     gated_seen = 0;
+    clock_gated_cycles = 0;
     expect_valid = 1'b0;
     compute_next = 1'b0;
     rst_n = 1'b0;
@@ -473,6 +501,11 @@ module msk_est_smoke_tb
              windows_expected, latency_max, LATENCY_LIMIT);
     $display("saturated power %0d, saturated current %0d, partly gated cores %0d", saturated_power,
              saturated_current, gated_seen);
+    $display("clock-gated cycles of powered cores %0d", clock_gated_cycles);
+    if (clock_gated_cycles == 0) begin
+      errors++;
+      $display("  no powered core was clock-gated");
+    end
     if (windows_checked != windows_expected || windows_checked < NUM_WINDOWS - 2) begin
       errors++;
       $display("  missing commits");
