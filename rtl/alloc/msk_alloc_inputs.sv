@@ -59,7 +59,9 @@ module msk_alloc_inputs
     output freq_t freq_window[NUM_CORES],
     output level_t lvl_commit[NUM_CORES],
     output level_t kwindow[NUM_RAILS],
-    output level_t kcommit[NUM_RAILS]
+    output level_t kcommit[NUM_RAILS],
+    output scale_t scale_window[NUM_RAILS],
+    output logic [VOFF_W-1:0] voffset_window[NUM_RAILS]
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -292,6 +294,24 @@ module msk_alloc_inputs
       end
       kwindow[r] <= top_of(reach_window);
       kcommit[r] <= top_of(reach_commit);
+    end
+  end
+
+  // Follow the voltage that each rail had over the window
+  // The window term is priced at the window's own scale and average voltage,
+  // because the rail slews after a core is lowered and before it is raised,
+  // and the table voltage of the closing levels then misses what was drawn.
+  vrail_t vavg_window[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic vrail_t clipped;
+      vavg_window[r]  <= est.rail_vavg[r];
+      scale_window[r] <= est.rail_scale[r];
+      if (vavg_window[r] < VRAIL_W'(LEAK_VBASE)) clipped = VRAIL_W'(LEAK_VBASE);
+      else if (vavg_window[r] > VRAIL_W'(LEAK_VTOP)) clipped = VRAIL_W'(LEAK_VTOP);
+      else clipped = vavg_window[r];
+      voffset_window[r] <= VOFF_W'(clipped - VRAIL_W'(LEAK_VBASE));
     end
   end
 

@@ -40,6 +40,8 @@ module msk_alloc_lanes
     input level_t lvl_commit[NUM_CORES],
     input level_t kwindow[NUM_RAILS],
     input level_t kcommit[NUM_RAILS],
+    input scale_t scale_window[NUM_RAILS],
+    input logic [VOFF_W-1:0] voffset_window[NUM_RAILS],
     input power_t core_budget[NUM_CORES],
 
     output level_t lo[NUM_CORES],
@@ -164,6 +166,8 @@ module msk_alloc_lanes
           .in_vlevel(in_vlevel),
           .in_freq(in_freq),
           .in_use_freq(in_use_freq),
+          .in_scale(scale_window[rail]),
+          .in_voffset(voffset_window[rail]),
           .level_freq(freq_l),
           .vscale(vscale_l),
           .voffset(voffset_l),

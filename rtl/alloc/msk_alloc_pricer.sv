@@ -16,6 +16,8 @@ module msk_alloc_pricer
     input level_t in_vlevel,
     input freq_t in_freq,
     input logic in_use_freq,
+    input scale_t in_scale,
+    input logic [LEAK_VFRAC_W+2:0] in_voffset,
 
     input freq_t [NUM_LEVELS-1:0] level_freq,
     input scale_t [NUM_LEVELS-1:0] vscale,
@@ -57,7 +59,7 @@ module msk_alloc_pricer
   freq_t s1_freq;
   scale_t s1_scale;
   temp_t s1_temp;
-  level_t s1_vlevel;
+  logic [LEAK_VFRAC_W+2:0] s1_voffset;
 
   // Stage 2: frequency-scale partial products, leakage reads
   localparam int unsigned SCALE_HALF_W = SCALE_W / 2;
@@ -106,7 +108,7 @@ module msk_alloc_pricer
   leak_t [GRID_SLOTS-1:0] grid;
 
   always_comb begin
-    voff = voffset[s1_vlevel];
+    voff = s1_voffset;
     vi = voff[LEAK_VFRAC_W+2:LEAK_VFRAC_W];
     ti = s1_temp[TEMP_W-1:LEAK_TFRAC_W];
     row0 = GRID_INDEX_W'(vi) * GRID_INDEX_W'(LEAK_POINTS) + GRID_INDEX_W'(ti);
@@ -135,9 +137,10 @@ module msk_alloc_pricer
   always_ff @(posedge clk) begin
     s1_activity <= in_activity;
     s1_freq <= in_use_freq ? in_freq : level_freq[in_level];
-    s1_scale <= vscale[in_vlevel];
+    // Take the window's own scale and voltage with its average frequency
+    s1_scale <= in_use_freq ? in_scale : vscale[in_vlevel];
     s1_temp <= in_temp;
-    s1_vlevel <= in_vlevel;
+    s1_voffset <= in_use_freq ? in_voffset : voffset[in_vlevel];
 
     s2_activity <= s1_activity;
     s2_fs_high <= s1_freq * s1_scale[SCALE_W-1:SCALE_HALF_W];

@@ -100,6 +100,8 @@ module msk_budget_allocator
   level_t lvl_commit[NUM_CORES];
   level_t kwindow[NUM_RAILS];
   level_t kcommit[NUM_RAILS];
+  scale_t scale_window[NUM_RAILS];
+  logic [VOFF_W-1:0] voffset_window[NUM_RAILS];
 
   // Working state
   level_t krail[NUM_RAILS];
@@ -230,7 +232,9 @@ module msk_budget_allocator
       .freq_window(freq_window),
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
-      .kcommit(kcommit)
+      .kcommit(kcommit),
+      .scale_window(scale_window),
+      .voffset_window(voffset_window)
   );
 
   msk_alloc_demand_ceiling #(
@@ -288,6 +292,8 @@ module msk_budget_allocator
       .lvl_commit(lvl_commit),
       .kwindow(kwindow),
       .kcommit(kcommit),
+      .scale_window(scale_window),
+      .voffset_window(voffset_window),
       .core_budget(core_budget),
       .lo(lo),
       .krail(krail),
