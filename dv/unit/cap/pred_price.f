@@ -1,0 +1,3 @@
+rtl/pkg/msk_pkg.sv
+rtl/alloc/msk_alloc_pricer.sv
+dv/unit/cap/msk_pred_price_tb.sv
