@@ -353,25 +353,30 @@ raise left, so the gain from grant to measured power is 1.
 Delay. The predictor adds to each estimate the change from the window's
 levels to the targets committed since, priced in the same way, so
 ``pkg_power + d_pkg`` is the price of the latest committed targets. The
-allocation of period n commits its targets within 200 cycles of
+window's term is priced at the window's average frequency, rail scale and
+average voltage, because the rail slews after a core is lowered and before it
+is raised, so the closing levels' table voltage is not the voltage of the
+window. The allocation of period n commits its targets within 200 cycles of
 ``budget.valid``, and they enter the measurement of the first period start
 that follows a predictor run after that commit. In the small build this is
 always the start of period n+1. In the large build it is period n+1 when an
 estimate is committed between the allocation's commit and about 40 cycles
 before the next start, and n+2 otherwise, so the delay alternates between
 one and two periods. This holds only if the predictor delta is 0 once the
-levels stop changing. A standing delta is an offset on the measurement and
-holds the package off its limit by the same amount.
+levels and rail voltages stop changing, which takes at most two windows. A
+standing delta is an offset on the measurement and holds the package off its
+limit by the same amount.
 
 Resolution. The price moves in steps of one level of one core. A raise that
 leaves the rail's voltage where it is costs the frequency step alone, and one
 that lifts the rail costs the voltage step of every core on it. With the
-op-point table of the top-level testbench, a raise at level 13 costs about
-0.15 W of dynamic power at the rail's voltage and about 0.3 W when it lifts
-the rail. 1% of the cap is 0.29 W at the small build's high settling cap
-(28.6 W) and 1.1 W at the large build's (114 W). The small build can therefore
-hold 1% only through raises that lift no rail, and the equal-load cases have
-such raises only on a rail whose cores are not all at the same level.
+op-point table of the top-level testbench, a raise from level 13 to 14 costs
+about 0.1 W when the rail already sits at level 14, and about 1 W when it
+lifts a rail of eight cores. 1% of the cap is 0.30 W at the small build's
+high settling cap (30.4 W) and about four times that in the large build. A
+rail lift alone is therefore more than 1% of the small build's cap, and the
+loop holds 1% there through the raises that follow a lift at the frequency
+step alone.
 
 With ``y[n] = u[n - d]``, ``e[n] = L - y[n]`` and the PI law of *PI
 arithmetic* with gains ``kp`` and ``ki`` as fractions (code / 256), the closed
