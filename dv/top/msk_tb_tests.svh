@@ -695,13 +695,11 @@ task automatic follow_step(int unsigned periods);
   end
 endtask
 
-// Package gains of the settling test, proposed as the reset values
-// Use kp = ki = 0.125 W/W. Of the gains tried on the reworked allocator these
-// met the most steps, and the proportional term halved the worst overshoot
-// of a pure integral gain, because it answers the period-to-period swing of
-// the allocation at once instead of integrating it.
+// Package gains of the settling test, the capping chapter's recommended gains
+// Use kp = 0.125 and ki = 0.25 W/W, which the chapter's loop model gives for
+// a delay of one to two periods after the predictor.
 localparam int unsigned SETTLE_KP_PKG = 16'h0020;
-localparam int unsigned SETTLE_KI_PKG = 16'h0020;
+localparam int unsigned SETTLE_KI_PKG = 16'h0040;
 
 // Settling of package power after cap steps, under the policy of +policy=N
 task automatic test_settle();
