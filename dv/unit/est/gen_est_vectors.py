@@ -230,9 +230,6 @@ class Builder:
         count = 0
         tables = np.stack([entry.level_freq for entry in self.banks])
         freq = em.frequency_in_force(data["level"], tables[bank])
-
-        # Take no frequency while the core's clock is stopped
-        freq = freq * data["clocked"]
         with open(path, "w", encoding="ascii") as out:
             for index, close in enumerate(closes):
                 span = slice(close - em.WINDOW_CYCLES + 1, close + 1)
@@ -241,7 +238,8 @@ class Builder:
                                                data["vforce"][span],
                                                data["powered"][span],
                                                data["temp"][close],
-                                               freq=freq[span])
+                                               freq=freq[span],
+                                               clocked=data["clocked"][span])
                 fixed = em.estimate_fixed(window, entry)
                 real = em.estimate_float(window, entry)
                 truth = em.dynamic_truth(data["act"][span],
