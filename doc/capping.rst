@@ -199,9 +199,11 @@ changes the rail margins in chosen cycles, among them the start cycle and the
 last cycle of a period. The test compares ``budget.pkg_trim`` in every cycle
 and the package grant of every period with the control-path model
 (``hybrid_trim`` and ``CappingLoop`` in ``dv/model/msk_control_model.py``).
-The cases include a margin exactly at the guard, shifted products at, just
-above and just below the limit, the deepest margin with the largest gain and
-guard, each of policies 0 to 4, and restarts of the loop. ``cap_random_*``
+The cases include a margin exactly at the guard, negative guards with the
+margin at them and one code below, the lowest guard against the deepest
+margin, shifted products at, just above and just below the limit, the
+deepest margin with the largest gain and guard, each of policies 0 to 4, and
+restarts of the loop. ``cap_random_*``
 runs policies 0 to 4 with random gains, guards and margins and checks that
 the trim stays 0.
 

@@ -517,15 +517,15 @@ sequencer's cap and droop paths sound.
    * - RE-2
      - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
      - low
-     - Open. The estimator chapter now states what clock-gated cycles add. The proposed fix adds 0 to the sum in cycles with ``core_clk_en`` low, as in power-gated cycles, or prices a core that was not clocked in every cycle of its window at wake activity, as gated cores are.
-     - none
-     - open
+     - Fixed. A cycle with ``core_clk_en`` low adds 0 to the frequency sum, as a power-gated cycle does, so a clock-gated core is priced at its energy per clock while it ran, whatever level it sat at while its clock was off.
+     - ``est_gating_large``, ``est_gating_small`` (clock-gated cores moved to a wake level), ``est_smoke_large``, ``est_smoke_small``
+     - passes
    * - RE-3
      - The frequency sum takes the level frequencies of the table active in each cycle, while the rest of the estimate takes the bank active after the close. After a swap at a close to a bank whose level frequencies are 10% higher, every core is priced about 10% high for one window.
      - low
-     - Documented. The estimator chapter and the table-swap rules of the interface chapter state the exception and its cost. A sum kept for each bank, with the one active after the close taken, is not built.
-     - none
-     - documented
+     - Documented and measured. The estimator chapter states the one-window error, a price off by ``fn[l] / fo[l]``, and ``est_bank`` measures the price at the new table over ``A`` of every core that held one level, in windows closed on a swap and in the others. A sum kept for each bank, with the one active after the close taken, is not built.
+     - ``est_bank_large``, ``est_bank_small``
+     - passes
    * - RE-4
      - The allocator no longer reads ``cfg.level_freq_inv``, but the interface chapter still described ``EST_FREQ.FREQ_INV`` as the reciprocal in use.
      - low
