@@ -532,6 +532,12 @@ sequencer's cap and droop paths sound.
      - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
      - ``regmap_in_step``
      - passes
+   * - RE-5
+     - The predictor priced the window's term at the table voltage of the closing levels, but the rail slews after a core is lowered and before it is raised, so the window ran at another voltage. Power policy, small build, unequal load, step to 28.64 W: after the step the window's price fell short of the estimate by 1.10 W on average and by up to 4.1 W in single windows, the delta averaged +1.27 W, and the estimate stayed at about 27.5 W.
+     - medium
+     - Fixed. The window's term is priced at the window's rail scale and average voltage from the estimate bank, with its average frequency. A steady window prices exactly as its level, so the delta is 0 once levels and voltages hold. In the same test the estimate ends at 28.63 W, with deltas within 0.1 W over the last 15 periods.
+     - ``cap_pred_price`` (steady windows priced both ways, windows at any scale and voltage against the allocator chapter's formulas), ``top_settle_power_small`` (per-period terms)
+     - passes
    * - RF-1
      - The saturated flags counted a core priced at wake activity as full. Its raw activity falls with its frequency, so light cores held at level 0, far below their ceilings, raised ``pkg_saturated``. With ``kp_pkg = 0`` and a limit between the power at level 0 and at level 1, the grant settled just above the floor sum, every upward step was dropped, and raising the limit to 100 W never lifted it.
      - high
@@ -553,9 +559,9 @@ sequencer's cap and droop paths sound.
    * - RF-4
      - The capping chapter recommends the gains of the settling tests, which miss the 1% band within 40 periods, without saying what the gains achieve. Its example of about 1.2 W per period for ``ki_pkg`` 0.125 and a 9 W error should read about 1.1 W, because (32 x 9 W) >>> 8 is 1.125 W.
      - low
-     - Open, wording. The section is to give the settling time and overshoot measured with these gains, say that the target is not met and name the test.
-     - ``top_settle_large``, ``top_settle_small`` (the settling figures)
-     - open
+     - Fixed, wording. The capping chapter now derives the package gains from the loop's model (gain 1, a delay of one or two periods after the predictor, the price resolution against 1% of the cap), gives the stable range, recommends kp 0.125 and ki 0.25, and its example reads 2.25 W for ki 0.25. The settling tests run with these gains. Their remaining misses are held by the allocation's price against the grant, as the known issues state.
+     - ``top_settle_large``, ``top_settle_small`` and the other ``top_settle_*`` tests (the settling figures)
+     - see known issues
    * - RG-1
      - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
      - high
