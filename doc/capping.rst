@@ -364,8 +364,9 @@ that follows a predictor run after that commit. In the small build this is
 always the start of period n+1. In the large build it is period n+1 when an
 estimate is committed between the allocation's commit and about 40 cycles
 before the next start, and n+2 otherwise, so the delay alternates between
-one and two periods. This holds only if the predictor delta is 0 once the
-levels and rail voltages stop changing, which takes at most two windows. A
+one and two periods. This holds only if the predictor delta is 0 in every
+window through which the levels held and each rail stayed at its table
+voltage, so the first such window after the last change clears it. A
 standing delta is an offset on the measurement and holds the package off its
 limit by the same amount.
 
