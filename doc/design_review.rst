@@ -535,7 +535,7 @@ sequencer's cap and droop paths sound.
    * - RE-5
      - The predictor priced the window's term at the table voltage of the closing levels, but the rail slews after a core is lowered and before it is raised, so the window ran at another voltage. Power policy, small build, unequal load, step to 28.64 W: after the step the window's price fell short of the estimate by 1.10 W on average and by up to 4.1 W in single windows, the delta averaged +1.27 W, and the estimate stayed at about 27.5 W.
      - medium
-     - Fixed. The window's term is priced at the window's rail scale and average voltage from the estimate bank, with its average frequency. A steady window prices exactly as its level, so the delta is 0 in every window through which the levels held and each rail stayed at its table voltage (0 of 1,227 such windows in eight settling runs gave another delta). In the same test the estimate ends at 28.63 W against the cap of 28.64 W.
+     - Fixed. The window's term is priced at the window's rail scale and average voltage from the estimate bank, with its average frequency. A steady window prices exactly as its level, so the delta is 0 in every window through which the levels held and each rail stayed at its table voltage (none of 1,212 such windows in eight settling runs gave another delta). In the same test the estimate ends at 28.63 W against the cap of 28.64 W.
      - ``cap_pred_price`` (steady windows priced both ways, windows at any scale and voltage against the allocator chapter's formulas), ``top_settle_power_small`` (per-period terms)
      - passes
    * - RF-1
