@@ -440,8 +440,12 @@ package 9 W above its limit. A package limit below the sum of the floor
 prices floors the cores and raises ``pkg_floored`` whatever the gains, and
 the loop leaves the floor as *Recovery from the floor* states.
 
-The settling tests (``top_settle_*``) confirm the gains. Their figures per
-step are given in the known issues while a step misses the target.
+The settling tests (``top_settle_*``) run with these gains and print the
+settling time, overshoot and final error of every step. The model holds only
+while the allocation prices close to the grant. A policy that moves a limited
+number of cores per period, or an allocation whose price jumps by more than
+1% of the cap between nearby grants, adds a rate limit or a limit cycle that
+the model does not cover, and a smaller ``ki`` then gives less overshoot.
 
 Enable and start values
 -----------------------
