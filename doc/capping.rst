@@ -368,7 +368,11 @@ one and two periods. This holds only if the predictor delta is 0 in every
 window through which the levels held and each rail stayed at its table
 voltage, so the first such window after the last change clears it. A
 standing delta is an offset on the measurement and holds the package off its
-limit by the same amount.
+limit by the same amount. The test ``cap_pred_price`` (``make test``) drives
+the allocator's price pipeline with 6,000 steady windows, each priced both as
+a window and as its level, which must give the same price, and with 12,000
+windows at any frequency, scale and voltage, which must match the price
+formulas of the chapter *Budget allocator*.
 
 Resolution. The price moves in steps of one level of one core. A raise that
 leaves the rail's voltage where it is costs the frequency step alone, and one
