@@ -380,7 +380,7 @@ that lifts the rail costs the voltage step of every core on it. With the
 op-point table of the top-level testbench, a raise from level 13 to 14 costs
 about 0.1 W when the rail already sits at level 14, and about 1 W when it
 lifts a rail of eight cores. 1% of the cap is 0.30 W at the small build's
-high settling cap (30.4 W) and about four times that in the large build. A
+high settling cap (30.4 W) and 1.7 W at the large build's (168 W). A
 rail lift alone is therefore more than 1% of the small build's cap, and the
 loop holds 1% there through the raises that follow a lift at the frequency
 step alone.
