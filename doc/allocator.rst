@@ -620,28 +620,52 @@ Predictor
 
 After every commit, once ``a`` is ready, the allocator prices the change from
 the window's levels to the committed targets, with the temperatures latched at
-the last ``budget.valid``:
+the last ``budget.valid``. The target term is the price of *Price*. The window
+term is priced at the core's window frequency and at its rail's scale and
+average voltage from the estimate bank:
 
 .. code-block:: none
 
    lw[c]   = est.level[c],   fw[c] = est.favg[c]
    lc[c]   = ceiling[c] if core_fault[c] or rail_fault[r(c)], else committed[c]
-   kw[r], kc[r] = max over the rail of lw, lc
-   D[r]    = sum over the rail of (P(c, lc[c], kc[r]) - P(c, fw[c], kw[r]))
+   kc[r]   = max over the rail of lc
+   S[r]    = est.rail_scale[r],   Vavg[r] = est.rail_vavg[r]
+   vlw[r]  = min(max(Vavg[r], 0x4000), 0xBFFF) - 0x4000
+   viw[r]  = vlw[r][14:12],  vfw[r] = vlw[r][11:0]
+
+   fsw     = (fw[c] * S[r]) >> 14
+   dynw    = (a[c] * fsw) >> 12
+   Lij     = leak_grid[(viw[r] + i) * 9 + (ti + j)]     i, j in {0, 1}
+   La      = L00 + (((L10 - L00) * vfw[r]) >>> 12)
+   Lb      = L01 + (((L11 - L01) * vfw[r]) >>> 12)
+   Lvt     = La  + (((Lb  - La)  * tf) >>> 7)
+   W(c)    = sat(dynw + (Lvt << 4), 24)                 2^-16 W
+
+   D[r]    = sum over the rail of (P(c, lc[c], kc[r]) - W(c))
    pkg_pred_delta     = sum over rails of D[r]
    rail_pred_delta[r] = sign(D[r]) * sat((|D[r]| * rail_recip[r]) >> 20, 27)     2^-16 A
 
+``ti`` and ``tf`` are taken from the latched temperature as in *Price*.
 ``pred_valid`` is a one-cycle strobe in the cycle the deltas change.
 
-The window's term is priced at the core's average frequency in the window
-(``Favg`` of the estimator chapter), because ``a`` is the window's energy per
-clock and the measured power is the window's average. Priced at the closing
-level, a core that was raised late in its window would have the whole window
-charged at the new level. For a core that kept one level through a fully
-powered window, ``Favg`` equals ``level_freq[lw]``, so ``D`` is 0 when the
-commit keeps the levels. A core that was power-gated for part of the window
-has a lower ``Favg``, and its window term is lower by the same ratio. The
-leakage term is priced at ``kw`` and the latched temperature.
+``W`` is what the estimator measured for the window, in the price's
+arithmetic. ``a`` is the window's energy per clock, ``fw`` the window's
+frequency and ``S`` the mean of (V/Vref)^2 over the window, so a core that
+was raised late in its window is not charged the whole window at its new
+level, and a rail that slewed across the window is priced at the voltage it
+had. The leakage is interpolated at ``Vavg``, as the estimator does.
+
+``fw`` is the estimator's ``favg``, the window's mean of the level frequency
+over the cycles in which the core was powered. A cycle with the core's clock
+stopped counts at the level in force, while ``a`` counts only the cycles in
+which the clock ran. Both terms therefore carry the same duty, and a core that
+holds its level and stops its clock for the same part of every window has a
+delta of 0. For a core that kept one level through a fully powered window and
+a rail that stayed at the table voltage of ``kc``, ``W`` equals
+``P(c, lw, kc)`` to the bit, so ``D`` is 0 when the commit keeps the levels. A
+core that was power-gated for part of the window has a lower ``fw``, and its
+window term is lower by the same ratio, so a core that has just woken is
+predicted at its full power.
 
 Schedule and latency
 --------------------

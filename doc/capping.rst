@@ -355,10 +355,12 @@ raise left, so the gain from grant to measured power is 1.
 Delay. The predictor adds to each estimate the change from the window's
 levels to the targets committed since, priced in the same way, so
 ``pkg_power + d_pkg`` is the price of the latest committed targets. The
-window's term is priced at the window's average frequency, rail scale and
-average voltage, because the rail slews after a core is lowered and before it
-is raised, so the closing levels' table voltage is not the voltage of the
-window. The allocation of period n commits its targets within 200 cycles of
+window's term is priced at the window's frequency, rail scale and average
+voltage, because the rail slews after a core is lowered and before it is
+raised, so the closing levels' table voltage is not the voltage of the
+window. The window's frequency counts a cycle with the core's clock stopped
+at the level in force, because the energy per clock counts only the cycles in
+which the clock ran, and the target term must assume the same duty. The allocation of period n commits its targets within 200 cycles of
 ``budget.valid``, and they enter the measurement of the first period start
 that follows a predictor run after that commit. In the small build this is
 always the start of period n+1. In the large build it is period n+1 when an
@@ -366,13 +368,18 @@ estimate is committed between the allocation's commit and about 40 cycles
 before the next start, and n+2 otherwise, so the delay alternates between
 one and two periods. This holds only if the predictor delta is 0 in every
 window through which the levels held and each rail stayed at its table
-voltage, so the first such window after the last change clears it. A
+voltage, whatever part of the window a core's clock was stopped, so the first
+such window after the last change clears it. A
 standing delta is an offset on the measurement and holds the package off its
 limit by the same amount. The test ``cap_pred_price`` (``make test``) drives
 the allocator's price pipeline with 6,000 steady windows, each priced both as
 a window and as its level, which must give the same price, and with 12,000
 windows at any frequency, scale and voltage, which must match the price
-formulas of the chapter *Budget allocator*.
+formulas of the chapter *Budget allocator*. It then runs the estimator's
+frequency sums over 200 pairs of windows in which eight cores hold a level
+with their clocks stopped for a random part of each window (the first core
+for the second half, at level 2), and prices each such core both as its
+window and as its level, which must again give the same price.
 
 Resolution. The price moves in steps of one level of one core. A raise that
 leaves the rail's voltage where it is costs the frequency step alone, and one

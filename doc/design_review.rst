@@ -586,3 +586,40 @@ sequencer's cap and droop paths sound.
      - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
      - none
      - open
+
+Review of the predictor's window term and the frequency sums
+------------------------------------------------------------
+
+The capping and estimator chapters were reviewed again from the documents
+only, after the clock-gated cycles were taken out of the frequency sum and
+the predictor's window term was priced at the window's rail scale and
+average voltage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV2-1
+     - Small build, unit table f(l) = 1.0 + 0.9 l. A core above ``min_activity`` runs 128 cycles and is clock-gated 128 cycles in every window at wake level 2 (2.8 clocks per cycle), and its rail stays at the table voltage. ``Favg`` is 1.4 and ``U`` is its energy per clock E, so the window term is 1.4 E, what was measured, and the target term 2.8 E. The delta stands at 1.4 E, the core's whole dynamic power, in every window. Eight such cores at 0.1 W each hold the loop 0.8 W (2.6%) under a 30.4 W cap. Before clock-gated cycles were dropped from the sum, the delta was 0.
+     - high
+     - Fixed. The estimator keeps a second sum, ``wsum``, in which a clock-gated cycle counts at the level in force, and publishes its average as the bank's ``favg``. ``U`` still comes from the sum over clocked cycles, so the allocation's price is unchanged. The predictor's window term ``U x favg`` and target term ``U x level_freq`` then assume the same duty, and the case gives a delta of 0. Power-gated cycles add nothing to either sum, as before.
+     - ``cap_pred_price`` (200 pairs of windows through the estimator's frequency sums, eight cores with stopped clocks, core 0 as in the case), ``est_gating_large``, ``est_gating_small`` (bank ``favg`` to the bit, core 0 of each rail as in the case), ``est_smoke_large``, ``est_smoke_small``
+     - passes
+   * - RV2-6
+     - The capping chapter and RE-5 say the window term is priced at the window's rail scale and average voltage, but the allocator chapter, the only formula, still priced it at the table voltage of the closing levels. A model written from the chapters reproduces the old standing delta (Power policy, small build, step to 28.64 W, 1.1 W mean shortfall).
+     - medium
+     - Fixed in the chapter. The allocator chapter's *Predictor* section gives the window term ``W(c)`` with ``S[r]`` and ``Vavg[r]`` from the estimate bank and the leakage interpolated at ``Vavg``, as the price pipeline computes it.
+     - ``cap_pred_price`` (12,000 windows at any frequency, scale and voltage against the formula)
+     - passes
+   * - RV2-12
+     - (b) A swap to a table whose frequencies are 10% higher mis-prices one window. The grant moves by ``kp x e`` for one period and by ``ki x e``, which decays at ``rho`` 0.72 to 0.78, so the package is outside 1% for several periods, while the estimator chapter said the loop integrated the error "by ki only".
+     - low
+     - Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit. Part (a) belongs to the allocator chapter.
+     - ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
+     - passes

@@ -31,9 +31,11 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
   clock runs (``core_clk_en`` high), and 0 in a cycle in which it is
   power-gated or clock-gated. The table is the one active in that cycle (24
   bits, UQ4.12 clocks per PMU cycle summed over cycles).
+- ``wsum[c]`` is the same sum with the clock-gated cycles counted at the
+  level in force. Only power-gated cycles add 0.
 
 The tables are those of the bank active in the cycle after the closing edge,
-except the level frequencies summed into ``fsum``.
+except the level frequencies summed into ``fsum`` and ``wsum``.
 
 .. code-block:: none
 
@@ -57,6 +59,7 @@ except the level frequencies summed into ``fsum``.
    I[c]     = sat((P[c] * R[r]) >> 20, 24)
 
    Favg[c]  = fsum[c] >> 8                            UQ4.12
+   Fw[c]    = wsum[c] >> 8                            UQ4.12
    Q[c]     = floor(2^27 / max(Favg[c], 2048))        UQ2.15, 17 bits
    U[c]     = sat((A[c] * Q[c]) >> 15, 24)            2^-16 W at Vref per clock
 
@@ -66,7 +69,7 @@ except the level frequencies summed into ``fsum``.
 
 The bank also carries, per core, ``level``, the core's acknowledged level
 (``opstate.level``) in the closing cycle, ``gated``, which is 1 when
-``powered[c]`` is below 256, and ``favg``, which is ``Favg[c]``. The
+``powered[c]`` is below 256, and ``favg``, which is ``Fw[c]``. The
 allocator's predictor prices the window at ``favg``.
 
 ``U[c]`` is published as ``act_unit``. It is the window's dynamic energy at
@@ -87,6 +90,16 @@ it to the wake level or not. The
 clamp at 2048 (half a clock per PMU cycle) keeps ``Q`` within 17 bits and
 acts only on a core that ran its clock for less than about half of the window at one clock per
 cycle, or whose table frequencies are below that.
+
+``favg`` is kept apart from ``Favg`` for the allocator's predictor, which
+prices the window at ``U * favg`` and the committed level at
+``U * level_freq``. Both products then assume the clock duty of the window.
+A core that holds level 2 of the unit-case table (2.8 clocks per cycle) and
+stops its clock for the second half of every window has ``Favg`` of 1.4 and
+``favg`` of 2.8, so its delta is 0. Priced at ``Favg``, the window would be
+``U * 1.4``, and the core would keep a delta equal to its whole measured
+dynamic power in every window. Power-gated cycles add nothing to ``favg``, so a
+core that wakes from power gating is predicted at its full power.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
 entries, so it is a non-negative 16-bit value. The grid's voltage axis has
@@ -145,26 +158,37 @@ window after reset counts exactly its own 256 cycles. Note that ``v2sum`` is
 always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
 never acts.
 
-The frequency sum is built in the same way. Each cycle, the frequency of the
-core's level in force is looked up in the active table, or zero is taken
-while the core is power-gated or ``core_clk_en`` is low, and registered. The register is added into a
-per-core 24-bit sum one cycle later, and the sum is closed by the same
-delayed copy of ``window_close`` as ``vsum``. The register is reset to zero.
-``fsum`` is at most 256 times 0xFFFF, so 24 bits hold it and ``Favg`` is its
-top 16 bits.
+The frequency sums are built in the same way. Each cycle, the frequency of
+the core's level in force is looked up in the active table and registered
+twice, once as zero while the core is power-gated or ``core_clk_en`` is low
+(for ``fsum``) and once as zero only while it is power-gated (for
+``wsum``). Each register is added into a per-core 24-bit sum one cycle later,
+and the sums are closed by the same delayed copy of ``window_close`` as
+``vsum``. The registers are reset to zero. Each sum is at most 256 times
+0xFFFF, so 24 bits hold it and ``Favg`` and ``Fw`` are its top 16 bits.
 
 The frequency of each cycle comes from the table active in that cycle, not
 from the bank active after the close that serves the rest of the estimate.
 When you swap the tables at a close, ``A`` of that window uses the new
-coefficients and ``Favg`` the old level frequencies, and the allocator then
-prices ``U`` with the new frequencies. A core that stays at level ``l`` is
+coefficients and ``Favg`` and ``favg`` the old level frequencies, and the
+allocator then prices ``U`` with the new frequencies. A core that stays at level ``l`` is
 therefore priced at ``U * fn[l]`` where the window measured ``U * fo[l]``,
 with ``fo`` and ``fn`` the old and new frequencies of the level. The price is
 off by the ratio ``fn[l] / fo[l]`` for that one window, about 10% high after
 a swap that raises every frequency by 10%, and the predictor's term for the
 core is off by the same amount. The next window is summed with the new table
-and the error is gone. A sum kept for each bank is not built, because a swap
-is rare and the loop integrates the one-window error by ``ki`` only.
+and the error is gone.
+
+The one-window error still reaches the package loop. A predicted power ``e``
+too high in one period moves the grant down by ``kp * e`` for that period,
+and leaves ``ki * e`` in the integrator, which decays by about the loop's
+``rho`` per period (0.72 to 0.78 with the recommended gains of the chapter
+*Capping loop*). After a swap that raises every frequency by 10%, ``e`` can
+be 10% of the package's dynamic power, the grant falls by up to 3.75% of it,
+and the package can stay more than 1% below its limit for about four periods.
+Swap the tables while the package is well below its limit if that matters. A
+sum kept for each bank would remove the error and is not built, because a
+swap is rare.
 ``est_bank`` measures the error. For every core that held one level ``l``
 through a window, it divides the price ``U * fn[l] >> 12`` by the window's
 ``A`` and prints the largest ratio of the windows that closed on a swap and of
@@ -313,7 +337,9 @@ both builds (names ending in ``_large`` and ``_small``). The unit tests in
 ``dv/model/msk_est_model.py``: the bank to the bit, power and current within
 0.25% of full scale of the float64 form, ``act_unit`` within the bound given
 for it above, and the dynamic term within the averaging bound above. The last two comparisons are left out for a window that
-saturates or whose ``Vavg`` is below 10000. The smoke test in ``dv/unit/est_smoke`` checks the
+saturates or whose ``Vavg`` is below 10000. The model has no ``wsum``, so
+``favg`` is compared to the bit with the sum of the level frequency over the
+powered cycles that the vector generator forms itself. The smoke test in ``dv/unit/est_smoke`` checks the
 same arithmetic against an independent model of its own.
 
 =====================  ==================================================================
@@ -326,7 +352,8 @@ Test                   Stimulus
                        closing cycles
 ``est_bank``           a different table bank for every window
 ``est_gating``         power-gated cores, clock-gated cores and cores gated part-way
-                       through a window
+                       through a window, and the first core of each rail held at
+                       level 2 with its clock stopped for half of every window
 ``est_reset``          resets in mid-window, in mid-estimate and in a closing cycle
 ``est_corner``         clamps of the leakage axes and the reciprocal, and saturation
 ``est_random_s1``,     random levels, slews, gating, banks and rare resets, two seeds
