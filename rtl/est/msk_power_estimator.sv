@@ -61,6 +61,7 @@ module msk_power_estimator
 
   // Core frequency terms
   freq_t [NUM_CORES-1:0] favg;
+  freq_t [NUM_CORES-1:0] favg_window;
   logic [NUM_CORES-1:0][UNIT_RECIP_W-1:0] unit_recip;
   logic [NUM_CORES-1:0] unit_recip_busy;
 
@@ -181,7 +182,8 @@ module msk_power_estimator
       .clocked(core_clk_en),
       .level(opstate.level),
       .level_freq(cfg.level_freq),
-      .favg(favg)
+      .favg_run(favg),
+      .favg_window(favg_window)
   );
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unit_recip
@@ -389,7 +391,7 @@ module msk_power_estimator
       .current_core(current_core),
       .current_in(current),
       .level_snap(level_snap),
-      .favg_snap(favg),
+      .favg_snap(favg_window),
       .powered_snap(powered_snap),
       .vavg(vavg),
       .scale(scale),

@@ -71,6 +71,7 @@ module msk_est_smoke_tb
   longint count_sum[NUM_CORES][NUM_EVENTS];
   longint powered_sum[NUM_CORES];
   longint fsum[NUM_CORES];
+  longint wsum[NUM_CORES];
   longint vsum[NUM_RAILS];
   longint v2sum[NUM_RAILS];
 
@@ -78,6 +79,7 @@ module msk_est_smoke_tb
   longint snap_count[NUM_CORES][NUM_EVENTS];
   longint snap_powered[NUM_CORES];
   longint snap_fsum[NUM_CORES];
+  longint snap_wsum[NUM_CORES];
   longint snap_temp[NUM_CORES];
   longint snap_level[NUM_CORES];
   longint snap_vsum[NUM_RAILS];
@@ -249,7 +251,7 @@ module msk_est_smoke_tb
       end
       a = a >> 8;
       favg = snap_fsum[c] >> 8;
-      exp_favg[c] = favg;
+      exp_favg[c] = snap_wsum[c] >> 8;
       q = (64'd1 << 27) / max64(favg, 2048);
       exp_act_unit[c] = min64((a * q) >> 15, MAX24);
       pdyn = min64((a * scale[r]) >> 14, MAX24);
@@ -355,6 +357,7 @@ module msk_est_smoke_tb
       for (int c = 0; c < NUM_CORES; c++) begin
         powered_sum[c] = 0;
         fsum[c] = 0;
+        wsum[c] = 0;
         for (int e = 0; e < NUM_EVENTS; e++) count_sum[c][e] = 0;
       end
       for (int r = 0; r < NUM_RAILS; r++) begin
@@ -397,6 +400,9 @@ module msk_est_smoke_tb
         if (idle_if.powered[c] && core_clk_en[c]) begin
           fsum[c] += longint'(cfg_if.level_freq[opstate_if.level[c]]);
         end
+        if (idle_if.powered[c]) begin
+          wsum[c] += longint'(cfg_if.level_freq[opstate_if.level[c]]);
+        end
         if (idle_if.powered[c] && !core_clk_en[c]) clock_gated_cycles++;
         for (int e = 0; e < NUM_EVENTS; e++) begin
           count_sum[c][e] += longint'(activity[c][e]);
@@ -415,7 +421,9 @@ module msk_est_smoke_tb
         for (int c = 0; c < NUM_CORES; c++) begin
           snap_powered[c] = powered_sum[c];
           snap_fsum[c] = fsum[c];
+          snap_wsum[c] = wsum[c];
           fsum[c] = 0;
+          wsum[c] = 0;
           snap_temp[c] = longint'(temp_if.temp[c]);
           snap_level[c] = longint'(opstate_if.level[c]);
           powered_sum[c] = 0;
