@@ -81,6 +81,7 @@ class Builder:
         self.chunks = []
         self.clock_phase = np.zeros(self.cores)
         self.flags = FLAG_EXACT | FLAG_FLOAT | FLAG_TRUTH
+        self.held_gated = 0
 
     def bank_for_next_windows(self, bank_index, count=1):
         """Serve the next ``count`` windows to close from bank_index."""
@@ -197,6 +198,21 @@ class Builder:
                                        flags_of_window)
         return total, windows
 
+    def _count_held_gated(self, data, span, freq, favg_window):
+        """Count cores that held one level, powered, through a window with
+        their clock stopped for part of it, and check that the window
+        frequency is the level's."""
+        level = data["level"][span]
+        held = ((level == level[:1]).all(axis=0)
+                & (data["powered"][span] == 1).all(axis=0)
+                & (data["rst_n"][span] == 1).all())
+        clocked = data["clocked"][span].sum(axis=0)
+        partial = held & (clocked > 0) & (clocked < em.WINDOW_CYCLES)
+        steady = freq[span][0]
+        if np.any(partial & (favg_window != steady)):
+            raise ValueError("window frequency of a held core is not its level's")
+        self.held_gated += int(partial.sum())
+
     def _write_banks(self, path):
         with open(path, "w", encoding="ascii") as out:
             for entry in self.banks:
@@ -224,8 +240,8 @@ class Builder:
     def _write_expected(self, path, data, bank, closes, flags_of_window):
         """Write close cycle, flags, the bit-exact bank, the float results
         rounded to codes, the per-cycle truth and its bound, level, gated,
-        act_unit, its float value in 1/16 codes and the cores whose float
-        value is checked."""
+        act_unit, its float value in 1/16 codes, the cores whose float
+        value is checked and the bank's favg."""
         rst_n = data["rst_n"]
         count = 0
         tables = np.stack([entry.level_freq for entry in self.banks])
@@ -256,6 +272,11 @@ class Builder:
                 if saturated or np.any(fixed["rail_vavg"] < em.RECIP_VMIN):
                     flags &= ~(FLAG_FLOAT | FLAG_TRUTH)
                 unit_checked = em.unit_checked(window, fixed)
+
+                # Sum the level frequency over every powered cycle, whether
+                # the clock ran or not, for the predictor's window term
+                favg_window = (freq[span] * data["powered"][span]).sum(axis=0) >> 8
+                self._count_held_gated(data, span, freq, favg_window)
                 unit_real = np.where(unit_checked, real["act_unit"], 0.0)
                 if (np.any(rst_n[close + 1:close + 162] == 0)
                         or close + 162 > len(rst_n)):
@@ -284,6 +305,7 @@ class Builder:
                     pack(fixed["act_unit"], 24),
                     pack(np.rint(unit_real * 16), 32),
                     pack(unit_checked, 1),
+                    pack(favg_window, 16),
                 ]) + "\n")
                 count += 1
         return count
@@ -406,9 +428,22 @@ def case_gating(builder):
                        powered=powered.astype(np.int64), level=level,
                        vforce=rng.integers(20000, 46000, builder.rails),
                        temp=rng.integers(0, 1024, cores), clocked=clocked)
+
+    # Hold the first core of each rail at level 2 with its clock stopped for
+    # the second half of every window, as a core that idles at its wake level
+    first = np.arange(cores) % 8 == 0
+    for window in range(4):
+        clocked = np.where(first[None, :], cycle < 128, 1).astype(np.int64)
+        clocks = np.where(first, LEVEL_CLOCKS[2], rng.uniform(1.0, 15.0, cores))
+        builder.cycles(em.WINDOW_CYCLES, clocks,
+                       rng.uniform(0.2, 1.0, (cores, events)),
+                       level=nearest_level(clocks),
+                       vforce=np.full(builder.rails, LEVEL_VFORCE[2]),
+                       temp=rng.integers(0, 1024, cores), clocked=clocked)
     builder.bank_for_next_windows(1, 3)
     builder.bank_for_next_windows(2, 4)
     builder.bank_for_next_windows(3, 3)
+    builder.bank_for_next_windows(0, 4)
 
 
 def case_reset(builder):
@@ -555,7 +590,12 @@ def main():
             folder = out_dir / f"{name}_{build}"
             cycles, windows = builder.write(folder)
             print(f"gen_est_vectors: {name}_{build}: {cycles} cycles, "
-                  f"{windows} window closes, {len(builder.banks)} banks")
+                  f"{windows} window closes, {len(builder.banks)} banks, "
+                  f"{builder.held_gated} held cores with a stopped clock")
+            if name == "gating" and builder.held_gated < 4 * (builder.cores // 8):
+                print("gen_est_vectors: the gating case lost its held, "
+                      "clock-gated cores")
+                return 1
     print("gen_est_vectors: done")
     return 0
 

@@ -109,6 +109,7 @@ module tb_est #(
   core_word_t exp_act_unit[MAX_WINDOWS];
   core_stat_t flt_act_unit[MAX_WINDOWS];
   logic [NUM_CORES-1:0] unit_checked[MAX_WINDOWS];
+  logic [NUM_CORES*FREQ_W-1:0] exp_favg[MAX_WINDOWS];
 
   // Cores that held one level, powered and clocked, through each window, and
   // the bank in force during the window
@@ -146,7 +147,7 @@ module tb_est #(
   // Result bank as one vector for the stability check
   localparam int unsigned BANK_BITS = 5 * NUM_CORES * ACTIVITY_W + NUM_CORES * LEVEL_W
       + NUM_CORES + 2 * NUM_RAILS * RAIL_POWER_W + 2 * NUM_RAILS * VRAIL_W
-      + NUM_RAILS * RECIP_W + PKG_POWER_W;
+      + NUM_RAILS * RECIP_W + PKG_POWER_W + NUM_CORES * FREQ_W;
   logic [BANK_BITS-1:0] bank_now;
   logic [BANK_BITS-1:0] bank_prev;
   logic prev_rst_n = 1'b0;
@@ -160,6 +161,7 @@ module tb_est #(
     est_if.current,
     est_if.level,
     est_if.gated,
+    est_if.favg,
     est_if.rail_power,
     est_if.rail_current,
     est_if.rail_vavg,
@@ -239,7 +241,7 @@ module tb_est #(
     ) && exp_count < MAX_WINDOWS) begin
       code = $fscanf(
           fd,
-          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          "%d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
           exp_close[exp_count],
           exp_flags[exp_count],
           exp_activity[exp_count],
@@ -263,9 +265,10 @@ module tb_est #(
           exp_gated[exp_count],
           exp_act_unit[exp_count],
           flt_act_unit[exp_count],
-          unit_checked[exp_count]
+          unit_checked[exp_count],
+          exp_favg[exp_count]
       );
-      if (code == 24) exp_count++;
+      if (code == 25) exp_count++;
       else if (code > 0) stop_failed($sformatf("bad line %0d in %s", exp_count + 1, path));
     end
     $fclose(fd);
@@ -313,6 +316,14 @@ module tb_est #(
              c,
              exp_current[w][c*CURRENT_W+:CURRENT_W],
              est_if.current[c]
+             ));
+      if (est_if.favg[c] !== exp_favg[w][c*FREQ_W+:FREQ_W])
+        fail($sformatf(
+             "window %0d core %0d favg: expected %h, seen %h",
+             exp_close[w],
+             c,
+             exp_favg[w][c*FREQ_W+:FREQ_W],
+             est_if.favg[c]
              ));
       if (est_if.level[c] !== exp_level[w][c*LEVEL_W+:LEVEL_W] ||
           est_if.gated[c] !== exp_gated[w][c])
