@@ -7,6 +7,8 @@ module msk_pred_price_tb;
   localparam int unsigned VOFF_W = LEAK_VFRAC_W + 3;
   localparam int unsigned PAIRS = 6000;
   localparam int unsigned SINGLES = 12000;
+  localparam int unsigned GATED_TRIALS = 200;
+  localparam int unsigned SUM_CORES = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,7 +57,33 @@ module msk_pred_price_tb;
       .out_price(out_price)
   );
 
+  // Frequency sums of the estimator, for windows with a stopped clock
+  logic window_close;
+  logic [SUM_CORES-1:0] sum_powered;
+  logic [SUM_CORES-1:0] sum_clocked;
+  level_t [SUM_CORES-1:0] sum_level;
+  freq_t [SUM_CORES-1:0] favg_run;
+  freq_t [SUM_CORES-1:0] favg_window;
+
+  msk_est_fsum #(
+      .NUM_CORES(SUM_CORES)
+  ) u_fsum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_close(window_close),
+      .powered(sum_powered),
+      .clocked(sum_clocked),
+      .level(sum_level),
+      .level_freq(level_freq),
+      .favg_run(favg_run),
+      .favg_window(favg_window)
+  );
+
   always #5 clk = ~clk;
+
+  int unsigned held_gated = 0;
+  int unsigned old_delta_cores = 0;
+  real old_delta_worst = 0.0;
 
   longint expected[int unsigned];
   int unsigned partner[int unsigned];
@@ -139,11 +167,104 @@ module msk_pred_price_tb;
     end
   end
 
+  // Run one window of 256 cycles with the given clock and power patterns
+  task automatic run_window(int unsigned clocked_from[SUM_CORES], int unsigned clocked_to[SUM_CORES],
+                            int unsigned powered_to[SUM_CORES]);
+    for (int t = 0; t < 256; t++) begin
+      @(negedge clk);
+      window_close = (t == 255);
+      for (int c = 0; c < SUM_CORES; c++) begin
+        sum_clocked[c] = (t >= int'(clocked_from[c]) && t < int'(clocked_to[c]));
+        sum_powered[c] = (t < int'(powered_to[c]));
+      end
+    end
+  endtask
+
+  // Held levels with the clock stopped for part of every window: the
+  // window's frequency must be the level's, so both terms price alike
+  task automatic gated_windows();
+    int unsigned clocked_from[SUM_CORES];
+    int unsigned clocked_to[SUM_CORES];
+    int unsigned powered_to[SUM_CORES];
+    for (int l = 0; l < NUM_LEVELS; l++) level_freq[l] = freq_t'((4096 * (10 + 9 * l) + 5) / 10);
+    for (int n = 0; n < GATED_TRIALS; n++) begin
+      for (int c = 0; c < SUM_CORES; c++) begin
+        sum_level[c] = level_t'($urandom);
+        clocked_from[c] = $urandom_range(255, 0);
+        clocked_to[c] = $urandom_range(256, clocked_from[c]);
+        powered_to[c] = ($urandom_range(3, 0) == 0) ? $urandom_range(256, 0) : 256;
+      end
+      // Core 0 idles at wake level 2 for the second half of every window
+      sum_level[0] = 2;
+      clocked_from[0] = 0;
+      clocked_to[0] = 128;
+      powered_to[0] = 256;
+
+      // Fill one window with the new levels, then measure the next
+      run_window(clocked_from, clocked_to, powered_to);
+      run_window(clocked_from, clocked_to, powered_to);
+      @(negedge clk);
+      window_close = 1'b0;
+      repeat (2) @(negedge clk);
+
+      for (int c = 0; c < SUM_CORES; c++) begin
+        longint f = longint'(level_freq[sum_level[c]]);
+        longint running = 0;
+        longint want_window = (f * longint'(powered_to[c])) >> 8;
+        longint want_run;
+        longint a, temp, target, window, old_window;
+        level_t vlevel;
+        for (int t = 0; t < 256; t++)
+          if (t >= int'(clocked_from[c]) && t < int'(clocked_to[c]) && t < int'(powered_to[c]))
+            running++;
+        want_run = (f * running) >> 8;
+        if (longint'(favg_window[c]) != want_window) begin
+          errors++;
+          if (errors <= 10)
+            $display("ERROR: trial %0d core %0d window frequency %0d, expected %0d", n, c,
+                     favg_window[c], want_window);
+        end
+        if (longint'(favg_run[c]) != want_run) begin
+          errors++;
+          if (errors <= 10)
+            $display("ERROR: trial %0d core %0d running frequency %0d, expected %0d", n, c,
+                     favg_run[c], want_run);
+        end
+        if (powered_to[c] != 256 || running == 0 || running == 256) continue;
+
+        // Price the window and the held target at the level's own voltage
+        held_gated++;
+        a = longint'($urandom_range(2 ** ACTIVITY_W - 1, 0)) >> $urandom_range(8, 0);
+        temp = longint'($urandom_range(2 ** TEMP_W - 1, 0));
+        vlevel = level_t'($urandom_range(NUM_LEVELS - 1, int'(sum_level[c])));
+        target = price_of(a, temp, f, vscale[vlevel], voffset[vlevel]);
+        window = price_of(a, temp, favg_window[c], vscale[vlevel], voffset[vlevel]);
+        partner[issued] = issued + 1;
+        issue(1'b0, a, temp, sum_level[c], vlevel, 0, 0, 0, target);
+        issue(1'b1, a, temp, level_t'($urandom), level_t'($urandom), favg_window[c],
+              vscale[vlevel], voffset[vlevel], window);
+        @(negedge clk);
+        in_valid = 1'b0;
+
+        // Record the delta that pricing at the running frequency would leave
+        old_window = price_of(a, temp, favg_run[c], vscale[vlevel], voffset[vlevel]);
+        if (target != old_window) old_delta_cores++;
+        if (c == 0 && target > 0 &&
+            real'(target - old_window) / real'(target) > old_delta_worst)
+          old_delta_worst = real'(target - old_window) / real'(target);
+      end
+    end
+  endtask
+
   initial begin
     longint a, temp, f, s, voff, value;
     level_t level, vlevel;
     in_valid = 1'b0;
     in_use_freq = 1'b0;
+    window_close = 1'b0;
+    sum_powered = '0;
+    sum_clocked = '0;
+    sum_level = '0;
     draw_tables();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -186,6 +307,18 @@ module msk_pred_price_tb;
     in_valid = 1'b0;
     repeat (20) @(posedge clk);
 
+    $display("pred_price: %0d windows of held levels with the clock stopped for part of them",
+             GATED_TRIALS);
+    gated_windows();
+    repeat (20) @(posedge clk);
+    $display("pred_price: %0d held cores with a stopped clock priced both ways", held_gated);
+    $display("pred_price: priced at the running frequency, %0d of them would keep a delta, up to %f of the price on core 0",
+             old_delta_cores, old_delta_worst);
+    if (held_gated < GATED_TRIALS || old_delta_cores == 0) begin
+      errors++;
+      $display("ERROR: the stopped-clock windows did not exercise the case");
+    end
+
     // Both prices of each steady pair must be equal
     foreach (partner[first]) begin
       if (seen.exists(first) && seen.exists(partner[first]) &&
@@ -201,8 +334,8 @@ module msk_pred_price_tb;
       $display("ERROR: %0d prices never left the pipeline", expected.size());
     end
     $display("pred_price: %0d prices checked, %0d of %0d steady pairs equal", checked, pairs_equal,
-             PAIRS);
-    if (errors == 0 && checked == issued && pairs_equal == PAIRS) begin
+             PAIRS + held_gated);
+    if (errors == 0 && checked == issued && pairs_equal == PAIRS + held_gated) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);
