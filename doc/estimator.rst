@@ -186,8 +186,7 @@ and leaves ``ki * e`` in the integrator, which decays by about the loop's
 *Capping loop*). After a swap that raises every frequency by 10%, ``e`` can
 be 10% of the package's dynamic power, the grant falls by up to 3.75% of it,
 and the package can stay more than 1% below its limit for about four periods.
-Swap the tables while the package is well below its limit if that matters. A
-sum kept for each bank would remove the error and is not built, because a
+A sum kept for each bank would remove the error and is not built, because a
 swap is rare.
 ``est_bank`` measures the error. For every core that held one level ``l``
 through a window, it divides the price ``U * fn[l] >> 12`` by the window's
