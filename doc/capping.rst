@@ -350,7 +350,11 @@ package is neither saturated nor floored.
 Gain. The allocator spends the grant ``u`` on levels whose price is what the
 estimator then measures at those levels (see *Price* in the chapter *Budget
 allocator*). The price falls short of the grant by less than the cheapest
-raise left, so the gain from grant to measured power is 1.
+raise left, so the gain from grant to measured power is 1. A core that
+stops its clock for part of every window is the exception. It is priced at
+its energy per clock with the clock running (see the chapter *Power
+estimator*), so its share of the gain is its clock duty, and the integrator
+makes up the difference.
 
 Delay. The predictor adds to each estimate the change from the window's
 levels to the targets committed since, priced in the same way, so
