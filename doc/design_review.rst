@@ -517,20 +517,26 @@ sequencer's cap and droop paths sound.
    * - RE-2
      - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
      - low
-     - Open. The estimator chapter now states what clock-gated cycles add. The proposed fix adds 0 to the sum in cycles with ``core_clk_en`` low, as in power-gated cycles, or prices a core that was not clocked in every cycle of its window at wake activity, as gated cores are.
-     - none
-     - open
+     - Fixed. A cycle with ``core_clk_en`` low adds 0 to the frequency sum, as a power-gated cycle does, so a clock-gated core is priced at its energy per clock while it ran, whatever level it sat at while its clock was off.
+     - ``est_gating_large``, ``est_gating_small`` (clock-gated cores moved to a wake level), ``est_smoke_large``, ``est_smoke_small``
+     - passes
    * - RE-3
      - The frequency sum takes the level frequencies of the table active in each cycle, while the rest of the estimate takes the bank active after the close. After a swap at a close to a bank whose level frequencies are 10% higher, every core is priced about 10% high for one window.
      - low
-     - Documented. The estimator chapter and the table-swap rules of the interface chapter state the exception and its cost. A sum kept for each bank, with the one active after the close taken, is not built.
-     - none
-     - documented
+     - Documented and measured. The estimator chapter states the one-window error, a price off by ``fn[l] / fo[l]``, and ``est_bank`` measures the price at the new table over ``A`` of every core that held one level, in windows closed on a swap and in the others. A sum kept for each bank, with the one active after the close taken, is not built.
+     - ``est_bank_large``, ``est_bank_small``
+     - passes
    * - RE-4
      - The allocator no longer reads ``cfg.level_freq_inv``, but the interface chapter still described ``EST_FREQ.FREQ_INV`` as the reciprocal in use.
      - low
      - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
      - ``regmap_in_step``
+     - passes
+   * - RE-5
+     - The predictor priced the window's term at the table voltage of the closing levels, but the rail slews after a core is lowered and before it is raised, so the window ran at another voltage. Power policy, small build, unequal load, step to 28.64 W: after the step the window's price fell short of the estimate by 1.10 W on average and by up to 4.1 W in single windows, the delta averaged +1.27 W, and the estimate stayed at about 27.5 W.
+     - medium
+     - Fixed. The window's term is priced at the window's rail scale and average voltage from the estimate bank, with its average frequency. A steady window prices exactly as its level, so the delta is 0 in every window through which the levels held and each rail stayed at its table voltage (none of 1,212 such windows in eight settling runs gave another delta). In the same test the estimate ends at 28.63 W against the cap of 28.64 W.
+     - ``cap_pred_price`` (steady windows priced both ways, windows at any scale and voltage against the allocator chapter's formulas), ``top_settle_power_small`` (per-period terms)
      - passes
    * - RF-1
      - The saturated flags counted a core priced at wake activity as full. Its raw activity falls with its frequency, so light cores held at level 0, far below their ceilings, raised ``pkg_saturated``. With ``kp_pkg = 0`` and a limit between the power at level 0 and at level 1, the grant settled just above the floor sum, every upward step was dropped, and raising the limit to 100 W never lifted it.
@@ -553,9 +559,9 @@ sequencer's cap and droop paths sound.
    * - RF-4
      - The capping chapter recommends the gains of the settling tests, which miss the 1% band within 40 periods, without saying what the gains achieve. Its example of about 1.2 W per period for ``ki_pkg`` 0.125 and a 9 W error should read about 1.1 W, because (32 x 9 W) >>> 8 is 1.125 W.
      - low
-     - Open, wording. The section is to give the settling time and overshoot measured with these gains, say that the target is not met and name the test.
-     - ``top_settle_large``, ``top_settle_small`` (the settling figures)
-     - open
+     - Fixed, wording. The capping chapter now derives the package gains from the loop's model (gain 1, a delay of one or two periods after the predictor, the price resolution against 1% of the cap), gives the stable range, recommends kp 0.125 and ki 0.25, and its example reads 2.25 W for ki 0.25. The settling tests run with these gains. Their remaining misses are held by the allocation's price against the grant, as the known issues state.
+     - ``top_settle_large``, ``top_settle_small`` and the other ``top_settle_*`` tests (the settling figures)
+     - see known issues
    * - RG-1
      - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
      - high
@@ -580,3 +586,40 @@ sequencer's cap and droop paths sound.
      - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
      - none
      - open
+
+Review of the predictor's window term and the frequency sums
+------------------------------------------------------------
+
+The capping and estimator chapters were reviewed again from the documents
+only, after the clock-gated cycles were taken out of the frequency sum and
+the predictor's window term was priced at the window's rail scale and
+average voltage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV2-1
+     - Small build, unit table f(l) = 1.0 + 0.9 l. A core above ``min_activity`` runs 128 cycles and is clock-gated 128 cycles in every window at wake level 2 (2.8 clocks per cycle), and its rail stays at the table voltage. ``Favg`` is 1.4 and ``U`` is its energy per clock E, so the window term is 1.4 E, what was measured, and the target term 2.8 E. The delta stands at 1.4 E, the core's whole dynamic power, in every window. Eight such cores at 0.1 W each hold the loop 0.8 W (2.6%) under a 30.4 W cap. Before clock-gated cycles were dropped from the sum, the delta was 0.
+     - high
+     - Fixed. The estimator keeps a second sum, ``wsum``, in which a clock-gated cycle counts at the level in force, and publishes its average as the bank's ``favg``. ``U`` still comes from the sum over clocked cycles, so the allocation's price is unchanged. The predictor's window term ``U x favg`` and target term ``U x level_freq`` then assume the same duty, and the case gives a delta of 0. Power-gated cycles add nothing to either sum, as before.
+     - ``cap_pred_price`` (200 pairs of windows through the estimator's frequency sums, eight cores with stopped clocks, core 0 as in the case), ``est_gating_large``, ``est_gating_small`` (bank ``favg`` to the bit, core 0 of each rail as in the case), ``est_smoke_large``, ``est_smoke_small``
+     - passes
+   * - RV2-6
+     - The capping chapter and RE-5 say the window term is priced at the window's rail scale and average voltage, but the allocator chapter, the only formula, still priced it at the table voltage of the closing levels. A model written from the chapters reproduces the old standing delta (Power policy, small build, step to 28.64 W, 1.1 W mean shortfall).
+     - medium
+     - Fixed in the chapter. The allocator chapter's *Predictor* section gives the window term ``W(c)`` with ``S[r]`` and ``Vavg[r]`` from the estimate bank and the leakage interpolated at ``Vavg``, as the price pipeline computes it.
+     - ``cap_pred_price`` (12,000 windows at any frequency, scale and voltage against the formula)
+     - passes
+   * - RV2-12
+     - (b) A swap to a table whose frequencies are 10% higher mis-prices one window. The grant moves by ``kp x e`` for one period and by ``ki x e``, which decays at ``rho`` 0.72 to 0.78, so the package is outside 1% for several periods, while the estimator chapter said the loop integrated the error "by ki only".
+     - low
+     - Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit. Part (a) belongs to the allocator chapter.
+     - ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
+     - passes
