@@ -13,13 +13,19 @@ Demand-weighted shares are this design's own.
 Every policy turns the package grant into a share for each core above the
 core's floor price. From there every policy runs the same passes: each share
 is clamped by the core's thermal budget and its rail's budget, each budget is
-mapped to the highest level whose predicted price fits, a fill pass spends
+mapped to the highest level whose predicted price fits, each rail's voltage
+is set as high as the budgets of its cores can pay for, a fill pass spends
 what the rounding down left, and a trim pass can accept one rail voltage lift
 that the fill pass could not afford by lowering other cores.
 
 Every core on a rail runs at the rail's voltage, which is the minimum voltage
 of the highest level on the rail. Prices are therefore always taken at a rail
-voltage, never at a core's own level alone. The allocator works in two parts.
+voltage, never at a core's own level alone. The price of an allocation is the
+sum of every core's price at its chosen level and its rail's resulting
+voltage, floor cores included, which is what the estimator then measures at
+those levels. A raise that lifts a rail pays the lift of every core on it, so
+the allocation's price fits the grant unless the floors alone do not. The
+allocator works in two parts.
 Grant-independent work starts when the estimate bank commits: activity per
 unit frequency, the per-level voltage tables, and a demand pass that prices
 every core at its ceiling, its floor and its present level and ranks the
@@ -231,9 +237,12 @@ Cores that can be cut come last in a cut order, highest power last.
    uk[c]      = sum of cu[j] over j = c or before c in the power raise order
    gk[c]      = sum of cu[j] over j = c or before c in the gradient raise order
    H          = sum of h,   HH = sum of hh
+   HR[r]      = sum of hh over the rail's cores                             held rail sum
+   nl[c]      = ua[c] and J(bu[c]) = J(b[c])                                raise lifts no rail
+   mc         = min of cu[c] over cores with nl[c],  2^24 - 1 if none       cheapest such raise
    y          = recip(H)
 
-Keys and sums are 30 bits. The key of a core grows with its demand (within its
+Keys and sums are 30 bits, ``HR`` is 27 bits and ``mc`` 24 bits. The key of a core grows with its demand (within its
 class, for ``qk``), so the cores whose key is at most a remainder are exactly
 the cores below the water level of that remainder.
 
@@ -255,7 +264,7 @@ bound.
 
 The scan runs on its own hardware after the demand pass and writes a shadow
 bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, ``cd``, every
-key and rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
+key and rank, ``H``, ``HH``, ``HR``, ``mc`` and ``recip(H)``. The shadow bank becomes the bank in force
 in the first cycle, once the scan has ended, in which ``budget.valid`` is low
 and no allocation is pending or running. An allocation reads only the bank in
 force, so it uses the bank in force in the cycle of its ``budget.valid``.
@@ -324,12 +333,16 @@ Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
 
 Power and Gradient hold the present levels and move at most ``N`` cores. Power
 uses ``np``, ``nq`` and ``uk``, Gradient uses ``ng``, ``nh`` and ``gk`` in
-their place:
+their place. Both move no core while every budget holds at the present levels
+and the unspent grant is below the cheapest raise that lifts no rail:
 
 .. code-block:: none
 
+   band    = HH <= R  and  R - HH < mc
+             and  HR[r] <= Q[r] for every rail
+             and  (hh[c] = 0  or  fp[c] + hh[c] <= TB[c]) for every core
    raise:  if HH <= R
-             ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH
+             ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH  and  not band
              sh[c]  = hu[c] if ru[c], else hh[c]
    cut:    if HH > R
              cut[c] = da[c]  and  nq[c] >= NUM_CORES - N
@@ -340,6 +353,14 @@ their place:
 The raised cores are the first ones in the order whose raises still fit, so
 ``N`` is an upper bound. A cut that still leaves the held cores above the
 remainder falls back to equal share for that period.
+
+Inside the band every share is ``hh[c]``, and the fill and trim passes still
+run on the levels that it gives. A band of one level step would be wider than
+the 1% settling band, because one rail lift is about 3.5% of the package in
+the small build, so the band ends at the cheapest raise that lifts no rail. A
+core held at level 0 of a rail costs nothing to test (``hh = 0``), and every
+exceeded package, rail or thermal budget ends the band, so that the cut or
+the clamp of the budget moves the cores.
 
 Rail water level and core budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -383,17 +404,42 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
 
 1. Own voltage: ``m[c]`` is the search with ``hi = ce[c]`` and
    ``price(l) = P(c, l, max(l, kf[r]))``.
-2. Rail voltage: ``k[r] = max(kf[r], max of m[c] over the rail's cores that
-   set it)``. A core sets its rail's voltage unless it is priced at
+2. Planned voltage: ``kp[r] = max(kf[r], max of m[c] over the rail's cores
+   that set it)``. A core sets its rail's voltage unless it is priced at
    ``wake_activity`` (``wk[c]``, gated or below ``min_activity`` in its last
    window). Where every core of the rail is priced at ``wake_activity``, they
    all set it.
-3. Rail level: ``l[c]`` is the search with ``hi = min(ce[c], k[r])`` and
-   ``price(l) = P(c, l, k[r])``.
+3. Rail voltage: ``k[r]`` is the same search over rail levels, with ``lo =
+   kf[r]``, ``hi = kp[r]``, and a candidate ``k`` taken when the rail fits
+   it:
+
+   .. code-block:: none
+
+      BR[r]    = sum over the rail of B[c]
+      fits(k)  = sum over the rail of P(c, min(m[c], k), k) <= BR[r]
+                 and  P(c, min(m[c], k), k) <= TB[c] for every core of the rail
+
+4. Levels: ``l[c] = min(m[c], k[r])``.
 
 The search returns the highest fitting level when prices rise with level,
 which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
-are non-decreasing. A core whose level sets its rail's voltage keeps it, and
+are non-decreasing. With such tables, a core that set ``kp[r]`` has
+``m[c] >= k[r]``, so it takes ``l[c] = k[r]`` and the rail's voltage is
+``k[r]``, and every core is priced at the voltage its rail will have.
+
+The rail voltage search is where a lift is paid. The cores of a rail each
+searched their level with their own budget at their own voltage, and a lift
+raises the price of every other core of the rail. The rail is therefore lifted
+only as far as the sum of its cores' budgets still pays for all of them at the
+new voltage, so the core that lifts the rail pays for the others out of what
+it leaves of its own budget. ``k = kf[r]`` always fits when no scope is
+floored, because there every core's price is at most ``B[c]``. As ``BR`` summed over all rails is at most ``G``,
+the allocation's price after this step fits the grant, every rail budget
+and every thermal budget, unless a scope is floored, and the fill and trim
+passes keep it so. A core that is priced above its own ``B[c]`` because
+another core lifted its rail is paid for by the other cores of the rail.
+
+A core whose level sets its rail's voltage keeps it, and
 the other cores of the rail are then priced at that voltage. An idle core can
 afford a high level at its own voltage, because its activity is small, and it
 would then lift the rail and make every busy core of the rail pay for the
@@ -406,7 +452,8 @@ Fill pass
 The fill pass spends what the rounding down left. It is one round, which
 raises a core by at most one level. A raise can lift its rail's voltage, and
 it is then charged the voltage step on every core of the rail. The levels
-start at ``L[c] = l[c]`` and the rail voltages at ``K[r] = k[r]``. The round
+start at ``L[c] = l[c]`` and the rail voltages at ``K[r] = k[r]`` (the rail
+voltage of the search). The round
 computes:
 
 .. code-block:: none
@@ -568,16 +615,47 @@ and a limit between the power at level 0 and at level 1 the grant then
 settled just above the floor sum and never rose again, even for a limit of
 100 W.
 
-A core left at its floor on a rail whose voltage another core sets can be
-priced above its budget although its floor price at the rail's floor voltage
-fits. Its reason is ``LIMIT_FLOOR``, but no floored flag is raised. A flag
-would stop the package controller integrating downward while the package is
-above its grant, and a lower grant is what lowers the voltage that another
-core sets.
+The floored flags are judged with every core of the scope at its floor and
+each rail at its floors' own voltage ``kf[r]``, never at the voltage that the
+allocation chooses. A core left at its floor on a rail whose voltage another
+core lifts is priced above its own budget, and its reason is ``LIMIT_FLOOR``,
+but the lift was paid for by the rail's other cores and no floored flag is
+raised. A flag would stop the package controller integrating downward,
+although a lower grant is what lowers the voltage that another core sets.
 
 The flags and priced sums change in the cycle of ``target.valid`` and hold
 until the next one, so a flag stays raised for as long as its condition
 lasts. An allocation on zero tables publishes every flag and priced sum as 0.
+
+Price against the estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pkg_priced`` is the price of the levels that the allocation gives, at the
+voltages their rails will have, so it is what the estimator measures in a
+window in which those levels held. Take a window in which every core held its
+allocated level and every rail its voltage for all 256 cycles, every core was
+powered and clocked throughout, no core was priced at wake activity, and each
+core's activity per clock and temperature moved the core's price by less than
+1.5% since the window the prices were taken from. Its ``pkg_power`` differs from ``pkg_priced`` of that allocation by no more than
+2% of the package cap (``PKG_LIMIT``), which the settling tests of the
+testbench check. The difference has four parts:
+
+* The change of each core's activity per clock between the window that the
+  prices were taken from and the measured window. It is 0 under a steady load
+  and scales every part of the price that the load sets.
+* The change of each core's temperature between the latch at ``budget.valid``
+  and the measured window, through the leakage term.
+* The rounding of ``act_unit`` (0.1% of its value plus 3 codes, see the chapter
+  *Power estimator*) and of the price, at most 4 codes per core.
+* The difference between ``s[k]`` and the window's ``S``. Both come from the
+  same rail code once the voltage holds, and differ by at most one code of
+  UQ2.14.
+
+A window in which a level or voltage changed, a core priced at wake activity,
+and a core gated or clock-gated in part of the window are outside the bound.
+Their difference is the one stated in the estimator chapter for a change in
+mid-window, or the difference between ``wake_activity`` and the core's real
+activity.
 
 Ceiling changes between periods
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,7 +664,7 @@ The demand pass runs after an estimate commit with the limits latched at the
 last ``budget.valid``, so the bank in force at an allocation was priced with
 the ceilings of an earlier allocation. The pass cannot wait for the capping
 result, because the demand pass and the scan together take 95 cycles in the
-large build and the allocation itself 148, which would not fit 200 cycles.
+large build and the allocation itself 155, which would not fit 200 cycles.
 A ceiling change between two allocations therefore reaches the demand one
 allocation late. The rules above limit what the lag costs:
 
@@ -609,11 +687,27 @@ dropped. A raised core in class 0 made its own class the one that runs out,
 so the cores of class 1 got nothing, and only 20.22 W of a 32 W grant was
 priced in the small build's unit case (44.64 W of 128 W in the large one).
 
+Under equal share and Hybrid a ``cr`` core takes the water level whatever
+it can use. In the small build with a grant of 32 W, four busy cores and
+twelve cores woken from gating to a wake level of 2, the first allocation
+after the wake prices about 17.8 W, because the twelve woken cores hold
+water-level shares that their wake level cannot draw. This is not fixed. The
+fix would price each ``cr`` core at its new ceiling in the floor-price pass
+and fill the water level a second time from what those cores leave, which
+needs a second water level after the first (an adder tree, a count and a
+reciprocal multiply). The gap lasts one allocation, because a demand pass
+follows every commit and there is at least one commit between two capping
+results, so the next allocation uses a bank priced at the new ceilings. The
+capping loop takes one upward step on the gap, which is at most ``ki_pkg``
+times the unspent grant.
+
 The unit cases with a raised ceiling (``alloc_large``, ``alloc_small``) raise
 the software ceiling of four cores from 6 to 15 between two allocations
 under equal share, Hybrid and Priority. They fail unless the first
 allocation after the raise prices at least 99% of the grant, and under equal
-share and Hybrid unless a raised core rises above level 6.
+share and Hybrid unless a raised core rises above level 6. The woken-core case
+above (``wake_after_gating``) fails unless the second allocation after the
+wake prices at least 99% of the grant.
 
 Predictor
 ~~~~~~~~~
@@ -677,8 +771,14 @@ the round lifted its ``pl`` is the price one voltage level up, which is its
 ``pm`` from before the round. The sums over cores are pipelined adder trees
 with one adder level per cycle, and the fill and trim passes use pipelined
 prefix sums, so no cycle holds more than one carry-propagate add, one multiply
-or one compare-select. The scan handles one core per cycle with its own
-``NUM_CORES`` minimum units and adder trees.
+or one compare-select. The rail voltage search adds the eight prices of each
+candidate on a three-level adder tree behind the pricers and compares the sum
+with ``BR[r]`` in the next cycle, so each of its steps takes four cycles more
+than a level search step. ``BR`` is summed on the floor-price tree during the
+own-voltage search. The level clip ``l[c] = min(m[c], k[r])`` takes the last
+cycle of the fine step. The scan handles one core per cycle with its own
+``NUM_CORES`` minimum units and adder trees, and forms ``HR`` and ``mc`` one
+core per cycle.
 
 Each job has a fixed length, counted from its first cycle to its last:
 
@@ -689,7 +789,7 @@ Commit work, ``NUM_RAILS + 3``                                  11 cycles    5 c
 Predictor, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``              28 cycles    20 cycles
 Demand pass, ``2 x NUM_RAILS + 12``                             28 cycles    16 cycles
 Scan, from its start to the complete shadow bank                67 cycles    19 cycles
-Allocation, steps below                                         148 cycles   114 cycles
+Allocation, steps below                                         155 cycles   121 cycles
 ==============================================================  ===========  ===========
 
 An allocation runs these steps. ``S`` is the share step's fixed latency from
@@ -702,18 +802,18 @@ Latch of the rail floors and active cores                       1               
 Floor prices                                                    ``NUM_RAILS + 8``                       16     10
 Floor sums and shares                                           ``log2(NUM_CORES) + S + 1``             17     15
 Own-voltage search, two steps                                   ``9 + NUM_RAILS + 8``                   25     19
-Rail voltage                                                    1                                       1      1
-Rail search, two steps                                          ``9 + NUM_RAILS + 8``                   25     19
+Planned voltage                                                 1                                       1      1
+Rail voltage search, two steps, and the level clip             ``12 + NUM_RAILS + 12``                 32     26
 Fill and trim pricing                                           ``NUM_RAILS + 8``                       16     10
 Fill selection                                                  ``2 x log2(NUM_CORES) + 10``            22     18
 Trim selection                                                  ``log2(NUM_CORES) + 6``                 12     10
 Reasons, saturation and the output guard                        ``log2(NUM_CORES) + 7``                 13     11
-Total                                                                                                   148    114
+Total                                                                                                   155    121
 ==============================================================  ======================================  =====  =====
 
 ``target.valid`` follows the last cycle of the output guard. With the
 allocator idle, the allocation starts two cycles after ``budget.valid``, so
-``target.valid`` comes 150 cycles (large build) or 116 cycles (small build)
+``target.valid`` comes 157 cycles (large build) or 123 cycles (small build)
 after it. The longest wait is a commit in the cycle of ``budget.valid``,
 because the commit work then runs first, and it adds ``NUM_RAILS + 4``
 cycles. A running predictor or demand pass adds nothing, because it stops.
@@ -728,8 +828,8 @@ commit, from the commit's own cycle to the end of the scan.
 ===============================================  ===========  ===========
 Case                                             Large build  Small build
 ===============================================  ===========  ===========
-Allocator idle at ``budget.valid``               150 cycles   116 cycles
-Longest seen, commit in the same cycle           162 cycles   122 cycles
+Allocator idle at ``budget.valid``               157 cycles   123 cycles
+Longest seen, commit in the same cycle           169 cycles   129 cycles
 Specification                                    200 cycles   200 cycles
 ===============================================  ===========  ===========
 
@@ -739,15 +839,15 @@ length. A new ``budget.valid`` must not arrive before the previous
 bound checker asserts it.
 
 The predictor's deltas for a commit are published by ``pred_valid`` at most
-220 cycles (large build) or 164 cycles (small build) after the commit's
+227 cycles (large build) or 171 cycles (small build) after the commit's
 ``est.window_done``, which is below the 256 cycles between commits, so every
 commit's deltas are published before the next commit. With the allocator
 idle, ``pred_valid`` comes 42 cycles (large build) or 28 cycles (small build)
 after ``window_done``. The longest case is a capping result in the last cycle
 of the predictor. The run is dropped, the allocation starts two cycles later,
 and the predictor runs again one cycle after the allocation, so ``pred_valid``
-comes ``5 + 11 + 2 x 28 + 148`` cycles after ``window_done`` in the large
-build and ``5 + 5 + 2 x 20 + 114`` in the small one. A commit that arrives as
+comes ``5 + 11 + 2 x 28 + 155`` cycles after ``window_done`` in the large
+build and ``5 + 5 + 2 x 20 + 121`` in the small one. A commit that arrives as
 an allocation starts waits for the allocation, and one that arrives during a
 demand pass waits for the pass. Both cases stay below the bound.
 
@@ -756,13 +856,14 @@ checks every ``pred_valid`` of the unit tests against this schedule to the
 cycle. The bound holds for capping results that are at least 450 cycles
 apart, as the capping loop issues them. Stepping the schedule over every
 offset of a 450-cycle result train against the 256-cycle commit train gives
-the same 220 and 164 cycles, and the same longest latencies as the table
+the same 227 and 171 cycles, and the same longest latencies as the table
 above. If you clear and set ``LOOP_EN`` again, the first result after the
 enable can come sooner, and each such result can add one allocation to the
 bound. The unit
 tests drive capping results closer together than the loop does, and in
 ``alloc_random_large`` a commit that waited for a demand pass and then lost
-its predictor run to a capping result had its deltas 230 cycles after it.
+its predictor run to a capping result had its deltas later than the bound
+(230 cycles after it before the rail voltage search was added).
 
 Spending of the grant
 ---------------------
@@ -864,6 +965,27 @@ ceiling among gated cores and one with light cores priced at wake activity
 at level 0, far below their ceilings, with a grant just above the floor sum,
 fail unless it is clear. The second fails on the model with ``wk`` in
 ``full``.
+
+The price cases check that the allocation's price fits the grant. Every
+allocation of every unit test fails in ``alloc_cases`` if the model's sum of
+``pf`` exceeds ``G`` while the package is not floored, a rail's sum exceeds
+``RB[r]`` while the rail is not floored, or ``pf[c]`` exceeds ``TB[c]`` for a
+core that is not thermally floored. The
+case ``priority_lift`` (review case RA-1) runs Priority with one class-0 core
+per rail and the others in class 1 at their floors, so the class-0 cores lift
+their rails and the floor cores are priced at the lifted voltage. It fails
+unless some floor core is priced above its own budget, no floored flag is
+raised and the price fits the grant. The case ``floor_true`` gives a grant
+below the floor sum at the floors' voltage and fails unless ``pkg_floored`` is
+raised (review case DR-17).
+
+The band cases (review cases DR-15 and DR-16) run Power and Gradient on held
+levels. ``band_inside`` sets the grant so that ``R - HH`` is one code below
+``mc`` and fails unless no share differs from ``hh``. ``band_edge`` sets
+``R - HH`` equal to ``mc`` and fails unless a core is raised. ``band_rail``
+and ``band_thermal`` keep the grant inside the band and cut a rail budget or a
+thermal budget below the held price, and fail unless a core of that scope
+ends below its held level.
 
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
