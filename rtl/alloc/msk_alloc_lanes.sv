@@ -16,6 +16,8 @@ module msk_alloc_lanes
     input logic [GROUP_W-1:0] pass_group,
     input logic search_start,
     input logic volt_plan,
+    input logic level_clip,
+    input logic [POWER_W+$clog2(NUM_CORES/NUM_RAILS)-1:0] budget_sum[NUM_RAILS],
 
     input activity_t act_unit[NUM_CORES],
     input temp_t temp_l[NUM_CORES],
@@ -41,6 +43,7 @@ module msk_alloc_lanes
     input level_t kwindow[NUM_RAILS],
     input level_t kcommit[NUM_RAILS],
     input power_t core_budget[NUM_CORES],
+    input power_t thermal_l[NUM_CORES],
 
     output level_t lo[NUM_CORES],
     output level_t krail[NUM_RAILS],
@@ -60,6 +63,8 @@ module msk_alloc_lanes
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
+  localparam int unsigned LOCAL_W = $clog2(PER_RAIL);
+  localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W;
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
   localparam int unsigned PRICERS = 3;
   localparam int unsigned TAG_W = 4 + GROUP_W;
@@ -112,9 +117,10 @@ module msk_alloc_lanes
             in_level  = clip_level(candidate(lo[core], pass_kind, k));
             in_vlevel = max_level(in_level, kfloor[rail]);
           end
+          // Price every core of the rail at a candidate rail voltage
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
-            in_level  = clip_level(candidate(lo[core], pass_kind, k));
-            in_vlevel = krail[rail];
+            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_level  = min_level(lo[core], in_vlevel);
           end
           // Price the level, the level above and the next rail voltage
           PASS_FINAL: begin
@@ -215,36 +221,77 @@ module msk_alloc_lanes
     end
   end
 
-  // Step each core's level search
+  // Step each core's own-voltage search, and clip the levels to the rail
+  // voltage once the rail search ends
   always_ff @(posedge clk) begin
     if (search_start) begin
       for (int c = 0; c < NUM_CORES; c++) lo[c] <= floor_l[c];
+    end else if (level_clip) begin
+      for (int c = 0; c < NUM_CORES; c++) lo[c] <= min_level(lo[c], krail[c/PER_RAIL]);
     end else if (price_valid[0][0]) begin
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
-        automatic logic [GROUP_W-1:0] r = back_group;
-        automatic level_t hi = ceil_l[c];
         automatic level_t next = lo[c];
-        if (back_kind == PASS_RAIL_COARSE || back_kind == PASS_RAIL_FINE) begin
-          hi = min_level(ceil_l[c], krail[r]);
-        end
         for (int k = 0; k < PRICERS; k++) begin
           automatic logic [LEVEL_W:0] cand = candidate(lo[c], back_kind, k);
-          if (cand <= (LEVEL_W + 1)'(hi) && price_out[j][k] <= core_budget[c]) begin
+          if (cand <= (LEVEL_W + 1)'(ceil_l[c]) && price_out[j][k] <= core_budget[c]) begin
             next = cand[LEVEL_W-1:0];
           end
         end
-        if (back_kind inside {PASS_OWN_COARSE, PASS_OWN_FINE, PASS_RAIL_COARSE, PASS_RAIL_FINE}) begin
-          lo[c] <= next;
+        if (back_kind inside {PASS_OWN_COARSE, PASS_OWN_FINE}) lo[c] <= next;
+      end
+    end
+  end
+
+  // Sum each rail voltage candidate over the rail's cores, and check every
+  // core against its thermal budget on the way
+  logic [RAIL_SUM_W-1:0] fit_sum[LOCAL_W+1][PRICERS][PER_RAIL];
+  logic fit_cool[LOCAL_W+1][PRICERS][PER_RAIL];
+  logic fit_valid[LOCAL_W+1];
+  pass_e fit_kind[LOCAL_W+1];
+  logic [GROUP_W-1:0] fit_group[LOCAL_W+1];
+
+  always_comb begin
+    fit_valid[0] = price_valid[0][0] && (back_kind inside {PASS_RAIL_COARSE, PASS_RAIL_FINE});
+    fit_kind[0]  = back_kind;
+    fit_group[0] = back_group;
+    for (int k = 0; k < PRICERS; k++) begin
+      for (int j = 0; j < PER_RAIL; j++) begin
+        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
+        fit_sum[0][k][j]  = RAIL_SUM_W'(price_out[j][k]);
+        fit_cool[0][k][j] = price_out[j][k] <= thermal_l[c];
+      end
+    end
+  end
+
+  for (genvar lv = 0; lv < LOCAL_W; lv++) begin : g_fit
+    localparam int unsigned WIDTH = PER_RAIL >> (lv + 1);
+    always_ff @(posedge clk) begin
+      if (!rst_n) fit_valid[lv+1] <= 1'b0;
+      else fit_valid[lv+1] <= fit_valid[lv];
+      fit_kind[lv+1]  <= fit_kind[lv];
+      fit_group[lv+1] <= fit_group[lv];
+      for (int k = 0; k < PRICERS; k++) begin
+        for (int i = 0; i < PER_RAIL; i++) begin
+          if (i < WIDTH) begin
+            fit_sum[lv+1][k][i]  <= fit_sum[lv][k][2*i] + fit_sum[lv][k][2*i+1];
+            fit_cool[lv+1][k][i] <= fit_cool[lv][k][2*i] && fit_cool[lv][k][2*i+1];
+          end else begin
+            fit_sum[lv+1][k][i]  <= '0;
+            fit_cool[lv+1][k][i] <= 1'b0;
+          end
         end
       end
     end
   end
 
   // Plan each rail's voltage from its floor and the own levels of its cores
-  // that set it. A core priced at wake activity can afford a high level at
-  // its own voltage, so it sets the rail only where every core of the rail
-  // is priced that way.
+  // that set it, and start the rail search at the floor. A core priced at
+  // wake activity can afford a high level at its own voltage, so it sets the
+  // rail only where every core of the rail is priced that way.
+  level_t kplan[NUM_RAILS];
+  logic [RAIL_SUM_W-1:0] budget_rail[NUM_RAILS];
+
   always_ff @(posedge clk) begin
     if (volt_plan) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
@@ -253,8 +300,21 @@ module msk_alloc_lanes
         for (int j = 0; j < PER_RAIL; j++) begin
           if (all_wake || !wake_l[r*PER_RAIL+j]) reach = reach | reach_of(lo[r*PER_RAIL+j]);
         end
-        krail[r] <= top_of(reach);
+        kplan[r] <= top_of(reach);
+        krail[r] <= kfloor[r];
+        budget_rail[r] <= budget_sum[r];
       end
+    end else if (fit_valid[LOCAL_W]) begin
+      automatic logic [GROUP_W-1:0] r = fit_group[LOCAL_W];
+      automatic level_t next = krail[r];
+      for (int k = 0; k < PRICERS; k++) begin
+        automatic logic [LEVEL_W:0] cand = candidate(krail[r], fit_kind[LOCAL_W], k);
+        if (cand <= (LEVEL_W + 1)'(kplan[r]) && fit_cool[LOCAL_W][k][0] &&
+            fit_sum[LOCAL_W][k][0] <= budget_rail[r]) begin
+          next = cand[LEVEL_W-1:0];
+        end
+      end
+      krail[r] <= next;
     end
   end
 

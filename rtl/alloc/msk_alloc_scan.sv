@@ -21,6 +21,7 @@ module msk_alloc_scan
     input level_t ceiling[NUM_CORES],
     input logic [NUM_CORES-1:0] can_raise,
     input logic [NUM_CORES-1:0] can_cut,
+    input logic [NUM_CORES-1:0] raise_lifts,
     input logic hold,
 
     output logic busy,
@@ -28,11 +29,15 @@ module msk_alloc_scan
     output level_t bank_ceiling[NUM_CORES],
     output key_t demand_total,
     output key_t hold_total,
+    output power_t cheap_raise,
+    output logic [POWER_W+$clog2(NUM_CORES/NUM_RAILS)-1:0] rail_hold[NUM_RAILS],
     output logic [DEMAND_RECIP_W-1:0] demand_recip,
     output logic [DEMAND_SHIFT_W-1:0] demand_shift
 );
 
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
+  localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
+  localparam int unsigned LOCAL_W = $clog2(PER_RAIL);
   localparam int unsigned TREE_LEVELS = $clog2(NUM_CORES);
   localparam int unsigned TREE_W = POWER_W + TREE_LEVELS;
   localparam int unsigned RAIL_KEY_W = POWER_W + $clog2(NUM_CORES / NUM_RAILS);
@@ -113,6 +118,7 @@ module msk_alloc_scan
   level_t ceiling_copy[NUM_CORES];
   logic [NUM_CORES-1:0] raise_copy;
   logic [NUM_CORES-1:0] cut_copy;
+  logic [NUM_CORES-1:0] level_copy;
   power_t power_copy[NUM_CORES];
   gradient_t gradient[NUM_CORES];
 
@@ -124,6 +130,7 @@ module msk_alloc_scan
     if (start) begin
       raise_copy <= can_raise;
       cut_copy   <= can_cut;
+      level_copy <= can_raise & ~raise_lifts;
       for (int c = 0; c < NUM_CORES; c++) begin
         automatic difference_t hold_over = difference(hold_price[c], floor_price[c]);
         automatic difference_t raise_over = difference(raise_price[c], floor_price[c]);
@@ -171,11 +178,17 @@ module msk_alloc_scan
   logic scan_cut;
   power_t scan_cost;
   power_t term_cost;
+  power_t scan_held;
+  logic scan_level;
 
   always_ff @(posedge clk) begin
     scan_demand <= '0;
     scan_cost   <= '0;
+    scan_held   <= '0;
+    scan_level  <= 1'b0;
     if (issuing) begin
+      scan_held <= hold_step[issue_core];
+      scan_level <= level_copy[issue_core];
       scan_core <= issue_core;
       scan_demand <= demand[issue_core];
       scan_class <= class_copy[issue_core];
@@ -234,6 +247,25 @@ module msk_alloc_scan
     );
   end
 
+  // Find the cheapest raise that lifts no rail, and sum the held prices of
+  // every rail, one core per cycle
+  power_t cheap_acc;
+  logic [RAIL_KEY_W-1:0] rail_hold_acc[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      cheap_acc <= '1;
+      for (int r = 0; r < NUM_RAILS; r++) rail_hold_acc[r] <= '0;
+    end else begin
+      if (scan_level && scan_cost < cheap_acc) cheap_acc <= scan_cost;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (scan_core[CORE_W-1:LOCAL_W] == (CORE_W - LOCAL_W)'(r)) begin
+          rail_hold_acc[r] <= rail_hold_acc[r] + RAIL_KEY_W'(scan_held);
+        end
+      end
+    end
+  end
+
   // Sum the demands and holds, and invert the demand total
   logic [TREE_W-1:0] demand_sum;
   logic [TREE_W-1:0] hold_sum;
@@ -274,6 +306,8 @@ module msk_alloc_scan
       end
       demand_total <= '0;
       hold_total   <= '0;
+      cheap_raise  <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) rail_hold[r] <= '0;
       demand_recip <= '0;
       demand_shift <= '0;
     end else if (swap) begin
@@ -300,6 +334,8 @@ module msk_alloc_scan
       end
       demand_total <= KEY_W'(demand_sum);
       hold_total   <= KEY_W'(hold_sum);
+      cheap_raise  <= cheap_acc;
+      rail_hold    <= rail_hold_acc;
       demand_recip <= recip;
       demand_shift <= recip_shift;
     end

@@ -38,6 +38,9 @@ module msk_alloc_sequencer
   localparam int unsigned FILL_LATENCY = 4 + LOCAL_W + CORE_W;
   localparam int unsigned PASS_LEN = (NUM_RAILS > PRICE_LATENCY) ? NUM_RAILS : PRICE_LATENCY + 1;
   localparam int unsigned DRAIN_LEN = NUM_RAILS + PRICE_LATENCY;
+  localparam int unsigned RAIL_FIT_LATENCY = PRICE_LATENCY + LOCAL_W + 1;
+  localparam int unsigned RAIL_PASS_LEN = (NUM_RAILS > RAIL_FIT_LATENCY) ? NUM_RAILS : RAIL_FIT_LATENCY;
+  localparam int unsigned RAIL_DRAIN_LEN = NUM_RAILS + RAIL_FIT_LATENCY;
   localparam int unsigned PREP_LEN = NUM_RAILS + 3;
   localparam int unsigned PRED_SUM_LEN = SUM_LATENCY + 6;
   localparam int unsigned DEMAND_LEAD = 4;
@@ -78,8 +81,8 @@ module msk_alloc_sequencer
       ST_OWN_COARSE: state_len = STEP_W'(PASS_LEN);
       ST_OWN_FINE: state_len = STEP_W'(DRAIN_LEN);
       ST_VOLT: state_len = STEP_W'(1);
-      ST_RAIL_COARSE: state_len = STEP_W'(PASS_LEN);
-      ST_RAIL_FINE: state_len = STEP_W'(DRAIN_LEN);
+      ST_RAIL_COARSE: state_len = STEP_W'(RAIL_PASS_LEN);
+      ST_RAIL_FINE: state_len = STEP_W'(RAIL_DRAIN_LEN);
       ST_FINAL: state_len = STEP_W'(DRAIN_LEN);
       ST_FILL: state_len = STEP_W'(FILL_LEN);
       ST_TRIM: state_len = STEP_W'(TRIM_LEN);

@@ -27,6 +27,8 @@ module msk_alloc_share
     input demand_entry_t bank[NUM_CORES],
     input key_t demand_total,
     input key_t hold_total,
+    input power_t cheap_raise,
+    input logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS],
     input logic [DEMAND_RECIP_W-1:0] demand_recip,
     input logic [DEMAND_SHIFT_W-1:0] demand_shift,
     output logic out_valid,
@@ -182,6 +184,38 @@ module msk_alloc_share
 
   logic room_short;
   assign room_short = raise_room[ROOM_W-1];
+
+  // ---------------------------------------------------------------------------
+  // Band of Power and Gradient
+  // ---------------------------------------------------------------------------
+
+  // Check the held levels against every rail and thermal budget
+  logic [NUM_RAILS-1:0] rail_holds;
+  logic [POWER_W:0] held_price[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_holds[r] <= $signed(REM_W'(rail_hold[r])) <= rail_remainder[r];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      held_price[c] <= {1'b0, floor_q[c]} + {1'b0, bank[c].hold};
+    end
+  end
+
+  // Compare the unspent grant with the cheapest raise that lifts no rail
+  logic gap_inside;
+  logic rails_inside;
+  logic [NUM_CORES-1:0] core_inside;
+  logic band;
+
+  always_ff @(posedge clk) begin
+    gap_inside <= !room_short && (raise_room < $signed(ROOM_W'(cheap_raise)));
+    rails_inside <= &rail_holds;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_inside[c] <= (bank[c].hold == '0) || (held_price[c] <= {1'b0, thermal_q[c]});
+    end
+    band <= gap_inside && rails_inside && (&core_inside);
+  end
 
   // ---------------------------------------------------------------------------
   // Served demand, cut savings and open cores
@@ -431,7 +465,7 @@ module msk_alloc_share
       case (policy_q)
         POLICY_PRIORITY: value = pkg_sat[c] ? need : (water_core[c] ? filled : '0);
         POLICY_POWER, POLICY_GRADIENT: begin
-          if (!room_short) value = raise_fit[c] ? bank[c].raise : bank[c].hold;
+          if (!room_short) value = (raise_fit[c] && !band) ? bank[c].raise : bank[c].hold;
           else if (cut_fits) value = cut[c] ? bank[c].hold - bank[c].saving : bank[c].hold;
           else value = water_share;
         end

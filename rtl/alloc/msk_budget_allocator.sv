@@ -251,8 +251,11 @@ module msk_budget_allocator
 
   logic search_start;
   logic volt_plan;
-  assign search_start = alloc_first || state == ST_VOLT;
+  logic level_clip;
+  logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
+  assign search_start = alloc_first;
   assign volt_plan = state == ST_VOLT;
+  assign level_clip = (state == ST_RAIL_FINE) && step_last;
 
   msk_alloc_lanes #(
       .NUM_CORES(NUM_CORES),
@@ -265,6 +268,8 @@ module msk_budget_allocator
       .pass_group(pass_group),
       .search_start(search_start),
       .volt_plan(volt_plan),
+      .level_clip(level_clip),
+      .budget_sum(sum_rail),
       .act_unit(act_unit),
       .temp_l(temp_l),
       .freq_l(freq_l),
@@ -289,6 +294,7 @@ module msk_budget_allocator
       .kwindow(kwindow),
       .kcommit(kcommit),
       .core_budget(core_budget),
+      .thermal_l(thermal_l),
       .lo(lo),
       .krail(krail),
       .floor_price(floor_price),
@@ -312,7 +318,6 @@ module msk_budget_allocator
   // ---------------------------------------------------------------------------
 
   power_t sum_in[NUM_CORES];
-  logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
   logic [PKG_SUM_W-1:0] sum_total;
   power_t fill_price[NUM_CORES];
   power_t final_price[NUM_CORES];
@@ -321,6 +326,7 @@ module msk_budget_allocator
     for (int c = 0; c < NUM_CORES; c++) begin
       unique case (state)
         ST_PRED, ST_PRED_SUM: sum_in[c] = pred_window[c];
+        ST_OWN_COARSE, ST_OWN_FINE, ST_VOLT: sum_in[c] = core_budget[c];
         ST_FINAL, ST_FILL: sum_in[c] = price[c];
         ST_TRIM: sum_in[c] = fill_price[c];
         ST_OUT: sum_in[c] = final_price[c];
@@ -372,6 +378,9 @@ module msk_budget_allocator
   level_t bank_ceiling[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
+  power_t cheap_raise;
+  logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
+  logic [NUM_CORES-1:0] raise_lifts;
   logic [DEMAND_RECIP_W-1:0] demand_recip;
   logic [DEMAND_SHIFT_W-1:0] demand_shift;
 
@@ -380,6 +389,11 @@ module msk_budget_allocator
   always_ff @(posedge clk) begin
     if (!rst_n) scan_start <= 1'b0;
     else scan_start <= (state == ST_DEMAND) && step_last && !grant_seen;
+  end
+
+  // Mark the raises that lift their rail's present voltage
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) raise_lifts[c] = demand_up_volt[c] != demand_hold_volt[c];
   end
 
   // Keep the bank in force from the capping result to the allocation's end
@@ -403,12 +417,15 @@ module msk_budget_allocator
       .ceiling(ceil_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
+      .raise_lifts(raise_lifts),
       .hold(scan_hold),
       .busy(scan_busy),
       .bank(bank),
       .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift)
   );
@@ -444,6 +461,8 @@ module msk_budget_allocator
       .bank(bank),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift),
       .out_valid(share_valid),

@@ -30,6 +30,10 @@ module msk_alloc_scan_tb #(
   level_t bank_ceiling[NUM_CORES];
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] can_cut;
+  logic [NUM_CORES-1:0] raise_lifts;
+  localparam int unsigned RAIL_HOLD_W = POWER_W + $clog2(NUM_CORES / NUM_RAILS);
+  power_t cheap_raise;
+  logic [RAIL_HOLD_W-1:0] rail_hold[NUM_RAILS];
   logic busy;
   demand_entry_t bank[NUM_CORES];
   key_t demand_total;
@@ -55,12 +59,15 @@ module msk_alloc_scan_tb #(
       .ceiling(ceiling),
       .can_raise(can_raise),
       .can_cut(can_cut),
+      .raise_lifts(raise_lifts),
       .hold(hold),
       .busy(busy),
       .bank(bank),
       .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift)
   );
@@ -104,6 +111,7 @@ module msk_alloc_scan_tb #(
   logic [NUM_CORES*CLASS_W-1:0] stim_class;
   logic [NUM_CORES-1:0] stim_raise;
   logic [NUM_CORES-1:0] stim_cut;
+  logic [NUM_CORES-1:0] stim_lift;
   logic [3:0] stim_rst;
   logic [3:0] stim_start;
   logic [3:0] stim_hold;
@@ -114,6 +122,8 @@ module msk_alloc_scan_tb #(
   key_t exp_hold_total;
   logic [DEMAND_RECIP_W-1:0] exp_recip;
   logic [DEMAND_SHIFT_W-1:0] exp_shift;
+  power_t exp_cheap;
+  logic [NUM_RAILS*RAIL_HOLD_W-1:0] exp_rail_hold;
   logic [3:0] exp_check;
   logic [3:0] exp_busy;
   bit have_bank = 1'b0;
@@ -129,7 +139,7 @@ module msk_alloc_scan_tb #(
         "d": begin
           code = $fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h\n",
+              "%h %h %h %h %h %h %h %h %h %h %h\n",
               stim_price[0],
               stim_price[1],
               stim_price[2],
@@ -139,9 +149,10 @@ module msk_alloc_scan_tb #(
               stim_price[6],
               stim_class,
               stim_raise,
-              stim_cut
+              stim_cut,
+              stim_lift
           );
-          if (code != 10) $fatal(1, "short input line at cycle %0d", cycle);
+          if (code != 11) $fatal(1, "short input line at cycle %0d", cycle);
         end
         "s": begin
           code = $fscanf(fd, "%h %h %h\n", stim_rst, stim_start, stim_hold);
@@ -164,14 +175,16 @@ module msk_alloc_scan_tb #(
         "b": begin
           code = $fscanf(
               fd,
-              "%h %h %h %h %h\n",
+              "%h %h %h %h %h %h %h\n",
               exp_bank,
               exp_demand_total,
               exp_hold_total,
               exp_recip,
-              exp_shift
+              exp_shift,
+              exp_cheap,
+              exp_rail_hold
           );
-          if (code != 5) $fatal(1, "short bank line at cycle %0d", cycle);
+          if (code != 7) $fatal(1, "short bank line at cycle %0d", cycle);
           have_bank = 1'b1;
         end
         "e": begin
@@ -191,6 +204,7 @@ module msk_alloc_scan_tb #(
     hold = stim_hold[0];
     can_raise = stim_raise;
     can_cut = stim_cut;
+    raise_lifts = stim_lift;
     for (int c = 0; c < NUM_CORES; c++) begin
       demand_price[c] = stim_price[0][c*POWER_W+:POWER_W];
       floor_price[c] = stim_price[1][c*POWER_W+:POWER_W];
@@ -273,6 +287,13 @@ module msk_alloc_scan_tb #(
       fail($sformatf("demand total %0h, expected %0h", demand_total, exp_demand_total));
     if (hold_total !== exp_hold_total)
       fail($sformatf("hold total %0h, expected %0h", hold_total, exp_hold_total));
+    if (cheap_raise !== exp_cheap)
+      fail($sformatf("cheapest level raise %0h, expected %0h", cheap_raise, exp_cheap));
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (rail_hold[r] !== exp_rail_hold[r*RAIL_HOLD_W+:RAIL_HOLD_W])
+        fail($sformatf("rail %0d held sum %0h, expected %0h", r, rail_hold[r],
+                       exp_rail_hold[r*RAIL_HOLD_W+:RAIL_HOLD_W]));
+    end
     if (demand_recip !== exp_recip || demand_shift !== exp_shift)
       fail($sformatf(
            "reciprocal (%0h, %0d), expected (%0h, %0d)",

@@ -31,7 +31,9 @@ ENTRY_W = sum(width for _, width in ENTRY_FIELDS)
 # Input fields of one start, in the order of a stimulus line
 INPUT_FIELDS = (("dm", POWER_W), ("fd", POWER_W), ("qh", POWER_W),
                 ("qu", POWER_W), ("qd", POWER_W), ("pw", POWER_W),
-                ("pwp", POWER_W), ("cl", CLASS_W), ("ua", 1), ("da", 1))
+                ("pwp", POWER_W), ("cl", CLASS_W), ("ua", 1), ("da", 1),
+                ("lift", 1))
+RAIL_HOLD_W = POWER_W + 3
 
 
 def scan_length(cores):
@@ -63,6 +65,7 @@ def demand_bank(inputs, cores, rails):
     dm, fd, qh, qu, qd = (inputs[k] for k in ("dm", "fd", "qh", "qu", "qd"))
     pw, pwp, cl = inputs["pw"], inputs["pwp"], inputs["cl"]
     ua, da = inputs["ua"], inputs["da"]
+    lift = inputs["lift"]
 
     h = [pos(dm[c] - fd[c]) for c in range(cores)]
     hh = [pos(qh[c] - fd[c]) for c in range(cores)]
@@ -107,12 +110,19 @@ def demand_bank(inputs, cores, rails):
         entries.append(entry)
     total = sum(h)
     y, n = recip(total)
-    return {"entries": entries, "H": total, "HH": sum(hh), "y": y, "n": n}
+    # Cheapest raise that lifts no rail, and each rail's held sum
+    level_costs = [cu[c] for c in range(cores) if ua[c] and not lift[c]]
+    cheap = min(level_costs) if level_costs else POWER_MAX
+    rail_hold = [sum(hh[c] for c in range(r * per_rail, (r + 1) * per_rail))
+                 for r in range(rails)]
+    return {"entries": entries, "H": total, "HH": sum(hh), "y": y, "n": n,
+            "mc": cheap, "HR": rail_hold}
 
 
-def zero_bank(cores):
+def zero_bank(cores, rails):
     entries = [{name: 0 for name, _ in ENTRY_FIELDS} for _ in range(cores)]
-    return {"entries": entries, "H": 0, "HH": 0, "y": 0, "n": 0}
+    return {"entries": entries, "H": 0, "HH": 0, "y": 0, "n": 0, "mc": 0,
+            "HR": [0] * rails}
 
 
 def pack(values, width):
@@ -136,7 +146,8 @@ def pack_entry(entry):
 
 def bank_line(bank):
     words = [pack([pack_entry(e) for e in bank["entries"]], ENTRY_W)]
-    words += [f"{bank[k]:x}" for k in ("H", "HH", "y", "n")]
+    words += [f"{bank[k]:x}" for k in ("H", "HH", "y", "n", "mc")]
+    words.append(pack(bank["HR"], RAIL_HOLD_W))
     return "b " + " ".join(words)
 
 
@@ -157,7 +168,8 @@ def near_floor_inputs(rng, cores):
             "pwp": [rng.randrange(3) for _ in range(cores)],
             "cl": [rng.randrange(3) for _ in range(cores)],
             "ua": [rng.randrange(2) for _ in range(cores)],
-            "da": [rng.randrange(2) for _ in range(cores)]}
+            "da": [rng.randrange(2) for _ in range(cores)],
+            "lift": [rng.randrange(2) for _ in range(cores)]}
 
 
 def tie_inputs(rng, cores):
@@ -166,7 +178,8 @@ def tie_inputs(rng, cores):
     return {"dm": [v + 4 for v in small(4)], "fd": [4] * cores,
             "qh": [v + 3 for v in small(3)], "qu": [v + 3 for v in small(4)],
             "qd": [v + 3 for v in small(3)], "pw": small(2), "pwp": small(2),
-            "cl": small(2), "ua": small(2), "da": small(2)}
+            "cl": small(2), "ua": small(2), "da": small(2),
+            "lift": small(2)}
 
 
 def full_inputs(cores):
@@ -175,7 +188,7 @@ def full_inputs(cores):
             "qh": [POWER_MAX] * cores, "qu": [POWER_MAX] * cores,
             "qd": [0] * cores, "pw": [POWER_MAX] * cores,
             "pwp": [POWER_MAX] * cores, "cl": [(1 << CLASS_W) - 1] * cores,
-            "ua": [1] * cores, "da": [1] * cores}
+            "ua": [1] * cores, "da": [1] * cores, "lift": [0] * cores}
 
 
 def zero_inputs(cores):
@@ -261,7 +274,7 @@ class Sequence:
                 if self.step == self.scan_len:
                     self.goals["reset_when_done"] += 1
             self.step = 0
-            self.set_bank(zero_bank(self.cores))
+            self.set_bank(zero_bank(self.cores, self.rails))
         elif start:
             self.step = 1
             self.shadow = demand_bank(self.inputs, self.cores, self.rails)
@@ -371,9 +384,12 @@ def branch_goals(seq_inputs):
     counts = {"cu_zero": 0, "cu_from_floor": 0, "cu_gap": 0,
               "sv_zero": 0, "sv_hold": 0, "sv_gap": 0,
               "power_tie": 0, "gradient_tie": 0, "negative_gradient": 0,
-              "raise_split": 0, "cut_split": 0}
+              "raise_split": 0, "cut_split": 0, "no_level_raise": 0,
+              "level_raise": 0}
     for inputs in seq_inputs:
         cores = len(inputs["dm"])
+        level = [inputs["ua"][c] and not inputs["lift"][c] for c in range(cores)]
+        counts["level_raise" if any(level) else "no_level_raise"] += 1
         for c in range(cores):
             fd, qh, qu, qd = (inputs[k][c] for k in ("fd", "qh", "qu", "qd"))
             if qu < fd:

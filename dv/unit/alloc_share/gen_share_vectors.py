@@ -56,8 +56,10 @@ def demand_recip(total):
 class Bank:
     """Demand bank of one scan, built from the demand pass values."""
 
-    def __init__(self, cores, rails, h, hh, hu, hd, cl, pw, gr, ua, da):
+    def __init__(self, cores, rails, h, hh, hu, hd, cl, pw, gr, ua, da, lift=None,
+                 cheap=None):
         per_rail = cores // rails
+        lift = lift or [False] * cores
         self.h, self.hh, self.hu, self.cl, self.ua, self.da = h, hh, hu, cl, ua, da
         self.sv = [pos(hh[c] - hd[c]) for c in range(cores)]
         cu = [pos(hu[c] - hh[c]) for c in range(cores)]
@@ -87,6 +89,11 @@ class Bank:
         self.total = sum(h)
         self.hold_total = sum(hh)
         self.y, self.n = demand_recip(self.total)
+        level_costs = [cu[c] for c in range(cores) if ua[c] and not lift[c]]
+        self.mc = min(level_costs) if level_costs else POWER_MAX
+        if cheap is not None:
+            self.mc = cheap
+        self.hr = [sum(hh[r * per_rail:(r + 1) * per_rail]) for r in range(rails)]
 
 
 def water_shares(case, key):
@@ -140,9 +147,24 @@ def shares(case, cores, stats):
         else:
             raise_rank, cut_rank, prefix = bank.ng, bank.nh, bank.gk
         count = min(case["count"], cores)
+        per_rail = cores // len(case["Q"])
+        gap = bank.hold_total <= rem and rem - bank.hold_total < bank.mc
+        rails_hold = all(bank.hr[r] <= case["Q"][r] for r in range(len(case["Q"])))
+        cores_hold = all(bank.hh[c] == 0 or case["fp"][c] + bank.hh[c] <= case["tb"][c]
+                         for c in range(cores))
+        band = gap and rails_hold and cores_hold
+        if gap:
+            stats.add("power/gradient: band %s" % (
+                "holds" if band else "ended by a rail" if not rails_hold else
+                "ended by a thermal budget"))
+        elif bank.hold_total <= rem and rem - bank.hold_total == bank.mc:
+            stats.add("power/gradient: unspent grant at the cheapest raise")
         if bank.hold_total <= rem:
-            raise_ = [bank.ua[c] and raise_rank[c] < count and
-                      prefix[c] <= rem - bank.hold_total for c in range(cores)]
+            fit = [bank.ua[c] and raise_rank[c] < count and
+                   prefix[c] <= rem - bank.hold_total for c in range(cores)]
+            if band and any(fit[c] and bank.hu[c] != bank.hh[c] for c in range(cores)):
+                stats.add("power/gradient: band stops a raise")
+            raise_ = [fit[c] and not band for c in range(cores)]
             stats.add("power/gradient: raise of %s cores" %
                       ("some" if any(raise_) else "no"))
             share = [bank.hu[c] if raise_[c] else bank.hh[c] for c in range(cores)]
@@ -275,14 +297,22 @@ def make_case(rng, cores, rails, policy, shape):
           for c in range(cores)]
     da = [act[c] and rng.random() < 0.8 if rng.random() < 0.9 else rng.random() < 0.5
           for c in range(cores)]
-    bank = Bank(cores, rails, h, hh, hu, hd, cl, pw, gr, ua, da)
+    # Mark the cheaper raises as lifts in some cases, so that the band can
+    # stop a raise that fits
+    lift = [rng.random() < 0.5 for _ in range(cores)]
+    if rng.random() < 0.3:
+        costs = sorted(pos(hu[c] - hh[c]) for c in range(cores) if ua[c])
+        middle = costs[len(costs) // 2] if costs else 0
+        lift = [pos(hu[c] - hh[c]) < middle for c in range(cores)]
+    bank = Bank(cores, rails, h, hh, hu, hd, cl, pw, gr, ua, da, lift)
     fp_shape = rng.choice(["small", "spread", "zero", "max"])
     fp = draw_values(rng, cores, fp_shape)
     floor_total = sum(fp)
     floor_rail = [sum(fp[r * per_rail:(r + 1) * per_rail]) for r in range(rails)]
 
     # Grant around the interesting remainders of the policy
-    count = rng.choice([0, 1, 2, 3, rng.randrange(0, cores + 1), rng.randrange(0, 64), 63])
+    count = rng.choice([0, 1, 2, 3, rng.randrange(0, min(cores, POL_COUNT_MAX) + 1),
+                        rng.randrange(0, 64), 63])
     pick = rng.random()
     if pick < 0.08:
         grant = rng.randrange(0, floor_total + 1) if floor_total else 0
@@ -335,13 +365,33 @@ def make_case(rng, cores, rails, policy, shape):
         else:
             tb.append(min(POWER_MAX, fp[c] + rng.randrange(0, (h[c] + 2) * 2)))
     case["tb"] = tb
+
+    # Put Power and Gradient at the band's edges, with every budget open or
+    # with one rail or one thermal budget cut below its held price
+    if policy in (POWER, GRADIENT) and rng.random() < 0.4 and bank.mc < POWER_MAX:
+        spot = bank.hold_total + bank.mc - rng.choice([1, 1, 0, bank.mc // 2 + 1])
+        case["G"] = min(floor_total + spot, BUDGET_MAX)
+        case["R"] = case["G"] - floor_total
+        case["RB"] = [BUDGET_MAX] * rails
+        case["tb"] = [POWER_MAX] * cores
+        pick = rng.random()
+        if pick < 0.25:
+            r = rng.randrange(rails)
+            case["RB"][r] = pos(floor_rail[r] + bank.hr[r] - 1)
+        elif pick < 0.5:
+            held = [c for c in range(cores) if bank.hh[c]]
+            if held:
+                c = rng.choice(held)
+                case["tb"][c] = min(POWER_MAX, pos(fp[c] + bank.hh[c] - 1))
+        case["Q"] = [case["RB"][r] - floor_rail[r] for r in range(rails)]
     return case
 
 
 def zero_case(cores, rails, policy, grant):
     """Capture with the bank of reset, every value zero."""
     zeros = [0] * cores
-    bank = Bank(cores, rails, zeros, zeros, zeros, zeros, zeros, zeros, zeros, zeros, zeros)
+    bank = Bank(cores, rails, zeros, zeros, zeros, zeros, zeros, zeros, zeros, zeros, zeros,
+                cheap=0)
     return {"policy": policy, "count": 5, "bank": bank, "act": [True] * cores,
             "fp": [1000] * cores, "tb": [POWER_MAX] * cores, "F": 1000 * cores,
             "FR": [1000 * (cores // rails)] * rails, "G": grant,
@@ -355,7 +405,7 @@ def write_case(out, case, cores, rails, stats):
     bank = case["bank"]
     out.write(f"{case['policy']:x} {case['count']:x} {case['G']:x} {case['F']:x} "
               f"{bank.total:x} {bank.hold_total:x} {bank.y:x} {bank.n:x} "
-              f"{int(pkg_floored):x}\n")
+              f"{int(pkg_floored):x} {bank.mc:x}\n")
     for c in range(cores):
         fields = [int(case["act"][c]), case["fp"][c], case["tb"][c], bank.h[c], bank.hh[c],
                   bank.hu[c], bank.sv[c], bank.cl[c], bank.ek[c], bank.qk[c], bank.rk[c],
@@ -364,7 +414,8 @@ def write_case(out, case, cores, rails, stats):
                   int(thermal_floored[c])]
         out.write(" ".join(f"{value:x}" for value in fields) + "\n")
     for r in range(rails):
-        out.write(f"{case['RB'][r]:x} {case['FR'][r]:x} {int(rail_floored[r]):x}\n")
+        out.write(f"{case['RB'][r]:x} {case['FR'][r]:x} {int(rail_floored[r]):x} "
+                  f"{bank.hr[r]:x}\n")
 
 
 REQUIRED = [
@@ -373,6 +424,10 @@ REQUIRED = [
     "demand: remainder below the total demand", "demand: remainder covers the total demand",
     "power/gradient: raise of some cores", "power/gradient: raise of no cores",
     "power/gradient: cut", "power/gradient: cut falls back to equal share",
+    "power/gradient: band holds", "power/gradient: band stops a raise",
+    "power/gradient: band ended by a rail",
+    "power/gradient: band ended by a thermal budget",
+    "power/gradient: unspent grant at the cheapest raise",
     "binding package", "binding rail", "binding thermal",
     "binding tie won by thermal", "binding tie won by rail",
     "package floored", "rail floored", "thermal floored",

@@ -34,6 +34,8 @@ module msk_alloc_share_tb #(
   demand_entry_t bank[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
+  power_t cheap_raise;
+  logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
   logic [DEMAND_RECIP_W-1:0] demand_recip;
   logic [DEMAND_SHIFT_W-1:0] demand_shift;
   logic out_valid;
@@ -72,6 +74,8 @@ module msk_alloc_share_tb #(
       .bank(bank),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift),
       .out_valid(out_valid),
@@ -112,6 +116,8 @@ module msk_alloc_share_tb #(
     logic [PKG_SUM_W-1:0] floor_total;
     key_t demand_total;
     key_t hold_total;
+    power_t cheap_raise;
+    logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
     logic [DEMAND_RECIP_W-1:0] demand_recip;
     logic [DEMAND_SHIFT_W-1:0] demand_shift;
     logic [NUM_CORES-1:0] active;
@@ -151,6 +157,7 @@ module msk_alloc_share_tb #(
     item.demand_recip = DEMAND_RECIP_W'(read_hex("the header"));
     item.demand_shift = DEMAND_SHIFT_W'(read_hex("the header"));
     item.pkg_floored = 1'(read_hex("the header"));
+    item.cheap_raise = POWER_W'(read_hex("the header"));
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int i = 0; i < CORE_FIELDS; i++) field[i] = read_hex("a core line");
       item.active[c] = 1'(field[0]);
@@ -180,6 +187,7 @@ module msk_alloc_share_tb #(
       item.rail_budget[r]  = BUDGET_W'(read_hex("a rail line"));
       item.floor_rail[r]   = RAIL_SUM_W'(read_hex("a rail line"));
       item.rail_floored[r] = 1'(read_hex("a rail line"));
+      item.rail_hold[r]    = RAIL_SUM_W'(read_hex("a rail line"));
     end
   endtask
 
@@ -197,6 +205,8 @@ module msk_alloc_share_tb #(
     bank = item.bank;
     demand_total = item.demand_total;
     hold_total = item.hold_total;
+    cheap_raise = item.cheap_raise;
+    rail_hold = item.rail_hold;
     demand_recip = item.demand_recip;
     demand_shift = item.demand_shift;
   endtask
@@ -223,6 +233,8 @@ module msk_alloc_share_tb #(
     count = POL_COUNT_W'($urandom());
     demand_total = KEY_W'($urandom());
     hold_total = KEY_W'($urandom());
+    cheap_raise = POWER_W'($urandom());
+    for (int r = 0; r < NUM_RAILS; r++) rail_hold[r] = RAIL_SUM_W'($urandom());
     demand_recip = DEMAND_RECIP_W'($urandom());
     demand_shift = DEMAND_SHIFT_W'($urandom());
     for (int c = 0; c < NUM_CORES; c++) begin
