@@ -150,9 +150,13 @@ grant, the rail budgets, the thermal budgets, the temperatures, the policy and
    ce[c]   = ceiling[c] if flt[c],  else min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
    fl[c]   = ceiling[c] if flt[c],  else min(sw_floor[c], ce[c])         caps win over floors
    kf[r]   = max over the rail's cores of fl[c]
+   kn[r]   = max over the rail's cores of (ceiling[c] if flt[c], else committed[c])
+   ko[r]   = max(kf[r], kn[r])
    act[c]  = ce[c] > fl[c]
 
-``kf[r]`` is the voltage the rail must keep whatever the allocation. A core
+``kf[r]`` is the voltage the rail must keep whatever the allocation, and
+``ko[r]`` the voltage it has now, from the committed levels (opstate) latched
+at ``budget.valid``. A core
 whose clock generator or rail has faulted is pinned at its tracked level
 (opstate ``ceiling``), because the device may really be there. It is priced
 there and takes no share.
@@ -403,7 +407,7 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
    result lo
 
 1. Own voltage: ``m[c]`` is the search with ``hi = ce[c]`` and
-   ``price(l) = P(c, l, max(l, kf[r]))``.
+   ``price(l) = P(c, l, max(l, ko[r]))``.
 2. Planned voltage: ``kp[r] = max(kf[r], max of m[c] over the rail's cores
    that set it)``. A core sets its rail's voltage unless it is priced at
    ``wake_activity`` (``wk[c]``, gated or below ``min_activity`` in its last
@@ -426,6 +430,15 @@ which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
 are non-decreasing. With such tables, a core that set ``kp[r]`` has
 ``m[c] >= k[r]``, so it takes ``l[c] = k[r]`` and the rail's voltage is
 ``k[r]``, and every core is priced at the voltage its rail will have.
+
+The own-voltage search prices a level below the rail's present voltage at
+that voltage. Priced at the floors' voltage, a core below the top of its rail
+could afford a level above its present one, and with ``l[c] = min(m[c],
+k[r])`` it then took more than its budget at the rail's voltage, which pulled
+the rail and its top core down. Power and Gradient inside their band then
+moved cores although every share was the present price. A rail whose top
+cores fall below ``ko[r]`` is priced low for one allocation, and the fill pass
+and the next allocation take up what this leaves.
 
 The rail voltage search is where a lift is paid. The cores of a rail each
 searched their level with their own budget at their own voltage, and a lift
@@ -981,8 +994,9 @@ raised (review case DR-17).
 
 The band cases (review cases DR-15 and DR-16) run Power and Gradient on held
 levels. ``band_inside`` sets the grant so that ``R - HH`` is one code below
-``mc`` and fails unless no share differs from ``hh``. ``band_edge`` sets
-``R - HH`` equal to ``mc`` and fails unless a core is raised. ``band_rail``
+``mc`` and fails unless the band holds and no level differs from the present
+one. ``band_edge`` sets ``R - HH`` equal to ``mc`` and fails unless the band
+is off. ``band_rail``
 and ``band_thermal`` keep the grant inside the band and cut a rail budget or a
 thermal budget below the held price, and fail unless a core of that scope
 ends below its held level.
