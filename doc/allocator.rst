@@ -420,7 +420,9 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
    .. code-block:: none
 
       BR[r]    = sum over the rail of B[c]
-      fits(k)  = sum over the rail of P(c, min(m[c], k), k) <= BR[r]
+      E        = pos(G - sum over all rails of BR) >> log2(NUM_RAILS)
+      A[r]     = min(E, pos(RB[r] - BR[r]))
+      fits(k)  = sum over the rail of P(c, min(m[c], k), k) <= BR[r] + A[r]
                  and  P(c, min(m[c], k), k) <= TB[c] for every core of the rail
 
 4. Levels: ``l[c] = min(m[c], k[r])``.
@@ -443,14 +445,19 @@ and the next allocation take up what this leaves.
 The rail voltage search is where a lift is paid. The cores of a rail each
 searched their level with their own budget at their own voltage, and a lift
 raises the price of every other core of the rail. The rail is therefore lifted
-only as far as the sum of its cores' budgets still pays for all of them at the
-new voltage, so the core that lifts the rail pays for the others out of what
-it leaves of its own budget. ``k = kf[r]`` always fits when no scope is
-floored, because there every core's price is at most ``B[c]``. As ``BR`` summed over all rails is at most ``G``,
-the allocation's price after this step fits the grant, every rail budget
-and every thermal budget, unless a scope is floored, and the fill and trim
-passes keep it so. A core that is priced above its own ``B[c]`` because
-another core lifted its rail is paid for by the other cores of the rail.
+only as far as the sum of its cores' budgets, with an equal part ``A[r]`` of
+the grant that no budget took, still pays for all of them at the new voltage.
+The core that lifts the rail pays for the others out of what it leaves of its
+own budget and out of ``A[r]``. The unspent part matters where every active
+core got its whole demand: a demand is the core's own price at its ceiling,
+so it carries no lift of the other cores, and inactive cores have no share at
+all. ``k = kf[r]`` always fits when no scope is floored, because there every
+core's price is at most ``B[c]``. The sum of ``BR[r] + A[r]`` over all rails
+is at most ``G``, and each is at most ``RB[r]``, so the allocation's price
+after this step fits the grant, every rail budget and every thermal budget,
+unless a scope is floored, and the fill and trim passes keep it so. A core
+that is priced above its own ``B[c]`` because another core lifted its rail is
+paid for by the other cores of the rail.
 
 A core whose level sets its rail's voltage keeps it, and
 the other cores of the rail are then priced at that voltage. An idle core can
@@ -786,9 +793,10 @@ with one adder level per cycle, and the fill and trim passes use pipelined
 prefix sums, so no cycle holds more than one carry-propagate add, one multiply
 or one compare-select. The rail voltage search adds the eight prices of each
 candidate on a three-level adder tree behind the pricers and compares the sum
-with ``BR[r]`` in the next cycle, so each of its steps takes four cycles more
-than a level search step. ``BR`` is summed on the floor-price tree during the
-own-voltage search. The level clip ``l[c] = min(m[c], k[r])`` takes the last
+with ``BR[r] + A[r]`` in the next cycle, so each of its steps takes four
+cycles more than a level search step. ``BR`` and its total are summed on the
+floor-price tree during the own-voltage search, and ``A`` takes the first
+cycles of the rail voltage search. The level clip ``l[c] = min(m[c], k[r])`` takes the last
 cycle of the fine step. The scan handles one core per cycle with its own
 ``NUM_CORES`` minimum units and adder trees, and forms ``HR`` and ``mc`` one
 core per cycle.
