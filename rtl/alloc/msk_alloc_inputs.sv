@@ -43,6 +43,7 @@ module msk_alloc_inputs
     output policy_e policy_l,
     output logic [POL_COUNT_W-1:0] count_l,
     output level_t kfloor[NUM_RAILS],
+    output level_t kown[NUM_RAILS],
     output logic [NUM_CORES-1:0] active,
     output class_t class_l[NUM_CORES],
     output logic [NUM_CORES-1:0] can_raise,
@@ -154,6 +155,7 @@ module msk_alloc_inputs
   // Latch the capping result with the caps, floors, temperatures and policy
   // Ceiling without the thermal, droop and idle caps, for the demand
   level_t soft_ceil_l[NUM_CORES];
+  level_t present_l[NUM_CORES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,6 +169,7 @@ module msk_alloc_inputs
         ceil_l[c] <= '0;
         floor_l[c] <= '0;
         soft_ceil_l[c] <= '0;
+        present_l[c] <= '0;
       end
     end else if (budget.valid) begin
       grant_l  <= budget.pkg_grant;
@@ -189,6 +192,8 @@ module msk_alloc_inputs
         automatic level_t lowest = top_of(ceil_reach & reach_of(cfg.sw_floor[c]));
         thermal_l[c] <= budget.thermal_budget[c];
         temp_l[c] <= temp.temp[c];
+        present_l[c] <= (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
+            opstate.ceiling[c] : opstate.committed[c];
         // Pin a faulted core at its tracked level, where the device may really be
         if (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) begin
           ceil_l[c] <= opstate.ceiling[c];
@@ -206,15 +211,21 @@ module msk_alloc_inputs
   // Rail voltage floors and active cores, taken as an allocation starts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int r = 0; r < NUM_RAILS; r++) kfloor[r] <= '0;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        kfloor[r] <= '0;
+        kown[r] <= '0;
+      end
       active <= '0;
     end else if (alloc_first) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
         automatic reach_t reach = '0;
+        automatic reach_t reach_present = '0;
         for (int j = 0; j < PER_RAIL; j++) begin
           reach = reach | reach_of(floor_l[r*PER_RAIL+j]);
+          reach_present = reach_present | reach_of(present_l[r*PER_RAIL+j]);
         end
         kfloor[r] <= top_of(reach);
+        kown[r] <= top_of(reach | reach_present);
       end
       for (int c = 0; c < NUM_CORES; c++) active[c] <= ceil_l[c] > floor_l[c];
     end

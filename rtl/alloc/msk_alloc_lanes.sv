@@ -18,6 +18,9 @@ module msk_alloc_lanes
     input logic volt_plan,
     input logic level_clip,
     input logic [POWER_W+$clog2(NUM_CORES/NUM_RAILS)-1:0] budget_sum[NUM_RAILS],
+    input logic [POWER_W+$clog2(NUM_CORES)-1:0] budget_total,
+    input budget_t grant_l,
+    input budget_t rail_budget_l[NUM_RAILS],
 
     input activity_t act_unit[NUM_CORES],
     input temp_t temp_l[NUM_CORES],
@@ -29,6 +32,7 @@ module msk_alloc_lanes
     input level_t floor_l[NUM_CORES],
     input level_t ceil_l[NUM_CORES],
     input level_t kfloor[NUM_RAILS],
+    input level_t kown[NUM_RAILS],
     input level_t demand_ceil[NUM_CORES],
     input level_t demand_ceil_volt[NUM_CORES],
     input level_t demand_hold[NUM_CORES],
@@ -115,7 +119,7 @@ module msk_alloc_lanes
           end
           PASS_OWN_COARSE, PASS_OWN_FINE: begin
             in_level  = clip_level(candidate(lo[core], pass_kind, k));
-            in_vlevel = max_level(in_level, kfloor[rail]);
+            in_vlevel = max_level(in_level, kown[rail]);
           end
           // Price every core of the rail at a candidate rail voltage
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
@@ -285,12 +289,33 @@ module msk_alloc_lanes
     end
   end
 
+  // Let every rail spend an equal part of the grant that no budget took,
+  // within its own budget
+  localparam int unsigned SPARE_W = BUDGET_W + 2;
+  localparam int unsigned RAILS_W = $clog2(NUM_RAILS);
+  logic signed [SPARE_W-1:0] unspent;
+  logic signed [SPARE_W-1:0] rail_room[NUM_RAILS];
+  logic [SPARE_W-1:0] allowance[NUM_RAILS];
+  logic [SPARE_W-1:0] rail_allowed[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    unspent <= $signed(SPARE_W'(grant_l)) - $signed(SPARE_W'(budget_all));
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic logic [SPARE_W-1:0] share = unspent[SPARE_W-1] ? '0 : SPARE_W'(unspent) >> RAILS_W;
+      automatic logic [SPARE_W-1:0] room = rail_room[r][SPARE_W-1] ? '0 : SPARE_W'(rail_room[r]);
+      rail_room[r] <= $signed(SPARE_W'(rail_budget_l[r])) - $signed(SPARE_W'(budget_rail[r]));
+      allowance[r] <= (share < room) ? share : room;
+      rail_allowed[r] <= SPARE_W'(budget_rail[r]) + allowance[r];
+    end
+  end
+
   // Plan each rail's voltage from its floor and the own levels of its cores
   // that set it, and start the rail search at the floor. A core priced at
   // wake activity can afford a high level at its own voltage, so it sets the
   // rail only where every core of the rail is priced that way.
   level_t kplan[NUM_RAILS];
   logic [RAIL_SUM_W-1:0] budget_rail[NUM_RAILS];
+  logic [POWER_W+CORE_W-1:0] budget_all;
 
   always_ff @(posedge clk) begin
     if (volt_plan) begin
@@ -304,13 +329,14 @@ module msk_alloc_lanes
         krail[r] <= kfloor[r];
         budget_rail[r] <= budget_sum[r];
       end
+      budget_all <= budget_total;
     end else if (fit_valid[LOCAL_W]) begin
       automatic logic [GROUP_W-1:0] r = fit_group[LOCAL_W];
       automatic level_t next = krail[r];
       for (int k = 0; k < PRICERS; k++) begin
         automatic logic [LEVEL_W:0] cand = candidate(krail[r], fit_kind[LOCAL_W], k);
         if (cand <= (LEVEL_W + 1)'(kplan[r]) && fit_cool[LOCAL_W][k][0] &&
-            fit_sum[LOCAL_W][k][0] <= budget_rail[r]) begin
+            SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r]) begin
           next = cand[LEVEL_W-1:0];
         end
       end

@@ -79,6 +79,7 @@ module msk_budget_allocator
   policy_e policy_l;
   logic [POL_COUNT_W-1:0] count_l;
   level_t kfloor[NUM_RAILS];
+  level_t kown[NUM_RAILS];
   logic [NUM_CORES-1:0] active;
 
   // Levels of the demand pass
@@ -212,6 +213,7 @@ module msk_budget_allocator
       .policy_l(policy_l),
       .count_l(count_l),
       .kfloor(kfloor),
+      .kown(kown),
       .active(active),
       .class_l(class_l),
       .can_raise(can_raise),
@@ -253,6 +255,7 @@ module msk_budget_allocator
   logic volt_plan;
   logic level_clip;
   logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
+  logic [PKG_SUM_W-1:0] sum_total;
   assign search_start = alloc_first;
   assign volt_plan = state == ST_VOLT;
   assign level_clip = (state == ST_RAIL_FINE) && step_last;
@@ -270,6 +273,9 @@ module msk_budget_allocator
       .volt_plan(volt_plan),
       .level_clip(level_clip),
       .budget_sum(sum_rail),
+      .budget_total(sum_total),
+      .grant_l(grant_l),
+      .rail_budget_l(rail_budget_l),
       .act_unit(act_unit),
       .temp_l(temp_l),
       .freq_l(freq_l),
@@ -280,6 +286,7 @@ module msk_budget_allocator
       .floor_l(floor_l),
       .ceil_l(ceil_l),
       .kfloor(kfloor),
+      .kown(kown),
       .demand_ceil(demand_ceil),
       .demand_ceil_volt(demand_ceil_volt),
       .demand_hold(demand_hold),
@@ -318,7 +325,6 @@ module msk_budget_allocator
   // ---------------------------------------------------------------------------
 
   power_t sum_in[NUM_CORES];
-  logic [PKG_SUM_W-1:0] sum_total;
   power_t fill_price[NUM_CORES];
   power_t final_price[NUM_CORES];
 
