@@ -240,6 +240,13 @@ def branches(result, bank, inputs, policy, count, cores):
     if cm.LIMIT_FLOOR in result["reason"]:
         tags.add("limit_floor")
 
+    # A core priced above its own budget by a lift that the rail paid for
+    if not (result["pkg_floored"] or any(result["rail_floored"])
+            or any(result["thermal_floored"])) and any(
+                result["price"][c] > result["core_budget"][c]
+                for c in range(cores)):
+        tags.add("lift_paid")
+
     # Spending, saturation and raised ceilings
     if sum(result["price"]) * 100 >= inputs["grant"] * SPEND_PERCENT:
         tags.add("spent")
@@ -270,13 +277,14 @@ def branches(result, bank, inputs, policy, count, cores):
             cut_ranks = bank["gradient_cut_rank"]
             keys = bank["gradient_key"]
         held = bank["hold_total"]
+        tags.add("band" if result["band"] else "outside_band")
         if held <= remainder:
             tags.add("raise")
             if any(bank["can_raise"][c] and ranks[c] < count
                    and keys[c] <= remainder - held
                    and bank["raise"][c] > bank["hold"][c]
                    for c in range(cores)):
-                tags.add("raised")
+                tags.add("band_stops_raise" if result["band"] else "raised")
         else:
             cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
                    for c in range(cores)]
@@ -284,6 +292,12 @@ def branches(result, bank, inputs, policy, count, cores):
             tags.add("cut" if held - saved <= remainder else "fallback")
             if all(cut[c] or not bank["can_cut"][c] for c in range(cores)):
                 tags.add("all_cut")
+        present = [min(max(inputs["committed"][c], limits.floor[c]),
+                       limits.ceiling[c]) for c in range(cores)]
+        if any(result["level"][c] < present[c] for c in range(cores)):
+            tags.add("held_lowered")
+        if result["level"] == present:
+            tags.add("levels_held")
     if policy == cm.POLICY_DEMAND:
         tags.add("r_below_h" if remainder < bank["demand_total"]
                  else "r_at_h")
@@ -318,6 +332,18 @@ def plan(inputs, cores, previous_power=None):
                                  limits.rail_floor[c // PER_RAIL])
                     for c in range(cores))
     return cm.demand_scan(entries), floor_sum
+
+
+def floor_prices(inputs, cores):
+    """Every core's floor price at its rail's floor voltage."""
+    cfg = config_of(inputs)
+    terms, _ = cm.commit_terms(cfg, inputs["activity"], unit_of(inputs),
+                               inputs["gated"])
+    limits = cm.core_limits(cfg, caps_of(inputs), opstate_of(inputs), cores)
+    pricer = cm.Pricer(cfg)
+    return [pricer.price(terms[c], inputs["temp"][c], limits.floor[c],
+                         limits.rail_floor[c // PER_RAIL])
+            for c in range(cores)]
 
 
 def cut_saving(bank, cores, count, gradient=False):
@@ -706,6 +732,66 @@ def directed(build, cores, rails, jobs, seed):
     # Hybrid shares as equal share
     case("hybrid", policy=cm.POLICY_HYBRID)
 
+    # Class-0 cores lift their rails, and the floor cores of class 1 are
+    # priced at the lifted voltage, paid for by the rail
+    leaders = [0 if c % PER_RAIL == 0 else 1 for c in range(cores)]
+    def leader_grant(bank, floor_sum):
+        served = sum(h for h, cl in zip(bank["demand"], bank["class_id"])
+                     if cl == 0)
+        return floor_sum + served
+    case("priority_lift", ("lift_paid",), policy=cm.POLICY_PRIORITY,
+         pol_class=leaders, sw_floor=[0] * cores,
+         thermal_budget=[POWER_MAX] * cores,
+         rail_budget=[(1 << 30) - 1] * rails, plan_grant=leader_grant)
+    case("floor_true", ("pkg_floored",),
+         plan_grant=lambda bank, floor_sum: floor_sum - 1)
+
+    # Power and Gradient at the band's edges, and a rail or thermal budget
+    # cut below the held price inside the band
+    open_limits = dict(committed=[int(x) for x in rng.integers(4, 11, cores)],
+                       thermal_budget=[POWER_MAX] * cores,
+                       rail_budget=[(1 << 30) - 1] * rails)
+    def band_grant(offset):
+        return lambda bank, floor_sum: (floor_sum + bank["hold_total"]
+                                        + bank["cheapest_raise"] + offset)
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        name = POLICY_NAMES[policy]
+        case(f"band_inside_{name}", ("band", "levels_held"), policy=policy,
+             pol_count=8, plan_grant=band_grant(-1), **open_limits)
+        case(f"band_edge_{name}", ("outside_band",), policy=policy,
+             pol_count=8, plan_grant=band_grant(0), **open_limits)
+    banded = base_inputs(rng, cores, rails)
+    banded.update(policy=cm.POLICY_POWER, pol_count=8, **open_limits)
+    bank, floor_sum = plan(banded, cores)
+    banded["grant"] = floor_sum + bank["hold_total"] + bank["cheapest_raise"] - 1
+    fp = floor_prices(banded, cores)
+    cut_rail = dict(banded, rail_budget=list(banded["rail_budget"]))
+    cut_rail["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                                  - WATT // 2)
+    script.settled("band_rail", cut_rail, ("held_lowered",))
+    hot = max(range(cores), key=lambda c: bank["hold"][c])
+    cut_core = dict(banded, thermal_budget=list(banded["thermal_budget"]))
+    cut_core["thermal_budget"][hot] = fp[hot] + bank["hold"][hot] * 7 // 10
+    script.settled("band_thermal", cut_core, ("held_lowered",))
+
+    # Cores woken from gating to a wake level take the water level in the
+    # first allocation, and a bank priced at the wake level in the next one
+    woken = [c % 4 != 0 for c in range(cores)]
+    asleep = base_inputs(rng, cores, rails)
+    asleep.update(gated=[int(x) for x in woken],
+                  idle_cap=[0 if x else 15 for x in woken],
+                  thermal_budget=[POWER_MAX] * cores,
+                  rail_budget=[(1 << 30) - 1] * rails)
+    script.settled("wake_gated", asleep)
+    script.load(dict(asleep, idle_cap=[2 if x else 15 for x in woken]))
+    script.wait(2)
+    script.grant("wake_first")
+    script.wait(script.allocation_gap())
+    script.commit()
+    script.wait(script.settle)
+    script.grant("wake_after_gating", ("spent",))
+    script.wait(script.allocation_gap())
+
     # Cores held by a thermal cap, priced at their capped ceiling
     capped = [3 if c < 4 else 15 for c in range(cores)]
     first_four = [0 if c < 4 else 1 for c in range(cores)]
@@ -941,6 +1027,26 @@ def reset_test(build, cores, rails, jobs, seed):
     return script
 
 
+def price_faults(result, inputs, cores, rails):
+    """The allocation's price against the grant, the rail budgets and the
+    thermal budgets, where the floors alone fit them."""
+    faults = []
+    price = result["price"]
+    if not result["pkg_floored"] and sum(price) > inputs["grant"]:
+        faults.append(f"priced {sum(price)} above the grant {inputs['grant']}")
+    for r in range(rails):
+        part = sum(price[r * PER_RAIL:(r + 1) * PER_RAIL])
+        if not result["rail_floored"][r] and part > inputs["rail_budget"][r]:
+            faults.append(f"rail {r} priced {part} above its budget "
+                          f"{inputs['rail_budget'][r]}")
+    for c in range(cores):
+        if not result["thermal_floored"][c] and \
+                price[c] > inputs["thermal_budget"][c]:
+            faults.append(f"core {c} priced {price[c]} above its thermal "
+                          f"budget {inputs['thermal_budget'][c]}")
+    return faults
+
+
 def report(build, targets, summary):
     """Print every allocation and check the model's own results."""
     faults = []
@@ -964,6 +1070,8 @@ def report(build, targets, summary):
                    cm.check_budgets(grant, inputs["rail_budget"],
                                     inputs["thermal_budget"],
                                     result["budget"])]
+        faults += [f"{build} {item['label']}: {text}" for text in
+                   price_faults(result, inputs, cores, rails)]
         limits = item["limits"]
         for c, level in enumerate(result["level"]):
             if not limits.floor[c] <= level <= limits.ceiling[c]:
