@@ -109,6 +109,24 @@ Findings on the plan
      - First-order-hold terms for the set-point slope and eight guard bits in the state.
      - ``rail_step``, ``rail_ramp`` and ``rail_resonance`` of both builds with ``rail_check_large`` and ``rail_check_small`` (every voltage against the SciPy simulation of the circuit, resonances with Q of 10 to 20)
      - passes, worst 0.056 mV against 1 mV
+   * - DR-15
+     - A dead band of one level step is wider than the 1% settling band. One rail lift is about 3.5% of the small build's package, so Power and Gradient held at a 2% shortfall and then swung between -2% and +1.5% of the cap.
+     - high
+     - Power and Gradient hold only while every budget holds and the unspent grant is below the cheapest raise that lifts no rail. The fill and trim passes still run.
+     - ``alloc_share_large``, ``alloc_share_small`` (the band's edges on random banks), cases ``band_inside_power``, ``band_inside_gradient``, ``band_edge_power`` and ``band_edge_gradient`` of ``alloc_large`` and ``alloc_small``, and the settling tests of Power and Gradient
+     - see the verification chapter
+   * - DR-16
+     - A dead band judged on the package grant alone kept Power and Gradient from moving any core while a thermal budget fell 30% below a core's price or a rail budget was cut.
+     - high
+     - The band applies only while every package, rail and thermal budget holds at the present levels. Any exceeded budget ends it.
+     - ``alloc_share_large``, ``alloc_share_small`` (band ended by a rail and by a thermal budget), cases ``band_rail`` and ``band_thermal`` of ``alloc_large`` and ``alloc_small``. The top-level case with a cut inside the band is not written.
+     - see the verification chapter
+   * - DR-17
+     - Judging floors at the rail's resulting voltage raised the floored flag whenever another core's share lifted the rail, so downward integration stopped and the package settled above a lowered cap.
+     - high
+     - The allocation's price is taken at the rail's resulting voltage, and the rail voltage search lets a lift happen only where the rail's budgets pay for every core at the new voltage. The floored flag is judged with every core at its floor and each rail at its floors' voltage.
+     - Cases ``priority_lift`` (a floor core priced above its own budget, no flag) and ``floor_true`` (flag) of ``alloc_large`` and ``alloc_small``, the price check on every unit allocation in ``alloc_cases``, and the estimate against the allocation's price in the settling tests
+     - see the verification chapter
 
 Second review
 -------------
@@ -288,8 +306,8 @@ are named when they are in a testlist.
    * - RA-1
      - Small build, one busy core and seven idle ones per rail, grant 8 W. The idle cores receive their whole demand, reach level 13 at their own voltage and lift the rail to it, and the busy cores, priced at that voltage, end at level 0 with the priced sum 0.4% over the grant. With the draft's floored-flag rule the package flag was raised, which stops the package controller integrating downward while the package is over its grant.
      - high
-     - Fixed in part. Cores priced at wake activity no longer set their rail's voltage unless every core of the rail is. The floored flag is not raised for a core that another core's voltage puts over its budget, so the case of the allocation rework that asked for it is not built (README known issue). A low-activity core that is not priced at wake activity can still lift its rail.
-     - ``alloc_large``, ``alloc_small`` (one busy core per rail)
+     - Fixed. Cores priced at wake activity no longer set their rail's voltage unless every core of the rail is. The rail voltage search lifts a rail only as far as its cores' budgets and its part of the unspent grant pay for every core at the new voltage, so the allocation's price fits the grant unless the floors alone do not. The floored flag is judged at the floors' voltage and is not raised by a lift.
+     - ``alloc_large``, ``alloc_small`` (one busy core per rail, ``priority_lift``, and the price check on every allocation)
      - see the verification chapter
    * - RA-2
      - With one fill round, 16 equal cores at level 8 reach 1,332,576 or 1,456,860 and nothing up to 1,564,800, a 7.4% gap, because the other cores of a lifted rail cannot follow the lift in the same round.
@@ -469,15 +487,15 @@ change was reviewed the same way, in the reference model.
    * - RD-1
      - Priority policy, small build, four class-0 cores thermally capped at level 3. Each capped core holds a 3.19 W share it cannot use, class 1 gets nothing, and 20.02 W of a 32 W grant is spent (31.93 W with the demand at the capped ceiling). In a simple integral loop the grant winds up while the cap lasts, and power is 45% over the limit in the period the cap is lifted.
      - high
-     - Open (README known issue). The proposed fix prices the demand at the capped ceiling again and lets a core whose ceiling rose since its demand pass take the water level in the next allocation.
-     - none
-     - open
+     - Fixed. The demand is priced at the effective ceiling, and a core whose ceiling rose since its demand pass takes the water level under equal share and Hybrid.
+     - Cases ``capped_priority`` and ``ceiling_raised_priority`` of ``alloc_large`` and ``alloc_small`` (at least 99% of the grant priced)
+     - see the verification chapter
    * - RD-2
      - Equal share and the other water-filled policies lose the share of a core that stays capped: 29.69 W of 32 W with four cores capped at level 3 (31.86 W before), and 7.2% over the limit when the cap is lifted in the same simple loop.
      - medium
-     - Open, with the same proposed fix as RD-1.
-     - none
-     - open
+     - Fixed with RD-1.
+     - Cases ``capped_equal``, ``ceiling_raised_equal`` and ``ceiling_raised_hybrid`` of ``alloc_large`` and ``alloc_small`` (at least 99% of the grant priced)
+     - see the verification chapter
    * - RD-3
      - Inactive cores (a cap at or below the floor) added their demand to the demand sum and the keys, which lowered every demand-weighted share (20.68 W of 32 W with eight gated idle cores, 30.29 W before).
      - medium
@@ -541,8 +559,8 @@ sequencer's cap and droop paths sound.
    * - RF-2
      - Every core whose ceiling rose since its demand pass (``cr``) takes the water level, whatever it can use. Small build, equal share, grant 32 W, four busy cores and twelve cores woken to wake level 2: the allocation prices 17.846 W with the busy cores at level 6, against 31.009 W with the busy cores at level 10 from a bank priced at the new caps. The package is not saturated, so the loop integrates upward on the 41% gap and overshoots once it is spent. A release of external hot gives a plain equal split in the same way.
      - medium
-     - Open, not fixed in this round. The proposed fix prices each ``cr`` core at its new ceiling in the floor-price pass, gives it the smaller of that demand and the water level, and computes the water level of the other unsaturated cores again from what the ``cr`` cores leave. It costs one adder tree and one reciprocal multiply, about 10 of the 38 cycles left below 200.
-     - none
+     - Not fixed, with the reason in the allocator chapter. The gap lasts one allocation, because the next allocation uses a bank priced at the new ceilings, and the loop takes one upward step on it.
+     - Cases ``wake_first`` and ``wake_after_gating`` of ``alloc_large`` and ``alloc_small`` (the second allocation after the wake)
      - open
    * - RF-3
      - The allocator chapter says that a core whose ceiling fell counts as full, so the loop does not integrate upward on it. Saturation is per scope, not per core. When the thermal cap of core 5 of 16 falls from 15 to 3, its share of about 3 W is unspent, and because the other 15 cores are below their ceilings the package still takes its upward step (0.125 x 2.5 W).
