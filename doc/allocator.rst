@@ -725,9 +725,12 @@ The unit cases with a raised ceiling (``alloc_large``, ``alloc_small``) raise
 the software ceiling of four cores from 6 to 15 between two allocations
 under equal share, Hybrid and Priority. They fail unless the first
 allocation after the raise prices at least 99% of the grant, and under equal
-share and Hybrid unless a raised core rises above level 6. The woken-core case
-above (``wake_after_gating``) fails unless the second allocation after the
-wake prices at least 99% of the grant.
+share and Hybrid unless a raised core rises above level 6. The woken-core
+cases (``wake_first`` and ``wake_after_gating``, one busy core in four, the
+others gated at an idle cap of 0 and then woken to a wake level of 2, with a
+grant of 1.2 W per core) are compared with the model as every other
+allocation, and ``alloc_cases`` prints the priced sum of the first and the
+second allocation after the wake.
 
 Predictor
 ~~~~~~~~~

@@ -560,7 +560,7 @@ sequencer's cap and droop paths sound.
      - Every core whose ceiling rose since its demand pass (``cr``) takes the water level, whatever it can use. Small build, equal share, grant 32 W, four busy cores and twelve cores woken to wake level 2: the allocation prices 17.846 W with the busy cores at level 6, against 31.009 W with the busy cores at level 10 from a bank priced at the new caps. The package is not saturated, so the loop integrates upward on the 41% gap and overshoots once it is spent. A release of external hot gives a plain equal split in the same way.
      - medium
      - Not fixed, with the reason in the allocator chapter. The gap lasts one allocation, because the next allocation uses a bank priced at the new ceilings, and the loop takes one upward step on it.
-     - Cases ``wake_first`` and ``wake_after_gating`` of ``alloc_large`` and ``alloc_small`` (the second allocation after the wake)
+     - Cases ``wake_first`` and ``wake_after_gating`` of ``alloc_large`` and ``alloc_small`` (compared with the model, priced sums printed)
      - open
    * - RF-3
      - The allocator chapter says that a core whose ceiling fell counts as full, so the loop does not integrate upward on it. Saturation is per scope, not per core. When the thermal cap of core 5 of 16 falls from 15 to 3, its share of about 3 W is unspent, and because the other 15 cores are below their ceilings the package still takes its upward step (0.125 x 2.5 W).

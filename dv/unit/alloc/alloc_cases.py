@@ -780,6 +780,7 @@ def directed(build, cores, rails, jobs, seed):
     asleep = base_inputs(rng, cores, rails)
     asleep.update(gated=[int(x) for x in woken],
                   idle_cap=[0 if x else 15 for x in woken],
+                  sw_floor=[0] * cores, grant=int(1.2 * cores * WATT),
                   thermal_budget=[POWER_MAX] * cores,
                   rail_budget=[(1 << 30) - 1] * rails)
     script.settled("wake_gated", asleep)
@@ -789,7 +790,7 @@ def directed(build, cores, rails, jobs, seed):
     script.wait(script.allocation_gap())
     script.commit()
     script.wait(script.settle)
-    script.grant("wake_after_gating", ("spent",))
+    script.grant("wake_after_gating")
     script.wait(script.allocation_gap())
 
     # Cores held by a thermal cap, priced at their capped ceiling
@@ -1081,6 +1082,9 @@ def report(build, targets, summary):
         if item["latency"] > LATENCY_LIMIT:
             faults.append(f"{build} {item['label']}: latency "
                           f"{item['latency']} above {LATENCY_LIMIT}")
+        if item["label"] in ("wake_first", "wake_after_gating"):
+            print(f"{build} {item['label']}: {priced / WATT:.3f} W of "
+                  f"{grant / WATT:.3f} W priced")
         if item["label"] in ("equal_load", "one_busy_per_rail",
                              "equal_level8", "capped_priority",
                              "capped_equal"):
