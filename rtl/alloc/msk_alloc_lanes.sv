@@ -289,6 +289,11 @@ module msk_alloc_lanes
     end
   end
 
+  // Rail plan, the rail budget sums and their total
+  level_t kplan[NUM_RAILS];
+  logic [RAIL_SUM_W-1:0] budget_rail[NUM_RAILS];
+  logic [POWER_W+CORE_W-1:0] budget_all;
+
   // Let every rail spend an equal part of the grant that no budget took,
   // within its own budget
   localparam int unsigned SPARE_W = BUDGET_W + 2;
@@ -313,10 +318,6 @@ module msk_alloc_lanes
   // that set it, and start the rail search at the floor. A core priced at
   // wake activity can afford a high level at its own voltage, so it sets the
   // rail only where every core of the rail is priced that way.
-  level_t kplan[NUM_RAILS];
-  logic [RAIL_SUM_W-1:0] budget_rail[NUM_RAILS];
-  logic [POWER_W+CORE_W-1:0] budget_all;
-
   always_ff @(posedge clk) begin
     if (volt_plan) begin
       for (int r = 0; r < NUM_RAILS; r++) begin
