@@ -151,12 +151,14 @@ grant, the rail budgets, the thermal budgets, the temperatures, the policy and
    fl[c]   = ceiling[c] if flt[c],  else min(sw_floor[c], ce[c])         caps win over floors
    kf[r]   = max over the rail's cores of fl[c]
    kn[r]   = max over the rail's cores of (ceiling[c] if flt[c], else committed[c])
-   ko[r]   = max(kf[r], kn[r])
+   kh[r]   = max over the rail's cores of ce[c]
+   ko[r]   = max(kf[r], min(kn[r], kh[r]))
    act[c]  = ce[c] > fl[c]
 
 ``kf[r]`` is the voltage the rail must keep whatever the allocation, and
-``ko[r]`` the voltage it has now, from the committed levels (opstate) latched
-at ``budget.valid``. A core
+``ko[r]`` the voltage it keeps from now on, the voltage of the committed
+levels (opstate) latched at ``budget.valid``, lowered to the highest ceiling
+of the rail, because no allocation can keep the rail above that. A core
 whose clock generator or rail has faulted is pinned at its tracked level
 (opstate ``ceiling``), because the device may really be there. It is priced
 there and takes no share.
