@@ -220,12 +220,14 @@ module msk_alloc_inputs
       for (int r = 0; r < NUM_RAILS; r++) begin
         automatic reach_t reach = '0;
         automatic reach_t reach_present = '0;
+        automatic reach_t reach_top = '0;
         for (int j = 0; j < PER_RAIL; j++) begin
           reach = reach | reach_of(floor_l[r*PER_RAIL+j]);
           reach_present = reach_present | reach_of(present_l[r*PER_RAIL+j]);
+          reach_top = reach_top | reach_of(ceil_l[r*PER_RAIL+j]);
         end
         kfloor[r] <= top_of(reach);
-        kown[r] <= top_of(reach | reach_present);
+        kown[r] <= top_of(reach | (reach_present & reach_top));
       end
       for (int c = 0; c < NUM_CORES; c++) active[c] <= ceil_l[c] > floor_l[c];
     end
