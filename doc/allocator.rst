@@ -424,25 +424,35 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
       BR[r]    = sum over the rail of B[c]
       E        = pos(G - sum over all rails of BR) >> log2(NUM_RAILS)
       A[r]     = min(E, pos(RB[r] - BR[r]))
-      fits(k)  = sum over the rail of P(c, min(m[c], k), k) <= BR[r] + A[r]
-                 and  P(c, min(m[c], k), k) <= TB[c] for every core of the rail
+      a        = min(m[c], k)
+      pick(c, k) = (a, P(c, a, k))              if P(c, a, k) <= B[c] or a <= fl[c]
+                 = (a - 1, P(c, a - 1, k))      otherwise
+      fits(k)  = sum over the rail of the prices of pick(c, k) <= BR[r] + A[r]
+                 and  the price of pick(c, k) <= TB[c] for every core of the rail
 
-4. Levels: ``l[c] = min(m[c], k[r])``.
+4. Levels: ``l[c]`` is the level of ``pick(c, k[r])`` if ``k[r] > kf[r]``,
+   and ``min(m[c], kf[r])`` otherwise.
 
 The search returns the highest fitting level when prices rise with level,
 which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
 are non-decreasing. With such tables, a core that set ``kp[r]`` has
-``m[c] >= k[r]``, so it takes ``l[c] = k[r]`` and the rail's voltage is
+``m[c] >= k[r]`` and fits its budget there, so it takes ``l[c] = k[r]``
+and the rail's voltage is
 ``k[r]``, and every core is priced at the voltage its rail will have.
 
 The own-voltage search prices a level below the rail's present voltage at
 that voltage. Priced at the floors' voltage, a core below the top of its rail
-could afford a level above its present one, and with ``l[c] = min(m[c],
-k[r])`` it then took more than its budget at the rail's voltage, which pulled
-the rail and its top core down. Power and Gradient inside their band then
+could afford a level above its present one, and at ``min(m[c], k[r])`` it then
+took more than its budget at the rail's voltage, which pulled the rail and its
+top core down. Power and Gradient inside their band then
 moved cores although every share was the present price. A rail whose top
 cores fall below ``ko[r]`` is priced low for one allocation, and the fill pass
-and the next allocation take up what this leaves.
+and the next allocation take up what this leaves. A core that no longer fits
+its budget once the rail is lifted is priced one level lower in ``pick``, so a
+busy core below the top of its rail gives up one level before the whole rail
+gives up one. With ``l[c] = min(m[c], k[r])`` alone, four cores of the small
+build's unit case with raised ceilings held the rail one level low, and 96.4%
+of the grant was priced.
 
 The rail voltage search is where a lift is paid. The cores of a rail each
 searched their level with their own budget at their own voltage, and a lift
@@ -686,7 +696,7 @@ The demand pass runs after an estimate commit with the limits latched at the
 last ``budget.valid``, so the bank in force at an allocation was priced with
 the ceilings of an earlier allocation. The pass cannot wait for the capping
 result, because the demand pass and the scan together take 95 cycles in the
-large build and the allocation itself 155, which would not fit 200 cycles.
+large build and the allocation itself 168, which would not fit 200 cycles.
 A ceiling change between two allocations therefore reaches the demand one
 allocation late. The rules above limit what the lag costs:
 
@@ -798,11 +808,14 @@ with one adder level per cycle, and the fill and trim passes use pipelined
 prefix sums, so no cycle holds more than one carry-propagate add, one multiply
 or one compare-select. The rail voltage search adds the eight prices of each
 candidate on a three-level adder tree behind the pricers and compares the sum
-with ``BR[r] + A[r]`` in the next cycle, so each of its steps takes four
-cycles more than a level search step. ``BR`` and its total are summed on the
-floor-price tree during the own-voltage search, and ``A`` takes the first
-cycles of the rail voltage search. The level clip ``l[c] = min(m[c], k[r])`` takes the last
-cycle of the fine step. The scan handles one core per cycle with its own
+with ``BR[r] + A[r]`` in the next cycle. Each rail is issued twice per step,
+at ``a`` and in the next cycle at the level ``pick`` falls back to, and the
+choice between the two takes one cycle before the adder tree, so each step
+takes ``2 x NUM_RAILS`` issue cycles and 14 cycles from a rail's first issue
+to its result. ``BR`` and its total are summed on the floor-price tree during
+the own-voltage search, and ``A`` takes the first cycles of the rail voltage
+search. The levels of ``pick`` are kept with each candidate taken and become
+``l[c]`` in the last cycle of the fine step. The scan handles one core per cycle with its own
 ``NUM_CORES`` minimum units and adder trees, and forms ``HR`` and ``mc`` one
 core per cycle.
 
@@ -815,7 +828,7 @@ Commit work, ``NUM_RAILS + 3``                                  11 cycles    5 c
 Predictor, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``              28 cycles    20 cycles
 Demand pass, ``2 x NUM_RAILS + 12``                             28 cycles    16 cycles
 Scan, from its start to the complete shadow bank                67 cycles    19 cycles
-Allocation, steps below                                         155 cycles   121 cycles
+Allocation, steps below                                         168 cycles   126 cycles
 ==============================================================  ===========  ===========
 
 An allocation runs these steps. ``S`` is the share step's fixed latency from
@@ -829,17 +842,18 @@ Floor prices                                                    ``NUM_RAILS + 8`
 Floor sums and shares                                           ``log2(NUM_CORES) + S + 1``             17     15
 Own-voltage search, two steps                                   ``9 + NUM_RAILS + 8``                   25     19
 Planned voltage                                                 1                                       1      1
-Rail voltage search, two steps, and the level clip             ``12 + NUM_RAILS + 12``                 32     26
+Rail voltage search, two steps, and the levels                 ``max(2 x NUM_RAILS, 14)``              45     31
+                                                                ``+ 2 x NUM_RAILS + 13``
 Fill and trim pricing                                           ``NUM_RAILS + 8``                       16     10
 Fill selection                                                  ``2 x log2(NUM_CORES) + 10``            22     18
 Trim selection                                                  ``log2(NUM_CORES) + 6``                 12     10
 Reasons, saturation and the output guard                        ``log2(NUM_CORES) + 7``                 13     11
-Total                                                                                                   155    121
+Total                                                                                                   168    126
 ==============================================================  ======================================  =====  =====
 
 ``target.valid`` follows the last cycle of the output guard. With the
 allocator idle, the allocation starts two cycles after ``budget.valid``, so
-``target.valid`` comes 157 cycles (large build) or 123 cycles (small build)
+``target.valid`` comes 170 cycles (large build) or 128 cycles (small build)
 after it. The longest wait is a commit in the cycle of ``budget.valid``,
 because the commit work then runs first, and it adds ``NUM_RAILS + 4``
 cycles. A running predictor or demand pass adds nothing, because it stops.
@@ -854,8 +868,8 @@ commit, from the commit's own cycle to the end of the scan.
 ===============================================  ===========  ===========
 Case                                             Large build  Small build
 ===============================================  ===========  ===========
-Allocator idle at ``budget.valid``               157 cycles   123 cycles
-Longest seen, commit in the same cycle           169 cycles   129 cycles
+Allocator idle at ``budget.valid``               170 cycles   128 cycles
+Longest seen, commit in the same cycle           182 cycles   134 cycles
 Specification                                    200 cycles   200 cycles
 ===============================================  ===========  ===========
 
@@ -865,15 +879,15 @@ length. A new ``budget.valid`` must not arrive before the previous
 bound checker asserts it.
 
 The predictor's deltas for a commit are published by ``pred_valid`` at most
-227 cycles (large build) or 171 cycles (small build) after the commit's
+240 cycles (large build) or 176 cycles (small build) after the commit's
 ``est.window_done``, which is below the 256 cycles between commits, so every
 commit's deltas are published before the next commit. With the allocator
 idle, ``pred_valid`` comes 42 cycles (large build) or 28 cycles (small build)
 after ``window_done``. The longest case is a capping result in the last cycle
 of the predictor. The run is dropped, the allocation starts two cycles later,
 and the predictor runs again one cycle after the allocation, so ``pred_valid``
-comes ``5 + 11 + 2 x 28 + 155`` cycles after ``window_done`` in the large
-build and ``5 + 5 + 2 x 20 + 121`` in the small one. A commit that arrives as
+comes ``5 + 11 + 2 x 28 + 168`` cycles after ``window_done`` in the large
+build and ``5 + 5 + 2 x 20 + 126`` in the small one. A commit that arrives as
 an allocation starts waits for the allocation, and one that arrives during a
 demand pass waits for the pass. Both cases stay below the bound.
 
@@ -882,7 +896,7 @@ checks every ``pred_valid`` of the unit tests against this schedule to the
 cycle. The bound holds for capping results that are at least 450 cycles
 apart, as the capping loop issues them. Stepping the schedule over every
 offset of a 450-cycle result train against the 256-cycle commit train gives
-the same 227 and 171 cycles, and the same longest latencies as the table
+the same 240 and 176 cycles, and the same longest latencies as the table
 above. If you clear and set ``LOOP_EN`` again, the first result after the
 enable can come sooner, and each such result can add one allocation to the
 bound. The unit
