@@ -76,7 +76,7 @@ module msk_alloc_lanes
   // Candidate level of a search step, clipped to the table
   function automatic logic [LEVEL_W:0] candidate(level_t base, pass_e kind, int unsigned idx);
     automatic int unsigned stride;
-    stride = (kind == PASS_OWN_COARSE || kind == PASS_RAIL_COARSE) ? 4 : 1;
+    stride = (kind inside {PASS_OWN_COARSE, PASS_RAIL_COARSE, PASS_RAIL_COARSE_LOW}) ? 4 : 1;
     return (LEVEL_W + 1)'(base) + (LEVEL_W + 1)'(stride * (idx + 1));
   endfunction
 
@@ -125,6 +125,12 @@ module msk_alloc_lanes
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
             in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
             in_level  = min_level(lo[core], in_vlevel);
+          end
+          // Price the same cores one level down, where their floor allows
+          PASS_RAIL_COARSE_LOW, PASS_RAIL_FINE_LOW: begin
+            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_level  = min_level(lo[core], in_vlevel);
+            if (in_level > floor_l[core]) in_level = in_level - 1'b1;
           end
           // Price the level, the level above and the next rail voltage
           PASS_FINAL: begin
@@ -225,13 +231,16 @@ module msk_alloc_lanes
     end
   end
 
+  // Levels of the rail voltage search's last candidate taken
+  level_t rail_pick[NUM_CORES];
+
   // Step each core's own-voltage search, and clip the levels to the rail
   // voltage once the rail search ends
   always_ff @(posedge clk) begin
     if (search_start) begin
       for (int c = 0; c < NUM_CORES; c++) lo[c] <= floor_l[c];
     end else if (level_clip) begin
-      for (int c = 0; c < NUM_CORES; c++) lo[c] <= min_level(lo[c], krail[c/PER_RAIL]);
+      for (int c = 0; c < NUM_CORES; c++) lo[c] <= rail_pick[c];
     end else if (price_valid[0][0]) begin
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
@@ -247,23 +256,71 @@ module msk_alloc_lanes
     end
   end
 
-  // Sum each rail voltage candidate over the rail's cores, and check every
-  // core against its thermal budget on the way
+  // Keep each core's price at a candidate rail voltage, and whether it fits
+  // the core's budget, until its price one level down comes in
+  power_t up_price[PRICERS][PER_RAIL];
+  logic up_keep[PRICERS][PER_RAIL];
+  logic up_cool[PRICERS][PER_RAIL];
+  level_t up_level[PRICERS][PER_RAIL];
+  level_t low_level[PRICERS][PER_RAIL];
+
+  always_ff @(posedge clk) begin
+    if (price_valid[0][0] && (back_kind inside {PASS_RAIL_COARSE, PASS_RAIL_FINE})) begin
+      for (int k = 0; k < PRICERS; k++) begin
+        for (int j = 0; j < PER_RAIL; j++) begin
+          automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
+          automatic level_t volt = clip_level(candidate(krail[back_group], back_kind, k));
+          automatic level_t level = min_level(lo[c], volt);
+          up_price[k][j] <= price_out[j][k];
+          up_keep[k][j] <= (price_out[j][k] <= core_budget[c]) || (level <= floor_l[c]);
+          up_cool[k][j] <= price_out[j][k] <= thermal_l[c];
+          up_level[k][j] <= level;
+          low_level[k][j] <= (level > floor_l[c]) ? level - 1'b1 : level;
+        end
+      end
+    end
+  end
+
+  // Pick each core's price at the candidate or one level down
+  power_t pick_price[PRICERS][PER_RAIL];
+  logic pick_cool[PRICERS][PER_RAIL];
+  level_t pick_level[PRICERS][PER_RAIL];
+  logic pick_valid;
+  pass_e pick_kind;
+  logic [GROUP_W-1:0] pick_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pick_valid <= 1'b0;
+    else pick_valid <= price_valid[0][0] && (back_kind inside {PASS_RAIL_COARSE_LOW, PASS_RAIL_FINE_LOW});
+    pick_kind  <= (back_kind == PASS_RAIL_COARSE_LOW) ? PASS_RAIL_COARSE : PASS_RAIL_FINE;
+    pick_group <= back_group;
+    for (int k = 0; k < PRICERS; k++) begin
+      for (int j = 0; j < PER_RAIL; j++) begin
+        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
+        pick_price[k][j] <= up_keep[k][j] ? up_price[k][j] : price_out[j][k];
+        pick_cool[k][j] <= up_keep[k][j] ? up_cool[k][j] : (price_out[j][k] <= thermal_l[c]);
+        pick_level[k][j] <= up_keep[k][j] ? up_level[k][j] : low_level[k][j];
+      end
+    end
+  end
+
+  // Sum each candidate's picked prices over the rail, and carry the levels
   logic [RAIL_SUM_W-1:0] fit_sum[LOCAL_W+1][PRICERS][PER_RAIL];
   logic fit_cool[LOCAL_W+1][PRICERS][PER_RAIL];
+  level_t fit_level[LOCAL_W+1][PRICERS][PER_RAIL];
   logic fit_valid[LOCAL_W+1];
   pass_e fit_kind[LOCAL_W+1];
   logic [GROUP_W-1:0] fit_group[LOCAL_W+1];
 
   always_comb begin
-    fit_valid[0] = price_valid[0][0] && (back_kind inside {PASS_RAIL_COARSE, PASS_RAIL_FINE});
-    fit_kind[0]  = back_kind;
-    fit_group[0] = back_group;
+    fit_valid[0] = pick_valid;
+    fit_kind[0]  = pick_kind;
+    fit_group[0] = pick_group;
     for (int k = 0; k < PRICERS; k++) begin
       for (int j = 0; j < PER_RAIL; j++) begin
-        automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
-        fit_sum[0][k][j]  = RAIL_SUM_W'(price_out[j][k]);
-        fit_cool[0][k][j] = price_out[j][k] <= thermal_l[c];
+        fit_sum[0][k][j]   = RAIL_SUM_W'(pick_price[k][j]);
+        fit_cool[0][k][j]  = pick_cool[k][j];
+        fit_level[0][k][j] = pick_level[k][j];
       end
     end
   end
@@ -275,6 +332,7 @@ module msk_alloc_lanes
       else fit_valid[lv+1] <= fit_valid[lv];
       fit_kind[lv+1]  <= fit_kind[lv];
       fit_group[lv+1] <= fit_group[lv];
+      fit_level[lv+1] <= fit_level[lv];
       for (int k = 0; k < PRICERS; k++) begin
         for (int i = 0; i < PER_RAIL; i++) begin
           if (i < WIDTH) begin
@@ -328,20 +386,30 @@ module msk_alloc_lanes
         end
         kplan[r] <= top_of(reach);
         krail[r] <= kfloor[r];
+        for (int j = 0; j < PER_RAIL; j++) begin
+          rail_pick[r*PER_RAIL+j] <= min_level(lo[r*PER_RAIL+j], kfloor[r]);
+        end
         budget_rail[r] <= budget_sum[r];
       end
       budget_all <= budget_total;
     end else if (fit_valid[LOCAL_W]) begin
       automatic logic [GROUP_W-1:0] r = fit_group[LOCAL_W];
       automatic level_t next = krail[r];
+      automatic logic taken = 1'b0;
+      automatic logic [1:0] best = 2'd0;
       for (int k = 0; k < PRICERS; k++) begin
         automatic logic [LEVEL_W:0] cand = candidate(krail[r], fit_kind[LOCAL_W], k);
         if (cand <= (LEVEL_W + 1)'(kplan[r]) && fit_cool[LOCAL_W][k][0] &&
             SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r]) begin
           next = cand[LEVEL_W-1:0];
+          taken = 1'b1;
+          best = 2'(k);
         end
       end
       krail[r] <= next;
+      if (taken) begin
+        for (int j = 0; j < PER_RAIL; j++) rail_pick[r*PER_RAIL+j] <= fit_level[LOCAL_W][best][j];
+      end
     end
   end
 

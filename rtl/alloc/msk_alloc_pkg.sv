@@ -37,7 +37,9 @@ package msk_alloc_pkg;
     PASS_TRIM,
     PASS_PRED,
     PASS_DEMAND_FIRST,
-    PASS_DEMAND_SECOND
+    PASS_DEMAND_SECOND,
+    PASS_RAIL_COARSE_LOW,
+    PASS_RAIL_FINE_LOW
   } pass_e;
 
   typedef logic [NUM_LEVELS-1:0] reach_t;

@@ -38,9 +38,10 @@ module msk_alloc_sequencer
   localparam int unsigned FILL_LATENCY = 4 + LOCAL_W + CORE_W;
   localparam int unsigned PASS_LEN = (NUM_RAILS > PRICE_LATENCY) ? NUM_RAILS : PRICE_LATENCY + 1;
   localparam int unsigned DRAIN_LEN = NUM_RAILS + PRICE_LATENCY;
-  localparam int unsigned RAIL_FIT_LATENCY = PRICE_LATENCY + LOCAL_W + 1;
-  localparam int unsigned RAIL_PASS_LEN = (NUM_RAILS > RAIL_FIT_LATENCY) ? NUM_RAILS : RAIL_FIT_LATENCY;
-  localparam int unsigned RAIL_DRAIN_LEN = NUM_RAILS + RAIL_FIT_LATENCY;
+  localparam int unsigned RAIL_FIT_LATENCY = PRICE_LATENCY + 2 + LOCAL_W + 1;
+  localparam int unsigned RAIL_PASS_LEN = (2 * NUM_RAILS > RAIL_FIT_LATENCY) ? 2 * NUM_RAILS :
+      RAIL_FIT_LATENCY;
+  localparam int unsigned RAIL_DRAIN_LEN = 2 * NUM_RAILS - 1 + RAIL_FIT_LATENCY;
   localparam int unsigned PREP_LEN = NUM_RAILS + 3;
   localparam int unsigned PRED_SUM_LEN = SUM_LATENCY + 6;
   localparam int unsigned DEMAND_LEAD = 4;
@@ -173,6 +174,7 @@ module msk_alloc_sequencer
   // Price passes: one rail's cores per cycle
   always_comb begin
     automatic logic issuing = 1'b1;
+    automatic logic twice = 1'b0;
     automatic logic [STEP_W-1:0] first = '0;
     automatic logic [STEP_W-1:0] count = STEP_W'(NUM_RAILS);
     pass_kind = PASS_FLOOR;
@@ -181,8 +183,17 @@ module msk_alloc_sequencer
       ST_FLOOR: pass_kind = PASS_FLOOR;
       ST_OWN_COARSE: pass_kind = PASS_OWN_COARSE;
       ST_OWN_FINE: pass_kind = PASS_OWN_FINE;
-      ST_RAIL_COARSE: pass_kind = PASS_RAIL_COARSE;
-      ST_RAIL_FINE: pass_kind = PASS_RAIL_FINE;
+      // Issue every rail twice, at its candidate levels and one level down
+      ST_RAIL_COARSE: begin
+        pass_kind = step[0] ? PASS_RAIL_COARSE_LOW : PASS_RAIL_COARSE;
+        twice = 1'b1;
+        count = STEP_W'(2 * NUM_RAILS);
+      end
+      ST_RAIL_FINE: begin
+        pass_kind = step[0] ? PASS_RAIL_FINE_LOW : PASS_RAIL_FINE;
+        twice = 1'b1;
+        count = STEP_W'(2 * NUM_RAILS);
+      end
       // Price the trim candidates right behind the fill candidates
       ST_FINAL: begin
         pass_kind = (step < STEP_W'(NUM_RAILS)) ? PASS_FINAL : PASS_TRIM;
@@ -201,7 +212,7 @@ module msk_alloc_sequencer
     if (issuing && step >= first && step < first + count) begin
       pass_issue = 1'b1;
     end
-    pass_group = (NUM_RAILS > 1) ? GROUP_W'(step - first) : '0;
+    pass_group = (NUM_RAILS == 1) ? '0 : twice ? GROUP_W'(step >> 1) : GROUP_W'(step - first);
   end
 
 endmodule
