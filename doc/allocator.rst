@@ -152,13 +152,18 @@ grant, the rail budgets, the thermal budgets, the temperatures, the policy and
    kf[r]   = max over the rail's cores of fl[c]
    kn[r]   = max over the rail's cores of (ceiling[c] if flt[c], else committed[c])
    kh[r]   = max over the rail's cores of ce[c]
-   ko[r]   = max(kf[r], min(kn[r], kh[r]))
+   ko[r]   = max(kf[r], min(kn[r], kh[r]))   Power and Gradient, shares from the present levels
+           = kf[r]                           otherwise
    act[c]  = ce[c] > fl[c]
 
 ``kf[r]`` is the voltage the rail must keep whatever the allocation, and
-``ko[r]`` the voltage it keeps from now on, the voltage of the committed
-levels (opstate) latched at ``budget.valid``, lowered to the highest ceiling
-of the rail, because no allocation can keep the rail above that. A core
+``ko[r]`` the voltage that the own-voltage search takes as the rail's. Under
+Power and Gradient, whose shares are the prices of the present levels and
+their one-level moves (the raise, the cut and the band, not the fallback to
+equal share), it is the voltage of the committed levels (opstate) latched at
+``budget.valid``, lowered to the highest ceiling of the rail, because no
+allocation can keep the rail above that. ``ko`` is taken when the shares are
+ready, so it follows the branch of the policy. A core
 whose clock generator or rail has faulted is pinned at its tracked level
 (opstate ``ceiling``), because the device may really be there. It is priced
 there and takes no share.
@@ -440,14 +445,17 @@ are non-decreasing. With such tables, a core that set ``kp[r]`` has
 and the rail's voltage is
 ``k[r]``, and every core is priced at the voltage its rail will have.
 
-The own-voltage search prices a level below the rail's present voltage at
-that voltage. Priced at the floors' voltage, a core below the top of its rail
-could afford a level above its present one, and at ``min(m[c], k[r])`` it then
-took more than its budget at the rail's voltage, which pulled the rail and its
-top core down. Power and Gradient inside their band then
-moved cores although every share was the present price. A rail whose top
-cores fall below ``ko[r]`` is priced low for one allocation, and the fill pass
-and the next allocation take up what this leaves. A core that no longer fits
+Under Power and Gradient the own-voltage search prices a level below the
+rail's present voltage at that voltage, as the shares were priced. Priced at
+the floors' voltage, a core below the top of its rail could afford a level
+above its present one, and at ``min(m[c], k[r])`` it then took more than its
+budget at the rail's voltage, which pulled the rail and its top core down, so
+Power and Gradient inside their band moved cores although every share was the
+present price. The water-filled shares are not prices of the present levels,
+and with the present voltage a rail that must come down was priced at its old
+voltage, every core fell to a low level, and Power's fallback to equal share
+then dropped the package to about 60% of the grant in the small build's
+settling test. A core that no longer fits
 its budget once the rail is lifted is priced one level lower in ``pick``, so a
 busy core below the top of its rail gives up one level before the whole rail
 gives up one. With ``l[c] = min(m[c], k[r])`` alone, four cores of the small
