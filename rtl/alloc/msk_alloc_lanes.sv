@@ -33,6 +33,7 @@ module msk_alloc_lanes
     input level_t ceil_l[NUM_CORES],
     input level_t kfloor[NUM_RAILS],
     input level_t kown[NUM_RAILS],
+    input logic present_shares,
     input level_t demand_ceil[NUM_CORES],
     input level_t demand_ceil_volt[NUM_CORES],
     input level_t demand_hold[NUM_CORES],
@@ -119,7 +120,7 @@ module msk_alloc_lanes
           end
           PASS_OWN_COARSE, PASS_OWN_FINE: begin
             in_level  = clip_level(candidate(lo[core], pass_kind, k));
-            in_vlevel = max_level(in_level, kown[rail]);
+            in_vlevel = max_level(in_level, present_shares ? kown[rail] : kfloor[rail]);
           end
           // Price every core of the rail at a candidate rail voltage
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin

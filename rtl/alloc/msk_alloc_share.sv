@@ -34,6 +34,7 @@ module msk_alloc_share
     output logic out_valid,
     output power_t core_budget[NUM_CORES],
     output limit_e binding[NUM_CORES],
+    output logic present_shares,
     output logic pkg_floored,
     output logic [NUM_RAILS-1:0] rail_floored,
     output logic [NUM_CORES-1:0] thermal_floored
@@ -529,13 +530,16 @@ module msk_alloc_share
     end
   end
 
-  // Publish the floored flags with the budgets
+  // Publish the floored flags with the budgets, and whether the shares are
+  // the prices of the present levels
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      present_shares <= 1'b0;
       pkg_floored <= 1'b0;
       rail_floored <= '0;
       thermal_floored <= '0;
     end else if (stage_valid[LATENCY-1]) begin
+      present_shares <= (policy_q inside {POLICY_POWER, POLICY_GRADIENT}) && (!room_short || cut_fits);
       pkg_floored <= pkg_short;
       rail_floored <= rail_short;
       thermal_floored <= thermal_over;

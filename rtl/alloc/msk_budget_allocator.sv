@@ -254,6 +254,7 @@ module msk_budget_allocator
   logic search_start;
   logic volt_plan;
   logic level_clip;
+  logic share_present;
   logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
   logic [PKG_SUM_W-1:0] sum_total;
   assign search_start = alloc_first;
@@ -287,6 +288,7 @@ module msk_budget_allocator
       .ceil_l(ceil_l),
       .kfloor(kfloor),
       .kown(kown),
+      .present_shares(share_present),
       .demand_ceil(demand_ceil),
       .demand_ceil_volt(demand_ceil_volt),
       .demand_hold(demand_hold),
@@ -474,6 +476,7 @@ module msk_budget_allocator
       .out_valid(share_valid),
       .core_budget(core_budget),
       .binding(binding),
+      .present_shares(share_present),
       .pkg_floored(share_pkg_floored),
       .rail_floored(share_rail_floored),
       .thermal_floored(share_thermal_floored)

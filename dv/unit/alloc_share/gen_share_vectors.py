@@ -399,13 +399,28 @@ def zero_case(cores, rails, policy, grant):
             "Q": [BUDGET_MAX - 1000 * (cores // rails)] * rails}
 
 
+def present_shares(case, cores):
+    """Whether Power and Gradient take their shares from the present levels:
+    the raise, the band and the cut, not the fallback to equal share."""
+    bank, policy, rem = case["bank"], case["policy"], case["R"]
+    if policy not in (POWER, GRADIENT):
+        return False
+    if bank.hold_total <= rem:
+        return True
+    cut_rank = bank.nq if policy == POWER else bank.nh
+    count = min(case["count"], cores)
+    saving = sum(bank.sv[c] for c in range(cores)
+                 if bank.da[c] and cut_rank[c] >= cores - count)
+    return bank.hold_total - saving <= rem
+
+
 def write_case(out, case, cores, rails, stats):
     budget, binding, pkg_floored, rail_floored, thermal_floored, _ = \
         expected(case, cores, rails, stats)
     bank = case["bank"]
     out.write(f"{case['policy']:x} {case['count']:x} {case['G']:x} {case['F']:x} "
               f"{bank.total:x} {bank.hold_total:x} {bank.y:x} {bank.n:x} "
-              f"{int(pkg_floored):x} {bank.mc:x}\n")
+              f"{int(pkg_floored):x} {bank.mc:x} {int(present_shares(case, cores)):x}\n")
     for c in range(cores):
         fields = [int(case["act"][c]), case["fp"][c], case["tb"][c], bank.h[c], bank.hh[c],
                   bank.hu[c], bank.sv[c], bank.cl[c], bank.ek[c], bank.qk[c], bank.rk[c],

@@ -42,6 +42,7 @@ module msk_alloc_share_tb #(
   power_t core_budget[NUM_CORES];
   limit_e binding[NUM_CORES];
   logic pkg_floored;
+  logic present_shares;
   logic [NUM_RAILS-1:0] rail_floored;
   logic [NUM_CORES-1:0] thermal_floored;
 
@@ -81,6 +82,7 @@ module msk_alloc_share_tb #(
       .out_valid(out_valid),
       .core_budget(core_budget),
       .binding(binding),
+      .present_shares(present_shares),
       .pkg_floored(pkg_floored),
       .rail_floored(rail_floored),
       .thermal_floored(thermal_floored)
@@ -129,6 +131,7 @@ module msk_alloc_share_tb #(
     power_t budget[NUM_CORES];
     limit_e binding[NUM_CORES];
     logic pkg_floored;
+    logic present_shares;
     logic [NUM_RAILS-1:0] rail_floored;
     logic [NUM_CORES-1:0] thermal_floored;
   } case_t;
@@ -158,6 +161,7 @@ module msk_alloc_share_tb #(
     item.demand_shift = DEMAND_SHIFT_W'(read_hex("the header"));
     item.pkg_floored = 1'(read_hex("the header"));
     item.cheap_raise = POWER_W'(read_hex("the header"));
+    item.present_shares = 1'(read_hex("the header"));
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int i = 0; i < CORE_FIELDS; i++) field[i] = read_hex("a core line");
       item.active[c] = 1'(field[0]);
@@ -282,6 +286,10 @@ module msk_alloc_share_tb #(
     end
     if (rail_floored !== item.rail_floored) begin
       fail($sformatf("%s: rail_floored %h, expected %h", when, rail_floored, item.rail_floored));
+    end
+    if (present_shares !== item.present_shares) begin
+      fail($sformatf("%s: present_shares %b, expected %b", when, present_shares,
+                     item.present_shares));
     end
     if (pkg_floored !== item.pkg_floored) begin
       fail($sformatf("%s: pkg_floored %b, expected %b", when, pkg_floored, item.pkg_floored));
