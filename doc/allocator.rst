@@ -926,11 +926,11 @@ thermal or rail limit.
 Case                                                        Large build             Small build
 ==========================================================  ======================  ======================
 Equal activity, grant 2 W per core                          127.854 W of 128 W      31.845 W of 32 W
-One busy core per rail, the others at low activity          55.349 W of 128 W       13.823 W of 32 W
+One busy core per rail, the others at low activity          46.833 W of 128 W       11.695 W of 32 W
 One busy core per rail, the others gated                    108.847 W of 128 W      27.162 W of 32 W
 Equal cores at level 8, grant 2.035 W per core              130.139 W of 130.240 W  32.556 W of 32.560 W
-Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.884 W of 32 W
-As above under Priority, the capped cores in class 0        127.904 W of 128 W      31.853 W of 32 W
+Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.852 W of 32 W
+As above under Priority, the capped cores in class 0        127.788 W of 128 W      31.843 W of 32 W
 ==========================================================  ======================  ======================
 
 With the demand at the software ceiling, as the model stood before the
@@ -940,9 +940,12 @@ capped demand, ``alloc_cases`` priced 27.99 W (equal share) and 15.42 W
 RD-2 and RD-1 measured 29.69 W and 20.02 W of 32 W on their own inputs.
 
 With one busy core per rail, cores whose activity is low but above
-``min_activity`` afford level 15 at their own voltage and set their rail's
-voltage, so the busy core is priced at the top voltage and stops at level 5 on
-its thermal budget. Gated cores are priced at ``wake_activity`` and do not set
+``min_activity`` afford level 15 at their own voltage and plan their rail at
+level 15. The rail voltage search stops where the busy core, at its own level
+or one below, still fits its thermal budget of 3.5 W, and the light cores are
+held to that voltage, so much of the grant stays unspent because every demand
+is served. The rail search before the price rule went to level 15 and priced
+55.349 W and 13.823 W, with the light cores at level 15. Gated cores are priced at ``wake_activity`` and do not set
 the rail's voltage, so the busy cores spend most of the grant. With equal
 cores at level 8, the fill round lifts one rail and the trim pass lifts
 another by lowering other cores one level, which brings the small build within
@@ -1049,17 +1052,17 @@ wrong bank in force cannot go unseen. The reset test's last allocation is on
 equal cores whose fill round depends on the rotation, which shows that the
 allocations before the first commit advance it.
 
-The results of the last run of ``make test`` on these tests are given below,
+The results of the last run of these tests are given below,
 summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``
 and ``alloc_rotation`` of each build.
 
 ===============================================  ===========  ===========
 Result                                           Large build  Small build
 ===============================================  ===========  ===========
-Allocations compared with the model              1347         579
-Predictor updates compared with the model        239          239
+Allocations compared with the model              1369         601
+Predictor updates compared with the model        260          260
 Values or cycles that differ from the model      0            0
-Longest latency, under each of the six policies  162 cycles   122 cycles
+Longest latency, under each of the six policies  182 cycles   134 cycles
 ===============================================  ===========  ===========
 
 The exhaustive check finds no ``y2`` above ``2^46 / m``. The largest ``y2``
