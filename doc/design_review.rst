@@ -114,19 +114,19 @@ Findings on the plan
      - high
      - Power and Gradient hold only while every budget holds and the unspent grant is below the cheapest raise that lifts no rail. The fill and trim passes still run.
      - ``alloc_share_large``, ``alloc_share_small`` (the band's edges on random banks), cases ``band_inside_power``, ``band_inside_gradient``, ``band_edge_power`` and ``band_edge_gradient`` of ``alloc_large`` and ``alloc_small``, and the settling tests of Power and Gradient
-     - see the verification chapter
+     - unit tests pass. ``top_settle_power_small`` settles 3 of 6 steps inside 40 periods (known issue), the gradient tests were not run
    * - DR-16
      - A dead band judged on the package grant alone kept Power and Gradient from moving any core while a thermal budget fell 30% below a core's price or a rail budget was cut.
      - high
      - The band applies only while every package, rail and thermal budget holds at the present levels. Any exceeded budget ends it.
      - ``alloc_share_large``, ``alloc_share_small`` (band ended by a rail and by a thermal budget), cases ``band_rail`` and ``band_thermal`` of ``alloc_large`` and ``alloc_small``. The top-level case with a cut inside the band is not written.
-     - see the verification chapter
+     - unit tests pass, top-level case open
    * - DR-17
      - Judging floors at the rail's resulting voltage raised the floored flag whenever another core's share lifted the rail, so downward integration stopped and the package settled above a lowered cap.
      - high
      - The allocation's price is taken at the rail's resulting voltage, and the rail voltage search lets a lift happen only where the rail's budgets pay for every core at the new voltage. The floored flag is judged with every core at its floor and each rail at its floors' voltage.
      - Cases ``priority_lift`` (a floor core priced above its own budget, no flag) and ``floor_true`` (flag) of ``alloc_large`` and ``alloc_small``, the price check on every unit allocation in ``alloc_cases``, and the estimate against the allocation's price in the settling tests
-     - see the verification chapter
+     - unit tests pass. ``top_settle_priority_small`` settles all 6 steps inside 40 periods, with a 3.64% overshoot on the first cap (known issue)
 
 Second review
 -------------
