@@ -384,13 +384,21 @@ Each rail's remainder is water-filled among its cores, under every policy:
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
+   rh[c]   = hh[c] if act[c], else 0                      Power and Gradient inside the band
+           = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
+                                                          otherwise
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
    rail limit  Lr[c] = fp[c] + rh[c]                      if F[r] <= RB[r]
                      = min(fp[c], RB[r] >> 3)              if F[r] > RB[r]
    B[c]        = min(sat(Lp[c], 24), sat(Lr[c], 24), TB[c])
+
+Inside the band the rail share is the held share. The band holds only while
+``HR[r] <= Q[r]`` on every rail, so the held shares fit each rail's
+remainder. The water level fills on demand, and a core held above the
+rail's water level would otherwise be cut below its present level while
+every budget holds. Outside the band every policy takes the water level.
 
 The binding limit of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and
 a tie goes to the narrower scope (thermal, then rail, then package).
@@ -426,14 +434,15 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
 
    .. code-block:: none
 
-      BR[r]    = sum over the rail of B[c]
+      tf[c]    = fp[c] > TB[c]                   thermally floored
+      BR[r]    = sum over the rail of max(B[c], fp[c])
       E        = pos(G - sum over all rails of BR) >> log2(NUM_RAILS)
       A[r]     = min(E, pos(RB[r] - BR[r]))
       a        = min(m[c], k)
       pick(c, k) = (a, P(c, a, k))              if P(c, a, k) <= B[c] or a <= fl[c]
                  = (a - 1, P(c, a - 1, k))      otherwise
       fits(k)  = sum over the rail of the prices of pick(c, k) <= BR[r] + A[r]
-                 and  the price of pick(c, k) <= TB[c] for every core of the rail
+                 and  the price of pick(c, k) <= TB[c] for every core of the rail without tf[c]
 
 4. Levels: ``l[c]`` is the level of ``pick(c, k[r])`` if ``k[r] > kf[r]``,
    and ``min(m[c], kf[r])`` otherwise.
@@ -460,7 +469,18 @@ its budget once the rail is lifted is priced one level lower in ``pick``, so a
 busy core below the top of its rail gives up one level before the whole rail
 gives up one. With ``l[c] = min(m[c], k[r])`` alone, four cores of the small
 build's unit case with raised ceilings held the rail one level low, and 96.4%
-of the grant was priced.
+of the grant was priced. A core that needs more than one level of fallback
+holds the rail down, and the other cores of the rail with it (see *Spending
+of the grant*).
+
+A thermally floored core (``tf[c]``) has ``B[c] < fp[c]``, so its own search
+ends at ``fl[c]``, and ``pick`` keeps it there at every rail voltage. It is
+exempt from the thermal clause of ``fits``, because its price is above
+``TB[c]`` at any voltage. Without the exemption one hot core pinned its rail
+at ``kf[r]`` and every other core of the rail at ``min(m[c], kf[r])`` for as
+long as it stayed hot. The core's own ``thermal_floored`` flag reports it,
+and the rail's other cores pay for its price at the lifted voltage through
+the sum clause, as they pay for a floor core.
 
 The rail voltage search is where a lift is paid. The cores of a rail each
 searched their level with their own budget at their own voltage, and a lift
@@ -471,13 +491,23 @@ The core that lifts the rail pays for the others out of what it leaves of its
 own budget and out of ``A[r]``. The unspent part matters where every active
 core got its whole demand: a demand is the core's own price at its ceiling,
 so it carries no lift of the other cores, and inactive cores have no share at
-all. ``k = kf[r]`` always fits when no scope is floored, because there every
-core's price is at most ``B[c]``. The sum of ``BR[r] + A[r]`` over all rails
-is at most ``G``, and each is at most ``RB[r]``, so the allocation's price
-after this step fits the grant, every rail budget and every thermal budget,
-unless a scope is floored, and the fill and trim passes keep it so. A core
-that is priced above its own ``B[c]`` because another core lifted its rail is
-paid for by the other cores of the rail.
+all. ``k = kf[r]`` always fits, because there every core's price is at most
+``max(B[c], fp[c])``, and at most ``TB[c]`` unless ``tf[c]``.
+
+``BR[r]`` counts each core at ``max(B[c], fp[c])``, because a core whose
+budget is below its floor price (a thermally floored core, or every core of a
+floored rail) still costs ``fp[c]`` at ``kf[r]``. Counted at ``B[c]``, the
+difference looked like unspent grant and went into ``A[r]`` of every rail,
+which priced the package above ``G`` with ``pkg_floored`` clear. While the
+package is not floored, ``max(B[c], fp[c]) <= fp[c] + sh[c]``, so the sum of
+``BR`` is at most ``F + R = G``, and the sum of ``BR[r] + A[r]`` over all
+rails is at most ``G``. While a rail is not floored, ``BR[r] + A[r] <=
+RB[r]``. The allocation's price after this step therefore fits the grant
+unless the floors alone do not (``pkg_floored``), fits every rail budget that
+its floors fit, and fits every thermal budget that its floor price fits. The
+fill and trim passes keep it so. A core that is priced above its own ``B[c]``
+because another core lifted its rail is paid for by the other cores of the
+rail.
 
 A core whose level sets its rail's voltage keeps it, and
 the other cores of the rail are then priced at that voltage. An idle core can
@@ -507,14 +537,15 @@ computes:
    lift[c] = L[c] == K[r]
    up[c]   = L[c] < ce[c] and pu[c] <= TB[c]
    free[r] = some core of the rail has up and not lift
-   vok[r]  = every core of the rail has pv <= TB
+   vok[r]  = every core of the rail has pv <= TB or tf
    el[c]   = up[c] and (not lift[c] or (vok[r] and not free[r]))
 
    RR[r]   = RB[r] - sum over the rail of p                 signed
    RP      = G - sum over all cores of p                    signed
 
 A rail is lifted only when none of its cores can be raised below its voltage,
-so the ``el`` cores of a rail either all lift or none does. The cores are
+so the ``el`` cores of a rail either all lift or none does. A thermally
+floored core does not stop a lift, as in the rail voltage search. The cores are
 taken in rotating order. The start index ``rot`` is 0 after reset and advances
 by one, modulo ``NUM_CORES``, after every 16th allocation, so ``rot = (n >> 4)
 mod NUM_CORES`` for the allocation that follows ``n`` allocations since reset.
@@ -677,8 +708,12 @@ allocated level and every rail its voltage for all 256 cycles, every core was
 powered and clocked throughout, no core was priced at wake activity, and each
 core's activity per clock and temperature moved the core's price by less than
 1.5% since the window the prices were taken from. Its ``pkg_power`` differs from ``pkg_priced`` of that allocation by no more than
-2% of the package cap (``PKG_LIMIT``), which the settling tests of the
-testbench check. The difference has four parts:
+2% of ``pkg_priced``, for a ``pkg_priced`` of at least 4 W. The bound is
+relative to the priced sum, so it holds as well in a floored period and
+under a grant above ``PKG_LIMIT``, where ``pkg_priced`` is above the cap. In
+a settled period ``pkg_priced`` is close to ``PKG_LIMIT``, and the settling
+tests of the testbench check the difference against 2% of ``PKG_LIMIT``. The
+difference has four parts:
 
 * The change of each core's activity per clock between the window that the
   prices were taken from and the measured window. It is 0 under a steady load
@@ -686,7 +721,9 @@ testbench check. The difference has four parts:
 * The change of each core's temperature between the latch at ``budget.valid``
   and the measured window, through the leakage term.
 * The rounding of ``act_unit`` (0.1% of its value plus 3 codes, see the chapter
-  *Power estimator*) and of the price, at most 4 codes per core.
+  *Power estimator*) and of the price, at most 4 codes per core. Over 64
+  cores the codes come to less than 0.4% of 4 W, which sets the lower end of
+  the bound.
 * The difference between ``s[k]`` and the window's ``S``. Both come from the
   same rail code once the voltage holds, and differ by at most one code of
   UQ2.14.
@@ -943,9 +980,17 @@ With one busy core per rail, cores whose activity is low but above
 ``min_activity`` afford level 15 at their own voltage and plan their rail at
 level 15. The rail voltage search stops where the busy core, at its own level
 or one below, still fits its thermal budget of 3.5 W, and the light cores are
-held to that voltage, so much of the grant stays unspent because every demand
-is served. The rail search before the price rule went to level 15 and priced
-55.349 W and 13.823 W, with the light cores at level 15. Gated cores are priced at ``wake_activity`` and do not set
+held to that voltage. Their demands are not served and they are not ``full``,
+so the package integrator winds up toward its maximum while most of the grant
+stays unspent. An allocation that fits every budget exists (each rail at
+level 15, the busy core at level 5, the light cores at 15, 55.3 W in the
+large build), but ``pick`` lets the busy core fall only one level. This is
+not fixed. The fix lets ``pick`` fall to the highest level at or below ``a``
+that fits ``B[c]`` at voltage ``k``, which is a search over up to 16 levels
+for every core and candidate voltage. Two search steps of three prices in
+each step of the rail voltage search add about ``4 x NUM_RAILS`` cycles per
+step, and the large build's longest latency of 182 cycles leaves 18. Gated
+cores are priced at ``wake_activity`` and do not set
 the rail's voltage, so the busy cores spend most of the grant. With equal
 cores at level 8, the fill round lifts one rail and the trim pass lifts
 another by lowering other cores one level, which brings the small build within

@@ -598,3 +598,52 @@ sequencer's cap and droop paths sound.
      - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
      - none
      - open
+
+Review of the rail voltage search and the band
+----------------------------------------------
+
+The allocator chapter's rail voltage search, band and price bound were
+reviewed again from the documents only, with the other chapters changed in
+the same round. The latency sums, the monotone fits of the rail voltage
+search, the band edges and the floored flag at ``kf`` held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV2-2
+     - Rail 0 has all floors at 0. Core 0 is hot, with ``TB[0]`` 0.2 W below ``fp[0]`` 0.6 W, and cores 1 to 7 are busy with large budgets. Every rail voltage above 0 prices core 0 above its thermal budget, so ``fits`` fails, the rail stays at ``kf`` and the seven busy cores at level 0. In the fill pass ``vok`` is false because of core 0 and no core can be raised. One hot core holds its whole rail down for as long as it is hot.
+     - high
+     - Fixed. A thermally floored core (``fp > TB``) is exempt from the thermal clause of ``fits`` and from ``vok``. It stays at its floor and raises its own ``thermal_floored`` flag, and the rail's other cores pay for its price at the lifted voltage.
+     - ``alloc_large``, ``alloc_small`` (``hot_core``)
+     - see the verification chapter
+   * - RV2-3
+     - Small build, grant 24 W. Rail 1's cores are inactive with ``F[1]`` 10 W, and core 8 is thermally floored (``TB`` 0.5 W, ``fp`` 1.25 W). Rail 0 has ``F[0]`` 10 W. ``BR[1]`` is 9.25 W although rail 1 is priced at 10 W, so ``E`` is 0.375 W and the package is priced at 24.375 W with ``pkg_floored`` clear.
+     - medium
+     - Fixed. ``BR[r]`` sums ``max(B[c], fp[c])``, so ``E`` and ``A[r]`` count no floor price as unspent, and the price fits the grant unless the floors alone do not.
+     - ``alloc_large``, ``alloc_small`` (``floored_slack``), price check of every allocation in ``alloc_cases``
+     - see the verification chapter
+   * - RV2-4
+     - Power policy. A rail holds core A with ``hh`` 3 W and core B with ``hh`` 0.5 W, ``HR`` 3.5 W, ``Q`` 3.6 W, and the grant inside the band. The rail's water level fills on demand, 1.8 W, so A's rail limit is 2.8 W against its held price of 4 W, and A is cut although every budget holds.
+     - medium
+     - Fixed. Inside the band each active core's rail share is its held share ``hh``. The band holds only while ``HR[r] <= Q[r]``, so the rail's held shares fit.
+     - ``alloc_large``, ``alloc_small`` (``band_rail_water``)
+     - see the verification chapter
+   * - RV2-5
+     - One busy core per rail and light cores above ``min_activity``. An allocation with each rail at level 15, the busy core at 5 and the light cores at 15 fits every budget (55.3 W of 128 W). ``pick`` lets the busy core fall one level only, so its thermal budget fails at high rail voltages and the whole rail stays low, 46.8 W of 128 W. The light cores are not ``full``, so the package integrator winds up.
+     - medium
+     - Open. The chapter now says that the demands are not served and the integrator winds up. A fallback to the highest fitting level is a level search for every core and candidate voltage, about ``4 x NUM_RAILS`` cycles per rail search step, against 18 cycles left in the large build's latency.
+     - ``alloc_large``, ``alloc_small`` (one busy core per rail, priced sums in the spending table)
+     - open
+   * - RV2-12
+     - (a) With a cap below the floor sum (``PKG_LIMIT`` 10 W, ``pkg_priced`` 15 W) and the activity per clock up 1.4% on every core, the estimate differs from the priced sum by 0.21 W, 2.1% of the cap, inside the conditions of the bound. A grant above the limit does the same.
+     - low
+     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` for a priced sum of at least 4 W, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
+     - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods)
+     - see the verification chapter
