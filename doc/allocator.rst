@@ -384,9 +384,9 @@ Each rail's remainder is water-filled among its cores, under every policy:
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = hh[c] if act[c], else 0                      Power and Gradient inside the band
-           = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
-                                                          otherwise
+   rw[c]   = h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])
+   rh[c]   = max(rw[c], hh[c]) if act[c], else 0          Power and Gradient inside the band
+           = rw[c] if act[c], else 0                      otherwise
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
@@ -394,11 +394,14 @@ Each rail's remainder is water-filled among its cores, under every policy:
                      = min(fp[c], RB[r] >> 3)              if F[r] > RB[r]
    B[c]        = min(sat(Lp[c], 24), sat(Lr[c], 24), TB[c])
 
-Inside the band the rail share is the held share. The band holds only while
-``HR[r] <= Q[r]`` on every rail, so the held shares fit each rail's
-remainder. The water level fills on demand, and a core held above the
-rail's water level would otherwise be cut below its present level while
-every budget holds. Outside the band every policy takes the water level.
+Inside the band no rail share is below the held share. The water level
+fills on demand, and a core held above the rail's water level would
+otherwise be cut below its present level while every budget holds. The sum
+of ``rh`` over a rail can then exceed ``Q[r]``, but every share is ``hh[c]``
+inside the band, so ``B[c] <= fp[c] + hh[c]``, and the band holds only while
+``HR[r] <= Q[r]``, so the rail's budgets still fit ``RB[r]``. A core whose
+water level is at or above its held share keeps the package as its binding
+limit. Outside the band every policy takes ``rw``.
 
 The binding limit of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and
 a tie goes to the narrower scope (thermal, then rail, then package).

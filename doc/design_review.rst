@@ -632,7 +632,7 @@ search, the band edges and the floored flag at ``kf`` held.
    * - RV2-4
      - Power policy. A rail holds core A with ``hh`` 3 W and core B with ``hh`` 0.5 W, ``HR`` 3.5 W, ``Q`` 3.6 W, and the grant inside the band. The rail's water level fills on demand, 1.8 W, so A's rail limit is 2.8 W against its held price of 4 W, and A is cut although every budget holds.
      - medium
-     - Fixed. Inside the band each active core's rail share is its held share ``hh``. The band holds only while ``HR[r] <= Q[r]``, so the rail's held shares fit.
+     - Fixed. Inside the band each active core's rail share is at least its held share ``hh``. Its budget stays at most ``fp + hh``, and the band holds only while ``HR[r] <= Q[r]``, so the rail's budgets fit.
      - ``alloc_large``, ``alloc_small`` (``band_rail_water``)
      - see the verification chapter
    * - RV2-5
