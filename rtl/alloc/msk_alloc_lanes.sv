@@ -49,6 +49,7 @@ module msk_alloc_lanes
     input level_t kcommit[NUM_RAILS],
     input power_t core_budget[NUM_CORES],
     input power_t thermal_l[NUM_CORES],
+    input logic [NUM_CORES-1:0] hot,
 
     output level_t lo[NUM_CORES],
     output level_t krail[NUM_RAILS],
@@ -274,7 +275,7 @@ module msk_alloc_lanes
           automatic level_t level = min_level(lo[c], volt);
           up_price[k][j] <= price_out[j][k];
           up_keep[k][j] <= (price_out[j][k] <= core_budget[c]) || (level <= floor_l[c]);
-          up_cool[k][j] <= price_out[j][k] <= thermal_l[c];
+          up_cool[k][j] <= (price_out[j][k] <= thermal_l[c]) || hot[c];
           up_level[k][j] <= level;
           low_level[k][j] <= (level > floor_l[c]) ? level - 1'b1 : level;
         end
@@ -299,7 +300,7 @@ module msk_alloc_lanes
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(back_group) * PER_RAIL + j);
         pick_price[k][j] <= up_keep[k][j] ? up_price[k][j] : price_out[j][k];
-        pick_cool[k][j] <= up_keep[k][j] ? up_cool[k][j] : (price_out[j][k] <= thermal_l[c]);
+        pick_cool[k][j] <= up_keep[k][j] ? up_cool[k][j] : (price_out[j][k] <= thermal_l[c]) || hot[c];
         pick_level[k][j] <= up_keep[k][j] ? up_level[k][j] : low_level[k][j];
       end
     end

@@ -20,6 +20,7 @@ module msk_alloc_round
     input power_t price_up[NUM_CORES],
     input power_t price_volt[NUM_CORES],
     input power_t thermal[NUM_CORES],
+    input logic [NUM_CORES-1:0] hot,
     input budget_t grant,
     input budget_t rail_budget[NUM_RAILS],
     input logic [PKG_SUM_W-1:0] price_total,
@@ -51,7 +52,7 @@ module msk_alloc_round
       rise_follow[c] <= (price_up[c] > price_volt[c]) ? price_up[c] - price_volt[c] : '0;
       can_raise[c] <= (level[c] < ceil_level[c]) && (price_up[c] <= thermal[c]);
       lift[c] <= level[c] >= rail_level[c/PER_RAIL];
-      volt_fits[c] <= price_volt[c] <= thermal[c];
+      volt_fits[c] <= (price_volt[c] <= thermal[c]) || hot[c];
     end
   end
 

@@ -448,6 +448,11 @@ module msk_alloc_share
   power_t share[NUM_CORES];
   power_t rail_share[NUM_CORES];
 
+  // Raise the rail share to the held share inside the band. The water level
+  // fills on demand and would cut a core held above it.
+  logic held_band;
+  assign held_band = (policy_q inside {POLICY_POWER, POLICY_GRADIENT}) && !room_short && band;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic power_t need = bank[c].demand;
@@ -460,7 +465,10 @@ module msk_alloc_share
       power_t
       rail_top = (rail_water > BUDGET_W'(POWER_MAX)) ? POWER_MAX : POWER_W'(rail_water);
       automatic power_t filled = (risen[c] || BUDGET_W'(need) > water_level) ? water_top : need;
-      automatic power_t rail_filled = (risen[c] || BUDGET_W'(need) > rail_water) ? rail_top : need;
+      automatic logic rail_cut = risen[c] || BUDGET_W'(need) > rail_water;
+      automatic power_t rail_filled = rail_cut ? rail_top : need;
+      automatic logic hold_above = (rail_sat[c] || !rail_cut) ? bank[c].hold > need :
+          BUDGET_W'(bank[c].hold) > rail_water;
       automatic power_t water_share = pkg_sat[c] ? need : filled;
       automatic power_t value;
       case (policy_q)
@@ -473,7 +481,9 @@ module msk_alloc_share
         default: value = water_share;
       endcase
       share[c] <= value;
-      rail_share[c] <= !active_q[c] ? '0 : rail_sat[c] ? need : rail_filled;
+      if (!active_q[c]) rail_share[c] <= '0;
+      else if (held_band && hold_above) rail_share[c] <= bank[c].hold;
+      else rail_share[c] <= rail_sat[c] ? need : rail_filled;
     end
   end
 

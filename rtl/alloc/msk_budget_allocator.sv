@@ -257,6 +257,7 @@ module msk_budget_allocator
   logic share_present;
   logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
   logic [PKG_SUM_W-1:0] sum_total;
+  logic [NUM_CORES-1:0] share_thermal_floored;
   assign search_start = alloc_first;
   assign volt_plan = state == ST_VOLT;
   assign level_clip = (state == ST_RAIL_FINE) && step_last;
@@ -304,6 +305,7 @@ module msk_budget_allocator
       .kcommit(kcommit),
       .core_budget(core_budget),
       .thermal_l(thermal_l),
+      .hot(share_thermal_floored),
       .lo(lo),
       .krail(krail),
       .floor_price(floor_price),
@@ -327,14 +329,23 @@ module msk_budget_allocator
   // ---------------------------------------------------------------------------
 
   power_t sum_in[NUM_CORES];
+  power_t paid_budget[NUM_CORES];
   power_t fill_price[NUM_CORES];
+
+  // Count a core whose budget is below its floor price at the floor price,
+  // because it costs that much at its rail's floor voltage
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      paid_budget[c] <= (core_budget[c] < floor_price[c]) ? floor_price[c] : core_budget[c];
+    end
+  end
   power_t final_price[NUM_CORES];
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       unique case (state)
         ST_PRED, ST_PRED_SUM: sum_in[c] = pred_window[c];
-        ST_OWN_COARSE, ST_OWN_FINE, ST_VOLT: sum_in[c] = core_budget[c];
+        ST_OWN_COARSE, ST_OWN_FINE, ST_VOLT: sum_in[c] = paid_budget[c];
         ST_FINAL, ST_FILL: sum_in[c] = price[c];
         ST_TRIM: sum_in[c] = fill_price[c];
         ST_OUT: sum_in[c] = final_price[c];
@@ -445,7 +456,6 @@ module msk_budget_allocator
   logic share_capture;
   logic share_pkg_floored;
   logic [NUM_RAILS-1:0] share_rail_floored;
-  logic [NUM_CORES-1:0] share_thermal_floored;
   assign share_capture = (state == ST_SHARE) && (step == STEP_W'(SUM_LATENCY));
 
   msk_alloc_share #(
@@ -506,6 +516,7 @@ module msk_budget_allocator
       .price_up(price_up),
       .price_volt(price_volt),
       .thermal(thermal_l),
+      .hot(share_thermal_floored),
       .grant(grant_l),
       .rail_budget(rail_budget_l),
       .price_total(sum_total),
