@@ -247,6 +247,28 @@ def branches(result, bank, inputs, policy, count, cores):
                 for c in range(cores)):
         tags.add("lift_paid")
 
+    # A thermally floored core left at its floor on a lifted rail
+    limits = cm.core_limits(config_of(inputs), caps_of(inputs),
+                            opstate_of(inputs), cores)
+    for r in range(cores // PER_RAIL):
+        members = range(r * PER_RAIL, (r + 1) * PER_RAIL)
+        hot = [c for c in members if result["thermal_floored"][c]]
+        if hot and all(result["level"][c] == limits.floor[c] for c in hot) \
+                and max(result["level"][c] for c in members) \
+                > limits.rail_floor[r]:
+            tags.add("hot_rail_lifted")
+
+    # Budgets below their floor prices, which the unspent grant must not count
+    budgets = result["core_budget"]
+    floors = result["floor_price"]
+    shift = (cores // PER_RAIL).bit_length() - 1
+    if not result["pkg_floored"]:
+        at_budget = max(inputs["grant"] - sum(budgets), 0) >> shift
+        at_floor = max(inputs["grant"] - sum(max(b, f) for b, f
+                                             in zip(budgets, floors)), 0) >> shift
+        if at_budget > at_floor:
+            tags.add("floor_slack")
+
     # Spending, saturation and raised ceilings
     if sum(result["price"]) * 100 >= inputs["grant"] * SPEND_PERCENT:
         tags.add("spent")
@@ -254,8 +276,6 @@ def branches(result, bank, inputs, policy, count, cores):
              else "not_saturated")
     if all(result["rail_saturated"]):
         tags.add("rail_saturated")
-    limits = cm.core_limits(config_of(inputs), caps_of(inputs),
-                            opstate_of(inputs), cores)
     if any(limits.active[c] and result["level"][c] < limits.ceiling[c]
            and inputs["gated"][c] for c in range(cores)):
         tags.add("gated_below_ceiling")
@@ -886,6 +906,49 @@ def directed(build, cores, rails, jobs, seed):
         inputs["activity"], inputs["favg"])]
     check_late_change(inputs, cores, rails)
     script.settled("late_level_change", inputs)
+
+    # Inside the band, a rail whose held sum just fits its remainder while
+    # its demands are far above it, with one core held well above the others
+    watered = base_inputs(rng, cores, rails)
+    uneven = [int(x) for x in rng.integers(4, 8, cores)]
+    uneven[0] = 12
+    watered.update(policy=cm.POLICY_POWER, pol_count=8, committed=uneven,
+                   thermal_budget=[POWER_MAX] * cores,
+                   rail_budget=[(1 << 30) - 1] * rails)
+    bank, floor_sum = plan(watered, cores)
+    watered["grant"] = (floor_sum + bank["hold_total"]
+                        + bank["cheapest_raise"] - 1)
+    fp = floor_prices(watered, cores)
+    watered["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                                 + WATT // 64)
+    script.settled("band_rail_water", watered, ("band", "levels_held"))
+
+    # One hot core among busy cores on a rail whose floors are all 0
+    hot_rail = base_inputs(rng, cores, rails)
+    hot_rail.update(sw_floor=[0] * cores, thermal_budget=[POWER_MAX] * cores,
+                    rail_budget=[(1 << 30) - 1] * rails,
+                    grant=int(3.0 * cores * WATT))
+    fp = floor_prices(hot_rail, cores)
+    hot_rail["thermal_budget"][0] = fp[0] // 3
+    script.settled("hot_core", hot_rail, ("thermal_floored", "hot_rail_lifted"))
+
+    # Every rail but the first held at its floors and thermally floored.
+    # The first rail has one busy core over floor cores, so the unspent
+    # grant decides how far its lift goes.
+    slack = base_inputs(rng, cores, rails)
+    slack["activity"][0] = 240000
+    slack.update(sw_floor=[0 if c < PER_RAIL else 6 for c in range(cores)],
+                 sw_ceiling=[15 if c == 0 else 0 if c < PER_RAIL else 6
+                             for c in range(cores)],
+                 committed=[8 if c == 0 else 0 if c < PER_RAIL else 6
+                            for c in range(cores)],
+                 thermal_budget=[POWER_MAX] * cores,
+                 rail_budget=[(1 << 30) - 1] * rails)
+    fp = floor_prices(slack, cores)
+    for c in range(PER_RAIL, cores):
+        slack["thermal_budget"][c] = fp[c] * 2 // 5
+    slack["grant"] = sum(fp) + 2 * WATT
+    script.settled("floored_slack", slack, ("thermal_floored", "floor_slack"))
     return script
 
 

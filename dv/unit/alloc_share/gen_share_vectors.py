@@ -109,6 +109,7 @@ def shares(case, cores, stats):
     """Package share of every core under the case's policy."""
     bank, act, policy, rem = case["bank"], case["act"], case["policy"], case["R"]
     h = bank.h
+    case["held_band"] = False
 
     def equal():
         satd, served = water_shares(case, bank.ek)
@@ -153,6 +154,7 @@ def shares(case, cores, stats):
         cores_hold = all(bank.hh[c] == 0 or case["fp"][c] + bank.hh[c] <= case["tb"][c]
                          for c in range(cores))
         band = gap and rails_hold and cores_hold
+        case["held_band"] = band
         if gap:
             stats.add("power/gradient: band %s" % (
                 "holds" if band else "ended by a rail" if not rails_hold else
@@ -182,7 +184,8 @@ def shares(case, cores, stats):
 
 
 def rail_shares(case, cores, rails):
-    """Rail water-fill of every rail's remainder."""
+    """Rail water-fill of every rail's remainder, or the held shares inside
+    the band of Power and Gradient."""
     bank, act = case["bank"], case["act"]
     per_rail = cores // rails
     share = []
@@ -194,6 +197,8 @@ def rail_shares(case, cores, rails):
         level = q(pos(case["Q"][r] - served), count)
         for c in members:
             value = bank.h[c] if satd[c] else min(bank.h[c], level)
+            if case["held_band"]:
+                value = max(value, bank.hh[c])
             share.append(value if act[c] else 0)
     return share
 
@@ -206,12 +211,24 @@ def expected(case, cores, rails, stats):
     rail_floored = [case["FR"][r] > case["RB"][r] for r in range(rails)]
     sh = shares(case, cores, stats)
     rh = rail_shares(case, cores, rails)
+    if case["held_band"]:
+        case["held_band"] = False
+        if rail_shares(case, cores, rails) != rh:
+            stats.add("power/gradient: band holds shares above a rail's water level")
+        case["held_band"] = True
 
     # The share rules keep every sum within its remainder
     if not pkg_floored and sum(sh) > case["R"]:
         raise AssertionError(f"shares {sum(sh)} above the remainder {case['R']}")
+    # Inside the band a rail share may pass the water level, and the package
+    # share then holds the rail's sum
     for r in range(rails):
-        if not rail_floored[r] and sum(rh[r * per_rail:(r + 1) * per_rail]) > case["Q"][r]:
+        members = range(r * per_rail, (r + 1) * per_rail)
+        if case["held_band"]:
+            part = sum(min(sh[c], rh[c]) for c in members)
+        else:
+            part = sum(rh[c] for c in members)
+        if not rail_floored[r] and part > case["Q"][r]:
             raise AssertionError(f"rail {r} shares above its remainder")
 
     budget, binding = [], []
@@ -383,6 +400,10 @@ def make_case(rng, cores, rails, policy, shape):
             if held:
                 c = rng.choice(held)
                 case["tb"][c] = min(POWER_MAX, pos(fp[c] + bank.hh[c] - 1))
+        elif pick < 0.7:
+            # Leave one rail's remainder at its held sum, below its demands
+            r = rng.randrange(rails)
+            case["RB"][r] = min(floor_rail[r] + bank.hr[r], BUDGET_MAX)
         case["Q"] = [case["RB"][r] - floor_rail[r] for r in range(rails)]
     return case
 
@@ -443,6 +464,7 @@ REQUIRED = [
     "power/gradient: band ended by a rail",
     "power/gradient: band ended by a thermal budget",
     "power/gradient: unspent grant at the cheapest raise",
+    "power/gradient: band holds shares above a rail's water level",
     "binding package", "binding rail", "binding thermal",
     "binding tie won by thermal", "binding tie won by rail",
     "package floored", "rail floored", "thermal floored",
