@@ -1087,6 +1087,23 @@ and ``band_thermal`` keep the grant inside the band and cut a rail budget or a
 thermal budget below the held price, and fail unless a core of that scope
 ends below its held level.
 
+Three cases cover the rail voltage search's treatment of floors and the
+band's rail shares. ``hot_core`` gives core 0 a thermal budget of a third of
+its floor price among busy cores whose floors are all 0, and fails unless
+the core is thermally floored, stays at its floor, and its rail is lifted
+above ``kf`` (review case RV2-2). ``floored_slack`` holds every rail but the
+first at its floors with every one of those cores thermally floored, and
+gives the first rail one busy core over floor cores and a remainder of
+2 W. It fails unless a core's budget is below its floor price, so that
+``E`` counted at ``B[c]`` would be larger than at ``max(B[c], fp[c])``, and
+the price check fails it if the package is priced above ``G`` (review case
+RV2-3). With ``E`` counted at ``B[c]``, the model priced 0.27 W (large
+build) and 0.20 W (small build) above the grant. ``band_rail_water`` runs
+Power inside the band with one core of rail 0 held at level 12 over cores at
+levels 4 to 7, and rail 0's remainder 1/64 W above its held sum. It fails
+unless the band holds and no level moves (review case RV2-4). With the
+water level as the rail share, the held core was cut in both builds.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model

@@ -633,7 +633,7 @@ search, the band edges and the floored flag at ``kf`` held.
      - Power policy. A rail holds core A with ``hh`` 3 W and core B with ``hh`` 0.5 W, ``HR`` 3.5 W, ``Q`` 3.6 W, and the grant inside the band. The rail's water level fills on demand, 1.8 W, so A's rail limit is 2.8 W against its held price of 4 W, and A is cut although every budget holds.
      - medium
      - Fixed. Inside the band each active core's rail share is at least its held share ``hh``. Its budget stays at most ``fp + hh``, and the band holds only while ``HR[r] <= Q[r]``, so the rail's budgets fit.
-     - ``alloc_large``, ``alloc_small`` (``band_rail_water``)
+     - ``alloc_large``, ``alloc_small`` (``band_rail_water``), ``alloc_share_large``, ``alloc_share_small`` (band holding shares above a rail's water level)
      - see the verification chapter
    * - RV2-5
      - One busy core per rail and light cores above ``min_activity``. An allocation with each rail at level 15, the busy core at 5 and the light cores at 15 fits every budget (55.3 W of 128 W). ``pick`` lets the busy core fall one level only, so its thermal budget fails at high rail voltages and the whole rail stays low, 46.8 W of 128 W. The light cores are not ``full``, so the package integrator winds up.
