@@ -1124,8 +1124,8 @@ and ``alloc_rotation`` of each build.
 ===============================================  ===========  ===========
 Result                                           Large build  Small build
 ===============================================  ===========  ===========
-Allocations compared with the model              1369         601
-Predictor updates compared with the model        260          260
+Allocations compared with the model              1375         607
+Predictor updates compared with the model        266          266
 Values or cycles that differ from the model      0            0
 Longest latency, under each of the six policies  182 cycles   134 cycles
 ===============================================  ===========  ===========
