@@ -711,9 +711,11 @@ allocated level and every rail its voltage for all 256 cycles, every core was
 powered and clocked throughout, no core was priced at wake activity, and each
 core's activity per clock and temperature moved the core's price by less than
 1.5% since the window the prices were taken from. Its ``pkg_power`` differs from ``pkg_priced`` of that allocation by no more than
-2% of ``pkg_priced``, for a ``pkg_priced`` of at least 4 W. The bound is
-relative to the priced sum, so it holds as well in a floored period and
-under a grant above ``PKG_LIMIT``, where ``pkg_priced`` is above the cap. In
+2% of ``pkg_priced`` plus, for every core, 4 codes and the price of 3 codes
+of ``act_unit`` at the core's level and rail voltage (``(3 x fs) >> 12``
+codes). The bound is relative to the priced sum, so it holds as well in a
+floored period and under a grant above ``PKG_LIMIT``, where ``pkg_priced``
+is above the cap. In
 a settled period ``pkg_priced`` is close to ``PKG_LIMIT``, and the settling
 tests of the testbench check the difference against 2% of ``PKG_LIMIT``. The
 difference has four parts:
@@ -724,9 +726,8 @@ difference has four parts:
 * The change of each core's temperature between the latch at ``budget.valid``
   and the measured window, through the leakage term.
 * The rounding of ``act_unit`` (0.1% of its value plus 3 codes, see the chapter
-  *Power estimator*) and of the price, at most 4 codes per core. Over 64
-  cores the codes come to less than 0.4% of 4 W, which sets the lower end of
-  the bound.
+  *Power estimator*) and of the price, at most 4 codes per core. The 0.1%
+  falls within the 2%, and the codes are the per-core term of the bound.
 * The difference between ``s[k]`` and the window's ``S``. Both come from the
   same rail code once the voltage holds, and differ by at most one code of
   UQ2.14.

@@ -644,6 +644,6 @@ search, the band edges and the floored flag at ``kf`` held.
    * - RV2-12
      - (a) With a cap below the floor sum (``PKG_LIMIT`` 10 W, ``pkg_priced`` 15 W) and the activity per clock up 1.4% on every core, the estimate differs from the priced sum by 0.21 W, 2.1% of the cap, inside the conditions of the bound. A grant above the limit does the same.
      - low
-     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` for a priced sum of at least 4 W, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
+     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
      - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods)
      - see the verification chapter
