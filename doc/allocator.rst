@@ -891,7 +891,7 @@ Floor prices                                                    ``NUM_RAILS + 8`
 Floor sums and shares                                           ``log2(NUM_CORES) + S + 1``             17     15
 Own-voltage search, two steps                                   ``9 + NUM_RAILS + 8``                   25     19
 Planned voltage                                                 1                                       1      1
-Rail voltage search, two steps, and the levels                 ``max(2 x NUM_RAILS, 14)``              45     31
+Rail voltage search, two steps, and the levels                  ``max(2 x NUM_RAILS, 14)``              45     31
                                                                 ``+ 2 x NUM_RAILS + 13``
 Fill and trim pricing                                           ``NUM_RAILS + 8``                       16     10
 Fill selection                                                  ``2 x log2(NUM_CORES) + 10``            22     18
