@@ -13,13 +13,19 @@ Demand-weighted shares are this design's own.
 Every policy turns the package grant into a share for each core above the
 core's floor price. From there every policy runs the same passes: each share
 is clamped by the core's thermal budget and its rail's budget, each budget is
-mapped to the highest level whose predicted price fits, a fill pass spends
+mapped to the highest level whose predicted price fits, each rail's voltage
+is set as high as the budgets of its cores can pay for, a fill pass spends
 what the rounding down left, and a trim pass can accept one rail voltage lift
 that the fill pass could not afford by lowering other cores.
 
 Every core on a rail runs at the rail's voltage, which is the minimum voltage
 of the highest level on the rail. Prices are therefore always taken at a rail
-voltage, never at a core's own level alone. The allocator works in two parts.
+voltage, never at a core's own level alone. The price of an allocation is the
+sum of every core's price at its chosen level and its rail's resulting
+voltage, floor cores included, which is what the estimator then measures at
+those levels. A raise that lifts a rail pays the lift of every core on it, so
+the allocation's price fits the grant unless the floors alone do not. The
+allocator works in two parts.
 Grant-independent work starts when the estimate bank commits: activity per
 unit frequency, the per-level voltage tables, and a demand pass that prices
 every core at its ceiling, its floor and its present level and ranks the
@@ -144,9 +150,20 @@ grant, the rail budgets, the thermal budgets, the temperatures, the policy and
    ce[c]   = ceiling[c] if flt[c],  else min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
    fl[c]   = ceiling[c] if flt[c],  else min(sw_floor[c], ce[c])         caps win over floors
    kf[r]   = max over the rail's cores of fl[c]
+   kn[r]   = max over the rail's cores of (ceiling[c] if flt[c], else committed[c])
+   kh[r]   = max over the rail's cores of ce[c]
+   ko[r]   = max(kf[r], min(kn[r], kh[r]))   Power and Gradient, shares from the present levels
+           = kf[r]                           otherwise
    act[c]  = ce[c] > fl[c]
 
-``kf[r]`` is the voltage the rail must keep whatever the allocation. A core
+``kf[r]`` is the voltage the rail must keep whatever the allocation, and
+``ko[r]`` the voltage that the own-voltage search takes as the rail's. Under
+Power and Gradient, whose shares are the prices of the present levels and
+their one-level moves (the raise, the cut and the band, not the fallback to
+equal share), it is the voltage of the committed levels (opstate) latched at
+``budget.valid``, lowered to the highest ceiling of the rail, because no
+allocation can keep the rail above that. ``ko`` is taken when the shares are
+ready, so it follows the branch of the policy. A core
 whose clock generator or rail has faulted is pinned at its tracked level
 (opstate ``ceiling``), because the device may really be there. It is priced
 there and takes no share.
@@ -231,9 +248,12 @@ Cores that can be cut come last in a cut order, highest power last.
    uk[c]      = sum of cu[j] over j = c or before c in the power raise order
    gk[c]      = sum of cu[j] over j = c or before c in the gradient raise order
    H          = sum of h,   HH = sum of hh
+   HR[r]      = sum of hh over the rail's cores                             held rail sum
+   nl[c]      = ua[c] and J(bu[c]) = J(b[c])                                raise lifts no rail
+   mc         = min of cu[c] over cores with nl[c],  2^24 - 1 if none       cheapest such raise
    y          = recip(H)
 
-Keys and sums are 30 bits. The key of a core grows with its demand (within its
+Keys and sums are 30 bits, ``HR`` is 27 bits and ``mc`` 24 bits. The key of a core grows with its demand (within its
 class, for ``qk``), so the cores whose key is at most a remainder are exactly
 the cores below the water level of that remainder.
 
@@ -255,7 +275,7 @@ bound.
 
 The scan runs on its own hardware after the demand pass and writes a shadow
 bank: ``h``, ``hh``, ``hu``, ``sv``, ``ua``, ``da``, ``cl``, ``cd``, every
-key and rank, ``H``, ``HH`` and ``recip(H)``. The shadow bank becomes the bank in force
+key and rank, ``H``, ``HH``, ``HR``, ``mc`` and ``recip(H)``. The shadow bank becomes the bank in force
 in the first cycle, once the scan has ended, in which ``budget.valid`` is low
 and no allocation is pending or running. An allocation reads only the bank in
 force, so it uses the bank in force in the cycle of its ``budget.valid``.
@@ -324,12 +344,16 @@ Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
 
 Power and Gradient hold the present levels and move at most ``N`` cores. Power
 uses ``np``, ``nq`` and ``uk``, Gradient uses ``ng``, ``nh`` and ``gk`` in
-their place:
+their place. Both move no core while every budget holds at the present levels
+and the unspent grant is below the cheapest raise that lifts no rail:
 
 .. code-block:: none
 
+   band    = HH <= R  and  R - HH < mc
+             and  HR[r] <= Q[r] for every rail
+             and  (hh[c] = 0  or  fp[c] + hh[c] <= TB[c]) for every core
    raise:  if HH <= R
-             ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH
+             ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH  and  not band
              sh[c]  = hu[c] if ru[c], else hh[c]
    cut:    if HH > R
              cut[c] = da[c]  and  nq[c] >= NUM_CORES - N
@@ -340,6 +364,14 @@ their place:
 The raised cores are the first ones in the order whose raises still fit, so
 ``N`` is an upper bound. A cut that still leaves the held cores above the
 remainder falls back to equal share for that period.
+
+Inside the band every share is ``hh[c]``, and the fill and trim passes still
+run on the levels that it gives. A band of one level step would be wider than
+the 1% settling band, because one rail lift is about 3.5% of the package in
+the small build, so the band ends at the cheapest raise that lifts no rail. A
+core held at level 0 of a rail costs nothing to test (``hh = 0``), and every
+exceeded package, rail or thermal budget ends the band, so that the cut or
+the clamp of the budget moves the cores.
 
 Rail water level and core budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -352,13 +384,24 @@ Each rail's remainder is water-filled among its cores, under every policy:
    S[r]    = sum of h[c] over active cores of the rail with rs[c]
    n[r]    = count of active cores of the rail without rs[c]
    wr[r]   = q(Q[r] - S[r], n[r])
-   rh[c]   = (h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])) if act[c], else 0
+   rw[c]   = h[c] if rs[c], else wr[r] if cr[c], else min(h[c], wr[r])
+   rh[c]   = max(rw[c], hh[c]) if act[c], else 0          Power and Gradient inside the band
+           = rw[c] if act[c], else 0                      otherwise
 
    pkg limit   Lp[c] = fp[c] + sh[c]                      if F <= G
                      = min(fp[c], G >> log2(NUM_CORES))    if F > G
    rail limit  Lr[c] = fp[c] + rh[c]                      if F[r] <= RB[r]
                      = min(fp[c], RB[r] >> 3)              if F[r] > RB[r]
    B[c]        = min(sat(Lp[c], 24), sat(Lr[c], 24), TB[c])
+
+Inside the band no rail share is below the held share. The water level
+fills on demand, and a core held above the rail's water level would
+otherwise be cut below its present level while every budget holds. The sum
+of ``rh`` over a rail can then exceed ``Q[r]``, but every share is ``hh[c]``
+inside the band, so ``B[c] <= fp[c] + hh[c]``, and the band holds only while
+``HR[r] <= Q[r]``, so the rail's budgets still fit ``RB[r]``. A core whose
+water level is at or above its held share keeps the package as its binding
+limit. Outside the band every policy takes ``rw``.
 
 The binding limit of ``B[c]`` is the smallest of ``TB``, ``Lr`` and ``Lp``, and
 a tie goes to the narrower scope (thermal, then rail, then package).
@@ -382,18 +425,94 @@ candidates at once. For a bound ``hi`` and a price function ``price(l)``:
    result lo
 
 1. Own voltage: ``m[c]`` is the search with ``hi = ce[c]`` and
-   ``price(l) = P(c, l, max(l, kf[r]))``.
-2. Rail voltage: ``k[r] = max(kf[r], max of m[c] over the rail's cores that
-   set it)``. A core sets its rail's voltage unless it is priced at
+   ``price(l) = P(c, l, max(l, ko[r]))``.
+2. Planned voltage: ``kp[r] = max(kf[r], max of m[c] over the rail's cores
+   that set it)``. A core sets its rail's voltage unless it is priced at
    ``wake_activity`` (``wk[c]``, gated or below ``min_activity`` in its last
    window). Where every core of the rail is priced at ``wake_activity``, they
    all set it.
-3. Rail level: ``l[c]`` is the search with ``hi = min(ce[c], k[r])`` and
-   ``price(l) = P(c, l, k[r])``.
+3. Rail voltage: ``k[r]`` is the same search over rail levels, with ``lo =
+   kf[r]``, ``hi = kp[r]``, and a candidate ``k`` taken when the rail fits
+   it:
+
+   .. code-block:: none
+
+      tf[c]    = fp[c] > TB[c]                   thermally floored
+      BR[r]    = sum over the rail of max(B[c], fp[c])
+      E        = pos(G - sum over all rails of BR) >> log2(NUM_RAILS)
+      A[r]     = min(E, pos(RB[r] - BR[r]))
+      a        = min(m[c], k)
+      pick(c, k) = (a, P(c, a, k))              if P(c, a, k) <= B[c] or a <= fl[c]
+                 = (a - 1, P(c, a - 1, k))      otherwise
+      fits(k)  = sum over the rail of the prices of pick(c, k) <= BR[r] + A[r]
+                 and  the price of pick(c, k) <= TB[c] for every core of the rail without tf[c]
+
+4. Levels: ``l[c]`` is the level of ``pick(c, k[r])`` if ``k[r] > kf[r]``,
+   and ``min(m[c], kf[r])`` otherwise.
 
 The search returns the highest fitting level when prices rise with level,
 which holds when ``level_freq``, ``op_vmin`` and the leakage grid's voltage axis
-are non-decreasing. A core whose level sets its rail's voltage keeps it, and
+are non-decreasing. With such tables, a core that set ``kp[r]`` has
+``m[c] >= k[r]`` and fits its budget there, so it takes ``l[c] = k[r]``
+and the rail's voltage is
+``k[r]``, and every core is priced at the voltage its rail will have.
+
+Under Power and Gradient the own-voltage search prices a level below the
+rail's present voltage at that voltage, as the shares were priced. Priced at
+the floors' voltage, a core below the top of its rail could afford a level
+above its present one, and at ``min(m[c], k[r])`` it then took more than its
+budget at the rail's voltage, which pulled the rail and its top core down, so
+Power and Gradient inside their band moved cores although every share was the
+present price. The water-filled shares are not prices of the present levels,
+and with the present voltage a rail that must come down was priced at its old
+voltage, every core fell to a low level, and Power's fallback to equal share
+then dropped the package to about 60% of the grant in the small build's
+settling test. A core that no longer fits
+its budget once the rail is lifted is priced one level lower in ``pick``, so a
+busy core below the top of its rail gives up one level before the whole rail
+gives up one. With ``l[c] = min(m[c], k[r])`` alone, four cores of the small
+build's unit case with raised ceilings held the rail one level low, and 96.4%
+of the grant was priced. A core that needs more than one level of fallback
+holds the rail down, and the other cores of the rail with it (see *Spending
+of the grant*).
+
+A thermally floored core (``tf[c]``) has ``B[c] < fp[c]``, so its own search
+ends at ``fl[c]``, and ``pick`` keeps it there at every rail voltage. It is
+exempt from the thermal clause of ``fits``, because its price is above
+``TB[c]`` at any voltage. Without the exemption one hot core pinned its rail
+at ``kf[r]`` and every other core of the rail at ``min(m[c], kf[r])`` for as
+long as it stayed hot. The core's own ``thermal_floored`` flag reports it,
+and the rail's other cores pay for its price at the lifted voltage through
+the sum clause, as they pay for a floor core.
+
+The rail voltage search is where a lift is paid. The cores of a rail each
+searched their level with their own budget at their own voltage, and a lift
+raises the price of every other core of the rail. The rail is therefore lifted
+only as far as the sum of its cores' budgets, with an equal part ``A[r]`` of
+the grant that no budget took, still pays for all of them at the new voltage.
+The core that lifts the rail pays for the others out of what it leaves of its
+own budget and out of ``A[r]``. The unspent part matters where every active
+core got its whole demand: a demand is the core's own price at its ceiling,
+so it carries no lift of the other cores, and inactive cores have no share at
+all. ``k = kf[r]`` always fits, because there every core's price is at most
+``max(B[c], fp[c])``, and at most ``TB[c]`` unless ``tf[c]``.
+
+``BR[r]`` counts each core at ``max(B[c], fp[c])``, because a core whose
+budget is below its floor price (a thermally floored core, or every core of a
+floored rail) still costs ``fp[c]`` at ``kf[r]``. Counted at ``B[c]``, the
+difference looked like unspent grant and went into ``A[r]`` of every rail,
+which priced the package above ``G`` with ``pkg_floored`` clear. While the
+package is not floored, ``max(B[c], fp[c]) <= fp[c] + sh[c]``, so the sum of
+``BR`` is at most ``F + R = G``, and the sum of ``BR[r] + A[r]`` over all
+rails is at most ``G``. While a rail is not floored, ``BR[r] + A[r] <=
+RB[r]``. The allocation's price after this step therefore fits the grant
+unless the floors alone do not (``pkg_floored``), fits every rail budget that
+its floors fit, and fits every thermal budget that its floor price fits. The
+fill and trim passes keep it so. A core that is priced above its own ``B[c]``
+because another core lifted its rail is paid for by the other cores of the
+rail.
+
+A core whose level sets its rail's voltage keeps it, and
 the other cores of the rail are then priced at that voltage. An idle core can
 afford a high level at its own voltage, because its activity is small, and it
 would then lift the rail and make every busy core of the rail pay for the
@@ -406,7 +525,8 @@ Fill pass
 The fill pass spends what the rounding down left. It is one round, which
 raises a core by at most one level. A raise can lift its rail's voltage, and
 it is then charged the voltage step on every core of the rail. The levels
-start at ``L[c] = l[c]`` and the rail voltages at ``K[r] = k[r]``. The round
+start at ``L[c] = l[c]`` and the rail voltages at ``K[r] = k[r]`` (the rail
+voltage of the search). The round
 computes:
 
 .. code-block:: none
@@ -420,14 +540,15 @@ computes:
    lift[c] = L[c] == K[r]
    up[c]   = L[c] < ce[c] and pu[c] <= TB[c]
    free[r] = some core of the rail has up and not lift
-   vok[r]  = every core of the rail has pv <= TB
+   vok[r]  = every core of the rail has pv <= TB or tf
    el[c]   = up[c] and (not lift[c] or (vok[r] and not free[r]))
 
    RR[r]   = RB[r] - sum over the rail of p                 signed
    RP      = G - sum over all cores of p                    signed
 
 A rail is lifted only when none of its cores can be raised below its voltage,
-so the ``el`` cores of a rail either all lift or none does. The cores are
+so the ``el`` cores of a rail either all lift or none does. A thermally
+floored core does not stop a lift, as in the rail voltage search. The cores are
 taken in rotating order. The start index ``rot`` is 0 after reset and advances
 by one, modulo ``NUM_CORES``, after every 16th allocation, so ``rot = (n >> 4)
 mod NUM_CORES`` for the allocation that follows ``n`` allocations since reset.
@@ -568,16 +689,54 @@ and a limit between the power at level 0 and at level 1 the grant then
 settled just above the floor sum and never rose again, even for a limit of
 100 W.
 
-A core left at its floor on a rail whose voltage another core sets can be
-priced above its budget although its floor price at the rail's floor voltage
-fits. Its reason is ``LIMIT_FLOOR``, but no floored flag is raised. A flag
-would stop the package controller integrating downward while the package is
-above its grant, and a lower grant is what lowers the voltage that another
-core sets.
+The floored flags are judged with every core of the scope at its floor and
+each rail at its floors' own voltage ``kf[r]``, never at the voltage that the
+allocation chooses. A core left at its floor on a rail whose voltage another
+core lifts is priced above its own budget, and its reason is ``LIMIT_FLOOR``,
+but the lift was paid for by the rail's other cores and no floored flag is
+raised. A flag would stop the package controller integrating downward,
+although a lower grant is what lowers the voltage that another core sets.
 
 The flags and priced sums change in the cycle of ``target.valid`` and hold
 until the next one, so a flag stays raised for as long as its condition
 lasts. An allocation on zero tables publishes every flag and priced sum as 0.
+
+Price against the estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``pkg_priced`` is the price of the levels that the allocation gives, at the
+voltages their rails will have, so it is what the estimator measures in a
+window in which those levels held. Take a window in which every core held its
+allocated level and every rail its voltage for all 256 cycles, every core was
+powered and clocked throughout, no core was priced at wake activity, and each
+core's activity per clock and temperature moved the core's price by less than
+1.5% since the window the prices were taken from. Its ``pkg_power`` differs from ``pkg_priced`` of that allocation by no more than
+2% of ``pkg_priced`` plus, for every core, 4 codes and the price of 3 codes
+of ``act_unit`` at the core's level and rail voltage (``(3 x fs) >> 12``
+codes). The bound is relative to the priced sum, so it holds as well in a
+floored period and under a grant above ``PKG_LIMIT``, where ``pkg_priced``
+is above the cap. In
+a settled period ``pkg_priced`` is close to ``PKG_LIMIT``, and the settling
+tests of the testbench check the difference against 2% of ``PKG_LIMIT``. The
+difference has four parts:
+
+* The change of each core's activity per clock between the window that the
+  prices were taken from and the measured window. It is 0 under a steady load
+  and scales every part of the price that the load sets.
+* The change of each core's temperature between the latch at ``budget.valid``
+  and the measured window, through the leakage term.
+* The rounding of ``act_unit`` (0.1% of its value plus 3 codes, see the chapter
+  *Power estimator*) and of the price, at most 4 codes per core. The 0.1%
+  falls within the 2%, and the codes are the per-core term of the bound.
+* The difference between ``s[k]`` and the window's ``S``. Both come from the
+  same rail code once the voltage holds, and differ by at most one code of
+  UQ2.14.
+
+A window in which a level or voltage changed, a core priced at wake activity,
+and a core gated or clock-gated in part of the window are outside the bound.
+Their difference is the one stated in the estimator chapter for a change in
+mid-window, or the difference between ``wake_activity`` and the core's real
+activity.
 
 Ceiling changes between periods
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -586,7 +745,7 @@ The demand pass runs after an estimate commit with the limits latched at the
 last ``budget.valid``, so the bank in force at an allocation was priced with
 the ceilings of an earlier allocation. The pass cannot wait for the capping
 result, because the demand pass and the scan together take 95 cycles in the
-large build and the allocation itself 148, which would not fit 200 cycles.
+large build and the allocation itself 168, which would not fit 200 cycles.
 A ceiling change between two allocations therefore reaches the demand one
 allocation late. The rules above limit what the lag costs:
 
@@ -609,11 +768,30 @@ dropped. A raised core in class 0 made its own class the one that runs out,
 so the cores of class 1 got nothing, and only 20.22 W of a 32 W grant was
 priced in the small build's unit case (44.64 W of 128 W in the large one).
 
+Under equal share and Hybrid a ``cr`` core takes the water level whatever
+it can use. In the small build with a grant of 32 W, four busy cores and
+twelve cores woken from gating to a wake level of 2, the first allocation
+after the wake prices about 17.8 W, because the twelve woken cores hold
+water-level shares that their wake level cannot draw. This is not fixed. The
+fix would price each ``cr`` core at its new ceiling in the floor-price pass
+and fill the water level a second time from what those cores leave, which
+needs a second water level after the first (an adder tree, a count and a
+reciprocal multiply). The gap lasts one allocation, because a demand pass
+follows every commit and there is at least one commit between two capping
+results, so the next allocation uses a bank priced at the new ceilings. The
+capping loop takes one upward step on the gap, which is at most ``ki_pkg``
+times the unspent grant.
+
 The unit cases with a raised ceiling (``alloc_large``, ``alloc_small``) raise
 the software ceiling of four cores from 6 to 15 between two allocations
 under equal share, Hybrid and Priority. They fail unless the first
 allocation after the raise prices at least 99% of the grant, and under equal
-share and Hybrid unless a raised core rises above level 6.
+share and Hybrid unless a raised core rises above level 6. The woken-core
+cases (``wake_first`` and ``wake_after_gating``, one busy core in four, the
+others gated at an idle cap of 0 and then woken to a wake level of 2, with a
+grant of 1.2 W per core) are compared with the model as every other
+allocation, and ``alloc_cases`` prints the priced sum of the first and the
+second allocation after the wake.
 
 Predictor
 ~~~~~~~~~
@@ -701,8 +879,18 @@ the round lifted its ``pl`` is the price one voltage level up, which is its
 ``pm`` from before the round. The sums over cores are pipelined adder trees
 with one adder level per cycle, and the fill and trim passes use pipelined
 prefix sums, so no cycle holds more than one carry-propagate add, one multiply
-or one compare-select. The scan handles one core per cycle with its own
-``NUM_CORES`` minimum units and adder trees.
+or one compare-select. The rail voltage search adds the eight prices of each
+candidate on a three-level adder tree behind the pricers and compares the sum
+with ``BR[r] + A[r]`` in the next cycle. Each rail is issued twice per step,
+at ``a`` and in the next cycle at the level ``pick`` falls back to, and the
+choice between the two takes one cycle before the adder tree, so each step
+takes ``2 x NUM_RAILS`` issue cycles and 14 cycles from a rail's first issue
+to its result. ``BR`` and its total are summed on the floor-price tree during
+the own-voltage search, and ``A`` takes the first cycles of the rail voltage
+search. The levels of ``pick`` are kept with each candidate taken and become
+``l[c]`` in the last cycle of the fine step. The scan handles one core per cycle with its own
+``NUM_CORES`` minimum units and adder trees, and forms ``HR`` and ``mc`` one
+core per cycle.
 
 Each job has a fixed length, counted from its first cycle to its last:
 
@@ -713,7 +901,7 @@ Commit work, ``NUM_RAILS + 3``                                  11 cycles    5 c
 Predictor, ``NUM_RAILS + 8 + log2(NUM_CORES) + 6``              28 cycles    20 cycles
 Demand pass, ``2 x NUM_RAILS + 12``                             28 cycles    16 cycles
 Scan, from its start to the complete shadow bank                67 cycles    19 cycles
-Allocation, steps below                                         148 cycles   114 cycles
+Allocation, steps below                                         168 cycles   126 cycles
 ==============================================================  ===========  ===========
 
 An allocation runs these steps. ``S`` is the share step's fixed latency from
@@ -726,18 +914,19 @@ Latch of the rail floors and active cores                       1               
 Floor prices                                                    ``NUM_RAILS + 8``                       16     10
 Floor sums and shares                                           ``log2(NUM_CORES) + S + 1``             17     15
 Own-voltage search, two steps                                   ``9 + NUM_RAILS + 8``                   25     19
-Rail voltage                                                    1                                       1      1
-Rail search, two steps                                          ``9 + NUM_RAILS + 8``                   25     19
+Planned voltage                                                 1                                       1      1
+Rail voltage search, two steps, and the levels                  ``max(2 x NUM_RAILS, 14)``              45     31
+                                                                ``+ 2 x NUM_RAILS + 13``
 Fill and trim pricing                                           ``NUM_RAILS + 8``                       16     10
 Fill selection                                                  ``2 x log2(NUM_CORES) + 10``            22     18
 Trim selection                                                  ``log2(NUM_CORES) + 6``                 12     10
 Reasons, saturation and the output guard                        ``log2(NUM_CORES) + 7``                 13     11
-Total                                                                                                   148    114
+Total                                                                                                   168    126
 ==============================================================  ======================================  =====  =====
 
 ``target.valid`` follows the last cycle of the output guard. With the
 allocator idle, the allocation starts two cycles after ``budget.valid``, so
-``target.valid`` comes 150 cycles (large build) or 116 cycles (small build)
+``target.valid`` comes 170 cycles (large build) or 128 cycles (small build)
 after it. The longest wait is a commit in the cycle of ``budget.valid``,
 because the commit work then runs first, and it adds ``NUM_RAILS + 4``
 cycles. A running predictor or demand pass adds nothing, because it stops.
@@ -752,8 +941,8 @@ commit, from the commit's own cycle to the end of the scan.
 ===============================================  ===========  ===========
 Case                                             Large build  Small build
 ===============================================  ===========  ===========
-Allocator idle at ``budget.valid``               150 cycles   116 cycles
-Longest seen, commit in the same cycle           162 cycles   122 cycles
+Allocator idle at ``budget.valid``               170 cycles   128 cycles
+Longest seen, commit in the same cycle           182 cycles   134 cycles
 Specification                                    200 cycles   200 cycles
 ===============================================  ===========  ===========
 
@@ -763,15 +952,15 @@ length. A new ``budget.valid`` must not arrive before the previous
 bound checker asserts it.
 
 The predictor's deltas for a commit are published by ``pred_valid`` at most
-220 cycles (large build) or 164 cycles (small build) after the commit's
+240 cycles (large build) or 176 cycles (small build) after the commit's
 ``est.window_done``, which is below the 256 cycles between commits, so every
 commit's deltas are published before the next commit. With the allocator
 idle, ``pred_valid`` comes 42 cycles (large build) or 28 cycles (small build)
 after ``window_done``. The longest case is a capping result in the last cycle
 of the predictor. The run is dropped, the allocation starts two cycles later,
 and the predictor runs again one cycle after the allocation, so ``pred_valid``
-comes ``5 + 11 + 2 x 28 + 148`` cycles after ``window_done`` in the large
-build and ``5 + 5 + 2 x 20 + 114`` in the small one. A commit that arrives as
+comes ``5 + 11 + 2 x 28 + 168`` cycles after ``window_done`` in the large
+build and ``5 + 5 + 2 x 20 + 126`` in the small one. A commit that arrives as
 an allocation starts waits for the allocation, and one that arrives during a
 demand pass waits for the pass. Both cases stay below the bound.
 
@@ -780,13 +969,14 @@ checks every ``pred_valid`` of the unit tests against this schedule to the
 cycle. The bound holds for capping results that are at least 450 cycles
 apart, as the capping loop issues them. Stepping the schedule over every
 offset of a 450-cycle result train against the 256-cycle commit train gives
-the same 220 and 164 cycles, and the same longest latencies as the table
+the same 240 and 176 cycles, and the same longest latencies as the table
 above. If you clear and set ``LOOP_EN`` again, the first result after the
 enable can come sooner, and each such result can add one allocation to the
 bound. The unit
 tests drive capping results closer together than the loop does, and in
 ``alloc_random_large`` a commit that waited for a demand pass and then lost
-its predictor run to a capping result had its deltas 230 cycles after it.
+its predictor run to a capping result had its deltas later than the bound
+(230 cycles after it before the rail voltage search was added).
 
 Spending of the grant
 ---------------------
@@ -801,11 +991,11 @@ thermal or rail limit.
 Case                                                        Large build             Small build
 ==========================================================  ======================  ======================
 Equal activity, grant 2 W per core                          127.854 W of 128 W      31.845 W of 32 W
-One busy core per rail, the others at low activity          55.349 W of 128 W       13.823 W of 32 W
+One busy core per rail, the others at low activity          46.833 W of 128 W       11.695 W of 32 W
 One busy core per rail, the others gated                    108.847 W of 128 W      27.162 W of 32 W
 Equal cores at level 8, grant 2.035 W per core              130.139 W of 130.240 W  32.556 W of 32.560 W
-Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.884 W of 32 W
-As above under Priority, the capped cores in class 0        127.904 W of 128 W      31.853 W of 32 W
+Four cores capped at level 3, grant 2 W per core            127.946 W of 128 W      31.852 W of 32 W
+As above under Priority, the capped cores in class 0        127.788 W of 128 W      31.843 W of 32 W
 ==========================================================  ======================  ======================
 
 With the demand at the software ceiling, as the model stood before the
@@ -815,9 +1005,20 @@ capped demand, ``alloc_cases`` priced 27.99 W (equal share) and 15.42 W
 RD-2 and RD-1 measured 29.69 W and 20.02 W of 32 W on their own inputs.
 
 With one busy core per rail, cores whose activity is low but above
-``min_activity`` afford level 15 at their own voltage and set their rail's
-voltage, so the busy core is priced at the top voltage and stops at level 5 on
-its thermal budget. Gated cores are priced at ``wake_activity`` and do not set
+``min_activity`` afford level 15 at their own voltage and plan their rail at
+level 15. The rail voltage search stops where the busy core, at its own level
+or one below, still fits its thermal budget of 3.5 W, and the light cores are
+held to that voltage. Their demands are not served and they are not ``full``,
+so the package integrator winds up toward its maximum while most of the grant
+stays unspent. An allocation that fits every budget exists (each rail at
+level 15, the busy core at level 5, the light cores at 15, 55.3 W in the
+large build), but ``pick`` lets the busy core fall only one level. This is
+not fixed. The fix lets ``pick`` fall to the highest level at or below ``a``
+that fits ``B[c]`` at voltage ``k``, which is a search over up to 16 levels
+for every core and candidate voltage. Two search steps of three prices in
+each step of the rail voltage search add about ``4 x NUM_RAILS`` cycles per
+step, and the large build's longest latency of 182 cycles leaves 18. Gated
+cores are priced at ``wake_activity`` and do not set
 the rail's voltage, so the busy cores spend most of the grant. With equal
 cores at level 8, the fill round lifts one rail and the trim pass lifts
 another by lowering other cores one level, which brings the small build within
@@ -889,6 +1090,45 @@ at level 0, far below their ceilings, with a grant just above the floor sum,
 fail unless it is clear. The second fails on the model with ``wk`` in
 ``full``.
 
+The price cases check that the allocation's price fits the grant. Every
+allocation of every unit test fails in ``alloc_cases`` if the model's sum of
+``pf`` exceeds ``G`` while the package is not floored, a rail's sum exceeds
+``RB[r]`` while the rail is not floored, or ``pf[c]`` exceeds ``TB[c]`` for a
+core that is not thermally floored. The
+case ``priority_lift`` (review case RA-1) runs Priority with one class-0 core
+per rail and the others in class 1 at their floors, so the class-0 cores lift
+their rails and the floor cores are priced at the lifted voltage. It fails
+unless some floor core is priced above its own budget, no floored flag is
+raised and the price fits the grant. The case ``floor_true`` gives a grant
+below the floor sum at the floors' voltage and fails unless ``pkg_floored`` is
+raised (review case DR-17).
+
+The band cases (review cases DR-15 and DR-16) run Power and Gradient on held
+levels. ``band_inside`` sets the grant so that ``R - HH`` is one code below
+``mc`` and fails unless the band holds and no level differs from the present
+one. ``band_edge`` sets ``R - HH`` equal to ``mc`` and fails unless the band
+is off. ``band_rail``
+and ``band_thermal`` keep the grant inside the band and cut a rail budget or a
+thermal budget below the held price, and fail unless a core of that scope
+ends below its held level.
+
+Three cases cover the rail voltage search's treatment of floors and the
+band's rail shares. ``hot_core`` gives core 0 a thermal budget of a third of
+its floor price among busy cores whose floors are all 0, and fails unless
+the core is thermally floored, stays at its floor, and its rail is lifted
+above ``kf`` (review case RV2-2). ``floored_slack`` holds every rail but the
+first at its floors with every one of those cores thermally floored, and
+gives the first rail one busy core over floor cores and a remainder of
+2 W. It fails unless a core's budget is below its floor price, so that
+``E`` counted at ``B[c]`` would be larger than at ``max(B[c], fp[c])``, and
+the price check fails it if the package is priced above ``G`` (review case
+RV2-3). With ``E`` counted at ``B[c]``, the model priced 0.27 W (large
+build) and 0.20 W (small build) above the grant. ``band_rail_water`` runs
+Power inside the band with one core of rail 0 held at level 12 over cores at
+levels 4 to 7, and rail 0's remainder 1/64 W above its held sum. It fails
+unless the band holds and no level moves (review case RV2-4). With the
+water level as the rail share, the held core was cut in both builds.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model
@@ -902,17 +1142,17 @@ wrong bank in force cannot go unseen. The reset test's last allocation is on
 equal cores whose fill round depends on the rotation, which shows that the
 allocations before the first commit advance it.
 
-The results of the last run of ``make test`` on these tests are given below,
+The results of the last run of these tests are given below,
 summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``
 and ``alloc_rotation`` of each build.
 
 ===============================================  ===========  ===========
 Result                                           Large build  Small build
 ===============================================  ===========  ===========
-Allocations compared with the model              1347         579
-Predictor updates compared with the model        239          239
+Allocations compared with the model              1375         607
+Predictor updates compared with the model        266          266
 Values or cycles that differ from the model      0            0
-Longest latency, under each of the six policies  162 cycles   122 cycles
+Longest latency, under each of the six policies  182 cycles   134 cycles
 ===============================================  ===========  ===========
 
 The exhaustive check finds no ``y2`` above ``2^46 / m``. The largest ``y2``

@@ -231,16 +231,25 @@ class Pricer:
     def price(self, activity, temp, level, rail_level, freq=None):
         """P(c, l, k) in 2^-16 W. ``freq`` replaces the level's frequency
         in the dynamic term where it is given."""
-        cfg = self.cfg
         if freq is None:
-            freq = cfg.level_freq[level]
-        fs = (freq * self.scale[rail_level]) >> 14
+            freq = self.cfg.level_freq[level]
+        return self.price_at(activity, temp, freq, self.scale[rail_level],
+                             self.vi[rail_level], self.vf[rail_level])
+
+    def price_window(self, activity, temp, freq, scale, vavg):
+        """Price at a window's own frequency, rail scale (UQ2.14) and
+        average voltage (rail codes), as the predictor takes a window."""
+        clipped = min(max(vavg, 0x4000), 0xBFFF) - 0x4000
+        return self.price_at(activity, temp, freq, scale,
+                             (clipped >> 12) & 0x7, clipped & 0xFFF)
+
+    def price_at(self, activity, temp, freq, scale, vi, vf):
+        """Price from a frequency, a scale and a leakage voltage cell."""
+        fs = (freq * scale) >> 14
         dynamic = (activity * fs) >> 12
         ti = (temp >> 7) & 0x7
         tf = temp & 0x7F
-        vi = self.vi[rail_level]
-        vf = self.vf[rail_level]
-        grid = cfg.leak_grid
+        grid = self.cfg.leak_grid
         l00 = grid[vi * LEAK_POINTS + ti]
         l01 = grid[vi * LEAK_POINTS + ti + 1]
         l10 = grid[(vi + 1) * LEAK_POINTS + ti]
@@ -591,6 +600,22 @@ def in_band(bank, remainder, rail_remainder, floor_price, thermal_budget):
                for c in range(len(hh)))
 
 
+def from_present_levels(policy, count, bank, remainder):
+    """Whether Power or Gradient took its shares from the present levels
+    (a raise, a cut or the band), not from its fallback to equal share."""
+    if policy not in (POLICY_POWER, POLICY_GRADIENT):
+        return False
+    held = bank["hold_total"]
+    if held <= remainder:
+        return True
+    num_cores = len(bank["hold"])
+    cut_rank = bank["power_cut_rank"] if policy == POLICY_POWER \
+        else bank["gradient_cut_rank"]
+    saved = sum(bank["saving"][c] for c in range(num_cores)
+                if bank["can_cut"][c] and cut_rank[c] >= num_cores - count)
+    return held - saved <= remainder
+
+
 def policy_shares(policy, count, bank, active, remainder, risen=None,
                   band=False):
     """sh[c] of every core under a policy. ``band`` holds every level under
@@ -696,8 +721,9 @@ def rail_order(rail, num_cores, rot):
 
 
 def fill_round(level, rail_level, ceiling, thermal_budget, grant,
-               rail_budget, price, rot):
-    """Run the fill round in place and return its terms."""
+               rail_budget, price, rot, hot=None):
+    """Run the fill round in place and return its terms. ``hot`` marks the
+    thermally floored cores, which do not stop a lift."""
     num_cores = len(level)
     members = rail_members(num_cores)
     rail = [c // CORES_PER_RAIL for c in range(num_cores)]
@@ -718,8 +744,10 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
     can = [level[c] < ceiling[c] and up_price[c] <= thermal_budget[c]
            for c in range(num_cores)]
     free = [any(can[c] and not lift[c] for c in cores) for cores in members]
-    volt_ok = [all(volt_price[c] <= thermal_budget[c] for c in cores)
-               for cores in members]
+    if hot is None:
+        hot = [False] * num_cores
+    volt_ok = [all(volt_price[c] <= thermal_budget[c] or hot[c]
+                   for c in cores) for cores in members]
     eligible = [can[c] and (not lift[c] or (volt_ok[rail[c]]
                                             and not free[rail[c]]))
                 for c in range(num_cores)]
@@ -910,6 +938,10 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     for r, cores in enumerate(members):
         filled = water_fill(bank["demand"], bank["rail_key"], active,
                             rail_remainder[r], cores, water)
+
+        # Keep no share below the held share inside the band
+        if band:
+            filled = {c: max(filled[c], bank["hold"][c]) for c in cores}
         for c in cores:
             rail_share[c] = filled[c] if active[c] else 0
 
@@ -932,34 +964,68 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
-    # Levels at own voltage, then the rail's planned voltage
+    # Levels at own voltage. Shares priced at the present levels search at
+    # the voltage the rail keeps from now on, its present voltage lowered to
+    # its highest ceiling; other shares at the floors' voltage.
+    now = list(keep)
+    if from_present_levels(policy, count, bank, remainder):
+        _, present = committed_levels(opstate, num_cores)
+        highest = [max(ceiling[c] for c in cores) for cores in members]
+        now = [max(keep[r], min(present[r], highest[r]))
+               for r in range(num_rails)]
     own = [search(floor[c], ceiling[c], budget[c],
-                  lambda lvl, c=c: price(c, lvl, max(lvl, keep[rail[c]])))
+                  lambda lvl, c=c: price(c, lvl, max(lvl, now[rail[c]])))
            for c in range(num_cores)]
+
+    # The rail's planned voltage
     planned = []
     for r, cores in enumerate(members):
         setters = [c for c in cores if not wake[c]] or cores
         planned.append(max([keep[r]] + [own[c] for c in setters]))
 
-    # Rail voltage as high as the rail's budgets pay for every core at it
+    # Rail voltage as high as the rail's budgets, with an equal part of the
+    # grant that no budget took, pay for every core at it
+    hot = [floor_price[c] > thermal_budget[c] for c in range(num_cores)]
+    rail_budget_sum = [sum(max(budget[c], floor_price[c]) for c in cores)
+                       for cores in members]
+    rail_shift = num_rails.bit_length() - 1
+    unspent = max(grant - sum(rail_budget_sum), 0) >> rail_shift
+    extra = [min(unspent, max(rail_budget[r] - rail_budget_sum[r], 0))
+             for r in range(num_rails)]
+    def pick(c, k):
+        """Level and price of a core at rail level k, one level lower where
+        it no longer fits its budget there."""
+        chosen = min(own[c], k)
+        value = price(c, chosen, k)
+        if value <= budget[c] or chosen <= floor[c]:
+            return chosen, value
+        return chosen - 1, price(c, chosen - 1, k)
+
     rail_level = []
     for r, cores in enumerate(members):
-        rail_sum = sum(budget[c] for c in cores)
+        rail_sum = rail_budget_sum[r] + extra[r]
 
         def fits(k, cores=cores, rail_sum=rail_sum):
-            prices = [price(c, min(own[c], k), k) for c in cores]
+            prices = [pick(c, k)[1] for c in cores]
             return sum(prices) <= rail_sum and all(
-                value <= thermal_budget[c] for c, value in zip(cores, prices))
+                value <= thermal_budget[c] or hot[c]
+                for c, value in zip(cores, prices))
 
         rail_level.append(search(keep[r], planned[r], 0,
                                  lambda k, fits=fits: 0 if fits(k) else 1))
-    level = [min(own[c], rail_level[rail[c]]) for c in range(num_cores)]
+    level = []
+    for c in range(num_cores):
+        r = rail[c]
+        if rail_level[r] > keep[r]:
+            level.append(pick(c, rail_level[r])[0])
+        else:
+            level.append(min(own[c], keep[r]))
     searched = list(level)
     searched_rail = list(rail_level)
 
     # Fill round, then the trim pass
     fill = fill_round(level, rail_level, ceiling, thermal_budget, grant,
-                      rail_budget, price, rot)
+                      rail_budget, price, rot, hot)
     final_price, candidate, kept = trim_pass(level, rail_level, floor, grant,
                                              price, rot, fill)
     first_price = fill["start"]
@@ -1024,6 +1090,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "own": own,
         "planned": planned,
         "rail_voltage": searched_rail,
+        "present_voltage": now,
+        "rail_extra": extra,
         "core_budget": budget,
         "searched": searched,
         "fill_accepted": fill["accepted"],
@@ -1035,16 +1103,22 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 
 
 def predict(cfg, activity, temp, window_level, window_freq, committed,
-            recip, num_rails, rail_committed=None):
+            recip, num_rails, rail_committed=None, window_scale=None,
+            window_vavg=None):
     """Predictor deltas from the window's levels to the committed levels.
 
-    The window's price of a core takes its average frequency in the window
-    (``window_freq``, the estimator's Favg) in place of its closing level's
-    frequency, because the measured power holds the window's average.
+    The window's price of a core takes its frequency in the window
+    (``window_freq``, the bank's ``favg``, which counts clock-gated cycles at
+    the level in force) in place of its closing level's frequency, because
+    the measured power holds the window's average.
     ``committed`` already holds the ceiling of a faulted core.
     ``rail_committed`` gives the committed rail level kc[r] where it was
     sampled apart from the cores' levels; None takes the maximum over the
-    rail. Returns (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in
+    rail. ``window_scale`` and ``window_vavg`` are the window's own rail
+    scale S and average voltage Vavg of every rail (the estimator's
+    ``rail_scale`` and ``rail_vavg``), at which the window's term is priced;
+    None prices it at the table voltage of the rail's closing level.
+    Returns (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in
     2^-16 A).
     """
     pricer = Pricer(cfg)
@@ -1059,10 +1133,15 @@ def predict(cfg, activity, temp, window_level, window_freq, committed,
             kc = max(committed[c] for c in members)
         else:
             kc = rail_committed[r]
+        def window_price(c, r=r, rail_window=rail_window):
+            if window_scale is None:
+                return pricer.price(activity[c], temp[c], window_level[c],
+                                    rail_window, window_freq[c])
+            return pricer.price_window(activity[c], temp[c], window_freq[c],
+                                       window_scale[r], window_vavg[r])
+
         delta = sum(pricer.price(activity[c], temp[c], committed[c], kc)
-                    - pricer.price(activity[c], temp[c], window_level[c],
-                                   rail_window, window_freq[c])
-                    for c in members)
+                    - window_price(c) for c in members)
         pkg_delta += delta
         scaled = sat((abs(delta) * recip[r]) >> 20, 27)
         rail_delta.append(-scaled if delta < 0 else scaled)
@@ -1093,8 +1172,8 @@ def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
     prep = num_rails + 3
     pred = num_rails + price_latency + core_bits + 6
     if alloc_len is None:
-        alloc_len = (80 + 4 * num_rails + 5 * core_bits + local_bits
-                     + share_latency)
+        alloc_len = (69 + 5 * num_rails + 5 * core_bits + local_bits
+                     + max(2 * num_rails, 14) + share_latency)
     if demand_len is None:
         demand_len = 2 * num_rails + 12
     if scan_len is None:

@@ -79,6 +79,7 @@ module msk_budget_allocator
   policy_e policy_l;
   logic [POL_COUNT_W-1:0] count_l;
   level_t kfloor[NUM_RAILS];
+  level_t kown[NUM_RAILS];
   logic [NUM_CORES-1:0] active;
 
   // Levels of the demand pass
@@ -214,6 +215,7 @@ module msk_budget_allocator
       .policy_l(policy_l),
       .count_l(count_l),
       .kfloor(kfloor),
+      .kown(kown),
       .active(active),
       .class_l(class_l),
       .can_raise(can_raise),
@@ -255,8 +257,14 @@ module msk_budget_allocator
 
   logic search_start;
   logic volt_plan;
-  assign search_start = alloc_first || state == ST_VOLT;
+  logic level_clip;
+  logic share_present;
+  logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
+  logic [PKG_SUM_W-1:0] sum_total;
+  logic [NUM_CORES-1:0] share_thermal_floored;
+  assign search_start = alloc_first;
   assign volt_plan = state == ST_VOLT;
+  assign level_clip = (state == ST_RAIL_FINE) && step_last;
 
   msk_alloc_lanes #(
       .NUM_CORES(NUM_CORES),
@@ -269,6 +277,11 @@ module msk_budget_allocator
       .pass_group(pass_group),
       .search_start(search_start),
       .volt_plan(volt_plan),
+      .level_clip(level_clip),
+      .budget_sum(sum_rail),
+      .budget_total(sum_total),
+      .grant_l(grant_l),
+      .rail_budget_l(rail_budget_l),
       .act_unit(act_unit),
       .temp_l(temp_l),
       .freq_l(freq_l),
@@ -279,6 +292,8 @@ module msk_budget_allocator
       .floor_l(floor_l),
       .ceil_l(ceil_l),
       .kfloor(kfloor),
+      .kown(kown),
+      .present_shares(share_present),
       .demand_ceil(demand_ceil),
       .demand_ceil_volt(demand_ceil_volt),
       .demand_hold(demand_hold),
@@ -295,6 +310,8 @@ module msk_budget_allocator
       .scale_window(scale_window),
       .voffset_window(voffset_window),
       .core_budget(core_budget),
+      .thermal_l(thermal_l),
+      .hot(share_thermal_floored),
       .lo(lo),
       .krail(krail),
       .floor_price(floor_price),
@@ -318,15 +335,23 @@ module msk_budget_allocator
   // ---------------------------------------------------------------------------
 
   power_t sum_in[NUM_CORES];
-  logic [RAIL_SUM_W-1:0] sum_rail[NUM_RAILS];
-  logic [PKG_SUM_W-1:0] sum_total;
+  power_t paid_budget[NUM_CORES];
   power_t fill_price[NUM_CORES];
+
+  // Count a core whose budget is below its floor price at the floor price,
+  // because it costs that much at its rail's floor voltage
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      paid_budget[c] <= (core_budget[c] < floor_price[c]) ? floor_price[c] : core_budget[c];
+    end
+  end
   power_t final_price[NUM_CORES];
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
       unique case (state)
         ST_PRED, ST_PRED_SUM: sum_in[c] = pred_window[c];
+        ST_OWN_COARSE, ST_OWN_FINE, ST_VOLT: sum_in[c] = paid_budget[c];
         ST_FINAL, ST_FILL: sum_in[c] = price[c];
         ST_TRIM: sum_in[c] = fill_price[c];
         ST_OUT: sum_in[c] = final_price[c];
@@ -378,6 +403,9 @@ module msk_budget_allocator
   level_t bank_ceiling[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
+  power_t cheap_raise;
+  logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
+  logic [NUM_CORES-1:0] raise_lifts;
   logic [DEMAND_RECIP_W-1:0] demand_recip;
   logic [DEMAND_SHIFT_W-1:0] demand_shift;
 
@@ -386,6 +414,11 @@ module msk_budget_allocator
   always_ff @(posedge clk) begin
     if (!rst_n) scan_start <= 1'b0;
     else scan_start <= (state == ST_DEMAND) && step_last && !grant_seen;
+  end
+
+  // Mark the raises that lift their rail's present voltage
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) raise_lifts[c] = demand_up_volt[c] != demand_hold_volt[c];
   end
 
   // Keep the bank in force from the capping result to the allocation's end
@@ -409,12 +442,15 @@ module msk_budget_allocator
       .ceiling(ceil_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
+      .raise_lifts(raise_lifts),
       .hold(scan_hold),
       .busy(scan_busy),
       .bank(bank),
       .bank_ceiling(bank_ceiling),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift)
   );
@@ -426,7 +462,6 @@ module msk_budget_allocator
   logic share_capture;
   logic share_pkg_floored;
   logic [NUM_RAILS-1:0] share_rail_floored;
-  logic [NUM_CORES-1:0] share_thermal_floored;
   assign share_capture = (state == ST_SHARE) && (step == STEP_W'(SUM_LATENCY));
 
   msk_alloc_share #(
@@ -450,11 +485,14 @@ module msk_budget_allocator
       .bank(bank),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift),
       .out_valid(share_valid),
       .core_budget(core_budget),
       .binding(binding),
+      .present_shares(share_present),
       .pkg_floored(share_pkg_floored),
       .rail_floored(share_rail_floored),
       .thermal_floored(share_thermal_floored)
@@ -484,6 +522,7 @@ module msk_budget_allocator
       .price_up(price_up),
       .price_volt(price_volt),
       .thermal(thermal_l),
+      .hot(share_thermal_floored),
       .grant(grant_l),
       .rail_budget(rail_budget_l),
       .price_total(sum_total),

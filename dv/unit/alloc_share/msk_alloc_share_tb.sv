@@ -34,12 +34,15 @@ module msk_alloc_share_tb #(
   demand_entry_t bank[NUM_CORES];
   key_t demand_total;
   key_t hold_total;
+  power_t cheap_raise;
+  logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
   logic [DEMAND_RECIP_W-1:0] demand_recip;
   logic [DEMAND_SHIFT_W-1:0] demand_shift;
   logic out_valid;
   power_t core_budget[NUM_CORES];
   limit_e binding[NUM_CORES];
   logic pkg_floored;
+  logic present_shares;
   logic [NUM_RAILS-1:0] rail_floored;
   logic [NUM_CORES-1:0] thermal_floored;
 
@@ -72,11 +75,14 @@ module msk_alloc_share_tb #(
       .bank(bank),
       .demand_total(demand_total),
       .hold_total(hold_total),
+      .cheap_raise(cheap_raise),
+      .rail_hold(rail_hold),
       .demand_recip(demand_recip),
       .demand_shift(demand_shift),
       .out_valid(out_valid),
       .core_budget(core_budget),
       .binding(binding),
+      .present_shares(present_shares),
       .pkg_floored(pkg_floored),
       .rail_floored(rail_floored),
       .thermal_floored(thermal_floored)
@@ -112,6 +118,8 @@ module msk_alloc_share_tb #(
     logic [PKG_SUM_W-1:0] floor_total;
     key_t demand_total;
     key_t hold_total;
+    power_t cheap_raise;
+    logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS];
     logic [DEMAND_RECIP_W-1:0] demand_recip;
     logic [DEMAND_SHIFT_W-1:0] demand_shift;
     logic [NUM_CORES-1:0] active;
@@ -123,6 +131,7 @@ module msk_alloc_share_tb #(
     power_t budget[NUM_CORES];
     limit_e binding[NUM_CORES];
     logic pkg_floored;
+    logic present_shares;
     logic [NUM_RAILS-1:0] rail_floored;
     logic [NUM_CORES-1:0] thermal_floored;
   } case_t;
@@ -151,6 +160,8 @@ module msk_alloc_share_tb #(
     item.demand_recip = DEMAND_RECIP_W'(read_hex("the header"));
     item.demand_shift = DEMAND_SHIFT_W'(read_hex("the header"));
     item.pkg_floored = 1'(read_hex("the header"));
+    item.cheap_raise = POWER_W'(read_hex("the header"));
+    item.present_shares = 1'(read_hex("the header"));
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int i = 0; i < CORE_FIELDS; i++) field[i] = read_hex("a core line");
       item.active[c] = 1'(field[0]);
@@ -180,6 +191,7 @@ module msk_alloc_share_tb #(
       item.rail_budget[r]  = BUDGET_W'(read_hex("a rail line"));
       item.floor_rail[r]   = RAIL_SUM_W'(read_hex("a rail line"));
       item.rail_floored[r] = 1'(read_hex("a rail line"));
+      item.rail_hold[r]    = RAIL_SUM_W'(read_hex("a rail line"));
     end
   endtask
 
@@ -197,6 +209,8 @@ module msk_alloc_share_tb #(
     bank = item.bank;
     demand_total = item.demand_total;
     hold_total = item.hold_total;
+    cheap_raise = item.cheap_raise;
+    rail_hold = item.rail_hold;
     demand_recip = item.demand_recip;
     demand_shift = item.demand_shift;
   endtask
@@ -223,6 +237,8 @@ module msk_alloc_share_tb #(
     count = POL_COUNT_W'($urandom());
     demand_total = KEY_W'($urandom());
     hold_total = KEY_W'($urandom());
+    cheap_raise = POWER_W'($urandom());
+    for (int r = 0; r < NUM_RAILS; r++) rail_hold[r] = RAIL_SUM_W'($urandom());
     demand_recip = DEMAND_RECIP_W'($urandom());
     demand_shift = DEMAND_SHIFT_W'($urandom());
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -270,6 +286,10 @@ module msk_alloc_share_tb #(
     end
     if (rail_floored !== item.rail_floored) begin
       fail($sformatf("%s: rail_floored %h, expected %h", when, rail_floored, item.rail_floored));
+    end
+    if (present_shares !== item.present_shares) begin
+      fail($sformatf("%s: present_shares %b, expected %b", when, present_shares,
+                     item.present_shares));
     end
     if (pkg_floored !== item.pkg_floored) begin
       fail($sformatf("%s: pkg_floored %b, expected %b", when, pkg_floored, item.pkg_floored));
