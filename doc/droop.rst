@@ -26,6 +26,7 @@ Port                Dir   Width or modport              Description
 ==================  ====  ============================  ==================================================
 ``clk``             in    1                             clock
 ``rst_n``           in    1                             synchronous reset, active low
+``warm_rst``        in    1                             reset of the block alone, read while ``rst_n`` is low
 ``droop_code``      in    NUM_CORES x 4                 sensor code per core, 0 no droop, 15 deepest
 ``clk_stretch``     out   NUM_CORES                     clock-stretch request per core
 ``issue_throttle``  out   NUM_CORES                     issue-throttle request per core
@@ -134,9 +135,9 @@ below 15
 
 The fields are taken in the cycle in which the step is requested. Throttle is
 therefore always released before the cap is raised. The request and its fields
-stay unchanged until the cycle in which ``ramp.grant[c]`` is high, and the
-request is low from the cycle after the grant. A core has at most one request
-waiting.
+stay unchanged until the cycle in which ``ramp.grant[c]`` is high or the
+request is withdrawn (see `Withdrawal`_), and the request is low from the
+cycle after the grant. A core has at most one request waiting.
 
 A cap raise is charged no current by the ramp limiter, because its levels are
 equal and its step is therefore 0. Raising the cap draws no current by
@@ -149,22 +150,37 @@ steps of a rail are spaced as before. Throttle releases keep the whole step
 of the present level, because releasing throttle raises the core's current
 at an unchanged clock.
 
-A request is withdrawn by the first cycle after it was requested that is not
-quiet. A withdrawn request stays raised with its fields until its grant,
-because the ramp interface lets no requester drop a request (the limiter may
-already have decided on it), but its grant has no effect. A grant in cycle g
-therefore takes effect only if the core has been quiet in every cycle from
-the one in which the step was requested to cycle g. A throttle grant then
-clears ``issue_throttle[c]`` from cycle g+1, and a cap grant raises the cap by
-one from cycle g+1. The grant of a withdrawn request leaves q as it is, so
-the next step is requested in the first cycle after that grant in which the
-core is quiet and ``q >= R``. It is therefore never requested before R quiet
-cycles have followed the last crossing. The droop cap never rises and
-throttle never falls in reply to a request that a crossing has overtaken,
-which also covers a grant in the first quiet cycle after a crossing. An
-escalation needs ``clk_stretch[c]``, which follows a cycle that was not
-quiet, so a cap request that is waiting when the cap falls is always
-withdrawn and never raises the new cap.
+A grant in cycle g takes effect if the core is quiet in cycle g. A throttle
+grant then clears ``issue_throttle[c]`` from cycle g+1, and a cap grant
+raises the cap by one from cycle g+1. A grant in a cycle that is not quiet
+has no effect, and the request drops all the same. Because a request is
+withdrawn as soon as a crossing reaches the port (see `Withdrawal`_), such a
+grant can only follow a register write that makes the cycle not quiet. The
+droop cap never rises and throttle never falls in reply to a request that a
+crossing has overtaken.
+
+Withdrawal
+~~~~~~~~~~
+
+A new crossing withdraws a waiting release request through the ramp
+interface, so the limiter neither grants nor charges it and holds no slot for
+it. The port code ``droop_code[c]`` is loud in cycle t when it is at or above
+the lowest of ST, SR, TT and TR of cycle t, that is when the port register
+will not be quiet in cycle t+1 with unchanged levels. The request is dropped
+at the end of every cycle t in which it is high, ``ramp.grant[c]`` is low and
+``droop_code[c]`` is loud or the core is not quiet. ``ramp.req[c]`` is
+therefore low from cycle t+1, which is the first cycle in which ``code``
+holds the crossing. Because the ramp limiter qualifies every grant with the
+request of the grant cycle, a request dropped while the limiter is deciding
+it gets no grant.
+
+After a withdrawal, no step is requested in the first cycle in which the
+request is low, so ``ramp.req[c]`` stays low for at least two cycles, as the
+ramp interface requires. The quiet counter was cleared by the crossing, so
+the next step is requested once the core has been quiet for R cycles and no
+earlier than the third cycle after the withdrawal. An escalation needs
+``clk_stretch[c]``, which follows a cycle that was not quiet, so a cap
+request that is waiting when the cap falls has always been withdrawn first.
 
 For example, let the core be quiet from cycle q0 on (the code has dropped at
 the port in cycle q0-1) and let every request be granted in its first cycle.
@@ -206,8 +222,9 @@ cycle. A larger P lets the count run on to the new value. R behaves the same
 way for q: a value at or below the present count makes a step due in the
 first quiet cycle that sees it, provided no request is waiting. A register
 write never changes the fields of a waiting request. It withdraws the request
-only through the quiet rule, when a level lowered to or below ``code`` makes
-the cycle not quiet.
+only through the rule of `Withdrawal`_, when a level lowered to or below
+``code`` or ``droop_code[c]`` makes the cycle not quiet or the port code
+loud.
 
 Outputs
 -------
@@ -233,14 +250,28 @@ Reset
 -----
 
 Reset is synchronous. From the first edge with ``rst_n`` low, ``code`` is 0,
-stretch and throttle are low, the cap is 15, both counters and the escalation
-count are 0, no request is raised and no status pulse is high. A grant seen
-during reset is ignored. The code presented in the last cycle of reset is
-lost, so if reset ends after cycle u, the first code to reach the outputs is
-the one of cycle u+1, in cycle u+3. The top (``msk_pmu``) forces
-``clk_stretch`` and ``issue_throttle`` low in every cycle in which ``rst_n``
-is low, as it does with every request output, so they are low in the first
-cycle of a reset too.
+stretch is low, the cap is 15, both counters and the escalation count are 0,
+no request is raised and no status pulse is high. A grant seen during reset
+is ignored. The code presented in the last cycle of reset is lost, so if
+reset ends after cycle u, the first code to reach the outputs is the one of
+cycle u+1, in cycle u+3.
+
+Throttle depends on the kind of reset. In a reset cycle with ``warm_rst``
+high (a reset of the block alone), ``issue_throttle[c]`` keeps its value. In
+a reset cycle with ``warm_rst`` low (a power-on reset), it is cleared. A core
+throttled when a reset of the block alone starts therefore stays throttled
+through it, as the idle states keep their switches, and is released after
+reset by the normal rule: a throttle release step after R quiet cycles,
+granted by the ramp limiter and charged the whole step of
+``opstate.level[c]``, which is 15 after reset. The release cannot come
+sooner, because releasing throttle on a rail that may still be drooping, on
+many cores at once, is the current step the limiter exists to space out.
+
+The top (``msk_pmu``) forces ``clk_stretch`` low in every cycle in which
+``rst_n`` is low, as it does with every request output, and forces
+``issue_throttle`` low in every cycle in which ``rst_n`` and ``warm_rst`` are
+both low. In a reset of the block alone ``issue_throttle`` shows the kept
+value.
 
 Registers
 ---------
@@ -272,8 +303,11 @@ Event in cycle t                             First cycle of the effect
 ``clk_stretch[c]`` rises (t = s)             first escalation in s+P, cap lower at s+P+1
 escalation                                   cap and ``escalations`` at t+1
 release step due                             ``ramp.req`` at t+1
-grant, quiet since the step was requested    throttle low or cap + 1 at t+1, ``req`` low at t+1
-grant of a withdrawn request                 ``req`` low at t+1, nothing else
+grant in a quiet cycle                       throttle low or cap + 1 at t+1, ``req`` low at t+1
+grant in a cycle that is not quiet           ``req`` low at t+1, nothing else
+request waiting, ``droop_code[c]`` loud      ``req`` low at t+1 and t+2, no grant
+or the core not quiet
+reset with ``warm_rst`` high                 ``issue_throttle`` kept
 ===========================================  =============================================
 
 Verification
@@ -283,10 +317,12 @@ The checker ``msk_droop_response_chk`` is bound to every instance of the unit
 and runs in every simulation. It asserts the two-cycle rule from the port for
 both outputs, the stretch and throttle hysteresis, that the cap never rises
 while ``clk_stretch`` is high and only by one with a cap grant, that throttle
-falls only with a throttle grant, that neither happens on the grant of a
-request that a cycle not quiet has followed, the request rules of the ramp
-interface, the equal levels of a cap request, the ``droop_set`` pulse and the
-escalation count.
+falls only with a throttle grant, that neither happens on a grant in a cycle
+that is not quiet, that a waiting request drops after a loud port code or a
+cycle that is not quiet and stays low for two cycles, that throttle is kept
+through a reset of the block alone, the request rules of the ramp interface,
+the equal levels of a cap request, the ``droop_set`` pulse and the escalation
+count.
 
 The unit testbench in ``dv/unit/droop`` drives the small build's instance
 with codes and grants cycle by cycle and compares every output with a
@@ -296,10 +332,16 @@ reference model of this chapter written in the testbench.
 Test                   Stimulus and check
 =====================  ==========================================================
 ``release_withdraw``   a one-cycle crossing two to four cycles after a throttle or
-                       cap request rises, and its grant from the crossing cycle
-                       to nine cycles later, the first quiet cycle included; the
-                       grant changes nothing and the next request follows R
-                       quiet cycles
+                       cap request rises, and a grant offered in every cycle from
+                       the crossing to nine cycles later, qualified by the
+                       request as the limiter does; the request drops in the
+                       cycle after the crossing reaches the port, gets no grant,
+                       and the next request follows R quiet cycles
+``warm_throttle``      a reset of the block alone with throttled and unthrottled
+                       cores, and a power-on reset; throttle is kept through the
+                       first and cleared by the second, and after the first it is
+                       released only through a granted request after R quiet
+                       cycles
 ``cap_charge``         every cap raise from 0 to 15 under a table of rising
                        steps; the request's step by the ramp chapter's formula
                        is 0, and a throttle release keeps the whole step

@@ -291,7 +291,10 @@ wait, including waits in progress, one cycle after ``cfg.idle_timeout`` first
 shows it.
 The 256-cycle count of ``CLOCK_GATED`` is fixed and does not use it. The wait
 for the ramp grant has no timeout, because the ramp limiter grants every
-request within its stated bound. ``CLOCK_WAIT`` has no timeout either.
+request within its stated bound. No timeout therefore includes the wait for
+a grant, which at the limiter's reset values can last about 1.2 s (see the
+chapter *Ramp limiter*). ``CLOCK_WAIT`` has no timeout either. The unit never
+withdraws a wake request.
 
 Thermal events
 --------------

@@ -121,16 +121,19 @@ Reset
 ``rst_n`` is synchronous and active low, and it must be synchronized to
 ``clk`` outside the block. While it is low, no port completes a transfer:
 ``pready`` is low, every request output is low and every acknowledge input is
-ignored. Every reset leaves ``ret_save``, ``ret_restore``, ``clk_stretch``
-and ``issue_throttle`` low, the control loop disabled and ``crit_shutdown``
-low, and returns every register to its reset value, those of the ramp limiter
-included. A power-on reset (``warm_rst`` low) leaves a powered core running
+ignored. Every reset leaves ``ret_save``, ``ret_restore`` and
+``clk_stretch`` low, the control loop disabled and ``crit_shutdown`` low, and
+returns every register to its reset value, those of the ramp limiter
+included. The ramp limiter's reset values are its slowest safe settings
+(one ramp per rail, the longest hold, the largest step and a refill of 1),
+and every reset empties its token buckets. A power-on reset (``warm_rst`` low) leaves a powered core running
 (``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso`` low). A reset of the
 block alone (``warm_rst`` high) changes none of ``core_clk_en``,
 ``pwr_sw_on`` and ``core_iso``, so a clock-gated core keeps its clock off and
 a core in the middle of its entry stays isolated. Such a reset also keeps
 each core's idle state, wake hold, remembered wake, armed idle request,
-charged level and fault. The rules for both kinds are given below.
+charged level and fault, and each core's ``issue_throttle``. The rules for
+both kinds are given below.
 
 After reset every handshake channel waits until its acknowledge input has been
 seen low before it raises its first request. An APB access may start in the
@@ -153,16 +156,22 @@ first cycle of a power-on reset must have ``warm_rst`` low. The rules are:
   ``core_clk_en`` as they were before the reset and keeps its idle state. A
   core caught in the middle of its entry or its wake completes it after reset,
   with the retention handshake that was cut run again, and a gated core stays
-  gated until a wake event brings it back through a ramp grant.
+  gated until a wake event brings it back through a ramp grant. A throttled
+  core stays throttled and is released after reset through a ramp grant.
+  Every slot of the ramp limiter is held busy for 65,535 cycles after such a
+  reset, because a wake granted just before it may still draw inrush current.
 * With ``warm_rst`` low, ``pwr_sw_on`` and ``core_clk_en`` of each core follow
   its ``pwr_good`` input and ``core_iso`` follows its inverse, so a powered core
-  runs and an unpowered core stays gated and isolated. After reset such a core
+  runs and an unpowered core stays gated and isolated. ``issue_throttle`` is
+  low and every slot of the ramp limiter is free. After reset such a core
   is woken through the ramp-limited wake sequence, and ``idle.state`` of such
   a core reads ``IDLE_POWER_GATED`` from the first cycle after reset.
 
 In both kinds ``ret_save``, ``ret_restore`` and every ramp request are low
 during reset. The idle-state unit (``msk_idle_states``) applies these rules,
-and the chapter *Idle states* gives them cycle by cycle.
+and the chapter *Idle states* gives them cycle by cycle. The chapters *Droop
+response* and *Ramp limiter* give the throttle and the limiter's state after
+reset.
 
 Handshakes
 ----------
@@ -204,7 +213,7 @@ Interface              Producer                    Contents
 ``msk_target_if``      allocator                   target level, budget and binding limit per core
 ``msk_cap_if``         thermal, droop, idle        a level cap per core (15 when inactive)
 ``msk_opstate_if``     sequencer                   level, ceiling, committed target, rail set point, floor, voltage in force, faults
-``msk_ramp_if``        sequencer, idle, droop      ramp request with from and to level and full step, grant
+``msk_ramp_if``        sequencer, idle, droop      ramp request with from and to level and full step, grant qualified by the request, withdrawal
 ``msk_railstate_if``   rail model                  modelled voltage, predicted droop and margin, apply pending
 ``msk_droop_if``       droop response              stretch, throttle, hold, active and escalations per core
 ``msk_rampstat_if``    ramp limiter                waiting per core, waiting, longest wait, slots and tokens per rail

@@ -27,6 +27,7 @@ Port              Dir   Width or modport             Description
 ================  ====  ===========================  =================================================
 ``clk``           in    1                            clock
 ``rst_n``         in    1                            synchronous reset, active low
+``warm_rst``      in    1                            reset of the block alone, read while ``rst_n`` is low
 ``cfg``           in    ``msk_cfg_if.ramp``          ``ramp_concurrent``, ``ramp_bucket``,
                                                      ``ramp_refill``, ``ramp_time``, ``ramp_age``,
                                                      ``ramp_step``
@@ -42,11 +43,26 @@ Port              Dir   Width or modport             Description
 idle-state unit puts the wake level into its own requests.
 
 Every requester follows the handshake of ``msk_ramp_if``. It raises
-``req[c]`` with ``from_level[c]``, ``to_level[c]`` and ``full[c]`` and holds
-all four until it sees ``grant[c]`` high. ``grant[c]`` is a one-cycle pulse,
-given only in a cycle where ``req[c]`` is high, and the requester drops
-``req[c]`` in the next cycle. It may raise a new request one cycle after that.
-A request is never withdrawn.
+``req[c]`` with ``from_level[c]``, ``to_level[c]`` and ``full[c]`` and keeps
+the three fields unchanged for as long as ``req[c]`` is high. ``grant[c]`` is
+a one-cycle pulse. It is qualified by the request of the same cycle, so it is
+high only in a cycle in which ``req[c]`` is high, and it depends on
+``req[c]`` combinationally. A requester must therefore never derive
+``req[c]`` from ``grant[c]`` of the same cycle. After a grant in cycle g the
+requester drops ``req[c]`` in cycle g+1, and it may raise a new request in
+cycle g+2.
+
+A requester may withdraw a request by dropping ``req[c]`` in any cycle
+before its grant, also while the limiter is deciding it. A request that is
+low in cycle d gets no grant in cycle d or later, so it is not charged, takes
+no slot and does not move the round-robin pointer. After a withdrawal in
+cycle d (the first cycle with ``req[c]`` low), the requester keeps ``req[c]``
+low in cycle d+1 as well and may raise a new request in cycle d+2 at the
+earliest. The new request is decided with its own fields, because every
+decision that could still pick the withdrawn request ends by cycle d+1. The
+sequencer and the idle-state unit never withdraw a request. The droop
+response withdraws a release request when a new crossing overtakes it (see
+the chapter *Droop response*).
 
 Requesters and steps
 --------------------
@@ -84,9 +100,11 @@ Each rail has its own decision pipeline of three stages, and the rails work
 in parallel. In the compare stage every waiting request's step is compared
 with the tokens, and the slot count with the limit. The next two stages pick
 the winner round-robin, first among the eight requesters of each class and
-then among the three classes. The last stage also charges the winner's step
-to the bucket, takes a slot for it and moves the round-robin pointer. The
-grant pulse is a register, so it is seen in the cycle after the last stage.
+then among the three classes. The last stage qualifies the winner with its
+request of that cycle. If the request is still high, the stage gives the
+grant pulse, charges the winner's step to the bucket, takes a slot for it and
+moves the round-robin pointer, all in the same cycle. If the winner has
+withdrawn its request, the decision grants nothing.
 
 A decision sees the bucket, the slots and the pointer only after every earlier
 grant of its rail has been charged. To keep it so, a grant cancels the two
@@ -117,22 +135,26 @@ named.
 Candidates
 ~~~~~~~~~~
 
-Requester k is a candidate in cycle t when its ``req`` was high in cycle t-2
-and it received no grant pulse in cycles t-2, t-1 or t. Put simply, a request
-raised in cycle a is a candidate from cycle a+2 until its grant pulse.
+Requester k is a candidate in cycle t when its ``req`` is high in cycles
+t-2, t-1 and t and it received no grant pulse in cycles t-2, t-1 or t. Put
+simply, a request raised in cycle a is a candidate from cycle a+2 until its
+grant pulse or its withdrawal.
 
 Requester k is aged in cycle t when it is a candidate in cycle t, its
 request was high and had no grant pulse in cycle t-1, and its wait in cycle
 t-1 was at least ``AGE`` of cycle t-1. The wait of a request raised in cycle a
 is t - a in cycle t, saturating at 65535, so the request is aged from cycle
-a + max(2, ``AGE`` + 1) until its grant pulse.
+a + max(2, ``AGE`` + 1) until its grant pulse. A withdrawn request loses its
+wait, and a request raised again after it starts from 0.
 
 Decisions
 ~~~~~~~~~
 
 Every cycle t is a decision cycle of rail r, except the two cycles after a
 decision that granted (cycles x+1 and x+2 after a granting decision in cycle
-x). In a decision cycle t, requester k is eligible when all of these hold:
+x). A decision in cycle x grants when it has a winner whose ``req`` is still
+high in cycle x+2. In a decision cycle t, requester k is eligible when all of
+these hold:
 
 * k is a candidate in cycle t,
 * ``active(t) < max(MAX, 1)``, where ``active(t)`` is the number of slots in
@@ -149,14 +171,18 @@ exceed ``SIZE`` only in the first cycle in which a lower ``SIZE`` is seen.
 The winner is the first eligible requester in the order P, P+1, ..., 23, 0,
 ..., P-1, where P is the rail's pointer. The pointer is the index after the
 last requester granted, (w + 1) mod 24 after a grant to w, and 0 after reset.
-If no requester is eligible, the decision grants nothing.
+If no requester is eligible, the decision grants nothing. If the winner's
+``req`` is low in cycle x+2, the decision grants nothing either, even when
+other requesters were eligible. It then has no effect at all, and the
+decisions of cycles x+1 and x+2 go on.
 
 Grant, charge and slot
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A decision in cycle x that picks requester w has these effects:
+A decision in cycle x that picks requester w, with ``req`` of w high in
+cycle x+2, has these effects:
 
-* ``grant[c]`` of w is high in cycle x+3, and only then.
+* ``grant[c]`` of w is high in cycle x+2, and only then.
 * At the end of cycle x+2 the bucket is charged. The charge is
   ``min(step, T(x+2))``, where step is w's step in cycle x+1 (from the table of
   cycle x-1), so the tokens never go below zero.
@@ -176,14 +202,15 @@ if there is one, and saturates at ``SIZE`` of the same cycle:
    T(t+1) = min(max(T(t) - charge(t), 0) + RATE, SIZE)
 
 ``charge(t)`` is the step of the winner of the decision in cycle t-2 if that
-decision granted, and 0 otherwise. ``RATE`` and ``SIZE`` are those of cycle t.
+decision granted (the grant pulse is in cycle t), and 0 otherwise. ``RATE``
+and ``SIZE`` are those of cycle t.
 
 Latency
 ~~~~~~~
 
 A request raised in cycle a on a rail with no other request, a full enough
 bucket and a free slot is a candidate and decided in cycle a+2, and its grant
-pulse comes in cycle a+5. This is the shortest latency from a request to its
+pulse comes in cycle a+4. This is the shortest latency from a request to its
 grant.
 
 Worst-case latency
@@ -213,7 +240,7 @@ with
 
 .. code-block:: none
 
-   W = 3 + max(2, AGE + 1) + max(2, F + 1, H + 2) + 23 * G + floor(23 / M) * E
+   W = 2 + max(2, AGE + 1) + max(2, F + 1, H + 2) + 23 * G + floor(23 / M) * E
 
 The request is aged from cycle a + max(2, ``AGE`` + 1) at the latest. From
 then on only aged requests are granted, and only with a full bucket, so the
@@ -226,7 +253,12 @@ by them. The bound holds when all of these are true:
 
 * ``MAX``, ``SIZE``, ``RATE``, ``TIME``, ``AGE`` and ``RAMP_STEP`` do not
   change from cycle a until the grant,
-* every slot in use in cycle a was taken with the present ``TIME``.
+* every slot in use in cycle a was taken with the present ``TIME``,
+* no request of the rail is withdrawn from cycle a until the grant.
+
+A withdrawal wastes at most the two decisions that picked the request before
+it dropped, so each withdrawal of another request of the rail from cycle a
+until the grant lengthens the bound by at most two cycles.
 
 Requests raised together
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -236,7 +268,7 @@ every one of them has its grant pulse no later than cycle a + B, with
 
 .. code-block:: none
 
-   B = 3 + max(2, J, H) + 23 * G + floor(23 / M) * E
+   B = 2 + max(2, J, H) + 23 * G + floor(23 / M) * E
 
 The term max(2, J, H) covers the first decision and slots still held by
 earlier grants. B holds when the conditions of W hold and also:
@@ -252,23 +284,47 @@ Register values
 With ``RATE`` 0 and a nonzero step, J has no bound, and a request whose step
 exceeds the tokens waits until you raise ``RATE`` or lower ``SIZE``.
 
-With the reset values (``MAX`` 8, ``SIZE`` 0x7FFFFFF, ``RATE`` 0xFFFFFF,
-``TIME`` 0, ``AGE`` 128, every step at most 0xFFFFFF) J is at most 1, F is 9,
-G is 3 and E is 0. B is then 74 cycles and W is 211 cycles. A single request is
-granted after 5 cycles.
+The reset values are the slowest safe settings, so that a reset of the block
+alone cannot let the cores of a rail close their switches together:
+
+* ``MAX`` 1, one ramp per rail at a time,
+* ``TIME`` 0xFFFF, the longest hold,
+* every ``RAMP_STEP`` entry 0xFFFFFF, the largest step,
+* ``RATE`` 1, the slowest refill that is not 0,
+* ``SIZE`` 0x7FFFFFF and ``AGE`` 128.
+
+A refill of 0 would stop every rail after its first grant, so it is not used.
+At the reset values J is 16,777,215, F is 134,217,727, G is 16,777,217 and E
+is 0. W is 520,093,850 cycles (about 1.16 s at 450 MHz), and it is the grant
+bound of every request at the reset values, bursts included, because
+``AGE`` cannot reach B there (B would be 402,653,208 cycles). The first grant
+of a rail after a reset comes no earlier than J cycles after the reset, when
+the empty bucket holds one largest step. These settings are meant only to
+keep the rails safe until software programs the limiter, which you should
+do before you wake cores or enable the control loop.
+
+No wake timeout includes the wait for a grant. The idle-state unit has no
+timeout in ``RAMP_POWER`` and ``RAMP_CLOCK``, and the clock timeout of the
+sequencer starts with the clock request, which follows the grant. The droop
+response has no timeout.
+
+With ``MAX`` 8, ``SIZE`` 0x7FFFFFF, ``RATE`` 0xFFFFFF, ``TIME`` 0, ``AGE``
+128 and every step at most 0xFFFFFF, J is at most 1, F is 9, G is 3 and E is
+0. B is then 73 cycles and W is 210 cycles. A single request is granted after
+4 cycles.
 
 A lower ``AGE`` gives a shorter W. Aged grants wait for a full bucket,
 though, so an ``AGE`` below B can slow a burst beyond B. You should keep
 ``AGE`` at or above B of your settings unless single requests matter more
 than bursts.
 
-The reset value of ``AGE``, 128, is chosen for the reset values of the other
-registers, whose B is 74 cycles. B grows as ``RATE`` falls and the steps
-grow. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, every step 1 A,
-``MAX`` 8 and ``TIME`` 0, B is 6,193 cycles, and at ``AGE`` 128 the last of
-a burst of 24 requests is granted about 5,900 cycles after the burst is
-raised, against about 2,065 without aging. You should therefore set ``AGE``
-again whenever you change ``RATE``, ``SIZE`` or the steps.
+``AGE`` 128 suits the settings above, whose B is 73 cycles. B grows as
+``RATE`` falls and the steps grow. With ``SIZE`` 16 A, ``RATE`` 1/256 A per
+cycle, every step 1 A, ``MAX`` 8 and ``TIME`` 0, B is 6,192 cycles, and at
+``AGE`` 128 the last of a burst of 24 requests is granted about 5,900 cycles
+after the burst is raised, against about 2,065 without aging. You should
+therefore set ``AGE`` again whenever you change ``RATE``, ``SIZE`` or the
+steps.
 
 Status
 ------
@@ -287,7 +343,7 @@ Output                    Timing      Value
 ========================  ==========  ==============================================================
 
 The wait of a request raised in cycle a and granted in cycle g is g - a
-cycles, so the shortest wait is 5. A grant pulse in cycle g updates
+cycles, so the shortest wait is 4. A grant pulse in cycle g updates
 ``longest_wait`` from cycle g+2. A request still waiting does not count until
 it is granted. A request already high when reset ends counts from the first
 cycle after reset.
@@ -314,12 +370,28 @@ Field             Effect
 Reset
 -----
 
-While ``rst_n`` is low every grant is low. Reset fills every bucket to
-0x7FFFFFF (the reset value of ``SIZE``), frees every slot, sets every pointer
-to 0, empties the pipelines and clears ``waiting``, ``longest_wait``, the
-wait counters and the aged flags. In the first cycle after reset the rails decide normally, and
-a request that was high during reset is a candidate from the third cycle after
-reset.
+While ``rst_n`` is low every grant is low. Every reset empties every bucket
+(T is 0 in the first cycle after reset), sets every pointer to 0, empties the
+pipelines and clears ``waiting``, ``longest_wait``, the wait counters and the
+aged flags. The slots depend on the kind of reset:
+
+* In a reset cycle with ``warm_rst`` high (a reset of the block alone), all
+  15 slots of every rail are loaded with a hold of 0xFFFF at the end of the
+  cycle. If reset ends after cycle u, each slot is in use in cycles u+1 to
+  u+65535 and free from cycle u+65536, as if it had been taken at the end of
+  cycle u with ``TIME`` 0xFFFF. ``active`` reads 15 until then.
+* In a reset cycle with ``warm_rst`` low (a power-on reset), every slot is
+  freed.
+
+A wake granted just before a reset of the block alone may still draw its
+inrush current after the reset, and the limiter has no record of it. The
+busy slots and the empty bucket therefore let no core of the rail ramp for
+the longest hold, whatever ``MAX`` and ``TIME`` software writes, and the
+bucket must refill before the first grant. The slots after reset count as
+taken with ``TIME`` 0xFFFF for the conditions of W and B.
+
+In the first cycle after reset the rails decide normally, and a request that
+was high during reset is a candidate from the third cycle after reset.
 
 Registers
 ---------
@@ -327,12 +399,12 @@ Registers
 =====================  =======================  =======  ========  ======  =========  ============================================
 Offset                 Register                 Bits     Field     Access  Reset      Use
 =====================  =======================  =======  ========  ======  =========  ============================================
-``0x0A80``             ``RAMP_CONCURRENT``      [3:0]    MAX       RW      8          slots per rail, 0 counts as 1
+``0x0A80``             ``RAMP_CONCURRENT``      [3:0]    MAX       RW      1          slots per rail, 0 counts as 1
 ``0x0A84``             ``RAMP_BUCKET``          [26:0]   SIZE      RW      0x7FFFFFF  bucket size, 2^-16 A
-``0x0A88``             ``RAMP_REFILL``          [23:0]   RATE      RW      0xFFFFFF   refill per cycle, 2^-16 A
-``0x0A8C``             ``RAMP_TIME``            [15:0]   CYCLES    RW      0          cycles a grant holds a slot, 0 holds none
+``0x0A88``             ``RAMP_REFILL``          [23:0]   RATE      RW      1          refill per cycle, 2^-16 A
+``0x0A8C``             ``RAMP_TIME``            [15:0]   CYCLES    RW      0xFFFF     cycles a grant holds a slot, 0 holds none
 ``0x0A90``             ``RAMP_AGE``             [15:0]   CYCLES    RW      128        wait after which a request is aged
-``0x0AC0 + 0x4 l``     ``RAMP_STEP[l]``         [23:0]   CURRENT   RW      0          worst-case step to level l, 2^-16 A
+``0x0AC0 + 0x4 l``     ``RAMP_STEP[l]``         [23:0]   CURRENT   RW      0xFFFFFF   worst-case step to level l, 2^-16 A
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [4:0]    WAITING   RO      0          ``stat.waiting[r]``
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [11:8]   ACTIVE    RO      0          ``stat.active[r]``
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [31:16]  LONGEST   RO      0          ``stat.longest_wait[r]``
@@ -347,11 +419,17 @@ Summary of timing
 =========================================  ===============================================
 Event                                      Effect
 =========================================  ===============================================
-request raised in cycle a                  candidate from a+2, grant pulse at a+5 at the
+request raised in cycle a                  candidate from a+2, grant pulse at a+4 at the
                                            earliest
-decision in cycle x picks w                grant pulse at x+3, charge, slot and pointer
-                                           at the end of x+2, cycles x+1 and x+2 decide
+decision in cycle x picks w, ``req`` of w  grant pulse at x+2, charge, slot and pointer
+high in x+2                                at the end of x+2, cycles x+1 and x+2 decide
                                            nothing
+decision in cycle x picks w, ``req`` of w  nothing
+low in x+2
+request withdrawn in cycle d               no grant from d on, raised again at d+2 at the
+                                           earliest
+reset ends after cycle u                   bucket empty, with ``warm_rst`` high every slot
+                                           in use until u+65535
 slot taken at the end of x+2               in use from x+3 to x+2+``TIME``
 grant pulse in cycle g                     ``longest_wait`` from g+2
 request state in cycle t                   ``waiting`` at t+1, ``hold`` at t
@@ -362,14 +440,17 @@ Checks
 ------
 
 The bound checker ``msk_ramp_limiter_chk`` is bound into each rail of the
-limiter. It asserts that a grant comes only with its request, that a rail
+limiter. It asserts that no grant comes without its request in the grant
+cycle and no charge or slot without a grant, that a rail
 grants at most once in three cycles, that a new slot never takes the count
 above the limit of its decision, that the tokens follow the refill and charge
 formula above exactly and never exceed ``SIZE`` of the previous cycle, that
-every request meeting the conditions of W is granted within W, and that a
-burst meeting the conditions of B is granted within B. W is checked on every
-grant, whatever the traffic. The checker also asserts the requester rules of
-the handshake.
+every request meeting the conditions of W is granted within W, lengthened by
+two cycles for each withdrawal on its rail, and that a burst meeting the
+conditions of B is granted within B. W is checked on every grant, whatever
+the traffic. The checker also asserts the requester rules of the handshake,
+the withdrawal rule included, and that every slot is in use after a reset
+with ``warm_rst`` high.
 
 The unit tests of the limiter are listed in ``dv/unit/ramp/testlist``.
 ``ramp_starve_large`` and ``ramp_starve_small`` replay the starvation pattern
