@@ -441,7 +441,7 @@ def describe():
     # Ramp limiter
     groups.append(("Ramp limiter", "", [
         Register("RAMP_CONCURRENT", 0x0A80, [
-            bits("MAX", 3, 0, "RW", 8,
+            bits("MAX", 3, 0, "RW", 1,
                  "ramps at once per rail, 0 counts as 1 (cfg.ramp_concurrent)"),
         ], "concurrent ramps"),
         Register("RAMP_BUCKET", 0x0A84, [
@@ -449,11 +449,11 @@ def describe():
                  "token bucket size, 2^-16 A (cfg.ramp_bucket)"),
         ], "bucket size"),
         Register("RAMP_REFILL", 0x0A88, [
-            bits("RATE", 23, 0, "RW", 0xFFFFFF,
+            bits("RATE", 23, 0, "RW", 1,
                  "refill per cycle, 2^-16 A (cfg.ramp_refill)"),
         ], "refill rate"),
         Register("RAMP_TIME", 0x0A8C, [
-            bits("CYCLES", 15, 0, "RW", 0,
+            bits("CYCLES", 15, 0, "RW", 0xFFFF,
                  "slot hold time of a grant, 0 holds none (cfg.ramp_time)"),
         ], "ramp time"),
         Register("RAMP_AGE", 0x0A90, [
@@ -461,7 +461,7 @@ def describe():
                  "wait after which a request is aged (cfg.ramp_age)"),
         ], "ramp request age"),
         Register("RAMP_STEP", 0x0AC0, [
-            bits("CURRENT", 23, 0, "RW", 0,
+            bits("CURRENT", 23, 0, "RW", 0xFFFFFF,
                  "worst-case current step to level l, 2^-16 A (cfg.ramp_step)"),
         ], "worst-case current table", count=("NUM_LEVELS", 1), index="l"),
     ]))

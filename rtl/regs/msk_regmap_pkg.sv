@@ -182,18 +182,18 @@ package msk_regmap_pkg;
 
   // Ramp limiter
   localparam logic [15:0] ADDR_RAMP_CONCURRENT = 16'h0A80;
-  localparam logic [31:0] RESET_RAMP_CONCURRENT = 32'h00000008;
+  localparam logic [31:0] RESET_RAMP_CONCURRENT = 32'h00000001;
   localparam logic [15:0] ADDR_RAMP_BUCKET = 16'h0A84;
   localparam logic [31:0] RESET_RAMP_BUCKET = 32'h07FFFFFF;
   localparam logic [15:0] ADDR_RAMP_REFILL = 16'h0A88;
-  localparam logic [31:0] RESET_RAMP_REFILL = 32'h00FFFFFF;
+  localparam logic [31:0] RESET_RAMP_REFILL = 32'h00000001;
   localparam logic [15:0] ADDR_RAMP_TIME = 16'h0A8C;
-  localparam logic [31:0] RESET_RAMP_TIME = 32'h00000000;
+  localparam logic [31:0] RESET_RAMP_TIME = 32'h0000FFFF;
   localparam logic [15:0] ADDR_RAMP_AGE = 16'h0A90;
   localparam logic [31:0] RESET_RAMP_AGE = 32'h00000080;
   localparam logic [15:0] ADDR_RAMP_STEP = 16'h0AC0;
   localparam int unsigned STRIDE_RAMP_STEP = 4;
-  localparam logic [31:0] RESET_RAMP_STEP = 32'h00000000;
+  localparam logic [31:0] RESET_RAMP_STEP = 32'h00FFFFFF;
 
   // Idle states
   localparam logic [15:0] ADDR_IDLE_TIMEOUT = 16'h0B00;
