@@ -7,6 +7,7 @@ module msk_droop_response_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic [NUM_CORES*DROOP_W-1:0] droop_code,
     input logic [NUM_CORES-1:0] clk_stretch,
     input logic [NUM_CORES-1:0] issue_throttle,
@@ -53,7 +54,9 @@ module msk_droop_response_chk
     level_t lower_prev;
     level_t escalated;
     logic quiet;
-    logic crossed_q;
+    logic loud;
+    logic waiting_prev;
+    logic withdrawn_prev;
     logic spent_prev;
 
     assign code = droop_code[c*DROOP_W+:DROOP_W];
@@ -77,31 +80,33 @@ module msk_droop_response_chk
     assign stretch_expected = (code_prev >= stretch_threshold) ||
         (code_prev >= throttle_threshold) || (clk_stretch[c] && code_prev >= stretch_release);
 
-    // Quiet as the unit sees it, and a crossing since the waiting request rose
+    // Quiet as the unit sees it, and a loud code at the port
     assign quiet = (code_prev < stretch_threshold) && (code_prev < stretch_release) &&
         (code_prev < throttle_threshold) && (code_prev < throttle_release);
+    assign loud = (code >= stretch_threshold) || (code >= stretch_release) ||
+        (code >= throttle_threshold) || (code >= throttle_release);
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !ramp_req[c] || ramp_grant[c]) begin
-        crossed_q <= 1'b0;
-      end else if (!quiet) begin
-        crossed_q <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      spent_prev <= rst_n && ramp_req[c] && ramp_grant[c] && (crossed_q || !quiet);
+      spent_prev <= rst_n && ramp_req[c] && ramp_grant[c] && !quiet;
+      waiting_prev <= rst_n && ramp_req[c] && !ramp_grant[c];
+      withdrawn_prev <= rst_n && waiting_prev && !ramp_req[c];
     end
 
     // Escalated cap from last cycle's cap and level
     assign lower_prev = (cap_prev < level_prev) ? cap_prev : level_prev;
     assign escalated  = (lower_prev == '0) ? '0 : lower_prev - level_t'(1);
 
-    // Reset values
+    // Reset values, throttle kept through a reset of the block alone
     reset_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !live_q |-> !clk_stretch[c] && !issue_throttle[c] && cap[c] == CAP_OPEN &&
+      !live_q |-> !clk_stretch[c] && cap[c] == CAP_OPEN &&
         escalations[c] == '0 && !droop_set[c] && !ramp_req[c]);
+
+    throttle_kept_warm :
+    assert property (@(posedge clk) !rst_n && warm_rst |=> issue_throttle[c] == throttle_prev);
+
+    throttle_cleared_cold :
+    assert property (@(posedge clk) !rst_n && !warm_rst |=> !issue_throttle[c]);
 
     // Two cycles from the port to the outputs
     stretch_two_cycles :
@@ -131,7 +136,7 @@ module msk_droop_response_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       live_q && throttle_prev && !issue_throttle[c] |-> granted_prev && full_prev);
 
-    // The grant of a withdrawn request changes nothing
+    // A grant in a cycle that is not quiet changes nothing
     withdrawn_grant_spent :
     assert property (@(posedge clk) disable iff (!rst_n)
       live_q && spent_prev |-> cap[c] <= cap_prev && (issue_throttle[c] || !throttle_prev));
@@ -169,12 +174,19 @@ module msk_droop_response_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       active[c] == (clk_stretch[c] || issue_throttle[c] || cap[c] != CAP_OPEN));
 
-    // Ramp requests held stable until granted, dropped after the grant
+    // Ramp requests held stable until granted or withdrawn, dropped after the grant
     request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_grant[c] |-> ##1
+      ramp_req[c] && !ramp_grant[c] && quiet && !loud |-> ##1
         ramp_req[c] && ramp_full[c] == full_prev && ramp_from[c] == from_prev &&
           ramp_to[c] == to_prev);
+
+    request_withdrawn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ramp_req[c] && !ramp_grant[c] && (!quiet || loud) |-> ##1 !ramp_req[c]);
+
+    withdrawal_rests :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && withdrawn_prev |-> !ramp_req[c]);
 
     request_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,6 +212,7 @@ bind msk_droop_response msk_droop_response_chk #(
 ) u_droop_response_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .warm_rst(warm_rst),
     .droop_code(droop_code),
     .clk_stretch(clk_stretch),
     .issue_throttle(issue_throttle),

@@ -9,6 +9,7 @@ module msk_ramp_limiter_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     input logic   [NUM_REQ-1:0] req,
     input level_t [NUM_REQ-1:0] from_level,
@@ -80,7 +81,7 @@ module msk_ramp_limiter_chk
         per_slot_rounds++;
       end
     end
-    return 3 + first + (wide_t'(NUM_REQ) - 1) * gap + per_slot_rounds * slot_wait;
+    return 2 + first + (wide_t'(NUM_REQ) - 1) * gap + per_slot_rounds * slot_wait;
   endfunction
 
   // Grant latency bound of the chapter for every request
@@ -101,12 +102,15 @@ module msk_ramp_limiter_chk
     slot_wait = (slot_time + 3 > slots * gap) ? slot_time + 3 - slots * gap : 0;
     aged = (age_cycles + 1 > 2) ? age_cycles + 1 : 2;
     first = (fill_cycles + 1 > slot_time + 2) ? fill_cycles + 1 : slot_time + 2;
-    return 3 + aged + first + (wide_t'(NUM_REQ) - 1) * gap +
+    return 2 + aged + first + (wide_t'(NUM_REQ) - 1) * gap +
         ((wide_t'(NUM_REQ) - 1) / slots) * slot_wait;
   endfunction
 
   logic live_q;
   logic [NUM_REQ-1:0] pending;
+  logic [NUM_REQ-1:0] waiting_q;
+  logic [NUM_REQ-1:0] withdrawn;
+  logic [NUM_REQ-1:0] rested_q;
   wide_t step_max;
   wide_t bound;
   wide_t every_bound;
@@ -132,16 +136,26 @@ module msk_ramp_limiter_chk
     live_q <= rst_n;
   end
 
+  // Find the requests dropped without a grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      rested_q  <= '0;
+    end else begin
+      waiting_q <= pending;
+      rested_q  <= withdrawn;
+    end
+  end
+
+  assign withdrawn = waiting_q & ~req;
+
   // Handshake
   for (genvar k = 0; k < NUM_REQ; k++) begin : g_req
-    grant_with_request :
+    no_grant_without_request :
     assert property (@(posedge clk) disable iff (!rst_n) grant[k] |-> req[k]);
 
-    request_held :
-    assert property (@(posedge clk) disable iff (!rst_n) req[k] && !grant[k] |=> req[k]);
-
     request_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) req[k] && !grant[k] |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n) req[k] && !grant[k] |=> !req[k] || $stable(
         from_level[k]
     ) && $stable(
         to_level[k]
@@ -151,6 +165,9 @@ module msk_ramp_limiter_chk
 
     request_drops :
     assert property (@(posedge clk) disable iff (!rst_n) grant[k] |=> !req[k]);
+
+    withdrawal_rests :
+    assert property (@(posedge clk) disable iff (!rst_n) rested_q[k] |-> !req[k]);
   end
 
   // One grant per rail, then two cycles without
@@ -208,7 +225,40 @@ module msk_ramp_limiter_chk
   assert property (@(posedge clk) disable iff (!rst_n) live_q |-> tokens <= size_d1);
 
   charge_with_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) |charge_group |=> |grant);
+  assert property (@(posedge clk) disable iff (!rst_n) |charge_group |-> |(grant & req));
+
+  grant_with_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) |grant |-> |charge_group);
+
+  logic granted_prev_q;
+
+  always_ff @(posedge clk) begin
+    granted_prev_q <= |grant;
+  end
+
+  slot_with_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    live_q && active > active_prev |-> granted_prev_q);
+
+  // Reset leaves the buckets empty, and a reset of the block alone every slot busy
+  logic all_slots_longest;
+
+  always_comb begin
+    all_slots_longest = 1'b1;
+    for (int j = 0; j < NUM_SLOTS; j++) begin
+      if (slot_remaining[j] != '1) all_slots_longest = 1'b0;
+    end
+  end
+
+  bucket_empty_after_reset :
+  assert property (@(posedge clk) !rst_n |=> tokens == '0);
+
+  slots_busy_after_warm_reset :
+  assert property (@(posedge clk)
+    !rst_n && warm_rst |=> all_slots_longest && active == RAMP_CONC_W'(NUM_SLOTS));
+
+  slots_free_after_cold_reset :
+  assert property (@(posedge clk) !rst_n && !warm_rst |=> active == '0);
 
   // Bounded latency for requests raised together on an idle rail
   logic pending_prev_q;
@@ -257,7 +307,7 @@ module msk_ramp_limiter_chk
     granted = start ? '0 : granted_q;
     age = start ? 0 : age_q;
     broken = start ? (!slots_settled || bound == NEVER || wide_t'(age_limit) < bound) :
-        (broken_q || config_changed || (|(grant & granted_q)));
+        (broken_q || config_changed || (|(grant & granted_q)) || (|withdrawn));
   end
 
   always_ff @(posedge clk) begin
@@ -291,13 +341,22 @@ module msk_ramp_limiter_chk
   logic  [NUM_REQ-1:0] raised;
   logic  [NUM_REQ-1:0] counted;
   wide_t [NUM_REQ-1:0] waited;
+  wide_t [NUM_REQ-1:0] withdrawals_q;
+  wide_t [NUM_REQ-1:0] withdrawals;
+  wide_t withdrawn_now;
 
+  // Each withdrawal on the rail lengthens the bound by two cycles
   always_comb begin
+    withdrawn_now = 0;
+    for (int k = 0; k < NUM_REQ; k++) begin
+      withdrawn_now = withdrawn_now + wide_t'(withdrawn[k]);
+    end
     raised = req & ~req_prev_q;
     for (int k = 0; k < NUM_REQ; k++) begin
       counted[k] = raised[k] ? (slots_settled && !config_changed) :
           (counted_q[k] && !config_changed);
       waited[k] = raised[k] ? 0 : wait_q[k];
+      withdrawals[k] = raised[k] ? 0 : withdrawals_q[k] + withdrawn_now;
     end
   end
 
@@ -306,11 +365,13 @@ module msk_ramp_limiter_chk
       req_prev_q <= '0;
       counted_q <= '0;
       wait_q <= '0;
+      withdrawals_q <= '0;
     end else begin
       req_prev_q <= req & ~grant;
       counted_q  <= counted & req & ~grant;
       for (int k = 0; k < NUM_REQ; k++) begin
         wait_q[k] <= waited[k] + 1;
+        withdrawals_q[k] <= withdrawals[k];
       end
     end
   end
@@ -318,7 +379,7 @@ module msk_ramp_limiter_chk
   for (genvar k = 0; k < NUM_REQ; k++) begin : g_every
     granted_within_request_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-      req[k] && counted[k] && every_bound != NEVER |-> waited[k] <= every_bound);
+      req[k] && counted[k] && every_bound != NEVER |-> waited[k] <= every_bound + 2 * withdrawals[k]);
   end
 
 endmodule
@@ -329,6 +390,7 @@ bind msk_ramp_rail msk_ramp_limiter_chk #(
 ) u_ramp_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .warm_rst(warm_rst),
     .req(req),
     .from_level(from_level),
     .to_level(to_level),
@@ -342,7 +404,7 @@ bind msk_ramp_rail msk_ramp_limiter_chk #(
     .ramp_step(ramp_step),
     .tokens(tokens),
     .active(active),
-    .charge_group(win_group),
+    .charge_group(charge_group),
     .group_step(pick_step),
     .slot_remaining(u_slots.remaining_q)
 );

@@ -5,6 +5,7 @@ module msk_droop_core
 (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input droop_t droop_code,
     input droop_t stretch_threshold,
     input droop_t stretch_release,
@@ -39,6 +40,7 @@ module msk_droop_core
   logic holds_throttle;
   logic stretch_next;
   logic quiet;
+  logic port_loud;
 
   timer_t persist_q;
   logic persisted;
@@ -52,7 +54,8 @@ module msk_droop_core
   timer_t quiet_q;
   logic quiet_long;
   logic granted;
-  logic withdrawn_q;
+  logic withdraw;
+  logic rest_q;
   logic step_applied;
   logic step_due;
   logic req_q;
@@ -78,17 +81,26 @@ module msk_droop_core
   assign stretch_next = over_stretch | over_throttle | (stretch_q & holds_stretch);
   assign quiet = ~(over_stretch | over_throttle | holds_stretch | holds_throttle);
 
-  // Release steps, a request that a crossing followed is spent without effect
+  // Look ahead at the port, so that a crossing withdraws before it is registered
+  assign port_loud = (droop_code >= stretch_threshold) | (droop_code >= throttle_threshold) |
+      (droop_code >= stretch_release) | (droop_code >= throttle_release);
+
+  // Release steps
+  // A grant in a cycle that is not quiet can only follow a level write, and
+  // it is spent without effect.
   assign granted = req_q & grant;
-  assign step_applied = granted & quiet & ~withdrawn_q;
+  assign step_applied = granted & quiet;
+  assign withdraw = req_q & ~grant & (port_loud | ~quiet);
   assign quiet_long = quiet_q >= release_cycles;
-  assign step_due = quiet & quiet_long & ~req_q & (throttle_q | (cap_q != CAP_OPEN));
+  assign step_due = quiet & quiet_long & ~req_q & ~rest_q & (throttle_q | (cap_q != CAP_OPEN));
 
   // Stretch, throttle and the rise pulse
+  // A reset of the block alone keeps throttle, which is then released through
+  // the ramp limiter like any other throttle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stretch_q   <= 1'b0;
-      throttle_q  <= 1'b0;
+      throttle_q  <= throttle_q & warm_rst;
       droop_set_q <= 1'b0;
     end else begin
       stretch_q   <= stretch_next;
@@ -160,19 +172,17 @@ module msk_droop_core
       req_full_q <= throttle_q;
       req_from_q <= throttle_q ? level : cap_q + level_t'(1);
       req_to_q <= throttle_q ? level : cap_q + level_t'(1);
-    end else if (granted) begin
+    end else if (granted || withdraw) begin
       req_q <= 1'b0;
     end
   end
 
-  // Withdraw a waiting request on the first cycle that is not quiet
+  // Keep the request low for a second cycle after a withdrawal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      withdrawn_q <= 1'b0;
-    end else if (granted) begin
-      withdrawn_q <= 1'b0;
-    end else if (req_q && !quiet) begin
-      withdrawn_q <= 1'b1;
+      rest_q <= 1'b0;
+    end else begin
+      rest_q <= withdraw;
     end
   end
 

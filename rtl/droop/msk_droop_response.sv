@@ -11,6 +11,7 @@ module msk_droop_response
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic [NUM_CORES*DROOP_W-1:0] droop_code,
     output logic [NUM_CORES-1:0] clk_stretch,
     output logic [NUM_CORES-1:0] issue_throttle,
@@ -37,6 +38,7 @@ module msk_droop_response
     msk_droop_core u_core (
         .clk(clk),
         .rst_n(rst_n),
+        .warm_rst(warm_rst),
         .droop_code(droop_code[c*DROOP_W+:DROOP_W]),
         .stretch_threshold(cfg.stretch_threshold),
         .stretch_release(cfg.stretch_release),

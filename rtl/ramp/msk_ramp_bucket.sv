@@ -15,7 +15,6 @@ module msk_ramp_bucket
 );
 
   localparam int unsigned SUM_W = RAIL_CURRENT_W + 2;
-  localparam rail_current_t TOKENS_RESET = msk_regmap_pkg::RESET_RAMP_BUCKET[RAIL_CURRENT_W-1:0];
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -97,7 +96,7 @@ module msk_ramp_bucket
     end
   end
 
-  // Select by the winning group
+  // Select by the granted group
   always_comb begin
     tokens_next = (|charge_group) ? '0 : refill_only;
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -106,8 +105,9 @@ module msk_ramp_bucket
   end
 
   always_ff @(posedge clk) begin
+    // Start empty, since the wakes granted before a reset are not known
     if (!rst_n) begin
-      tokens_q <= TOKENS_RESET;
+      tokens_q <= '0;
     end else begin
       tokens_q <= tokens_next;
     end

@@ -8,6 +8,7 @@ module msk_ramp_limiter
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     msk_cfg_if.ramp cfg,
     msk_ramp_if.limiter seq_ramp,
     msk_ramp_if.limiter idle_ramp,
@@ -63,6 +64,7 @@ module msk_ramp_limiter
     ) u_rail (
         .clk(clk),
         .rst_n(rst_n),
+        .warm_rst(warm_rst),
         .req(req),
         .from_level(from_level),
         .to_level(to_level),

@@ -9,6 +9,7 @@ module msk_ramp_rail
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     // Requests in class order, RAIL_CORES per class
     input  logic   [NUM_REQ-1:0] req,
@@ -32,7 +33,6 @@ module msk_ramp_rail
     output timer_t longest_wait
 );
 
-  logic [NUM_REQ-1:0] grant_q;
   logic [NUM_REQ-1:0] candidate;
   logic [NUM_REQ-1:0] old;
   current_t [NUM_REQ-1:0] step;
@@ -55,8 +55,10 @@ module msk_ramp_rail
 
   // Final pick and pointer
   logic [NUM_GROUPS-1:0] win_group;
+  logic [NUM_GROUPS-1:0] charge_group;
   logic grant_now;
   logic [NUM_REQ-1:0] grant_next;
+  logic [NUM_REQ-1:0] grant_held;
   logic [NUM_REQ-1:0] mask_next;
   logic [NUM_GROUPS-1:0] pointer_group_q;
   logic [NUM_REQ-1:0] ahead_mask_q;
@@ -70,7 +72,7 @@ module msk_ramp_rail
       .from_level(from_level),
       .to_level(to_level),
       .full(full),
-      .grant(grant_q),
+      .grant(grant),
       .ramp_step(ramp_step),
       .candidate(candidate),
       .step(step)
@@ -145,21 +147,24 @@ module msk_ramp_rail
     end
   end
 
-  assign grant_now = |found;
-
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       grant_next[g*RAIL_CORES+:RAIL_CORES] = pick[g] & {RAIL_CORES{win_group[g]}};
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      grant_q <= '0;
-    end else begin
-      grant_q <= grant_next;
+  // Grant only a winner that still requests
+  // A winner that has withdrawn gets no grant, charge, slot or pointer move,
+  // and the two decisions behind it go on.
+  assign grant_held = grant_next & req & {NUM_REQ{rst_n}};
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      charge_group[g] = |grant_held[g*RAIL_CORES+:RAIL_CORES];
     end
   end
+
+  assign grant_now = |charge_group;
 
   // Move the pointer past the winner
   // Reset acts as a grant to the last requester, so the search starts at 0.
@@ -196,7 +201,7 @@ module msk_ramp_rail
       .rst_n(rst_n),
       .size(size),
       .rate(rate),
-      .charge_group(win_group),
+      .charge_group(charge_group),
       .group_step(pick_step),
       .tokens(tokens)
   );
@@ -204,6 +209,7 @@ module msk_ramp_rail
   msk_ramp_slots u_slots (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .take(grant_now),
       .hold_time(hold_time),
       .active(active)
@@ -215,16 +221,13 @@ module msk_ramp_rail
       .clk(clk),
       .rst_n(rst_n),
       .req(req),
-      .grant(grant_q),
+      .grant(grant),
       .age_limit(age_limit),
       .old(old),
       .waiting(waiting),
       .longest_wait(longest_wait)
   );
 
-  // Mask the grants in reset
-  // The grant register clears only at the edge that ends the first reset
-  // cycle, and no transfer may complete while rst_n is low.
-  assign grant = grant_q & {NUM_REQ{rst_n}};
+  assign grant = grant_held;
 
 endmodule

@@ -47,7 +47,8 @@ module msk_ramp_requests
 
   // Follow each request with its step
   // The grant pulse clears both stages, so the two cycles of a request that
-  // are still in flight after its grant never count as a new request.
+  // are still in flight after its grant never count as a new request. A
+  // request must also be high in this cycle, so a withdrawal leaves at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_q  <= '0;
@@ -58,7 +59,7 @@ module msk_ramp_requests
     end
   end
 
-  assign candidate = ready_q & ~grant;
+  assign candidate = ready_q & seen_q & req & ~grant;
   assign step = step_q;
 
 endmodule

@@ -7,6 +7,7 @@ module msk_ramp_slots
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input logic take,
     input timer_t hold_time,
     output logic [RAMP_CONC_W-1:0] active
@@ -31,9 +32,11 @@ module msk_ramp_slots
   end
 
   // Count down, a new grant loads the hold time
+  // A reset of the block alone fills every slot for the longest hold, because
+  // a wake granted just before it may still draw inrush current.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      remaining_q <= '0;
+      remaining_q <= warm_rst ? '1 : '0;
     end else begin
       for (int j = 0; j < NUM_SLOTS; j++) begin
         if (take && first_free[j]) begin
@@ -66,7 +69,7 @@ module msk_ramp_slots
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q <= '0;
+      active_q <= warm_rst ? RAMP_CONC_W'(NUM_SLOTS) : '0;
     end else begin
       active_q <= busy_count;
     end

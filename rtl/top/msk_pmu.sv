@@ -270,6 +270,7 @@ module msk_pmu
   ) u_droop (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .droop_code(droop_code),
       .clk_stretch(unit_clk_stretch),
       .issue_throttle(unit_issue_throttle),
@@ -288,6 +289,7 @@ module msk_pmu
   ) u_ramp (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .cfg(cfg),
       .seq_ramp(seq_ramp),
       .idle_ramp(idle_ramp),
@@ -347,6 +349,8 @@ module msk_pmu
   assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
   assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
-  assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n}};
+
+  // Keep throttle through a reset of the block alone
+  assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n | warm_rst}};
 
 endmodule

@@ -15,6 +15,7 @@ module msk_droop_tb
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic warm_rst = 1'b0;
   longint cycle = 0;
   int errors = 0;
   string test_name;
@@ -46,6 +47,7 @@ module msk_droop_tb
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .droop_code(droop_code),
       .clk_stretch(clk_stretch),
       .issue_throttle(issue_throttle),
@@ -77,12 +79,14 @@ module msk_droop_tb
   bit m_full[NUM_CORES];
   int unsigned m_from[NUM_CORES];
   int unsigned m_to[NUM_CORES];
-  bit m_withdrawn[NUM_CORES];
+  bit m_rest[NUM_CORES];
 
   // Tallies
   int unsigned mismatches = 0;
   int unsigned grants_taken = 0;
   int unsigned grants_withdrawn = 0;
+  int unsigned withdrawals = 0;
+  int unsigned throttles_kept = 0;
   int unsigned requests_raised = 0;
   int unsigned cap_requests = 0;
   int unsigned throttle_requests = 0;
@@ -108,11 +112,12 @@ module msk_droop_tb
     end
   end
 
-  function automatic void model_reset();
+  // One reset cycle, throttle kept by a reset of the block alone
+  function automatic void model_reset(bit warm);
     for (int c = 0; c < NUM_CORES; c++) begin
       m_code[c] = 0;
       m_stretch[c] = 1'b0;
-      m_throttle[c] = 1'b0;
+      m_throttle[c] = warm && m_throttle[c];
       m_droop_set[c] = 1'b0;
       m_persist[c] = 0;
       m_quiet_count[c] = 0;
@@ -122,7 +127,7 @@ module msk_droop_tb
       m_full[c] = 1'b0;
       m_from[c] = 0;
       m_to[c] = 0;
-      m_withdrawn[c] = 1'b0;
+      m_rest[c] = 1'b0;
     end
   endfunction
 
@@ -184,6 +189,8 @@ module msk_droop_tb
     release_time = cfg.droop_release;
     for (int c = 0; c < NUM_CORES; c++) begin
       bit quiet;
+      bit loud;
+      bit withdraw;
       bit stretch_next;
       bit granted;
       bit effective;
@@ -197,12 +204,16 @@ module msk_droop_tb
       throttle_now = m_throttle[c];
       cap_now = m_cap[c];
       quiet = m_code[c] < st && m_code[c] < sr && m_code[c] < tt && m_code[c] < tr;
+      loud = port_code_q[c] >= st || port_code_q[c] >= sr || port_code_q[c] >= tt ||
+          port_code_q[c] >= tr;
       stretch_next = m_code[c] >= st || m_code[c] >= tt || (m_stretch[c] && m_code[c] >= sr);
       granted = m_req[c] && ramp.grant[c];
-      effective = granted && quiet && !m_withdrawn[c];
+      effective = granted && quiet;
+      withdraw = m_req[c] && !granted && (loud || !quiet);
       escalate = m_stretch[c] && m_persist[c] >= persist;
-      due = quiet && m_quiet_count[c] >= release_time && !m_req[c] &&
+      due = quiet && m_quiet_count[c] >= release_time && !m_req[c] && !m_rest[c] &&
           (m_throttle[c] || m_cap[c] != 15);
+      if (withdraw) withdrawals++;
       if (granted) begin
         if (effective) grants_taken++;
         else grants_withdrawn++;
@@ -221,8 +232,7 @@ module msk_droop_tb
       m_persist[c] = (m_stretch[c] && m_persist[c] < persist) ? m_persist[c] + 1 : 0;
       if (!quiet || effective) m_quiet_count[c] = 0;
       else if (m_quiet_count[c] < release_time) m_quiet_count[c]++;
-      if (granted) m_withdrawn[c] = 1'b0;
-      else if (m_req[c] && !quiet) m_withdrawn[c] = 1'b1;
+      m_rest[c] = withdraw;
       if (due) begin
         requests_raised++;
         m_req[c]  = 1'b1;
@@ -236,7 +246,7 @@ module msk_droop_tb
           m_to[c]   = cap_now + 1;
           cap_requests++;
         end
-      end else if (granted) begin
+      end else if (granted || withdraw) begin
         m_req[c] = 1'b0;
       end
       m_stretch[c] = stretch_next;
@@ -246,7 +256,16 @@ module msk_droop_tb
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_reset();
+      if (warm_rst) begin
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (issue_throttle[c] != m_throttle[c]) begin
+            mismatches++;
+            fail($sformatf("core %0d: throttle %0b in a reset of the block alone, model %0b", c,
+                           issue_throttle[c], m_throttle[c]));
+          end
+        end
+      end
+      model_reset(warm_rst);
     end else if (model_on) begin
       compare_outputs();
       for (int c = 0; c < NUM_CORES; c++) port_code_q[c] = droop_code[c*DROOP_W+:DROOP_W];
@@ -285,12 +304,14 @@ module msk_droop_tb
     cfg.droop_release = timer_t'(release_time);
   endtask
 
-  task automatic dut_reset();
+  task automatic dut_reset(bit warm = 1'b0);
     @(negedge clk);
     rst_n = 1'b0;
+    warm_rst = warm;
     model_on = 1'b1;
     idle(3);
     rst_n = 1'b1;
+    warm_rst = 1'b0;
   endtask
 
   // Wait for a request of one core, with a limit
@@ -323,7 +344,7 @@ module msk_droop_tb
   // A crossing k cycles after the request rose and a grant j cycles after it
   task automatic test_release_withdraw();
     localparam int CORE = 3;
-    localparam int RELEASE = 6;
+    localparam int RELEASE = 12;
     configure(8, 6, 10, 8, 40, RELEASE);
     dut_reset();
     idle(5);
@@ -390,9 +411,65 @@ module msk_droop_tb
         end
       end
     end
-    $display("[%0d] %0d grants taken, %0d grants of withdrawn requests", cycle, grants_taken,
-             grants_withdrawn);
-    if (grants_withdrawn < 60) fail($sformatf("only %0d withdrawn grants", grants_withdrawn));
+    $display("[%0d] %0d grants taken, %0d withdrawals, %0d grants without effect", cycle,
+             grants_taken, withdrawals, grants_withdrawn);
+    if (withdrawals < 60) fail($sformatf("only %0d withdrawals", withdrawals));
+    if (grants_withdrawn != 0) fail("a grant reached a withdrawn request");
+  endtask
+
+  // Throttle through a reset of the block alone, released only through a grant
+  task automatic test_warm_throttle();
+    localparam int RELEASE = 6;
+    bit seen;
+    bit throttled[NUM_CORES];
+    configure(8, 6, 10, 8, 40, RELEASE);
+    dut_reset();
+    idle(5);
+
+    // Throttle half the cores, a quarter still crossing when the reset starts
+    for (int c = 0; c < NUM_CORES / 2; c++) port_code[c] = 12;
+    idle(4);
+    for (int c = 0; c < NUM_CORES / 4; c++) port_code[c] = 0;
+    idle(RELEASE - 2);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      throttled[c] = issue_throttle[c];
+      if (throttled[c] != (c < NUM_CORES / 2)) fail($sformatf("core %0d not set up", c));
+    end
+    dut_reset(1'b1);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (issue_throttle[c] != throttled[c])
+        fail($sformatf("core %0d: throttle %0b after a reset of the block alone, before %0b", c,
+                       issue_throttle[c], throttled[c]));
+      else if (throttled[c]) throttles_kept++;
+    end
+
+    // Nothing is released without a grant
+    for (int c = 0; c < NUM_CORES; c++) port_code[c] = 0;
+    idle(100);
+    for (int c = 0; c < NUM_CORES / 2; c++) begin
+      if (!issue_throttle[c]) fail($sformatf("core %0d released without a grant", c));
+      if (!ramp.req[c] || !ramp.full[c])
+        fail($sformatf("core %0d waits with no throttle release request", c));
+    end
+
+    // Each is released by its own grant
+    for (int c = 0; c < NUM_CORES / 2; c++) begin
+      grant_now(c);
+      idle(1);
+      if (issue_throttle[c]) fail($sformatf("core %0d still throttled after its grant", c));
+    end
+
+    // A power-on reset clears throttle
+    for (int c = 0; c < NUM_CORES / 2; c++) port_code[c] = 12;
+    idle(4);
+    dut_reset(1'b0);
+    for (int c = 0; c < NUM_CORES; c++)
+      if (issue_throttle[c]) fail($sformatf("core %0d throttled after a power-on reset", c));
+    for (int c = 0; c < NUM_CORES; c++) port_code[c] = 0;
+    idle(20);
+    $display("[%0d] %0d throttles kept through the reset of the block alone", cycle,
+             throttles_kept);
+    if (throttles_kept != NUM_CORES / 2) fail("throttle not kept on every throttled core");
   endtask
 
   // Every cap raise from 0 to 15 is charged nothing by the ramp chapter's step formula
@@ -469,9 +546,10 @@ module msk_droop_tb
       end
       drive();
     end
-    $display("[%0d] %0d requests (%0d throttle, %0d cap), %0d grants taken, %0d withdrawn", cycle,
-             requests_raised, throttle_requests, cap_requests, grants_taken, grants_withdrawn);
-    if (grants_taken < 100 || grants_withdrawn < 10 || cap_requests < 50) begin
+    $display("[%0d] %0d requests (%0d throttle, %0d cap), %0d grants taken, %0d withdrawals, %0d grants without effect",
+             cycle, requests_raised, throttle_requests, cap_requests, grants_taken, withdrawals,
+             grants_withdrawn);
+    if (grants_taken < 100 || withdrawals < 10 || cap_requests < 50) begin
       fail("random traffic too thin");
     end
   endtask
@@ -489,12 +567,14 @@ module msk_droop_tb
     droop_code = '0;
     opstate.level = '1;
     ramp.grant = '0;
-    model_reset();
+    for (int c = 0; c < NUM_CORES; c++) m_throttle[c] = 1'b0;
+    model_reset(1'b0);
     configure(15, 15, 15, 15, 16'hFFFF, 16'hFFFF);
 
     case (test_name)
       "release_withdraw": test_release_withdraw();
       "cap_charge": test_cap_charge();
+      "warm_throttle": test_warm_throttle();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

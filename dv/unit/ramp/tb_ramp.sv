@@ -18,6 +18,7 @@ module tb_ramp #(
 
   logic clk;
   logic rst_n = 1'b0;
+  logic warm_rst = 1'b0;
 
   msk_cfg_if #(
       .NUM_CORES (NUM_CORES),
@@ -38,6 +39,7 @@ module tb_ramp #(
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .cfg(cfg_if),
       .seq_ramp(seq_if),
       .idle_ramp(idle_if),
@@ -61,6 +63,8 @@ module tb_ramp #(
   int ready_at[NUM_CLASSES][NUM_CORES];
   int granted_at[NUM_CLASSES][NUM_CORES];
   int raised_at[NUM_CLASSES][NUM_CORES];
+  int withdrawn_before[NUM_CLASSES][NUM_CORES];
+  int rail_withdrawals[NUM_RAILS];
 
   assign seq_if.req = req[0];
   assign seq_if.full = full[0];
@@ -102,6 +106,8 @@ module tb_ramp #(
   int bursts = 0;
   int reset_cycles = 0;
   int request_permille = 0;
+  int withdraw_permille = 0;
+  int withdrawals = 0;
   bit allow_requests = 1'b0;
   bit burst_active = 1'b0;
   int burst_limit = 0;
@@ -132,6 +138,16 @@ module tb_ramp #(
 
   // Reset values of the registers
   task automatic config_reset();
+    cfg_max  = 4'd1;
+    cfg_size = '1;
+    cfg_rate = 24'd1;
+    cfg_time = '1;
+    cfg_age  = 16'd128;
+    cfg_step = '1;
+  endtask
+
+  // Fast settings that most cases start from
+  task automatic config_open();
     cfg_max  = 4'd8;
     cfg_size = '1;
     cfg_rate = '1;
@@ -151,11 +167,11 @@ module tb_ramp #(
     else cfg_age = 16'd128;
     case ($urandom % 4)
       0: begin
-        config_reset();
+        config_open();
         random_steps(32'hFF_FFFF);
       end
       1: begin
-        config_reset();
+        config_open();
         cfg_max  = RAMP_CONC_W'(pick(0, 4));
         cfg_time = timer_t'(pick(1, 60));
         random_steps(32'h10_0000);
@@ -205,10 +221,22 @@ module tb_ramp #(
     from_level[k][c] = level_t'($urandom);
     to_level[k][c] = level_t'($urandom);
     raised_at[k][c] = cycle;
+    withdrawn_before[k][c] = rail_withdrawals[c/CORES_PER_RAIL];
     overdue[k][c] = 1'b0;
   endtask
 
-  // Requester rules: hold until granted, drop after, rest one cycle
+  // Drop a waiting request, which then stays low for two cycles
+  task automatic withdraw(int k, int c);
+    req[k][c] = 1'b0;
+    full[k][c] = 1'(($urandom));
+    from_level[k][c] = level_t'($urandom);
+    to_level[k][c] = level_t'($urandom);
+    ready_at[k][c] = cycle + 2;
+    rail_withdrawals[c/CORES_PER_RAIL]++;
+    withdrawals++;
+  endtask
+
+  // Requester rules: hold until granted or withdrawn, drop after a grant, rest one cycle
   task automatic drive_requests();
     for (int k = 0; k < NUM_CLASSES; k++) begin
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -218,6 +246,8 @@ module tb_ramp #(
           from_level[k][c] = level_t'($urandom);
           to_level[k][c] = level_t'($urandom);
           ready_at[k][c] = cycle + 1;
+        end else if (req[k][c] && ($urandom % 1000) < withdraw_permille) begin
+          withdraw(k, c);
         end else if (!req[k][c] && allow_requests && cycle >= ready_at[k][c] &&
                      ($urandom % 1000) < request_permille) begin
           raise(k, c);
@@ -250,13 +280,18 @@ module tb_ramp #(
     aged = longint'(cfg_age) + 1 > 2 ? longint'(cfg_age) + 1 : 2;
     first = fill + 1 > hold + 2 ? fill + 1 : hold + 2;
     if (first < 2) first = 2;
-    return int'(3 + aged + first + longint'(REQUESTERS - 1) * gap +
+    return int'(2 + aged + first + longint'(REQUESTERS - 1) * gap +
                 (longint'(REQUESTERS - 1) / slots) * extra);
   endfunction
 
   // Slots taken before a register change hold at most 63 cycles in these tests
   function automatic bit settled_since(int raised);
     return rst_n && raised - config_changed_at >= 64;
+  endfunction
+
+  // W of a request, two cycles longer for each withdrawal on its rail since its raise
+  function automatic int request_limit_of(int limit, int k, int c);
+    return limit + 2 * (rail_withdrawals[c/CORES_PER_RAIL] - withdrawn_before[k][c]);
   endfunction
 
   // Every request within W, granted or still waiting
@@ -270,14 +305,14 @@ module tb_ramp #(
       for (int c = 0; c < NUM_CORES; c++) begin
         if (req[k][c] && grant[k][c] !== 1'b1 && limit >= 0 && !overdue[k][c] && settled_since(
                 raised_at[k][c]
-            ) && cycle - raised_at[k][c] > limit) begin
+            ) && cycle - raised_at[k][c] > request_limit_of(limit, k, c)) begin
           overdue[k][c] = 1'b1;
           fail($sformatf(
                "request of class %0d core %0d waiting %0d cycles, bound %0d",
                k,
                c,
                cycle - raised_at[k][c],
-               limit
+               request_limit_of(limit, k, c)
                ));
         end
       end
@@ -358,9 +393,10 @@ module tb_ramp #(
       last_to = to_level;
       levels_logged = 1'b1;
     end
-    $fdisplay(trace_fd, "s %0d %0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h", cycle, rst_n,
+    $fdisplay(trace_fd, "s %0d %0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %0d", cycle, rst_n,
               req[0], req[1], req[2], full[0], full[1], full[2], grant[0], grant[1], grant[2],
-              stat_if.hold, stat_if.waiting, stat_if.longest_wait, stat_if.active, stat_if.tokens);
+              stat_if.hold, stat_if.waiting, stat_if.longest_wait, stat_if.active, stat_if.tokens,
+              warm_rst);
   endtask
 
   // Cycle loop: drive after the edge, observe mid-cycle
@@ -374,9 +410,11 @@ module tb_ramp #(
         ready_at[k][c]   = 0;
         raised_at[k][c]  = 0;
         granted_at[k][c] = -1;
+        withdrawn_before[k][c] = 0;
       end
     end
-    config_reset();
+    for (int r = 0; r < NUM_RAILS; r++) rail_withdrawals[r] = 0;
+    config_open();
     forever begin
       @(posedge clk);
       #1;
@@ -408,12 +446,14 @@ module tb_ramp #(
     #2;
   endtask
 
-  task automatic reset_for(int count);
+  task automatic reset_for(int count, bit warm = 1'b0);
     run(1);
     rst_n = 1'b0;
+    warm_rst = warm;
     run(count);
     rst_n = 1'b1;
-    config_changed_at = cycle + 1;
+    warm_rst = 1'b0;
+    config_changed_at = warm ? cycle + 1 + 65535 : cycle + 1;
   endtask
 
   // Stop requests and wait until every request is granted
@@ -447,7 +487,7 @@ module tb_ramp #(
     extra = hold + 3 > slots * gap ? hold + 3 - slots * gap : 0;
     first = refill > 2 ? refill : 2;
     if (hold > first) first = hold;
-    return int'(3 + first + longint'(REQUESTERS - 1) * gap + (longint'(REQUESTERS - 1) / slots) * extra);
+    return int'(2 + first + longint'(REQUESTERS - 1) * gap + (longint'(REQUESTERS - 1) / slots) * extra);
   endfunction
 
   // Burst register set with a bounded refill time
@@ -492,21 +532,204 @@ module tb_ramp #(
   endtask
 
   // Cases
-  task automatic case_reset_values();
-    config_reset();
-    for (int phase = 0; phase < 6; phase++) begin
-      request_permille = int'(pick(5, 300));
-      allow_requests   = 1'b1;
-      run(1500);
+  // Stat checks of the reset state, against the chapter's reset rules
+  task automatic expect_rails(int tokens, int active, string what);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (int'(stat_if.tokens[r]) != tokens || int'(stat_if.active[r]) != active)
+        fail($sformatf(
+             "%s: rail %0d has %0d tokens and %0d slots in use, expected %0d and %0d",
+             what,
+             r,
+             stat_if.tokens[r],
+             stat_if.active[r],
+             tokens,
+             active
+             ));
     end
+  endtask
+
+  // Small steps and short holds, so that every waiting request drains
+  task automatic config_fast();
+    config_open();
+    cfg_max  = 4'd4;
+    cfg_time = 16'd30;
+    cfg_rate = 24'h1000;
+    cfg_size = 27'h4_0000;
+    random_steps(32'h1_0000);
+  endtask
+
+  task automatic case_reset_values();
+    int first;
+    int grants_before;
+    max_cycles = 90000;
+
+    // Power-on reset: empty buckets, free slots, one token per cycle
+    config_reset();
+    reset_for(3);
+    first = cycle;
+    $display("[%0d] reset values after a power-on reset", cycle);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      raise(1, c);
+      full[1][c] = 1'b1;
+    end
+    grants_before = grants;
+    for (int n = 0; n < 300; n++) begin
+      expect_rails(cycle - first, 0, "power-on reset");
+      run(1);
+    end
+    if (grants != grants_before) fail("grant at the reset values within 300 cycles of reset");
+    config_fast();
+    drain();
+
+    // Reset of the block alone in the middle of traffic
+    config_fast();
+    request_permille = 60;
+    allow_requests = 1'b1;
+    run(400);
+    config_reset();
+    reset_for(3, 1'b1);
+    first = cycle;
+    $display("[%0d] reset values after a reset of the block alone, %0d requests waiting", cycle,
+             waiting_requests());
+    grants_before = grants;
+    while (cycle - first < 65535) begin
+      expect_rails(cycle - first, 15, "reset of the block alone");
+      run(1);
+      if (cycle % 16384 == 0)
+        $display("[%0d] %0d requests waiting behind the busy slots", cycle, waiting_requests());
+    end
+    if (grants != grants_before) fail("grant while the slots of the reset were busy");
+    for (int r = 0; r < NUM_RAILS; r++)
+      if (stat_if.active[r] != '0)
+        fail($sformatf("rail %0d: %0d slots in use 65535 cycles after the reset", r,
+                       stat_if.active[r]));
+    $display("[%0d] slots free 65535 cycles after the reset, %0d tokens", cycle,
+             stat_if.tokens[0]);
+
+    // Programmed settings drain the requests kept through the reset
+    run(2);
+    config_fast();
+    allow_requests = 1'b0;
+    drain();
+    allow_requests = 1'b1;
+    run(600);
     drain();
     burst();
+  endtask
+
+  // Wait until no request is high, every bucket is full and every slot is free
+  task automatic settle_rails();
+    int waited = 0;
+    bit busy;
+    do begin
+      run(1);
+      waited++;
+      busy = waiting_requests() != 0;
+      for (int r = 0; r < NUM_RAILS; r++)
+        busy |= stat_if.tokens[r] != cfg_size || stat_if.active[r] != '0;
+    end while (busy && waited < 2000);
+    if (busy) fail("rails did not settle between withdrawal trials");
+  endtask
+
+  // One request per rail withdrawn in a chosen cycle of its decision, or never
+  task automatic withdraw_trial(int offset, bit rival);
+    int start;
+    int kind[NUM_RAILS];
+    int core[NUM_RAILS];
+    int other[NUM_RAILS];
+    int granted_cycle[NUM_RAILS];
+    int rival_granted[NUM_RAILS];
+    rail_current_t tokens_before[NUM_RAILS];
+    rail_current_t rival_step[NUM_RAILS];
+    settle_rails();
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      kind[r] = (r + offset) % NUM_CLASSES;
+      core[r] = r * CORES_PER_RAIL + ((r + 3 * offset + int'(rival)) % CORES_PER_RAIL);
+      other[r] = r * CORES_PER_RAIL + ((r + 3 * offset + int'(rival) + 4) % CORES_PER_RAIL);
+      granted_cycle[r] = -1;
+      rival_granted[r] = -1;
+      raise(kind[r], core[r]);
+      full[kind[r]][core[r]] = 1'b1;
+      if (rival) begin
+        raise((kind[r] + 1) % NUM_CLASSES, other[r]);
+        full[(kind[r]+1)%NUM_CLASSES][other[r]] = 1'b1;
+      end
+    end
+    start = cycle;
+    for (int n = 0; n <= 24; n++) begin
+      if (n == offset && offset <= 4) begin
+        for (int r = 0; r < NUM_RAILS; r++) withdraw(kind[r], core[r]);
+      end
+      #1;
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (grant[kind[r]][core[r]] === 1'b1) granted_cycle[r] = cycle;
+        if (rival && grant[(kind[r]+1)%NUM_CLASSES][other[r]] === 1'b1) begin
+          rival_granted[r] = cycle;
+          tokens_before[r] = stat_if.tokens[r];
+          rival_step[r] = rail_current_t'(cfg_step[to_level[(kind[r]+1)%NUM_CLASSES][other[r]]]);
+        end
+        if (rival_granted[r] == cycle - 1) begin
+          if (stat_if.tokens[r] != tokens_before[r] - rival_step[r] + cfg_rate)
+            fail($sformatf("rail %0d: tokens %0d after the rival's grant, from %0d", r,
+                           stat_if.tokens[r], tokens_before[r]));
+        end
+        if (!rival && offset <= 4 && (stat_if.tokens[r] != cfg_size || stat_if.active[r] != '0))
+          fail($sformatf(
+               "rail %0d: %0d tokens and %0d slots after a withdrawal at +%0d",
+               r,
+               stat_if.tokens[r],
+               stat_if.active[r],
+               offset
+               ));
+      end
+      run(1);
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      if (offset <= 4 && granted_cycle[r] >= 0)
+        fail($sformatf("rail %0d: request withdrawn at +%0d granted at +%0d", r, offset,
+                       granted_cycle[r] - start));
+      if (offset > 4 && !rival && granted_cycle[r] != start + 4)
+        fail($sformatf("rail %0d: lone request granted at +%0d, expected +4", r,
+                       granted_cycle[r] - start));
+      if (rival && rival_granted[r] < 0)
+        fail($sformatf("rail %0d: rival of a withdrawn request not granted", r));
+    end
+    $display("[%0d] withdrawal at +%0d%s checked on every rail", cycle, offset,
+             rival ? " beside a rival" : "");
+  endtask
+
+  // Withdrawals before, in and after each cycle of a decision
+  task automatic case_withdraw();
+    config_open();
+    cfg_max  = 4'd8;
+    cfg_time = 16'd20;
+    cfg_size = 27'h1000;
+    cfg_rate = 24'h10;
+    for (int l = 0; l < NUM_LEVELS; l++) cfg_step[l] = current_t'(24'h100 + 24'h40 * l);
+    allow_requests = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      for (int offset = 1; offset <= 5; offset++) begin
+        withdraw_trial(offset, 1'b0);
+        withdraw_trial(offset, 1'b1);
+      end
+    end
+
+    // Random traffic with withdrawals
+    config_fast();
+    request_permille = 80;
+    withdraw_permille = 15;
+    allow_requests = 1'b1;
+    run(3000);
+    withdraw_permille = 0;
+    drain();
+    $display("[%0d] %0d withdrawals in all", cycle, withdrawals);
   endtask
 
   task automatic case_random();
     for (int phase = 0; phase < 14; phase++) begin
       config_random();
       request_permille = int'(pick(2, 200));
+      withdraw_permille = (phase % 3 == 1) ? int'(pick(1, 20)) : 0;
       allow_requests   = 1'b1;
       for (int step = 0; step < 1200; step++) begin
         run(1);
@@ -517,12 +740,13 @@ module tb_ramp #(
         reset_cycles++;
       end
     end
-    config_reset();
+    withdraw_permille = 0;
+    config_open();
     drain();
   endtask
 
   task automatic case_burst();
-    config_reset();
+    config_open();
     burst();
     for (int n = 0; n < 16; n++) begin
       config_burst();
@@ -530,7 +754,7 @@ module tb_ramp #(
     end
 
     // Slots set the pace
-    config_reset();
+    config_open();
     cfg_max  = 4'd1;
     cfg_time = 16'd40;
     burst();
@@ -555,7 +779,7 @@ module tb_ramp #(
     bit repeater[NUM_CORES];
     int start;
     int alone;
-    config_reset();
+    config_open();
     cfg_max = 4'd15;
     cfg_size = 27'h10_0000;
     cfg_rate = 24'h1000;
@@ -591,7 +815,7 @@ module tb_ramp #(
 
     // The small requests never age, so no other aged request is ahead of a wake and
     // W comes down to its first three terms.
-    alone = 3 + (int'(cfg_age) + 1 > 2 ? int'(cfg_age) + 1 : 2) +
+    alone = 2 + (int'(cfg_age) + 1 > 2 ? int'(cfg_age) + 1 : 2) +
         int'((longint'(cfg_size) + longint'(cfg_rate) - 1) / longint'(cfg_rate)) + 1;
     for (int c = 0; c < NUM_CORES; c += CORES_PER_RAIL) begin
       if (granted_at[1][c] < start) begin
@@ -631,6 +855,7 @@ module tb_ramp #(
       "random": case_random();
       "burst":  case_burst();
       "starve": case_starve();
+      "withdraw": case_withdraw();
       default:  $fatal(1, "unknown case %s", case_name);
     endcase
     run(8);
