@@ -109,6 +109,18 @@ Findings on the plan
      - First-order-hold terms for the set-point slope and eight guard bits in the state.
      - ``rail_step``, ``rail_ramp`` and ``rail_resonance`` of both builds with ``rail_check_large`` and ``rail_check_small`` (every voltage against the SciPy simulation of the circuit, resonances with Q of 10 to 20)
      - passes, worst 0.056 mV against 1 mV
+   * - DR-18
+     - After a reset of the block alone the ramp slots came out free and the buckets possibly full, so a second wake on a rail still drawing inrush from a wake granted just before the reset was granted in the first cycles. Throttled cores on a drooping rail were all released at once, and a refill of 0 as the safe reset value would stop every rail after one grant.
+     - medium
+     - Fixed. The ramp registers reset to ``MAX`` 1, ``TIME`` 0xFFFF, every ``RAMP_STEP`` 0xFFFFFF and ``RATE`` 1. Every reset empties the buckets, and a reset with ``warm_rst`` high holds all 15 slots of every rail for 65,535 cycles. A core throttled when a reset of the block alone starts stays throttled and is released by a granted release step. The ramp chapter gives W at the reset values (520,093,850 cycles), and no wake timeout includes the wait for a grant.
+     - ``ramp_reset_large``, ``ramp_reset_small`` with ``ramp_check_large``, ``ramp_check_small`` (empty buckets after a power-on reset and a reset of the block alone, every slot busy for 65,535 cycles, no grant at the reset values, each cycle against the model), ``droop_warm_throttle``, the limiter checker's reset assertions, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - see the report of this round
+   * - DR-19
+     - A withdrawal arriving while the arbiter was deciding the request still produced the grant, charged the bucket and held the slot for the longest hold with nothing ramping.
+     - low
+     - Fixed. The last stage of the decision qualifies the winner with its request of the grant cycle, so a request dropped before its grant gets no grant, no charge, no slot and no pointer move. After a withdrawal the requester keeps its request low for two cycles. The grant now comes in the cycle of the charge, two cycles after the decision.
+     - ``ramp_withdraw_large``, ``ramp_withdraw_small`` (a withdrawal before the decision, in the decision cycle, in the pick cycle and in the grant cycle, alone and beside a rival, then random withdrawals, each cycle against the model), the checker's ``no_grant_without_request``, ``charge_with_grant`` and ``withdrawal_rests`` assertions in every test
+     - passes
 
 Second review
 -------------
@@ -194,7 +206,7 @@ chapter. Cases marked open are in the known issues of the README.
      - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
      - medium
      - Kept as the design. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The ramp chapter states the rate of one grant per rail every three cycles as the design, and both bounds at that rate.
-     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 74 cycles at the reset values)
+     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 73 cycles at ``MAX`` 8, ``TIME`` 0 and the largest ``SIZE`` and ``RATE``)
      - as specified
    * - RV-5
      - A frequency increase granted in the cycles after a droop escalation or a thermal trip is issued to the committed target, because the sequencer sees the new cap three cycles late.
@@ -205,9 +217,9 @@ chapter. Cases marked open are in the known issues of the README.
    * - RV-6
      - A release grant that arrives in the first quiet cycle after a new crossing drops throttle or raises the droop cap one cycle after the crossing.
      - medium
-     - Fixed. A cycle that is not quiet withdraws a waiting request. The request stays raised until its grant, because the ramp interface allows no withdrawal before the grant, but that grant changes nothing and a new step is requested only after the release time.
-     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants from the crossing cycle to nine cycles later), ``droop_random``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large`` (not run in this round)
-     - passes
+     - Fixed. A loud code at the port or a cycle that is not quiet withdraws a waiting request, which drops at once. The ramp limiter qualifies every grant with its request of the grant cycle (DR-19), so the withdrawn request is neither granted nor charged, and a new step is requested only after the release time.
+     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants offered from the crossing cycle to nine cycles later), ``droop_random``, ``ramp_withdraw_large``, ``ramp_withdraw_small``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large``
+     - passes in the unit tests, see the report of this round for the top
    * - RV-7
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
@@ -559,9 +571,9 @@ sequencer's cap and droop paths sound.
    * - RG-1
      - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
      - high
-     - Open, not fixed in this round. The options are to keep the ramp configuration registers and ``IDLE_WAKE`` through a reset with ``warm_rst`` high, to give them reset values that stagger safely (for example ``MAX`` 1 and a nonzero ``TIME``) with the bound at those values stated, or to hold every wake request after reset until software sets a ramp enable.
-     - none
-     - open
+     - Fixed as DR-18. The ramp registers reset to their slowest safe values, the buckets come out of every reset empty and a reset with ``warm_rst`` high holds every slot for 65,535 cycles, so no switch closes before the longest hold has passed and one largest step has refilled.
+     - ``ramp_reset_large``, ``ramp_reset_small``, ``ramp_check_large``, ``ramp_check_small``, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - passes in the unit tests, see the report of this round for the top
    * - RG-2
      - The interface chapter said that reset leaves a powered core running. With ``warm_rst`` high, a clock-gated core keeps its clock off and a core in the middle of its entry stays isolated.
      - low
@@ -569,7 +581,7 @@ sequencer's cap and droop paths sound.
      - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
      - see RV-1 and RV-2
    * - RG-3
-     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
+     - The reset value 128 of ``RAMP_AGE`` is above B only for fast settings of the other ramp registers (``MAX`` 8, ``TIME`` 0, the largest ``SIZE`` and ``RATE``). With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,192 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
      - low
      - Documented. The ramp chapter already asked for ``AGE`` at or above B, and now gives the reason for the reset value and tells you to set ``AGE`` again when you change ``RATE``, ``SIZE`` or the steps. Granting an aged request as soon as its own step fits, oldest first, is not built.
      - none

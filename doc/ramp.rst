@@ -452,8 +452,16 @@ the traffic. The checker also asserts the requester rules of the handshake,
 the withdrawal rule included, and that every slot is in use after a reset
 with ``warm_rst`` high.
 
-The unit tests of the limiter are listed in ``dv/unit/ramp/testlist``.
-``ramp_starve_large`` and ``ramp_starve_small`` replay the starvation pattern
+The unit tests of the limiter are listed in ``dv/unit/ramp/testlist``, and
+``ramp_check_large`` and ``ramp_check_small`` compare the trace of each with
+the cycle model in every cycle. ``ramp_reset_large`` and ``ramp_reset_small``
+run the reset values after a power-on reset and after a reset of the block
+alone in the middle of traffic, and check the empty buckets, the busy slots
+for 65,535 cycles and that nothing is granted before software opens the
+limiter. ``ramp_withdraw_large`` and ``ramp_withdraw_small`` withdraw a
+request before its decision, in the decision cycle, in the next cycle and in
+the grant cycle, alone and beside a rival, and then withdraw requests at
+random. ``ramp_starve_large`` and ``ramp_starve_small`` replay the starvation pattern
 against the cycle model: seven small requesters of every rail are raised again
 at once after their grants, beside one large wake. ``top_rv_ramp_starve_large``
 and ``top_rv_ramp_starve_small`` replay it at the top level with clock-gated
