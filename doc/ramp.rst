@@ -388,7 +388,11 @@ inrush current after the reset, and the limiter has no record of it. The
 busy slots and the empty bucket therefore let no core of the rail ramp for
 the longest hold, whatever ``MAX`` and ``TIME`` software writes, and the
 bucket must refill before the first grant. The slots after reset count as
-taken with ``TIME`` 0xFFFF for the conditions of W and B.
+taken with ``TIME`` 0xFFFF for the conditions of W and B. Requests that
+wait through the hold age, so once the slots are free they are granted only
+on a full bucket, the first of them about F cycles after the reset. You
+should therefore lower ``SIZE`` or raise ``AGE`` as well as the other fields
+when you program the limiter after a reset of the block alone.
 
 In the first cycle after reset the rails decide normally, and a request that
 was high during reset is a candidate from the third cycle after reset.
