@@ -390,7 +390,7 @@ the longest hold, whatever ``MAX`` and ``TIME`` software writes, and the
 bucket must refill before the first grant. The slots after reset count as
 taken with ``TIME`` 0xFFFF for the conditions of W and B. Requests that
 wait through the hold age, so once the slots are free they are granted only
-on a full bucket, the first of them about F cycles after the reset. You
+on a full bucket, the first of them no earlier than F cycles after the reset. You
 should therefore lower ``SIZE`` or raise ``AGE`` as well as the other fields
 when you program the limiter after a reset of the block alone.
 
