@@ -150,14 +150,13 @@ steps of a rail are spaced as before. Throttle releases keep the whole step
 of the present level, because releasing throttle raises the core's current
 at an unchanged clock.
 
-A grant in cycle g takes effect if the core is quiet in cycle g. A throttle
-grant then clears ``issue_throttle[c]`` from cycle g+1, and a cap grant
-raises the cap by one from cycle g+1. A grant in a cycle that is not quiet
-has no effect, and the request drops all the same. Because a request is
-withdrawn as soon as a crossing reaches the port (see `Withdrawal`_), such a
-grant can only follow a register write that makes the cycle not quiet. The
-droop cap never rises and throttle never falls in reply to a request that a
-crossing has overtaken.
+A throttle grant in cycle g clears ``issue_throttle[c]`` from cycle g+1, and
+a cap grant raises the cap by one from cycle g+1. The request shows on
+``ramp.req[c]`` only in a quiet cycle whose port code is not loud (see
+`Withdrawal`_), and the limiter grants only a request that is high in the
+grant cycle. Every grant therefore takes effect, and the droop cap never
+rises and throttle never falls in reply to a request that a crossing or a
+level write has overtaken.
 
 Withdrawal
 ~~~~~~~~~~
@@ -166,19 +165,32 @@ A new crossing withdraws a waiting release request through the ramp
 interface, so the limiter neither grants nor charges it and holds no slot for
 it. The port code ``droop_code[c]`` is loud in cycle t when it is at or above
 the lowest of ST, SR, TT and TR of cycle t, that is when the port register
-will not be quiet in cycle t+1 with unchanged levels. The request is dropped
-at the end of every cycle t in which it is high, ``ramp.grant[c]`` is low and
-``droop_code[c]`` is loud or the core is not quiet. ``ramp.req[c]`` is
-therefore low from cycle t+1, which is the first cycle in which ``code``
-holds the crossing. Because the ramp limiter qualifies every grant with the
-request of the grant cycle, a request dropped while the limiter is deciding
-it gets no grant.
+will not be quiet in cycle t+1 with unchanged levels. The request is held in
+a register (``req_q``), and the unit shows it to the limiter only in a cycle
+that is quiet and whose port code is not loud:
 
-After a withdrawal, no step is requested in the first cycle in which the
-request is low, so ``ramp.req[c]`` stays low for at least two cycles, as the
-ramp interface requires. The quiet counter was cleared by the crossing, so
-the next step is requested once the core has been quiet for R cycles and no
-earlier than the third cycle after the withdrawal. An escalation needs
+.. code-block:: none
+
+   ramp.req[c] = req_q and quiet and not loud
+
+``ramp.req[c]`` therefore falls in the cycle t in which the crossing reaches
+the port, one cycle before ``code`` holds it, and ``req_q`` is cleared at the
+end of cycle t. The ramp limiter qualifies every grant with the request of
+the grant cycle, so a request withdrawn in cycle t gets no grant in cycle t
+or later, also while the limiter is deciding it. A level write that makes a
+cycle not quiet or the port code loud withdraws the request in the same way.
+
+The withdrawal is the only path from an input of the unit to an output
+within one cycle. The 4-bit port code is compared with the four levels, and
+the result gates ``req_q`` on its way to the limiter's grant qualification.
+You must therefore constrain ``droop_code`` as an input that reaches the
+grant, charge and slot registers of the limiter in the same cycle.
+
+After a withdrawal in cycle t, no step is requested in cycle t+1, so
+``ramp.req[c]`` is low in cycles t, t+1 and t+2, one cycle more than the ramp
+interface requires. The quiet counter is cleared by the crossing, so the next
+step is requested once the core has been quiet for R cycles, and
+``ramp.req[c]`` rises in cycle t+3 at the earliest. An escalation needs
 ``clk_stretch[c]``, which follows a cycle that was not quiet, so a cap
 request that is waiting when the cap falls has always been withdrawn first.
 
@@ -229,8 +241,9 @@ loud.
 Outputs
 -------
 
-Every output is a register or is formed from registers, so it changes in the
-cycle after its cause.
+Every output other than ``ramp.req`` is a register or is formed from
+registers, so it changes in the cycle after its cause. ``ramp.req`` is also
+gated by the port code of the same cycle (see `Withdrawal`_).
 
 =========================  ===========================================================
 Output                     Value
@@ -250,22 +263,33 @@ Reset
 -----
 
 Reset is synchronous. From the first edge with ``rst_n`` low, ``code`` is 0,
-stretch is low, the cap is 15, both counters and the escalation count are 0,
-no request is raised and no status pulse is high. A grant seen during reset
-is ignored. The code presented in the last cycle of reset is lost, so if
-reset ends after cycle u, the first code to reach the outputs is the one of
-cycle u+1, in cycle u+3.
+stretch is low, both counters and the escalation count are 0, no request is
+raised and no status pulse is high. A grant seen during reset is ignored. The
+code presented in the last cycle of reset is lost, so if reset ends after
+cycle u, the first code to reach the outputs is the one of cycle u+1, in
+cycle u+3.
 
-Throttle depends on the kind of reset. In a reset cycle with ``warm_rst``
-high (a reset of the block alone), ``issue_throttle[c]`` keeps its value. In
-a reset cycle with ``warm_rst`` low (a power-on reset), it is cleared. A core
-throttled when a reset of the block alone starts therefore stays throttled
-through it, as the idle states keep their switches, and is released after
-reset by the normal rule: a throttle release step after R quiet cycles,
-granted by the ramp limiter and charged the whole step of
-``opstate.level[c]``, which is 15 after reset. The release cannot come
-sooner, because releasing throttle on a rail that may still be drooping, on
-many cores at once, is the current step the limiter exists to space out.
+Throttle and the droop cap depend on the kind of reset. In a reset cycle
+with ``warm_rst`` high (a reset of the block alone), ``issue_throttle[c]``
+and ``cap.cap[c]`` keep their values. In a reset cycle with ``warm_rst`` low
+(a power-on reset), throttle is cleared and the cap is set to 15. A core
+throttled or capped when a reset of the block alone starts therefore stays
+so through it, as the idle states keep their switches, and is released after
+reset by the normal rule: first a throttle release step, charged the whole
+step of ``opstate.level[c]``, then one cap step per grant, each after R quiet
+cycles. The release cannot come sooner, because releasing throttle or
+raising the clocks on a rail that may still be drooping, on many cores at
+once, is the current step the limiter exists to space out.
+
+The cap is kept for the sequencer. Its first requests after the reset are
+limited by ``cap.cap[c]``, which holds the value from before the reset in
+every reset cycle and after it. The cap rises by exactly one level in the
+cycle after each cap grant and never rises otherwise. The first cap request
+of a core follows R quiet cycles after the reset and the core's throttle
+release, and the ramp limiter holds every slot for 65,535 cycles after a
+reset of the block alone, so no cap rises before then. A core that was held
+low by its droop cap before the reset is therefore started at or below that
+level, and the cores of its rail climb back one granted level at a time.
 
 The top (``msk_pmu``) forces ``clk_stretch`` low in every cycle in which
 ``rst_n`` is low, as it does with every request output, and forces
@@ -303,11 +327,11 @@ Event in cycle t                             First cycle of the effect
 ``clk_stretch[c]`` rises (t = s)             first escalation in s+P, cap lower at s+P+1
 escalation                                   cap and ``escalations`` at t+1
 release step due                             ``ramp.req`` at t+1
-grant in a quiet cycle                       throttle low or cap + 1 at t+1, ``req`` low at t+1
-grant in a cycle that is not quiet           ``req`` low at t+1, nothing else
-request waiting, ``droop_code[c]`` loud      ``req`` low at t+1 and t+2, no grant
+grant                                        throttle low or cap + 1 at t+1, ``req`` low at t+1
+request waiting, ``droop_code[c]`` loud      ``req`` low at t, t+1 and t+2, no grant
 or the core not quiet
-reset with ``warm_rst`` high                 ``issue_throttle`` kept
+reset with ``warm_rst`` high                 ``issue_throttle`` and the cap kept
+reset with ``warm_rst`` low                  throttle low, cap 15
 ===========================================  =============================================
 
 Verification
@@ -317,11 +341,12 @@ The checker ``msk_droop_response_chk`` is bound to every instance of the unit
 and runs in every simulation. It asserts the two-cycle rule from the port for
 both outputs, the stretch and throttle hysteresis, that the cap never rises
 while ``clk_stretch`` is high and only by one with a cap grant, that throttle
-falls only with a throttle grant, that neither happens on a grant in a cycle
-that is not quiet, that a waiting request drops after a loud port code or a
-cycle that is not quiet and stays low for two cycles, that throttle is kept
-through a reset of the block alone, the request rules of the ramp interface,
-the equal levels of a cap request, the ``droop_set`` pulse and the escalation
+falls only with a throttle grant, that a request shows only in a quiet cycle
+whose port code is not loud, that a waiting request drops in the cycle of a
+loud port code or of a cycle that is not quiet and stays low for two more
+cycles, that throttle and the cap are kept through a reset of the block alone
+and reset by a power-on reset, the request rules of the ramp interface, the
+equal levels of a cap request, the ``droop_set`` pulse and the escalation
 count.
 
 The unit testbench in ``dv/unit/droop`` drives the small build's instance
@@ -332,16 +357,17 @@ reference model of this chapter written in the testbench.
 Test                   Stimulus and check
 =====================  ==========================================================
 ``release_withdraw``   a one-cycle crossing two to four cycles after a throttle or
-                       cap request rises, and a grant offered in every cycle from
-                       the crossing to nine cycles later, qualified by the
-                       request as the limiter does; the request drops in the
-                       cycle after the crossing reaches the port, gets no grant,
+                       cap request is raised, and a grant offered in one cycle
+                       from the crossing cycle itself to nine cycles later,
+                       qualified by the request as the limiter does. The request
+                       drops in the cycle in which the crossing reaches the port,
+                       no offered grant is taken, throttle and cap are unchanged,
                        and the next request follows R quiet cycles
-``warm_throttle``      a reset of the block alone with throttled and unthrottled
-                       cores, and a power-on reset; throttle is kept through the
-                       first and cleared by the second, and after the first it is
-                       released only through a granted request after R quiet
-                       cycles
+``warm_throttle``      a reset of the block alone with throttled, capped and
+                       free cores, and a power-on reset. Throttle and cap are
+                       kept through the first and reset by the second, and after
+                       the first they are released only through granted
+                       requests, throttle first and then one cap level per grant
 ``cap_charge``         every cap raise from 0 to 15 under a table of rising
                        steps; the request's step by the ramp chapter's formula
                        is 0, and a throttle release keeps the whole step

@@ -57,7 +57,6 @@ module msk_droop_response_chk
     logic loud;
     logic waiting_prev;
     logic withdrawn_prev;
-    logic spent_prev;
 
     assign code = droop_code[c*DROOP_W+:DROOP_W];
 
@@ -87,7 +86,6 @@ module msk_droop_response_chk
         (code >= throttle_threshold) || (code >= throttle_release);
 
     always_ff @(posedge clk) begin
-      spent_prev <= rst_n && ramp_req[c] && ramp_grant[c] && !quiet;
       waiting_prev <= rst_n && ramp_req[c] && !ramp_grant[c];
       withdrawn_prev <= rst_n && waiting_prev && !ramp_req[c];
     end
@@ -96,17 +94,22 @@ module msk_droop_response_chk
     assign lower_prev = (cap_prev < level_prev) ? cap_prev : level_prev;
     assign escalated  = (lower_prev == '0) ? '0 : lower_prev - level_t'(1);
 
-    // Reset values, throttle kept through a reset of the block alone
+    // Reset values, throttle and cap kept through a reset of the block alone
     reset_state :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !live_q |-> !clk_stretch[c] && cap[c] == CAP_OPEN &&
-        escalations[c] == '0 && !droop_set[c] && !ramp_req[c]);
+      !live_q |-> !clk_stretch[c] && escalations[c] == '0 && !droop_set[c] && !ramp_req[c]);
 
     throttle_kept_warm :
     assert property (@(posedge clk) !rst_n && warm_rst |=> issue_throttle[c] == throttle_prev);
 
     throttle_cleared_cold :
     assert property (@(posedge clk) !rst_n && !warm_rst |=> !issue_throttle[c]);
+
+    cap_kept_warm :
+    assert property (@(posedge clk) !rst_n && warm_rst |=> cap[c] == cap_prev);
+
+    cap_opened_cold :
+    assert property (@(posedge clk) !rst_n && !warm_rst |=> cap[c] == CAP_OPEN);
 
     // Two cycles from the port to the outputs
     stretch_two_cycles :
@@ -135,11 +138,6 @@ module msk_droop_response_chk
     throttle_release_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
       live_q && throttle_prev && !issue_throttle[c] |-> granted_prev && full_prev);
-
-    // A grant in a cycle that is not quiet changes nothing
-    withdrawn_grant_spent :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      live_q && spent_prev |-> cap[c] <= cap_prev && (issue_throttle[c] || !throttle_prev));
 
     // Droop cap
     cap_steady_under_stretch :
@@ -174,16 +172,21 @@ module msk_droop_response_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       active[c] == (clk_stretch[c] || issue_throttle[c] || cap[c] != CAP_OPEN));
 
+    // A request shows only in a quiet cycle with no loud code at the port
+    request_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n) ramp_req[c] |-> quiet && !loud);
+
     // Ramp requests held stable until granted or withdrawn, dropped after the grant
     request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_grant[c] && quiet && !loud |-> ##1
+      ramp_req[c] && !ramp_grant[c] ##1 (quiet && !loud) |->
         ramp_req[c] && ramp_full[c] == full_prev && ramp_from[c] == from_prev &&
           ramp_to[c] == to_prev);
 
     request_withdrawn :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_grant[c] && (!quiet || loud) |-> ##1 !ramp_req[c]);
+      ramp_req[c] && !ramp_grant[c] ##1 (!quiet || loud) |->
+        !ramp_req[c] ##1 !ramp_req[c] ##1 !ramp_req[c]);
 
     withdrawal_rests :
     assert property (@(posedge clk) disable iff (!rst_n) live_q && withdrawn_prev |-> !ramp_req[c]);

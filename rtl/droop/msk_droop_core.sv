@@ -53,10 +53,10 @@ module msk_droop_core
 
   timer_t quiet_q;
   logic quiet_long;
+  logic req_live;
   logic granted;
   logic withdraw;
   logic rest_q;
-  logic step_applied;
   logic step_due;
   logic req_q;
   logic req_full_q;
@@ -86,11 +86,12 @@ module msk_droop_core
       (droop_code >= stretch_release) | (droop_code >= throttle_release);
 
   // Release steps
-  // A grant in a cycle that is not quiet can only follow a level write, and
-  // it is spent without effect.
-  assign granted = req_q & grant;
-  assign step_applied = granted & quiet;
-  assign withdraw = req_q & ~grant & (port_loud | ~quiet);
+  // The request is withdrawn in the cycle a crossing reaches the port, before
+  // it is registered, so the limiter cannot grant it in that cycle. The
+  // limiter qualifies its grant with this request combinationally.
+  assign req_live = req_q & quiet & ~port_loud;
+  assign granted = req_live & grant;
+  assign withdraw = req_q & ~req_live;
   assign quiet_long = quiet_q >= release_cycles;
   assign step_due = quiet & quiet_long & ~req_q & ~rest_q & (throttle_q | (cap_q != CAP_OPEN));
 
@@ -104,7 +105,7 @@ module msk_droop_core
       droop_set_q <= 1'b0;
     end else begin
       stretch_q   <= stretch_next;
-      throttle_q  <= over_throttle | (throttle_q & ~(step_applied & req_full_q));
+      throttle_q  <= over_throttle | (throttle_q & ~(granted & req_full_q));
       droop_set_q <= stretch_next & ~stretch_q;
     end
   end
@@ -129,12 +130,14 @@ module msk_droop_core
   assign cap_escalated = (cap_q <= level) ? cap_down : level_down;
 
   // Droop cap, an escalation wins over a grant
+  // A reset of the block alone keeps the cap as it keeps throttle, so that the
+  // first levels after it stay below a cap set by a droop that may persist.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_q <= CAP_OPEN;
+      cap_q <= warm_rst ? cap_q : CAP_OPEN;
     end else if (escalate) begin
       cap_q <= cap_escalated;
-    end else if (step_applied && !req_full_q) begin
+    end else if (granted && !req_full_q) begin
       cap_q <= cap_q + level_t'(1);
     end
   end
@@ -151,7 +154,7 @@ module msk_droop_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet_q <= '0;
-    end else if (!quiet || step_applied) begin
+    end else if (!quiet || granted) begin
       quiet_q <= '0;
     end else if (!quiet_long) begin
       quiet_q <= quiet_q + timer_t'(1);
@@ -192,7 +195,7 @@ module msk_droop_core
   assign cap = cap_q;
   assign escalations = escalations_q;
   assign droop_set = droop_set_q;
-  assign req = req_q;
+  assign req = req_live;
   assign req_full = req_full_q;
   assign req_from = req_from_q;
   assign req_to = req_to_q;

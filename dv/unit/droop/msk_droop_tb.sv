@@ -65,6 +65,10 @@ module msk_droop_tb
   int unsigned port_code[NUM_CORES];
   int unsigned level_in[NUM_CORES];
   bit grant_in[NUM_CORES];
+  logic [NUM_CORES-1:0] grant_drive;
+
+  // Qualify every grant with the request of the same cycle, as the limiter does
+  assign ramp.grant = grant_drive & ramp.req;
 
   // Reference model of the chapter, state of the present cycle
   int unsigned m_code[NUM_CORES];
@@ -85,6 +89,9 @@ module msk_droop_tb
   int unsigned mismatches = 0;
   int unsigned grants_taken = 0;
   int unsigned grants_withdrawn = 0;
+  int unsigned grants_refused = 0;
+  int unsigned crossing_refusals = 0;
+  int unsigned caps_kept = 0;
   int unsigned withdrawals = 0;
   int unsigned throttles_kept = 0;
   int unsigned requests_raised = 0;
@@ -112,7 +119,7 @@ module msk_droop_tb
     end
   end
 
-  // One reset cycle, throttle kept by a reset of the block alone
+  // One reset cycle, throttle and cap kept by a reset of the block alone
   function automatic void model_reset(bit warm);
     for (int c = 0; c < NUM_CORES; c++) begin
       m_code[c] = 0;
@@ -121,7 +128,7 @@ module msk_droop_tb
       m_droop_set[c] = 1'b0;
       m_persist[c] = 0;
       m_quiet_count[c] = 0;
-      m_cap[c] = 15;
+      m_cap[c] = warm ? m_cap[c] : 15;
       m_escalations[c] = 0;
       m_req[c] = 1'b0;
       m_full[c] = 1'b0;
@@ -131,17 +138,38 @@ module msk_droop_tb
     end
   endfunction
 
+  // Request as the limiter sees it, withdrawn in a cycle that is not quiet or has a loud port code
+  function automatic bit model_request(int c);
+    int unsigned st;
+    int unsigned sr;
+    int unsigned tt;
+    int unsigned tr;
+    int unsigned port;
+    bit quiet;
+    bit loud;
+    st = cfg.stretch_threshold;
+    sr = cfg.stretch_release;
+    tt = cfg.throttle_threshold;
+    tr = cfg.throttle_release;
+    port = droop_code[c*DROOP_W+:DROOP_W];
+    quiet = m_code[c] < st && m_code[c] < sr && m_code[c] < tt && m_code[c] < tr;
+    loud = port >= st || port >= sr || port >= tt || port >= tr;
+    return m_req[c] && quiet && !loud;
+  endfunction
+
   // Compare the outputs of the cycle that ends with the model
   function automatic void compare_outputs();
     for (int c = 0; c < NUM_CORES; c++) begin
       bit bad;
       bit active;
+      bit req_expected;
       active = m_stretch[c] || m_throttle[c] || m_cap[c] != 15;
+      req_expected = model_request(c);
       bad = (clk_stretch[c] != m_stretch[c]) || (issue_throttle[c] != m_throttle[c]) ||
           (int'(cap.cap[c]) != m_cap[c]) || (int'(droop.escalations[c]) != m_escalations[c]) ||
-          (status.droop_set[c] != m_droop_set[c]) || (ramp.req[c] != m_req[c]) ||
+          (status.droop_set[c] != m_droop_set[c]) || (ramp.req[c] != req_expected) ||
           (droop.hold[c] != m_stretch[c]) || (droop.active[c] != active);
-      if (m_req[c]) begin
+      if (req_expected) begin
         bad = bad || (ramp.full[c] != m_full[c]) || (int'(ramp.from_level[c]) != m_from[c]) ||
             (int'(ramp.to_level[c]) != m_to[c]);
       end
@@ -160,7 +188,7 @@ module msk_droop_tb
                droop.escalations[c],
                m_escalations[c],
                ramp.req[c],
-               m_req[c],
+               req_expected,
                ramp.full[c],
                m_full[c],
                ramp.from_level[c],
@@ -189,7 +217,7 @@ module msk_droop_tb
     release_time = cfg.droop_release;
     for (int c = 0; c < NUM_CORES; c++) begin
       bit quiet;
-      bit loud;
+      bit live;
       bit withdraw;
       bit stretch_next;
       bit granted;
@@ -204,12 +232,12 @@ module msk_droop_tb
       throttle_now = m_throttle[c];
       cap_now = m_cap[c];
       quiet = m_code[c] < st && m_code[c] < sr && m_code[c] < tt && m_code[c] < tr;
-      loud = port_code_q[c] >= st || port_code_q[c] >= sr || port_code_q[c] >= tt ||
-          port_code_q[c] >= tr;
+      live = model_request(c);
       stretch_next = m_code[c] >= st || m_code[c] >= tt || (m_stretch[c] && m_code[c] >= sr);
-      granted = m_req[c] && ramp.grant[c];
+      granted = live && grant_drive[c];
       effective = granted && quiet;
-      withdraw = m_req[c] && !granted && (loud || !quiet);
+      withdraw = m_req[c] && !live;
+      if (grant_drive[c] && !live) grants_refused++;
       escalate = m_stretch[c] && m_persist[c] >= persist;
       due = quiet && m_quiet_count[c] >= release_time && !m_req[c] && !m_rest[c] &&
           (m_throttle[c] || m_cap[c] != 15);
@@ -258,10 +286,16 @@ module msk_droop_tb
     if (!rst_n) begin
       if (warm_rst) begin
         for (int c = 0; c < NUM_CORES; c++) begin
-          if (issue_throttle[c] != m_throttle[c]) begin
+          if (issue_throttle[c] != m_throttle[c] || int'(cap.cap[c]) != m_cap[c]) begin
             mismatches++;
-            fail($sformatf("core %0d: throttle %0b in a reset of the block alone, model %0b", c,
-                           issue_throttle[c], m_throttle[c]));
+            fail($sformatf(
+                 "core %0d: throttle %0b cap %0d in a reset of the block alone, model %0b %0d",
+                 c,
+                 issue_throttle[c],
+                 cap.cap[c],
+                 m_throttle[c],
+                 m_cap[c]
+                 ));
           end
         end
       end
@@ -282,11 +316,11 @@ module msk_droop_tb
     for (int c = 0; c < NUM_CORES; c++) begin
       codes[c*DROOP_W+:DROOP_W] = droop_t'(port_code[c]);
       levels[c] = level_t'(level_in[c]);
-      grants[c] = grant_in[c] & ramp.req[c];
+      grants[c] = grant_in[c];
     end
     droop_code = codes;
     opstate.level = levels;
-    ramp.grant = grants;
+    grant_drive = grants;
   endtask
 
   task automatic idle(int count);
@@ -350,16 +384,16 @@ module msk_droop_tb
     idle(5);
     for (int kind = 0; kind < 2; kind++) begin
       for (int cross_at = 0; cross_at < 3; cross_at++) begin
-        for (int grant_after = 0; grant_after < 10; grant_after++) begin
+        for (int grant_at = 0; grant_at < 10; grant_at++) begin
           bit seen;
           int unsigned cap_start;
           int unsigned throttle_start;
           string what;
           what = $sformatf(
-              "%s request, crossing %0d cycles after it rose, grant %0d cycles later",
+              "%s request, crossing %0d cycles after it rose, grant %0d cycles after the crossing",
               (kind == 0) ? "throttle" : "cap",
               cross_at,
-              grant_after
+              grant_at
           );
           if (kind == 0) begin
             throttle_request(CORE, RELEASE, seen);
@@ -378,10 +412,18 @@ module msk_droop_tb
           // One cycle over the stretch release level, below every threshold
           idle(cross_at);
           port_code[CORE] = 6;
+          grant_in[CORE] = (grant_at == 0);
           drive();
+          grant_in[CORE] = 1'b0;
           port_code[CORE] = 0;
-          idle(grant_after);
-          grant_now(CORE);
+          if (grant_at == 0) begin
+            #1;
+            if (ramp.grant[CORE]) fail($sformatf("%s: granted in the crossing cycle", what));
+            else crossing_refusals++;
+          end else begin
+            idle(grant_at - 1);
+            grant_now(CORE);
+          end
           idle(2);
           if (cap.cap[CORE] != cap_start || issue_throttle[CORE] != throttle_start) begin
             fail($sformatf(
@@ -411,20 +453,32 @@ module msk_droop_tb
         end
       end
     end
-    $display("[%0d] %0d grants taken, %0d withdrawals, %0d grants without effect", cycle,
-             grants_taken, withdrawals, grants_withdrawn);
+    $display("[%0d] %0d grants taken, %0d withdrawals, %0d grants refused, %0d in the crossing cycle",
+             cycle, grants_taken, withdrawals, grants_refused, crossing_refusals);
     if (withdrawals < 60) fail($sformatf("only %0d withdrawals", withdrawals));
-    if (grants_withdrawn != 0) fail("a grant reached a withdrawn request");
+    if (grants_withdrawn != 0) fail("a grant reached a request in a cycle that is not quiet");
+    if (crossing_refusals != 6) fail($sformatf("%0d crossing-cycle grants refused, expected 6",
+                                               crossing_refusals));
+    if (grants_refused < 60) fail($sformatf("only %0d grants refused", grants_refused));
   endtask
 
-  // Throttle through a reset of the block alone, released only through a grant
+  // Throttle and cap through a reset of the block alone, released only through grants
   task automatic test_warm_throttle();
     localparam int RELEASE = 6;
     bit seen;
     bit throttled[NUM_CORES];
+    int unsigned capped[NUM_CORES];
     configure(8, 6, 10, 8, 40, RELEASE);
     dut_reset();
     idle(5);
+
+    // Lower the cap of the third quarter, throttled or not, by stretch that lasts
+    for (int c = NUM_CORES / 2; c < 3 * NUM_CORES / 4; c++) begin
+      level_in[c]  = 9 + c % 4;
+      port_code[c] = (c % 2 == 0) ? 9 : 12;
+    end
+    idle(100);
+    for (int c = NUM_CORES / 2; c < 3 * NUM_CORES / 4; c++) port_code[c] = 0;
 
     // Throttle half the cores, a quarter still crossing when the reset starts
     for (int c = 0; c < NUM_CORES / 2; c++) port_code[c] = 12;
@@ -433,7 +487,11 @@ module msk_droop_tb
     idle(RELEASE - 2);
     for (int c = 0; c < NUM_CORES; c++) begin
       throttled[c] = issue_throttle[c];
-      if (throttled[c] != (c < NUM_CORES / 2)) fail($sformatf("core %0d not set up", c));
+      capped[c] = cap.cap[c];
+      if (throttled[c] != (c < NUM_CORES / 2 || (c < 3 * NUM_CORES / 4 && c % 2 == 1)))
+        fail($sformatf("core %0d: throttle not set up", c));
+      if ((capped[c] < 15) != (c >= NUM_CORES / 2 && c < 3 * NUM_CORES / 4))
+        fail($sformatf("core %0d: cap %0d not set up", c, capped[c]));
     end
     dut_reset(1'b1);
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -441,35 +499,65 @@ module msk_droop_tb
         fail($sformatf("core %0d: throttle %0b after a reset of the block alone, before %0b", c,
                        issue_throttle[c], throttled[c]));
       else if (throttled[c]) throttles_kept++;
+      if (cap.cap[c] != capped[c])
+        fail($sformatf("core %0d: cap %0d after a reset of the block alone, before %0d", c,
+                       cap.cap[c], capped[c]));
+      else if (capped[c] < 15) caps_kept++;
     end
 
     // Nothing is released without a grant
     for (int c = 0; c < NUM_CORES; c++) port_code[c] = 0;
     idle(100);
-    for (int c = 0; c < NUM_CORES / 2; c++) begin
-      if (!issue_throttle[c]) fail($sformatf("core %0d released without a grant", c));
-      if (!ramp.req[c] || !ramp.full[c])
-        fail($sformatf("core %0d waits with no throttle release request", c));
+    for (int c = 0; c < 3 * NUM_CORES / 4; c++) begin
+      if (issue_throttle[c] != throttled[c])
+        fail($sformatf("core %0d released without a grant", c));
+      if (cap.cap[c] != capped[c]) fail($sformatf("core %0d cap raised without a grant", c));
+      if (!ramp.req[c] || ramp.full[c] != throttled[c])
+        fail($sformatf("core %0d waits with no release request", c));
     end
 
-    // Each is released by its own grant
-    for (int c = 0; c < NUM_CORES / 2; c++) begin
-      grant_now(c);
-      idle(1);
-      if (issue_throttle[c]) fail($sformatf("core %0d still throttled after its grant", c));
+    // Throttle first, then the cap one level per grant
+    for (int c = 0; c < 3 * NUM_CORES / 4; c++) begin
+      int unsigned steps = 0;
+      if (throttled[c]) begin
+        grant_now(c);
+        idle(1);
+        if (issue_throttle[c]) fail($sformatf("core %0d still throttled after its grant", c));
+        if (cap.cap[c] != capped[c]) fail($sformatf("core %0d cap moved with throttle", c));
+      end
+      while (cap.cap[c] != 15) begin
+        int unsigned cap_before;
+        cap_before = cap.cap[c];
+        wait_request(c, RELEASE + 10, seen);
+        if (!seen || ramp.full[c]) begin
+          fail($sformatf("core %0d: no cap request at cap %0d", c, cap_before));
+          break;
+        end
+        grant_now(c);
+        idle(1);
+        steps++;
+        if (cap.cap[c] != cap_before + 1)
+          fail($sformatf("core %0d: cap %0d after a grant at %0d", c, cap.cap[c], cap_before));
+      end
+      if (steps != 15 - capped[c])
+        fail($sformatf("core %0d: %0d cap grants from %0d", c, steps, capped[c]));
     end
 
     // A power-on reset clears throttle
     for (int c = 0; c < NUM_CORES / 2; c++) port_code[c] = 12;
     idle(4);
     dut_reset(1'b0);
-    for (int c = 0; c < NUM_CORES; c++)
+    for (int c = 0; c < NUM_CORES; c++) begin
       if (issue_throttle[c]) fail($sformatf("core %0d throttled after a power-on reset", c));
+      if (cap.cap[c] != 15) fail($sformatf("core %0d capped after a power-on reset", c));
+    end
     for (int c = 0; c < NUM_CORES; c++) port_code[c] = 0;
     idle(20);
-    $display("[%0d] %0d throttles kept through the reset of the block alone", cycle,
-             throttles_kept);
-    if (throttles_kept != NUM_CORES / 2) fail("throttle not kept on every throttled core");
+    $display("[%0d] %0d throttles and %0d caps kept through the reset of the block alone", cycle,
+             throttles_kept, caps_kept);
+    if (throttles_kept != NUM_CORES / 2 + NUM_CORES / 8)
+      fail("throttle not kept on every throttled core");
+    if (caps_kept != NUM_CORES / 4) fail("cap not kept on every capped core");
   endtask
 
   // Every cap raise from 0 to 15 is charged nothing by the ramp chapter's step formula
@@ -566,7 +654,7 @@ module msk_droop_tb
     end
     droop_code = '0;
     opstate.level = '1;
-    ramp.grant = '0;
+    grant_drive = '0;
     for (int c = 0; c < NUM_CORES; c++) m_throttle[c] = 1'b0;
     model_reset(1'b0);
     configure(15, 15, 15, 15, 16'hFFFF, 16'hFFFF);
