@@ -9,6 +9,7 @@ REQUESTERS = NUM_CLASSES * CORES_PER_RAIL
 NUM_LEVELS = 16
 RESET_SIZE = (1 << 27) - 1
 RESET_STEP = (1 << 24) - 1
+RESET_STEPS = [0x0FFFFF + 0x100000 * level for level in range(NUM_LEVELS)]
 RESET_HOLD = (1 << 16) - 1
 LONGEST_MAX = (1 << 16) - 1
 GRANT_DELAY = 2
@@ -27,7 +28,7 @@ class RampConfig:
     rate: int = 1
     time: int = RESET_HOLD
     age: int = RESET_AGE
-    steps: list = field(default_factory=lambda: [RESET_STEP] * NUM_LEVELS)
+    steps: list = field(default_factory=lambda: list(RESET_STEPS))
 
 
 @dataclass
