@@ -773,16 +773,16 @@ states when a change takes effect on requests already waiting.
 
 .. regmap-begin: ramp-limiter
 
-==================  ===================  ======  =======  ======  =========  ===========================================================
-Offset              Register             Bits    Field    Access  Reset      Meaning
-==================  ===================  ======  =======  ======  =========  ===========================================================
-``0x0A80``          ``RAMP_CONCURRENT``  [3:0]   MAX      RW      1          ramps at once per rail, 0 counts as 1 (cfg.ramp_concurrent)
-``0x0A84``          ``RAMP_BUCKET``      [26:0]  SIZE     RW      0x7FFFFFF  token bucket size, 2^-16 A (cfg.ramp_bucket)
-``0x0A88``          ``RAMP_REFILL``      [23:0]  RATE     RW      1          refill per cycle, 2^-16 A (cfg.ramp_refill)
-``0x0A8C``          ``RAMP_TIME``        [15:0]  CYCLES   RW      0xFFFF     slot hold time of a grant, 0 holds none (cfg.ramp_time)
-``0x0A90``          ``RAMP_AGE``         [15:0]  CYCLES   RW      0x80       wait after which a request is aged (cfg.ramp_age)
-``0x0AC0 + 0x4 l``  ``RAMP_STEP[l]``     [23:0]  CURRENT  RW      0xFFFFFF   worst-case current step to level l, 2^-16 A (cfg.ramp_step)
-==================  ===================  ======  =======  ======  =========  ===========================================================
+==================  ===================  ======  =======  ======  ====================  ===========================================================
+Offset              Register             Bits    Field    Access  Reset                 Meaning
+==================  ===================  ======  =======  ======  ====================  ===========================================================
+``0x0A80``          ``RAMP_CONCURRENT``  [3:0]   MAX      RW      1                     ramps at once per rail, 0 counts as 1 (cfg.ramp_concurrent)
+``0x0A84``          ``RAMP_BUCKET``      [26:0]  SIZE     RW      0x7FFFFFF             token bucket size, 2^-16 A (cfg.ramp_bucket)
+``0x0A88``          ``RAMP_REFILL``      [23:0]  RATE     RW      1                     refill per cycle, 2^-16 A (cfg.ramp_refill)
+``0x0A8C``          ``RAMP_TIME``        [15:0]  CYCLES   RW      0xFFFF                slot hold time of a grant, 0 holds none (cfg.ramp_time)
+``0x0A90``          ``RAMP_AGE``         [15:0]  CYCLES   RW      0x80                  wait after which a request is aged (cfg.ramp_age)
+``0x0AC0 + 0x4 l``  ``RAMP_STEP[l]``     [23:0]  CURRENT  RW      0xFFFFF + 0x100000 l  worst-case current step to level l, 2^-16 A (cfg.ramp_step)
+==================  ===================  ======  =======  ======  ====================  ===========================================================
 
 ================  ==========  ======
 Register          Entries     Stride

@@ -61,8 +61,9 @@ low in cycle d+1 as well and may raise a new request in cycle d+2 at the
 earliest. The new request is decided with its own fields, because every
 decision that could still pick the withdrawn request ends by cycle d+1. The
 sequencer and the idle-state unit never withdraw a request. The droop
-response withdraws a release request when a new crossing overtakes it (see
-the chapter *Droop response*).
+response withdraws a release request in the cycle in which a new crossing
+reaches its port, through a combinational gate on ``req[c]`` (see the chapter
+*Droop response*).
 
 Requesters and steps
 --------------------
@@ -85,7 +86,21 @@ The step of a request, in 2^-16 A, is
 
    step = full ? RAMP_STEP[to] : max(RAMP_STEP[to] - RAMP_STEP[from], 0)
 
-where ``from`` and ``to`` are the request's levels. The step is computed in
+where ``from`` and ``to`` are the request's levels. Each requester class
+sets ``full`` as below.
+
+=================================  ========  ===============================  ===============
+Request                            ``full``  ``from_level``                   ``to_level``
+=================================  ========  ===============================  ===============
+sequencer frequency increase       0         present level                    new level
+idle-state wake                    1         wake level                       wake level
+droop throttle release             1         present level                    present level
+droop cap raise                    0         new cap                          new cap
+=================================  ========  ===============================  ===============
+
+A frequency increase is therefore charged the rise of the table between its
+two levels, and a droop cap raise is charged nothing, because the frequency
+increase that follows it is charged. The step is computed in
 two register stages: the table is read with the levels of cycle t and the
 difference is registered at the end of cycle t+1. The step used by a decision
 in cycle t is therefore computed from the request and the ``RAMP_STEP``
@@ -289,19 +304,27 @@ alone cannot let the cores of a rail close their switches together:
 
 * ``MAX`` 1, one ramp per rail at a time,
 * ``TIME`` 0xFFFF, the longest hold,
-* every ``RAMP_STEP`` entry 0xFFFFFF, the largest step,
+* ``RAMP_STEP[l]`` 0x0FFFFF + 0x100000 l, a table rising by 16 A a level
+  to the largest step, 0xFFFFFF, at level 15,
 * ``RATE`` 1, the slowest refill that is not 0,
 * ``SIZE`` 0x7FFFFFF and ``AGE`` 128.
 
 A refill of 0 would stop every rail after its first grant, so it is not used.
-At the reset values J is 16,777,215, F is 134,217,727, G is 16,777,217 and E
-is 0. W is 520,093,850 cycles (about 1.16 s at 450 MHz), and it is the grant
-bound of every request at the reset values, bursts included, because
-``AGE`` cannot reach B there (B would be 402,653,208 cycles). The first grant
-of a rail after a reset comes no earlier than J cycles after the reset, when
-the empty bucket holds one largest step. These settings are meant only to
-keep the rails safe until software programs the limiter, which you should
-do before you wake cores or enable the control loop.
+The table rises, because a flat table would charge a frequency increase
+nothing (``full`` is 0 and the two entries are equal). Entry 0 is not 0, so a
+wake at the reset wake level (0) is charged as well. At the reset values J
+is 16,777,215, F is 134,217,727, G is 16,777,217 and E is 0. W is
+520,093,850 cycles (about 1.16 s at 450 MHz), and it is the grant bound of
+every request at the reset values, bursts included, because ``AGE`` cannot
+reach B there (B would be 402,653,208 cycles).
+
+The smallest step at the reset values is 0x0FFFFF, a wake to level 0, and a
+frequency increase costs 0x100000 a level. After a reset, the first grant of
+a rail with a nonzero step therefore comes no earlier than 1,048,575 cycles
+after the reset (about 2.3 ms), when the empty bucket holds that step. A
+droop cap raise has a step of 0 and needs only a free slot. These settings
+are meant only to keep the rails safe until software programs the limiter,
+which you should do before you wake cores or enable the control loop.
 
 No wake timeout includes the wait for a grant. The idle-state unit has no
 timeout in ``RAMP_POWER`` and ``RAMP_CLOCK``, and the clock timeout of the
@@ -408,13 +431,14 @@ Offset                 Register                 Bits     Field     Access  Reset
 ``0x0A88``             ``RAMP_REFILL``          [23:0]   RATE      RW      1          refill per cycle, 2^-16 A
 ``0x0A8C``             ``RAMP_TIME``            [15:0]   CYCLES    RW      0xFFFF     cycles a grant holds a slot, 0 holds none
 ``0x0A90``             ``RAMP_AGE``             [15:0]   CYCLES    RW      128        wait after which a request is aged
-``0x0AC0 + 0x4 l``     ``RAMP_STEP[l]``         [23:0]   CURRENT   RW      0xFFFFFF   worst-case step to level l, 2^-16 A
+``0x0AC0 + 0x4 l``     ``RAMP_STEP[l]``         [23:0]   CURRENT   RW      rising     worst-case step to level l, 2^-16 A
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [4:0]    WAITING   RO      0          ``stat.waiting[r]``
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [11:8]   ACTIVE    RO      0          ``stat.active[r]``
 ``0x510C + 0x20 r``    ``RAMP_STATE[r]``        [31:16]  LONGEST   RO      0          ``stat.longest_wait[r]``
 ``0x5110 + 0x20 r``    ``RAMP_TOKENS[r]``       [26:0]   TOKENS    RO      0          ``stat.tokens[r]``
 =====================  =======================  =======  ========  ======  =========  ============================================
 
+``RAMP_STEP[l]`` resets to 0x0FFFFF + 0x100000 l (see `Register values`_).
 ``CORE_IDLE[c]`` bit 12 (RAMP_HOLD) shows ``stat.hold[c]``.
 
 Summary of timing
@@ -462,7 +486,7 @@ the cycle model in every cycle. ``ramp_reset_large`` and ``ramp_reset_small``
 run the reset values after a power-on reset and after a reset of the block
 alone in the middle of traffic, and check the empty buckets, the busy slots
 for 65,535 cycles and that nothing is granted before software opens the
-limiter. ``ramp_withdraw_large`` and ``ramp_withdraw_small`` withdraw a
+limiter, frequency increases of one level included. ``ramp_withdraw_large`` and ``ramp_withdraw_small`` withdraw a
 request before its decision, in the decision cycle, in the next cycle and in
 the grant cycle, alone and beside a rival, and then withdraw requests at
 random. ``ramp_starve_large`` and ``ramp_starve_small`` replay the starvation pattern

@@ -27,6 +27,16 @@ TEL_WAIT_STATES_MAX = 5
 
 
 @dataclass
+class IndexReset:
+    """Reset value of an array entry that rises with its index."""
+    base: int
+    step: int
+
+    def at(self, index):
+        return self.base + self.step * index
+
+
+@dataclass
 class Field:
     name: str
     msb: int
@@ -49,7 +59,9 @@ class Field:
     def mask(self):
         return ((1 << self.width) - 1) << self.lsb
 
-    def reset_value(self, build):
+    def reset_value(self, build, index=0):
+        if isinstance(self.reset, IndexReset):
+            return self.reset.at(index)
         if callable(self.reset):
             return self.reset(build)
         return self.reset
@@ -461,7 +473,7 @@ def describe():
                  "wait after which a request is aged (cfg.ramp_age)"),
         ], "ramp request age"),
         Register("RAMP_STEP", 0x0AC0, [
-            bits("CURRENT", 23, 0, "RW", 0xFFFFFF,
+            bits("CURRENT", 23, 0, "RW", IndexReset(0x0FFFFF, 0x100000),
                  "worst-case current step to level l, 2^-16 A (cfg.ramp_step)"),
         ], "worst-case current table", count=("NUM_LEVELS", 1), index="l"),
     ]))
@@ -719,7 +731,7 @@ def word_entries(groups, build):
             flags = 0
             for fld in reg.fields:
                 mask = element_mask(fld, index, build)
-                reset |= (fld.reset_value(build) << fld.lsb) & mask
+                reset |= (fld.reset_value(build, index) << fld.lsb) & mask
                 if fld.access in ("RW", "RWL"):
                     rw |= mask
                 if fld.access == "RWL":
@@ -803,7 +815,12 @@ def c_text(groups):
                 lines.append(f"#define {prefix}_STRIDE 0x{reg.stride:X}u")
                 lines.append(f"#define {prefix}_COUNT {count_text}")
                 word = reset_word(reg, BUILDS["large"], 0)
-                lines.append(f"#define {prefix}_RESET 0x{word:08X}u")
+                rising = [fld for fld in reg.fields if isinstance(fld.reset, IndexReset)]
+                if rising:
+                    step = sum(fld.reset.step << fld.lsb for fld in rising)
+                    lines.append(f"#define {prefix}_RESET(n) (0x{word:08X}u + 0x{step:08X}u * (n))")
+                else:
+                    lines.append(f"#define {prefix}_RESET 0x{word:08X}u")
             for fld in reg.fields:
                 lines.append(f"#define {prefix}_{fld.name}_SHIFT {fld.lsb}u")
                 lines.append(f"#define {prefix}_{fld.name}_MASK 0x{fld.mask:08X}u")
@@ -847,7 +864,7 @@ def c_reset(reg):
 def reset_word(reg, build, index=0):
     value = 0
     for fld in reg.fields:
-        value |= (fld.reset_value(build) << fld.lsb) & element_mask(fld, index, build)
+        value |= (fld.reset_value(build, index) << fld.lsb) & element_mask(fld, index, build)
     return value
 
 
@@ -877,6 +894,10 @@ def sv_text(groups):
             if kind not in ("core", "rail", "tel"):
                 word = reset_word(reg, BUILDS["large"])
                 lines.append(f"  localparam logic [31:0] RESET_{reg.name} = 32'h{word:08X};")
+                rising = [fld for fld in reg.fields if isinstance(fld.reset, IndexReset)]
+                if rising:
+                    step = sum(fld.reset.step << fld.lsb for fld in rising)
+                    lines.append(f"  localparam logic [31:0] RESET_STEP_{reg.name} = 32'h{step:08X};")
     lines += ["", "endpackage", "", "// verilator lint_on UNUSEDPARAM"]
     return "\n".join(lines) + "\n"
 
@@ -898,7 +919,9 @@ def name_text(reg):
     return f"{reg.name}[{reg.index}]"
 
 
-def reset_text(fld):
+def reset_text(fld, index="n"):
+    if isinstance(fld.reset, IndexReset):
+        return f"0x{fld.reset.base:X} + 0x{fld.reset.step:X} {index}"
     if callable(fld.reset):
         values = {name: fld.reset(build) for name, build in BUILDS.items()}
         return f"{values['large']} / {values['small']}"
@@ -923,7 +946,8 @@ def rst_group(regs):
     for reg in regs:
         for fld in reg.fields:
             rows.append([f"``{offset_text(reg)}``", f"``{name_text(reg)}``", fld.bits_text(),
-                         fld.name, ACCESS_TEXT[fld.access], reset_text(fld), fld.meaning])
+                         fld.name, ACCESS_TEXT[fld.access], reset_text(fld, reg.index),
+                         fld.meaning])
     return simple_table(header, rows)
 
 

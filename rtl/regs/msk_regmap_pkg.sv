@@ -193,7 +193,8 @@ package msk_regmap_pkg;
   localparam logic [31:0] RESET_RAMP_AGE = 32'h00000080;
   localparam logic [15:0] ADDR_RAMP_STEP = 16'h0AC0;
   localparam int unsigned STRIDE_RAMP_STEP = 4;
-  localparam logic [31:0] RESET_RAMP_STEP = 32'h00FFFFFF;
+  localparam logic [31:0] RESET_RAMP_STEP = 32'h000FFFFF;
+  localparam logic [31:0] RESET_STEP_RAMP_STEP = 32'h00100000;
 
   // Idle states
   localparam logic [15:0] ADDR_IDLE_TIMEOUT = 16'h0B00;

@@ -216,8 +216,9 @@ module msk_regs_units
       ramp_refill_q <= CURRENT_W'(RESET_RAMP_REFILL);
       ramp_time_q <= TIMER_W'(RESET_RAMP_TIME);
       ramp_age_q <= TIMER_W'(RESET_RAMP_AGE);
+      // Reset the step table rising, so that a frequency increase is charged before it is programmed
       for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
-        ramp_step_q[level] <= CURRENT_W'(RESET_RAMP_STEP);
+        ramp_step_q[level] <= CURRENT_W'(RESET_RAMP_STEP + RESET_STEP_RAMP_STEP * level);
       end
       idle_timeout_q <= TIMER_W'(RESET_IDLE_TIMEOUT);
       wake_level_q <= LEVEL_W'(RESET_IDLE_WAKE);

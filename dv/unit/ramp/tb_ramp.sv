@@ -143,7 +143,7 @@ module tb_ramp #(
     cfg_rate = 24'd1;
     cfg_time = '1;
     cfg_age  = 16'd128;
-    cfg_step = '1;
+    for (int l = 0; l < NUM_LEVELS; l++) cfg_step[l] = current_t'(24'h0F_FFFF + 24'h10_0000 * l);
   endtask
 
   // Fast settings that most cases start from
@@ -571,6 +571,14 @@ module tb_ramp #(
     for (int c = 0; c < NUM_CORES; c++) begin
       raise(1, c);
       full[1][c] = 1'b1;
+    end
+
+    // Raise frequency increases of one level, the smallest step of the reset table
+    for (int c = 0; c < NUM_CORES; c++) begin
+      raise(0, c);
+      full[0][c] = 1'b0;
+      from_level[0][c] = level_t'(c % TOP_LEVEL);
+      to_level[0][c] = level_t'(c % TOP_LEVEL + 1);
     end
     grants_before = grants;
     for (int n = 0; n < 300; n++) begin

@@ -203,9 +203,15 @@ def test_reset_values():
     """Reset values, empty buckets and busy slots after a reset alone."""
     reset = RampConfig()
     check("reset values", (reset.max, reset.size, reset.rate, reset.time,
-                           reset.age, set(reset.steps))
-          == (1, RESET_SIZE, 1, RESET_HOLD, 128, {RESET_STEP}),
+                           reset.age)
+          == (1, RESET_SIZE, 1, RESET_HOLD, 128),
           f"({reset})")
+    rising = [0x0FFFFF, 0x1FFFFF, 0x2FFFFF, 0x3FFFFF, 0x4FFFFF, 0x5FFFFF,
+              0x6FFFFF, 0x7FFFFF, 0x8FFFFF, 0x9FFFFF, 0xAFFFFF, 0xBFFFFF,
+              0xCFFFFF, 0xDFFFFF, 0xEFFFFF, 0xFFFFFF]
+    check("reset step table rising to the largest step",
+          reset.steps == rising and max(reset.steps) == RESET_STEP,
+          f"({[hex(step) for step in reset.steps]})")
     check("W at the reset values", request_bound(reset) == 520_093_850,
           f"({request_bound(reset)})")
     check("B at the reset values", latency_bound(reset) == 402_653_208,
@@ -220,6 +226,14 @@ def test_reset_values():
           f"({tokens})")
     check("no grant on an empty bucket", bench.grants == [],
           f"({bench.grants})")
+
+    # A frequency increase of one level is charged 0x100000 by the reset table,
+    # so at a refill of 0x1000 and with no ageing its decision waits 256 cycles
+    bench = Bench(RampConfig(rate=0x1000, age=0xFFFF))
+    bench.raise_request(0, 2, from_level=3, to_level=4)
+    bench.step(300)
+    check("one-level increase waits for its step at the reset table",
+          bench.grants == [(1 + 256 + 2, 0, 2)], f"({bench.grants})")
 
     # A reset with warm_rst high holds every slot for the longest hold
     bench = Bench(fast(), warm=1)
