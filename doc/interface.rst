@@ -125,14 +125,15 @@ ignored. Every reset leaves ``ret_save``, ``ret_restore`` and
 ``clk_stretch`` low, the control loop disabled and ``crit_shutdown`` low, and
 returns every register to its reset value, those of the ramp limiter
 included. The ramp limiter's reset values are its slowest safe settings
-(one ramp per rail, the longest hold, the largest step and a refill of 1),
+(one ramp per rail, the longest hold, a step table rising to the largest
+step and a refill of 1),
 and every reset empties its token buckets. A power-on reset (``warm_rst`` low) leaves a powered core running
 (``core_clk_en`` and ``pwr_sw_on`` high, ``core_iso`` low). A reset of the
 block alone (``warm_rst`` high) changes none of ``core_clk_en``,
 ``pwr_sw_on`` and ``core_iso``, so a clock-gated core keeps its clock off and
 a core in the middle of its entry stays isolated. Such a reset also keeps
 each core's idle state, wake hold, remembered wake, armed idle request,
-charged level and fault, and each core's ``issue_throttle``. The rules for
+charged level and fault, and each core's ``issue_throttle`` and droop cap. The rules for
 both kinds are given below.
 
 After reset every handshake channel waits until its acknowledge input has been
@@ -157,13 +158,15 @@ first cycle of a power-on reset must have ``warm_rst`` low. The rules are:
   core caught in the middle of its entry or its wake completes it after reset,
   with the retention handshake that was cut run again, and a gated core stays
   gated until a wake event brings it back through a ramp grant. A throttled
-  core stays throttled and is released after reset through a ramp grant.
+  core stays throttled and a core under a droop cap keeps the cap, and both
+  are released after reset through ramp grants, throttle first and then one
+  cap level per grant.
   Every slot of the ramp limiter is held busy for 65,535 cycles after such a
   reset, because a wake granted just before it may still draw inrush current.
 * With ``warm_rst`` low, ``pwr_sw_on`` and ``core_clk_en`` of each core follow
   its ``pwr_good`` input and ``core_iso`` follows its inverse, so a powered core
   runs and an unpowered core stays gated and isolated. ``issue_throttle`` is
-  low and every slot of the ramp limiter is free. After reset such a core
+  low, every droop cap is 15 and every slot of the ramp limiter is free. After reset such a core
   is woken through the ramp-limited wake sequence, and ``idle.state`` of such
   a core reads ``IDLE_POWER_GATED`` from the first cycle after reset.
 
