@@ -183,8 +183,8 @@ cycle not quiet or the port code loud withdraws the request in the same way.
 The withdrawal is the only path from an input of the unit to an output
 within one cycle. The 4-bit port code is compared with the four levels, and
 the result gates ``req_q`` on its way to the limiter's grant qualification.
-You must therefore constrain ``droop_code`` as an input that reaches the
-grant, charge and slot registers of the limiter in the same cycle.
+The path from ``droop_code`` to the limiter's grant, charge and slot
+registers is therefore timed from the input, within the block's input budget.
 
 After a withdrawal in cycle t, no step is requested in cycle t+1, so
 ``ramp.req[c]`` is low in cycles t, t+1 and t+2, one cycle more than the ramp
