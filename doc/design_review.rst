@@ -615,17 +615,17 @@ withdrawals and throttle through a reset of the block alone held.
      - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
      - medium
      - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter.
-     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``)
-     - passes in the unit test
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``), ``top_droop_reset_small``, ``top_rv_reset_entry_small``, ``top_rv_reset_wake_small``, ``top_rv_reset_clock_gated_small``
+     - passes in the unit test and, small build, at the top level
    * - RV2-9
      - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
      - low
      - Fixed. The unit shows its registered request to the limiter only in a quiet cycle whose port code is not loud, so the request falls in the crossing cycle itself and the limiter's combinational qualification refuses the grant. Every grant now takes effect. The port code reaches the limiter's grant registers in the same cycle, through one 4-bit compare and a gate.
-     - ``droop_release_withdraw`` (a grant offered in the crossing cycle and in each of the nine cycles after it), ``droop_random``, the droop checker (``request_quiet``, ``request_withdrawn``)
-     - passes in the unit tests
+     - ``droop_release_withdraw`` (a grant offered in the crossing cycle and in each of the nine cycles after it), ``droop_random``, the droop checker (``request_quiet``, ``request_withdrawn``), ``top_seq_withdraw_small``, ``top_droop_latency_small``, ``top_droop_escalate_small``
+     - passes in the unit tests and, small build, at the top level
    * - RV2-10
      - Every ``RAMP_STEP`` entry reset to 0xFFFFFF, so a frequency increase (``full`` 0) cost ``max(STEP[to] - STEP[from], 0)`` = 0. After a power-on reset a sequencer increase raised in cycle a was granted in cycle a+4, against the chapter's first grant no earlier than J cycles after reset.
      - low
      - Fixed. ``RAMP_STEP[l]`` resets to 0x0FFFFF + 0x100000 l, rising to 0xFFFFFF at level 15, so J, F, G, E, W and B at the reset values are unchanged, an increase costs 0x100000 a level and a wake to level 0 costs 0x0FFFFF. The ramp chapter states ``full`` for every request class and gives the first grant with a nonzero step as no earlier than 1,048,575 cycles after reset. The register map generator gained a reset value that rises with the entry index.
-     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``
-     - passes in the unit tests
+     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``, ``top_reset_ramp_small``
+     - passes in the unit tests. ``top_reset_ramp_small`` still reads ``RAMP_STEP[0]`` against the old reset value and is listed in the known issues
