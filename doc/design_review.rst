@@ -615,8 +615,8 @@ withdrawals and throttle through a reset of the block alone held.
      - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
      - medium
      - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter.
-     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``), ``top_droop_reset_small``, ``top_rv_reset_entry_small``, ``top_rv_reset_wake_small``, ``top_rv_reset_clock_gated_small``
-     - passes in the unit test and, small build, at the top level
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``)
+     - passes in the unit test. No top-level test yet resets the block alone with a core under a droop cap
    * - RV2-9
      - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
      - low
