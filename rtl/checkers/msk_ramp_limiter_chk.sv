@@ -51,6 +51,23 @@ module msk_ramp_limiter_chk
     return (remainder != 0) ? quotient + 1 : quotient;
   endfunction
 
+  // Largest q with q * den <= num, by restoring division
+  // A divide operator would give x for a zero divisor, which synthesis refuses.
+  function automatic wide_t floor_quotient(wide_t num, wide_t den);
+    wide_t quotient;
+    wide_t remainder;
+    quotient  = 0;
+    remainder = 0;
+    for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+      remainder = (remainder << 1) | wide_t'(num[bit_index]);
+      if (remainder >= den) begin
+        remainder = remainder - den;
+        quotient[bit_index] = 1'b1;
+      end
+    end
+    return quotient;
+  endfunction
+
   // Grant latency bound of the chapter for all requesters at once
   function automatic wide_t latency_bound(wide_t slots, wide_t bucket, wide_t refill,
                                           wide_t slot_time, wide_t step_max);
@@ -103,7 +120,7 @@ module msk_ramp_limiter_chk
     aged = (age_cycles + 1 > 2) ? age_cycles + 1 : 2;
     first = (fill_cycles + 1 > slot_time + 2) ? fill_cycles + 1 : slot_time + 2;
     return 2 + aged + first + (wide_t'(NUM_REQ) - 1) * gap +
-        ((wide_t'(NUM_REQ) - 1) / slots) * slot_wait;
+        floor_quotient(wide_t'(NUM_REQ) - 1, slots) * slot_wait;
   endfunction
 
   logic live_q;
