@@ -127,6 +127,18 @@ Findings on the plan
      - The allocation's price is taken at the rail's resulting voltage, and the rail voltage search lets a lift happen only where the rail's budgets pay for every core at the new voltage. The floored flag is judged with every core at its floor and each rail at its floors' voltage.
      - Cases ``priority_lift`` (a floor core priced above its own budget, no flag) and ``floor_true`` (flag) of ``alloc_large`` and ``alloc_small``, the price check on every unit allocation in ``alloc_cases``, and the estimate against the allocation's price in the settling tests
      - unit tests pass. ``top_settle_priority_small`` settles all 6 steps inside 40 periods, with a 3.64% overshoot on the first cap (known issue)
+   * - DR-18
+     - After a reset of the block alone the ramp slots came out free and the buckets possibly full, so a second wake on a rail still drawing inrush from a wake granted just before the reset was granted in the first cycles. Throttled cores on a drooping rail were all released at once, and a refill of 0 as the safe reset value would stop every rail after one grant.
+     - medium
+     - Fixed. The ramp registers reset to ``MAX`` 1, ``TIME`` 0xFFFF, every ``RAMP_STEP`` 0xFFFFFF and ``RATE`` 1. Every reset empties the buckets, and a reset with ``warm_rst`` high holds all 15 slots of every rail for 65,535 cycles. A core throttled when a reset of the block alone starts stays throttled and is released by a granted release step. The ramp chapter gives W at the reset values (520,093,850 cycles), and no wake timeout includes the wait for a grant.
+     - ``ramp_reset_large``, ``ramp_reset_small`` with ``ramp_check_large``, ``ramp_check_small`` (empty buckets after a power-on reset and a reset of the block alone, every slot busy for 65,535 cycles, no grant at the reset values, each cycle against the model), ``droop_warm_throttle``, the limiter checker's reset assertions, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - see the report of this round
+   * - DR-19
+     - A withdrawal arriving while the arbiter was deciding the request still produced the grant, charged the bucket and held the slot for the longest hold with nothing ramping.
+     - low
+     - Fixed. The last stage of the decision qualifies the winner with its request of the grant cycle, so a request dropped before its grant gets no grant, no charge, no slot and no pointer move. After a withdrawal the requester keeps its request low for two cycles. The grant now comes in the cycle of the charge, two cycles after the decision.
+     - ``ramp_withdraw_large``, ``ramp_withdraw_small`` (a withdrawal before the decision, in the decision cycle, in the pick cycle and in the grant cycle, alone and beside a rival, then random withdrawals, each cycle against the model), the checker's ``no_grant_without_request``, ``charge_with_grant`` and ``withdrawal_rests`` assertions in every test
+     - passes
 
 Second review
 -------------
@@ -212,7 +224,7 @@ chapter. Cases marked open are in the known issues of the README.
      - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
      - medium
      - Kept as the design. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The ramp chapter states the rate of one grant per rail every three cycles as the design, and both bounds at that rate.
-     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 74 cycles at the reset values)
+     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 73 cycles at ``MAX`` 8, ``TIME`` 0 and the largest ``SIZE`` and ``RATE``)
      - as specified
    * - RV-5
      - A frequency increase granted in the cycles after a droop escalation or a thermal trip is issued to the committed target, because the sequencer sees the new cap three cycles late.
@@ -223,9 +235,9 @@ chapter. Cases marked open are in the known issues of the README.
    * - RV-6
      - A release grant that arrives in the first quiet cycle after a new crossing drops throttle or raises the droop cap one cycle after the crossing.
      - medium
-     - Fixed. A cycle that is not quiet withdraws a waiting request. The request stays raised until its grant, because the ramp interface allows no withdrawal before the grant, but that grant changes nothing and a new step is requested only after the release time.
-     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants from the crossing cycle to nine cycles later), ``droop_random``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large`` (not run in this round)
-     - passes
+     - Fixed. A loud code at the port or a cycle that is not quiet withdraws a waiting request, which drops at once. The ramp limiter qualifies every grant with its request of the grant cycle (DR-19), so the withdrawn request is neither granted nor charged, and a new step is requested only after the release time.
+     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants offered from the crossing cycle to nine cycles later), ``droop_random``, ``ramp_withdraw_large``, ``ramp_withdraw_small``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large``
+     - passes in the unit tests, see the report of this round for the top
    * - RV-7
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
@@ -583,9 +595,9 @@ sequencer's cap and droop paths sound.
    * - RG-1
      - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
      - high
-     - Open, not fixed in this round. The options are to keep the ramp configuration registers and ``IDLE_WAKE`` through a reset with ``warm_rst`` high, to give them reset values that stagger safely (for example ``MAX`` 1 and a nonzero ``TIME``) with the bound at those values stated, or to hold every wake request after reset until software sets a ramp enable.
-     - none
-     - open
+     - Fixed as DR-18. The ramp registers reset to their slowest safe values, the buckets come out of every reset empty and a reset with ``warm_rst`` high holds every slot for 65,535 cycles, so no switch closes before the longest hold has passed and one largest step has refilled.
+     - ``ramp_reset_large``, ``ramp_reset_small``, ``ramp_check_large``, ``ramp_check_small``, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - passes in the unit tests, see the report of this round for the top
    * - RG-2
      - The interface chapter said that reset leaves a powered core running. With ``warm_rst`` high, a clock-gated core keeps its clock off and a core in the middle of its entry stays isolated.
      - low
@@ -593,7 +605,7 @@ sequencer's cap and droop paths sound.
      - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
      - see RV-1 and RV-2
    * - RG-3
-     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
+     - The reset value 128 of ``RAMP_AGE`` is above B only for fast settings of the other ramp registers (``MAX`` 8, ``TIME`` 0, the largest ``SIZE`` and ``RATE``). With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,192 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
      - low
      - Documented. The ramp chapter already asked for ``AGE`` at or above B, and now gives the reason for the reset value and tells you to set ``AGE`` again when you change ``RATE``, ``SIZE`` or the steps. Granting an aged request as soon as its own step fits, oldest first, is not built.
      - none
@@ -619,6 +631,13 @@ The allocator chapter's rail voltage search, band and price bound were
 reviewed again from the documents only, with the other chapters changed in
 the same round. The latency sums, the monotone fits of the rail voltage
 search, the band edges and the floored flag at ``kf`` held.
+Review of the ramp limiter and droop response
+---------------------------------------------
+
+The ramp and droop chapters were reviewed again from the documents, with the
+sequencer chapter changed in the same round. The ramp arithmetic at the reset
+values, the withdrawal in each cycle of a decision, repeated droop
+withdrawals and throttle through a reset of the block alone held.
 
 .. list-table::
    :header-rows: 1
@@ -678,3 +697,21 @@ search, the band edges and the floored flag at ``kf`` held.
      - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
      - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods)
      - see the verification chapter
+   * - RV2-7
+     - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
+     - medium
+     - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter.
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``)
+     - passes in the unit test. No top-level test yet resets the block alone with a core under a droop cap
+   * - RV2-9
+     - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
+     - low
+     - Fixed. The unit shows its registered request to the limiter only in a quiet cycle whose port code is not loud, so the request falls in the crossing cycle itself and the limiter's combinational qualification refuses the grant. Every grant now takes effect. The port code reaches the limiter's grant registers in the same cycle, through one 4-bit compare and a gate.
+     - ``droop_release_withdraw`` (a grant offered in the crossing cycle and in each of the nine cycles after it), ``droop_random``, the droop checker (``request_quiet``, ``request_withdrawn``), ``top_seq_withdraw_small``, ``top_droop_latency_small``, ``top_droop_escalate_small``
+     - passes in the unit tests and, small build, at the top level
+   * - RV2-10
+     - Every ``RAMP_STEP`` entry reset to 0xFFFFFF, so a frequency increase (``full`` 0) cost ``max(STEP[to] - STEP[from], 0)`` = 0. After a power-on reset a sequencer increase raised in cycle a was granted in cycle a+4, against the chapter's first grant no earlier than J cycles after reset.
+     - low
+     - Fixed. ``RAMP_STEP[l]`` resets to 0x0FFFFF + 0x100000 l, rising to 0xFFFFFF at level 15, so J, F, G, E, W and B at the reset values are unchanged, an increase costs 0x100000 a level and a wake to level 0 costs 0x0FFFFF. The ramp chapter states ``full`` for every request class and gives the first grant with a nonzero step as no earlier than 1,048,575 cycles after reset. The register map generator gained a reset value that rises with the entry index.
+     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``, ``top_reset_ramp_small``
+     - passes in the unit tests. ``top_reset_ramp_small`` still reads ``RAMP_STEP[0]`` against the old reset value and is listed in the known issues

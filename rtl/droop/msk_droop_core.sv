@@ -5,6 +5,7 @@ module msk_droop_core
 (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input droop_t droop_code,
     input droop_t stretch_threshold,
     input droop_t stretch_release,
@@ -39,6 +40,7 @@ module msk_droop_core
   logic holds_throttle;
   logic stretch_next;
   logic quiet;
+  logic port_loud;
 
   timer_t persist_q;
   logic persisted;
@@ -51,9 +53,10 @@ module msk_droop_core
 
   timer_t quiet_q;
   logic quiet_long;
+  logic req_live;
   logic granted;
-  logic withdrawn_q;
-  logic step_applied;
+  logic withdraw;
+  logic rest_q;
   logic step_due;
   logic req_q;
   logic req_full_q;
@@ -78,21 +81,31 @@ module msk_droop_core
   assign stretch_next = over_stretch | over_throttle | (stretch_q & holds_stretch);
   assign quiet = ~(over_stretch | over_throttle | holds_stretch | holds_throttle);
 
-  // Release steps, a request that a crossing followed is spent without effect
-  assign granted = req_q & grant;
-  assign step_applied = granted & quiet & ~withdrawn_q;
+  // Look ahead at the port, so that a crossing withdraws before it is registered
+  assign port_loud = (droop_code >= stretch_threshold) | (droop_code >= throttle_threshold) |
+      (droop_code >= stretch_release) | (droop_code >= throttle_release);
+
+  // Release steps
+  // The request is withdrawn in the cycle a crossing reaches the port, before
+  // it is registered, so the limiter cannot grant it in that cycle. The
+  // limiter qualifies its grant with this request combinationally.
+  assign req_live = req_q & quiet & ~port_loud;
+  assign granted = req_live & grant;
+  assign withdraw = req_q & ~req_live;
   assign quiet_long = quiet_q >= release_cycles;
-  assign step_due = quiet & quiet_long & ~req_q & (throttle_q | (cap_q != CAP_OPEN));
+  assign step_due = quiet & quiet_long & ~req_q & ~rest_q & (throttle_q | (cap_q != CAP_OPEN));
 
   // Stretch, throttle and the rise pulse
+  // A reset of the block alone keeps throttle, which is then released through
+  // the ramp limiter like any other throttle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stretch_q   <= 1'b0;
-      throttle_q  <= 1'b0;
+      throttle_q  <= throttle_q & warm_rst;
       droop_set_q <= 1'b0;
     end else begin
       stretch_q   <= stretch_next;
-      throttle_q  <= over_throttle | (throttle_q & ~(step_applied & req_full_q));
+      throttle_q  <= over_throttle | (throttle_q & ~(granted & req_full_q));
       droop_set_q <= stretch_next & ~stretch_q;
     end
   end
@@ -117,12 +130,14 @@ module msk_droop_core
   assign cap_escalated = (cap_q <= level) ? cap_down : level_down;
 
   // Droop cap, an escalation wins over a grant
+  // A reset of the block alone keeps the cap as it keeps throttle, so that the
+  // first levels after it stay below a cap set by a droop that may persist.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_q <= CAP_OPEN;
+      cap_q <= warm_rst ? cap_q : CAP_OPEN;
     end else if (escalate) begin
       cap_q <= cap_escalated;
-    end else if (step_applied && !req_full_q) begin
+    end else if (granted && !req_full_q) begin
       cap_q <= cap_q + level_t'(1);
     end
   end
@@ -139,7 +154,7 @@ module msk_droop_core
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quiet_q <= '0;
-    end else if (!quiet || step_applied) begin
+    end else if (!quiet || granted) begin
       quiet_q <= '0;
     end else if (!quiet_long) begin
       quiet_q <= quiet_q + timer_t'(1);
@@ -160,19 +175,17 @@ module msk_droop_core
       req_full_q <= throttle_q;
       req_from_q <= throttle_q ? level : cap_q + level_t'(1);
       req_to_q <= throttle_q ? level : cap_q + level_t'(1);
-    end else if (granted) begin
+    end else if (granted || withdraw) begin
       req_q <= 1'b0;
     end
   end
 
-  // Withdraw a waiting request on the first cycle that is not quiet
+  // Keep the request low for a second cycle after a withdrawal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      withdrawn_q <= 1'b0;
-    end else if (granted) begin
-      withdrawn_q <= 1'b0;
-    end else if (req_q && !quiet) begin
-      withdrawn_q <= 1'b1;
+      rest_q <= 1'b0;
+    end else begin
+      rest_q <= withdraw;
     end
   end
 
@@ -182,7 +195,7 @@ module msk_droop_core
   assign cap = cap_q;
   assign escalations = escalations_q;
   assign droop_set = droop_set_q;
-  assign req = req_q;
+  assign req = req_live;
   assign req_full = req_full_q;
   assign req_from = req_from_q;
   assign req_to = req_to_q;
