@@ -258,7 +258,7 @@ function automatic void ramp_reset_values();
   ramp_time = 32'hFFFF;
   ramp_size = 32'h7FF_FFFF;
   ramp_rate = 1;
-  for (int l = 0; l < NUM_LEVELS; l++) ramp_steps[l] = 32'hFF_FFFF;
+  for (int l = 0; l < NUM_LEVELS; l++) ramp_steps[l] = 32'h0F_FFFF + 32'h10_0000 * l;
 endfunction
 
 // Keep the copy of settings that grant at once, as every test expects unless it programs its own

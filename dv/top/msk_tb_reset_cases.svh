@@ -474,7 +474,7 @@ task automatic test_reset_ramp();
   u_apb.read_check(REG_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
   u_apb.read_check(REG_RAMP_REFILL, 32'h1, '1, "RAMP_REFILL after reset");
   u_apb.read_check(REG_RAMP_BUCKET, 32'h7FF_FFFF, '1, "RAMP_BUCKET after reset");
-  u_apb.read_check(REG_RAMP_STEP, 32'hFF_FFFF, '1, "RAMP_STEP[0] after reset");
+  u_apb.read_check(REG_RAMP_STEP, 32'h0F_FFFF, '1, "RAMP_STEP[0] after reset");
   u_apb.read_check(REG_RAMP_STEP + 16'(4 * TOP_LEVEL), 32'hFF_FFFF, '1, "RAMP_STEP[15] after reset");
   if ((issue_throttle & still_throttled) != still_throttled) begin
     report_error("a throttled core was released by the reset");
