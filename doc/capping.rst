@@ -174,15 +174,18 @@ does for a dip to 240.
 
 The trim has a short pipeline of its own after the start: one level of the
 minimum over the rails per cycle (3 levels in the large build, 1 in the
-small), the shortfall, the product (16 by 17 bits), and the clamp. The clamp
-subtracts the shifted product from the limit and selects on the borrow, so it
-gives the trim and the set point in the same cycle.
+small), the shortfall, the product, and the clamp. The product takes two
+cycles. In the first, the 16-bit gain is multiplied by the low 9 bits and by
+the high 8 bits of the 17-bit shortfall. In the second, the two parts are
+added at their weights. The clamp subtracts the shifted product from the
+limit and selects on the borrow, so it gives the trim and the set point in
+the same cycle.
 
 ===============================================  ======================================
 Step                                             Cycle
 ===============================================  ======================================
 Rail minimums latched                            end of T
-``budget.pkg_trim`` and ``CAP_PKG_TRIM`` change  ``T + 4 + log2(NUM_RAILS)``, T+7 large, T+5 small
+``budget.pkg_trim`` and ``CAP_PKG_TRIM`` change  ``T + 5 + log2(NUM_RAILS)``, T+8 large, T+6 small
 Package enters the pipeline                      ``T + NUM_SCOPES``, T+73 large, T+19 small
 ``budget.valid``                                 ``T + NUM_SCOPES + 10``, as without the trim
 ===============================================  ======================================

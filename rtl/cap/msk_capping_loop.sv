@@ -32,12 +32,15 @@ module msk_capping_loop
   localparam int unsigned DIFF_W = VDIFF_W + 1;
   localparam int unsigned SHORTFALL_W = VDIFF_W;
   localparam int unsigned PRODUCT_W = GAIN_W + SHORTFALL_W;
+  localparam int unsigned PART_SPLIT = 9;
+  localparam int unsigned PART_LOW_W = GAIN_W + PART_SPLIT;
+  localparam int unsigned PART_HIGH_W = GAIN_W + SHORTFALL_W - PART_SPLIT;
   localparam int unsigned TRIM_SHIFT = 8;
   localparam int unsigned KEPT_W = BUDGET_W - TRIM_SHIFT;
   localparam int unsigned ROOM_W = KEPT_W + 1;
   localparam int unsigned ROOM_LOW_W = ROOM_W / 2;
   localparam int unsigned ROOM_HIGH_W = ROOM_W - ROOM_LOW_W;
-  localparam int unsigned TRIM_DELAY = MIN_LEVELS + 3;
+  localparam int unsigned TRIM_DELAY = MIN_LEVELS + 4;
 
   typedef logic signed [PKG_POWER_W:0] delta_t;
   typedef logic signed [VDIFF_W-1:0] margin_t;
@@ -85,6 +88,8 @@ module msk_capping_loop
   margin_t smallest;
   logic signed [DIFF_W-1:0] shortfall_diff;
   logic [SHORTFALL_W-1:0] shortfall_q;
+  logic [PART_LOW_W-1:0] part_low_q;
+  logic [PART_HIGH_W-1:0] part_high_q;
   logic [PRODUCT_W-1:0] product_q;
   logic [TRIM_DELAY-1:0] trim_due_q;
   logic trim_over;
@@ -295,9 +300,15 @@ module msk_capping_loop
     end
   end
 
-  // Trim before the clamp, 16 x 17 bits
+  // Multiply the gain by each part of the shortfall
   always_ff @(posedge clk) begin
-    product_q <= snap_trim_gain * shortfall_q;
+    part_low_q  <= PART_LOW_W'(snap_trim_gain) * PART_LOW_W'(shortfall_q[PART_SPLIT-1:0]);
+    part_high_q <= PART_HIGH_W'(snap_trim_gain) * PART_HIGH_W'(shortfall_q[SHORTFALL_W-1:PART_SPLIT]);
+  end
+
+  // Join the parts into the trim before the clamp
+  always_ff @(posedge clk) begin
+    product_q <= {part_high_q, PART_SPLIT'(0)} + PRODUCT_W'(part_low_q);
   end
 
   // Subtract by halves, the lower borrow picking the upper difference,

@@ -32,7 +32,7 @@ module msk_capping_loop_chk
 
   localparam int unsigned NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
   localparam int unsigned LATENCY = NUM_SCOPES + 10;
-  localparam int unsigned TRIM_DELAY = $clog2(NUM_RAILS) + 3;
+  localparam int unsigned TRIM_DELAY = $clog2(NUM_RAILS) + 4;
 
   logic [15:0] since_start;
 

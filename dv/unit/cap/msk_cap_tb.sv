@@ -10,7 +10,7 @@ module msk_cap_tb
 
   localparam int NUM_SCOPES = 1 + NUM_RAILS + NUM_CORES;
   localparam int LATENCY = NUM_SCOPES + 10;
-  localparam int TRIM_VISIBLE = $clog2(NUM_RAILS) + 4;
+  localparam int TRIM_VISIBLE = $clog2(NUM_RAILS) + 5;
   localparam int PERIOD = 450;
   localparam longint WATT = 65536;
   localparam int MAX_CYCLES = 400_000;
