@@ -213,7 +213,7 @@ Lanes step through the snapshot                             3 to 130     11 to 2
 Frequency reciprocals ``Q`` valid                           20           20
 Cores enter the core pipeline                               21 to 140    21 to 36
 Reciprocals ``R`` valid                                     26           26
-``U`` of the last core stored                               144          40
+``U`` of the last core stored                               145          41
 Current of the last core                                    150          46
 ``window_done`` high, new bank visible                      152          48
 ==========================================================  ===========  ===========
@@ -243,22 +243,22 @@ When the lanes finish a core, their results are passed to it in lane order over
 eight cycles. This is why a build must have at least 8 events per core. A core
 enters the pipeline with index ``{lane, core in lane}``.
 
-=====  ==================================================================
+=====  ==================================================================================================================
 Stage  Work
-=====  ==================================================================
+=====  ==================================================================================================================
 0      register ``A``, select ``S`` of the core's rail and ``Q`` of the core
-1      ``A[23:12] * S`` and ``A[11:0] * S``, ``A[23:12] * Q`` and ``A[11:0] * Q``
-2      join each pair of products (40 and 41 bits), shift by 14 and by 15
-3      saturate ``Pdyn`` and ``U`` to 24 bits and fetch the core's leakage
-4      add the leakage
+1      ``A[23:12] * S`` and ``A[11:0] * S``, four partial products of ``A * Q`` (12 bits by 8 or 9 bits)
+2      join the products by ``S`` (40 bits) and shift by 14, add the partial products of each half of ``A`` at weight 2^9
+3      saturate ``Pdyn`` to 24 bits and fetch the core's leakage, join the halves of ``A * Q`` (41 bits) and shift by 15
+4      add the leakage, saturate ``U`` to 24 bits
 5      saturate ``P`` and select ``R`` of the rail
 6      four partial products of ``P * R``, 12 bits by at most 12 bits
 7      add the two middle products, place the outer products side by side
 8      add the middle sum at weight 2^12 and shift by 20
 9      saturate ``I`` to 24 bits
-=====  ==================================================================
+=====  ==================================================================================================================
 
-``U`` is stored in the bank's work registers as it leaves stage 3. Power is
+``U`` is stored in the bank's work registers as it leaves stage 4. Power is
 added to its rail and package sums as it leaves stage 5, and current to its
 rail sum as it leaves stage 9. Each rail and the package have an adder
 of their own. ``U`` adds no cycle to the estimate, because its multiply runs

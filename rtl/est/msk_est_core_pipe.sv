@@ -38,7 +38,7 @@ module msk_est_core_pipe
   localparam int unsigned RAIL_IDX_W = (NUM_RAILS > 1) ? $clog2(NUM_RAILS) : 1;
   localparam int unsigned NUM_STAGES = 10;
   localparam int unsigned POWER_STAGE = 5;
-  localparam int unsigned UNIT_STAGE = 3;
+  localparam int unsigned UNIT_STAGE = 4;
   localparam int unsigned SPLIT = 12;
   localparam int unsigned DYN_PART_W = ACTIVITY_W - SPLIT + SCALE_W;
   localparam int unsigned DYN_W = ACTIVITY_W + SCALE_W;
@@ -47,6 +47,10 @@ module msk_est_core_pipe
   localparam int unsigned OUTER_W = 2 * PART_W;
   localparam int unsigned FULL_W = POWER_W + RECIP_W + 1;
   localparam int unsigned UNIT_PART_W = ACTIVITY_W - SPLIT + UNIT_RECIP_W;
+  localparam int unsigned RECIP_SPLIT = 9;
+  localparam int unsigned RECIP_HIGH_W = UNIT_RECIP_W - RECIP_SPLIT;
+  localparam int unsigned QUARTER_LOW_W = SPLIT + RECIP_SPLIT;
+  localparam int unsigned QUARTER_HIGH_W = SPLIT + RECIP_HIGH_W;
   localparam int unsigned UNIT_FULL_W = ACTIVITY_W + UNIT_RECIP_W;
   localparam activity_t UNIT_MAX = '1;
   localparam power_t POWER_MAX = '1;
@@ -59,10 +63,14 @@ module msk_est_core_pipe
   activity_t s0_activity;
   scale_t s0_scale;
   logic [UNIT_RECIP_W-1:0] s0_unit_recip;
-  logic [UNIT_PART_W-1:0] s1_unit_high;
-  logic [UNIT_PART_W-1:0] s1_unit_low;
-  logic [UNIT_FULL_W-FREQ_INV_FRAC-1:0] s2_unit;
-  activity_t s3_unit;
+  logic [QUARTER_HIGH_W-1:0] s1_unit_hh;
+  logic [QUARTER_LOW_W-1:0] s1_unit_hl;
+  logic [QUARTER_HIGH_W-1:0] s1_unit_lh;
+  logic [QUARTER_LOW_W-1:0] s1_unit_ll;
+  logic [UNIT_PART_W-1:0] s2_unit_high;
+  logic [UNIT_PART_W-1:0] s2_unit_low;
+  logic [UNIT_FULL_W-FREQ_INV_FRAC-1:0] s3_unit;
+  activity_t s4_unit;
   logic [DYN_PART_W-1:0] s1_high;
   logic [DYN_PART_W-1:0] s1_low;
   logic [DYN_W-SCALE_FRAC-1:0] s2_dynamic;
@@ -100,30 +108,42 @@ module msk_est_core_pipe
     s0_unit_recip <= unit_recip[in_core];
   end
 
-  // Multiply A by Q in two halves
+  // Multiply A by Q in four partial products
   always_ff @(posedge clk) begin
-    s1_unit_high <= UNIT_PART_W'(s0_activity[ACTIVITY_W-1:SPLIT]) * UNIT_PART_W'(s0_unit_recip);
-    s1_unit_low  <= UNIT_PART_W'(s0_activity[SPLIT-1:0]) * UNIT_PART_W'(s0_unit_recip);
+    s1_unit_hh <= QUARTER_HIGH_W'(s0_activity[ACTIVITY_W-1:SPLIT]) *
+        QUARTER_HIGH_W'(s0_unit_recip[UNIT_RECIP_W-1:RECIP_SPLIT]);
+    s1_unit_hl <= QUARTER_LOW_W'(s0_activity[ACTIVITY_W-1:SPLIT]) *
+        QUARTER_LOW_W'(s0_unit_recip[RECIP_SPLIT-1:0]);
+    s1_unit_lh <= QUARTER_HIGH_W'(s0_activity[SPLIT-1:0]) *
+        QUARTER_HIGH_W'(s0_unit_recip[UNIT_RECIP_W-1:RECIP_SPLIT]);
+    s1_unit_ll <= QUARTER_LOW_W'(s0_activity[SPLIT-1:0]) *
+        QUARTER_LOW_W'(s0_unit_recip[RECIP_SPLIT-1:0]);
+  end
+
+  // Form the products of each half of A
+  always_ff @(posedge clk) begin
+    s2_unit_high <= {s1_unit_hh, RECIP_SPLIT'(0)} + UNIT_PART_W'(s1_unit_hl);
+    s2_unit_low  <= {s1_unit_lh, RECIP_SPLIT'(0)} + UNIT_PART_W'(s1_unit_ll);
   end
 
   // Join the halves
   always_ff @(posedge clk) begin
-    s2_unit <= (UNIT_FULL_W - FREQ_INV_FRAC)'(({s1_unit_high, SPLIT'(0)} +
-        UNIT_FULL_W'(s1_unit_low)) >> FREQ_INV_FRAC);
+    s3_unit <= (UNIT_FULL_W - FREQ_INV_FRAC)'(({s2_unit_high, SPLIT'(0)} +
+        UNIT_FULL_W'(s2_unit_low)) >> FREQ_INV_FRAC);
   end
 
   // Saturate the activity per clock
   always_ff @(posedge clk) begin
-    if (|s2_unit[UNIT_FULL_W-FREQ_INV_FRAC-1:ACTIVITY_W]) begin
-      s3_unit <= UNIT_MAX;
+    if (|s3_unit[UNIT_FULL_W-FREQ_INV_FRAC-1:ACTIVITY_W]) begin
+      s4_unit <= UNIT_MAX;
     end else begin
-      s3_unit <= s2_unit[ACTIVITY_W-1:0];
+      s4_unit <= s3_unit[ACTIVITY_W-1:0];
     end
   end
 
   assign unit_valid = valid_pipe[UNIT_STAGE];
   assign unit_core = core_pipe[UNIT_STAGE];
-  assign unit = s3_unit;
+  assign unit = s4_unit;
 
   // Multiply A by S in two halves
   always_ff @(posedge clk) begin
