@@ -171,7 +171,9 @@ Frequency decreases
 
 Once a rail has finished its initialization, a core whose effective target
 is below its ``last_req`` is sent its effective target in the first cycle in
-which its clock channel is ready. This happens in any phase, mid-sequence and
+which its clock channel is ready. During the clock step of the
+initialization, the initial level of `Reset and initialization`_ takes the
+place of the effective target. This happens in any phase, mid-sequence and
 while its rail or the core itself has a fault. A cap that drops below a
 core's present level thus takes effect after one clock handshake at most.
 Decreases do not use the ramp limiter.
@@ -302,20 +304,48 @@ cycle starts the initialization, which cannot be stopped by clearing
 #. The rail requests ``op_vmin[15]``. Its slew wait starts from ``vfloor =
    0``, so it covers the full range.
 #. When the wait has ended and ``vfloor`` is at least ``op_vmin[15]``, every
-   core of the rail is sent ``cfg.init_level``. These requests do not use the
-   ramp limiter.
+   core of the rail is sent its initial level (defined below). These requests
+   do not use the ramp limiter.
 #. When every core has completed or timed out its request, or has a clock
    fault, the rail starts normal sequencing. The first sequence lowers the
-   rail.
+   rail, and raises a core whose effective target is above its initial level.
+
+The initial level of core ``c`` is ``cfg.init_level`` lowered to every cap of
+the core::
+
+   init[c] = min(init_level, cap[c], fast_cap[c])
+
+   cap[c]  = min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
+
+``cap[c]`` is taken through the effective-target pipeline, as it stood three
+cycles earlier, like ``committed``. ``fast_cap[c]`` is the droop and thermal
+cap of the present cycle, as in `Frequency increases`_. The critical shutdown
+reaches the sequencer as a thermal cap of 0, so a core with a critical
+sample is set to level 0. The software floor is not applied to the initial
+level, because caps win over floors and the floor takes effect through
+``committed`` in the first sequence.
+
+A cap can also fall while the rail is in its clock step. ``init[c]`` is
+computed again in every cycle of that step, and a core whose request has
+been issued and whose ``init[c]`` is below its ``last_req`` is sent
+``init[c]`` in the first cycle in which its clock channel is ready. A cap
+that falls during the clock step therefore lowers the core after one clock
+handshake at most, as in normal operation. A cap that rises does not raise
+the core before the first sequence. While the rail slews to the top voltage,
+the cores' present levels are unknown and no clock request is issued, so a
+cap that falls in that step is obeyed by the clock step.
 
 A timeout during initialization sets the fault as usual. The initialization
 then waits until the fault is cleared and the re-issued request completes.
 ``opstate.init_done`` is high once every rail has started normal sequencing.
+If no cap is below ``cfg.init_level``, every core is at ``cfg.init_level``
+when ``opstate.init_done`` rises.
 
 Because the regulators and clock generators keep their state through a reset
 of the block, a reset in mid-sequence is safe. The regulator may be anywhere
 at or above the lowest code it was sent, and the initialization raises it to
-the top voltage before any clock is set.
+the top voltage before any clock is set. Every level is safe at the top
+voltage, so the caps do not change the safety of the clock step.
 
 Interface outputs
 -----------------
@@ -377,6 +407,12 @@ Test                   Stimulus and check
                        raised to a level the rail already serves gets its
                        clock request within the quiet-rail latency plus one
                        phase wait, the decrease is issued only after the hold
+``init_caps``          first enable with a thermal cap on one core and a droop
+                       cap on another of each rail, a thermal cap lowered on a
+                       third core after its initial request and a droop cap on
+                       a fourth before it; every initial request and decrease
+                       is at the initial level computed from the caps, and no
+                       core runs above its caps when ``init_done`` rises
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,
@@ -433,7 +469,9 @@ frequency increase, a voltage decrease, an increase cut by a cap of its own
 grant cycle and a held decrease left for an increase are reached under the
 same assumptions. The bound checker ``msk_opp_sequencer_chk`` carries the same
 rules as concurrent assertions in simulation, with the safety rule in its
-internal form (``op_vmin[ceiling] <= vfloor``).
+internal form (``op_vmin[ceiling] <= vfloor``). It also asserts that every
+clock request of the initialization is at or below ``cfg.init_level`` and the
+droop and thermal caps of its own cycle.
 
 ``make formal`` runs every task of every file. To run one task, use the
 following command from ``dv/formal``, with a wall-clock limit of your own::
