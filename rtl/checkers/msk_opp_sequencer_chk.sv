@@ -10,6 +10,7 @@ module msk_opp_sequencer_chk
     input logic rst_n,
 
     input logic init_go,
+    input level_t init_level,
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
     input timer_t vreg_timeout,
     input timer_t clk_timeout,
@@ -213,6 +214,13 @@ module msk_opp_sequencer_chk
         rail_running[RAIL] && clk_issue[core] && (clk_issue_level[core] > last_req[core]) |->
         (clk_issue_level[core] <= droop_cap[core]) && (clk_issue_level[core] <= thermal_cap[core]));
 
+    // An initialization request obeys the initial level and the caps of its own cycle
+    init_request_capped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rail_running[RAIL] && clk_issue[core] |->
+        (clk_issue_level[core] <= init_level) && (clk_issue_level[core] <= droop_cap[core])
+        && (clk_issue_level[core] <= thermal_cap[core]));
+
     // The rail floor covers the core ceiling
     assert property (@(posedge clk) disable iff (!rst_n)
         rail_running[RAIL] |-> (op_vmin[ceiling[core]] <= vfloor[RAIL]));
@@ -233,6 +241,7 @@ bind msk_opp_sequencer msk_opp_sequencer_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .init_go(init_go),
+    .init_level(cfg.init_level),
     .op_vmin(cfg.op_vmin),
     .vreg_timeout(cfg.vreg_timeout),
     .clk_timeout(cfg.clk_timeout),

@@ -10,11 +10,11 @@ module msk_seq_rail
 
     // Configuration
     input logic init_go,
-    input level_t init_level,
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
 
-    // Targets, caps of the present cycle and holds of the rail's cores
+    // Targets, capped initial levels, caps of the present cycle and holds of the rail's cores
     input level_t [RAIL_CORES-1:0] committed,
+    input level_t [RAIL_CORES-1:0] init_capped,
     input level_t [RAIL_CORES-1:0] fast_cap,
     input logic   [RAIL_CORES-1:0] droop_hold,
 
@@ -84,6 +84,8 @@ module msk_seq_rail
   logic [RAIL_CORES-1:0] lower;
   logic [RAIL_CORES-1:0] grant_issue;
   logic [RAIL_CORES-1:0] init_issue;
+  logic [RAIL_CORES-1:0] init_lower;
+  level_t [RAIL_CORES-1:0] init_goal;
 
   // Registered rail terms
   vcode_t [RAIL_CORES-1:0] need_up;
@@ -131,10 +133,15 @@ module msk_seq_rail
 
     assign lower[core] = running && clk_ready[core] && (committed[core] < last_req[core]);
 
+    // Initial level under the caps of this cycle, lowered again if a cap falls
+    assign init_goal[core] = (init_capped[core] < fast_cap[core]) ? init_capped[core]
+        : fast_cap[core];
     assign init_issue[core] = (mode == MODE_INIT_CLOCK) && !init_sent[core] && clk_ready[core];
+    assign init_lower[core] = (mode == MODE_INIT_CLOCK) && init_sent[core] && clk_ready[core]
+        && (init_goal[core] < last_req[core]);
 
-    assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core];
-    assign clk_issue_level[core] = init_issue[core] ? init_level :
+    assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core] | init_lower[core];
+    assign clk_issue_level[core] = (init_issue[core] || init_lower[core]) ? init_goal[core] :
         lower[core] ? committed[core] : grant_capped[core];
 
     assign ramp_req[core] = ramp_pend[core];
@@ -249,7 +256,7 @@ module msk_seq_rail
         end
 
         MODE_INIT_CLOCK: begin
-          if (((init_sent | core_fault) == '1) && (clk_req == '0) && (init_issue == '0)) begin
+          if (((init_sent | core_fault) == '1) && (clk_req == '0) && (clk_issue == '0)) begin
             mode  <= MODE_RUN;
             phase <= PH_IDLE;
             hold  <= HOLD_W'(HOLD_CYCLES);
