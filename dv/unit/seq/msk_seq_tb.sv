@@ -105,6 +105,14 @@ module msk_seq_tb
   logic [NUM_CORES-1:0] grant_force;
   logic reset_applied = 1'b0;
 
+  // Caps as driven, for the initial level of each core
+  int slow_cap_d1[NUM_CORES];
+  int slow_cap_d2[NUM_CORES];
+  int slow_cap_d3[NUM_CORES];
+  int init_rule_q[NUM_CORES];
+  int init_req_count[NUM_CORES];
+  int init_mismatch_count = 0;
+
   // Device models
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
     msk_seq_tb_device #(
@@ -267,6 +275,22 @@ module msk_seq_tb
     end
   end
 
+  // Compute the initial level of the cycle that just ended from the caps driven in it. The
+  // software ceiling and the four caps count as they stood three cycles earlier, the droop and
+  // thermal caps also as they stand in that cycle.
+  always @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slow_cap;
+      int fast_cap;
+      fast_cap = min2(int'(thermal_cap.cap[core]), int'(droop_cap.cap[core]));
+      slow_cap = min2(min2(fast_cap, int'(idle_cap.cap[core])), int'(cfg.sw_ceiling[core]));
+      slow_cap_d1[core] <= slow_cap;
+      slow_cap_d2[core] <= slow_cap_d1[core];
+      slow_cap_d3[core] <= slow_cap_d2[core];
+      init_rule_q[core] <= min2(min2(INIT_LEVEL, slow_cap_d3[core]), fast_cap);
+    end
+  end
+
   // Track the edges that applied the reset
   // The sequencer resets synchronously, so its requests are checked only from the second edge
   // of a reset. At the first edge they still hold the state from before the reset, which is
@@ -304,7 +328,16 @@ module msk_seq_tb
           end
           if (!init_seen[core]) begin
             init_seen[core] <= 1'b1;
-            if (level != INIT_LEVEL) fail($sformatf("core %0d first request %0d", core, level));
+            init_req_count[core] <= init_req_count[core] + 1;
+            if (level != init_rule_q[core]) begin
+              init_mismatch_count <= init_mismatch_count + 1;
+              fail($sformatf(
+                   "core %0d first request %0d, initial level under its caps %0d",
+                   core,
+                   level,
+                   init_rule_q[core]
+                   ));
+            end
             if ((init_ack_cycle[rail] < 0) || (cycle < init_ack_cycle[rail] + longint'(wait_cycles(
                     vmin_table[15]
                 )))) begin
@@ -1024,6 +1057,126 @@ module msk_seq_tb
     check_settled("after the hold");
   endtask
 
+  // Set one cap of one core; a source of 0 is the thermal cap, 1 the droop cap, 2 the idle cap
+  // and 3 the software ceiling
+  task automatic set_cap(int source, int core, int level);
+    level_t [NUM_CORES-1:0] caps;
+    case (source)
+      0: caps = thermal_cap.cap;
+      1: caps = droop_cap.cap;
+      2: caps = idle_cap.cap;
+      default: caps = cfg.sw_ceiling;
+    endcase
+    caps[core] = level_t'(level);
+    case (source)
+      0: thermal_cap.cap <= caps;
+      1: droop_cap.cap <= caps;
+      2: idle_cap.cap <= caps;
+      default: cfg.sw_ceiling <= caps;
+    endcase
+  endtask
+
+  task automatic test_init_caps();
+    localparam int THERMAL = 0;
+    localparam int DROOP = 1;
+    localparam int MID = 2;
+    localparam int IN_SLEW = 3;
+    localparam int SLOW = 4;
+    localparam int ABOVE = 5;
+    localparam int IDLE = 6;
+    localparam int CEILING = 7;
+    int level;
+    int waited;
+    int before_done;
+
+    preset_devices();
+    dut_reset();
+
+    // Caps present at the first enable
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      @(posedge clk);
+      set_cap(0, base + THERMAL, 3 + rail % 2);
+      @(posedge clk);
+      set_cap(1, base + DROOP, 4 - rail % 2);
+      @(posedge clk);
+      set_cap(0, base + ABOVE, INIT_LEVEL + 4);
+      @(posedge clk);
+      set_cap(2, base + IDLE, 2);
+      @(posedge clk);
+      set_cap(3, base + CEILING, 5);
+      clk_latency[base+SLOW] = CLK_TIMEOUT - 10;
+    end
+    step(50);
+    $display("[%0d] enable with thermal, droop, idle and software caps on every rail", cycle);
+    enable();
+
+    // A droop cap lowered during the full-range slew
+    while (!(vreg_req[0] && vreg_ack[0])) step(1);
+    step(100);
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      @(posedge clk);
+      set_cap(1, rail * RAIL_CORES + IN_SLEW, 2);
+    end
+    $display("[%0d] droop caps lowered during the slew wait", cycle);
+
+    // A thermal cap lowered on rail 0 while its core's initial request is in flight
+    while (!clkgen_req[MID]) step(1);
+    step(2);
+    @(posedge clk);
+    set_cap(0, MID, 1);
+    $display("[%0d] core %0d thermal cap lowered to 1 during its initial request", cycle, MID);
+    wait_clock_request(MID, 4 * CLK_TIMEOUT, level, waited);
+    before_done = !opstate.init_done;
+    if (level != init_rule_q[MID]) begin
+      fail($sformatf("core %0d lowered to %0d, initial level under its caps %0d", MID, level,
+                     init_rule_q[MID]));
+    end else if (!before_done) begin
+      fail($sformatf("core %0d lowered only after the initialization", MID));
+    end else begin
+      $display("[%0d] core %0d lowered to %0d during the initialization", cycle, MID, level);
+    end
+
+    wait_init();
+    #1;
+
+    // Every core is at its initial level under its caps when init_done rises
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int expected = expected_level(core);
+      if (clkgen_req[core] || (code_level(clk_taken[core]) != expected)
+          || (int'(opstate.level[core]) != expected)) begin
+        fail($sformatf(
+             "core %0d at init_done: request %0b, device level %0d, published %0d, expected %0d",
+             core,
+             clkgen_req[core],
+             code_level(
+                 clk_taken[core]
+             ),
+             opstate.level[core],
+             expected
+             ));
+      end
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (init_req_count[core] != 1) fail($sformatf("core %0d has no initial request", core));
+    end
+    $display("[%0d] %0d initial requests checked, %0d off the rule", cycle,
+             init_req_count.sum(), init_mismatch_count);
+    wait_quiet();
+    check_settled("init under caps");
+
+    // Lift the caps, and the first sequences raise the capped cores
+    $display("[%0d] caps lifted", cycle);
+    @(posedge clk);
+    thermal_cap.cap <= '1;
+    droop_cap.cap <= '1;
+    idle_cap.cap <= '1;
+    cfg.sw_ceiling <= '1;
+    step(1);
+    wait_quiet();
+    check_settled("caps lifted");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1081,6 +1234,11 @@ module msk_seq_tb
       last_clk_req[core] = -1;
       req_start_c[core] = -1;
       clk_req_count[core] = 0;
+      init_req_count[core] = 0;
+      slow_cap_d1[core] = 15;
+      slow_cap_d2[core] = 15;
+      slow_cap_d3[core] = 15;
+      init_rule_q[core] = INIT_LEVEL;
     end
     vreg_ack_seen = '0;
     clk_ack_seen = '0;
@@ -1102,6 +1260,7 @@ module msk_seq_tb
       "idle_latency": test_idle_latency();
       "cap_at_grant": test_cap_at_grant();
       "hold_raise": test_hold_raise();
+      "init_caps": test_init_caps();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
