@@ -655,21 +655,20 @@ Estimation tables
 
 Reads and writes reach the shadow bank. ``EST_LEAK`` holds the 9 by 9
 leakage grid, so ``LEAK_ENTRIES`` is 81, and entry i is grid point
-i = 9 vi + ti (see the chapter *Power estimator*). ``EST_FREQ.FREQ_INV`` is
-kept so that existing software can still write and read it, but the hardware
-no longer reads it. The estimator and the allocator use ``FREQ`` alone.
+i = 9 vi + ti (see the chapter *Power estimator*). ``EST_FREQ`` holds the
+level frequency alone. Its bits [31:16] are reserved, so software that still
+writes a reciprocal there reads back 0.
 
 .. regmap-begin: estimation-tables
 
-==================  ================  =======  ========  ======  =====  ==========================================================
-Offset              Register          Bits     Field     Access  Reset  Meaning
-==================  ================  =======  ========  ======  =====  ==========================================================
-``0x0200 + 0x4 e``  ``EST_COEF[e]``   [15:0]   COEF      RW      0      event coefficient, UQ0.16 (cfg.coef)
-``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [15:0]   FREQ      RW      0      level frequency, UQ4.12 (cfg.level_freq)
-``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [31:16]  FREQ_INV  RW      0      reciprocal, unused, kept for software (cfg.level_freq_inv)
-``0x0280``          ``EST_RET_FRAC``  [7:0]    FRAC      RW      0      retention fraction of leakage, 1/256 (cfg.ret_frac)
-``0x0300 + 0x4 i``  ``EST_LEAK[i]``   [15:0]   LEAK      RW      0      leakage grid entry 9 vi + ti, 2^-12 W (cfg.leak_grid)
-==================  ================  =======  ========  ======  =====  ==========================================================
+==================  ================  ======  =====  ======  =====  =====================================================
+Offset              Register          Bits    Field  Access  Reset  Meaning
+==================  ================  ======  =====  ======  =====  =====================================================
+``0x0200 + 0x4 e``  ``EST_COEF[e]``   [15:0]  COEF   RW      0      event coefficient, UQ0.16 (cfg.coef)
+``0x0240 + 0x4 l``  ``EST_FREQ[l]``   [15:0]  FREQ   RW      0      level frequency, UQ4.12 (cfg.level_freq)
+``0x0280``          ``EST_RET_FRAC``  [7:0]   FRAC   RW      0      retention fraction of leakage, 1/256 (cfg.ret_frac)
+``0x0300 + 0x4 i``  ``EST_LEAK[i]``   [15:0]  LEAK   RW      0      leakage grid entry 9 vi + ti, 2^-12 W (cfg.leak_grid)
+==================  ================  ======  =====  ======  =====  =====================================================
 
 ===============  ============  ======
 Register         Entries       Stride

@@ -12,6 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'policy'*"
 
 // No unit reads the rail model's per-rail refresh strobe yet, and the register block reads the outputs it qualifies.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_railstate_if.sv" -match "*'valid'*"
-
-// Software still writes each level's reciprocal frequency, but no unit reads it since the estimator takes the reciprocal of the window-average frequency.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'level_freq_inv'*"

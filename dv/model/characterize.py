@@ -191,7 +191,6 @@ def characterize(build, truth_params, rng):
     ret_frac = int(round(truth_params["retention_fraction"] * 256))
     clocks = np.array(truth_params["level_clocks_per_cycle"])
     freq = np.rint(clocks * (1 << 12)).astype(np.int64)
-    freq_inv = np.minimum(np.rint((1 << 15) / clocks), 0xFFFF).astype(np.int64)
 
     # Training set and least-squares fit of the dynamic term
     windows = truth_params["training_windows"]
@@ -209,8 +208,7 @@ def characterize(build, truth_params, rng):
     if rank < num_events:
         raise RuntimeError("training set does not excite every event")
     coef = np.clip(np.rint(coef_w * (1 << 16)), 0, 0xFFFF).astype(np.int64)
-    bank = em.Bank(coef=coef, level_freq=freq, level_freq_inv=freq_inv,
-                   leak_grid=grid, ret_frac=ret_frac)
+    bank = em.Bank(coef=coef, level_freq=freq, leak_grid=grid, ret_frac=ret_frac)
 
     # Held-out windows through the bit-exact estimate against ground truth
     heldout = truth_params["heldout_windows"]

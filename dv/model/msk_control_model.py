@@ -201,7 +201,6 @@ class AllocConfig:
     """Configuration fields read by the allocator."""
 
     level_freq: list
-    level_freq_inv: list
     leak_grid: list
     op_vmin: list
     wake_activity: int

@@ -232,7 +232,6 @@ class Log:
         """Estimator bank of a logged tag."""
         data = self.banks[tag]
         return em.Bank(coef=data["coef"], level_freq=data["freq"],
-                       level_freq_inv=data["freqinv"],
                        leak_grid=data["leak"], ret_frac=data["ret"])
 
 
@@ -698,8 +697,7 @@ class Checker:
         op_vmin = [self.regs.at(OP_POINT + 4 * level, commit) >> 8 & 0xFF
                    for level in range(cm.NUM_LEVELS)]
         return cm.AllocConfig(
-            level_freq=bank["freq"], level_freq_inv=bank["freqinv"],
-            leak_grid=bank["leak"], op_vmin=op_vmin,
+            level_freq=bank["freq"], leak_grid=bank["leak"], op_vmin=op_vmin,
             wake_activity=self.regs.at(ALLOC_WAKE, commit) & 0xFFFFFF,
             min_activity=self.regs.at(ALLOC_MIN, commit) & 0xFFFFFF,
             sw_floor=floor, sw_ceiling=ceiling)
@@ -1128,7 +1126,7 @@ class Checker:
         caps = self.thermal_caps(valid)
         if temps is not None and caps is not None:
             floor, ceiling = sw_limits(self.regs, valid, self.cores)
-            cfg = cm.AllocConfig([], [], [], [], 0, 0, floor, ceiling)
+            cfg = cm.AllocConfig([], [], [], 0, 0, floor, ceiling)
             caps = (caps, [cm.TOP_LEVEL] * self.cores,
                     [cm.TOP_LEVEL] * self.cores)
             opstate = self.opstate.at(valid)
@@ -1228,7 +1226,7 @@ class Checker:
         count = self.regs.at(POL_COUNT, valid) & 0x3F
         if work is None:
             floor, ceiling = sw_limits(self.regs, valid, self.cores)
-            cfg = cm.AllocConfig([], [], [], [], 0, 0, floor, ceiling)
+            cfg = cm.AllocConfig([], [], [], 0, 0, floor, ceiling)
             terms, wake = [0] * self.cores, [False] * self.cores
         else:
             cfg = self.alloc_config(prep, valid)

@@ -96,7 +96,6 @@ class Log:
         """Return a reference-model bank for a logged tag."""
         data = self.banks[tag]
         return em.Bank(coef=data["coef"], level_freq=data["freq"],
-                       level_freq_inv=data["freqinv"],
                        leak_grid=data["leak"], ret_frac=data["ret"])
 
 

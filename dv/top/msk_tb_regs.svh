@@ -125,7 +125,7 @@ task automatic program_bank(int unsigned tag);
   shadow_bank_tag = tag;
   for (int e = 0; e < event_count; e++) u_apb.write(REG_EST_COEF + 16'(4 * e), bank_coef[tag][e]);
   for (int l = 0; l < NUM_LEVELS; l++) begin
-    u_apb.write(REG_EST_FREQ + 16'(4 * l), {16'(bank_freq_inv[tag][l]), 16'(bank_freq[tag][l])});
+    u_apb.write(REG_EST_FREQ + 16'(4 * l), bank_freq[tag][l]);
   end
   u_apb.write(REG_EST_RET_FRAC, bank_ret[tag]);
   for (int i = 0; i < LEAK_ENTRIES; i++) u_apb.write(REG_EST_LEAK + 16'(4 * i), bank_leak[tag][i]);

@@ -60,7 +60,6 @@ task automatic load_setup(string test_name);
         case (kind)
           "coef": if (index < NUM_EVENTS) bank_coef[0][index] = value;
           "freq": bank_freq[0][index] = value;
-          "freqinv": bank_freq_inv[0][index] = value;
           "leak": bank_leak[0][index] = value;
           default: report_error($sformatf("%s: unknown line %s", path, kind));
         endcase
@@ -115,7 +114,6 @@ task automatic load_setup(string test_name);
     bank_coef[1][e] = (value > 16'hFFFF) ? 16'hFFFF : value;
   end
   bank_freq[1] = bank_freq[0];
-  bank_freq_inv[1] = bank_freq_inv[0];
   bank_leak[1] = bank_leak[0];
   bank_ret[1] = bank_ret[0];
 
@@ -149,9 +147,6 @@ function automatic void log_bank(int unsigned tag);
   $fdisplay(log_fd, "%s", line);
   line = $sformatf("bank %0d freq", tag);
   for (int l = 0; l < NUM_LEVELS; l++) line = {line, $sformatf(" %0d", bank_freq[tag][l])};
-  $fdisplay(log_fd, "%s", line);
-  line = $sformatf("bank %0d freqinv", tag);
-  for (int l = 0; l < NUM_LEVELS; l++) line = {line, $sformatf(" %0d", bank_freq_inv[tag][l])};
   $fdisplay(log_fd, "%s", line);
   line = $sformatf("bank %0d leak", tag);
   for (int i = 0; i < LEAK_ENTRIES; i++) line = {line, $sformatf(" %0d", bank_leak[tag][i])};

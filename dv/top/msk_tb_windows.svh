@@ -22,7 +22,6 @@ localparam int unsigned BANK_RESET = 2;
 
 int unsigned bank_coef[3][NUM_EVENTS] = '{default: 0};
 int unsigned bank_freq[3][NUM_LEVELS] = '{default: 0};
-int unsigned bank_freq_inv[3][NUM_LEVELS] = '{default: 0};
 int unsigned bank_leak[3][LEAK_ENTRIES] = '{default: 0};
 int unsigned bank_ret[3] = '{default: 0};
 

@@ -16,7 +16,6 @@ interface msk_cfg_if #(
   // Estimation tables, active bank
   coef_t [NUM_EVENTS-1:0] coef;
   freq_t [NUM_LEVELS-1:0] level_freq;
-  freq_t [NUM_LEVELS-1:0] level_freq_inv;
   leak_t [LEAK_ENTRIES-1:0] leak_grid;
   logic [RET_FRAC_W-1:0] ret_frac;
 
@@ -100,7 +99,6 @@ interface msk_cfg_if #(
       output init_level,
       output coef,
       output level_freq,
-      output level_freq_inv,
       output leak_grid,
       output ret_frac,
       output filt_shift,
@@ -160,7 +158,7 @@ interface msk_cfg_if #(
       output tel_scale
   );
 
-  modport est(input coef, input level_freq, input level_freq_inv, input leak_grid, input ret_frac);
+  modport est(input coef, input level_freq, input leak_grid, input ret_frac);
 
   modport therm(
       input filt_shift,
@@ -194,7 +192,6 @@ interface msk_cfg_if #(
       input loop_en,
       input policy,
       input level_freq,
-      input level_freq_inv,
       input leak_grid,
       input op_vmin,
       input wake_activity,

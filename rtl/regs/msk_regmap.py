@@ -377,8 +377,6 @@ def describe():
         Register("EST_FREQ", 0x0240, [
             bits("FREQ", 15, 0, "RW", 0,
                  "level frequency, UQ4.12 (cfg.level_freq)"),
-            bits("FREQ_INV", 31, 16, "RW", 0,
-                 "reciprocal, unused, kept for software (cfg.level_freq_inv)"),
         ], "per-level frequency", count=("NUM_LEVELS", 1), index="l", table=True),
         Register("EST_RET_FRAC", 0x0280, [
             bits("FRAC", 7, 0, "RW", 0,

@@ -18,8 +18,11 @@ module msk_regs_tables
     // Write commit
     input logic write_valid,
     input logic [WORD_W-1:0] write_word,
+    // Every table entry fits in the lower half of a word, so the upper half of a write is unused
+    // verilator lint_off UNUSEDSIGNAL
     input logic [APB_DATA_W-1:0] write_data,
     input logic [APB_DATA_W-1:0] write_mask,
+    // verilator lint_on UNUSEDSIGNAL
 
     input logic window_close,
 
@@ -41,7 +44,7 @@ module msk_regs_tables
 
   // Two banks of every table
   coef_t [1:0][NUM_EVENTS-1:0] coef_q;
-  logic [1:0][NUM_LEVELS-1:0][APB_DATA_W-1:0] freq_q;
+  freq_t [1:0][NUM_LEVELS-1:0] freq_q;
   leak_t [1:0][LEAK_ENTRIES-1:0] leak_q;
   logic [1:0][RET_FRAC_W-1:0] ret_frac_q;
   logic active_q;
@@ -99,7 +102,7 @@ module msk_regs_tables
     end else if (coef_array(lookup_word)) begin
       lookup_rdata = APB_DATA_W'(coef_view[lookup_event]);
     end else if (freq_array(lookup_word)) begin
-      lookup_rdata = freq_q[shadow][lookup_level];
+      lookup_rdata = APB_DATA_W'(freq_q[shadow][lookup_level]);
     end else if (leak_array(lookup_word)) begin
       lookup_rdata = APB_DATA_W'(leak_view[leak_index(lookup_word)]);
     end else begin
@@ -136,7 +139,7 @@ module msk_regs_tables
   logic [EVENT_INDEX_W-1:0] write_event;
   level_t write_level;
   coef_t coef_next;
-  logic [APB_DATA_W-1:0] freq_next;
+  freq_t freq_next;
   leak_t leak_next;
   logic [RET_FRAC_W-1:0] ret_frac_next;
 
@@ -155,7 +158,8 @@ module msk_regs_tables
   assign write_level = write_word[LEVEL_W-1:0];
   assign coef_next = (coef_write_view[write_event] & ~write_mask[COEF_W-1:0]) |
       (write_data[COEF_W-1:0] & write_mask[COEF_W-1:0]);
-  assign freq_next = (freq_q[write_bank][write_level] & ~write_mask) | (write_data & write_mask);
+  assign freq_next = (freq_q[write_bank][write_level] & ~write_mask[FREQ_W-1:0]) |
+      (write_data[FREQ_W-1:0] & write_mask[FREQ_W-1:0]);
   assign leak_next = (leak_write_view[leak_index(
       write_word
   )] & ~write_mask[LEAK_W-1:0]) | (write_data[LEAK_W-1:0] & write_mask[LEAK_W-1:0]);
@@ -188,8 +192,7 @@ module msk_regs_tables
   // Drive the active bank
   always_comb begin
     for (int unsigned level = 0; level < NUM_LEVELS; level++) begin
-      cfg.level_freq[level] = freq_q[active_q][level][FREQ_W-1:0];
-      cfg.level_freq_inv[level] = freq_q[active_q][level][APB_DATA_W-1:FREQ_W];
+      cfg.level_freq[level] = freq_q[active_q][level];
     end
   end
 

@@ -26,7 +26,7 @@ LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER = range(7)
 
 LOAD_FIELDS = [
     ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
-    ("finv", LEVELS), ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
+    ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
     ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
     ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("favg", "C"),
     ("power", "C"),
@@ -64,7 +64,6 @@ def base_inputs(rng, cores, rails):
         "wake_activity": 15000,
         "min_activity": 2000,
         "freq": freq,
-        "finv": [min(int(round(32768 * 4096 / f)), 0xFFFF) for f in freq],
         "grid": [int(round(0.05 * (1 + 0.3 * k) * (1 + 0.15 * m) * 4096))
                  for k in range(cm.LEAK_POINTS)
                  for m in range(cm.LEAK_POINTS)],
@@ -206,8 +205,7 @@ class Script:
 
 def config_of(inputs):
     return cm.AllocConfig(
-        level_freq=inputs["freq"], level_freq_inv=inputs["finv"],
-        leak_grid=inputs["grid"], op_vmin=inputs["vmin"],
+        level_freq=inputs["freq"], leak_grid=inputs["grid"], op_vmin=inputs["vmin"],
         wake_activity=inputs["wake_activity"],
         min_activity=inputs["min_activity"],
         sw_floor=inputs["sw_floor"], sw_ceiling=inputs["sw_ceiling"])
@@ -441,7 +439,6 @@ def simulate(script):
             work = commit_terms[prep]
             cfg = config_of(values)
             cfg.level_freq = work["cfg"].level_freq
-            cfg.level_freq_inv = work["cfg"].level_freq_inv
             cfg.leak_grid = work["cfg"].leak_grid
             cfg.op_vmin = work["cfg"].op_vmin
             terms, wake = work["a"], work["wake"]

@@ -144,7 +144,6 @@ module msk_alloc_tb
     cfg.wake_activity = activity_t'(read_value(stim_fd));
     cfg.min_activity  = activity_t'(read_value(stim_fd));
     for (int l = 0; l < NUM_LEVELS; l++) cfg.level_freq[l] = freq_t'(read_value(stim_fd));
-    for (int l = 0; l < NUM_LEVELS; l++) cfg.level_freq_inv[l] = freq_t'(read_value(stim_fd));
     for (int i = 0; i < LEAK_ENTRIES; i++) cfg.leak_grid[i] = leak_t'(read_value(stim_fd));
     for (int l = 0; l < NUM_LEVELS; l++) cfg.op_vmin[l] = vcode_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) cfg.sw_floor[c] = level_t'(read_value(stim_fd));

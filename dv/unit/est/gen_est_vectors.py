@@ -56,7 +56,6 @@ def random_bank(rng, num_events):
         coef = rng.integers(0, 4096, num_events)
     return em.Bank(coef=coef,
                    level_freq=rng.integers(0, 1 << 16, em.NUM_LEVELS),
-                   level_freq_inv=rng.integers(0, 1 << 16, em.NUM_LEVELS),
                    leak_grid=rng.integers(0, 1 << 16, em.LEAK_ENTRIES),
                    ret_frac=int(rng.integers(0, 256)))
 
@@ -198,7 +197,6 @@ class Builder:
                 coef = np.zeros(16, dtype=np.int64)
                 coef[:self.events] = entry.coef
                 words = np.concatenate([coef, entry.level_freq,
-                                        entry.level_freq_inv,
                                         entry.leak_grid, [entry.ret_frac]])
                 out.write("\n".join(f"{int(w):04x}" for w in words) + "\n")
 

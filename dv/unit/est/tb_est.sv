@@ -7,7 +7,7 @@ module tb_est #(
 );
   import msk_pkg::*;
 
-  localparam int unsigned BANK_WORDS = 3 * NUM_LEVELS + LEAK_ENTRIES + 1;
+  localparam int unsigned BANK_WORDS = 2 * NUM_LEVELS + LEAK_ENTRIES + 1;
   localparam int unsigned MAX_BANKS = 64;
   localparam int unsigned MAX_WINDOWS = 64;
   localparam int unsigned MAX_LATENCY = 160;
@@ -174,12 +174,9 @@ module tb_est #(
     int unsigned base;
     base = index * BANK_WORDS;
     for (int e = 0; e < NUM_EVENTS; e++) cfg_if.coef[e] = bank_mem[base+e];
-    for (int l = 0; l < NUM_LEVELS; l++) begin
-      cfg_if.level_freq[l] = bank_mem[base+NUM_LEVELS+l];
-      cfg_if.level_freq_inv[l] = bank_mem[base+2*NUM_LEVELS+l];
-    end
-    for (int i = 0; i < LEAK_ENTRIES; i++) cfg_if.leak_grid[i] = bank_mem[base+3*NUM_LEVELS+i];
-    cfg_if.ret_frac = bank_mem[base+3*NUM_LEVELS+LEAK_ENTRIES][RET_FRAC_W-1:0];
+    for (int l = 0; l < NUM_LEVELS; l++) cfg_if.level_freq[l] = bank_mem[base+NUM_LEVELS+l];
+    for (int i = 0; i < LEAK_ENTRIES; i++) cfg_if.leak_grid[i] = bank_mem[base+2*NUM_LEVELS+i];
+    cfg_if.ret_frac = bank_mem[base+2*NUM_LEVELS+LEAK_ENTRIES][RET_FRAC_W-1:0];
   endtask
 
   // Drive one stimulus line

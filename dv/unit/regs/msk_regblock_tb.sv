@@ -831,7 +831,6 @@ module msk_regblock_tb
     write_reg(ADDR_TABLE_CTRL, 32'h1);
     pulse_close();
     check(32'(cfg.level_freq[2]), 32'h5555, "cfg.level_freq");
-    check(32'(cfg.level_freq_inv[2]), 32'hAAAA, "cfg.level_freq_inv");
     check(32'(cfg.leak_grid[80]), 32'h7777, "cfg.leak_grid");
     check(32'(cfg.ret_frac), 32'h42, "cfg.ret_frac");
   endtask
