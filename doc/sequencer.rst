@@ -413,6 +413,12 @@ Test                   Stimulus and check
                        a fourth before it; every initial request and decrease
                        is at the initial level computed from the caps, and no
                        core runs above its caps when ``init_done`` rises
+``init_faults``        rail 0's regulator and a core of rail 1 never acknowledge
+                       their initial requests; no clock of rail 0 is set and
+                       ``init_done`` stays low until the faults are cleared,
+                       then both re-issue; a decrease that times out while
+                       rail 0 lowers frequencies keeps the rail at the voltage
+                       of the core's ceiling until it is cleared
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,

@@ -1177,6 +1177,79 @@ module msk_seq_tb
     check_settled("caps lifted");
   endtask
 
+  task automatic test_init_faults();
+    localparam int STUCK_CORE = RAIL_CORES + 2;
+    localparam int DOWN_CORE = 1;
+    int count_before;
+    int rail_requests;
+    int level_of[NUM_CORES];
+
+    preset_devices();
+    dut_reset();
+    $display("[%0d] rail 0 regulator and core %0d clock generator never acknowledge", cycle,
+             STUCK_CORE);
+    vreg_mode[0] = MODE_NEVER;
+    clk_mode[STUCK_CORE] = MODE_NEVER;
+    step(20);
+    enable();
+
+    // The initial regulator request of rail 0 times out, and no clock of the rail is set
+    while (!status.vreg_timeout[0]) step(1);
+    $display("[%0d] rail 0 timed out in its voltage step", cycle);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 0) fail("clock request on rail 0 before its voltage step");
+
+    // The initial clock request of the stuck core times out, and rail 1 finishes regardless
+    while (!status.clk_timeout[STUCK_CORE]) step(1);
+    $display("[%0d] core %0d timed out in its clock step", cycle, STUCK_CORE);
+    step(500);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 0) fail("clock request on the faulted rail 0");
+    if (int'(opstate.ceiling[STUCK_CORE]) != 15) begin
+      fail($sformatf("core %0d ceiling %0d after a timeout, not 15", STUCK_CORE,
+                     opstate.ceiling[STUCK_CORE]));
+    end
+    if (opstate.init_done) fail("init_done high while rail 0 is faulted in its voltage step");
+
+    // Repair both devices and clear, so rail 0 initializes and the core gets its level again
+    $display("[%0d] devices repaired, faults cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    clk_mode[STUCK_CORE] = MODE_NORMAL;
+    count_before = vreg_req_count[0];
+    clear_faults();
+    step(3);
+    if ((vreg_req_count[0] != count_before + 1) || (int'(vreg_code[0]) != vmin_table[15])) begin
+      fail("initial regulator request of rail 0 not re-issued");
+    end
+    wait_init();
+    wait_quiet();
+    check_settled("init after clear");
+
+    // A decrease that times out while its rail lowers frequencies
+    $display("[%0d] rail 0 lowered to level 3 and core %0d to 2 with its clock generator silent",
+             cycle, DOWN_CORE);
+    clk_mode[DOWN_CORE] = MODE_NEVER;
+    foreach (level_of[core]) level_of[core] = (core < RAIL_CORES) ? 3 : tgt[core];
+    level_of[DOWN_CORE] = 2;
+    set_targets(level_of);
+    while (!status.clk_timeout[DOWN_CORE]) step(1);
+    $display("[%0d] core %0d timed out", cycle, DOWN_CORE);
+    step(2000);
+    if (int'(opstate.ceiling[DOWN_CORE]) != INIT_LEVEL) begin
+      fail($sformatf("core %0d ceiling %0d, not %0d", DOWN_CORE, opstate.ceiling[DOWN_CORE],
+                     INIT_LEVEL));
+    end
+    if (int'(vreg_taken[0]) < vmin_table[INIT_LEVEL]) begin
+      fail("rail 0 lowered below the ceiling of its faulted core");
+    end
+    clk_mode[DOWN_CORE] = MODE_NORMAL;
+    clear_faults();
+    wait_quiet();
+    check_settled("after the decrease fault");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1261,6 +1334,7 @@ module msk_seq_tb
       "cap_at_grant": test_cap_at_grant();
       "hold_raise": test_hold_raise();
       "init_caps": test_init_caps();
+      "init_faults": test_init_faults();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
