@@ -577,6 +577,6 @@ sequencer's cap and droop paths sound.
    * - RH-1
      - The initialization sends ``cfg.init_level`` to every core whatever the droop and thermal caps, and the caps lower a core only after the initialization. A thermal trip, external hot or droop escalation present during the initialization's full-range slew is therefore passed over. Voltage safety holds, because the rail is at its top code. RV-5 covers the increases of a running sequence only.
      - low
-     - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
-     - none
-     - open
+     - Fixed. The clock step of the initialization sends each core ``cfg.init_level`` lowered to its software ceiling and its thermal, droop and idle caps as ``committed`` sees them, and to the droop and thermal caps of the request's own cycle. A core whose cap falls during that step is lowered again as soon as its clock channel is ready. A cap that falls during the full-range slew is obeyed by the clock step, because no clock is set before it. The critical shutdown reaches the sequencer as a thermal cap of 0. The sequencer chapter gives the rule, and the bound checker asserts that every request of the initialization is at or below ``cfg.init_level`` and the droop and thermal caps of its cycle.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``
+     - fixed
