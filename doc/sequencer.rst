@@ -416,9 +416,11 @@ Test                   Stimulus and check
 ``init_faults``        rail 0's regulator and a core of rail 1 never acknowledge
                        their initial requests; no clock of rail 0 is set and
                        ``init_done`` stays low until the faults are cleared,
-                       then both re-issue; a decrease that times out while
-                       rail 0 lowers frequencies keeps the rail at the voltage
-                       of the core's ceiling until it is cleared
+                       then both re-issue; a decrease that times out while a
+                       sequence of rail 0 waits in ``FREQ_DOWN`` leaves the
+                       core's ceiling in place, the other cores are raised
+                       and lowered, and the rail comes down only to the
+                       voltage of that ceiling until the fault is cleared
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,

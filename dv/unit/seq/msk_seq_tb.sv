@@ -1180,6 +1180,7 @@ module msk_seq_tb
   task automatic test_init_faults();
     localparam int STUCK_CORE = RAIL_CORES + 2;
     localparam int DOWN_CORE = 1;
+    localparam int RAISED_CORE = RAIL_CORES - 1;
     int count_before;
     int rail_requests;
     int level_of[NUM_CORES];
@@ -1227,12 +1228,13 @@ module msk_seq_tb
     wait_quiet();
     check_settled("init after clear");
 
-    // A decrease that times out while its rail lowers frequencies
-    $display("[%0d] rail 0 lowered to level 3 and core %0d to 2 with its clock generator silent",
-             cycle, DOWN_CORE);
+    // A decrease that times out while a sequence of its rail waits in the frequency-down phase
+    $display("[%0d] rail 0 lowered to 3, silent core %0d to 2, core %0d raised to 8", cycle,
+             DOWN_CORE, RAISED_CORE);
     clk_mode[DOWN_CORE] = MODE_NEVER;
     foreach (level_of[core]) level_of[core] = (core < RAIL_CORES) ? 3 : tgt[core];
     level_of[DOWN_CORE] = 2;
+    level_of[RAISED_CORE] = 8;
     set_targets(level_of);
     while (!status.clk_timeout[DOWN_CORE]) step(1);
     $display("[%0d] core %0d timed out", cycle, DOWN_CORE);
@@ -1241,8 +1243,20 @@ module msk_seq_tb
       fail($sformatf("core %0d ceiling %0d, not %0d", DOWN_CORE, opstate.ceiling[DOWN_CORE],
                      INIT_LEVEL));
     end
-    if (int'(vreg_taken[0]) < vmin_table[INIT_LEVEL]) begin
-      fail("rail 0 lowered below the ceiling of its faulted core");
+    if (code_level(clk_taken[RAISED_CORE]) != 8) begin
+      fail($sformatf("core %0d at level %0d beside the faulted core, not 8", RAISED_CORE,
+                     code_level(clk_taken[RAISED_CORE])));
+    end
+
+    // The rail comes down only to the voltage of the faulted core's ceiling
+    level_of[RAISED_CORE] = 3;
+    set_targets(level_of);
+    wait_quiet();
+    if (int'(vreg_taken[0]) != vmin_table[INIT_LEVEL]) begin
+      fail($sformatf("rail 0 at code %0d with a faulted core of ceiling %0d, expected %0d",
+                     vreg_taken[0], INIT_LEVEL, vmin_table[INIT_LEVEL]));
+    end else begin
+      $display("[%0d] rail 0 held at code %0d for the faulted core", cycle, vreg_taken[0]);
     end
     clk_mode[DOWN_CORE] = MODE_NORMAL;
     clear_faults();
