@@ -335,9 +335,11 @@ the core before the first sequence. While the rail slews to the top voltage,
 the cores' present levels are unknown and no clock request is issued, so a
 cap that falls in that step is obeyed by the clock step.
 
-A timeout during initialization sets the fault as usual. The initialization
-then waits until the fault is cleared and the re-issued request completes.
-``opstate.init_done`` is high once every rail has started normal sequencing.
+A timeout during initialization sets the fault as usual. A regulator fault
+holds the rail in its voltage step until the fault is cleared and the
+re-issued request completes. A core whose clock request times out counts as
+done in step 3, and its request is re-issued after the clear as given in
+`Faults`_. ``opstate.init_done`` is high once every rail has started normal sequencing.
 If no cap is below ``cfg.init_level``, every core is at ``cfg.init_level``
 when ``opstate.init_done`` rises.
 
@@ -407,10 +409,11 @@ Test                   Stimulus and check
                        raised to a level the rail already serves gets its
                        clock request within the quiet-rail latency plus one
                        phase wait, the decrease is issued only after the hold
-``init_caps``          first enable with a thermal cap on one core and a droop
-                       cap on another of each rail, a thermal cap lowered on a
-                       third core after its initial request and a droop cap on
-                       a fourth before it; every initial request and decrease
+``init_caps``          first enable with a thermal cap, a droop cap, an idle cap
+                       and a software ceiling on four cores of each rail, a
+                       thermal cap lowered on a fifth core after its initial
+                       request and a droop cap on a sixth during the slew
+                       wait; every initial request and decrease
                        is at the initial level computed from the caps, and no
                        core runs above its caps when ``init_done`` rises
 ``init_faults``        rail 0's regulator and a core of rail 1 never acknowledge
