@@ -489,28 +489,30 @@ following command from ``dv/formal``, with a wall-clock limit of your own::
 
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
-The results below were measured on this RTL with ``sby -f`` on each file,
-which runs its tasks at once, with the limit of each row. The times are
-wall-clock on a shared 8-core machine whose load stood between 50 and 80
-during the runs, so they are several times those of a quiet machine.
+The results below were measured on this RTL with ``make formal-NAME``, which
+runs ``sby -f`` on the file with all of its tasks at once and a limit of 60
+minutes. The times are wall-clock on a shared 8-core machine whose load stood
+between 19 and 27 during the runs, so they are several times those of a
+quiet machine.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    30 min 16 s  60 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    22 min 14 s  60 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 58 s  60 min
-``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    12 min 34 s  60 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict              60 min       60 min
-``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       29 min       40 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    20 min 26 s  60 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    14 min 46 s  60 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    11 min 43 s  60 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    4 min 24 s   60 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    18 min 31 s  60 min
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       14 min 58 s  60 min
                                                                             steps 11, 27, 27,
                                                                             43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
-The handshake task ``small_build`` reached its limit without a verdict in
-this round. The covers are listed in the order given above, so the increase
-cut by a cap of its own grant cycle was reached at step 27, the held decrease
-left for an increase at step 43 and the voltage decrease at step 44.
+The covers are listed in the order given above, so the increase cut by a cap
+of its own grant cycle was reached at step 27, the held decrease left for an
+increase at step 43 and the voltage decrease at step 44. The handshake task
+``small_build`` gave no verdict within 60 minutes in the previous round, on a
+more heavily loaded machine.
 
 The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
 build's 16 cores on 2 rails.
