@@ -498,9 +498,9 @@ quiet machine.
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    20 min 26 s  60 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    14 min 46 s  60 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    11 min 43 s  60 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    15 min 45 s  60 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    12 min 44 s  60 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    11 min 48 s  60 min
 ``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    4 min 24 s   60 min
 ``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    18 min 31 s  60 min
 ``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       14 min 58 s  60 min
