@@ -302,13 +302,15 @@ cycle starts the initialization, which cannot be stopped by clearing
 ``cfg.loop_en`` again. Each rail then runs on its own:
 
 #. The rail requests ``op_vmin[15]``. Its slew wait starts from ``vfloor =
-   0``, so it covers the full range.
+   0``, so it covers the full range. A core that may be running above its
+   caps is sent level 0 in this step, as given below.
 #. When the wait has ended and ``vfloor`` is at least ``op_vmin[15]``, every
-   core of the rail is sent its initial level (defined below). These requests
-   do not use the ramp limiter.
+   core of the rail that was not sent level 0 is sent its initial level
+   (defined below). These requests do not use the ramp limiter.
 #. When every core has completed or timed out its request, or has a clock
    fault, the rail starts normal sequencing. The first sequence lowers the
-   rail, and raises a core whose effective target is above its initial level.
+   rail, and raises a core whose effective target is above its present
+   level through the ramp limiter.
 
 The initial level of core ``c`` is ``cfg.init_level`` lowered to every cap of
 the core::
@@ -331,17 +333,57 @@ been issued and whose ``init[c]`` is below its ``last_req`` is sent
 ``init[c]`` in the first cycle in which its clock channel is ready. A cap
 that falls during the clock step therefore lowers the core after one clock
 handshake at most, as in normal operation. A cap that rises does not raise
-the core before the first sequence. While the rail slews to the top voltage,
-the cores' present levels are unknown and no clock request is issued, so a
-cap that falls in that step is obeyed by the clock step.
+the core before the first sequence.
+
+During the voltage step the cores' present levels are unknown, and the
+regulator may be anywhere at or above the lowest code it was sent. A core
+could therefore be running above a cap, and the step can last as long as a
+full-range slew (about 40,000 cycles) or, with a regulator fault, until
+software clears it. A core is sent level 0 in the first cycle of the voltage
+step in which its clock channel is ready and::
+
+   min(cap[c], fast_cap[c]) < last_req[c]
+
+``last_req`` is 15 after reset, so this holds for every core with a cap
+below 15, and after the request it is 0, so the core is sent level 0 once.
+Level 0 is safe at any voltage the rail can be at, because every code the
+sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core
+may be running below it on a rail that is below ``op_vmin`` of the cap. The
+request is issued while the rail or the core has a fault, as decreases are
+in normal operation, and a cap that falls later in the voltage step lowers
+its core in the same way. A core without a cap below 15 is left as it is
+until the clock step.
+
+A core that was sent level 0 counts as done in the clock step and is not
+sent its initial level. It stays at level 0 until the first sequence of its
+rail raises it through the ramp limiter. The clock step therefore raises no
+capped core, and every increase of such a core is charged and spaced by the
+limiter.
 
 A timeout during initialization sets the fault as usual. A regulator fault
 holds the rail in its voltage step until the fault is cleared and the
 re-issued request completes. A core whose clock request times out counts as
 done in step 3, and its request is re-issued after the clear as given in
-`Faults`_. ``opstate.init_done`` is high once every rail has started normal sequencing.
-If no cap is below ``cfg.init_level``, every core is at ``cfg.init_level``
-when ``opstate.init_done`` rises.
+`Faults`_. ``opstate.init_done`` is high once every rail has started normal
+sequencing.
+
+Each rail starts normal sequencing on its own, so the first sequences of a
+rail that finishes early can move its cores before ``opstate.init_done``
+rises. In the cycle in which a rail starts normal sequencing, each of its
+cores whose requests of the initialization completed with clean handshakes
+is at level 0 if it was sent level 0 in the voltage step, and otherwise at
+the initial level of its last request in the clock step. With no cap below
+``cfg.init_level`` and no cap below 15 during the voltage step, that is
+``cfg.init_level``. A core whose request timed out is at an unknown level at
+or below its ceiling.
+
+A reset of the block alone keeps each core's droop cap, as the droop chapter
+gives. Cores that a drooping rail has escalated therefore have a droop cap
+below 15 when the initialization starts, so they are sent level 0 in the
+voltage step and rise afterwards only as the ramp limiter grants. The
+initialization steps no such cores up together. Cores of the rail whose droop
+cap is 15 get their initial level in the clock step as after a power-on
+reset.
 
 Because the regulators and clock generators keep their state through a reset
 of the block, a reset in mid-sequence is safe. The regulator may be anywhere
@@ -413,9 +455,11 @@ Test                   Stimulus and check
                        and a software ceiling on four cores of each rail, a
                        thermal cap lowered on a fifth core after its initial
                        request and a droop cap on a sixth during the slew
-                       wait; every initial request and decrease
-                       is at the initial level computed from the caps, and no
-                       core runs above its caps when ``init_done`` rises
+                       wait; every core with a cap below 15 is sent level 0
+                       in the voltage step, every other initial request and
+                       decrease is at the initial level computed from the
+                       caps, and every core is at its level when its rail
+                       starts normal sequencing
 ``init_faults``        rail 0's regulator and a core of rail 1 never acknowledge
                        their initial requests; no clock of rail 0 is set and
                        ``init_done`` stays low until the faults are cleared,
@@ -424,6 +468,12 @@ Test                   Stimulus and check
                        core's ceiling in place, the other cores are raised
                        and lowered, and the rail comes down only to the
                        voltage of that ceiling until the fault is cleared
+``init_volt_caps``     rail 0's regulator never acknowledges its initial request;
+                       three cores of each rail with caps below 15 at the enable
+                       are sent level 0 in the voltage step, a thermal trip and
+                       a software ceiling during the fault send level 0 within
+                       a few cycles, no uncapped core of rail 0 moves, and after
+                       the clear the lowered cores rise through the ramp limiter
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,
@@ -466,7 +516,8 @@ request output, that ``vfloor`` is at most ``setpoint`` and at most the code
 the regulator last took, that the modelled voltage is at or above ``vfloor``, that during a
 slew wait the voltage plus the remaining wait covers the target of an
 increase, and that no clock generator runs above its core's ``ceiling``.
-From the clock step of the initialization on, they also assert the
+In the voltage step of the initialization they assert that a clock channel
+has requested only level 0, and from the clock step on they assert the
 invariant ``op_vmin[ceiling] <= vfloor``. The helpers read the channels and
 rail engines by hierarchical name, so they must follow a rename there. The
 voltage-target pipeline and the phase hold have no helpers, and the
@@ -482,7 +533,8 @@ same assumptions. The bound checker ``msk_opp_sequencer_chk`` carries the same
 rules as concurrent assertions in simulation, with the safety rule in its
 internal form (``op_vmin[ceiling] <= vfloor``). It also asserts that every
 clock request of the initialization is at or below ``cfg.init_level`` and the
-droop and thermal caps of its own cycle.
+droop and thermal caps of its own cycle, and that a request issued before the
+rail's ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
 
 ``make formal`` runs every task of every file. To run one task, use the
 following command from ``dv/formal``, with a wall-clock limit of your own::
