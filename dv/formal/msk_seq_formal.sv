@@ -431,11 +431,13 @@ module msk_seq_formal
           assert (vreg_taken[rail] >= op_vmin[core_level[CORE]]);
         end
 
-      // Rail floor covers the ceiling once clocks are sent
+      // Only level 0 before the clock step, then the rail floor covers the ceiling
       always_comb
         if (!first) begin
-          if ((mode == 2'(MODE_WAIT_EN)) || (mode == 2'(MODE_INIT_VOLT))) begin
+          if (mode == 2'(MODE_WAIT_EN)) begin
             assert (!clk_requested && (clk_state == 2'(HS_IDLE)));
+          end else if (mode == 2'(MODE_INIT_VOLT)) begin
+            assert (!clk_requested || (last_req == '0));
           end else begin
             assert (op_vmin[ceiling] <= vfloor);
           end

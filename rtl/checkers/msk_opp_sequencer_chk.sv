@@ -113,7 +113,7 @@ module msk_opp_sequencer_chk
   // Lowest voltage each rail can be at. A regulator may take a lower code as soon as it is
   // requested and land on it at once, but a higher code only from its acknowledge and at the
   // programmed slew. The rail is unknown until its first acknowledge after reset, and is then
-  // taken to start from zero.
+  // taken to start from op_vmin[0], because every code the sequencer sends is at least that.
   volt_t [NUM_RAILS-1:0] rail_volt;
   logic  [NUM_RAILS-1:0] rail_known;
 
@@ -135,7 +135,8 @@ module msk_opp_sequencer_chk
         if (vreg_req[rail] && (vreg_ack[rail] || (vreg_code[rail] < taken))) begin
           taken <= vreg_code[rail];
         end
-        if (!rail_known[rail] || (goal <= rail_volt[rail])) rail_volt[rail] <= goal;
+        if (!rail_known[rail]) rail_volt[rail] <= volt_t'(op_vmin[0]) * volt_t'(VOLT_PER_CODE);
+        else if (goal <= rail_volt[rail]) rail_volt[rail] <= goal;
         else if (goal - rail_volt[rail] > step) rail_volt[rail] <= rail_volt[rail] + step;
         else rail_volt[rail] <= goal;
       end
@@ -220,6 +221,12 @@ module msk_opp_sequencer_chk
         !rail_running[RAIL] && clk_issue[core] |->
         (clk_issue_level[core] <= init_level) && (clk_issue_level[core] <= droop_cap[core])
         && (clk_issue_level[core] <= thermal_cap[core]));
+
+    // Only level 0 before the rail is known to be at the top voltage
+    init_request_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rail_running[RAIL] && clk_issue[core] && (vfloor[RAIL] < op_vmin[TOP_LEVEL]) |->
+        (clk_issue_level[core] == '0));
 
     // The rail floor covers the core ceiling
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,6 +43,7 @@ module msk_opp_sequencer
   level_t [NUM_CORES-1:0] cap_all;
   level_t [NUM_CORES-1:0] committed;
   level_t [NUM_CORES-1:0] init_capped;
+  level_t [NUM_CORES-1:0] cap_level;
   level_t [NUM_CORES-1:0] fast_cap;
 
   // Clock channel state
@@ -97,6 +98,7 @@ module msk_opp_sequencer
         cap_all[core]   <= '0;
         committed[core] <= '0;
         init_capped[core] <= '0;
+        cap_level[core] <= '0;
       end else begin
         floored_q[core] <= floored[core];
         cap_soft[core] <= (cfg.sw_ceiling[core] < thermal_cap.cap[core]) ? cfg.sw_ceiling[core]
@@ -106,6 +108,7 @@ module msk_opp_sequencer
         cap_all[core] <= (cap_soft[core] < cap_hard[core]) ? cap_soft[core] : cap_hard[core];
         committed[core] <= (floored_q[core] < cap_all[core]) ? floored_q[core] : cap_all[core];
         init_capped[core] <= (cfg.init_level < cap_all[core]) ? cfg.init_level : cap_all[core];
+        cap_level[core] <= cap_all[core];
       end
     end
 
@@ -170,6 +173,7 @@ module msk_opp_sequencer
         .rst_n(rst_n),
         .init_go(init_go),
         .init_capped(init_capped[BASE+:RAIL_CORES]),
+        .cap_level(cap_level[BASE+:RAIL_CORES]),
         .op_vmin(cfg.op_vmin),
         .committed(committed[BASE+:RAIL_CORES]),
         .fast_cap(fast_cap[BASE+:RAIL_CORES]),

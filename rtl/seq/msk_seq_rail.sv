@@ -15,6 +15,7 @@ module msk_seq_rail
     // Targets, capped initial levels, caps of the present cycle and holds of the rail's cores
     input level_t [RAIL_CORES-1:0] committed,
     input level_t [RAIL_CORES-1:0] init_capped,
+    input level_t [RAIL_CORES-1:0] cap_level,
     input level_t [RAIL_CORES-1:0] fast_cap,
     input logic   [RAIL_CORES-1:0] droop_hold,
 
@@ -85,7 +86,9 @@ module msk_seq_rail
   logic [RAIL_CORES-1:0] grant_issue;
   logic [RAIL_CORES-1:0] init_issue;
   logic [RAIL_CORES-1:0] init_lower;
+  logic [RAIL_CORES-1:0] init_zero;
   level_t [RAIL_CORES-1:0] init_goal;
+  level_t [RAIL_CORES-1:0] zero_cap;
 
   // Registered rail terms
   vcode_t [RAIL_CORES-1:0] need_up;
@@ -137,11 +140,20 @@ module msk_seq_rail
     assign init_goal[core] = (init_capped[core] < fast_cap[core]) ? init_capped[core]
         : fast_cap[core];
     assign init_issue[core] = (mode == MODE_INIT_CLOCK) && !init_sent[core] && clk_ready[core];
+
+    // The level is unknown during the voltage step, so a core that may run above its caps goes
+    // to level 0, which is safe at any voltage. The first sequence raises it through the ramp
+    // limiter, so the clock step does not raise such cores together.
+    assign zero_cap[core] = (cap_level[core] < fast_cap[core]) ? cap_level[core] : fast_cap[core];
+    assign init_zero[core] = (mode == MODE_INIT_VOLT) && clk_ready[core]
+        && (zero_cap[core] < last_req[core]);
     assign init_lower[core] = (mode == MODE_INIT_CLOCK) && init_sent[core] && clk_ready[core]
         && (init_goal[core] < last_req[core]);
 
-    assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core] | init_lower[core];
-    assign clk_issue_level[core] = (init_issue[core] || init_lower[core]) ? init_goal[core] :
+    assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core] | init_lower[core]
+        | init_zero[core];
+    assign clk_issue_level[core] = init_zero[core] ? level_t'(0) :
+        (init_issue[core] || init_lower[core]) ? init_goal[core] :
         lower[core] ? committed[core] : grant_capped[core];
 
     assign ramp_req[core] = ramp_pend[core];
@@ -242,7 +254,7 @@ module msk_seq_rail
     end else begin
       if (!hold_done) hold <= hold - 1'b1;
       if (vreg_issue) vreg_sent <= 1'b1;
-      init_sent <= init_sent | init_issue;
+      init_sent <= init_sent | init_issue | init_zero;
 
       case (mode)
         MODE_WAIT_EN: begin
