@@ -110,8 +110,14 @@ module msk_seq_tb
   int slow_cap_d2[NUM_CORES];
   int slow_cap_d3[NUM_CORES];
   int init_rule_q[NUM_CORES];
+  int zero_rule_q[NUM_CORES];
   int init_req_count[NUM_CORES];
   int init_mismatch_count = 0;
+  logic [NUM_CORES-1:0] zeroed;
+  logic [NUM_RAILS-1:0] rail_running;
+  logic [NUM_RAILS-1:0] rail_running_q;
+  logic start_check = 1'b0;
+  int start_checked = 0;
 
   // Device models
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
@@ -288,6 +294,45 @@ module msk_seq_tb
       slow_cap_d2[core] <= slow_cap_d1[core];
       slow_cap_d3[core] <= slow_cap_d2[core];
       init_rule_q[core] <= min2(min2(INIT_LEVEL, slow_cap_d3[core]), fast_cap);
+      zero_rule_q[core] <= min2(slow_cap_d3[core], fast_cap);
+    end
+  end
+
+  // Rails in normal sequencing, to check each rail's cores in the cycle it starts
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_running
+    assign rail_running[rail] = u_dut.g_rail[rail].u_rail.running;
+  end
+
+  // A core lowered to 0 in the voltage step stays there for the first sequence, every other
+  // core is at its initial level under the caps of the present cycle
+  always @(posedge clk) begin
+    rail_running_q <= rail_running;
+    if (rst_n && start_check) begin
+      int checked;
+      int expected;
+      checked = 0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (rail_running[rail] && !rail_running_q[rail]) begin
+          for (int core = rail * RAIL_CORES; core < (rail + 1) * RAIL_CORES; core++) begin
+            expected = zeroed[core] ? 0 : init_rule_q[core];
+            checked++;
+            if ((code_level(clk_taken[core]) != expected)
+                || (int'(opstate.level[core]) != expected)) begin
+              fail($sformatf(
+                   "core %0d when rail %0d starts sequencing: device level %0d, published %0d, expected %0d",
+                   core,
+                   rail,
+                   code_level(
+                       clk_taken[core]
+                   ),
+                   opstate.level[core],
+                   expected
+                   ));
+            end
+          end
+        end
+      end
+      start_checked <= start_checked + checked;
     end
   end
 
@@ -316,7 +361,7 @@ module msk_seq_tb
           clk_req_count[core] <= clk_req_count[core] + 1;
           last_clk_req[core]  <= level;
           if (!enabled) fail($sformatf("core %0d clock request before enable", core));
-          if ((last_clk_req[core] >= 0) && (level > last_clk_req[core])
+          if (init_seen[core] && (last_clk_req[core] >= 0) && (level > last_clk_req[core])
               && (cycle - grant_cycle[core] > 2)) begin
             fail($sformatf("core %0d raised to %0d without a ramp grant", core, level));
           end
@@ -326,7 +371,14 @@ module msk_seq_tb
                  "core %0d sent level %0d above the lowered cap %0d", core, level, cap_watch_level
                  ));
           end
-          if (!init_seen[core]) begin
+          if (!init_seen[core] && (level == 0) && (zero_rule_q[core] < 15)
+              && ((init_ack_cycle[rail] < 0) || (cycle < init_ack_cycle[rail]
+              + longint'(wait_cycles(vmin_table[15]) + PHASE_WAIT + 2)))) begin
+            init_seen[core] <= 1'b1;
+            zeroed[core] <= 1'b1;
+            init_req_count[core] <= init_req_count[core] + 1;
+            $display("[%0d] core %0d lowered to 0 in the voltage step", cycle, core);
+          end else if (!init_seen[core]) begin
             init_seen[core] <= 1'b1;
             init_req_count[core] <= init_req_count[core] + 1;
             if (level != init_rule_q[core]) begin
@@ -411,6 +463,7 @@ module msk_seq_tb
     cfg.loop_en <= 1'b0;
     for (int rail = 0; rail < NUM_RAILS; rail++) init_ack_cycle[rail] = -1;
     init_seen = '0;
+    zeroed = '0;
     step(4);
     rst_n <= 1'b1;
     step(1);
@@ -1088,6 +1141,7 @@ module msk_seq_tb
     int level;
     int waited;
     int before_done;
+    int capped_at_enable[6] = '{THERMAL, DROOP, IN_SLEW, ABOVE, IDLE, CEILING};
 
     preset_devices();
     dut_reset();
@@ -1109,6 +1163,8 @@ module msk_seq_tb
     end
     step(50);
     $display("[%0d] enable with thermal, droop, idle and software caps on every rail", cycle);
+    start_check = 1'b1;
+    start_checked = 0;
     enable();
 
     // A droop cap lowered during the full-range slew
@@ -1140,21 +1196,24 @@ module msk_seq_tb
     wait_init();
     #1;
 
-    // Every core is at its initial level under its caps when init_done rises
-    for (int core = 0; core < NUM_CORES; core++) begin
-      int expected = expected_level(core);
-      if (clkgen_req[core] || (code_level(clk_taken[core]) != expected)
-          || (int'(opstate.level[core]) != expected)) begin
-        fail($sformatf(
-             "core %0d at init_done: request %0b, device level %0d, published %0d, expected %0d",
-             core,
-             clkgen_req[core],
-             code_level(
-                 clk_taken[core]
-             ),
-             opstate.level[core],
-             expected
-             ));
+    // Every core was checked when its rail started sequencing
+    start_check = 1'b0;
+    if (start_checked != NUM_CORES) begin
+      fail($sformatf("%0d cores checked when their rails started sequencing, not %0d",
+                     start_checked, NUM_CORES));
+    end
+
+    // Cores capped before the enable or during the slew went to 0 in the voltage step
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      foreach (capped_at_enable[index]) begin
+        if (!zeroed[base+capped_at_enable[index]]) begin
+          fail($sformatf("core %0d not lowered to 0 in the voltage step",
+                         base + capped_at_enable[index]));
+        end
+      end
+      if (zeroed[base+MID] || zeroed[base+SLOW]) begin
+        fail($sformatf("rail %0d core without a cap lowered in the voltage step", rail));
       end
     end
     for (int core = 0; core < NUM_CORES; core++) begin
@@ -1264,6 +1323,106 @@ module msk_seq_tb
     check_settled("after the decrease fault");
   endtask
 
+  task automatic test_init_volt_caps();
+    localparam int ABOVE = 0;
+    localparam int DROOP = 1;
+    localparam int IDLE = 2;
+    localparam int TRIP = 3;
+    localparam int CEILING = 4;
+    localparam int FREE = 5;
+    int level;
+    int waited;
+    int rail_requests;
+
+    preset_devices();
+    dut_reset();
+    $display("[%0d] rail 0 regulator never acknowledges, caps on three cores of each rail", cycle);
+    vreg_mode[0] = MODE_NEVER;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      @(posedge clk);
+      set_cap(0, base + ABOVE, INIT_LEVEL + 4);
+      @(posedge clk);
+      set_cap(1, base + DROOP, 3);
+      @(posedge clk);
+      set_cap(2, base + IDLE, 2);
+    end
+    step(20);
+    start_check = 1'b1;
+    start_checked = 0;
+    enable();
+
+    // The capped cores go to 0 while rail 0 waits for its regulator
+    step(60);
+    for (int core = 0; core < RAIL_CORES; core++) begin
+      int expected = (core == ABOVE) || (core == DROOP) || (core == IDLE);
+      if (zeroed[core] != expected[0]) begin
+        fail($sformatf("core %0d lowered to 0 in the voltage step: %0b, expected %0b", core,
+                       zeroed[core], expected[0]));
+      end
+      if (expected[0] && (code_level(clk_taken[core]) != 0)) begin
+        fail($sformatf("core %0d at level %0d in the voltage step, not 0", core,
+                       code_level(clk_taken[core])));
+      end
+    end
+    while (!status.vreg_timeout[0]) step(1);
+    $display("[%0d] rail 0 timed out in its voltage step", cycle);
+
+    // A thermal trip and a software ceiling while the fault stands
+    @(posedge clk);
+    set_cap(0, TRIP, 0);
+    wait_clock_request(TRIP, 8, level, waited);
+    if (level != 0) begin
+      fail($sformatf("core %0d sent %0d within %0d cycles of its trip, not 0", TRIP, level,
+                     waited));
+    end else begin
+      $display("[%0d] core %0d sent 0 %0d cycles after its trip", cycle, TRIP, waited);
+    end
+    @(posedge clk);
+    set_cap(3, CEILING, 5);
+    wait_clock_request(CEILING, 10, level, waited);
+    if (level != 0) begin
+      fail($sformatf("core %0d sent %0d within %0d cycles of its ceiling, not 0", CEILING, level,
+                     waited));
+    end else begin
+      $display("[%0d] core %0d sent 0 %0d cycles after its ceiling", cycle, CEILING, waited);
+    end
+
+    // Nothing else moves on rail 0 while its regulator is faulted
+    step(500);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 5) begin
+      fail($sformatf("%0d clock requests on the faulted rail 0, not 5", rail_requests));
+    end
+    if (clk_req_count[FREE] != 0) fail("uncapped core of rail 0 moved in the voltage step");
+    if (opstate.init_done) fail("init_done high while rail 0 is faulted in its voltage step");
+
+    // Repair and clear, then the lowered cores rise through the ramp limiter
+    $display("[%0d] regulator repaired, fault cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    clear_faults();
+    wait_init();
+    step(2);
+    start_check = 1'b0;
+    if (start_checked != NUM_CORES) begin
+      fail($sformatf("%0d cores checked when their rails started sequencing, not %0d",
+                     start_checked, NUM_CORES));
+    end
+    wait_quiet();
+    check_settled("init after the voltage step");
+
+    $display("[%0d] caps lifted", cycle);
+    @(posedge clk);
+    thermal_cap.cap <= '1;
+    droop_cap.cap <= '1;
+    idle_cap.cap <= '1;
+    cfg.sw_ceiling <= '1;
+    step(1);
+    wait_quiet();
+    check_settled("caps lifted");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1349,6 +1508,7 @@ module msk_seq_tb
       "hold_raise": test_hold_raise();
       "init_caps": test_init_caps();
       "init_faults": test_init_faults();
+      "init_volt_caps": test_init_volt_caps();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
