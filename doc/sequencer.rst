@@ -347,8 +347,9 @@ step in which its clock channel is ready and::
 ``last_req`` is 15 after reset, so this holds for every core with a cap
 below 15, and after the request it is 0, so the core is sent level 0 once.
 Level 0 is safe at any voltage the rail can be at, because every code the
-sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core
-may be running below it on a rail that is below ``op_vmin`` of the cap. The
+sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent,
+because the core may be running below it on a rail that is below ``op_vmin``
+of the cap. The
 request is issued while the rail or the core has a fault, as decreases are
 in normal operation, and a cap that falls later in the voltage step lowers
 its core in the same way. A core without a cap below 15 is left as it is
@@ -372,9 +373,8 @@ rail that finishes early can move its cores before ``opstate.init_done``
 rises. In the cycle in which a rail starts normal sequencing, each of its
 cores whose requests of the initialization completed with clean handshakes
 is at level 0 if it was sent level 0 in the voltage step, and otherwise at
-the initial level of its last request in the clock step. With no cap below
-``cfg.init_level`` and no cap below 15 during the voltage step, that is
-``cfg.init_level``. A core whose request timed out is at an unknown level at
+the initial level of its last request in the clock step. With every cap at
+15, that is ``cfg.init_level``. A core whose request timed out is at an unknown level at
 or below its ceiling.
 
 A reset of the block alone keeps each core's droop cap, as the droop chapter
@@ -388,7 +388,7 @@ reset.
 Because the regulators and clock generators keep their state through a reset
 of the block, a reset in mid-sequence is safe. The regulator may be anywhere
 at or above the lowest code it was sent, and the initialization raises it to
-the top voltage before any clock is set. Every level is safe at the top
+the top voltage before any clock is set above level 0. Every level is safe at the top
 voltage, so the caps do not change the safety of the clock step.
 
 Interface outputs
