@@ -580,3 +580,40 @@ sequencer's cap and droop paths sound.
      - Fixed. The clock step of the initialization sends each core ``cfg.init_level`` lowered to its software ceiling and its thermal, droop and idle caps as ``committed`` sees them, and to the droop and thermal caps of the request's own cycle. A core whose cap falls during that step is lowered again as soon as its clock channel is ready. A cap that falls during the full-range slew is obeyed by the clock step, because no clock is set before it. The critical shutdown reaches the sequencer as a thermal cap of 0. The sequencer chapter gives the rule, and the bound checker asserts that every request of the initialization is at or below ``cfg.init_level`` and the droop and thermal caps of its cycle.
      - ``seq_init_caps_small``, ``seq_init_caps_large``
      - fixed
+
+Review of the sequencer's initialization
+----------------------------------------
+
+The sequencer chapter's initialization under caps was reviewed again from the
+documents. The three cases below concern the voltage step, the state of the
+cores when ``init_done`` rises and a drooping rail after a reset of the block
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV2-7
+     - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
+     - medium
+     - Fixed on the sequencer side together with RV2-8. The droop cap is kept through a reset of the block alone (droop chapter), so the escalated cores have a cap below 15 when the initialization starts. The voltage step sends them level 0, the clock step leaves them there, and the first sequence raises each one through the ramp limiter. Cores of the rail whose droop cap is 15 still get their initial level together in the clock step, as after a power-on reset. The sequencer chapter states this.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``)
+     - passes in the unit tests, not run at the top level with the kept droop cap
+   * - RV2-8
+     - First enable, rail 0's regulator never acknowledges, so ``vreg_timeout`` holds the rail in its voltage step until software clears the fault. Core 0 trips (thermal cap lowered, or 0 for a critical sample). No clock request was issued in the voltage step, so the core kept its frequency from before the reset for as long as the fault stood, and for the full-range slew (about 40,000 cycles) without a fault.
+     - medium
+     - Fixed. In the voltage step a core whose caps (software ceiling, thermal, droop and idle, and the droop and thermal caps of the present cycle) are below its ``last_req`` (15 after reset) is sent level 0 as soon as its clock channel is ready, also while the rail or the core is faulted. Level 0 is safe at any voltage the rail can be at, because every code the sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core may run below it on a rail below ``op_vmin`` of the cap. Such a core is not sent its initial level in the clock step and is raised by the first sequence through the ramp limiter. The bound checker's rail model now starts at ``op_vmin[0]`` on the first acknowledge instead of 0, and it asserts that a request issued before ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
+     - ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (a regulator that never acknowledges, caps at the enable, a thermal trip and a software ceiling during the fault), ``seq_init_caps_small``, ``seq_init_caps_large``, the bound checker (``init_request_zero``) and the safety proof's helpers
+     - passes in the unit tests
+   * - RV2-11
+     - Small build, ``init_level`` 8, ``sw_floor[0]`` 10, caps 15. Rail 1's regulator acknowledges 500 cycles after rail 0's. Rail 0 starts normal sequencing first, and its first sequence raises core 0 to 10 before ``init_done`` rises. A lower target in the start cycle or a clock timeout also breaks the claim that every core is at ``init_level`` when ``init_done`` rises.
+     - low
+     - Fixed in the chapter. The claim is stated per rail, in the cycle in which the rail starts normal sequencing, for cores whose requests of the initialization completed with clean handshakes. Such a core is then at level 0 if it was sent level 0 in the voltage step and otherwise at the initial level of its last request in the clock step.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (every core checked in the cycle its rail starts normal sequencing)
+     - passes in the unit tests
