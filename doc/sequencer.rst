@@ -388,8 +388,8 @@ reset.
 Because the regulators and clock generators keep their state through a reset
 of the block, a reset in mid-sequence is safe. The regulator may be anywhere
 at or above the lowest code it was sent, and the initialization raises it to
-the top voltage before any clock is set above level 0. Every level is safe at the top
-voltage, so the caps do not change the safety of the clock step.
+the top voltage before any clock is set above level 0. Every level is safe at
+the top voltage, so the caps do not change the safety of the clock step.
 
 Interface outputs
 -----------------
