@@ -610,7 +610,7 @@ alone.
      - medium
      - Fixed. In the voltage step a core whose caps (software ceiling, thermal, droop and idle, and the droop and thermal caps of the present cycle) are below its ``last_req`` (15 after reset) is sent level 0 as soon as its clock channel is ready, also while the rail or the core is faulted. Level 0 is safe at any voltage the rail can be at, because every code the sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core may run below it on a rail below ``op_vmin`` of the cap. Such a core is not sent its initial level in the clock step and is raised by the first sequence through the ramp limiter. The bound checker's rail model now starts at ``op_vmin[0]`` on the first acknowledge instead of 0, and it asserts that a request issued before ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
      - ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (a regulator that never acknowledges, caps at the enable, a thermal trip and a software ceiling during the fault), ``seq_init_caps_small``, ``seq_init_caps_large``, the bound checker (``init_request_zero``) and the safety proof's helpers
-     - passes in the unit tests
+     - passes in the unit tests, ``seq_safety``, ``seq_handshake`` and ``seq_cover`` pass on this RTL
    * - RV2-11
      - Small build, ``init_level`` 8, ``sw_floor[0]`` 10, caps 15. Rail 1's regulator acknowledges 500 cycles after rail 0's. Rail 0 starts normal sequencing first, and its first sequence raises core 0 to 10 before ``init_done`` rises. A lower target in the start cycle or a clock timeout also breaks the claim that every core is at ``init_level`` when ``init_done`` rises.
      - low

@@ -541,30 +541,29 @@ following command from ``dv/formal``, with a wall-clock limit of your own::
 
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
-The results below were measured on this RTL with ``make formal-NAME``, which
-runs ``sby -f`` on the file with all of its tasks at once and a limit of 60
-minutes. The times are wall-clock on a shared 8-core machine whose load stood
-between 19 and 27 during the runs, so they are several times those of a
-quiet machine.
+The results below were measured on this RTL, with level 0 in the voltage
+step of the initialization, by running ``sby -f`` on one task at a time, with
+up to five runs at once and a wall-clock limit of 50 minutes for the safety
+tasks and 30 to 40 minutes for the others. The times are wall-clock on a
+shared 8-core machine whose load stood between 7 and 21 during the runs, so
+they are several times those of a quiet machine.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    15 min 45 s  60 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    12 min 44 s  60 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    11 min 48 s  60 min
-``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    4 min 24 s   60 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    18 min 31 s  60 min
-``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       14 min 58 s  60 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    28 min 8 s   50 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    23 min 54 s  50 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 38 s  50 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    1 min 14 s   30 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 7 s    35 min
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       9 min 26 s   40 min
                                                                             steps 11, 27, 27,
                                                                             43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
 The covers are listed in the order given above, so the increase cut by a cap
 of its own grant cycle was reached at step 27, the held decrease left for an
-increase at step 43 and the voltage decrease at step 44. The handshake task
-``small_build`` gave no verdict within 60 minutes in the previous round, on a
-more heavily loaded machine.
+increase at step 43 and the voltage decrease at step 44.
 
 The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
 build's 16 cores on 2 rails.
