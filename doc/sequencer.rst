@@ -171,7 +171,9 @@ Frequency decreases
 
 Once a rail has finished its initialization, a core whose effective target
 is below its ``last_req`` is sent its effective target in the first cycle in
-which its clock channel is ready. This happens in any phase, mid-sequence and
+which its clock channel is ready. During the clock step of the
+initialization, the initial level of `Reset and initialization`_ takes the
+place of the effective target. This happens in any phase, mid-sequence and
 while its rail or the core itself has a fault. A cap that drops below a
 core's present level thus takes effect after one clock handshake at most.
 Decreases do not use the ramp limiter.
@@ -300,22 +302,94 @@ cycle starts the initialization, which cannot be stopped by clearing
 ``cfg.loop_en`` again. Each rail then runs on its own:
 
 #. The rail requests ``op_vmin[15]``. Its slew wait starts from ``vfloor =
-   0``, so it covers the full range.
+   0``, so it covers the full range. A core that may be running above its
+   caps is sent level 0 in this step, as given below.
 #. When the wait has ended and ``vfloor`` is at least ``op_vmin[15]``, every
-   core of the rail is sent ``cfg.init_level``. These requests do not use the
-   ramp limiter.
+   core of the rail that was not sent level 0 is sent its initial level
+   (defined below). These requests do not use the ramp limiter.
 #. When every core has completed or timed out its request, or has a clock
    fault, the rail starts normal sequencing. The first sequence lowers the
-   rail.
+   rail, and raises a core whose effective target is above its present
+   level through the ramp limiter.
 
-A timeout during initialization sets the fault as usual. The initialization
-then waits until the fault is cleared and the re-issued request completes.
-``opstate.init_done`` is high once every rail has started normal sequencing.
+The initial level of core ``c`` is ``cfg.init_level`` lowered to every cap of
+the core::
+
+   init[c] = min(init_level, cap[c], fast_cap[c])
+
+   cap[c]  = min(sw_ceiling[c], thermal_cap[c], droop_cap[c], idle_cap[c])
+
+``cap[c]`` is taken through the effective-target pipeline, as it stood three
+cycles earlier, like ``committed``. ``fast_cap[c]`` is the droop and thermal
+cap of the present cycle, as in `Frequency increases`_. The critical shutdown
+reaches the sequencer as a thermal cap of 0, so a core with a critical
+sample is set to level 0. The software floor is not applied to the initial
+level, because caps win over floors and the floor takes effect through
+``committed`` in the first sequence.
+
+A cap can also fall while the rail is in its clock step. ``init[c]`` is
+computed again in every cycle of that step, and a core whose request has
+been issued and whose ``init[c]`` is below its ``last_req`` is sent
+``init[c]`` in the first cycle in which its clock channel is ready. A cap
+that falls during the clock step therefore lowers the core after one clock
+handshake at most, as in normal operation. A cap that rises does not raise
+the core before the first sequence.
+
+During the voltage step the cores' present levels are unknown, and the
+regulator may be anywhere at or above the lowest code it was sent. A core
+could therefore be running above a cap, and the step can last as long as a
+full-range slew (about 40,000 cycles) or, with a regulator fault, until
+software clears it. A core is sent level 0 in the first cycle of the voltage
+step in which its clock channel is ready and::
+
+   min(cap[c], fast_cap[c]) < last_req[c]
+
+``last_req`` is 15 after reset, so this holds for every core with a cap
+below 15, and after the request it is 0, so the core is sent level 0 once.
+Level 0 is safe at any voltage the rail can be at, because every code the
+sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent,
+because the core may be running below it on a rail that is below ``op_vmin``
+of the cap. The
+request is issued while the rail or the core has a fault, as decreases are
+in normal operation, and a cap that falls later in the voltage step lowers
+its core in the same way. A core without a cap below 15 is left as it is
+until the clock step.
+
+A core that was sent level 0 counts as done in the clock step and is not
+sent its initial level. It stays at level 0 until the first sequence of its
+rail raises it through the ramp limiter. The clock step therefore raises no
+capped core, and every increase of such a core is charged and spaced by the
+limiter.
+
+A timeout during initialization sets the fault as usual. A regulator fault
+holds the rail in its voltage step until the fault is cleared and the
+re-issued request completes. A core whose clock request times out counts as
+done in step 3, and its request is re-issued after the clear as given in
+`Faults`_. ``opstate.init_done`` is high once every rail has started normal
+sequencing.
+
+Each rail starts normal sequencing on its own, so the first sequences of a
+rail that finishes early can move its cores before ``opstate.init_done``
+rises. In the cycle in which a rail starts normal sequencing, each of its
+cores whose requests of the initialization completed with clean handshakes
+is at level 0 if it was sent level 0 in the voltage step, and otherwise at
+the initial level of its last request in the clock step. With every cap at
+15, that is ``cfg.init_level``. A core whose request timed out is at an unknown level at
+or below its ceiling.
+
+A reset of the block alone keeps each core's droop cap, as the droop chapter
+gives. Cores that a drooping rail has escalated therefore have a droop cap
+below 15 when the initialization starts, so they are sent level 0 in the
+voltage step and rise afterwards only as the ramp limiter grants. The
+initialization steps no such cores up together. Cores of the rail whose droop
+cap is 15 get their initial level in the clock step as after a power-on
+reset.
 
 Because the regulators and clock generators keep their state through a reset
 of the block, a reset in mid-sequence is safe. The regulator may be anywhere
 at or above the lowest code it was sent, and the initialization raises it to
-the top voltage before any clock is set.
+the top voltage before any clock is set above level 0. Every level is safe at
+the top voltage, so the caps do not change the safety of the clock step.
 
 Interface outputs
 -----------------
@@ -377,6 +451,29 @@ Test                   Stimulus and check
                        raised to a level the rail already serves gets its
                        clock request within the quiet-rail latency plus one
                        phase wait, the decrease is issued only after the hold
+``init_caps``          first enable with a thermal cap, a droop cap, an idle cap
+                       and a software ceiling on four cores of each rail, a
+                       thermal cap lowered on a fifth core after its initial
+                       request and a droop cap on a sixth during the slew
+                       wait; every core with a cap below 15 is sent level 0
+                       in the voltage step, every other initial request and
+                       decrease is at the initial level computed from the
+                       caps, and every core is at its level when its rail
+                       starts normal sequencing
+``init_faults``        rail 0's regulator and a core of rail 1 never acknowledge
+                       their initial requests; no clock of rail 0 is set and
+                       ``init_done`` stays low until the faults are cleared,
+                       then both re-issue; a decrease that times out while a
+                       sequence of rail 0 waits in ``FREQ_DOWN`` leaves the
+                       core's ceiling in place, the other cores are raised
+                       and lowered, and the rail comes down only to the
+                       voltage of that ceiling until the fault is cleared
+``init_volt_caps``     rail 0's regulator never acknowledges its initial request;
+                       three cores of each rail with caps below 15 at the enable
+                       are sent level 0 in the voltage step, a thermal trip and
+                       a software ceiling during the fault send level 0 within
+                       a few cycles, no uncapped core of rail 0 moves, and after
+                       the clear the lowered cores rise through the ramp limiter
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,
@@ -419,7 +516,8 @@ request output, that ``vfloor`` is at most ``setpoint`` and at most the code
 the regulator last took, that the modelled voltage is at or above ``vfloor``, that during a
 slew wait the voltage plus the remaining wait covers the target of an
 increase, and that no clock generator runs above its core's ``ceiling``.
-From the clock step of the initialization on, they also assert the
+In the voltage step of the initialization they assert that a clock channel
+has requested only level 0, and from the clock step on they assert the
 invariant ``op_vmin[ceiling] <= vfloor``. The helpers read the channels and
 rail engines by hierarchical name, so they must follow a rename there. The
 voltage-target pipeline and the phase hold have no helpers, and the
@@ -433,35 +531,39 @@ frequency increase, a voltage decrease, an increase cut by a cap of its own
 grant cycle and a held decrease left for an increase are reached under the
 same assumptions. The bound checker ``msk_opp_sequencer_chk`` carries the same
 rules as concurrent assertions in simulation, with the safety rule in its
-internal form (``op_vmin[ceiling] <= vfloor``).
+internal form (``op_vmin[ceiling] <= vfloor``). It also asserts that every
+clock request of the initialization is at or below ``cfg.init_level`` and the
+droop and thermal caps of its own cycle, and that a request issued before the
+rail's ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
 
 ``make formal`` runs every task of every file. To run one task, use the
 following command from ``dv/formal``, with a wall-clock limit of your own::
 
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
-The results below were measured on this RTL with ``sby -f`` on each file,
-which runs its tasks at once, with the limit of each row. The times are
-wall-clock on a shared 8-core machine whose load stood between 50 and 80
-during the runs, so they are several times those of a quiet machine.
+The results below were measured on this RTL, with level 0 in the voltage
+step of the initialization, by running ``sby -f`` on one task at a time, with
+up to five runs at once and a wall-clock limit of 50 minutes for the safety
+tasks and 30 to 40 minutes for the others. The times are wall-clock on a
+shared 8-core machine whose load stood between 7 and 21 during the runs, so
+they are several times those of a quiet machine.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    30 min 16 s  60 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    22 min 14 s  60 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 58 s  60 min
-``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    12 min 34 s  60 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          no verdict              60 min       60 min
-``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       29 min       40 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    28 min 8 s   50 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    23 min 54 s  50 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 38 s  50 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    1 min 14 s   30 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 7 s    35 min
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       9 min 26 s   40 min
                                                                             steps 11, 27, 27,
                                                                             43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 
-The handshake task ``small_build`` reached its limit without a verdict in
-this round. The covers are listed in the order given above, so the increase
-cut by a cap of its own grant cycle was reached at step 27, the held decrease
-left for an increase at step 43 and the voltage decrease at step 44.
+The covers are listed in the order given above, so the increase cut by a cap
+of its own grant cycle was reached at step 27, the held decrease left for an
+increase at step 43 and the voltage decrease at step 44.
 
 The ``one_rail`` task has 2 cores on 1 rail and ``small_build`` has the small
 build's 16 cores on 2 rails.

@@ -105,6 +105,20 @@ module msk_seq_tb
   logic [NUM_CORES-1:0] grant_force;
   logic reset_applied = 1'b0;
 
+  // Caps as driven, for the initial level of each core
+  int slow_cap_d1[NUM_CORES];
+  int slow_cap_d2[NUM_CORES];
+  int slow_cap_d3[NUM_CORES];
+  int init_rule_q[NUM_CORES];
+  int zero_rule_q[NUM_CORES];
+  int init_req_count[NUM_CORES];
+  int init_mismatch_count = 0;
+  logic [NUM_CORES-1:0] zeroed;
+  logic [NUM_RAILS-1:0] rail_running;
+  logic [NUM_RAILS-1:0] rail_running_q;
+  logic start_check = 1'b0;
+  int start_checked = 0;
+
   // Device models
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
     msk_seq_tb_device #(
@@ -267,6 +281,61 @@ module msk_seq_tb
     end
   end
 
+  // Compute the initial level of the cycle that just ended from the caps driven in it. The
+  // software ceiling and the four caps count as they stood three cycles earlier, the droop and
+  // thermal caps also as they stand in that cycle.
+  always @(posedge clk) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int slow_cap;
+      int fast_cap;
+      fast_cap = min2(int'(thermal_cap.cap[core]), int'(droop_cap.cap[core]));
+      slow_cap = min2(min2(fast_cap, int'(idle_cap.cap[core])), int'(cfg.sw_ceiling[core]));
+      slow_cap_d1[core] <= slow_cap;
+      slow_cap_d2[core] <= slow_cap_d1[core];
+      slow_cap_d3[core] <= slow_cap_d2[core];
+      init_rule_q[core] <= min2(min2(INIT_LEVEL, slow_cap_d3[core]), fast_cap);
+      zero_rule_q[core] <= min2(slow_cap_d3[core], fast_cap);
+    end
+  end
+
+  // Rails in normal sequencing, to check each rail's cores in the cycle it starts
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_running
+    assign rail_running[rail] = u_dut.g_rail[rail].u_rail.running;
+  end
+
+  // A core lowered to 0 in the voltage step stays there for the first sequence, every other
+  // core is at its initial level under the caps of the present cycle
+  always @(posedge clk) begin
+    rail_running_q <= rail_running;
+    if (rst_n && start_check) begin
+      int checked;
+      int expected;
+      checked = 0;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (rail_running[rail] && !rail_running_q[rail]) begin
+          for (int core = rail * RAIL_CORES; core < (rail + 1) * RAIL_CORES; core++) begin
+            expected = zeroed[core] ? 0 : init_rule_q[core];
+            checked++;
+            if ((code_level(clk_taken[core]) != expected)
+                || (int'(opstate.level[core]) != expected)) begin
+              fail($sformatf(
+                   "core %0d when rail %0d starts sequencing: device level %0d, published %0d, expected %0d",
+                   core,
+                   rail,
+                   code_level(
+                       clk_taken[core]
+                   ),
+                   opstate.level[core],
+                   expected
+                   ));
+            end
+          end
+        end
+      end
+      start_checked <= start_checked + checked;
+    end
+  end
+
   // Track the edges that applied the reset
   // The sequencer resets synchronously, so its requests are checked only from the second edge
   // of a reset. At the first edge they still hold the state from before the reset, which is
@@ -292,7 +361,7 @@ module msk_seq_tb
           clk_req_count[core] <= clk_req_count[core] + 1;
           last_clk_req[core]  <= level;
           if (!enabled) fail($sformatf("core %0d clock request before enable", core));
-          if ((last_clk_req[core] >= 0) && (level > last_clk_req[core])
+          if (init_seen[core] && (last_clk_req[core] >= 0) && (level > last_clk_req[core])
               && (cycle - grant_cycle[core] > 2)) begin
             fail($sformatf("core %0d raised to %0d without a ramp grant", core, level));
           end
@@ -302,9 +371,25 @@ module msk_seq_tb
                  "core %0d sent level %0d above the lowered cap %0d", core, level, cap_watch_level
                  ));
           end
-          if (!init_seen[core]) begin
+          if (!init_seen[core] && (level == 0) && (zero_rule_q[core] < 15)
+              && ((init_ack_cycle[rail] < 0) || (cycle < init_ack_cycle[rail]
+              + longint'(wait_cycles(vmin_table[15]) + PHASE_WAIT + 2)))) begin
             init_seen[core] <= 1'b1;
-            if (level != INIT_LEVEL) fail($sformatf("core %0d first request %0d", core, level));
+            zeroed[core] <= 1'b1;
+            init_req_count[core] <= init_req_count[core] + 1;
+            $display("[%0d] core %0d lowered to 0 in the voltage step", cycle, core);
+          end else if (!init_seen[core]) begin
+            init_seen[core] <= 1'b1;
+            init_req_count[core] <= init_req_count[core] + 1;
+            if (level != init_rule_q[core]) begin
+              init_mismatch_count <= init_mismatch_count + 1;
+              fail($sformatf(
+                   "core %0d first request %0d, initial level under its caps %0d",
+                   core,
+                   level,
+                   init_rule_q[core]
+                   ));
+            end
             if ((init_ack_cycle[rail] < 0) || (cycle < init_ack_cycle[rail] + longint'(wait_cycles(
                     vmin_table[15]
                 )))) begin
@@ -378,6 +463,7 @@ module msk_seq_tb
     cfg.loop_en <= 1'b0;
     for (int rail = 0; rail < NUM_RAILS; rail++) init_ack_cycle[rail] = -1;
     init_seen = '0;
+    zeroed = '0;
     step(4);
     rst_n <= 1'b1;
     step(1);
@@ -1024,6 +1110,319 @@ module msk_seq_tb
     check_settled("after the hold");
   endtask
 
+  // Set one cap of one core; a source of 0 is the thermal cap, 1 the droop cap, 2 the idle cap
+  // and 3 the software ceiling
+  task automatic set_cap(int source, int core, int level);
+    level_t [NUM_CORES-1:0] caps;
+    case (source)
+      0: caps = thermal_cap.cap;
+      1: caps = droop_cap.cap;
+      2: caps = idle_cap.cap;
+      default: caps = cfg.sw_ceiling;
+    endcase
+    caps[core] = level_t'(level);
+    case (source)
+      0: thermal_cap.cap <= caps;
+      1: droop_cap.cap <= caps;
+      2: idle_cap.cap <= caps;
+      default: cfg.sw_ceiling <= caps;
+    endcase
+  endtask
+
+  task automatic test_init_caps();
+    localparam int THERMAL = 0;
+    localparam int DROOP = 1;
+    localparam int MID = 2;
+    localparam int IN_SLEW = 3;
+    localparam int SLOW = 4;
+    localparam int ABOVE = 5;
+    localparam int IDLE = 6;
+    localparam int CEILING = 7;
+    int level;
+    int waited;
+    int before_done;
+    int capped_at_enable[6] = '{THERMAL, DROOP, IN_SLEW, ABOVE, IDLE, CEILING};
+
+    preset_devices();
+    dut_reset();
+
+    // Caps present at the first enable
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      @(posedge clk);
+      set_cap(0, base + THERMAL, 3 + rail % 2);
+      @(posedge clk);
+      set_cap(1, base + DROOP, 4 - rail % 2);
+      @(posedge clk);
+      set_cap(0, base + ABOVE, INIT_LEVEL + 4);
+      @(posedge clk);
+      set_cap(2, base + IDLE, 2);
+      @(posedge clk);
+      set_cap(3, base + CEILING, 5);
+      clk_latency[base+SLOW] = CLK_TIMEOUT - 10;
+    end
+    step(50);
+    $display("[%0d] enable with thermal, droop, idle and software caps on every rail", cycle);
+    start_check = 1'b1;
+    start_checked = 0;
+    enable();
+
+    // A droop cap lowered during the full-range slew
+    while (!(vreg_req[0] && vreg_ack[0])) step(1);
+    step(100);
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      @(posedge clk);
+      set_cap(1, rail * RAIL_CORES + IN_SLEW, 2);
+    end
+    $display("[%0d] droop caps lowered during the slew wait", cycle);
+
+    // A thermal cap lowered on rail 0 while its core's initial request is in flight
+    while (!clkgen_req[MID]) step(1);
+    step(2);
+    @(posedge clk);
+    set_cap(0, MID, 1);
+    $display("[%0d] core %0d thermal cap lowered to 1 during its initial request", cycle, MID);
+    wait_clock_request(MID, 4 * CLK_TIMEOUT, level, waited);
+    before_done = !opstate.init_done;
+    if (level != init_rule_q[MID]) begin
+      fail($sformatf("core %0d lowered to %0d, initial level under its caps %0d", MID, level,
+                     init_rule_q[MID]));
+    end else if (!before_done) begin
+      fail($sformatf("core %0d lowered only after the initialization", MID));
+    end else begin
+      $display("[%0d] core %0d lowered to %0d during the initialization", cycle, MID, level);
+    end
+
+    wait_init();
+    #1;
+
+    // Every core was checked when its rail started sequencing
+    start_check = 1'b0;
+    if (start_checked != NUM_CORES) begin
+      fail($sformatf("%0d cores checked when their rails started sequencing, not %0d",
+                     start_checked, NUM_CORES));
+    end
+
+    // Cores capped before the enable or during the slew went to 0 in the voltage step
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      foreach (capped_at_enable[index]) begin
+        if (!zeroed[base+capped_at_enable[index]]) begin
+          fail($sformatf("core %0d not lowered to 0 in the voltage step",
+                         base + capped_at_enable[index]));
+        end
+      end
+      if (zeroed[base+MID] || zeroed[base+SLOW]) begin
+        fail($sformatf("rail %0d core without a cap lowered in the voltage step", rail));
+      end
+    end
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (init_req_count[core] != 1) fail($sformatf("core %0d has no initial request", core));
+    end
+    $display("[%0d] %0d initial requests checked, %0d off the rule", cycle,
+             init_req_count.sum(), init_mismatch_count);
+    wait_quiet();
+    check_settled("init under caps");
+
+    // Lift the caps, and the first sequences raise the capped cores
+    $display("[%0d] caps lifted", cycle);
+    @(posedge clk);
+    thermal_cap.cap <= '1;
+    droop_cap.cap <= '1;
+    idle_cap.cap <= '1;
+    cfg.sw_ceiling <= '1;
+    step(1);
+    wait_quiet();
+    check_settled("caps lifted");
+  endtask
+
+  task automatic test_init_faults();
+    localparam int STUCK_CORE = RAIL_CORES + 2;
+    localparam int DOWN_CORE = 1;
+    localparam int RAISED_CORE = RAIL_CORES - 1;
+    int count_before;
+    int rail_requests;
+    int level_of[NUM_CORES];
+
+    preset_devices();
+    dut_reset();
+    $display("[%0d] rail 0 regulator and core %0d clock generator never acknowledge", cycle,
+             STUCK_CORE);
+    vreg_mode[0] = MODE_NEVER;
+    clk_mode[STUCK_CORE] = MODE_NEVER;
+    step(20);
+    enable();
+
+    // The initial regulator request of rail 0 times out, and no clock of the rail is set
+    while (!status.vreg_timeout[0]) step(1);
+    $display("[%0d] rail 0 timed out in its voltage step", cycle);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 0) fail("clock request on rail 0 before its voltage step");
+
+    // The initial clock request of the stuck core times out, and rail 1 finishes regardless
+    while (!status.clk_timeout[STUCK_CORE]) step(1);
+    $display("[%0d] core %0d timed out in its clock step", cycle, STUCK_CORE);
+    step(500);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 0) fail("clock request on the faulted rail 0");
+    if (int'(opstate.ceiling[STUCK_CORE]) != 15) begin
+      fail($sformatf("core %0d ceiling %0d after a timeout, not 15", STUCK_CORE,
+                     opstate.ceiling[STUCK_CORE]));
+    end
+    if (opstate.init_done) fail("init_done high while rail 0 is faulted in its voltage step");
+
+    // Repair both devices and clear, so rail 0 initializes and the core gets its level again
+    $display("[%0d] devices repaired, faults cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    clk_mode[STUCK_CORE] = MODE_NORMAL;
+    count_before = vreg_req_count[0];
+    clear_faults();
+    step(3);
+    if ((vreg_req_count[0] != count_before + 1) || (int'(vreg_code[0]) != vmin_table[15])) begin
+      fail("initial regulator request of rail 0 not re-issued");
+    end
+    wait_init();
+    wait_quiet();
+    check_settled("init after clear");
+
+    // A decrease that times out while a sequence of its rail waits in the frequency-down phase
+    $display("[%0d] rail 0 lowered to 3, silent core %0d to 2, core %0d raised to 8", cycle,
+             DOWN_CORE, RAISED_CORE);
+    clk_mode[DOWN_CORE] = MODE_NEVER;
+    foreach (level_of[core]) level_of[core] = (core < RAIL_CORES) ? 3 : tgt[core];
+    level_of[DOWN_CORE] = 2;
+    level_of[RAISED_CORE] = 8;
+    set_targets(level_of);
+    while (!status.clk_timeout[DOWN_CORE]) step(1);
+    $display("[%0d] core %0d timed out", cycle, DOWN_CORE);
+    step(2000);
+    if (int'(opstate.ceiling[DOWN_CORE]) != INIT_LEVEL) begin
+      fail($sformatf("core %0d ceiling %0d, not %0d", DOWN_CORE, opstate.ceiling[DOWN_CORE],
+                     INIT_LEVEL));
+    end
+    if (code_level(clk_taken[RAISED_CORE]) != 8) begin
+      fail($sformatf("core %0d at level %0d beside the faulted core, not 8", RAISED_CORE,
+                     code_level(clk_taken[RAISED_CORE])));
+    end
+
+    // The rail comes down only to the voltage of the faulted core's ceiling
+    level_of[RAISED_CORE] = 3;
+    set_targets(level_of);
+    wait_quiet();
+    if (int'(vreg_taken[0]) != vmin_table[INIT_LEVEL]) begin
+      fail($sformatf("rail 0 at code %0d with a faulted core of ceiling %0d, expected %0d",
+                     vreg_taken[0], INIT_LEVEL, vmin_table[INIT_LEVEL]));
+    end else begin
+      $display("[%0d] rail 0 held at code %0d for the faulted core", cycle, vreg_taken[0]);
+    end
+    clk_mode[DOWN_CORE] = MODE_NORMAL;
+    clear_faults();
+    wait_quiet();
+    check_settled("after the decrease fault");
+  endtask
+
+  task automatic test_init_volt_caps();
+    localparam int ABOVE = 0;
+    localparam int DROOP = 1;
+    localparam int IDLE = 2;
+    localparam int TRIP = 3;
+    localparam int CEILING = 4;
+    localparam int FREE = 5;
+    int level;
+    int waited;
+    int rail_requests;
+
+    preset_devices();
+    dut_reset();
+    $display("[%0d] rail 0 regulator never acknowledges, caps on three cores of each rail", cycle);
+    vreg_mode[0] = MODE_NEVER;
+    for (int rail = 0; rail < NUM_RAILS; rail++) begin
+      int base = rail * RAIL_CORES;
+      @(posedge clk);
+      set_cap(0, base + ABOVE, INIT_LEVEL + 4);
+      @(posedge clk);
+      set_cap(1, base + DROOP, 3);
+      @(posedge clk);
+      set_cap(2, base + IDLE, 2);
+    end
+    step(20);
+    start_check = 1'b1;
+    start_checked = 0;
+    enable();
+
+    // The capped cores go to 0 while rail 0 waits for its regulator
+    step(60);
+    for (int core = 0; core < RAIL_CORES; core++) begin
+      int expected = (core == ABOVE) || (core == DROOP) || (core == IDLE);
+      if (zeroed[core] != expected[0]) begin
+        fail($sformatf("core %0d lowered to 0 in the voltage step: %0b, expected %0b", core,
+                       zeroed[core], expected[0]));
+      end
+      if (expected[0] && (code_level(clk_taken[core]) != 0)) begin
+        fail($sformatf("core %0d at level %0d in the voltage step, not 0", core,
+                       code_level(clk_taken[core])));
+      end
+    end
+    while (!status.vreg_timeout[0]) step(1);
+    $display("[%0d] rail 0 timed out in its voltage step", cycle);
+
+    // A thermal trip and a software ceiling while the fault stands
+    @(posedge clk);
+    set_cap(0, TRIP, 0);
+    wait_clock_request(TRIP, 8, level, waited);
+    if (level != 0) begin
+      fail($sformatf("core %0d sent %0d within %0d cycles of its trip, not 0", TRIP, level,
+                     waited));
+    end else begin
+      $display("[%0d] core %0d sent 0 %0d cycles after its trip", cycle, TRIP, waited);
+    end
+    @(posedge clk);
+    set_cap(3, CEILING, 5);
+    wait_clock_request(CEILING, 10, level, waited);
+    if (level != 0) begin
+      fail($sformatf("core %0d sent %0d within %0d cycles of its ceiling, not 0", CEILING, level,
+                     waited));
+    end else begin
+      $display("[%0d] core %0d sent 0 %0d cycles after its ceiling", cycle, CEILING, waited);
+    end
+
+    // Nothing else moves on rail 0 while its regulator is faulted
+    step(500);
+    rail_requests = 0;
+    for (int core = 0; core < RAIL_CORES; core++) rail_requests += clk_req_count[core];
+    if (rail_requests != 5) begin
+      fail($sformatf("%0d clock requests on the faulted rail 0, not 5", rail_requests));
+    end
+    if (clk_req_count[FREE] != 0) fail("uncapped core of rail 0 moved in the voltage step");
+    if (opstate.init_done) fail("init_done high while rail 0 is faulted in its voltage step");
+
+    // Repair and clear, then the lowered cores rise through the ramp limiter
+    $display("[%0d] regulator repaired, fault cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    clear_faults();
+    wait_init();
+    step(2);
+    start_check = 1'b0;
+    if (start_checked != NUM_CORES) begin
+      fail($sformatf("%0d cores checked when their rails started sequencing, not %0d",
+                     start_checked, NUM_CORES));
+    end
+    wait_quiet();
+    check_settled("init after the voltage step");
+
+    $display("[%0d] caps lifted", cycle);
+    @(posedge clk);
+    thermal_cap.cap <= '1;
+    droop_cap.cap <= '1;
+    idle_cap.cap <= '1;
+    cfg.sw_ceiling <= '1;
+    step(1);
+    wait_quiet();
+    check_settled("caps lifted");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1081,6 +1480,11 @@ module msk_seq_tb
       last_clk_req[core] = -1;
       req_start_c[core] = -1;
       clk_req_count[core] = 0;
+      init_req_count[core] = 0;
+      slow_cap_d1[core] = 15;
+      slow_cap_d2[core] = 15;
+      slow_cap_d3[core] = 15;
+      init_rule_q[core] = INIT_LEVEL;
     end
     vreg_ack_seen = '0;
     clk_ack_seen = '0;
@@ -1102,6 +1506,9 @@ module msk_seq_tb
       "idle_latency": test_idle_latency();
       "cap_at_grant": test_cap_at_grant();
       "hold_raise": test_hold_raise();
+      "init_caps": test_init_caps();
+      "init_faults": test_init_faults();
+      "init_volt_caps": test_init_volt_caps();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
