@@ -905,16 +905,17 @@ task automatic test_seq_init_caps();
   $display("tb: cycle %0d clock requests followed for %0d cycles after the enable", cycle,
            cycle - enabled);
 
-  // The initial requests: the initial level lowered to each core's caps
+  // The initial requests: level 0 in the voltage step for a core capped below 15, else the
+  // initial level
   for (int c = 0; c < core_count; c++) begin
     $display("tb: core %0d first request level %0d%s%s", c, first_level[c], hot[c] ? ", tripped" :
              "", drooping[c] ? ", under droop" : "");
     if (first_level[c] == 99) begin
       report_error($sformatf("core %0d got no initial request", c));
-    end else if (hot[c] && first_level[c] != TRIP_LEVEL) begin
+    end else if (hot[c] && first_level[c] != 0) begin
       report_error($sformatf(
-                   "tripped core %0d set to level %0d, expected %0d", c, first_level[c], TRIP_LEVEL
-                   ));
+                   "tripped core %0d set to level %0d, expected level 0 in the voltage step", c,
+                   first_level[c]));
     end else if (drooping[c] && first_level[c] >= init_level) begin
       report_error($sformatf(
                    "core %0d under droop set to level %0d, at or above the initial level %0d",
