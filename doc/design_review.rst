@@ -613,42 +613,28 @@ sequencer's cap and droop paths sound.
    * - RH-1
      - The initialization sends ``cfg.init_level`` to every core whatever the droop and thermal caps, and the caps lower a core only after the initialization. A thermal trip, external hot or droop escalation present during the initialization's full-range slew is therefore passed over. Voltage safety holds, because the rail is at its top code. RV-5 covers the increases of a running sequence only.
      - low
-     - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
-     - none
-     - open
-
-Review of the predictor's window term and the frequency sums
-------------------------------------------------------------
-
-The capping and estimator chapters were reviewed again from the documents
-only, after the clock-gated cycles were taken out of the frequency sum and
-the predictor's window term was priced at the window's rail scale and
-average voltage.
-Review of the rail voltage search and the band
-----------------------------------------------
-
-The allocator chapter's rail voltage search, band and price bound were
-reviewed again from the documents only, with the other chapters changed in
-the same round. The latency sums, the monotone fits of the rail voltage
-search, the band edges and the floored flag at ``kf`` held.
-Review of the ramp limiter and droop response
----------------------------------------------
-
-The ramp and droop chapters were reviewed again from the documents, with the
-sequencer chapter changed in the same round. The ramp arithmetic at the reset
-values, the withdrawal in each cycle of a decision, repeated droop
-withdrawals and throttle through a reset of the block alone held.
      - Fixed. The clock step of the initialization sends each core ``cfg.init_level`` lowered to its software ceiling and its thermal, droop and idle caps as ``committed`` sees them, and to the droop and thermal caps of the request's own cycle. A core whose cap falls during that step is lowered again as soon as its clock channel is ready. A cap that falls during the full-range slew is obeyed by the clock step, because no clock is set before it. The critical shutdown reaches the sequencer as a thermal cap of 0. The sequencer chapter gives the rule, and the bound checker asserts that every request of the initialization is at or below ``cfg.init_level`` and the droop and thermal caps of its cycle.
      - ``seq_init_caps_small``, ``seq_init_caps_large``
      - fixed
 
-Review of the sequencer's initialization
-----------------------------------------
+Review of the second round of changes
+-------------------------------------
 
-The sequencer chapter's initialization under caps was reviewed again from the
-documents. The three cases below concern the voltage step, the state of the
-cores when ``init_done`` rises and a drooping rail after a reset of the block
-alone.
+The changed chapters of this round (the ramp limiter's reset values and
+withdrawal, the droop response through a reset of the block alone, the
+sequencer's initialization under caps, the allocator's rail voltage search
+and band, the capping loop's model and gains, the signed hybrid guard, and
+the estimator's frequency sums) were reviewed against the requirements by a
+reviewer who had no part in them, from the documents only. The reviewer ran
+the loop model's roots and a random-delay step response in a short script.
+The cases that held were the ramp arithmetic at the reset values, withdrawal
+in each cycle of a decision, repeated droop withdrawals, throttle through a
+reset of the block alone, the initialization with a cap falling after issue,
+the removal of ``FREQ_INV``, the allocator's latency sums, the monotone fits
+of the rail voltage search, the band edges, the floored flag at ``kf``, the
+loop model's roots and stability limits, the predictor's delay, the signed
+guard's range and the table-swap ratio. The faults below were fixed in the
+chapter and then in the RTL, except where the outcome says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -665,18 +651,6 @@ alone.
      - high
      - Fixed. The estimator keeps a second sum, ``wsum``, in which a clock-gated cycle counts at the level in force, and publishes its average as the bank's ``favg``. ``U`` still comes from the sum over clocked cycles, so the allocation's price is unchanged. The predictor's window term ``U x favg`` and target term ``U x level_freq`` then assume the same duty, and the case gives a delta of 0. Power-gated cycles add nothing to either sum, as before.
      - ``cap_pred_price`` (200 pairs of windows through the estimator's frequency sums, eight cores with stopped clocks, core 0 as in the case), ``est_gating_large``, ``est_gating_small`` (bank ``favg`` to the bit, core 0 of each rail as in the case), ``est_smoke_large``, ``est_smoke_small``
-     - passes
-   * - RV2-6
-     - The capping chapter and RE-5 say the window term is priced at the window's rail scale and average voltage, but the allocator chapter, the only formula, still priced it at the table voltage of the closing levels. A model written from the chapters reproduces the old standing delta (Power policy, small build, step to 28.64 W, 1.1 W mean shortfall).
-     - medium
-     - Fixed in the chapter. The allocator chapter's *Predictor* section gives the window term ``W(c)`` with ``S[r]`` and ``Vavg[r]`` from the estimate bank and the leakage interpolated at ``Vavg``, as the price pipeline computes it.
-     - ``cap_pred_price`` (12,000 windows at any frequency, scale and voltage against the formula)
-     - passes
-   * - RV2-12
-     - (b) A swap to a table whose frequencies are 10% higher mis-prices one window. The grant moves by ``kp x e`` for one period and by ``ki x e``, which decays at ``rho`` 0.72 to 0.78, so the package is outside 1% for several periods, while the estimator chapter said the loop integrated the error "by ki only".
-     - low
-     - Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit. Part (a) belongs to the allocator chapter.
-     - ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
      - passes
    * - RV2-2
      - Rail 0 has all floors at 0. Core 0 is hot, with ``TB[0]`` 0.2 W below ``fp[0]`` 0.6 W, and cores 1 to 7 are busy with large budgets. Every rail voltage above 0 prices core 0 above its thermal budget, so ``fits`` fails, the rail stays at ``kf`` and the seven busy cores at level 0. In the fill pass ``vok`` is false because of core 0 and no core can be raised. One hot core holds its whole rail down for as long as it is hot.
@@ -702,18 +676,24 @@ alone.
      - Open. The chapter now says that the demands are not served and the integrator winds up. A fallback to the highest fitting level is a level search for every core and candidate voltage, about ``4 x NUM_RAILS`` cycles per rail search step, against 18 cycles left in the large build's latency.
      - ``alloc_large``, ``alloc_small`` (one busy core per rail, priced sums in the spending table)
      - open
-   * - RV2-12
-     - (a) With a cap below the floor sum (``PKG_LIMIT`` 10 W, ``pkg_priced`` 15 W) and the activity per clock up 1.4% on every core, the estimate differs from the priced sum by 0.21 W, 2.1% of the cap, inside the conditions of the bound. A grant above the limit does the same.
-     - low
-     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
-     - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods)
-     - see the verification chapter
+   * - RV2-6
+     - The capping chapter and RE-5 say the window term is priced at the window's rail scale and average voltage, but the allocator chapter, the only formula, still priced it at the table voltage of the closing levels. A model written from the chapters reproduces the old standing delta (Power policy, small build, step to 28.64 W, 1.1 W mean shortfall).
+     - medium
+     - Fixed in the chapter. The allocator chapter's *Predictor* section gives the window term ``W(c)`` with ``S[r]`` and ``Vavg[r]`` from the estimate bank and the leakage interpolated at ``Vavg``, as the price pipeline computes it.
+     - ``cap_pred_price`` (12,000 windows at any frequency, scale and voltage against the formula)
+     - passes
    * - RV2-7
      - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
      - medium
-     - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter.
-     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``)
-     - passes in the unit test. No top-level test yet resets the block alone with a core under a droop cap
+     - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter. On the sequencer side, together with RV2-8: The droop cap is kept through a reset of the block alone (droop chapter), so the escalated cores have a cap below 15 when the initialization starts. The voltage step sends them level 0, the clock step leaves them there, and the first sequence raises each one through the ramp limiter. Cores of the rail whose droop cap is 15 still get their initial level together in the clock step, as after a power-on reset. The sequencer chapter states this.
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``), ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``)
+     - passes in the unit tests. No top-level test yet resets the block alone with a core under a droop cap
+   * - RV2-8
+     - First enable, rail 0's regulator never acknowledges, so ``vreg_timeout`` holds the rail in its voltage step until software clears the fault. Core 0 trips (thermal cap lowered, or 0 for a critical sample). No clock request was issued in the voltage step, so the core kept its frequency from before the reset for as long as the fault stood, and for the full-range slew (about 40,000 cycles) without a fault.
+     - medium
+     - Fixed. In the voltage step a core whose caps (software ceiling, thermal, droop and idle, and the droop and thermal caps of the present cycle) are below its ``last_req`` (15 after reset) is sent level 0 as soon as its clock channel is ready, also while the rail or the core is faulted. Level 0 is safe at any voltage the rail can be at, because every code the sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core may run below it on a rail below ``op_vmin`` of the cap. Such a core is not sent its initial level in the clock step and is raised by the first sequence through the ramp limiter. The bound checker's rail model now starts at ``op_vmin[0]`` on the first acknowledge instead of 0, and it asserts that a request issued before ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
+     - ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (a regulator that never acknowledges, caps at the enable, a thermal trip and a software ceiling during the fault), ``seq_init_caps_small``, ``seq_init_caps_large``, the bound checker (``init_request_zero``) and the safety proof's helpers
+     - passes in the unit tests, ``seq_safety``, ``seq_handshake`` and ``seq_cover`` pass on this RTL
    * - RV2-9
      - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
      - low
@@ -724,23 +704,17 @@ alone.
      - Every ``RAMP_STEP`` entry reset to 0xFFFFFF, so a frequency increase (``full`` 0) cost ``max(STEP[to] - STEP[from], 0)`` = 0. After a power-on reset a sequencer increase raised in cycle a was granted in cycle a+4, against the chapter's first grant no earlier than J cycles after reset.
      - low
      - Fixed. ``RAMP_STEP[l]`` resets to 0x0FFFFF + 0x100000 l, rising to 0xFFFFFF at level 15, so J, F, G, E, W and B at the reset values are unchanged, an increase costs 0x100000 a level and a wake to level 0 costs 0x0FFFFF. The ramp chapter states ``full`` for every request class and gives the first grant with a nonzero step as no earlier than 1,048,575 cycles after reset. The register map generator gained a reset value that rises with the entry index.
-     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``, ``top_reset_ramp_small``
-     - passes in the unit tests. ``top_reset_ramp_small`` still reads ``RAMP_STEP[0]`` against the old reset value and is listed in the known issues
-   * - RV2-7
-     - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
-     - medium
-     - Fixed on the sequencer side together with RV2-8. The droop cap is kept through a reset of the block alone (droop chapter), so the escalated cores have a cap below 15 when the initialization starts. The voltage step sends them level 0, the clock step leaves them there, and the first sequence raises each one through the ramp limiter. Cores of the rail whose droop cap is 15 still get their initial level together in the clock step, as after a power-on reset. The sequencer chapter states this.
-     - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``)
-     - passes in the unit tests, not run at the top level with the kept droop cap
-   * - RV2-8
-     - First enable, rail 0's regulator never acknowledges, so ``vreg_timeout`` holds the rail in its voltage step until software clears the fault. Core 0 trips (thermal cap lowered, or 0 for a critical sample). No clock request was issued in the voltage step, so the core kept its frequency from before the reset for as long as the fault stood, and for the full-range slew (about 40,000 cycles) without a fault.
-     - medium
-     - Fixed. In the voltage step a core whose caps (software ceiling, thermal, droop and idle, and the droop and thermal caps of the present cycle) are below its ``last_req`` (15 after reset) is sent level 0 as soon as its clock channel is ready, also while the rail or the core is faulted. Level 0 is safe at any voltage the rail can be at, because every code the sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core may run below it on a rail below ``op_vmin`` of the cap. Such a core is not sent its initial level in the clock step and is raised by the first sequence through the ramp limiter. The bound checker's rail model now starts at ``op_vmin[0]`` on the first acknowledge instead of 0, and it asserts that a request issued before ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
-     - ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (a regulator that never acknowledges, caps at the enable, a thermal trip and a software ceiling during the fault), ``seq_init_caps_small``, ``seq_init_caps_large``, the bound checker (``init_request_zero``) and the safety proof's helpers
-     - passes in the unit tests, ``seq_safety``, ``seq_handshake`` and ``seq_cover`` pass on this RTL
+     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``, ``top_reset_ramp_small``, ``top_reset_ramp_large``
+     - passes in the unit tests and in ``top_reset_ramp_small`` and ``top_reset_ramp_large``, which read the rising reset values
    * - RV2-11
      - Small build, ``init_level`` 8, ``sw_floor[0]`` 10, caps 15. Rail 1's regulator acknowledges 500 cycles after rail 0's. Rail 0 starts normal sequencing first, and its first sequence raises core 0 to 10 before ``init_done`` rises. A lower target in the start cycle or a clock timeout also breaks the claim that every core is at ``init_level`` when ``init_done`` rises.
      - low
      - Fixed in the chapter. The claim is stated per rail, in the cycle in which the rail starts normal sequencing, for cores whose requests of the initialization completed with clean handshakes. Such a core is then at level 0 if it was sent level 0 in the voltage step and otherwise at the initial level of its last request in the clock step.
      - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (every core checked in the cycle its rail starts normal sequencing)
      - passes in the unit tests
+   * - RV2-12
+     - (a) With a cap below the floor sum (``PKG_LIMIT`` 10 W, ``pkg_priced`` 15 W) and the activity per clock up 1.4% on every core, the estimate differs from the priced sum by 0.21 W, 2.1% of the cap, inside the conditions of the bound. A grant above the limit does the same. (b) A swap to a table whose frequencies are 10% higher mis-prices one window. The grant moves by ``kp x e`` for one period and by ``ki x e``, which decays at ``rho`` 0.72 to 0.78, so the package is outside 1% for several periods, while the estimator chapter said the loop integrated the error "by ki only".
+     - low
+     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit.
+     - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods), ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
+     - passes
