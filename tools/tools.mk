@@ -61,7 +61,7 @@ PNR_TOOLS := gatesyn laypnr yosys
 unit_synth_command = SYNTH_STAGES=$(4)/stages SYNTH_SLACK_CHECK=0 \
 	$(call synth_command,$(1),$(2),$(3),$(4))
 layout_command = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath layout/config.mk) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(2) \
+	DESIGN_CONFIG=$(abspath syn/layout/config.mk) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(2) \
 	SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) NUM_CORES=$(NPROC) \
 	OPENROAD_EXE=$$(command -v laypnr)
 
