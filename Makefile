@@ -29,10 +29,10 @@ SLOW_LIB_FILES := \
 	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
 DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Layout of the units in layout/units.mk, outside CI
+# Layout of the units in syn/layout/units.mk, outside CI
 LAYOUT_DIR := $(BUILD_DIR)/layout
 routed_netlist = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
-include layout/units.mk
+include syn/layout/units.mk
 
 # Formal
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
@@ -112,7 +112,7 @@ synth:
 
 # Layout
 # Each unit is synthesized alone and laid out by the stock flow, one after
-# another, and layout/figures.py then judges every run.
+# another, and syn/layout/figures.py then judges every run.
 pnr:
 	@for unit in $(LAYOUT_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || echo "pnr: $$unit FAILED"; \
@@ -120,11 +120,11 @@ pnr:
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
-	$(PYTHON) layout/figures.py --layout-dir $(LAYOUT_DIR) $(LAYOUT_UNITS)
+	$(PYTHON) syn/layout/figures.py --layout-dir $(LAYOUT_DIR) $(LAYOUT_UNITS)
 
 pnr-%:
 	@$(call require_tools,$(PNR_TOOLS))
-	@test -n "$($*_TOP)" || { echo "pnr: no unit $* in layout/units.mk"; exit 1; }
+	@test -n "$($*_TOP)" || { echo "pnr: no unit $* in syn/layout/units.mk"; exit 1; }
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
 	@rm -rf $(LAYOUT_DIR)/$*
 	@mkdir -p $(LAYOUT_DIR)/$*/synth

@@ -149,7 +149,7 @@ Three targets outside CI check the synthesized netlist of the small build.
 ``top_smoke_small`` with the netlist bound beside the RTL and compares every
 output on every cycle out of reset, and ``make gate-xcheck`` resets the
 netlist from unknown values and checks that every control output is known
-afterwards. ``layout/README.rst`` describes them with the layout flow and
+afterwards. ``syn/layout/README.rst`` describes them with the layout flow and
 gives their results.
 
 Compile options and order

@@ -40,7 +40,7 @@ set_load 2.0 $data_outputs
 # rst_n is synchronous and reaches every control register through one net,
 # which stays unbuffered until placement repairs it. Its paths are cut here so
 # that synthesis and the floorplan time data pins only, and the layout takes
-# the cut back once the reset tree is built (layout/time_reset.tcl).
+# the cut back once the reset tree is built (syn/layout/time_reset.tcl).
 if {[llength $reset_inputs] > 0} {
   set_false_path -from $reset_inputs
 }

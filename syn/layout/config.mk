@@ -2,12 +2,12 @@
 
 # Unit and netlist
 # make pnr sets DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES for each
-# unit of layout/units.mk.
+# unit of syn/layout/units.mk.
 LAYOUT_HOME := $(abspath $(dir $(DESIGN_CONFIG)))
 export PLATFORM = asap7
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
-export SDC_FILE = $(LAYOUT_HOME)/../syn/msk_pmu.sdc
+export SDC_FILE = $(LAYOUT_HOME)/../msk_pmu.sdc
 
 # Corners
 export CORNER = WC
@@ -27,7 +27,7 @@ export HOLD_SLACK_MARGIN = 10
 
 # Hooks
 # The reset is timed from the repair after placement on, and the figures of
-# the finished unit are written for layout/figures.py.
+# the finished unit are written for syn/layout/figures.py.
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl

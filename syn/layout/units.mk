@@ -14,7 +14,7 @@ ramp_rail_PARAMETERS := RAIL_CORES=8 NUM_GROUPS=3
 
 capping_TOP := msk_capping_loop_flat
 capping_PARAMETERS := NUM_CORES=16 NUM_RAILS=2
-capping_SOURCES := layout/msk_capping_loop_flat.sv
+capping_SOURCES := syn/layout/msk_capping_loop_flat.sv
 
 share_demand_TOP := msk_alloc_share_demand
 share_demand_PARAMETERS := NUM_CORES=16 STEPS=4
