@@ -39,11 +39,18 @@ def hybrid_trim(pkg_limit, gain, margins, guard=0):
     """Return the hybrid policy's package set-point trim in 2^-16 W.
 
     ``gain`` is POL_HYBRID.GAIN (UQ8.8, W per rail code), ``guard`` is
-    POL_HYBRID.GUARD (rail codes) and ``margins`` holds the signed rail
-    margins seen over the period that ends, of every rail.
+    POL_HYBRID.GUARD as a signed rail code (see ``signed_guard``) and
+    ``margins`` holds the signed rail margins seen over the period that
+    ends, of every rail.
     """
     shortfall = max(guard - min(margins), 0)
     return min(pkg_limit, (gain * shortfall) << 8)
+
+
+def signed_guard(field):
+    """POL_HYBRID.GUARD, 16 bits two's complement, as a signed rail code."""
+    field &= 0xFFFF
+    return field - (1 << 16) if field >> 15 else field
 
 
 @dataclass
@@ -366,6 +373,8 @@ def demand_pass(cfg, activity, temp, limits, opstate, power, previous_power,
         hu = max(up - floor, 0)
         hd = max(down - floor, 0)
         entries.append({
+            "no_lift": (limits.active[c] and held < top
+                        and max(raised, kf, kc) == max(held, kf, kc)),
             "demand": h,
             "hold": hh,
             "raise": hu,
@@ -466,6 +475,13 @@ def demand_scan(entries):
             keys[c] = running
         return keys
 
+    # Held rail sums and the cheapest raise that lifts no rail
+    num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
+    rail_hold = [sum(entries[c]["hold"] for c in range(num_cores)
+                     if rail[c] == r) for r in range(num_rails)]
+    cheapest = min([cost[c] for c in range(num_cores)
+                    if entries[c]["no_lift"]], default=(1 << POWER_W) - 1)
+
     demand_total = sum(h)
     recip, shift = newton_recip(demand_total)
     bank = {
@@ -488,6 +504,8 @@ def demand_scan(entries):
         "gradient_cut_rank": gradient_cut_rank,
         "demand_total": demand_total,
         "hold_total": sum(e["hold"] for e in entries),
+        "rail_hold": rail_hold,
+        "cheapest_raise": cheapest,
         "recip": recip,
         "shift": shift,
     }
@@ -508,7 +526,10 @@ def empty_bank(num_cores):
         "rail_key": zeros, "power_key": zeros, "gradient_key": zeros,
         "power_rank": zeros, "power_cut_rank": zeros,
         "gradient_rank": zeros, "gradient_cut_rank": zeros,
-        "demand_total": 0, "hold_total": 0, "recip": 0, "shift": 0,
+        "demand_total": 0, "hold_total": 0,
+        "rail_hold": [0] * ((num_cores + CORES_PER_RAIL - 1)
+                            // CORES_PER_RAIL),
+        "cheapest_raise": (1 << POWER_W) - 1, "recip": 0, "shift": 0,
     }
 
 
@@ -555,8 +576,25 @@ def risen_cores(limits, bank):
             for c in range(len(limits.active))]
 
 
-def policy_shares(policy, count, bank, active, remainder, risen=None):
-    """sh[c] of every core under a policy."""
+def in_band(bank, remainder, rail_remainder, floor_price, thermal_budget):
+    """Whether Power and Gradient hold every level: every budget holds at
+    the present levels and the unspent grant is below the cheapest raise
+    that lifts no rail."""
+    held = bank["hold_total"]
+    hh = bank["hold"]
+    if held > remainder or remainder - held >= bank["cheapest_raise"]:
+        return False
+    if any(part > room for part, room in zip(bank["rail_hold"],
+                                             rail_remainder)):
+        return False
+    return all(hh[c] == 0 or floor_price[c] + hh[c] <= thermal_budget[c]
+               for c in range(len(hh)))
+
+
+def policy_shares(policy, count, bank, active, remainder, risen=None,
+                  band=False):
+    """sh[c] of every core under a policy. ``band`` holds every level under
+    Power and Gradient (see ``in_band``)."""
     num_cores = len(active)
     h = bank["demand"]
     if risen is None:
@@ -608,7 +646,7 @@ def policy_shares(policy, count, bank, active, remainder, risen=None):
             shares = {}
             for c in range(num_cores):
                 up = (bank["can_raise"][c] and raise_rank[c] < count
-                      and keys[c] <= remainder - held)
+                      and keys[c] <= remainder - held and not band)
                 shares[c] = bank["raise"][c] if up else hh[c]
         else:
             cut = [bank["can_cut"][c] and cut_rank[c] >= num_cores - count
@@ -864,7 +902,10 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     # Shares of the package and of every rail
     risen = risen_cores(limits, bank)
     water = risen if policy in (POLICY_EQUAL, POLICY_HYBRID) else None
-    pkg_share = policy_shares(policy, count, bank, active, remainder, water)
+    band = policy in (POLICY_POWER, POLICY_GRADIENT) and in_band(
+        bank, remainder, rail_remainder, floor_price, thermal_budget)
+    pkg_share = policy_shares(policy, count, bank, active, remainder, water,
+                              band)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
         filled = water_fill(bank["demand"], bank["rail_key"], active,
@@ -891,20 +932,30 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
-    # Levels at own voltage, then at the rail's planned voltage
+    # Levels at own voltage, then the rail's planned voltage
     own = [search(floor[c], ceiling[c], budget[c],
                   lambda lvl, c=c: price(c, lvl, max(lvl, keep[rail[c]])))
            for c in range(num_cores)]
-    rail_level = []
+    planned = []
     for r, cores in enumerate(members):
         setters = [c for c in cores if not wake[c]] or cores
-        rail_level.append(max([keep[r]] + [own[c] for c in setters]))
-    level = []
-    for c in range(num_cores):
-        k = rail_level[rail[c]]
-        level.append(search(floor[c], min(ceiling[c], k), budget[c],
-                            lambda value, c=c, k=k: price(c, value, k)))
+        planned.append(max([keep[r]] + [own[c] for c in setters]))
+
+    # Rail voltage as high as the rail's budgets pay for every core at it
+    rail_level = []
+    for r, cores in enumerate(members):
+        rail_sum = sum(budget[c] for c in cores)
+
+        def fits(k, cores=cores, rail_sum=rail_sum):
+            prices = [price(c, min(own[c], k), k) for c in cores]
+            return sum(prices) <= rail_sum and all(
+                value <= thermal_budget[c] for c, value in zip(cores, prices))
+
+        rail_level.append(search(keep[r], planned[r], 0,
+                                 lambda k, fits=fits: 0 if fits(k) else 1))
+    level = [min(own[c], rail_level[rail[c]]) for c in range(num_cores)]
     searched = list(level)
+    searched_rail = list(rail_level)
 
     # Fill round, then the trim pass
     fill = fill_round(level, rail_level, ceiling, thermal_budget, grant,
@@ -969,6 +1020,10 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "floor_price": floor_price,
         "rail_floor_price": rail_floor,
         "share": pkg_share,
+        "band": band,
+        "own": own,
+        "planned": planned,
+        "rail_voltage": searched_rail,
         "core_budget": budget,
         "searched": searched,
         "fill_accepted": fill["accepted"],
@@ -1038,7 +1093,7 @@ def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
     prep = num_rails + 3
     pred = num_rails + price_latency + core_bits + 6
     if alloc_len is None:
-        alloc_len = (73 + 4 * num_rails + 5 * core_bits + local_bits
+        alloc_len = (80 + 4 * num_rails + 5 * core_bits + local_bits
                      + share_latency)
     if demand_len is None:
         demand_len = 2 * num_rails + 12

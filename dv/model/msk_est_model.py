@@ -100,8 +100,9 @@ class Window:
     vsum:     (R,) sum of the voltage in force over 256 cycles
     v2sum:    (R,) sum of its squares
     temp:     (C,) filtered temperature in the closing cycle
-    fsum:     (C,) sum of the frequency in force over the powered cycles,
-              UQ4.12; None gives zeros
+    fsum:     (C,) sum of the frequency in force over the cycles in which
+              the core is powered and its clock runs, UQ4.12; None gives
+              zeros
     """
 
     counts: np.ndarray
@@ -135,7 +136,8 @@ def frequency_in_force(level, freq_table):
     return np.take_along_axis(table, level, axis=1)
 
 
-def window_from_cycles(activity, vforce, powered, temp_close, freq=None):
+def window_from_cycles(activity, vforce, powered, temp_close, freq=None,
+                       clocked=None):
     """Build a ``Window`` from per-cycle inputs.
 
     activity:    (256, C, E) activity samples, 0 to 15
@@ -143,6 +145,9 @@ def window_from_cycles(activity, vforce, powered, temp_close, freq=None):
     powered:     (256, C) 1 while the core is powered
     temp_close:  (C,) filtered temperature in the closing cycle
     freq:        (256, C) frequency in force, UQ4.12, or None
+    clocked:     (256, C) 1 while the core's clock runs (core_clk_en), or
+                 None for a clock that always runs; a clock-gated cycle
+                 adds no frequency
     """
     activity = np.asarray(activity, dtype=np.int64)
     vforce = np.asarray(vforce, dtype=np.int64)
@@ -151,7 +156,10 @@ def window_from_cycles(activity, vforce, powered, temp_close, freq=None):
         raise ValueError("a window has 256 cycles")
     fsum = None
     if freq is not None:
-        fsum = (np.asarray(freq, dtype=np.int64) * powered).sum(axis=0)
+        running = powered
+        if clocked is not None:
+            running = powered * np.asarray(clocked, dtype=np.int64)
+        fsum = (np.asarray(freq, dtype=np.int64) * running).sum(axis=0)
     return Window(counts=activity.sum(axis=0),
                   powered=powered.sum(axis=0),
                   vsum=vforce.sum(axis=0),

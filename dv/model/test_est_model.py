@@ -171,6 +171,28 @@ def test_unit_activity(rng):
     _, recip = em.unit_terms_fixed(window)
     check("divisor clamp", list(recip) == [2 ** 27 // 4096, 2 ** 27 // 2048])
 
+    # Clock-gated cycles add no frequency: 56 cycles at level 12 of the
+    # unit-case table (1.0 + 0.9 l clocks), then 200 clock-gated cycles at
+    # level 0, give the energy per clock of level 12
+    table = np.array([4096 + (3686 * level) // 1 for level in range(16)])
+    level = np.zeros((256, 1), dtype=np.int64)
+    level[:56] = 12
+    clocked = np.zeros((256, 1), dtype=np.int64)
+    clocked[:56] = 1
+    window = em.window_from_cycles(np.zeros((256, 1, 2)), np.full((256, 1),
+                                   32768), np.ones((256, 1)), [256],
+                                   freq=em.frequency_in_force(level, table),
+                                   clocked=clocked)
+    window.counts = np.array([[56 * 11, 0]])
+    result = em.estimate_fixed(window, bank)
+    check("clock-gated cycles add no frequency",
+          window.fsum[0] == 56 * table[12])
+    per_clock = int(result["activity"][0]) * (1 << 20) / (56 * table[12])
+    check("clock-gated core priced per clock while it ran",
+          abs(int(result["act_unit"][0]) - per_clock)
+          <= em.unit_tolerance(per_clock),
+          f"({result['act_unit'][0]} against {per_clock:.1f})")
+
     # Per-cycle table lookup
     table = np.arange(16) * 4096
     level = np.tile(np.arange(16), 16)[:, None]

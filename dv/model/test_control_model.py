@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+"""Control-path model checks"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from dv.model import msk_control_model as cm  # noqa: E402
+from dv.model import msk_est_model as em  # noqa: E402
+
+failures = []
+
+NUM_CORES = 16
+NUM_RAILS = 2
+TEMP = 512
+LARGE = 1 << 24
+
+
+def check(name, condition, detail=""):
+    """Record and print one check."""
+    status = "ok" if condition else "FAILED"
+    print(f"test_control_model: {name}: {status} {detail}")
+    if not condition:
+        failures.append(name)
+
+
+def config(floor=0):
+    """Tables of the unit cases: 1.0 + 0.9 l clocks, 0.5 V + 20 mV per
+    level, leakage rising with voltage and temperature."""
+    return cm.AllocConfig(
+        level_freq=[4096 + 3686 * level for level in range(16)],
+        level_freq_inv=[0] * 16,
+        leak_grid=[40 + 24 * k + 6 * m for k in range(9) for m in range(9)],
+        op_vmin=[100 + 4 * level for level in range(16)],
+        wake_activity=0x2000, min_activity=0x10,
+        sw_floor=[floor] * NUM_CORES, sw_ceiling=[15] * NUM_CORES)
+
+
+def opstate(levels):
+    """Sequencer state with every core committed at its level."""
+    return {"committed": list(levels), "ceiling": list(levels),
+            "core_fault": [False] * NUM_CORES,
+            "rail_fault": [False] * NUM_RAILS}
+
+
+def no_caps():
+    return ([15] * NUM_CORES, [15] * NUM_CORES, [15] * NUM_CORES)
+
+
+def bank_for(cfg, activity, levels, classes=None, temp=None):
+    """Demand bank of committed levels, priced with the allocation's limits."""
+    temp = temp or [TEMP] * NUM_CORES
+    limits = cm.core_limits(cfg, no_caps(), opstate(levels), NUM_CORES)
+    entries = cm.demand_pass(cfg, activity, temp, limits, opstate(levels),
+                             [0] * NUM_CORES, [0] * NUM_CORES,
+                             classes or [0] * NUM_CORES)
+    return cm.demand_scan(entries)
+
+
+def run(cfg, activity, levels, grant, rail_budget=None, thermal=None,
+        policy=cm.POLICY_EQUAL, count=2, classes=None, bank=None):
+    """One allocation on committed levels."""
+    if bank is None:
+        bank = bank_for(cfg, activity, levels, classes)
+    return cm.allocate(
+        cfg, activity, [TEMP] * NUM_CORES, no_caps(), opstate(levels), grant,
+        rail_budget or [LARGE] * NUM_RAILS, thermal or [LARGE] * NUM_CORES,
+        0, bank=bank, policy=policy, count=count)
+
+
+def floor_sum(cfg, activity):
+    """Sum of the floor prices at level 0."""
+    pricer = cm.Pricer(cfg)
+    return sum(pricer.price(a, TEMP, 0, 0) for a in activity)
+
+
+def fits(result, grant, rail_budget, thermal):
+    """The allocation's price fits every scope that is not floored."""
+    faults = []
+    if result["pkg_priced"] > grant and not result["pkg_floored"]:
+        faults.append("package")
+    for r in range(NUM_RAILS):
+        if result["rail_priced"][r] > rail_budget[r] and \
+                not result["rail_floored"][r]:
+            faults.append(f"rail {r}")
+    for c in range(NUM_CORES):
+        if result["price"][c] > thermal[c] and not result["thermal_floored"][c]:
+            faults.append(f"core {c}")
+    return faults
+
+
+def test_priority_lift():
+    """RA-1 and DR-17: one class-0 core per rail lifts its rail while the
+    others stay at their floors; the floor cores are priced at the lifted
+    voltage, the price fits the grant and no flag is raised."""
+    cfg = config()
+    activity = [0x9000] * NUM_CORES
+    classes = [0 if c % 8 == 0 else 1 for c in range(NUM_CORES)]
+    levels = [0] * NUM_CORES
+    bank = bank_for(cfg, activity, levels, classes)
+    floors = floor_sum(cfg, activity)
+    demand = sum(bank["demand"][c] for c in range(NUM_CORES)
+                 if classes[c] == 0)
+    grant = floors + demand + 2000
+    result = run(cfg, activity, levels, grant, policy=cm.POLICY_PRIORITY,
+                 classes=classes, bank=bank)
+    over = [c for c in range(NUM_CORES) if classes[c] == 1
+            and result["level"][c] == 0
+            and result["price"][c] > result["core_budget"][c]]
+    check("lift: price fits the grant",
+          result["pkg_priced"] <= grant,
+          f"({result['pkg_priced'] / 65536:.3f} W of "
+          f"{grant / 65536:.3f} W)")
+    check("lift: a floor core priced above its own budget", bool(over),
+          f"({len(over)} cores at their floor)")
+    check("lift: a floor core at the lifted voltage has reason LIMIT_FLOOR",
+          all(result["reason"][c] == cm.LIMIT_FLOOR for c in over))
+    check("lift: no floored flag", not result["pkg_floored"]
+          and not any(result["rail_floored"])
+          and not any(result["thermal_floored"]))
+    check("lift: the class-0 cores lift their rails",
+          all(v > 0 for v in result["rail_voltage"]),
+          f"(rail levels {result['rail_voltage']})")
+
+    # A grant below the floor sum at the floors' own voltage floors
+    result = run(cfg, activity, levels, floors - 1,
+                 policy=cm.POLICY_PRIORITY, classes=classes, bank=bank)
+    check("floor: a grant below the floor sum raises pkg_floored",
+          result["pkg_floored"])
+    result = run(cfg, activity, levels, floors, policy=cm.POLICY_PRIORITY,
+                 classes=classes, bank=bank)
+    check("floor: a grant equal to the floor sum does not",
+          not result["pkg_floored"])
+
+
+def held_case():
+    """Power policy on held levels: core 0 one level below the others, so
+    its raise lifts no rail."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [8] * NUM_CORES
+    levels[0] = 7
+    bank = bank_for(cfg, activity, levels)
+    return cfg, activity, levels, bank
+
+
+def test_band():
+    """DR-15 and DR-16: the band's edges and a budget cut inside it."""
+    cfg, activity, levels, bank = held_case()
+    floors = floor_sum(cfg, activity)
+    held = bank["hold_total"]
+    cheapest = bank["cheapest_raise"]
+    check("band: the cheapest raise is core 0's", cheapest == max(
+        bank["raise"][0] - bank["hold"][0], 0), f"({cheapest} codes)")
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        name = "power" if policy == cm.POLICY_POWER else "gradient"
+        inside = floors + held + cheapest - 1
+        result = run(cfg, activity, levels, inside, policy=policy, bank=bank)
+        check(f"band {name}: one code inside holds every share",
+              result["band"] and result["share"] == bank["hold"])
+        edge = floors + held + cheapest
+        result = run(cfg, activity, levels, edge, policy=policy, bank=bank)
+        check(f"band {name}: at the cheapest raise a core is raised",
+              not result["band"] and any(
+                  s > h for s, h in zip(result["share"], bank["hold"])))
+
+        # A rail budget cut below the rail's held price ends the band
+        rail_floor = floors // NUM_RAILS
+        rails = [rail_floor + bank["rail_hold"][0] - 5000, LARGE]
+        result = run(cfg, activity, levels, inside, rail_budget=rails,
+                     policy=policy, bank=bank)
+        check(f"band {name}: a rail cut moves a core of the rail",
+              not result["band"] and any(
+                  result["level"][c] < levels[c] for c in range(8)),
+              f"(levels {result['level'][:8]})")
+        check(f"band {name}: the rail cut's price fits",
+              not fits(result, inside, rails, [LARGE] * NUM_CORES))
+
+        # A thermal budget 30 % below core 3's held price ends the band
+        pricer = cm.Pricer(cfg)
+        price = pricer.price(activity[3], TEMP, levels[3], 8)
+        thermal = [LARGE] * NUM_CORES
+        thermal[3] = price * 7 // 10
+        result = run(cfg, activity, levels, inside, thermal=thermal,
+                     policy=policy, bank=bank)
+        check(f"band {name}: a thermal cut moves the core",
+              not result["band"] and result["level"][3] < levels[3],
+              f"(core 3 at level {result['level'][3]})")
+        check(f"band {name}: the thermal cut's price fits",
+              not fits(result, inside, [LARGE] * NUM_RAILS, thermal))
+
+
+def window_at(cfg, levels, activity):
+    """Steady window of every core at its level, its rail at the table
+    voltage of its fastest core, with A set so that act_unit equals the
+    core's activity per clock."""
+    freq = np.array(cfg.level_freq)
+    counts = []
+    for c, level in enumerate(levels):
+        target = (activity[c] * int(freq[level])) >> 12
+        counts.append([target // 255, target % 255])
+    volts = [cfg.op_vmin[max(levels[r * 8:r * 8 + 8])] * cm.VRAIL_PER_VCODE
+             for r in range(NUM_RAILS)]
+    window = em.Window(counts=counts, powered=[256] * NUM_CORES,
+                       vsum=[256 * v for v in volts],
+                       v2sum=[256 * v * v for v in volts],
+                       temp=[TEMP] * NUM_CORES,
+                       fsum=[256 * int(freq[level]) for level in levels])
+    bank = em.Bank(coef=[0xFF00, 0x0100], level_freq=cfg.level_freq,
+                   leak_grid=cfg.leak_grid)
+    return em.estimate_fixed(window, bank)
+
+
+def test_price_against_estimate(rng):
+    """The allocation's price is what the estimator measures at its levels.
+
+    Each core's price floors its frequency scale ``fs`` to 2^-12, which
+    loses up to ``a >> 12`` codes, so the bound per core is that plus the
+    4 codes of the allocator chapter.
+    """
+    worst = 0
+    lifted = 0
+    for policy in range(6):
+        for _ in range(40):
+            cfg = config()
+            activity = [int(v) for v in rng.integers(0x800, 0xC000,
+                                                     NUM_CORES)]
+            levels = [int(v) for v in rng.integers(0, 16, NUM_CORES)]
+            classes = [int(v) for v in rng.integers(0, 3, NUM_CORES)]
+            floors = floor_sum(cfg, activity)
+            grant = floors + int(rng.integers(0, 40 << 16))
+            rails = [LARGE] * NUM_RAILS
+            if rng.random() < 0.3:
+                rails[0] = floors // 2 + int(rng.integers(0, 15 << 16))
+            result = run(cfg, activity, levels, grant, rail_budget=rails,
+                         policy=policy, classes=classes)
+            if any(l < k for l, k in zip(
+                    result["level"], [result["rail_voltage"][c // 8]
+                                      for c in range(NUM_CORES)])):
+                lifted += 1
+            faults = fits(result, grant, rails, [LARGE] * NUM_CORES)
+            if faults:
+                check(f"policy {policy}: price fits", False,
+                      f"({', '.join(faults)})")
+            estimate = window_at(cfg, result["level"], activity)
+            bound = sum(4 + (a >> 12) for a in activity)
+            worst = max(worst, abs(int(estimate["pkg_power"])
+                                   - result["pkg_priced"]) / bound)
+    check("price against the estimate at the chosen levels", worst <= 1.0,
+          f"(worst {worst:.2f} of the bound, {lifted} allocations with a "
+          f"core below its rail's level)")
+
+
+def test_predictor():
+    """Held levels over a whole window give a delta of 0."""
+    cfg = config()
+    activity = [0x7000 + 0x100 * c for c in range(NUM_CORES)]
+    levels = [c % 16 for c in range(NUM_CORES)]
+    favg = [cfg.level_freq[level] for level in levels]
+    pkg, rails = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                            levels, [1 << 20] * NUM_RAILS, NUM_RAILS)
+    check("predictor: held levels give 0", pkg == 0 and rails == [0, 0])
+    raised = [min(level + 1, 15) for level in levels]
+    pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                        raised, [1 << 20] * NUM_RAILS, NUM_RAILS)
+    check("predictor: raised levels give a positive delta", pkg > 0)
+
+
+def test_signed_guard():
+    """The hybrid guard is a signed rail code."""
+    check("guard field 0xFE70 is -400", cm.signed_guard(0xFE70) == -400)
+    check("guard field 0x0190 is 400", cm.signed_guard(0x0190) == 400)
+    limit = 100 << 16
+    check("negative guard, margin above it: no trim",
+          cm.hybrid_trim(limit, 64, [-300, -350], -400) == 0)
+    check("negative guard, margin below it: trim by the shortfall",
+          cm.hybrid_trim(limit, 64, [-560, -100], -400) == (64 * 160) << 8)
+    check("positive guard as before",
+          cm.hybrid_trim(limit, 64, [240], 400) == min(limit,
+                                                       (64 * 160) << 8))
+
+
+def main():
+    """Run every check."""
+    rng = np.random.default_rng(11)
+    test_priority_lift()
+    test_band()
+    test_price_against_estimate(rng)
+    test_predictor()
+    test_signed_guard()
+    if failures:
+        print(f"test_control_model: {len(failures)} checks FAILED")
+        return 1
+    print("test_control_model: all checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
