@@ -14,6 +14,10 @@ from dv.model import msk_est_model as em  # noqa: E402
 
 PERIOD = 450
 ALLOC_LIMIT = 200
+
+# Bound on a held window's estimate against its allocation's price, in
+# percent of the package cap
+PRICE_MATCH_PERCENT = 2.0
 COMMIT_DELAY = {"large": 152, "small": 48}
 
 # Log lines of what the capping loop and the predictor work on
@@ -362,11 +366,14 @@ class Checker:
         self.scopes = 1 + self.rails + self.cores
         self.regs = Registers(segment.writes)
         self.faults = []
+        self.price_faults = []
         self.predicted = {}
         self.force_estimates = {}
         self.seq_cycles = [c for c, _ in segment.seq_states]
         self.level_cache = {}
         self.target_steps = []
+        self.alloc_results = []
+        self.price_diffs = []
         self.stats = {"alloc": 0, "alloc_values": 0, "levels": 0,
                       "budgets": 0, "est_levels": 0, "alloc_skipped": 0,
                       "bank_steady": 0, "bank_vforce": 0, "bank_latched": 0,
@@ -381,6 +388,8 @@ class Checker:
                       "read_fail": 0, "scope_unknown": 0,
                       "periods_unmodelled": 0, "trim_hybrid": 0,
                       "banks": 0, "alloc_levels_logged": 0,
+                      "price_held": 0, "price_compared": 0,
+                      "price_undecided": 0, "price_over": 0,
                       **{f"alloc_policy{p}": 0 for p in range(6)}}
         self.end = segment.end
         if self.end is None:
@@ -716,6 +725,7 @@ class Checker:
         known_flags = True
         number = 0
         self.target_steps = []
+        self.alloc_results = []
         for period in self.periods:
             start = period["T"]
             if start >= self.fault_from:
@@ -746,6 +756,7 @@ class Checker:
             if when is not None:
                 self.target_steps.append(
                     (when + 1, result["level"] if result else None))
+                self.alloc_results.append((when, result))
             if result is None:
                 known_flags = False
             else:
@@ -862,7 +873,7 @@ class Checker:
             word = self.regs.at(POL_HYBRID, start)
             expected = cm.hybrid_trim(
                 self.regs.at(CAP_PKG_LIMIT, start) & 0x3FFFFFFF,
-                word & 0xFFFF, margins, word >> 16)
+                word & 0xFFFF, margins, cm.signed_guard(word >> 16))
             self.stats["trim_hybrid"] += 1
         if trim != expected:
             self.fail(f"period at {start}: hybrid trim {trim}, model "
@@ -1256,6 +1267,75 @@ class Checker:
                           f"{policy}, rot {rot})")
         return result
 
+    def check_prices(self):
+        """Compare the estimate of every window that held one allocation's
+        levels, on rails at those levels' table voltage, with the price of
+        that allocation. The allocation is the last one whose targets came
+        before the window opened. The check starts with the first write of
+        CTRL while the loop runs (the policy's selection after the
+        sequencer's initialization), and takes allocations from three
+        windows after it, whose activity comes from windows after the
+        initialization."""
+        arm = None
+        running = False
+        for cycle, addr, data, strobes in sorted(self.seg.writes):
+            if addr != CTRL or not strobes & 1:
+                continue
+            if running and data & 1:
+                arm = cycle
+                break
+            running = bool(data & 1)
+        if arm is None:
+            return
+        for w, commit in enumerate(self.commits):
+            window = self.committed[w]
+            close = window["close"]
+            first = close - em.WINDOW_CYCLES + 1
+            if commit >= self.fault_from or not window["steady"] or \
+                    first < arm + 3 * em.WINDOW_CYCLES or \
+                    min(window["powered"]) < em.WINDOW_CYCLES:
+                continue
+            levels, unsure = self.window_levels(w)
+            moved = any(first - 3 <= cycle <= close + 1
+                        for steps in self.level_steps for cycle, _ in steps)
+            if unsure or moved:
+                continue
+            op_vmin = [self.regs.at(OP_POINT + 4 * level, first) >> 8 & 0xFF
+                       for level in range(cm.NUM_LEVELS)]
+            members = cm.rail_members(self.cores)
+            table = all(window["vsum"][r] == em.WINDOW_CYCLES * op_vmin[
+                max(levels[c] for c in cores)] * cm.VRAIL_PER_VCODE
+                for r, cores in enumerate(members))
+            if not table:
+                continue
+            index = bisect.bisect_left([when for when, _ in
+                                        self.alloc_results], first) - 1
+            if index < 0:
+                continue
+            when, result = self.alloc_results[index]
+            if result is None:
+                self.stats["price_undecided"] += 1
+                continue
+            if result["level"] != levels:
+                continue
+            logged = self.seg.banks.get(commit)
+            if logged is None:
+                continue
+            self.stats["price_held"] += 1
+            cap = self.regs.at(CAP_PKG_LIMIT, close) & 0x3FFFFFFF
+            difference = abs(logged[0] - result["pkg_priced"])
+            percent = 100.0 * difference / max(cap, 1)
+            self.price_diffs.append((percent, difference, close))
+            self.stats["price_compared"] += 1
+            if percent > PRICE_MATCH_PERCENT:
+                self.stats["price_over"] += 1
+                self.price_faults.append(
+                    f"window {window['index']}: estimate "
+                    f"{logged[0] / 65536:.3f} W, price of its levels "
+                    f"{result['pkg_priced'] / 65536:.3f} W (targets in cycle "
+                    f"{when}), {percent:.2f} % of the "
+                    f"{cap / 65536:.2f} W cap")
+
     def check_est_levels(self):
         """Levels and gating of the committed window read over APB."""
         for w, core, level, gated in self.est_level_reads:
@@ -1280,6 +1360,8 @@ def check_log(path):
         faults.append(f"{len(log.unparsed)} log lines not parsed, the first "
                       f"{log.unparsed[0][:60]!r}")
     totals = {}
+    price_faults = []
+    worst = []
     for segment in log.segments:
         if not segment.windows and not segment.reads:
             continue
@@ -1287,6 +1369,9 @@ def check_log(path):
         checker.check_est_levels()
         checker.check_banks()
         faults += checker.run()
+        checker.check_prices()
+        price_faults += checker.price_faults
+        worst += checker.price_diffs
         for name, value in checker.stats.items():
             totals[name] = totals.get(name, 0) + value
         totals["pred_updates"] = totals.get("pred_updates", 0) + \
@@ -1298,6 +1383,8 @@ def check_log(path):
     elif log.events:
         faults += cm.check_sequence(log.events, log.op_vmin, log.num_cores,
                                     log.slew or 0, log.settle or 0)
+    totals["price_worst"] = max(worst, default=None)
+    totals["price_faults"] = price_faults
     return totals, len(log.events), faults
 
 
@@ -1308,6 +1395,9 @@ def main():
     parser.add_argument("--compare", nargs="*", default=[],
                         help="tests that must compare allocations and "
                              "capping results with the model")
+    parser.add_argument("--pricing", nargs="*", default=[],
+                        help="tests whose held windows must match the price "
+                             "of their allocation")
     args = parser.parse_args()
 
     build_dir = os.environ.get("MSK_BUILD_DIR")
@@ -1376,6 +1466,21 @@ def main():
                   f"periods, taken as logged in "
                   f"{stats.get('flags_logged', 0)}; hybrid trims "
                   f"{stats.get('trim_hybrid', 0)}; {len(faults)} faults")
+            worst = stats.get("price_worst")
+            worst_text = "none" if worst is None else \
+                f"{worst[1] / 65536:.3f} W ({worst[0]:.2f} % of the cap, " \
+                f"window closing in cycle {worst[2]})"
+            print(f"check_control: {path.name}: windows that held their "
+                  f"allocation's levels {stats.get('price_held', 0)}, "
+                  f"estimate against the allocation's price: worst "
+                  f"difference {worst_text}, bound {PRICE_MATCH_PERCENT} % "
+                  f"of the cap, {stats.get('price_over', 0)} above it, "
+                  f"{stats.get('price_undecided', 0)} allocations not "
+                  f"decided by the model")
+            if test in args.pricing:
+                faults += stats.get("price_faults", [])
+                if stats.get("price_compared", 0) == 0:
+                    faults.append("no window held an allocation's levels")
             for text in faults[:20]:
                 print(f"check_control: FAIL {text}")
             if faults or count == 0:

@@ -10,9 +10,14 @@ localparam int unsigned CTRL_POLICY = 4;
 // Priority classes, class = core % 4 in every word of eight cores
 localparam logic [31:0] CLASS_PATTERN = 32'h3210_3210;
 
-// Hybrid trim of the tests: gain in UQ8.8 W per rail code, guard in rail codes
+// Hybrid trim of the tests: gain in UQ8.8 W per rail code, guard in signed rail codes
 localparam int unsigned HYBRID_GAIN = 16'h0001;
 localparam int unsigned HYBRID_GUARD = 16'd400;
+
+// Guard written by start_policy, and whether the settling test sets it
+// below every margin it measures uncapped
+int signed hybrid_guard = HYBRID_GUARD;
+bit hybrid_negative = 1'b0;
 
 // The trim in force is checked from this many cycles after each period start.
 // The trim of a period is known only once the margin of the cycle before the
@@ -23,7 +28,7 @@ localparam int unsigned TRIM_SETTLE_CYCLES = 16;
 int unsigned shadow_policy;
 longint unsigned shadow_pkg_limit;
 int unsigned shadow_gain;
-int unsigned shadow_guard;
+int signed shadow_guard;
 
 // Hybrid trim model: lowest margin of the period in flight, and per period
 // its start, its lowest margin and the trim it must use
@@ -87,7 +92,7 @@ endfunction
 
 // Trim of a period from its lowest margin and the configuration latched at its start
 function automatic longint unsigned model_trim(int signed margin, longint unsigned limit,
-                                               int unsigned gain, int unsigned guard);
+                                               int unsigned gain, int signed guard);
   longint signed   shortfall;
   longint unsigned trim;
   shortfall = longint'(guard) - longint'(margin);
@@ -167,7 +172,7 @@ always @(posedge clk) begin
         REG_POL_HYBRID: begin
           image = merge_lanes({16'(shadow_guard), 16'(shadow_gain)}, pwdata, pstrb);
           shadow_gain = image[15:0];
-          shadow_guard = image[31:16];
+          shadow_guard = int'($signed(image[31:16]));
         end
         default:  ;
       endcase
@@ -313,14 +318,16 @@ task automatic start_policy();
     end
     POLICY_HYBRID: begin
       start_rail_model();
-      u_apb.write(REG_POL_HYBRID, {16'(HYBRID_GUARD), 16'(HYBRID_GAIN)});
-      u_apb.read_check(REG_POL_HYBRID, {16'(HYBRID_GUARD), 16'(HYBRID_GAIN)}, '1, "POL_HYBRID");
+      u_apb.write(REG_POL_HYBRID, {16'(hybrid_guard), 16'(HYBRID_GAIN)});
+      u_apb.read_check(REG_POL_HYBRID, {16'(hybrid_guard), 16'(HYBRID_GAIN)}, '1, "POL_HYBRID");
       trim_watch = 1'b1;
     end
     default: ;
   endcase
   ctrl = 32'(init_level << 8) | 32'(test_policy << CTRL_POLICY) | 32'h1;
   u_apb.write(REG_CTRL, ctrl);
+  price_armed = 1'b1;
+  price_arm_cycle = cycle;
   u_apb.read_check(REG_CTRL, ctrl, 32'h0000_0F71, "CTRL with the policy");
   $display("tb: cycle %0d policy %s selected", cycle, policy_name(test_policy));
 endtask
@@ -450,11 +457,552 @@ task automatic test_hybrid_trim();
   if (hybrid_trimmed == 0) report_error("CAP_PKG_TRIM never read a trim");
 endtask
 
+// Package controller trace and price check of the settling tests
+
+// Price check bound, in percent of the package cap
+localparam real PRICE_MATCH_PERCENT = 2.0;
+
+// Package limit, gains and top, rebuilt from the accepted writes
+longint unsigned trace_pkg_limit;
+int unsigned shadow_pkg_kp;
+int unsigned shadow_pkg_ki;
+longint unsigned shadow_pkg_max;
+
+// Package controller of the testbench, run on what the loop latched
+bit trace_watch;
+bit trace_first;
+bit trace_pending;
+longint signed trace_integrator;
+bit trace_high;
+bit trace_low;
+longint unsigned trace_start;
+longint unsigned trace_power;
+longint unsigned trace_limit;
+longint unsigned trace_priced_in;
+bit trace_saturated_in;
+bit trace_floored_in;
+int unsigned trace_moving;
+longint signed trace_delta;
+longint unsigned trace_trim;
+longint unsigned trace_grant;
+int unsigned trace_periods;
+int unsigned trace_mismatches;
+
+// Allocation in force and the window that holds its levels. The check is
+// armed by start_policy, after the sequencer's initialization, because the
+// levels in force before it are not those the cores run at.
+int unsigned alloc_same_run;
+bit price_watch;
+bit price_armed;
+longint unsigned price_arm_cycle;
+bit window_armed;
+level_t [NUM_CORES-1:0] alloc_levels;
+longint unsigned alloc_priced;
+bit alloc_known;
+level_t [NUM_CORES-1:0] window_levels;
+vrail_t [NUM_RAILS-1:0] window_vforce;
+level_t [NUM_CORES-1:0] window_alloc_levels;
+longint unsigned window_alloc_priced;
+bit window_alloc_known;
+bit window_open;
+bit window_fresh;
+bit window_held;
+bit price_queued;
+longint unsigned price_queued_value;
+int unsigned price_windows;
+int unsigned price_held;
+int unsigned price_over;
+int unsigned price_off_voltage;
+real price_worst_watts;
+real price_worst_percent;
+
+initial begin
+  trace_pkg_limit = 32'h3FFF_FFFF;
+  shadow_pkg_kp = 0;
+  shadow_pkg_ki = 0;
+  shadow_pkg_max = 32'h3FFF_FFFF;
+  trace_watch = 1'b0;
+  trace_first = 1'b1;
+  trace_pending = 1'b0;
+  trace_periods = 0;
+  trace_mismatches = 0;
+  price_watch = 1'b0;
+  price_armed = 1'b0;
+  alloc_known = 1'b0;
+  alloc_same_run = 0;
+  window_open = 1'b0;
+  window_fresh = 1'b0;
+  price_queued = 1'b0;
+  price_windows = 0;
+  price_held = 0;
+  price_over = 0;
+  price_off_voltage = 0;
+  price_worst_watts = 0.0;
+  price_worst_percent = 0.0;
+end
+
+// Cores whose committed level differs from the level in force
+function automatic int unsigned moving_cores();
+  int unsigned count;
+  count = 0;
+  for (int c = 0; c < core_count; c++) begin
+    if (u_dut.opstate.committed[c] != u_dut.opstate.level[c]) count++;
+  end
+  return count;
+endfunction
+
+// Whether every rail in force sits at the table voltage of its fastest core's level
+function automatic bit rails_at_table_voltage();
+  level_t top;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    top = 0;
+    for (int c = 8 * r; c < 8 * r + 8 && c < core_count; c++) begin
+      if (u_dut.opstate.level[c] > top) top = u_dut.opstate.level[c];
+    end
+    if (u_dut.opstate.vforce[r] != vrail_t'(op_vmin_written[top] * VRAIL_PER_VCODE)) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// Run one period of the package controller and compare its output with the grant
+function automatic void trace_step();
+  longint signed error;
+  longint signed proportional;
+  longint signed step;
+  longint signed top;
+  longint signed total;
+  longint signed output_value;
+  if (trace_first) begin
+    trace_integrator = longint'(shadow_pkg_max);
+    trace_high = 1'b0;
+    trace_low = 1'b0;
+    trace_first = 1'b0;
+  end
+  error = (longint'(trace_limit) - longint'(trace_trim)) - (longint'(trace_power) + trace_delta);
+  proportional = (longint'(shadow_pkg_kp) * error) >>> 8;
+  step = (longint'(shadow_pkg_ki) * error) >>> 8;
+  if ((step > 0 && (trace_saturated_in || trace_high)) ||
+      (step < 0 && (trace_floored_in || trace_low))) begin
+    step = 0;
+  end
+  top = longint'(shadow_pkg_max);
+  if (trace_saturated_in && longint'(trace_priced_in) < top) top = longint'(trace_priced_in);
+  trace_integrator = trace_integrator + step;
+  if (trace_integrator < 0) trace_integrator = 0;
+  if (trace_integrator > top) trace_integrator = top;
+  total = proportional + trace_integrator;
+  trace_high = total >= longint'(shadow_pkg_max);
+  trace_low = total <= 0;
+  output_value = total;
+  if (output_value < 0) output_value = 0;
+  if (output_value > longint'(shadow_pkg_max)) output_value = longint'(shadow_pkg_max);
+  if (output_value != longint'(trace_grant)) begin
+    trace_mismatches++;
+    if (trace_mismatches <= 3) begin
+      report_error($sformatf(
+                   "cycle %0d: package grant 0x%0h, testbench controller 0x%0h (integrator 0x%0h)",
+                   cycle,
+                   trace_grant,
+                   output_value,
+                   trace_integrator
+                   ));
+    end
+  end
+endfunction
+
+// Print the period's line once its allocation is out
+function automatic void trace_print();
+  $display(
+      "period: cycle %0d set point %.3f W grant %.3f W integrator %.3f W priced %.3f W measured %.3f W delta %.3f W saturated %0d floored %0d moving %0d",
+      trace_start, real'(longint'(trace_limit) - longint'(trace_trim)) / 65536.0,
+      real'(trace_grant) / 65536.0, real'(trace_integrator) / 65536.0,
+      real'(u_dut.budget.pkg_priced) / 65536.0, real'(trace_power) / 65536.0,
+      real'(trace_delta) / 65536.0, u_dut.budget.pkg_saturated, u_dut.budget.pkg_floored,
+      trace_moving);
+  trace_periods++;
+endfunction
+
+// Compare a window's estimate with the price of the allocation whose levels it held
+function automatic void price_compare(longint unsigned estimate, longint unsigned priced);
+  real difference;
+  real percent;
+  real cap;
+  difference = real'(longint'(estimate) - longint'(priced)) / 65536.0;
+  if (difference < 0.0) difference = -difference;
+  cap = real'(trace_pkg_limit) / 65536.0;
+  percent = 100.0 * difference / cap;
+  price_windows++;
+  if (difference > price_worst_watts) begin
+    price_worst_watts = difference;
+    price_worst_percent = percent;
+  end
+  if (percent > PRICE_MATCH_PERCENT) begin
+    price_over++;
+    if (price_over <= 3) begin
+      report_error($sformatf(
+                   "cycle %0d: window estimate %.3f W, price of its levels %.3f W, %.2f %% of the %.2f W cap",
+                   cycle,
+                   real'(estimate) / 65536.0,
+                   real'(priced) / 65536.0,
+                   percent,
+                   cap
+                   ));
+    end
+  end
+endfunction
+
+// Follow the package controller, the allocations and the windows
+always @(posedge clk) begin
+  level_t [NUM_CORES-1:0] now_levels;
+  logic [31:0] image;
+  if (!rst_n) begin
+    trace_pkg_limit = 32'h3FFF_FFFF;
+    shadow_pkg_kp = 0;
+    shadow_pkg_ki = 0;
+    shadow_pkg_max = 32'h3FFF_FFFF;
+    trace_first = 1'b1;
+    trace_pending = 1'b0;
+    price_armed = 1'b0;
+    alloc_known = 1'b0;
+    alloc_same_run = 0;
+    window_open = 1'b0;
+    window_fresh = 1'b0;
+    price_queued = 1'b0;
+  end else begin
+    if (!loop_running) begin
+      trace_first = 1'b1;
+      trace_pending = 1'b0;
+    end
+
+    // Latch the controller's inputs at a period start
+    if (u_dut.status.period_tick) begin
+      trace_start = cycle;
+      trace_power = u_dut.est.pkg_power;
+      trace_limit = trace_pkg_limit;
+      trace_priced_in = u_dut.budget.pkg_priced;
+      trace_saturated_in = u_dut.budget.pkg_saturated;
+      trace_floored_in = u_dut.budget.pkg_floored;
+      trace_moving = moving_cores();
+    end
+
+    // Run the controller on its result
+    if (u_dut.budget.valid) begin
+      trace_delta = longint'(u_dut.budget.pkg_used_delta);
+      trace_trim = u_dut.budget.pkg_trim;
+      trace_grant = u_dut.budget.pkg_grant;
+      trace_step();
+      trace_pending = 1'b1;
+    end
+
+    // Take the allocation and print the period
+    if (u_dut.target.valid) begin
+      if (alloc_known && u_dut.target.level == alloc_levels) alloc_same_run++;
+      else alloc_same_run = 0;
+      if (cut_watch) check_cut_allocation();
+      alloc_levels = u_dut.target.level;
+      alloc_priced = u_dut.budget.pkg_priced;
+      alloc_known = price_armed && cycle >= price_arm_cycle + 3 * WINDOW_CYCLES;
+      if (trace_pending && trace_watch) trace_print();
+      trace_pending = 1'b0;
+    end
+
+    // Compare a window that held an allocation's levels with its price
+    if (u_dut.est.window_done && price_queued) begin
+      price_queued = 1'b0;
+      if (price_watch && u_dut.est.gated == '0) begin
+        price_compare(u_dut.est.pkg_power, price_queued_value);
+      end
+    end
+
+    // Follow the levels in force over each window
+    now_levels = u_dut.opstate.level;
+    if (window_fresh) begin
+      window_levels = now_levels;
+      window_vforce = u_dut.opstate.vforce;
+      window_alloc_levels = alloc_levels;
+      window_alloc_priced = alloc_priced;
+      window_alloc_known = alloc_known && alloc_priced != 0;
+      window_armed = price_armed;
+      window_held = rails_at_table_voltage();
+      window_fresh = 1'b0;
+      window_open = 1'b1;
+    end else if (window_open) begin
+      window_held &= now_levels == window_levels && u_dut.opstate.vforce == window_vforce;
+    end
+    if (u_dut.est.window_close) begin
+      if (window_open && window_alloc_known && window_armed && loop_running && price_watch) begin
+        if (window_levels == window_alloc_levels && now_levels == window_levels &&
+            u_dut.opstate.vforce == window_vforce) begin
+          price_held++;
+          if (window_held) begin
+            price_queued = 1'b1;
+            price_queued_value = window_alloc_priced;
+          end else begin
+            price_off_voltage++;
+          end
+        end
+      end
+      window_fresh = 1'b1;
+    end
+
+    // Take the package gains and top written at this edge
+    if (psel && penable && pready && pwrite && !pslverr) begin
+      case (paddr)
+        REG_CAP_PKG_LIMIT: begin
+          image = merge_lanes(32'(trace_pkg_limit), pwdata, pstrb);
+          trace_pkg_limit = image[29:0];
+        end
+        REG_CAP_PKG_GAIN: begin
+          image = merge_lanes({16'(shadow_pkg_ki), 16'(shadow_pkg_kp)}, pwdata, pstrb);
+          shadow_pkg_kp = image[15:0];
+          shadow_pkg_ki = image[31:16];
+        end
+        REG_CAP_PKG_MAX: begin
+          image = merge_lanes(32'(shadow_pkg_max), pwdata, pstrb);
+          shadow_pkg_max = image[29:0];
+        end
+        default: ;
+      endcase
+    end
+  end
+end
+
+// Start the trace and the price check
+function automatic void watch_settling();
+  trace_watch = 1'b1;
+  price_watch = 1'b1;
+  trace_periods = 0;
+  trace_mismatches = 0;
+  price_windows = 0;
+  price_held = 0;
+  price_over = 0;
+  price_off_voltage = 0;
+  price_worst_watts = 0.0;
+  price_worst_percent = 0.0;
+endfunction
+
+// Print the worst price difference and the controller comparison
+function automatic void report_settling();
+  $display(
+      "pricing: %0d windows held an allocation's levels, %0d compared with its price (%0d with a rail off its table voltage), worst difference %.3f W (%.2f %% of the cap, bound %.1f %%), %0d above the bound",
+      price_held, price_windows, price_off_voltage, price_worst_watts, price_worst_percent,
+      PRICE_MATCH_PERCENT, price_over);
+  $display("period: %0d periods traced, %0d grants off the testbench controller", trace_periods,
+           trace_mismatches);
+  if (price_windows == 0) report_error("no window held an allocation's levels to compare");
+  if (trace_periods == 0) report_error("no period traced");
+endfunction
+
+// Margin the negative guard keeps below the lowest margin measured uncapped, rail codes
+localparam int signed GUARD_BELOW_MARGIN = 200;
+
+// First period whose trim the negative guard must hold at 0, per pass
+int unsigned guard_first_trim[$];
+
+// Set the guard below the lowest rail margin of the last periods, uncapped
+task automatic set_guard_below_margins(int unsigned periods);
+  int signed lowest;
+  lowest = trim_margin[$];
+  for (int i = 0; i < int'(periods) && i < trim_margin.size(); i++) begin
+    if (trim_margin[trim_margin.size()-1-i] < lowest) lowest = trim_margin[trim_margin.size()-1-i];
+  end
+  hybrid_guard = lowest - GUARD_BELOW_MARGIN;
+  if (hybrid_guard < -32768) hybrid_guard = -32768;
+  u_apb.write(REG_POL_HYBRID, {16'(hybrid_guard), 16'(HYBRID_GAIN)});
+  guard_first_trim.push_back(trim_value.size() + 1);
+  $display("tb: cycle %0d lowest rail margin %0d codes over %0d uncapped periods, guard %0d codes",
+           cycle, lowest, periods, hybrid_guard);
+endtask
+
+// Require a zero trim in every period under the negative guard
+function automatic void report_guard_trims();
+  int unsigned checked;
+  int unsigned trimmed_periods;
+  int unsigned pass_end;
+  checked = 0;
+  trimmed_periods = 0;
+  foreach (guard_first_trim[p]) begin
+    pass_end = (p + 1 < guard_first_trim.size()) ? guard_first_trim[p+1] : trim_value.size();
+    for (int i = int'(guard_first_trim[p]); i < int'(pass_end) && i < trim_value.size(); i++) begin
+      checked++;
+      if (trim_value[i] != 0) begin
+        trimmed_periods++;
+        if (trimmed_periods <= 3) begin
+          report_error($sformatf("period starting in cycle %0d: trim %.3f W under guard %0d, margin %0d",
+                                 trim_start[i], real'(trim_value[i]) / 65536.0, hybrid_guard,
+                                 trim_margin[i]));
+        end
+      end
+    end
+  end
+  $display("hybrid: negative guard, %0d of %0d periods under load with a trim", trimmed_periods,
+           checked);
+  if (guard_first_trim.size() == 0 || checked == 0) report_error("no period under the negative guard");
+endfunction
+
+// Budget cuts inside the Power and Gradient band: the scopes cut and the
+// allocations checked against them
+bit cut_watch;
+int signed cut_core;
+int signed cut_rail;
+int unsigned cut_checked;
+int unsigned cut_faults;
+
+initial begin
+  cut_watch = 1'b0;
+  cut_core = -1;
+  cut_rail = -1;
+  cut_checked = 0;
+  cut_faults = 0;
+end
+
+// Report one allocation that prices a scope above its budget
+function automatic void cut_fault(string text);
+  cut_faults++;
+  if (cut_faults <= 5) report_error($sformatf("cycle %0d: %s", cycle, text));
+endfunction
+
+// Check that an allocation prices the package and the cut scopes within their budgets
+function automatic void check_cut_allocation();
+  cut_checked++;
+  if (u_dut.budget.pkg_priced > u_dut.budget.pkg_grant && !u_dut.budget.pkg_floored) begin
+    cut_fault($sformatf("package priced %.3f W above its grant %.3f W",
+                        real'(u_dut.budget.pkg_priced) / 65536.0,
+                        real'(u_dut.budget.pkg_grant) / 65536.0));
+  end
+  if (cut_core >= 0 && u_dut.budget.thermal_priced[cut_core] > u_dut.budget.thermal_budget[cut_core] &&
+      u_dut.target.reason[cut_core] != LIMIT_FLOOR) begin
+    cut_fault($sformatf("core %0d at level %0d priced %.3f W above its thermal budget %.3f W",
+                        cut_core, u_dut.target.level[cut_core],
+                        real'(u_dut.budget.thermal_priced[cut_core]) / 65536.0,
+                        real'(u_dut.budget.thermal_budget[cut_core]) / 65536.0));
+  end
+  if (cut_rail >= 0 && u_dut.budget.rail_priced[cut_rail] > u_dut.budget.rail_budget[cut_rail] &&
+      !u_dut.budget.rail_floored[cut_rail]) begin
+    cut_fault($sformatf("rail %0d priced %.3f W above its budget %.3f W", cut_rail,
+                        real'(u_dut.budget.rail_priced[cut_rail]) / 65536.0,
+                        real'(u_dut.budget.rail_budget[cut_rail]) / 65536.0));
+  end
+endfunction
+
+// Follow periods until the allocations have kept every level for a run of
+// them, which is the band's hold
+task automatic wait_band(int unsigned limit, string what);
+  int unsigned periods;
+  periods = 0;
+  while (alloc_same_run < 3 && periods < limit) begin
+    follow_step(1);
+    periods++;
+  end
+  if (alloc_same_run >= 3) begin
+    $display("band: cycle %0d %s, levels held over %0d allocations after %0d periods", cycle, what,
+             alloc_same_run + 1, periods);
+  end else begin
+    report_error($sformatf("%s: levels still moving after %0d periods, the band was not reached",
+                           what, limit));
+  end
+endtask
+
+// Thermal and rail budget cuts while Power or Gradient holds the package in its band
+task automatic test_band_cut();
+  logic [31:0] data;
+  logic [31:0] top;
+  int unsigned hottest;
+  int unsigned level_before;
+  real current_before;
+  real limit_amps;
+  real current_after;
+
+  if (test_policy != POLICY_POWER && test_policy != POLICY_GRADIENT) begin
+    report_error("band_cut runs under the Power or Gradient policy");
+  end
+  set_equal_load(200);
+  watch_allocations();
+  watch_settling();
+  bring_up_observed(6.0 * NUM_CORES);
+  u_apb.write(REG_CAP_PKG_GAIN, {16'(SETTLE_KI_PKG), 16'(SETTLE_KP_PKG)});
+  start_policy();
+  resync_periods();
+  follow_step(12);
+  full_watts = recent_watts(4);
+  $display("tb: uncapped package power %.2f W", full_watts);
+
+  // Bring the rail budgets' top near the largest rail power, so that a rail
+  // limit acts within a few periods
+  top = 0;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    u_apb.read(rail_reg(r, RAIL_POWER), data);
+    if (data[26:0] > top) top = data[26:0];
+  end
+  u_apb.write(REG_CAP_RAIL_MAX, top + top / 4);
+  u_apb.write(REG_CAP_CORE_MAX, watts_code(2.0 * full_watts / NUM_CORES));
+  hottest = 0;
+  for (int c = 0; c < core_count; c++) begin
+    if ((filter_state[c] >> TEMP_FILT_FRAC) > hottest) hottest = filter_state[c] >> TEMP_FILT_FRAC;
+  end
+  u_apb.write(REG_CAP_THERM_LIMIT, hottest + 16);
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(1.2 * full_watts));
+  set_pkg_cap(0.8 * full_watts);
+  follow_step(30);
+  wait_band(30, "before the thermal cut");
+
+  // Heat core 1's sensor past the thermal limit
+  cut_core = 1;
+  cut_watch = 1'b1;
+  level_before = u_dut.target.level[1];
+  u_plant.sensor_offset_c[1] = 12.0;
+  $display("tb: cycle %0d core 1 at level %0d, its sensor 12 C high, limit code %0d", cycle,
+           level_before, hottest + 16);
+  follow_step(10);
+  u_apb.read(core_reg(1, CORE_THERM_BUDGET), data);
+  $display("band: core 1 at target %0d after the thermal cut, thermal budget %.3f W",
+           u_dut.target.level[1], real'(data[23:0]) / 65536.0);
+  if (u_dut.target.level[1] >= level_before) begin
+    report_error($sformatf("thermal cut: core 1 still at level %0d, from %0d",
+                           u_dut.target.level[1], level_before));
+  end
+  cut_watch = 1'b0;
+  cut_core = -1;
+  u_plant.sensor_offset_c[1] = 0.0;
+  $display("tb: cycle %0d core 1 sensor back to normal", cycle);
+  follow_step(12);
+  wait_band(30, "before the rail cut");
+
+  // Cut rail 0's current limit to 70 % of what it draws
+  u_apb.read(rail_reg(0, RAIL_CURRENT), data);
+  current_before = real'(data[26:0]) / 65536.0;
+  limit_amps = 0.7 * current_before;
+  cut_rail = 0;
+  cut_watch = 1'b1;
+  u_apb.write(REG_CAP_RAIL_LIMIT, watts_code(limit_amps));
+  $display("tb: cycle %0d rail 0 draws %.3f A, limit %.3f A", cycle, current_before, limit_amps);
+  follow_step(25);
+  u_apb.read(rail_reg(0, RAIL_CURRENT), data);
+  current_after = real'(data[26:0]) / 65536.0;
+  $display("band: rail 0 at %.3f A after the rail cut, limit %.3f A (%.2f %%)", current_after,
+           limit_amps, 100.0 * (current_after - limit_amps) / limit_amps);
+  if (current_after > 0.85 * current_before) begin
+    report_error($sformatf("rail cut: rail 0 still at %.3f A of %.3f A, limit %.3f A",
+                           current_after, current_before, limit_amps));
+  end
+  cut_watch = 1'b0;
+  $display("band: %0d allocations checked after the cuts, %0d priced a scope above its budget",
+           cut_checked, cut_faults);
+  if (cut_checked < 20) report_error("fewer than 20 allocations checked after the cuts");
+  report_allocations();
+  report_settling();
+endtask
+
 // Run a policy test by name
 task automatic run_policy_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "hybrid_trim": test_hybrid_trim();
+    "band_cut": test_band_cut();
+    "guard_settle": begin
+      hybrid_negative = 1'b1;
+      test_settle();
+    end
     default: known = 1'b0;
   endcase
 endtask

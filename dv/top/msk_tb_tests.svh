@@ -695,13 +695,10 @@ task automatic follow_step(int unsigned periods);
   end
 endtask
 
-// Package gains of the settling test, proposed as the reset values
-// Use kp = ki = 0.125 W/W. Of the gains tried on the reworked allocator these
-// met the most steps, and the proportional term halved the worst overshoot
-// of a pure integral gain, because it answers the period-to-period swing of
-// the allocation at once instead of integrating it.
+// Package gains of the settling test, the recommended gains of the capping
+// chapter: kp 0.125 and ki 0.25 W/W
 localparam int unsigned SETTLE_KP_PKG = 16'h0020;
-localparam int unsigned SETTLE_KI_PKG = 16'h0020;
+localparam int unsigned SETTLE_KI_PKG = 16'h0040;
 
 // Settling of package power after cap steps, under the policy of +policy=N
 task automatic test_settle();
@@ -721,12 +718,14 @@ task automatic test_settle();
   $display("tb: package gains kp 0x%04h ki 0x%04h", kp, ki);
   trimmed = test_policy == POLICY_HYBRID;
   watch_allocations();
+  watch_settling();
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 0) set_equal_load(200);
     else set_unequal_load();
     label = {policy_name(test_policy), pass == 0 ? " policy, equal load" : " policy, unequal load"};
     if (pass != 0) stop_loop_quiet();
+    if (hybrid_negative) hybrid_guard = -32768;
     bring_up_observed(6.0 * NUM_CORES);
     u_apb.write(REG_CAP_PKG_GAIN, {16'(ki), 16'(kp)});
     start_policy();
@@ -734,6 +733,7 @@ task automatic test_settle();
     follow_step(12);
     full_watts = recent_watts(4);
     $display("tb: uncapped package power %.2f W", full_watts);
+    if (hybrid_negative) set_guard_below_margins(8);
     u_apb.write(REG_CAP_PKG_MAX, watts_code(1.2 * full_watts));
     high_cap = 0.8 * full_watts;
     low_cap = 0.55 * full_watts;
@@ -755,7 +755,9 @@ task automatic test_settle();
     measure_step(high_cap, low_cap, step, 50, {label, ", up"}, trimmed);
   end
   report_allocations();
-  if (trimmed) report_trims();
+  report_settling();
+  if (trimmed && !hybrid_negative) report_trims();
+  if (hybrid_negative) report_guard_trims();
 endtask
 
 // A cap below the floor sum floors every core and flags, then recovers
