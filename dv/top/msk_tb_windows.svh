@@ -34,7 +34,8 @@ int unsigned window_vfirst[NUM_RAILS];
 bit window_steady[NUM_RAILS];
 int unsigned window_powered[NUM_CORES];
 
-// Window sums of the frequency in force of the level the sequencer reports
+// Window sums of the frequency in force of the level the sequencer reports,
+// taken only in cycles in which the core is powered and its clock runs
 longint unsigned window_fsum[NUM_CORES];
 int logged_window = -1;
 
@@ -163,7 +164,7 @@ always @(posedge clk) begin
     for (int c = 0; c < core_count; c++) begin
       if (core_powered[c]) begin
         window_powered[c]++;
-        window_fsum[c] += bank_freq[active_bank_tag][u_dut.opstate.level[c]];
+        if (core_clk_en[c]) window_fsum[c] += bank_freq[active_bank_tag][u_dut.opstate.level[c]];
       end
       for (int e = 0; e < event_count; e++) begin
         window_counts[c][e] += core_activity[(c*NUM_EVENTS+e)*ACT_W+:ACT_W];
