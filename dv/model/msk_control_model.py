@@ -231,16 +231,25 @@ class Pricer:
     def price(self, activity, temp, level, rail_level, freq=None):
         """P(c, l, k) in 2^-16 W. ``freq`` replaces the level's frequency
         in the dynamic term where it is given."""
-        cfg = self.cfg
         if freq is None:
-            freq = cfg.level_freq[level]
-        fs = (freq * self.scale[rail_level]) >> 14
+            freq = self.cfg.level_freq[level]
+        return self.price_at(activity, temp, freq, self.scale[rail_level],
+                             self.vi[rail_level], self.vf[rail_level])
+
+    def price_window(self, activity, temp, freq, scale, vavg):
+        """Price at a window's own frequency, rail scale (UQ2.14) and
+        average voltage (rail codes), as the predictor takes a window."""
+        clipped = min(max(vavg, 0x4000), 0xBFFF) - 0x4000
+        return self.price_at(activity, temp, freq, scale,
+                             (clipped >> 12) & 0x7, clipped & 0xFFF)
+
+    def price_at(self, activity, temp, freq, scale, vi, vf):
+        """Price from a frequency, a scale and a leakage voltage cell."""
+        fs = (freq * scale) >> 14
         dynamic = (activity * fs) >> 12
         ti = (temp >> 7) & 0x7
         tf = temp & 0x7F
-        vi = self.vi[rail_level]
-        vf = self.vf[rail_level]
-        grid = cfg.leak_grid
+        grid = self.cfg.leak_grid
         l00 = grid[vi * LEAK_POINTS + ti]
         l01 = grid[vi * LEAK_POINTS + ti + 1]
         l10 = grid[(vi + 1) * LEAK_POINTS + ti]
@@ -932,19 +941,29 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
-    # Levels at own voltage, then the rail's planned voltage
+    # Levels at own voltage, no lower than the rail's present voltage
+    _, present = committed_levels(opstate, num_cores)
+    now = [max(keep[r], present[r]) for r in range(num_rails)]
     own = [search(floor[c], ceiling[c], budget[c],
-                  lambda lvl, c=c: price(c, lvl, max(lvl, keep[rail[c]])))
+                  lambda lvl, c=c: price(c, lvl, max(lvl, now[rail[c]])))
            for c in range(num_cores)]
+
+    # The rail's planned voltage
     planned = []
     for r, cores in enumerate(members):
         setters = [c for c in cores if not wake[c]] or cores
         planned.append(max([keep[r]] + [own[c] for c in setters]))
 
-    # Rail voltage as high as the rail's budgets pay for every core at it
+    # Rail voltage as high as the rail's budgets, with an equal part of the
+    # grant that no budget took, pay for every core at it
+    rail_budget_sum = [sum(budget[c] for c in cores) for cores in members]
+    rail_shift = num_rails.bit_length() - 1
+    unspent = max(grant - sum(rail_budget_sum), 0) >> rail_shift
+    extra = [min(unspent, max(rail_budget[r] - rail_budget_sum[r], 0))
+             for r in range(num_rails)]
     rail_level = []
     for r, cores in enumerate(members):
-        rail_sum = sum(budget[c] for c in cores)
+        rail_sum = rail_budget_sum[r] + extra[r]
 
         def fits(k, cores=cores, rail_sum=rail_sum):
             prices = [price(c, min(own[c], k), k) for c in cores]
@@ -1024,6 +1043,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "own": own,
         "planned": planned,
         "rail_voltage": searched_rail,
+        "present_voltage": now,
+        "rail_extra": extra,
         "core_budget": budget,
         "searched": searched,
         "fill_accepted": fill["accepted"],
@@ -1035,7 +1056,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 
 
 def predict(cfg, activity, temp, window_level, window_freq, committed,
-            recip, num_rails, rail_committed=None):
+            recip, num_rails, rail_committed=None, window_scale=None,
+            window_vavg=None):
     """Predictor deltas from the window's levels to the committed levels.
 
     The window's price of a core takes its average frequency in the window
@@ -1044,7 +1066,11 @@ def predict(cfg, activity, temp, window_level, window_freq, committed,
     ``committed`` already holds the ceiling of a faulted core.
     ``rail_committed`` gives the committed rail level kc[r] where it was
     sampled apart from the cores' levels; None takes the maximum over the
-    rail. Returns (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in
+    rail. ``window_scale`` and ``window_vavg`` are the window's own rail
+    scale S and average voltage Vavg of every rail (the estimator's
+    ``rail_scale`` and ``rail_vavg``), at which the window's term is priced;
+    None prices it at the table voltage of the rail's closing level.
+    Returns (pkg_pred_delta in 2^-16 W, rail_pred_delta per rail in
     2^-16 A).
     """
     pricer = Pricer(cfg)
@@ -1059,10 +1085,15 @@ def predict(cfg, activity, temp, window_level, window_freq, committed,
             kc = max(committed[c] for c in members)
         else:
             kc = rail_committed[r]
+        def window_price(c, r=r, rail_window=rail_window):
+            if window_scale is None:
+                return pricer.price(activity[c], temp[c], window_level[c],
+                                    rail_window, window_freq[c])
+            return pricer.price_window(activity[c], temp[c], window_freq[c],
+                                       window_scale[r], window_vavg[r])
+
         delta = sum(pricer.price(activity[c], temp[c], committed[c], kc)
-                    - pricer.price(activity[c], temp[c], window_level[c],
-                                   rail_window, window_freq[c])
-                    for c in members)
+                    - window_price(c) for c in members)
         pkg_delta += delta
         scaled = sat((abs(delta) * recip[r]) >> 20, 27)
         rail_delta.append(-scaled if delta < 0 else scaled)

@@ -136,6 +136,24 @@ def test_priority_lift():
           not result["pkg_floored"])
 
 
+def test_unspent_lift():
+    """One active core per rail with the others held at level 0: the
+    demand of the active core carries no lift of the others, so the rail
+    reaches the active core's ceiling only with the unspent part A[r]."""
+    cfg = config()
+    cfg.sw_ceiling = [15 if c % 8 == 0 else 0 for c in range(NUM_CORES)]
+    activity = [0x6000] * NUM_CORES
+    levels = [0] * NUM_CORES
+    grant = 60 << 16
+    result = run(cfg, activity, levels, grant)
+    check("unspent: the active cores take their ceiling and lift the rail",
+          result["rail_voltage"] == [15, 15]
+          and result["level"][0] == 15 and result["level"][8] == 15,
+          f"(rail levels {result['rail_voltage']}, extra "
+          f"{[e / 65536 for e in result['rail_extra']]} W)")
+    check("unspent: the price fits the grant", result["pkg_priced"] <= grant)
+
+
 def held_case():
     """Power policy on held levels: core 0 one level below the others, so
     its raise lifts no rail."""
@@ -268,6 +286,32 @@ def test_predictor():
                         raised, [1 << 20] * NUM_RAILS, NUM_RAILS)
     check("predictor: raised levels give a positive delta", pkg > 0)
 
+    # The window priced at its own scale and voltage: a steady window at
+    # the table voltage gives 0, and a rail still slewing down from a higher
+    # level gives the window's higher price, so the delta is negative
+    pricer = cm.Pricer(cfg)
+    tops = [max(levels[r * 8:r * 8 + 8]) for r in range(NUM_RAILS)]
+    scale = [pricer.scale[k] for k in tops]
+    vavg = [pricer.volts[k] for k in tops]
+    pkg, rails = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                            levels, [1 << 20] * NUM_RAILS, NUM_RAILS,
+                            window_scale=scale, window_vavg=vavg)
+    check("predictor: steady window at its own voltage gives 0",
+          pkg == 0 and rails == [0, 0])
+    high = [pricer.volts[min(k + 1, 15)] for k in tops]
+    slew = [(v + h) // 2 for v, h in zip(vavg, high)]
+    slew_scale = [(v * v) >> 16 for v in slew]
+    pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                        levels, [1 << 20] * NUM_RAILS, NUM_RAILS,
+                        window_scale=slew_scale, window_vavg=slew)
+    expected = sum(
+        pricer.price(activity[c], TEMP, levels[c], tops[c // 8])
+        - pricer.price_window(activity[c], TEMP, favg[c],
+                              slew_scale[c // 8], slew[c // 8])
+        for c in range(NUM_CORES))
+    check("predictor: a window above the table voltage gives its excess",
+          pkg == expected and pkg < 0, f"({pkg} codes)")
+
 
 def test_signed_guard():
     """The hybrid guard is a signed rail code."""
@@ -287,6 +331,7 @@ def main():
     """Run every check."""
     rng = np.random.default_rng(11)
     test_priority_lift()
+    test_unspent_lift()
     test_band()
     test_price_against_estimate(rng)
     test_predictor()

@@ -1033,7 +1033,9 @@ class Checker:
         recip = [int(v) for v in estimate["rail_recip"]]
         favg = [int(v) for v in self.estimate(w)["favg"]]
         deltas = cm.predict(cfg, activity, temps, levels, favg, committed,
-                            recip, self.rails, rail_level)
+                            recip, self.rails, rail_level,
+                            [int(v) for v in estimate["rail_scale"]],
+                            [int(v) for v in estimate["rail_vavg"]])
         return deltas, logged
 
     def logged_levels(self, cycle):
@@ -1143,6 +1145,10 @@ class Checker:
             caps = (caps, [cm.TOP_LEVEL] * self.cores,
                     [cm.TOP_LEVEL] * self.cores)
             opstate = self.opstate.at(valid)
+            opstate["committed"] = self.demand_levels(valid)
+            if opstate["committed"] is None:
+                self.latched[valid] = None
+                return None
             result = {"temp": temps, "caps": caps, "opstate": opstate,
                       "limits": cm.core_limits(cfg, caps, opstate,
                                                self.cores)}
