@@ -488,6 +488,16 @@ longint unsigned trace_grant;
 int unsigned trace_periods;
 int unsigned trace_mismatches;
 
+// Periods whose start found the same levels in force as the one before,
+// every committed level reached and every rail at its table voltage, and
+// the deltas latched once two such periods have passed
+level_t [NUM_CORES-1:0] still_levels;
+int unsigned still_run;
+bit still_check;
+int unsigned still_checked;
+int unsigned still_faults;
+longint signed still_worst;
+
 // Allocation in force and the window that holds its levels. The check is
 // armed by start_policy, after the sequencer's initialization, because the
 // levels in force before it are not those the cores run at.
@@ -526,6 +536,11 @@ initial begin
   trace_pending = 1'b0;
   trace_periods = 0;
   trace_mismatches = 0;
+  still_run = 0;
+  still_check = 1'b0;
+  still_checked = 0;
+  still_faults = 0;
+  still_worst = 0;
   price_watch = 1'b0;
   price_armed = 1'b0;
   alloc_known = 1'b0;
@@ -610,6 +625,24 @@ function automatic void trace_step();
   end
 endfunction
 
+// Require a zero predictor delta once the levels have held for two periods
+function automatic void check_still_delta();
+  longint signed size;
+  still_checked++;
+  size = (trace_delta < 0) ? -trace_delta : trace_delta;
+  if (size > still_worst) still_worst = size;
+  if (trace_delta != 0) begin
+    still_faults++;
+    if (still_faults <= 3) begin
+      report_error($sformatf(
+                   "period starting in cycle %0d: predictor delta %.3f W after two periods of held levels",
+                   trace_start,
+                   real'(trace_delta) / 65536.0
+                   ));
+    end
+  end
+endfunction
+
 // Print the period's line once its allocation is out
 function automatic void trace_print();
   $display(
@@ -662,6 +695,8 @@ always @(posedge clk) begin
     shadow_pkg_max = 32'h3FFF_FFFF;
     trace_first = 1'b1;
     trace_pending = 1'b0;
+    still_run = 0;
+    still_check = 1'b0;
     price_armed = 1'b0;
     alloc_known = 1'b0;
     alloc_same_run = 0;
@@ -683,6 +718,14 @@ always @(posedge clk) begin
       trace_saturated_in = u_dut.budget.pkg_saturated;
       trace_floored_in = u_dut.budget.pkg_floored;
       trace_moving = moving_cores();
+      if (trace_moving == 0 && rails_at_table_voltage() && still_run > 0 &&
+          u_dut.opstate.level == still_levels) begin
+        still_run++;
+      end else begin
+        still_run = (trace_moving == 0 && rails_at_table_voltage()) ? 1 : 0;
+      end
+      still_levels = u_dut.opstate.level;
+      still_check = still_run >= 3 && price_armed;
     end
 
     // Run the controller on its result
@@ -691,6 +734,7 @@ always @(posedge clk) begin
       trace_trim = u_dut.budget.pkg_trim;
       trace_grant = u_dut.budget.pkg_grant;
       trace_step();
+      if (still_check && trace_watch) check_still_delta();
       trace_pending = 1'b1;
     end
 
@@ -773,6 +817,9 @@ function automatic void watch_settling();
   price_watch = 1'b1;
   trace_periods = 0;
   trace_mismatches = 0;
+  still_checked = 0;
+  still_faults = 0;
+  still_worst = 0;
   price_windows = 0;
   price_held = 0;
   price_over = 0;
@@ -789,6 +836,8 @@ function automatic void report_settling();
       PRICE_MATCH_PERCENT, price_over);
   $display("period: %0d periods traced, %0d grants off the testbench controller", trace_periods,
            trace_mismatches);
+  $display("predictor: %0d periods after two periods of held levels, %0d with a delta, largest %.3f W",
+           still_checked, still_faults, real'(still_worst) / 65536.0);
   if (price_windows == 0) report_error("no window held an allocation's levels to compare");
   if (trace_periods == 0) report_error("no period traced");
 endfunction
