@@ -941,9 +941,12 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
-    # Levels at own voltage, no lower than the rail's present voltage
+    # Levels at own voltage, no lower than the voltage the rail keeps from
+    # now on: its present voltage, lowered to its highest ceiling
     _, present = committed_levels(opstate, num_cores)
-    now = [max(keep[r], present[r]) for r in range(num_rails)]
+    highest = [max(ceiling[c] for c in cores) for cores in members]
+    now = [max(keep[r], min(present[r], highest[r]))
+           for r in range(num_rails)]
     own = [search(floor[c], ceiling[c], budget[c],
                   lambda lvl, c=c: price(c, lvl, max(lvl, now[rail[c]])))
            for c in range(num_cores)]
@@ -961,18 +964,33 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     unspent = max(grant - sum(rail_budget_sum), 0) >> rail_shift
     extra = [min(unspent, max(rail_budget[r] - rail_budget_sum[r], 0))
              for r in range(num_rails)]
+    def pick(c, k):
+        """Level and price of a core at rail level k, one level lower where
+        it no longer fits its budget there."""
+        chosen = min(own[c], k)
+        value = price(c, chosen, k)
+        if value <= budget[c] or chosen <= floor[c]:
+            return chosen, value
+        return chosen - 1, price(c, chosen - 1, k)
+
     rail_level = []
     for r, cores in enumerate(members):
         rail_sum = rail_budget_sum[r] + extra[r]
 
         def fits(k, cores=cores, rail_sum=rail_sum):
-            prices = [price(c, min(own[c], k), k) for c in cores]
+            prices = [pick(c, k)[1] for c in cores]
             return sum(prices) <= rail_sum and all(
                 value <= thermal_budget[c] for c, value in zip(cores, prices))
 
         rail_level.append(search(keep[r], planned[r], 0,
                                  lambda k, fits=fits: 0 if fits(k) else 1))
-    level = [min(own[c], rail_level[rail[c]]) for c in range(num_cores)]
+    level = []
+    for c in range(num_cores):
+        r = rail[c]
+        if rail_level[r] > keep[r]:
+            level.append(pick(c, rail_level[r])[0])
+        else:
+            level.append(min(own[c], keep[r]))
     searched = list(level)
     searched_rail = list(rail_level)
 
@@ -1124,8 +1142,8 @@ def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
     prep = num_rails + 3
     pred = num_rails + price_latency + core_bits + 6
     if alloc_len is None:
-        alloc_len = (80 + 4 * num_rails + 5 * core_bits + local_bits
-                     + share_latency)
+        alloc_len = (69 + 5 * num_rails + 5 * core_bits + local_bits
+                     + max(2 * num_rails, 14) + share_latency)
     if demand_len is None:
         demand_len = 2 * num_rails + 12
     if scan_len is None:
