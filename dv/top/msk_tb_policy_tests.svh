@@ -718,8 +718,10 @@ always @(posedge clk) begin
       trace_saturated_in = u_dut.budget.pkg_saturated;
       trace_floored_in = u_dut.budget.pkg_floored;
       trace_moving = moving_cores();
-      if (trace_moving == 0 && rails_at_table_voltage() && still_run > 0 &&
-          u_dut.opstate.level == still_levels) begin
+      if (!price_armed) begin
+        still_run = 0;
+      end else if (trace_moving == 0 && rails_at_table_voltage() && still_run > 0 &&
+                   u_dut.opstate.level == still_levels) begin
         still_run++;
       end else begin
         still_run = (trace_moving == 0 && rails_at_table_voltage()) ? 1 : 0;
