@@ -600,6 +600,22 @@ def in_band(bank, remainder, rail_remainder, floor_price, thermal_budget):
                for c in range(len(hh)))
 
 
+def from_present_levels(policy, count, bank, remainder):
+    """Whether Power or Gradient took its shares from the present levels
+    (a raise, a cut or the band), not from its fallback to equal share."""
+    if policy not in (POLICY_POWER, POLICY_GRADIENT):
+        return False
+    held = bank["hold_total"]
+    if held <= remainder:
+        return True
+    num_cores = len(bank["hold"])
+    cut_rank = bank["power_cut_rank"] if policy == POLICY_POWER \
+        else bank["gradient_cut_rank"]
+    saved = sum(bank["saving"][c] for c in range(num_cores)
+                if bank["can_cut"][c] and cut_rank[c] >= num_cores - count)
+    return held - saved <= remainder
+
+
 def policy_shares(policy, count, bank, active, remainder, risen=None,
                   band=False):
     """sh[c] of every core under a policy. ``band`` holds every level under
@@ -941,12 +957,15 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         limits_of.append((thermal_budget[c], rl, pkg))
         budget.append(min(pkg, rl, thermal_budget[c]))
 
-    # Levels at own voltage, no lower than the voltage the rail keeps from
-    # now on: its present voltage, lowered to its highest ceiling
-    _, present = committed_levels(opstate, num_cores)
-    highest = [max(ceiling[c] for c in cores) for cores in members]
-    now = [max(keep[r], min(present[r], highest[r]))
-           for r in range(num_rails)]
+    # Levels at own voltage. Shares priced at the present levels search at
+    # the voltage the rail keeps from now on, its present voltage lowered to
+    # its highest ceiling; other shares at the floors' voltage.
+    now = list(keep)
+    if from_present_levels(policy, count, bank, remainder):
+        _, present = committed_levels(opstate, num_cores)
+        highest = [max(ceiling[c] for c in cores) for cores in members]
+        now = [max(keep[r], min(present[r], highest[r]))
+               for r in range(num_rails)]
     own = [search(floor[c], ceiling[c], budget[c],
                   lambda lvl, c=c: price(c, lvl, max(lvl, now[rail[c]])))
            for c in range(num_cores)]
