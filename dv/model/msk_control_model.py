@@ -721,8 +721,9 @@ def rail_order(rail, num_cores, rot):
 
 
 def fill_round(level, rail_level, ceiling, thermal_budget, grant,
-               rail_budget, price, rot):
-    """Run the fill round in place and return its terms."""
+               rail_budget, price, rot, hot=None):
+    """Run the fill round in place and return its terms. ``hot`` marks the
+    thermally floored cores, which do not stop a lift."""
     num_cores = len(level)
     members = rail_members(num_cores)
     rail = [c // CORES_PER_RAIL for c in range(num_cores)]
@@ -743,8 +744,10 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
     can = [level[c] < ceiling[c] and up_price[c] <= thermal_budget[c]
            for c in range(num_cores)]
     free = [any(can[c] and not lift[c] for c in cores) for cores in members]
-    volt_ok = [all(volt_price[c] <= thermal_budget[c] for c in cores)
-               for cores in members]
+    if hot is None:
+        hot = [False] * num_cores
+    volt_ok = [all(volt_price[c] <= thermal_budget[c] or hot[c]
+                   for c in cores) for cores in members]
     eligible = [can[c] and (not lift[c] or (volt_ok[rail[c]]
                                             and not free[rail[c]]))
                 for c in range(num_cores)]
@@ -933,8 +936,12 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                               band)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
-        filled = water_fill(bank["demand"], bank["rail_key"], active,
-                            rail_remainder[r], cores, water)
+        # Inside the band every rail share is the held share
+        if band:
+            filled = {c: bank["hold"][c] for c in cores}
+        else:
+            filled = water_fill(bank["demand"], bank["rail_key"], active,
+                                rail_remainder[r], cores, water)
         for c in cores:
             rail_share[c] = filled[c] if active[c] else 0
 
@@ -978,7 +985,9 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 
     # Rail voltage as high as the rail's budgets, with an equal part of the
     # grant that no budget took, pay for every core at it
-    rail_budget_sum = [sum(budget[c] for c in cores) for cores in members]
+    hot = [floor_price[c] > thermal_budget[c] for c in range(num_cores)]
+    rail_budget_sum = [sum(max(budget[c], floor_price[c]) for c in cores)
+                       for cores in members]
     rail_shift = num_rails.bit_length() - 1
     unspent = max(grant - sum(rail_budget_sum), 0) >> rail_shift
     extra = [min(unspent, max(rail_budget[r] - rail_budget_sum[r], 0))
@@ -999,7 +1008,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         def fits(k, cores=cores, rail_sum=rail_sum):
             prices = [pick(c, k)[1] for c in cores]
             return sum(prices) <= rail_sum and all(
-                value <= thermal_budget[c] for c, value in zip(cores, prices))
+                value <= thermal_budget[c] or hot[c]
+                for c, value in zip(cores, prices))
 
         rail_level.append(search(keep[r], planned[r], 0,
                                  lambda k, fits=fits: 0 if fits(k) else 1))
@@ -1015,7 +1025,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 
     # Fill round, then the trim pass
     fill = fill_round(level, rail_level, ceiling, thermal_budget, grant,
-                      rail_budget, price, rot)
+                      rail_budget, price, rot, hot)
     final_price, candidate, kept = trim_pass(level, rail_level, floor, grant,
                                              price, rot, fill)
     first_price = fill["start"]
