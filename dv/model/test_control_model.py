@@ -154,6 +154,24 @@ def test_unspent_lift():
     check("unspent: the price fits the grant", result["pkg_priced"] <= grant)
 
 
+def test_hot_core():
+    """A thermally floored core does not hold its rail at the floors'
+    voltage: the other cores of the rail still lift it."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [0] * NUM_CORES
+    thermal = [LARGE] * NUM_CORES
+    thermal[3] = 1
+    result = run(cfg, activity, levels, 40 << 16, thermal=thermal)
+    check("hot core: flagged", result["thermal_floored"][3]
+          and result["level"][3] == 0)
+    check("hot core: its rail still lifts", result["rail_voltage"][0] > 0
+          and max(result["level"][0:8]) > 0,
+          f"(rail levels {result['rail_voltage']})")
+    check("hot core: the price fits the grant",
+          result["pkg_priced"] <= 40 << 16)
+
+
 def held_case():
     """Power policy on held levels: core 0 one level below the others, so
     its raise lifts no rail."""
@@ -332,6 +350,7 @@ def main():
     rng = np.random.default_rng(11)
     test_priority_lift()
     test_unspent_lift()
+    test_hot_core()
     test_band()
     test_price_against_estimate(rng)
     test_predictor()
