@@ -936,12 +936,12 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                               band)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
-        # Inside the band every rail share is the held share
+        filled = water_fill(bank["demand"], bank["rail_key"], active,
+                            rail_remainder[r], cores, water)
+
+        # Keep no share below the held share inside the band
         if band:
-            filled = {c: bank["hold"][c] for c in cores}
-        else:
-            filled = water_fill(bank["demand"], bank["rail_key"], active,
-                                rail_remainder[r], cores, water)
+            filled = {c: max(filled[c], bank["hold"][c]) for c in cores}
         for c in cores:
             rail_share[c] = filled[c] if active[c] else 0
 

@@ -229,6 +229,34 @@ def test_band():
               not fits(result, inside, [LARGE] * NUM_RAILS, thermal))
 
 
+def test_band_rail_water():
+    """Inside the band a core held above its rail's water level keeps its
+    level: the rail share is the larger of the water level and the held
+    share."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [12, 4, 5, 6, 7, 4, 5, 6] + [7] + [8] * 7
+    bank = bank_for(cfg, activity, levels)
+    floors = floor_sum(cfg, activity)
+    inside = floors + bank["hold_total"] + bank["cheapest_raise"] - 1
+    rail_floor = floors // NUM_RAILS
+    rails = [rail_floor + bank["rail_hold"][0] + (1 << 10), LARGE]
+    water = (rails[0] - rail_floor) // 8
+    check("band rail water: core 0 is held above the water level",
+          bank["hold"][0] > water,
+          f"(held {bank['hold'][0]}, water {water} codes)")
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        name = "power" if policy == cm.POLICY_POWER else "gradient"
+        result = run(cfg, activity, levels, inside, rail_budget=rails,
+                     policy=policy, bank=bank)
+        check(f"band rail water {name}: the band holds", result["band"])
+        check(f"band rail water {name}: no core is cut",
+              all(result["level"][c] >= levels[c] for c in range(NUM_CORES)),
+              f"(levels {result['level'][:8]})")
+        check(f"band rail water {name}: the price fits",
+              not fits(result, inside, rails, [LARGE] * NUM_CORES))
+
+
 def window_at(cfg, levels, activity):
     """Steady window of every core at its level, its rail at the table
     voltage of its fastest core, with A set so that act_unit equals the
@@ -352,6 +380,7 @@ def main():
     test_unspent_lift()
     test_hot_core()
     test_band()
+    test_band_rail_water()
     test_price_against_estimate(rng)
     test_predictor()
     test_signed_guard()
