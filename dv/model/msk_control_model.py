@@ -1107,9 +1107,10 @@ def predict(cfg, activity, temp, window_level, window_freq, committed,
             window_vavg=None):
     """Predictor deltas from the window's levels to the committed levels.
 
-    The window's price of a core takes its average frequency in the window
-    (``window_freq``, the estimator's Favg) in place of its closing level's
-    frequency, because the measured power holds the window's average.
+    The window's price of a core takes its frequency in the window
+    (``window_freq``, the bank's ``favg``, which counts clock-gated cycles at
+    the level in force) in place of its closing level's frequency, because
+    the measured power holds the window's average.
     ``committed`` already holds the ceiling of a faulted core.
     ``rail_committed`` gives the committed rail level kc[r] where it was
     sampled apart from the cores' levels; None takes the maximum over the

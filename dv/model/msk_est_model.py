@@ -103,6 +103,8 @@ class Window:
     fsum:     (C,) sum of the frequency in force over the cycles in which
               the core is powered and its clock runs, UQ4.12; None gives
               zeros
+    wsum:     (C,) the same sum with clock-gated cycles counted at the level
+              in force; None takes fsum, as for a clock that always runs
     """
 
     counts: np.ndarray
@@ -111,6 +113,7 @@ class Window:
     v2sum: np.ndarray
     temp: np.ndarray
     fsum: np.ndarray = None
+    wsum: np.ndarray = None
 
     def __post_init__(self):
         self.counts = np.asarray(self.counts, dtype=np.int64)
@@ -121,6 +124,9 @@ class Window:
         if self.fsum is None:
             self.fsum = np.zeros(self.counts.shape[0], dtype=np.int64)
         self.fsum = np.asarray(self.fsum, dtype=np.int64)
+        if self.wsum is None:
+            self.wsum = self.fsum
+        self.wsum = np.asarray(self.wsum, dtype=np.int64)
 
 
 def frequency_in_force(level, freq_table):
@@ -147,7 +153,7 @@ def window_from_cycles(activity, vforce, powered, temp_close, freq=None,
     freq:        (256, C) frequency in force, UQ4.12, or None
     clocked:     (256, C) 1 while the core's clock runs (core_clk_en), or
                  None for a clock that always runs; a clock-gated cycle
-                 adds no frequency
+                 adds no frequency to fsum and the level's to wsum
     """
     activity = np.asarray(activity, dtype=np.int64)
     vforce = np.asarray(vforce, dtype=np.int64)
@@ -155,17 +161,20 @@ def window_from_cycles(activity, vforce, powered, temp_close, freq=None,
     if activity.shape[0] != WINDOW_CYCLES or vforce.shape[0] != WINDOW_CYCLES:
         raise ValueError("a window has 256 cycles")
     fsum = None
+    wsum = None
     if freq is not None:
+        freq = np.asarray(freq, dtype=np.int64)
         running = powered
         if clocked is not None:
             running = powered * np.asarray(clocked, dtype=np.int64)
-        fsum = (np.asarray(freq, dtype=np.int64) * running).sum(axis=0)
+        fsum = (freq * running).sum(axis=0)
+        wsum = (freq * powered).sum(axis=0)
     return Window(counts=activity.sum(axis=0),
                   powered=powered.sum(axis=0),
                   vsum=vforce.sum(axis=0),
                   v2sum=(vforce * vforce).sum(axis=0),
                   temp=np.asarray(temp_close, dtype=np.int64),
-                  fsum=fsum)
+                  fsum=fsum, wsum=wsum)
 
 
 def act_unit_steady(activity, freq):
@@ -178,9 +187,9 @@ def act_unit_steady(activity, freq):
 
 def unit_terms_fixed(window):
     """Return (Favg, Q) per core, bit-exact."""
-    favg = window.fsum >> 8
-    recip = UNIT_DIVIDEND // np.maximum(favg, UNIT_FMIN)
-    return favg, recip
+    fclocked = window.fsum >> 8
+    recip = UNIT_DIVIDEND // np.maximum(fclocked, UNIT_FMIN)
+    return fclocked, recip
 
 
 def rail_terms_fixed(window):
@@ -216,7 +225,8 @@ def leakage_fixed(vavg_core, temp, powered, bank):
 def estimate_fixed(window, bank):
     """Bit-exact estimate of one window.
 
-    Returns a dict of int64 arrays: activity, act_unit, favg, leakage, power,
+    Returns a dict of int64 arrays: activity, act_unit, favg (the bank's
+    window frequency, Fw), fclocked (Favg), leakage, power,
     current (per core), rail_vavg, rail_scale, rail_recip, rail_power, rail_current (per
     rail) and pkg_power (0-d).
     """
@@ -229,7 +239,7 @@ def estimate_fixed(window, bank):
     pdyn = sat((activity * scale[rails]) >> SCALE_FRAC, POWER_W)
 
     # Activity per clock
-    favg, unit_recip = unit_terms_fixed(window)
+    fclocked, unit_recip = unit_terms_fixed(window)
     act_unit = sat((activity * unit_recip) >> UNIT_RECIP_FRAC, ACTIVITY_W)
 
     # Leakage and totals
@@ -245,7 +255,8 @@ def estimate_fixed(window, bank):
     return {
         "activity": activity,
         "act_unit": act_unit,
-        "favg": favg,
+        "favg": window.wsum >> 8,
+        "fclocked": fclocked,
         "leakage": leakage,
         "power": power,
         "current": current,

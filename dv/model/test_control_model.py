@@ -344,6 +344,33 @@ def test_predictor():
                             window_scale=scale, window_vavg=vavg)
     check("predictor: steady window at its own voltage gives 0",
           pkg == 0 and rails == [0, 0])
+    # Hold every level with the clock stopped for the second half of each
+    # window: the bank's favg keeps the delta at 0, Favg would not
+    level_cycles = np.tile(np.array(levels), (256, 1))
+    clocked = np.zeros((256, NUM_CORES), dtype=np.int64)
+    clocked[:128] = 1
+    volts = np.tile(np.array(vavg)[np.arange(NUM_CORES) // 8], (256, 1))
+    window = em.window_from_cycles(
+        np.zeros((256, NUM_CORES, 2)), volts[:, ::8],
+        np.ones((256, NUM_CORES)), [TEMP] * NUM_CORES,
+        freq=em.frequency_in_force(level_cycles, cfg.level_freq),
+        clocked=clocked)
+    bank = em.Bank(coef=[0xFF00, 0x0100], level_freq=cfg.level_freq,
+                   leak_grid=cfg.leak_grid)
+    estimate = em.estimate_fixed(window, bank)
+    gated_favg = [int(v) for v in estimate["favg"]]
+    pkg, rails = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels,
+                            gated_favg, levels, [1 << 20] * NUM_RAILS,
+                            NUM_RAILS, window_scale=scale, window_vavg=vavg)
+    check("predictor: half clock-gated window at favg gives 0",
+          pkg == 0 and rails == [0, 0], f"({pkg} codes)")
+    clocked_favg = [int(v) for v in estimate["fclocked"]]
+    pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels,
+                        clocked_favg, levels, [1 << 20] * NUM_RAILS,
+                        NUM_RAILS, window_scale=scale, window_vavg=vavg)
+    check("predictor: the same window at Favg keeps a standing delta",
+          pkg > 0, f"({pkg} codes)")
+
     high = [pricer.volts[min(k + 1, 15)] for k in tops]
     slew = [(v + h) // 2 for v, h in zip(vavg, high)]
     slew_scale = [(v * v) >> 16 for v in slew]

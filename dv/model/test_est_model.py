@@ -193,6 +193,31 @@ def test_unit_activity(rng):
           <= em.unit_tolerance(per_clock),
           f"({result['act_unit'][0]} against {per_clock:.1f})")
 
+    # Hold level 2 of the rounded unit table with the clock stopped for
+    # cycles 128 to 255: favg keeps the level, act_unit takes Favg
+    table = np.array([(4096 * (10 + 9 * level) + 5) // 10
+                      for level in range(16)])
+    level = np.full((256, 1), 2, dtype=np.int64)
+    clocked = np.zeros((256, 1), dtype=np.int64)
+    clocked[:128] = 1
+    window = em.window_from_cycles(np.zeros((256, 1, 2)), np.full((256, 1),
+                                   32768), np.ones((256, 1)), [256],
+                                   freq=em.frequency_in_force(level, table),
+                                   clocked=clocked)
+    window.counts = np.array([[128 * 11, 0]])
+    result = em.estimate_fixed(window, bank)
+    check("half clock-gated window: favg is the level's frequency",
+          int(result["favg"][0]) == 11469,
+          f"({result['favg'][0]})")
+    check("half clock-gated window: Favg from the clocked sum",
+          int(result["fclocked"][0]) == 5734,
+          f"({result['fclocked'][0]})")
+    per_clock = int(result["activity"][0]) * (1 << 20) / (128 * 11469)
+    check("half clock-gated window: act_unit per clock that ran",
+          abs(int(result["act_unit"][0]) - per_clock)
+          <= em.unit_tolerance(per_clock),
+          f"({result['act_unit'][0]} against {per_clock:.1f})")
+
     # Per-cycle table lookup
     table = np.arange(16) * 4096
     level = np.tile(np.arange(16), 16)[:, None]
