@@ -184,6 +184,7 @@ class Log:
                               "force_v2sum": [None] * self.num_rails,
                               "powered": [0] * self.num_cores,
                               "fsum": [0] * self.num_cores,
+                              "wsum": None,
                               "temp": [0] * self.num_cores,
                               "counts": [[0] * self.num_events
                                          for _ in range(self.num_cores)]}
@@ -204,6 +205,8 @@ class Log:
                     window["counts"][core] = [int(w) for w in words[7:]]
                 elif kind == "fsum" and window is not None:
                     window["fsum"] = [int(w) for w in words[1:]]
+                elif kind == "wsum" and window is not None:
+                    window["wsum"] = [int(w) for w in words[1:]]
 
     def _parse_control(self, segment, kind, words):
         """Parse a line of what the capping loop and predictor work on."""
@@ -514,7 +517,8 @@ class Checker:
             inputs = em.Window(counts=window["counts"],
                                powered=window["powered"],
                                vsum=window["vsum"], v2sum=window["v2sum"],
-                               temp=window["temp"], fsum=window["fsum"])
+                               temp=window["temp"], fsum=window["fsum"],
+                               wsum=window["wsum"])
             self.estimates[w] = em.estimate_fixed(
                 inputs, self.log.est_bank(window["bank"]))
         return self.estimates[w]
@@ -1365,6 +1369,13 @@ def check_log(path):
     if log.unparsed:
         faults.append(f"{len(log.unparsed)} log lines not parsed, the first "
                       f"{log.unparsed[0][:60]!r}")
+
+    # Fail a window logged without its powered-cycle frequency sum, which
+    # the predictor's window term needs
+    unsummed = sum(1 for segment in log.segments for window in segment.windows
+                   if window["wsum"] is None)
+    if unsummed:
+        faults.append(f"{unsummed} windows logged without a wsum line")
     totals = {}
     price_faults = []
     worst = []

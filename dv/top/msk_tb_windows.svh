@@ -37,6 +37,9 @@ int unsigned window_powered[NUM_CORES];
 // Window sums of the frequency in force of the level the sequencer reports,
 // taken only in cycles in which the core is powered and its clock runs
 longint unsigned window_fsum[NUM_CORES];
+
+// The same sums with clock-gated cycles counted at the level in force
+longint unsigned window_wsum[NUM_CORES];
 int logged_window = -1;
 
 // Window sums of the sequencer's own voltage in force (RAIL_VFORCE)
@@ -122,6 +125,7 @@ function automatic void clear_window();
   for (int c = 0; c < core_count; c++) begin
     window_powered[c] = 0;
     window_fsum[c] = 0;
+    window_wsum[c] = 0;
     for (int e = 0; e < event_count; e++) window_counts[c][e] = 0;
   end
   for (int r = 0; r < NUM_RAILS; r++) begin
@@ -165,6 +169,7 @@ always @(posedge clk) begin
       if (core_powered[c]) begin
         window_powered[c]++;
         if (core_clk_en[c]) window_fsum[c] += bank_freq[active_bank_tag][u_dut.opstate.level[c]];
+        window_wsum[c] += bank_freq[active_bank_tag][u_dut.opstate.level[c]];
       end
       for (int e = 0; e < event_count; e++) begin
         window_counts[c][e] += core_activity[(c*NUM_EVENTS+e)*ACT_W+:ACT_W];
@@ -419,6 +424,9 @@ function automatic void log_window(int unsigned temps[NUM_CORES]);
   end
   line = "fsum";
   for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", window_fsum[c])};
+  $fdisplay(log_fd, "%s", line);
+  line = "wsum";
+  for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0d", window_wsum[c])};
   $fdisplay(log_fd, "%s", line);
 endfunction
 
