@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Control-path model checks"""
 
+import dataclasses
 import sys
 from pathlib import Path
 
@@ -30,13 +31,19 @@ def check(name, condition, detail=""):
 def config(floor=0):
     """Tables of the unit cases: 1.0 + 0.9 l clocks, 0.5 V + 20 mV per
     level, leakage rising with voltage and temperature."""
-    return cm.AllocConfig(
+    values = dict(
         level_freq=[4096 + 3686 * level for level in range(16)],
-        level_freq_inv=[0] * 16,
         leak_grid=[40 + 24 * k + 6 * m for k in range(9) for m in range(9)],
         op_vmin=[100 + 4 * level for level in range(16)],
         wake_activity=0x2000, min_activity=0x10,
         sw_floor=[floor] * NUM_CORES, sw_ceiling=[15] * NUM_CORES)
+
+    # Fill the reciprocal frequencies only where the model still has the
+    # field, so that the checks run with and without the register field
+    names = {field.name for field in dataclasses.fields(cm.AllocConfig)}
+    if "level_freq_inv" in names:
+        values["level_freq_inv"] = [0] * 16
+    return cm.AllocConfig(**values)
 
 
 def opstate(levels):
