@@ -1102,6 +1102,22 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
 # Predictor
 
 
+def price_bound(cfg, levels, priced, rail_levels=None):
+    """Bound on a held window's estimate against its allocation's price
+    ``priced`` (pkg_priced), in 2^-16 W: 2 % of the price, and for every
+    core 4 codes and 3 codes of act_unit priced at the core's level and its
+    rail's voltage. ``rail_levels`` None takes each rail's highest level."""
+    pricer = Pricer(cfg)
+    total = priced // 50
+    for r, cores in enumerate(rail_members(len(levels))):
+        k = max(levels[c] for c in cores) if rail_levels is None \
+            else rail_levels[r]
+        for c in cores:
+            fs = (cfg.level_freq[levels[c]] * pricer.scale[k]) >> 14
+            total += 4 + ((3 * fs) >> 12)
+    return total
+
+
 def predict(cfg, activity, temp, window_level, window_freq, committed,
             recip, num_rails, rail_committed=None, window_scale=None,
             window_vavg=None):

@@ -293,6 +293,8 @@ def test_price_against_estimate(rng):
     4 codes of the allocator chapter.
     """
     worst = 0
+    worst_codes = 0
+    worst_chapter = 0
     lifted = 0
     for policy in range(6):
         for _ in range(40):
@@ -317,12 +319,21 @@ def test_price_against_estimate(rng):
                 check(f"policy {policy}: price fits", False,
                       f"({', '.join(faults)})")
             estimate = window_at(cfg, result["level"], activity)
+            difference = abs(int(estimate["pkg_power"]) - result["pkg_priced"])
             bound = sum(4 + (a >> 12) for a in activity)
-            worst = max(worst, abs(int(estimate["pkg_power"])
-                                   - result["pkg_priced"]) / bound)
+            worst = max(worst, difference / bound)
+            codes = cm.price_bound(cfg, result["level"], 0)
+            worst_codes = max(worst_codes, difference / codes)
+            chapter = cm.price_bound(cfg, result["level"],
+                                     result["pkg_priced"])
+            worst_chapter = max(worst_chapter, difference / chapter)
     check("price against the estimate at the chosen levels", worst <= 1.0,
           f"(worst {worst:.2f} of the bound, {lifted} allocations with a "
           f"core below its rail's level)")
+    print(f"test_control_model: the same differences reach "
+          f"{worst_codes:.2f} of the chapter's per-core codes alone")
+    check("price against the estimate within the allocator chapter's bound",
+          worst_chapter <= 1.0, f"(worst {worst_chapter:.3f} of the bound)")
 
 
 def test_predictor():

@@ -15,8 +15,8 @@ from dv.model import msk_est_model as em  # noqa: E402
 PERIOD = 450
 ALLOC_LIMIT = 200
 
-# Bound on a held window's estimate against its allocation's price, in
-# percent of the package cap
+# Share of the package cap that a held window's estimate is reported
+# against; the bound is the allocator chapter's (cm.price_bound)
 PRICE_MATCH_PERCENT = 2.0
 COMMIT_DELAY = {"large": 152, "small": 48}
 
@@ -393,6 +393,7 @@ class Checker:
                       "banks": 0, "alloc_levels_logged": 0,
                       "price_held": 0, "price_compared": 0,
                       "price_undecided": 0, "price_over": 0,
+                      "price_over_cap": 0,
                       **{f"alloc_policy{p}": 0 for p in range(6)}}
         self.end = segment.end
         if self.end is None:
@@ -1338,13 +1339,20 @@ class Checker:
             self.price_diffs.append((percent, difference, close))
             self.stats["price_compared"] += 1
             if percent > PRICE_MATCH_PERCENT:
+                self.stats["price_over_cap"] += 1
+
+            # Judge the window by the chapter's bound on the priced sum
+            bound = cm.price_bound(self.alloc_config(w, commit), levels,
+                                   result["pkg_priced"])
+            if difference > bound:
                 self.stats["price_over"] += 1
                 self.price_faults.append(
                     f"window {window['index']}: estimate "
                     f"{logged[0] / 65536:.3f} W, price of its levels "
                     f"{result['pkg_priced'] / 65536:.3f} W (targets in cycle "
-                    f"{when}), {percent:.2f} % of the "
-                    f"{cap / 65536:.2f} W cap")
+                    f"{when}), difference {difference / 65536:.3f} W against "
+                    f"a bound of {bound / 65536:.3f} W, {percent:.2f} % of "
+                    f"the {cap / 65536:.2f} W cap")
 
     def check_est_levels(self):
         """Levels and gating of the committed window read over APB."""
@@ -1490,8 +1498,11 @@ def main():
             print(f"check_control: {path.name}: windows that held their "
                   f"allocation's levels {stats.get('price_held', 0)}, "
                   f"estimate against the allocation's price: worst "
-                  f"difference {worst_text}, bound {PRICE_MATCH_PERCENT} % "
-                  f"of the cap, {stats.get('price_over', 0)} above it, "
+                  f"difference {worst_text}, "
+                  f"{stats.get('price_over_cap', 0)} above "
+                  f"{PRICE_MATCH_PERCENT} % of the cap, "
+                  f"{stats.get('price_over', 0)} above the allocator "
+                  f"chapter's bound (2 % of the price and per-core codes), "
                   f"{stats.get('price_undecided', 0)} allocations not "
                   f"decided by the model")
             if test in args.pricing:
