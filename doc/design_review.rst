@@ -109,6 +109,36 @@ Findings on the plan
      - First-order-hold terms for the set-point slope and eight guard bits in the state.
      - ``rail_step``, ``rail_ramp`` and ``rail_resonance`` of both builds with ``rail_check_large`` and ``rail_check_small`` (every voltage against the SciPy simulation of the circuit, resonances with Q of 10 to 20)
      - passes, worst 0.056 mV against 1 mV
+   * - DR-15
+     - A dead band of one level step is wider than the 1% settling band. One rail lift is about 3.5% of the small build's package, so Power and Gradient held at a 2% shortfall and then swung between -2% and +1.5% of the cap.
+     - high
+     - Power and Gradient hold only while every budget holds and the unspent grant is below the cheapest raise that lifts no rail. The fill and trim passes still run.
+     - ``alloc_share_large``, ``alloc_share_small`` (the band's edges on random banks), cases ``band_inside_power``, ``band_inside_gradient``, ``band_edge_power`` and ``band_edge_gradient`` of ``alloc_large`` and ``alloc_small``, and the settling tests of Power and Gradient
+     - unit tests pass. ``top_settle_power_small`` settles 3 of 6 steps inside 40 periods (known issue), the gradient tests were not run
+   * - DR-16
+     - A dead band judged on the package grant alone kept Power and Gradient from moving any core while a thermal budget fell 30% below a core's price or a rail budget was cut.
+     - high
+     - The band applies only while every package, rail and thermal budget holds at the present levels. Any exceeded budget ends it.
+     - ``alloc_share_large``, ``alloc_share_small`` (band ended by a rail and by a thermal budget), cases ``band_rail`` and ``band_thermal`` of ``alloc_large`` and ``alloc_small``. The top-level case with a cut inside the band is not written.
+     - unit tests pass, top-level case open
+   * - DR-17
+     - Judging floors at the rail's resulting voltage raised the floored flag whenever another core's share lifted the rail, so downward integration stopped and the package settled above a lowered cap.
+     - high
+     - The allocation's price is taken at the rail's resulting voltage, and the rail voltage search lets a lift happen only where the rail's budgets pay for every core at the new voltage. The floored flag is judged with every core at its floor and each rail at its floors' voltage.
+     - Cases ``priority_lift`` (a floor core priced above its own budget, no flag) and ``floor_true`` (flag) of ``alloc_large`` and ``alloc_small``, the price check on every unit allocation in ``alloc_cases``, and the estimate against the allocation's price in the settling tests
+     - unit tests pass. ``top_settle_priority_small`` settles all 6 steps inside 40 periods, with a 3.64% overshoot on the first cap (known issue)
+   * - DR-18
+     - After a reset of the block alone the ramp slots came out free and the buckets possibly full, so a second wake on a rail still drawing inrush from a wake granted just before the reset was granted in the first cycles. Throttled cores on a drooping rail were all released at once, and a refill of 0 as the safe reset value would stop every rail after one grant.
+     - medium
+     - Fixed. The ramp registers reset to ``MAX`` 1, ``TIME`` 0xFFFF, every ``RAMP_STEP`` 0xFFFFFF and ``RATE`` 1. Every reset empties the buckets, and a reset with ``warm_rst`` high holds all 15 slots of every rail for 65,535 cycles. A core throttled when a reset of the block alone starts stays throttled and is released by a granted release step. The ramp chapter gives W at the reset values (520,093,850 cycles), and no wake timeout includes the wait for a grant.
+     - ``ramp_reset_large``, ``ramp_reset_small`` with ``ramp_check_large``, ``ramp_check_small`` (empty buckets after a power-on reset and a reset of the block alone, every slot busy for 65,535 cycles, no grant at the reset values, each cycle against the model), ``droop_warm_throttle``, the limiter checker's reset assertions, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - see the report of this round
+   * - DR-19
+     - A withdrawal arriving while the arbiter was deciding the request still produced the grant, charged the bucket and held the slot for the longest hold with nothing ramping.
+     - low
+     - Fixed. The last stage of the decision qualifies the winner with its request of the grant cycle, so a request dropped before its grant gets no grant, no charge, no slot and no pointer move. After a withdrawal the requester keeps its request low for two cycles. The grant now comes in the cycle of the charge, two cycles after the decision.
+     - ``ramp_withdraw_large``, ``ramp_withdraw_small`` (a withdrawal before the decision, in the decision cycle, in the pick cycle and in the grant cycle, alone and beside a rival, then random withdrawals, each cycle against the model), the checker's ``no_grant_without_request``, ``charge_with_grant`` and ``withdrawal_rests`` assertions in every test
+     - passes
 
 Second review
 -------------
@@ -194,7 +224,7 @@ chapter. Cases marked open are in the known issues of the README.
      - The ramp limiter grants at most once every three cycles per rail, against one grant per rail per cycle in the plan, so 24 requests take 74 cycles instead of about 28.
      - medium
      - Kept as the design. A grant cancels the two decisions behind it that did not see its charge, which keeps the token accounting exact at one compare-select per stage. The ramp chapter states the rate of one grant per rail every three cycles as the design, and both bounds at that rate.
-     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 74 cycles at the reset values)
+     - ``ramp_burst_large``, ``ramp_burst_small`` (the bound, measured 73 cycles at ``MAX`` 8, ``TIME`` 0 and the largest ``SIZE`` and ``RATE``)
      - as specified
    * - RV-5
      - A frequency increase granted in the cycles after a droop escalation or a thermal trip is issued to the committed target, because the sequencer sees the new cap three cycles late.
@@ -205,9 +235,9 @@ chapter. Cases marked open are in the known issues of the README.
    * - RV-6
      - A release grant that arrives in the first quiet cycle after a new crossing drops throttle or raises the droop cap one cycle after the crossing.
      - medium
-     - Fixed. A cycle that is not quiet withdraws a waiting request. The request stays raised until its grant, because the ramp interface allows no withdrawal before the grant, but that grant changes nothing and a new step is requested only after the release time.
-     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants from the crossing cycle to nine cycles later), ``droop_random``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large`` (not run in this round)
-     - passes
+     - Fixed. A loud code at the port or a cycle that is not quiet withdraws a waiting request, which drops at once. The ramp limiter qualifies every grant with its request of the grant cycle (DR-19), so the withdrawn request is neither granted nor charged, and a new step is requested only after the release time.
+     - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants offered from the crossing cycle to nine cycles later), ``droop_random``, ``ramp_withdraw_large``, ``ramp_withdraw_small``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large``
+     - passes in the unit tests, see the report of this round for the top
    * - RV-7
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
@@ -288,8 +318,8 @@ are named when they are in a testlist.
    * - RA-1
      - Small build, one busy core and seven idle ones per rail, grant 8 W. The idle cores receive their whole demand, reach level 13 at their own voltage and lift the rail to it, and the busy cores, priced at that voltage, end at level 0 with the priced sum 0.4% over the grant. With the draft's floored-flag rule the package flag was raised, which stops the package controller integrating downward while the package is over its grant.
      - high
-     - Fixed in part. Cores priced at wake activity no longer set their rail's voltage unless every core of the rail is. The floored flag is not raised for a core that another core's voltage puts over its budget, so the case of the allocation rework that asked for it is not built (README known issue). A low-activity core that is not priced at wake activity can still lift its rail.
-     - ``alloc_large``, ``alloc_small`` (one busy core per rail)
+     - Fixed. Cores priced at wake activity no longer set their rail's voltage unless every core of the rail is. The rail voltage search lifts a rail only as far as its cores' budgets and its part of the unspent grant pay for every core at the new voltage, so the allocation's price fits the grant unless the floors alone do not. The floored flag is judged at the floors' voltage and is not raised by a lift.
+     - ``alloc_large``, ``alloc_small`` (one busy core per rail, ``priority_lift``, and the price check on every allocation)
      - see the verification chapter
    * - RA-2
      - With one fill round, 16 equal cores at level 8 reach 1,332,576 or 1,456,860 and nothing up to 1,564,800, a 7.4% gap, because the other cores of a lifted rail cannot follow the lift in the same round.
@@ -469,15 +499,15 @@ change was reviewed the same way, in the reference model.
    * - RD-1
      - Priority policy, small build, four class-0 cores thermally capped at level 3. Each capped core holds a 3.19 W share it cannot use, class 1 gets nothing, and 20.02 W of a 32 W grant is spent (31.93 W with the demand at the capped ceiling). In a simple integral loop the grant winds up while the cap lasts, and power is 45% over the limit in the period the cap is lifted.
      - high
-     - Open (README known issue). The proposed fix prices the demand at the capped ceiling again and lets a core whose ceiling rose since its demand pass take the water level in the next allocation.
-     - none
-     - open
+     - Fixed. The demand is priced at the effective ceiling, and a core whose ceiling rose since its demand pass takes the water level under equal share and Hybrid.
+     - Cases ``capped_priority`` and ``ceiling_raised_priority`` of ``alloc_large`` and ``alloc_small`` (at least 99% of the grant priced)
+     - see the verification chapter
    * - RD-2
      - Equal share and the other water-filled policies lose the share of a core that stays capped: 29.69 W of 32 W with four cores capped at level 3 (31.86 W before), and 7.2% over the limit when the cap is lifted in the same simple loop.
      - medium
-     - Open, with the same proposed fix as RD-1.
-     - none
-     - open
+     - Fixed with RD-1.
+     - Cases ``capped_equal``, ``ceiling_raised_equal`` and ``ceiling_raised_hybrid`` of ``alloc_large`` and ``alloc_small`` (at least 99% of the grant priced)
+     - see the verification chapter
    * - RD-3
      - Inactive cores (a cap at or below the floor) added their demand to the demand sum and the keys, which lowered every demand-weighted share (20.68 W of 32 W with eight gated idle cores, 30.29 W before).
      - medium
@@ -517,20 +547,26 @@ sequencer's cap and droop paths sound.
    * - RE-2
      - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
      - low
-     - Open. The estimator chapter now states what clock-gated cycles add. The proposed fix adds 0 to the sum in cycles with ``core_clk_en`` low, as in power-gated cycles, or prices a core that was not clocked in every cycle of its window at wake activity, as gated cores are.
-     - none
-     - open
+     - Fixed. A cycle with ``core_clk_en`` low adds 0 to the frequency sum, as a power-gated cycle does, so a clock-gated core is priced at its energy per clock while it ran, whatever level it sat at while its clock was off.
+     - ``est_gating_large``, ``est_gating_small`` (clock-gated cores moved to a wake level), ``est_smoke_large``, ``est_smoke_small``
+     - passes
    * - RE-3
      - The frequency sum takes the level frequencies of the table active in each cycle, while the rest of the estimate takes the bank active after the close. After a swap at a close to a bank whose level frequencies are 10% higher, every core is priced about 10% high for one window.
      - low
-     - Documented. The estimator chapter and the table-swap rules of the interface chapter state the exception and its cost. A sum kept for each bank, with the one active after the close taken, is not built.
-     - none
-     - documented
+     - Documented and measured. The estimator chapter states the one-window error, a price off by ``fn[l] / fo[l]``, and ``est_bank`` measures the price at the new table over ``A`` of every core that held one level, in windows closed on a swap and in the others. A sum kept for each bank, with the one active after the close taken, is not built.
+     - ``est_bank_large``, ``est_bank_small``
+     - passes
    * - RE-4
      - The allocator no longer reads ``cfg.level_freq_inv``, but the interface chapter still described ``EST_FREQ.FREQ_INV`` as the reciprocal in use.
      - low
      - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
      - ``regmap_in_step``
+     - passes
+   * - RE-5
+     - The predictor priced the window's term at the table voltage of the closing levels, but the rail slews after a core is lowered and before it is raised, so the window ran at another voltage. Power policy, small build, unequal load, step to 28.64 W: after the step the window's price fell short of the estimate by 1.10 W on average and by up to 4.1 W in single windows, the delta averaged +1.27 W, and the estimate stayed at about 27.5 W.
+     - medium
+     - Fixed. The window's term is priced at the window's rail scale and average voltage from the estimate bank, with its average frequency. A steady window prices exactly as its level, so the delta is 0 in every window through which the levels held and each rail stayed at its table voltage (none of 1,212 such windows in eight settling runs gave another delta). In the same test the estimate ends at 28.63 W against the cap of 28.64 W.
+     - ``cap_pred_price`` (steady windows priced both ways, windows at any scale and voltage against the allocator chapter's formulas), ``top_settle_power_small`` (per-period terms)
      - passes
    * - RF-1
      - The saturated flags counted a core priced at wake activity as full. Its raw activity falls with its frequency, so light cores held at level 0, far below their ceilings, raised ``pkg_saturated``. With ``kp_pkg = 0`` and a limit between the power at level 0 and at level 1, the grant settled just above the floor sum, every upward step was dropped, and raising the limit to 100 W never lifted it.
@@ -541,8 +577,8 @@ sequencer's cap and droop paths sound.
    * - RF-2
      - Every core whose ceiling rose since its demand pass (``cr``) takes the water level, whatever it can use. Small build, equal share, grant 32 W, four busy cores and twelve cores woken to wake level 2: the allocation prices 17.846 W with the busy cores at level 6, against 31.009 W with the busy cores at level 10 from a bank priced at the new caps. The package is not saturated, so the loop integrates upward on the 41% gap and overshoots once it is spent. A release of external hot gives a plain equal split in the same way.
      - medium
-     - Open, not fixed in this round. The proposed fix prices each ``cr`` core at its new ceiling in the floor-price pass, gives it the smaller of that demand and the water level, and computes the water level of the other unsaturated cores again from what the ``cr`` cores leave. It costs one adder tree and one reciprocal multiply, about 10 of the 38 cycles left below 200.
-     - none
+     - Not fixed, with the reason in the allocator chapter. The gap lasts one allocation, because the next allocation uses a bank priced at the new ceilings, and the loop takes one upward step on it.
+     - Cases ``wake_first`` and ``wake_after_gating`` of ``alloc_large`` and ``alloc_small`` (compared with the model, priced sums printed)
      - open
    * - RF-3
      - The allocator chapter says that a core whose ceiling fell counts as full, so the loop does not integrate upward on it. Saturation is per scope, not per core. When the thermal cap of core 5 of 16 falls from 15 to 3, its share of about 3 W is unspent, and because the other 15 cores are below their ceilings the package still takes its upward step (0.125 x 2.5 W).
@@ -553,15 +589,15 @@ sequencer's cap and droop paths sound.
    * - RF-4
      - The capping chapter recommends the gains of the settling tests, which miss the 1% band within 40 periods, without saying what the gains achieve. Its example of about 1.2 W per period for ``ki_pkg`` 0.125 and a 9 W error should read about 1.1 W, because (32 x 9 W) >>> 8 is 1.125 W.
      - low
-     - Open, wording. The section is to give the settling time and overshoot measured with these gains, say that the target is not met and name the test.
-     - ``top_settle_large``, ``top_settle_small`` (the settling figures)
-     - open
+     - Fixed, wording. The capping chapter now derives the package gains from the loop's model (gain 1, a delay of one or two periods after the predictor, the price resolution against 1% of the cap), gives the stable range, recommends kp 0.125 and ki 0.25, and its example reads 2.25 W for ki 0.25. The settling tests run with these gains. Their remaining misses are held by the allocation's price against the grant, as the known issues state.
+     - ``top_settle_large``, ``top_settle_small`` and the other ``top_settle_*`` tests (the settling figures)
+     - see known issues
    * - RG-1
      - After a reset of the block alone the ramp limiter runs with the reset values of its registers while cores kept in ``RAMP_POWER`` or ``RAMP_CLOCK``, and cores with a remembered wake, raise their requests in the second cycle after reset. Large build, ``RAMP_CONCURRENT`` 1 and ``RAMP_TIME`` 200, all 64 cores woken at once (about 1,600 cycles of stagger per rail), and a reset of the block alone 50 cycles later, when one core per rail has been granted. The seven others of each rail are decided from 4 to 22 cycles after reset, with ``MAX`` 8, ``TIME`` 0 and every step 0 (the charged level is 15 before the initialization, and ``RAMP_STEP[15]`` is 0). They close their switches from 8 to 26 cycles after reset, 56 switches within 19 cycles (42 ns), charged nothing. Software cannot write the limit, the time and 16 steps again in that time. This is the inrush that R2-1 and RV-1 prevent.
      - high
-     - Open, not fixed in this round. The options are to keep the ramp configuration registers and ``IDLE_WAKE`` through a reset with ``warm_rst`` high, to give them reset values that stagger safely (for example ``MAX`` 1 and a nonzero ``TIME``) with the bound at those values stated, or to hold every wake request after reset until software sets a ramp enable.
-     - none
-     - open
+     - Fixed as DR-18. The ramp registers reset to their slowest safe values, the buckets come out of every reset empty and a reset with ``warm_rst`` high holds every slot for 65,535 cycles, so no switch closes before the longest hold has passed and one largest step has refilled.
+     - ``ramp_reset_large``, ``ramp_reset_small``, ``ramp_check_large``, ``ramp_check_small``, ``top_reset_ramp_large``, ``top_reset_ramp_small``
+     - passes in the unit tests, see the report of this round for the top
    * - RG-2
      - The interface chapter said that reset leaves a powered core running. With ``warm_rst`` high, a clock-gated core keeps its clock off and a core in the middle of its entry stays isolated.
      - low
@@ -569,7 +605,7 @@ sequencer's cap and droop paths sound.
      - ``top_rv_reset_entry_large``, ``top_rv_reset_entry_small``, ``top_rv_reset_clock_gated_large``, ``top_rv_reset_clock_gated_small``
      - see RV-1 and RV-2
    * - RG-3
-     - The reset value 128 of ``RAMP_AGE`` is above B only for the reset values of the other ramp registers. With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,193 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
+     - The reset value 128 of ``RAMP_AGE`` is above B only for fast settings of the other ramp registers (``MAX`` 8, ``TIME`` 0, the largest ``SIZE`` and ``RATE``). With ``SIZE`` 16 A, ``RATE`` 1/256 A per cycle, steps of 1 A, ``MAX`` 8, ``TIME`` 0 and a burst of 24 requests, B is 6,192 cycles, and at ``AGE`` 128 the last grant comes about 5,900 cycles after the burst is raised, against about 2,065 without aging. This is still within B and W.
      - low
      - Documented. The ramp chapter already asked for ``AGE`` at or above B, and now gives the reason for the reset value and tells you to set ``AGE`` again when you change ``RATE``, ``SIZE`` or the steps. Granting an aged request as soon as its own step fits, oldest first, is not built.
      - none
@@ -580,3 +616,131 @@ sequencer's cap and droop paths sound.
      - Open. This is not a safety fault. The proposed fix sends the smaller of ``cfg.init_level`` and ``fast_cap`` in the clock step of the initialization.
      - none
      - open
+
+Review of the predictor's window term and the frequency sums
+------------------------------------------------------------
+
+The capping and estimator chapters were reviewed again from the documents
+only, after the clock-gated cycles were taken out of the frequency sum and
+the predictor's window term was priced at the window's rail scale and
+average voltage.
+Review of the rail voltage search and the band
+----------------------------------------------
+
+The allocator chapter's rail voltage search, band and price bound were
+reviewed again from the documents only, with the other chapters changed in
+the same round. The latency sums, the monotone fits of the rail voltage
+search, the band edges and the floored flag at ``kf`` held.
+Review of the ramp limiter and droop response
+---------------------------------------------
+
+The ramp and droop chapters were reviewed again from the documents, with the
+sequencer chapter changed in the same round. The ramp arithmetic at the reset
+values, the withdrawal in each cycle of a decision, repeated droop
+withdrawals and throttle through a reset of the block alone held.
+     - Fixed. The clock step of the initialization sends each core ``cfg.init_level`` lowered to its software ceiling and its thermal, droop and idle caps as ``committed`` sees them, and to the droop and thermal caps of the request's own cycle. A core whose cap falls during that step is lowered again as soon as its clock channel is ready. A cap that falls during the full-range slew is obeyed by the clock step, because no clock is set before it. The critical shutdown reaches the sequencer as a thermal cap of 0. The sequencer chapter gives the rule, and the bound checker asserts that every request of the initialization is at or below ``cfg.init_level`` and the droop and thermal caps of its cycle.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``
+     - fixed
+
+Review of the sequencer's initialization
+----------------------------------------
+
+The sequencer chapter's initialization under caps was reviewed again from the
+documents. The three cases below concern the voltage step, the state of the
+cores when ``init_done`` rises and a drooping rail after a reset of the block
+alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV2-1
+     - Small build, unit table f(l) = 1.0 + 0.9 l. A core above ``min_activity`` runs 128 cycles and is clock-gated 128 cycles in every window at wake level 2 (2.8 clocks per cycle), and its rail stays at the table voltage. ``Favg`` is 1.4 and ``U`` is its energy per clock E, so the window term is 1.4 E, what was measured, and the target term 2.8 E. The delta stands at 1.4 E, the core's whole dynamic power, in every window. Eight such cores at 0.1 W each hold the loop 0.8 W (2.6%) under a 30.4 W cap. Before clock-gated cycles were dropped from the sum, the delta was 0.
+     - high
+     - Fixed. The estimator keeps a second sum, ``wsum``, in which a clock-gated cycle counts at the level in force, and publishes its average as the bank's ``favg``. ``U`` still comes from the sum over clocked cycles, so the allocation's price is unchanged. The predictor's window term ``U x favg`` and target term ``U x level_freq`` then assume the same duty, and the case gives a delta of 0. Power-gated cycles add nothing to either sum, as before.
+     - ``cap_pred_price`` (200 pairs of windows through the estimator's frequency sums, eight cores with stopped clocks, core 0 as in the case), ``est_gating_large``, ``est_gating_small`` (bank ``favg`` to the bit, core 0 of each rail as in the case), ``est_smoke_large``, ``est_smoke_small``
+     - passes
+   * - RV2-6
+     - The capping chapter and RE-5 say the window term is priced at the window's rail scale and average voltage, but the allocator chapter, the only formula, still priced it at the table voltage of the closing levels. A model written from the chapters reproduces the old standing delta (Power policy, small build, step to 28.64 W, 1.1 W mean shortfall).
+     - medium
+     - Fixed in the chapter. The allocator chapter's *Predictor* section gives the window term ``W(c)`` with ``S[r]`` and ``Vavg[r]`` from the estimate bank and the leakage interpolated at ``Vavg``, as the price pipeline computes it.
+     - ``cap_pred_price`` (12,000 windows at any frequency, scale and voltage against the formula)
+     - passes
+   * - RV2-12
+     - (b) A swap to a table whose frequencies are 10% higher mis-prices one window. The grant moves by ``kp x e`` for one period and by ``ki x e``, which decays at ``rho`` 0.72 to 0.78, so the package is outside 1% for several periods, while the estimator chapter said the loop integrated the error "by ki only".
+     - low
+     - Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit. Part (a) belongs to the allocator chapter.
+     - ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
+     - passes
+   * - RV2-2
+     - Rail 0 has all floors at 0. Core 0 is hot, with ``TB[0]`` 0.2 W below ``fp[0]`` 0.6 W, and cores 1 to 7 are busy with large budgets. Every rail voltage above 0 prices core 0 above its thermal budget, so ``fits`` fails, the rail stays at ``kf`` and the seven busy cores at level 0. In the fill pass ``vok`` is false because of core 0 and no core can be raised. One hot core holds its whole rail down for as long as it is hot.
+     - high
+     - Fixed. A thermally floored core (``fp > TB``) is exempt from the thermal clause of ``fits`` and from ``vok``. It stays at its floor and raises its own ``thermal_floored`` flag, and the rail's other cores pay for its price at the lifted voltage.
+     - ``alloc_large``, ``alloc_small`` (``hot_core``)
+     - see the verification chapter
+   * - RV2-3
+     - Small build, grant 24 W. Rail 1's cores are inactive with ``F[1]`` 10 W, and core 8 is thermally floored (``TB`` 0.5 W, ``fp`` 1.25 W). Rail 0 has ``F[0]`` 10 W. ``BR[1]`` is 9.25 W although rail 1 is priced at 10 W, so ``E`` is 0.375 W and the package is priced at 24.375 W with ``pkg_floored`` clear.
+     - medium
+     - Fixed. ``BR[r]`` sums ``max(B[c], fp[c])``, so ``E`` and ``A[r]`` count no floor price as unspent, and the price fits the grant unless the floors alone do not.
+     - ``alloc_large``, ``alloc_small`` (``floored_slack``), price check of every allocation in ``alloc_cases``
+     - see the verification chapter
+   * - RV2-4
+     - Power policy. A rail holds core A with ``hh`` 3 W and core B with ``hh`` 0.5 W, ``HR`` 3.5 W, ``Q`` 3.6 W, and the grant inside the band. The rail's water level fills on demand, 1.8 W, so A's rail limit is 2.8 W against its held price of 4 W, and A is cut although every budget holds.
+     - medium
+     - Fixed. Inside the band each active core's rail share is at least its held share ``hh``. Its budget stays at most ``fp + hh``, and the band holds only while ``HR[r] <= Q[r]``, so the rail's budgets fit.
+     - ``alloc_large``, ``alloc_small`` (``band_rail_water``), ``alloc_share_large``, ``alloc_share_small`` (band holding shares above a rail's water level)
+     - see the verification chapter
+   * - RV2-5
+     - One busy core per rail and light cores above ``min_activity``. An allocation with each rail at level 15, the busy core at 5 and the light cores at 15 fits every budget (55.3 W of 128 W). ``pick`` lets the busy core fall one level only, so its thermal budget fails at high rail voltages and the whole rail stays low, 46.8 W of 128 W. The light cores are not ``full``, so the package integrator winds up.
+     - medium
+     - Open. The chapter now says that the demands are not served and the integrator winds up. A fallback to the highest fitting level is a level search for every core and candidate voltage, about ``4 x NUM_RAILS`` cycles per rail search step, against 18 cycles left in the large build's latency.
+     - ``alloc_large``, ``alloc_small`` (one busy core per rail, priced sums in the spending table)
+     - open
+   * - RV2-12
+     - (a) With a cap below the floor sum (``PKG_LIMIT`` 10 W, ``pkg_priced`` 15 W) and the activity per clock up 1.4% on every core, the estimate differs from the priced sum by 0.21 W, 2.1% of the cap, inside the conditions of the bound. A grant above the limit does the same.
+     - low
+     - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Part (b) belongs to the estimator chapter.
+     - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods)
+     - see the verification chapter
+   * - RV2-7
+     - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
+     - medium
+     - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter.
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``)
+     - passes in the unit test. No top-level test yet resets the block alone with a core under a droop cap
+   * - RV2-9
+     - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
+     - low
+     - Fixed. The unit shows its registered request to the limiter only in a quiet cycle whose port code is not loud, so the request falls in the crossing cycle itself and the limiter's combinational qualification refuses the grant. Every grant now takes effect. The port code reaches the limiter's grant registers in the same cycle, through one 4-bit compare and a gate.
+     - ``droop_release_withdraw`` (a grant offered in the crossing cycle and in each of the nine cycles after it), ``droop_random``, the droop checker (``request_quiet``, ``request_withdrawn``), ``top_seq_withdraw_small``, ``top_droop_latency_small``, ``top_droop_escalate_small``
+     - passes in the unit tests and, small build, at the top level
+   * - RV2-10
+     - Every ``RAMP_STEP`` entry reset to 0xFFFFFF, so a frequency increase (``full`` 0) cost ``max(STEP[to] - STEP[from], 0)`` = 0. After a power-on reset a sequencer increase raised in cycle a was granted in cycle a+4, against the chapter's first grant no earlier than J cycles after reset.
+     - low
+     - Fixed. ``RAMP_STEP[l]`` resets to 0x0FFFFF + 0x100000 l, rising to 0xFFFFFF at level 15, so J, F, G, E, W and B at the reset values are unchanged, an increase costs 0x100000 a level and a wake to level 0 costs 0x0FFFFF. The ramp chapter states ``full`` for every request class and gives the first grant with a nonzero step as no earlier than 1,048,575 cycles after reset. The register map generator gained a reset value that rises with the entry index.
+     - ``ramp_model_checks``, ``ramp_reset_large``, ``ramp_reset_small`` (one-level increases at the reset values), ``regblock_large``, ``regblock_small``, ``top_reset_ramp_small``
+     - passes in the unit tests. ``top_reset_ramp_small`` still reads ``RAMP_STEP[0]`` against the old reset value and is listed in the known issues
+   * - RV2-7
+     - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
+     - medium
+     - Fixed on the sequencer side together with RV2-8. The droop cap is kept through a reset of the block alone (droop chapter), so the escalated cores have a cap below 15 when the initialization starts. The voltage step sends them level 0, the clock step leaves them there, and the first sequence raises each one through the ramp limiter. Cores of the rail whose droop cap is 15 still get their initial level together in the clock step, as after a power-on reset. The sequencer chapter states this.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``)
+     - passes in the unit tests, not run at the top level with the kept droop cap
+   * - RV2-8
+     - First enable, rail 0's regulator never acknowledges, so ``vreg_timeout`` holds the rail in its voltage step until software clears the fault. Core 0 trips (thermal cap lowered, or 0 for a critical sample). No clock request was issued in the voltage step, so the core kept its frequency from before the reset for as long as the fault stood, and for the full-range slew (about 40,000 cycles) without a fault.
+     - medium
+     - Fixed. In the voltage step a core whose caps (software ceiling, thermal, droop and idle, and the droop and thermal caps of the present cycle) are below its ``last_req`` (15 after reset) is sent level 0 as soon as its clock channel is ready, also while the rail or the core is faulted. Level 0 is safe at any voltage the rail can be at, because every code the sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent, because the core may run below it on a rail below ``op_vmin`` of the cap. Such a core is not sent its initial level in the clock step and is raised by the first sequence through the ramp limiter. The bound checker's rail model now starts at ``op_vmin[0]`` on the first acknowledge instead of 0, and it asserts that a request issued before ``vfloor`` reaches ``op_vmin[15]`` is for level 0.
+     - ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (a regulator that never acknowledges, caps at the enable, a thermal trip and a software ceiling during the fault), ``seq_init_caps_small``, ``seq_init_caps_large``, the bound checker (``init_request_zero``) and the safety proof's helpers
+     - passes in the unit tests, ``seq_safety``, ``seq_handshake`` and ``seq_cover`` pass on this RTL
+   * - RV2-11
+     - Small build, ``init_level`` 8, ``sw_floor[0]`` 10, caps 15. Rail 1's regulator acknowledges 500 cycles after rail 0's. Rail 0 starts normal sequencing first, and its first sequence raises core 0 to 10 before ``init_done`` rises. A lower target in the start cycle or a clock timeout also breaks the claim that every core is at ``init_level`` when ``init_done`` rises.
+     - low
+     - Fixed in the chapter. The claim is stated per rail, in the cycle in which the rail starts normal sequencing, for cores whose requests of the initialization completed with clean handshakes. Such a core is then at level 0 if it was sent level 0 in the voltage step and otherwise at the initial level of its last request in the clock step.
+     - ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large`` (every core checked in the cycle its rail starts normal sequencing)
+     - passes in the unit tests

@@ -27,12 +27,15 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
 - ``T[c]`` is the core's filtered temperature in the closing cycle.
 - ``fsum[c]`` is the sum over the window's cycles of the core's frequency in
   force, ``level_freq[level]`` for the level that the sequencer reports in
-  force (``opstate.level``) in a cycle in which the core is powered, and 0 in
-  a cycle in which it is power-gated. The table is the one active in that
-  cycle (24 bits, UQ4.12 clocks per PMU cycle summed over cycles).
+  force (``opstate.level``) in a cycle in which the core is powered and its
+  clock runs (``core_clk_en`` high), and 0 in a cycle in which it is
+  power-gated or clock-gated. The table is the one active in that cycle (24
+  bits, UQ4.12 clocks per PMU cycle summed over cycles).
+- ``wsum[c]`` is the same sum with the clock-gated cycles counted at the
+  level in force. Only power-gated cycles add 0.
 
 The tables are those of the bank active in the cycle after the closing edge,
-except the level frequencies summed into ``fsum``.
+except the level frequencies summed into ``fsum`` and ``wsum``.
 
 .. code-block:: none
 
@@ -56,6 +59,7 @@ except the level frequencies summed into ``fsum``.
    I[c]     = sat((P[c] * R[r]) >> 20, 24)
 
    Favg[c]  = fsum[c] >> 8                            UQ4.12
+   Fw[c]    = wsum[c] >> 8                            UQ4.12
    Q[c]     = floor(2^27 / max(Favg[c], 2048))        UQ2.15, 17 bits
    U[c]     = sat((A[c] * Q[c]) >> 15, 24)            2^-16 W at Vref per clock
 
@@ -65,7 +69,7 @@ except the level frequencies summed into ``fsum``.
 
 The bank also carries, per core, ``level``, the core's acknowledged level
 (``opstate.level``) in the closing cycle, ``gated``, which is 1 when
-``powered[c]`` is below 256, and ``favg``, which is ``Favg[c]``. The
+``powered[c]`` is below 256, and ``favg``, which is ``Fw[c]``. The
 allocator's predictor prices the window at ``favg``.
 
 ``U[c]`` is published as ``act_unit``. It is the window's dynamic energy at
@@ -74,20 +78,28 @@ clock per PMU cycle, the unit in which the allocator prices a level. A level
 change in mid-window or over the close is weighted by the cycles that each
 level was in force, so a core that changed level late in a window gets about
 its steady value, and never the value that the closing cycle's level alone
-would give. Power-gated cycles add no frequency and no activity, so ``U`` of
-a core gated for part of the window is its energy per clock while it ran. A
-core gated for the whole window has ``A = 0`` and so ``U = 0``. A clock-gated
-core stays powered, so each of its clock-gated cycles adds the frequency of
-its level in force, although it runs no clock. While the core is clock-gated
-its idle cap is the wake level, so once the sequencer has lowered it, these
-cycles count at the wake level's frequency. They lower ``U`` below the
-core's energy per clock while it ran. For example, with the unit-case table
-(1.0 + 0.9 l clocks per cycle), 56 active cycles at level 12 followed by 200
-clock-gated cycles at wake level 0 give ``U`` of about 0.77 of that energy,
-and about 0.22 with a wake level of 15, which leaves the core at level 12. The
+would give. Power-gated and clock-gated cycles add no frequency and no
+activity, so ``U`` of a core gated for part of the window is its energy per
+clock while it ran, and the allocator prices it at that energy per clock
+whatever level it sat at while its clock was off. A core gated for the whole
+window has ``A = 0`` and so ``U = 0``. For example, with the unit-case table
+(1.0 + 0.9 l clocks per cycle), a core that runs 56 cycles at level 12 and is
+then clock-gated for 200 cycles gets ``Favg`` of 56/256 of 11.8 clocks and
+``U`` equal to its energy per clock at level 12, whether the sequencer lowered
+it to the wake level or not. The
 clamp at 2048 (half a clock per PMU cycle) keeps ``Q`` within 17 bits and
-acts only on a core that was powered for less than about half of the window at one clock per
+acts only on a core that ran its clock for less than about half of the window at one clock per
 cycle, or whose table frequencies are below that.
+
+``favg`` is kept apart from ``Favg`` for the allocator's predictor, which
+prices the window at ``U * favg`` and the committed level at
+``U * level_freq``. Both products then assume the clock duty of the window.
+A core that holds level 2 of the unit-case table (2.8 clocks per cycle) and
+stops its clock for the second half of every window has ``Favg`` of 1.4 and
+``favg`` of 2.8, so its delta is 0. Priced at ``Favg``, the window would be
+``U * 1.4``, and the core would keep a delta equal to its whole measured
+dynamic power in every window. Power-gated cycles add nothing to ``favg``, so a
+core that wakes from power gating is predicted at its full power.
 
 ``Lvt`` always lies between the smallest and largest of the four corner
 entries, so it is a non-negative 16-bit value. The grid's voltage axis has
@@ -146,22 +158,41 @@ window after reset counts exactly its own 256 cycles. Note that ``v2sum`` is
 always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
 never acts.
 
-The frequency sum is built in the same way. Each cycle, the frequency of the
-core's level in force is looked up in the active table, or zero is taken
-while the core is power-gated, and registered. The register is added into a
-per-core 24-bit sum one cycle later, and the sum is closed by the same
-delayed copy of ``window_close`` as ``vsum``. The register is reset to zero.
-``fsum`` is at most 256 times 0xFFFF, so 24 bits hold it and ``Favg`` is its
-top 16 bits.
+The frequency sums are built in the same way. Each cycle, the frequency of
+the core's level in force is looked up in the active table and registered
+twice, once as zero while the core is power-gated or ``core_clk_en`` is low
+(for ``fsum``) and once as zero only while it is power-gated (for
+``wsum``). Each register is added into a per-core 24-bit sum one cycle later,
+and the sums are closed by the same delayed copy of ``window_close`` as
+``vsum``. The registers are reset to zero. Each sum is at most 256 times
+0xFFFF, so 24 bits hold it and ``Favg`` and ``Fw`` are its top 16 bits.
 
 The frequency of each cycle comes from the table active in that cycle, not
 from the bank active after the close that serves the rest of the estimate.
 When you swap the tables at a close, ``A`` of that window uses the new
-coefficients and ``Favg`` the old level frequencies, and the allocator then
-prices ``U`` with the new frequencies. Every core is therefore priced off by
-the ratio of the new to the old frequency of its level for that one window,
-about 10% high after a swap that raises every frequency by 10%. The next
-window is summed with the new table.
+coefficients and ``Favg`` and ``favg`` the old level frequencies, and the
+allocator then prices ``U`` with the new frequencies. A core that stays at level ``l`` is
+therefore priced at ``U * fn[l]`` where the window measured ``U * fo[l]``,
+with ``fo`` and ``fn`` the old and new frequencies of the level. The price is
+off by the ratio ``fn[l] / fo[l]`` for that one window, about 10% high after
+a swap that raises every frequency by 10%, and the predictor's term for the
+core is off by the same amount. The next window is summed with the new table
+and the error is gone.
+
+The one-window error still reaches the package loop. A predicted power ``e``
+too high in one period moves the grant down by ``kp * e`` for that period,
+and leaves ``ki * e`` in the integrator, which decays by about the loop's
+``rho`` per period (0.72 to 0.78 with the recommended gains of the chapter
+*Capping loop*). After a swap that raises every frequency by 10%, ``e`` can
+be 10% of the package's dynamic power, the grant falls by up to 3.75% of it,
+and the package can stay more than 1% below its limit for about four periods.
+A sum kept for each bank would remove the error and is not built, because a
+swap is rare.
+``est_bank`` measures the error. For every core that held one level ``l``
+through a window, it divides the price ``U * fn[l] >> 12`` by the window's
+``A`` and prints the largest ratio of the windows that closed on a swap and of
+the others. The test fails unless the ratio is ``fn[l] / fo[l]`` in the first
+and 1 in the others, each within the rounding of ``U``.
 
 Schedule
 --------
@@ -182,7 +213,7 @@ Lanes step through the snapshot                             3 to 130     11 to 2
 Frequency reciprocals ``Q`` valid                           20           20
 Cores enter the core pipeline                               21 to 140    21 to 36
 Reciprocals ``R`` valid                                     26           26
-``U`` of the last core stored                               144          40
+``U`` of the last core stored                               145          41
 Current of the last core                                    150          46
 ``window_done`` high, new bank visible                      152          48
 ==========================================================  ===========  ===========
@@ -212,22 +243,22 @@ When the lanes finish a core, their results are passed to it in lane order over
 eight cycles. This is why a build must have at least 8 events per core. A core
 enters the pipeline with index ``{lane, core in lane}``.
 
-=====  ==================================================================
+=====  ==================================================================================================================
 Stage  Work
-=====  ==================================================================
+=====  ==================================================================================================================
 0      register ``A``, select ``S`` of the core's rail and ``Q`` of the core
-1      ``A[23:12] * S`` and ``A[11:0] * S``, ``A[23:12] * Q`` and ``A[11:0] * Q``
-2      join each pair of products (40 and 41 bits), shift by 14 and by 15
-3      saturate ``Pdyn`` and ``U`` to 24 bits and fetch the core's leakage
-4      add the leakage
+1      ``A[23:12] * S`` and ``A[11:0] * S``, four partial products of ``A * Q`` (12 bits by 8 or 9 bits)
+2      join the products by ``S`` (40 bits) and shift by 14, add the partial products of each half of ``A`` at weight 2^9
+3      saturate ``Pdyn`` to 24 bits and fetch the core's leakage, join the halves of ``A * Q`` (41 bits) and shift by 15
+4      add the leakage, saturate ``U`` to 24 bits
 5      saturate ``P`` and select ``R`` of the rail
 6      four partial products of ``P * R``, 12 bits by at most 12 bits
 7      add the two middle products, place the outer products side by side
 8      add the middle sum at weight 2^12 and shift by 20
 9      saturate ``I`` to 24 bits
-=====  ==================================================================
+=====  ==================================================================================================================
 
-``U`` is stored in the bank's work registers as it leaves stage 3. Power is
+``U`` is stored in the bank's work registers as it leaves stage 4. Power is
 added to its rail and package sums as it leaves stage 5, and current to its
 rail sum as it leaves stage 9. Each rail and the package have an adder
 of their own. ``U`` adds no cycle to the estimate, because its multiply runs
@@ -305,7 +336,9 @@ both builds (names ending in ``_large`` and ``_small``). The unit tests in
 ``dv/model/msk_est_model.py``: the bank to the bit, power and current within
 0.25% of full scale of the float64 form, ``act_unit`` within the bound given
 for it above, and the dynamic term within the averaging bound above. The last two comparisons are left out for a window that
-saturates or whose ``Vavg`` is below 10000. The smoke test in ``dv/unit/est_smoke`` checks the
+saturates or whose ``Vavg`` is below 10000. The model has no ``wsum``, so
+``favg`` is compared to the bit with the sum of the level frequency over the
+powered cycles that the vector generator forms itself. The smoke test in ``dv/unit/est_smoke`` checks the
 same arithmetic against an independent model of its own.
 
 =====================  ==================================================================
@@ -317,7 +350,9 @@ Test                   Stimulus
 ``est_dr02``           level changes and voltage slews in mid-window and in the
                        closing cycles
 ``est_bank``           a different table bank for every window
-``est_gating``         power-gated cores and cores gated part-way through a window
+``est_gating``         power-gated cores, clock-gated cores and cores gated part-way
+                       through a window, and the first core of each rail held at
+                       level 2 with its clock stopped for half of every window
 ``est_reset``          resets in mid-window, in mid-estimate and in a closing cycle
 ``est_corner``         clamps of the leakage axes and the reciprocal, and saturation
 ``est_random_s1``,     random levels, slews, gating, banks and rare resets, two seeds

@@ -2,9 +2,12 @@
 """Mudskipper-PMU test runner."""
 
 import argparse
+import heapq
+import itertools
 import json
 import os
 import re
+import select
 import shlex
 import shutil
 import signal
@@ -12,8 +15,9 @@ import subprocess
 import sys
 import threading
 import time
+import traceback
 import zlib
-from concurrent.futures import ThreadPoolExecutor, wait
+from concurrent.futures import Future, ThreadPoolExecutor, as_completed, wait
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -31,6 +35,8 @@ COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
 # the model is compiled at -O1 and its run-once code at -O0.
 CXX_OPT = "-O1"
 COMPILE_SECONDS = "compile_seconds.json"
+TEST_SECONDS = "test_seconds.json"
+UNTIMED = 1e12
 COVER_LIST = "cover.f"
 BUILD_NAMES = ("large", "small")
 
@@ -50,6 +56,7 @@ class Test:
     status: str = ""
     reason: str = ""
     seconds: float = 0.0
+    cpu_seconds: float = 0.0
 
     @property
     def seed(self):
@@ -65,6 +72,14 @@ class Console:
     def say(self, text):
         with self.lock:
             print(text, flush=True)
+
+
+def cpu_count():
+    # Count only the CPUs this process may run on, so that a run pinned with
+    # taskset starts no more compiles and tests than it has cores.
+    if hasattr(os, "sched_getaffinity"):
+        return len(os.sched_getaffinity(0)) or 1
+    return os.cpu_count() or 1
 
 
 def sanitize(text):
@@ -187,11 +202,35 @@ def kill_group(process):
         pass
 
 
+def wait_process(process, timeout):
+    """Reaps a process; returns its exit status, processor time and timeout.
+
+    The processor time is that of the process and every child it waited for.
+    """
+    deadline = time.monotonic() + timeout
+    delay = 0.01
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if time.monotonic() > deadline:
+            timed_out = True
+            kill_group(process)
+            pid, status, usage = os.wait4(process.pid, 0)
+            break
+        time.sleep(delay)
+        delay = min(0.5, delay * 2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, timed_out
+
+
 def run_command(command, log_path, timeout, env=None, append=False,
-                pass_fds=()):
+                pass_fds=(), cpu=None):
     """Runs a command from the repository root into a log.
 
-    Returns the exit code, the log text and whether the limit was hit.
+    Returns the exit code, the log text and whether the limit was hit, and
+    adds the processor time to the list cpu.
     """
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "a" if append else "w") as log:
@@ -201,13 +240,9 @@ def run_command(command, log_path, timeout, env=None, append=False,
             [str(word) for word in command], cwd=ROOT, env=env,
             stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT,
             start_new_session=True, pass_fds=pass_fds)
-        timed_out = False
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            timed_out = True
-            kill_group(process)
-            process.wait()
+        _, seconds, timed_out = wait_process(process, timeout)
+        if cpu is not None:
+            cpu.append(seconds)
         if timed_out:
             log.write(f"\nrunner: wall-clock limit of {timeout} s reached\n")
     return process.returncode, log_path.read_text(errors="replace"), timed_out
@@ -235,9 +270,72 @@ class JobServer:
     def fds(self):
         return (self.read_fd, self.write_fd)
 
+    def take(self, needed):
+        """Waits for a free slot while needed() holds; None once it doesn't.
+
+        Make may set the pipe to non-blocking, so the read waits in select.
+        """
+        while needed():
+            select.select([self.read_fd], [], [], 1.0)
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                return token
+        return None
+
+    def give(self, token):
+        os.write(self.write_fd, token)
+
     def close(self):
         os.close(self.read_fd)
         os.close(self.write_fd)
+
+
+class TestPool:
+    """Runs tests on a fixed number of threads, the longest expected first."""
+
+    def __init__(self, workers):
+        self.queue = []
+        self.order = itertools.count()
+        self.condition = threading.Condition()
+        self.closed = False
+        self.threads = [threading.Thread(target=self.work, daemon=True)
+                        for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def submit(self, function, expected):
+        future = Future()
+        with self.condition:
+            heapq.heappush(self.queue,
+                           (-expected, next(self.order), future, function))
+            self.condition.notify()
+        return future
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.queue and not self.closed:
+                    self.condition.wait()
+                if not self.queue:
+                    return
+                _, _, future, function = heapq.heappop(self.queue)
+            if not future.set_running_or_notify_cancel():
+                continue
+            try:
+                future.set_result(function())
+            except BaseException as error:
+                traceback.print_exc()
+                future.set_exception(error)
+
+    def shutdown(self):
+        with self.condition:
+            self.closed = True
+            self.condition.notify_all()
+        for thread in self.threads:
+            thread.join()
 
 
 class Runner:
@@ -252,7 +350,10 @@ class Runner:
         self.compile_errors = {}
         self.compiles = {}
         self.compile_seconds = {}
+        self.compile_cpu = 0.0
+        self.expected_seconds = {}
         self.jobserver = None
+        self.compiling = False
         self.finished = 0
         self.total = 0
         self.count_lock = threading.Lock()
@@ -278,10 +379,11 @@ class Runner:
         note = f" with {' '.join(extra)}" if extra else ""
         self.console.say(f"compile  {filelist} {top}{note}")
         start = time.monotonic()
+        cpu = []
         env = dict(os.environ)
         env.pop("MAKEFLAGS", None)
         rc, text, timed_out = run_command(
-            command, log_path, self.options.compile_timeout, env)
+            command, log_path, self.options.compile_timeout, env, cpu=cpu)
 
         # Build the model's C++ in the shared compile slots
         if rc == 0 and not timed_out:
@@ -304,8 +406,10 @@ class Runner:
                        - (time.monotonic() - start))
             rc, text, timed_out = run_command(
                 make, log_path, left, jobserver.environment(), append=True,
-                pass_fds=jobserver.fds())
+                pass_fds=jobserver.fds(), cpu=cpu)
         seconds = time.monotonic() - start
+        with self.count_lock:
+            self.compile_cpu += sum(cpu)
 
         # Keep the time of the last real build, not of an up-to-date check
         if "is up to date" not in text and "Nothing to be done" not in text:
@@ -314,7 +418,8 @@ class Runner:
         if rc == 0 and not timed_out and binary.is_file():
             self.binaries[pair] = binary
             self.console.say(
-                f"compiled {filelist} {top} ({seconds:.1f} s)")
+                f"compiled {filelist} {top} ({seconds:.1f} s, "
+                f"{sum(cpu):.1f} s of processor time)")
         else:
             why = "timed out" if timed_out else f"exit {rc}"
             self.compile_errors[pair] = (
@@ -322,24 +427,30 @@ class Runner:
             self.console.say(f"COMPILE FAILED {filelist} {top} ({why}), "
                              f"log {relative(log_path)}")
 
-    def seconds_path(self):
-        return self.build_dir / COMPILE_SECONDS
-
-    def read_compile_seconds(self):
+    def read_seconds(self, name):
         try:
-            return json.loads(self.seconds_path().read_text())
+            return json.loads((self.build_dir / name).read_text())
         except (OSError, ValueError):
             return {}
 
-    def write_compile_seconds(self):
-        if not self.compile_seconds:
+    def write_seconds(self, name, values):
+        if not values:
             return
-        seconds = self.read_compile_seconds()
-        for (filelist, top), value in self.compile_seconds.items():
-            seconds[f"{filelist} {top}"] = round(value, 1)
-        self.seconds_path().parent.mkdir(parents=True, exist_ok=True)
-        self.seconds_path().write_text(
-            json.dumps(seconds, indent=2, sort_keys=True) + "\n")
+        seconds = self.read_seconds(name)
+        seconds.update({key: round(value, 1) for key, value in values.items()})
+        path = self.build_dir / name
+        path.parent.mkdir(parents=True, exist_ok=True)
+        path.write_text(json.dumps(seconds, indent=2, sort_keys=True) + "\n")
+
+    def write_compile_seconds(self):
+        self.write_seconds(COMPILE_SECONDS, {
+            f"{filelist} {top}": value
+            for (filelist, top), value in self.compile_seconds.items()})
+
+    def write_test_seconds(self, tests):
+        self.write_seconds(TEST_SECONDS, {
+            test.name: test.seconds for test in tests
+            if test.outcome in ("pass", "fail")})
 
     def compile_order(self, pairs):
         """Puts the longest compiles first.
@@ -348,7 +459,7 @@ class Runner:
         could be long, so it goes ahead of the timed ones. Untimed
         compiles go by the size of their sources, the large build first.
         """
-        seconds = self.read_compile_seconds()
+        seconds = self.read_seconds(COMPILE_SECONDS)
 
         def key(pair):
             known = seconds.get(f"{pair[0]} {pair[1]}")
@@ -368,11 +479,19 @@ class Runner:
             return None
         workers = max(1, min(len(pairs), self.options.jobs))
         self.jobserver = JobServer(self.options.jobs)
+        self.compiling = True
         pool = ThreadPoolExecutor(max_workers=workers)
         for pair in pairs:
             self.compiles[pair] = pool.submit(
                 self.compile_pair, pair, self.jobserver)
+        for future in self.compiles.values():
+            future.add_done_callback(self.compile_done)
         return pool
+
+    def compile_done(self, _):
+        with self.count_lock:
+            if all(future.done() for future in self.compiles.values()):
+                self.compiling = False
 
     def sim_command(self, test):
         values = {
@@ -416,6 +535,17 @@ class Runner:
                 / f"{sanitize(test.name)}.dat")
 
     def run_test(self, test):
+        # Share the compile slots while models are still being built
+        token = None
+        if self.compiling:
+            token = self.jobserver.take(lambda: self.compiling)
+        try:
+            self.run_test_in_slot(test)
+        finally:
+            if token:
+                self.jobserver.give(token)
+
+    def run_test_in_slot(self, test):
         self.console.say(f"start    {test.name}")
         start = time.monotonic()
         try:
@@ -429,7 +559,8 @@ class Runner:
             count = f"[{self.finished}/{self.total}]"
         detail = f" ({test.reason})" if test.status != "PASS" else ""
         self.console.say(f"{test.status:<8} {test.name} "
-                         f"{test.seconds:.1f} s {count}{detail}")
+                         f"{test.seconds:.1f} s ({test.cpu_seconds:.1f} s "
+                         f"of processor time) {count}{detail}")
 
     def execute(self, test):
         log_path = self.log_dir / f"{test.name}.log"
@@ -442,8 +573,10 @@ class Runner:
             test.outcome, test.reason = "error", test.error
         elif test.kind == "py":
             command = [sys.executable, test.script, *test.args]
+            cpu = []
             rc, text, timed_out = run_command(
-                command, log_path, self.options.timeout, env)
+                command, log_path, self.options.timeout, env, cpu=cpu)
+            test.cpu_seconds = sum(cpu)
             self.judge(test, rc, None, timed_out)
             # A script that prints a failure fails even if it exits 0
             if test.outcome == "pass" and text is not None and "TEST FAILED" in text:
@@ -453,8 +586,10 @@ class Runner:
             if problem:
                 test.outcome, test.reason = "build-error", problem
             else:
+                cpu = []
                 rc, text, timed_out = run_command(
-                    command, log_path, self.options.timeout, env)
+                    command, log_path, self.options.timeout, env, cpu=cpu)
+                test.cpu_seconds = sum(cpu)
                 self.judge(test, rc, text, timed_out)
 
     def judge(self, test, rc, text, timed_out):
@@ -488,6 +623,35 @@ class Runner:
         else:
             test.status = "FAIL"
 
+    def expected(self, test):
+        """Orders the tests, the longest in the last run first.
+
+        Untimed tests could be long, so they go ahead of the timed ones,
+        those with the largest cycle limit first.
+        """
+        if test.name in self.expected_seconds:
+            return self.expected_seconds[test.name]
+        cycles = 0
+        for word in test.args:
+            name, _, value = word.partition("=")
+            if name in ("+watchdog", "+max_cycles") and value.isdigit():
+                cycles = max(cycles, int(value))
+        return UNTIMED + cycles
+
+    def submit(self, pool, test):
+        return pool.submit(lambda: self.run_test(test), self.expected(test))
+
+    def run_stage(self, pool, stage):
+        """Starts each test of a stage once its own model is built."""
+        groups = {}
+        for test in stage:
+            pair = (test.filelist, test.top)
+            groups.setdefault(self.compiles.get(pair), []).append(test)
+        futures = [self.submit(pool, test) for test in groups.pop(None, [])]
+        for compiled in as_completed(list(groups)):
+            futures += [self.submit(pool, test) for test in groups[compiled]]
+        wait(futures)
+
     def run_testlist(self, pool, tests):
         # Keep py tests in order against their neighbours, since they write
         # inputs for later tests or check what earlier ones wrote.
@@ -495,21 +659,21 @@ class Runner:
         for test in tests + [None]:
             if test is None or test.kind == "py":
                 if stage:
-                    wait([self.compiles[(t.filelist, t.top)] for t in stage
-                          if (t.filelist, t.top) in self.compiles])
-                    wait([pool.submit(self.run_test, t) for t in stage])
+                    self.run_stage(pool, stage)
                     stage = []
                 if test is not None:
-                    pool.submit(self.run_test, test).result()
+                    self.submit(pool, test).result()
             else:
                 stage.append(test)
 
     def run_all(self, tests):
         self.total = len(tests)
+        self.expected_seconds = self.read_seconds(TEST_SECONDS)
         by_list = {}
         for test in tests:
             by_list.setdefault(test.testlist, []).append(test)
-        with ThreadPoolExecutor(max_workers=self.options.jobs) as pool:
+        pool = TestPool(self.options.jobs)
+        try:
             drivers = [threading.Thread(target=self.run_testlist,
                                         args=(pool, group))
                        for group in by_list.values()]
@@ -517,6 +681,9 @@ class Runner:
                 driver.start()
             for driver in drivers:
                 driver.join()
+        finally:
+            pool.shutdown()
+        self.write_test_seconds(tests)
 
     def report_coverage(self, tests):
         """Writes the manifest of the data files and runs the report."""
@@ -565,7 +732,8 @@ def write_results(path, tests):
     rows = [{"name": t.name, "kind": t.kind,
              "testlist": relative(t.testlist), "outcome": t.outcome,
              "status": t.status, "reason": t.reason,
-             "seconds": round(t.seconds, 2)} for t in tests]
+             "seconds": round(t.seconds, 2),
+             "cpu_seconds": round(t.cpu_seconds, 2)} for t in tests]
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text(json.dumps(rows, indent=2) + "\n")
 
@@ -579,11 +747,11 @@ def parse_arguments():
                              "expression (repeatable)")
     parser.add_argument("--list", action="store_true",
                         help="list the selected tests and stop")
-    parser.add_argument("--timeout", type=float, default=600.0,
+    parser.add_argument("--timeout", type=float, default=1800.0,
                         help="wall-clock limit per test in seconds")
-    parser.add_argument("--compile-timeout", type=float, default=1800.0,
+    parser.add_argument("--compile-timeout", type=float, default=3600.0,
                         help="wall-clock limit per compile in seconds")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+    parser.add_argument("-j", "--jobs", type=int, default=cpu_count(),
                         help="tests run at once")
     parser.add_argument("--cxx-opt", default=CXX_OPT, metavar="FLAG",
                         help="gcc optimization of the model's code "
@@ -669,6 +837,9 @@ def main():
         for name in sorted(set(known) - names):
             if not name.startswith("cover."):
                 print(f"known issues: {name} is in no testlist")
+    test_cpu = sum(t.cpu_seconds for t in tests)
+    print(f"processor time: {runner.compile_cpu:.0f} s in compiles, "
+          f"{test_cpu:.0f} s in tests")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if failed or problems or not coverage_ok else 0
 

@@ -125,7 +125,7 @@ task automatic program_bank(int unsigned tag);
   shadow_bank_tag = tag;
   for (int e = 0; e < event_count; e++) u_apb.write(REG_EST_COEF + 16'(4 * e), bank_coef[tag][e]);
   for (int l = 0; l < NUM_LEVELS; l++) begin
-    u_apb.write(REG_EST_FREQ + 16'(4 * l), {16'(bank_freq_inv[tag][l]), 16'(bank_freq[tag][l])});
+    u_apb.write(REG_EST_FREQ + 16'(4 * l), bank_freq[tag][l]);
   end
   u_apb.write(REG_EST_RET_FRAC, bank_ret[tag]);
   for (int i = 0; i < LEAK_ENTRIES; i++) u_apb.write(REG_EST_LEAK + 16'(4 * i), bank_leak[tag][i]);
@@ -161,6 +161,7 @@ task automatic program_defaults(real cap_watts, int unsigned kp = 16'h0040,
   u_apb.write(REG_CAP_THERM_GAIN, {16'(ki), 16'(kp)});
   u_apb.write(REG_ALLOC_WAKE_ACTIVITY, 32'h0000_2000);
   u_apb.write(REG_ALLOC_MIN_ACTIVITY, 32'h0000_0010);
+  open_ramp_after_reset();
   set_pkg_cap(cap_watts);
 endtask
 

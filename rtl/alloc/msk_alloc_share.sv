@@ -27,11 +27,14 @@ module msk_alloc_share
     input demand_entry_t bank[NUM_CORES],
     input key_t demand_total,
     input key_t hold_total,
+    input power_t cheap_raise,
+    input logic [RAIL_SUM_W-1:0] rail_hold[NUM_RAILS],
     input logic [DEMAND_RECIP_W-1:0] demand_recip,
     input logic [DEMAND_SHIFT_W-1:0] demand_shift,
     output logic out_valid,
     output power_t core_budget[NUM_CORES],
     output limit_e binding[NUM_CORES],
+    output logic present_shares,
     output logic pkg_floored,
     output logic [NUM_RAILS-1:0] rail_floored,
     output logic [NUM_CORES-1:0] thermal_floored
@@ -182,6 +185,38 @@ module msk_alloc_share
 
   logic room_short;
   assign room_short = raise_room[ROOM_W-1];
+
+  // ---------------------------------------------------------------------------
+  // Band of Power and Gradient
+  // ---------------------------------------------------------------------------
+
+  // Check the held levels against every rail and thermal budget
+  logic [NUM_RAILS-1:0] rail_holds;
+  logic [POWER_W:0] held_price[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_holds[r] <= $signed(REM_W'(rail_hold[r])) <= rail_remainder[r];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      held_price[c] <= {1'b0, floor_q[c]} + {1'b0, bank[c].hold};
+    end
+  end
+
+  // Compare the unspent grant with the cheapest raise that lifts no rail
+  logic gap_inside;
+  logic rails_inside;
+  logic [NUM_CORES-1:0] core_inside;
+  logic band;
+
+  always_ff @(posedge clk) begin
+    gap_inside <= !room_short && (raise_room < $signed(ROOM_W'(cheap_raise)));
+    rails_inside <= &rail_holds;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      core_inside[c] <= (bank[c].hold == '0) || (held_price[c] <= {1'b0, thermal_q[c]});
+    end
+    band <= gap_inside && rails_inside && (&core_inside);
+  end
 
   // ---------------------------------------------------------------------------
   // Served demand, cut savings and open cores
@@ -413,6 +448,11 @@ module msk_alloc_share
   power_t share[NUM_CORES];
   power_t rail_share[NUM_CORES];
 
+  // Raise the rail share to the held share inside the band. The water level
+  // fills on demand and would cut a core held above it.
+  logic held_band;
+  assign held_band = (policy_q inside {POLICY_POWER, POLICY_GRADIENT}) && !room_short && band;
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic power_t need = bank[c].demand;
@@ -425,20 +465,25 @@ module msk_alloc_share
       power_t
       rail_top = (rail_water > BUDGET_W'(POWER_MAX)) ? POWER_MAX : POWER_W'(rail_water);
       automatic power_t filled = (risen[c] || BUDGET_W'(need) > water_level) ? water_top : need;
-      automatic power_t rail_filled = (risen[c] || BUDGET_W'(need) > rail_water) ? rail_top : need;
+      automatic logic rail_cut = risen[c] || BUDGET_W'(need) > rail_water;
+      automatic power_t rail_filled = rail_cut ? rail_top : need;
+      automatic logic hold_above = (rail_sat[c] || !rail_cut) ? bank[c].hold > need :
+          BUDGET_W'(bank[c].hold) > rail_water;
       automatic power_t water_share = pkg_sat[c] ? need : filled;
       automatic power_t value;
       case (policy_q)
         POLICY_PRIORITY: value = pkg_sat[c] ? need : (water_core[c] ? filled : '0);
         POLICY_POWER, POLICY_GRADIENT: begin
-          if (!room_short) value = raise_fit[c] ? bank[c].raise : bank[c].hold;
+          if (!room_short) value = (raise_fit[c] && !band) ? bank[c].raise : bank[c].hold;
           else if (cut_fits) value = cut[c] ? bank[c].hold - bank[c].saving : bank[c].hold;
           else value = water_share;
         end
         default: value = water_share;
       endcase
       share[c] <= value;
-      rail_share[c] <= !active_q[c] ? '0 : rail_sat[c] ? need : rail_filled;
+      if (!active_q[c]) rail_share[c] <= '0;
+      else if (held_band && hold_above) rail_share[c] <= bank[c].hold;
+      else rail_share[c] <= rail_sat[c] ? need : rail_filled;
     end
   end
 
@@ -495,13 +540,16 @@ module msk_alloc_share
     end
   end
 
-  // Publish the floored flags with the budgets
+  // Publish the floored flags with the budgets, and whether the shares are
+  // the prices of the present levels
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      present_shares <= 1'b0;
       pkg_floored <= 1'b0;
       rail_floored <= '0;
       thermal_floored <= '0;
     end else if (stage_valid[LATENCY-1]) begin
+      present_shares <= (policy_q inside {POLICY_POWER, POLICY_GRADIENT}) && (!room_short || cut_fits);
       pkg_floored <= pkg_short;
       rail_floored <= rail_short;
       thermal_floored <= thermal_over;

@@ -26,7 +26,7 @@ LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER = range(7)
 
 LOAD_FIELDS = [
     ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
-    ("finv", LEVELS), ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
+    ("grid", cm.LEAK_POINTS ** 2), ("vmin", LEVELS),
     ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
     ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("favg", "C"),
     ("power", "C"),
@@ -64,7 +64,6 @@ def base_inputs(rng, cores, rails):
         "wake_activity": 15000,
         "min_activity": 2000,
         "freq": freq,
-        "finv": [min(int(round(32768 * 4096 / f)), 0xFFFF) for f in freq],
         "grid": [int(round(0.05 * (1 + 0.3 * k) * (1 + 0.15 * m) * 4096))
                  for k in range(cm.LEAK_POINTS)
                  for m in range(cm.LEAK_POINTS)],
@@ -206,8 +205,7 @@ class Script:
 
 def config_of(inputs):
     return cm.AllocConfig(
-        level_freq=inputs["freq"], level_freq_inv=inputs["finv"],
-        leak_grid=inputs["grid"], op_vmin=inputs["vmin"],
+        level_freq=inputs["freq"], leak_grid=inputs["grid"], op_vmin=inputs["vmin"],
         wake_activity=inputs["wake_activity"],
         min_activity=inputs["min_activity"],
         sw_floor=inputs["sw_floor"], sw_ceiling=inputs["sw_ceiling"])
@@ -240,6 +238,35 @@ def branches(result, bank, inputs, policy, count, cores):
     if cm.LIMIT_FLOOR in result["reason"]:
         tags.add("limit_floor")
 
+    # A core priced above its own budget by a lift that the rail paid for
+    if not (result["pkg_floored"] or any(result["rail_floored"])
+            or any(result["thermal_floored"])) and any(
+                result["price"][c] > result["core_budget"][c]
+                for c in range(cores)):
+        tags.add("lift_paid")
+
+    # A thermally floored core left at its floor on a lifted rail
+    limits = cm.core_limits(config_of(inputs), caps_of(inputs),
+                            opstate_of(inputs), cores)
+    for r in range(cores // PER_RAIL):
+        members = range(r * PER_RAIL, (r + 1) * PER_RAIL)
+        hot = [c for c in members if result["thermal_floored"][c]]
+        if hot and all(result["level"][c] == limits.floor[c] for c in hot) \
+                and max(result["level"][c] for c in members) \
+                > limits.rail_floor[r]:
+            tags.add("hot_rail_lifted")
+
+    # Budgets below their floor prices, which the unspent grant must not count
+    budgets = result["core_budget"]
+    floors = result["floor_price"]
+    shift = (cores // PER_RAIL).bit_length() - 1
+    if not result["pkg_floored"]:
+        at_budget = max(inputs["grant"] - sum(budgets), 0) >> shift
+        at_floor = max(inputs["grant"] - sum(max(b, f) for b, f
+                                             in zip(budgets, floors)), 0) >> shift
+        if at_budget > at_floor:
+            tags.add("floor_slack")
+
     # Spending, saturation and raised ceilings
     if sum(result["price"]) * 100 >= inputs["grant"] * SPEND_PERCENT:
         tags.add("spent")
@@ -247,8 +274,6 @@ def branches(result, bank, inputs, policy, count, cores):
              else "not_saturated")
     if all(result["rail_saturated"]):
         tags.add("rail_saturated")
-    limits = cm.core_limits(config_of(inputs), caps_of(inputs),
-                            opstate_of(inputs), cores)
     if any(limits.active[c] and result["level"][c] < limits.ceiling[c]
            and inputs["gated"][c] for c in range(cores)):
         tags.add("gated_below_ceiling")
@@ -270,13 +295,14 @@ def branches(result, bank, inputs, policy, count, cores):
             cut_ranks = bank["gradient_cut_rank"]
             keys = bank["gradient_key"]
         held = bank["hold_total"]
+        tags.add("band" if result["band"] else "outside_band")
         if held <= remainder:
             tags.add("raise")
             if any(bank["can_raise"][c] and ranks[c] < count
                    and keys[c] <= remainder - held
                    and bank["raise"][c] > bank["hold"][c]
                    for c in range(cores)):
-                tags.add("raised")
+                tags.add("band_stops_raise" if result["band"] else "raised")
         else:
             cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
                    for c in range(cores)]
@@ -284,6 +310,12 @@ def branches(result, bank, inputs, policy, count, cores):
             tags.add("cut" if held - saved <= remainder else "fallback")
             if all(cut[c] or not bank["can_cut"][c] for c in range(cores)):
                 tags.add("all_cut")
+        present = [min(max(inputs["committed"][c], limits.floor[c]),
+                       limits.ceiling[c]) for c in range(cores)]
+        if any(result["level"][c] < present[c] for c in range(cores)):
+            tags.add("held_lowered")
+        if result["level"] == present:
+            tags.add("levels_held")
     if policy == cm.POLICY_DEMAND:
         tags.add("r_below_h" if remainder < bank["demand_total"]
                  else "r_at_h")
@@ -318,6 +350,18 @@ def plan(inputs, cores, previous_power=None):
                                  limits.rail_floor[c // PER_RAIL])
                     for c in range(cores))
     return cm.demand_scan(entries), floor_sum
+
+
+def floor_prices(inputs, cores):
+    """Every core's floor price at its rail's floor voltage."""
+    cfg = config_of(inputs)
+    terms, _ = cm.commit_terms(cfg, inputs["activity"], unit_of(inputs),
+                               inputs["gated"])
+    limits = cm.core_limits(cfg, caps_of(inputs), opstate_of(inputs), cores)
+    pricer = cm.Pricer(cfg)
+    return [pricer.price(terms[c], inputs["temp"][c], limits.floor[c],
+                         limits.rail_floor[c // PER_RAIL])
+            for c in range(cores)]
 
 
 def cut_saving(bank, cores, count, gradient=False):
@@ -441,7 +485,6 @@ def simulate(script):
             work = commit_terms[prep]
             cfg = config_of(values)
             cfg.level_freq = work["cfg"].level_freq
-            cfg.level_freq_inv = work["cfg"].level_freq_inv
             cfg.leak_grid = work["cfg"].leak_grid
             cfg.op_vmin = work["cfg"].op_vmin
             terms, wake = work["a"], work["wake"]
@@ -706,6 +749,67 @@ def directed(build, cores, rails, jobs, seed):
     # Hybrid shares as equal share
     case("hybrid", policy=cm.POLICY_HYBRID)
 
+    # Class-0 cores lift their rails, and the floor cores of class 1 are
+    # priced at the lifted voltage, paid for by the rail
+    leaders = [0 if c % PER_RAIL == 0 else 1 for c in range(cores)]
+    def leader_grant(bank, floor_sum):
+        served = sum(h for h, cl in zip(bank["demand"], bank["class_id"])
+                     if cl == 0)
+        return floor_sum + served
+    case("priority_lift", ("lift_paid",), policy=cm.POLICY_PRIORITY,
+         pol_class=leaders, sw_floor=[0] * cores,
+         thermal_budget=[POWER_MAX] * cores,
+         rail_budget=[(1 << 30) - 1] * rails, plan_grant=leader_grant)
+    case("floor_true", ("pkg_floored",),
+         plan_grant=lambda bank, floor_sum: floor_sum - 1)
+
+    # Power and Gradient at the band's edges, and a rail or thermal budget
+    # cut below the held price inside the band
+    open_limits = dict(committed=[int(x) for x in rng.integers(4, 11, cores)],
+                       thermal_budget=[POWER_MAX] * cores,
+                       rail_budget=[(1 << 30) - 1] * rails)
+    def band_grant(offset):
+        return lambda bank, floor_sum: (floor_sum + bank["hold_total"]
+                                        + bank["cheapest_raise"] + offset)
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        name = POLICY_NAMES[policy]
+        case(f"band_inside_{name}", ("band", "levels_held"), policy=policy,
+             pol_count=8, plan_grant=band_grant(-1), **open_limits)
+        case(f"band_edge_{name}", ("outside_band",), policy=policy,
+             pol_count=8, plan_grant=band_grant(0), **open_limits)
+    banded = base_inputs(rng, cores, rails)
+    banded.update(policy=cm.POLICY_POWER, pol_count=8, **open_limits)
+    bank, floor_sum = plan(banded, cores)
+    banded["grant"] = floor_sum + bank["hold_total"] + bank["cheapest_raise"] - 1
+    fp = floor_prices(banded, cores)
+    cut_rail = dict(banded, rail_budget=list(banded["rail_budget"]))
+    cut_rail["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                                  - WATT // 2)
+    script.settled("band_rail", cut_rail, ("held_lowered",))
+    hot = max(range(cores), key=lambda c: bank["hold"][c])
+    cut_core = dict(banded, thermal_budget=list(banded["thermal_budget"]))
+    cut_core["thermal_budget"][hot] = fp[hot] + bank["hold"][hot] * 7 // 10
+    script.settled("band_thermal", cut_core, ("held_lowered",))
+
+    # Cores woken from gating to a wake level take the water level in the
+    # first allocation, and a bank priced at the wake level in the next one
+    woken = [c % 4 != 0 for c in range(cores)]
+    asleep = base_inputs(rng, cores, rails)
+    asleep.update(gated=[int(x) for x in woken],
+                  idle_cap=[0 if x else 15 for x in woken],
+                  sw_floor=[0] * cores, grant=int(1.2 * cores * WATT),
+                  thermal_budget=[POWER_MAX] * cores,
+                  rail_budget=[(1 << 30) - 1] * rails)
+    script.settled("wake_gated", asleep)
+    script.load(dict(asleep, idle_cap=[2 if x else 15 for x in woken]))
+    script.wait(2)
+    script.grant("wake_first")
+    script.wait(script.allocation_gap())
+    script.commit()
+    script.wait(script.settle)
+    script.grant("wake_after_gating")
+    script.wait(script.allocation_gap())
+
     # Cores held by a thermal cap, priced at their capped ceiling
     capped = [3 if c < 4 else 15 for c in range(cores)]
     first_four = [0 if c < 4 else 1 for c in range(cores)]
@@ -799,6 +903,49 @@ def directed(build, cores, rails, jobs, seed):
         inputs["activity"], inputs["favg"])]
     check_late_change(inputs, cores, rails)
     script.settled("late_level_change", inputs)
+
+    # Inside the band, a rail whose held sum just fits its remainder while
+    # its demands are far above it, with one core held well above the others
+    watered = base_inputs(rng, cores, rails)
+    uneven = [int(x) for x in rng.integers(4, 8, cores)]
+    uneven[0] = 12
+    watered.update(policy=cm.POLICY_POWER, pol_count=8, committed=uneven,
+                   thermal_budget=[POWER_MAX] * cores,
+                   rail_budget=[(1 << 30) - 1] * rails)
+    bank, floor_sum = plan(watered, cores)
+    watered["grant"] = (floor_sum + bank["hold_total"]
+                        + bank["cheapest_raise"] - 1)
+    fp = floor_prices(watered, cores)
+    watered["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                                 + WATT // 64)
+    script.settled("band_rail_water", watered, ("band", "levels_held"))
+
+    # One hot core among busy cores on a rail whose floors are all 0
+    hot_rail = base_inputs(rng, cores, rails)
+    hot_rail.update(sw_floor=[0] * cores, thermal_budget=[POWER_MAX] * cores,
+                    rail_budget=[(1 << 30) - 1] * rails,
+                    grant=int(3.0 * cores * WATT))
+    fp = floor_prices(hot_rail, cores)
+    hot_rail["thermal_budget"][0] = fp[0] // 3
+    script.settled("hot_core", hot_rail, ("thermal_floored", "hot_rail_lifted"))
+
+    # Every rail but the first held at its floors and thermally floored.
+    # The first rail has one busy core over floor cores, so the unspent
+    # grant decides how far its lift goes.
+    slack = base_inputs(rng, cores, rails)
+    slack["activity"][0] = 240000
+    slack.update(sw_floor=[0 if c < PER_RAIL else 6 for c in range(cores)],
+                 sw_ceiling=[15 if c == 0 else 0 if c < PER_RAIL else 6
+                             for c in range(cores)],
+                 committed=[8 if c == 0 else 0 if c < PER_RAIL else 6
+                            for c in range(cores)],
+                 thermal_budget=[POWER_MAX] * cores,
+                 rail_budget=[(1 << 30) - 1] * rails)
+    fp = floor_prices(slack, cores)
+    for c in range(PER_RAIL, cores):
+        slack["thermal_budget"][c] = fp[c] * 2 // 5
+    slack["grant"] = sum(fp) + 2 * WATT
+    script.settled("floored_slack", slack, ("thermal_floored", "floor_slack"))
     return script
 
 
@@ -941,6 +1088,26 @@ def reset_test(build, cores, rails, jobs, seed):
     return script
 
 
+def price_faults(result, inputs, cores, rails):
+    """The allocation's price against the grant, the rail budgets and the
+    thermal budgets, where the floors alone fit them."""
+    faults = []
+    price = result["price"]
+    if not result["pkg_floored"] and sum(price) > inputs["grant"]:
+        faults.append(f"priced {sum(price)} above the grant {inputs['grant']}")
+    for r in range(rails):
+        part = sum(price[r * PER_RAIL:(r + 1) * PER_RAIL])
+        if not result["rail_floored"][r] and part > inputs["rail_budget"][r]:
+            faults.append(f"rail {r} priced {part} above its budget "
+                          f"{inputs['rail_budget'][r]}")
+    for c in range(cores):
+        if not result["thermal_floored"][c] and \
+                price[c] > inputs["thermal_budget"][c]:
+            faults.append(f"core {c} priced {price[c]} above its thermal "
+                          f"budget {inputs['thermal_budget'][c]}")
+    return faults
+
+
 def report(build, targets, summary):
     """Print every allocation and check the model's own results."""
     faults = []
@@ -964,6 +1131,8 @@ def report(build, targets, summary):
                    cm.check_budgets(grant, inputs["rail_budget"],
                                     inputs["thermal_budget"],
                                     result["budget"])]
+        faults += [f"{build} {item['label']}: {text}" for text in
+                   price_faults(result, inputs, cores, rails)]
         limits = item["limits"]
         for c, level in enumerate(result["level"]):
             if not limits.floor[c] <= level <= limits.ceiling[c]:
@@ -973,6 +1142,9 @@ def report(build, targets, summary):
         if item["latency"] > LATENCY_LIMIT:
             faults.append(f"{build} {item['label']}: latency "
                           f"{item['latency']} above {LATENCY_LIMIT}")
+        if item["label"] in ("wake_first", "wake_after_gating"):
+            print(f"{build} {item['label']}: {priced / WATT:.3f} W of "
+                  f"{grant / WATT:.3f} W priced")
         if item["label"] in ("equal_load", "one_busy_per_rail",
                              "equal_level8", "capped_priority",
                              "capped_equal"):

@@ -56,7 +56,6 @@ def random_bank(rng, num_events):
         coef = rng.integers(0, 4096, num_events)
     return em.Bank(coef=coef,
                    level_freq=rng.integers(0, 1 << 16, em.NUM_LEVELS),
-                   level_freq_inv=rng.integers(0, 1 << 16, em.NUM_LEVELS),
                    leak_grid=rng.integers(0, 1 << 16, em.LEAK_ENTRIES),
                    ret_frac=int(rng.integers(0, 256)))
 
@@ -81,6 +80,7 @@ class Builder:
         self.chunks = []
         self.clock_phase = np.zeros(self.cores)
         self.flags = FLAG_EXACT | FLAG_FLOAT | FLAG_TRUTH
+        self.held_gated = 0
 
     def bank_for_next_windows(self, bank_index, count=1):
         """Serve the next ``count`` windows to close from bank_index."""
@@ -96,6 +96,7 @@ class Builder:
         self.chunks.append({
             "rst_n": np.zeros(count, dtype=np.int64),
             "powered": rng.integers(0, 2, (count, self.cores)),
+            "clocked": rng.integers(0, 2, (count, self.cores)),
             "level": rng.integers(0, 16, (count, self.cores)),
             "vforce": rng.integers(0, 1 << 16, (count, self.rails)),
             "temp": rng.integers(0, 1024, (count, self.cores)),
@@ -103,7 +104,7 @@ class Builder:
         })
 
     def cycles(self, count, clocks, prob, powered=1, level=None,
-               vforce=None, temp=512):
+               vforce=None, temp=512, clocked=1):
         """Append count running cycles.
 
         clocks:   core clocks per PMU cycle, (C,) or (count, C)
@@ -113,11 +114,13 @@ class Builder:
         level:    reported level, defaults to the nearest to clocks
         vforce:   rail voltage in force, (R,) or (count, R)
         temp:     filtered temperature, scalar, (C,) or (count, C)
+        clocked:  1 while the core's clock runs, scalar, (C,) or (count, C)
         """
         cores, events = self.cores, self.events
         clocks = self._broadcast(clocks, count, (cores,), np.float64)
         prob = self._broadcast(prob, count, (cores, events), np.float64)
         powered = self._broadcast(powered, count, (cores,), np.int64)
+        clocked = self._broadcast(clocked, count, (cores,), np.int64)
         if level is None:
             level = nearest_level(clocks)
         level = self._broadcast(level, count, (cores,), np.int64)
@@ -135,10 +138,11 @@ class Builder:
         self.clock_phase = edges[-1] - np.floor(edges[-1])
 
         act = self.rng.binomial(ticks[:, :, None], np.clip(prob, 0, 1))
-        act = act * powered[:, :, None]
+        act = act * (powered * clocked)[:, :, None]
         self.chunks.append({
             "rst_n": np.ones(count, dtype=np.int64),
             "powered": powered,
+            "clocked": clocked,
             "level": level,
             "vforce": vforce,
             "temp": temp,
@@ -157,7 +161,8 @@ class Builder:
         """Plan windows, compute expected results and write the files.
 
         folder/banks holds BANK_WORDS $readmemh words per bank, folder/stim
-        one line per cycle (rst_n bank powered level vforce temp activity)
+        one line per cycle (rst_n bank powered level vforce temp activity
+        clocked)
         and folder/exp one line per window close.
         """
         data = self.stitch()
@@ -192,13 +197,27 @@ class Builder:
                                        flags_of_window)
         return total, windows
 
+    def _count_held_gated(self, data, span, freq, favg_window):
+        """Count cores that held one level, powered, through a window with
+        their clock stopped for part of it, and check that the window
+        frequency is the level's."""
+        level = data["level"][span]
+        held = ((level == level[:1]).all(axis=0)
+                & (data["powered"][span] == 1).all(axis=0)
+                & (data["rst_n"][span] == 1).all())
+        clocked = data["clocked"][span].sum(axis=0)
+        partial = held & (clocked > 0) & (clocked < em.WINDOW_CYCLES)
+        steady = freq[span][0]
+        if np.any(partial & (favg_window != steady)):
+            raise ValueError("window frequency of a held core is not its level's")
+        self.held_gated += int(partial.sum())
+
     def _write_banks(self, path):
         with open(path, "w", encoding="ascii") as out:
             for entry in self.banks:
                 coef = np.zeros(16, dtype=np.int64)
                 coef[:self.events] = entry.coef
                 words = np.concatenate([coef, entry.level_freq,
-                                        entry.level_freq_inv,
                                         entry.leak_grid, [entry.ret_frac]])
                 out.write("\n".join(f"{int(w):04x}" for w in words) + "\n")
 
@@ -213,13 +232,14 @@ class Builder:
                     pack(data["vforce"][cycle], 16),
                     pack(data["temp"][cycle], 10),
                     pack_nibbles(data["act"][cycle]),
+                    pack(data["clocked"][cycle], 1),
                 ]) + "\n")
 
     def _write_expected(self, path, data, bank, closes, flags_of_window):
         """Write close cycle, flags, the bit-exact bank, the float results
         rounded to codes, the per-cycle truth and its bound, level, gated,
-        act_unit, its float value in 1/16 codes and the cores whose float
-        value is checked."""
+        act_unit, its float value in 1/16 codes, the cores whose float
+        value is checked and the bank's favg."""
         rst_n = data["rst_n"]
         count = 0
         tables = np.stack([entry.level_freq for entry in self.banks])
@@ -232,7 +252,8 @@ class Builder:
                                                data["vforce"][span],
                                                data["powered"][span],
                                                data["temp"][close],
-                                               freq=freq[span])
+                                               freq=freq[span],
+                                               clocked=data["clocked"][span])
                 fixed = em.estimate_fixed(window, entry)
                 real = em.estimate_float(window, entry)
                 truth = em.dynamic_truth(data["act"][span],
@@ -249,6 +270,11 @@ class Builder:
                 if saturated or np.any(fixed["rail_vavg"] < em.RECIP_VMIN):
                     flags &= ~(FLAG_FLOAT | FLAG_TRUTH)
                 unit_checked = em.unit_checked(window, fixed)
+
+                # Sum the level frequency over every powered cycle, whether
+                # the clock ran or not, for the predictor's window term
+                favg_window = (freq[span] * data["powered"][span]).sum(axis=0) >> 8
+                self._count_held_gated(data, span, freq, favg_window)
                 unit_real = np.where(unit_checked, real["act_unit"], 0.0)
                 if (np.any(rst_n[close + 1:close + 162] == 0)
                         or close + 162 > len(rst_n)):
@@ -277,6 +303,7 @@ class Builder:
                     pack(fixed["act_unit"], 24),
                     pack(np.rint(unit_real * 16), 32),
                     pack(unit_checked, 1),
+                    pack(favg_window, 16),
                 ]) + "\n")
                 count += 1
         return count
@@ -359,7 +386,7 @@ def case_bank(builder):
 
 
 def case_gating(builder):
-    """Power-gated cores and cores gated part-way through a window."""
+    """Power-gated and clock-gated cores, also part-way through a window."""
     rng = builder.rng
     cores, events = builder.cores, builder.events
     for ret in (0, 15, 255):
@@ -379,14 +406,42 @@ def case_gating(builder):
             [np.zeros((1, cores)), cycle < edge[None, :],
              cycle >= edge[None, :], np.ones((1, cores))],
             default=(cycle // 16 + window) % 2)
-        builder.cycles(em.WINDOW_CYCLES, rng.uniform(1.0, 15.0, cores),
+        # Stop the clock of powered cores, and move some to a wake level
+        # while it is stopped
+        stop = rng.integers(0, em.WINDOW_CYCLES + 1, cores)
+        clock_mode = (np.arange(cores) // 2 + window) % 4
+        clocked = np.select(
+            [clock_mode[None, :] == 0, clock_mode[None, :] == 1,
+             clock_mode[None, :] == 2],
+            [np.ones((1, cores)), cycle < stop[None, :],
+             np.zeros((1, cores))],
+            default=cycle >= stop[None, :]).astype(np.int64)
+        clocks = rng.uniform(1.0, 15.0, cores)
+        wake = rng.choice([0, 15], cores)
+        level = np.where((clock_mode[None, :] == 1)
+                         & (cycle >= stop[None, :] + 4),
+                         wake[None, :], nearest_level(clocks)[None, :])
+        builder.cycles(em.WINDOW_CYCLES, clocks,
                        rng.uniform(0.0, 1.0, (cores, events)),
-                       powered=powered.astype(np.int64),
+                       powered=powered.astype(np.int64), level=level,
                        vforce=rng.integers(20000, 46000, builder.rails),
-                       temp=rng.integers(0, 1024, cores))
+                       temp=rng.integers(0, 1024, cores), clocked=clocked)
+
+    # Hold the first core of each rail at level 2 with its clock stopped for
+    # the second half of every window, as a core that idles at its wake level
+    first = np.arange(cores) % 8 == 0
+    for window in range(4):
+        clocked = np.where(first[None, :], cycle < 128, 1).astype(np.int64)
+        clocks = np.where(first, LEVEL_CLOCKS[2], rng.uniform(1.0, 15.0, cores))
+        builder.cycles(em.WINDOW_CYCLES, clocks,
+                       rng.uniform(0.2, 1.0, (cores, events)),
+                       level=nearest_level(clocks),
+                       vforce=np.full(builder.rails, LEVEL_VFORCE[2]),
+                       temp=rng.integers(0, 1024, cores), clocked=clocked)
     builder.bank_for_next_windows(1, 3)
     builder.bank_for_next_windows(2, 4)
     builder.bank_for_next_windows(3, 3)
+    builder.bank_for_next_windows(0, 4)
 
 
 def case_reset(builder):
@@ -533,7 +588,12 @@ def main():
             folder = out_dir / f"{name}_{build}"
             cycles, windows = builder.write(folder)
             print(f"gen_est_vectors: {name}_{build}: {cycles} cycles, "
-                  f"{windows} window closes, {len(builder.banks)} banks")
+                  f"{windows} window closes, {len(builder.banks)} banks, "
+                  f"{builder.held_gated} held cores with a stopped clock")
+            if name == "gating" and builder.held_gated < 4 * (builder.cores // 8):
+                print("gen_est_vectors: the gating case lost its held, "
+                      "clock-gated cores")
+                return 1
     print("gen_est_vectors: done")
     return 0
 
