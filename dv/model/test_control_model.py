@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Control-path model checks"""
 
-import dataclasses
 import sys
 from pathlib import Path
 
@@ -37,12 +36,6 @@ def config(floor=0):
         op_vmin=[100 + 4 * level for level in range(16)],
         wake_activity=0x2000, min_activity=0x10,
         sw_floor=[floor] * NUM_CORES, sw_ceiling=[15] * NUM_CORES)
-
-    # Fill the reciprocal frequencies only where the model still has the
-    # field, so that the checks run with and without the register field
-    names = {field.name for field in dataclasses.fields(cm.AllocConfig)}
-    if "level_freq_inv" in names:
-        values["level_freq_inv"] = [0] * 16
     return cm.AllocConfig(**values)
 
 
