@@ -60,7 +60,6 @@ class Bank:
 
     coef:            (NUM_EVENTS,) UQ0.16, 2^-16 W per event per PMU cycle
     level_freq:      (16,) UQ4.12 core clocks per PMU cycle
-    level_freq_inv:  (16,) UQ1.15
     leak_grid:       (81,) 2^-12 W, entry 9 k + m for voltage point k and
                      temperature point m
     ret_frac:        retention fraction in 1/256
@@ -69,8 +68,6 @@ class Bank:
     coef: np.ndarray
     level_freq: np.ndarray = field(
         default_factory=lambda: np.zeros(NUM_LEVELS, dtype=np.int64))
-    level_freq_inv: np.ndarray = field(
-        default_factory=lambda: np.zeros(NUM_LEVELS, dtype=np.int64))
     leak_grid: np.ndarray = field(
         default_factory=lambda: np.zeros(LEAK_ENTRIES, dtype=np.int64))
     ret_frac: int = 0
@@ -78,7 +75,6 @@ class Bank:
     def __post_init__(self):
         self.coef = np.asarray(self.coef, dtype=np.int64)
         self.level_freq = np.asarray(self.level_freq, dtype=np.int64)
-        self.level_freq_inv = np.asarray(self.level_freq_inv, dtype=np.int64)
         self.leak_grid = np.asarray(self.leak_grid, dtype=np.int64)
         self.ret_frac = int(self.ret_frac)
         if self.leak_grid.shape != (LEAK_ENTRIES,):
@@ -403,15 +399,13 @@ def float_tolerance_lsb():
 
 
 def write_tables(path, bank):
-    """Write a bank as ``coef``, ``freq``, ``freqinv``, ``leak`` and ``ret``
-    lines with hex values."""
+    """Write a bank as ``coef``, ``freq``, ``leak`` and ``ret`` lines with hex
+    values."""
     with open(path, "w", encoding="ascii") as out:
         for index, value in enumerate(bank.coef):
             out.write(f"coef {index} {int(value):04x}\n")
         for index, value in enumerate(bank.level_freq):
             out.write(f"freq {index} {int(value):04x}\n")
-        for index, value in enumerate(bank.level_freq_inv):
-            out.write(f"freqinv {index} {int(value):04x}\n")
         for index, value in enumerate(bank.leak_grid):
             out.write(f"leak {index} {int(value):04x}\n")
         out.write(f"ret {bank.ret_frac:02x}\n")
@@ -421,11 +415,10 @@ def read_tables(path, num_events):
     """Read a bank written by ``write_tables``."""
     coef = np.zeros(num_events, dtype=np.int64)
     freq = np.zeros(NUM_LEVELS, dtype=np.int64)
-    freq_inv = np.zeros(NUM_LEVELS, dtype=np.int64)
     grid = np.zeros(LEAK_ENTRIES, dtype=np.int64)
     ret = None
     seen = set()
-    tables = {"coef": coef, "freq": freq, "freqinv": freq_inv, "leak": grid}
+    tables = {"coef": coef, "freq": freq, "leak": grid}
     with open(path, encoding="ascii") as source:
         for line in source:
             words = line.split()
@@ -436,8 +429,7 @@ def read_tables(path, num_events):
                 continue
             tables[words[0]][int(words[1])] = int(words[2], 16)
             seen.add((words[0], int(words[1])))
-    expected = (num_events + 2 * NUM_LEVELS + LEAK_ENTRIES)
+    expected = (num_events + NUM_LEVELS + LEAK_ENTRIES)
     if len(seen) != expected or ret is None:
         raise ValueError(f"{path}: incomplete table file")
-    return Bank(coef=coef, level_freq=freq, level_freq_inv=freq_inv,
-                leak_grid=grid, ret_frac=ret)
+    return Bank(coef=coef, level_freq=freq, leak_grid=grid, ret_frac=ret)
