@@ -30,13 +30,13 @@ def check(name, condition, detail=""):
 def config(floor=0):
     """Tables of the unit cases: 1.0 + 0.9 l clocks, 0.5 V + 20 mV per
     level, leakage rising with voltage and temperature."""
-    return cm.AllocConfig(
+    values = dict(
         level_freq=[4096 + 3686 * level for level in range(16)],
-        level_freq_inv=[0] * 16,
         leak_grid=[40 + 24 * k + 6 * m for k in range(9) for m in range(9)],
         op_vmin=[100 + 4 * level for level in range(16)],
         wake_activity=0x2000, min_activity=0x10,
         sw_floor=[floor] * NUM_CORES, sw_ceiling=[15] * NUM_CORES)
+    return cm.AllocConfig(**values)
 
 
 def opstate(levels):
@@ -136,6 +136,42 @@ def test_priority_lift():
           not result["pkg_floored"])
 
 
+def test_unspent_lift():
+    """One active core per rail with the others held at level 0: the
+    demand of the active core carries no lift of the others, so the rail
+    reaches the active core's ceiling only with the unspent part A[r]."""
+    cfg = config()
+    cfg.sw_ceiling = [15 if c % 8 == 0 else 0 for c in range(NUM_CORES)]
+    activity = [0x6000] * NUM_CORES
+    levels = [0] * NUM_CORES
+    grant = 60 << 16
+    result = run(cfg, activity, levels, grant)
+    check("unspent: the active cores take their ceiling and lift the rail",
+          result["rail_voltage"] == [15, 15]
+          and result["level"][0] == 15 and result["level"][8] == 15,
+          f"(rail levels {result['rail_voltage']}, extra "
+          f"{[e / 65536 for e in result['rail_extra']]} W)")
+    check("unspent: the price fits the grant", result["pkg_priced"] <= grant)
+
+
+def test_hot_core():
+    """A thermally floored core does not hold its rail at the floors'
+    voltage: the other cores of the rail still lift it."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [0] * NUM_CORES
+    thermal = [LARGE] * NUM_CORES
+    thermal[3] = 1
+    result = run(cfg, activity, levels, 40 << 16, thermal=thermal)
+    check("hot core: flagged", result["thermal_floored"][3]
+          and result["level"][3] == 0)
+    check("hot core: its rail still lifts", result["rail_voltage"][0] > 0
+          and max(result["level"][0:8]) > 0,
+          f"(rail levels {result['rail_voltage']})")
+    check("hot core: the price fits the grant",
+          result["pkg_priced"] <= 40 << 16)
+
+
 def held_case():
     """Power policy on held levels: core 0 one level below the others, so
     its raise lifts no rail."""
@@ -193,6 +229,34 @@ def test_band():
               not fits(result, inside, [LARGE] * NUM_RAILS, thermal))
 
 
+def test_band_rail_water():
+    """Inside the band a core held above its rail's water level keeps its
+    level: the rail share is the larger of the water level and the held
+    share."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [12, 4, 5, 6, 7, 4, 5, 6] + [7] + [8] * 7
+    bank = bank_for(cfg, activity, levels)
+    floors = floor_sum(cfg, activity)
+    inside = floors + bank["hold_total"] + bank["cheapest_raise"] - 1
+    rail_floor = floors // NUM_RAILS
+    rails = [rail_floor + bank["rail_hold"][0] + (1 << 10), LARGE]
+    water = (rails[0] - rail_floor) // 8
+    check("band rail water: core 0 is held above the water level",
+          bank["hold"][0] > water,
+          f"(held {bank['hold'][0]}, water {water} codes)")
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        name = "power" if policy == cm.POLICY_POWER else "gradient"
+        result = run(cfg, activity, levels, inside, rail_budget=rails,
+                     policy=policy, bank=bank)
+        check(f"band rail water {name}: the band holds", result["band"])
+        check(f"band rail water {name}: no core is cut",
+              all(result["level"][c] >= levels[c] for c in range(NUM_CORES)),
+              f"(levels {result['level'][:8]})")
+        check(f"band rail water {name}: the price fits",
+              not fits(result, inside, rails, [LARGE] * NUM_CORES))
+
+
 def window_at(cfg, levels, activity):
     """Steady window of every core at its level, its rail at the table
     voltage of its fastest core, with A set so that act_unit equals the
@@ -222,6 +286,8 @@ def test_price_against_estimate(rng):
     4 codes of the allocator chapter.
     """
     worst = 0
+    worst_codes = 0
+    worst_chapter = 0
     lifted = 0
     for policy in range(6):
         for _ in range(40):
@@ -246,12 +312,21 @@ def test_price_against_estimate(rng):
                 check(f"policy {policy}: price fits", False,
                       f"({', '.join(faults)})")
             estimate = window_at(cfg, result["level"], activity)
+            difference = abs(int(estimate["pkg_power"]) - result["pkg_priced"])
             bound = sum(4 + (a >> 12) for a in activity)
-            worst = max(worst, abs(int(estimate["pkg_power"])
-                                   - result["pkg_priced"]) / bound)
+            worst = max(worst, difference / bound)
+            codes = cm.price_bound(cfg, result["level"], 0)
+            worst_codes = max(worst_codes, difference / codes)
+            chapter = cm.price_bound(cfg, result["level"],
+                                     result["pkg_priced"])
+            worst_chapter = max(worst_chapter, difference / chapter)
     check("price against the estimate at the chosen levels", worst <= 1.0,
           f"(worst {worst:.2f} of the bound, {lifted} allocations with a "
           f"core below its rail's level)")
+    print(f"test_control_model: the same differences reach "
+          f"{worst_codes:.2f} of the chapter's per-core codes alone")
+    check("price against the estimate within the allocator chapter's bound",
+          worst_chapter <= 1.0, f"(worst {worst_chapter:.3f} of the bound)")
 
 
 def test_predictor():
@@ -267,6 +342,59 @@ def test_predictor():
     pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
                         raised, [1 << 20] * NUM_RAILS, NUM_RAILS)
     check("predictor: raised levels give a positive delta", pkg > 0)
+
+    # The window priced at its own scale and voltage: a steady window at
+    # the table voltage gives 0, and a rail still slewing down from a higher
+    # level gives the window's higher price, so the delta is negative
+    pricer = cm.Pricer(cfg)
+    tops = [max(levels[r * 8:r * 8 + 8]) for r in range(NUM_RAILS)]
+    scale = [pricer.scale[k] for k in tops]
+    vavg = [pricer.volts[k] for k in tops]
+    pkg, rails = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                            levels, [1 << 20] * NUM_RAILS, NUM_RAILS,
+                            window_scale=scale, window_vavg=vavg)
+    check("predictor: steady window at its own voltage gives 0",
+          pkg == 0 and rails == [0, 0])
+    # Hold every level with the clock stopped for the second half of each
+    # window: the bank's favg keeps the delta at 0, Favg would not
+    level_cycles = np.tile(np.array(levels), (256, 1))
+    clocked = np.zeros((256, NUM_CORES), dtype=np.int64)
+    clocked[:128] = 1
+    volts = np.tile(np.array(vavg)[np.arange(NUM_CORES) // 8], (256, 1))
+    window = em.window_from_cycles(
+        np.zeros((256, NUM_CORES, 2)), volts[:, ::8],
+        np.ones((256, NUM_CORES)), [TEMP] * NUM_CORES,
+        freq=em.frequency_in_force(level_cycles, cfg.level_freq),
+        clocked=clocked)
+    bank = em.Bank(coef=[0xFF00, 0x0100], level_freq=cfg.level_freq,
+                   leak_grid=cfg.leak_grid)
+    estimate = em.estimate_fixed(window, bank)
+    gated_favg = [int(v) for v in estimate["favg"]]
+    pkg, rails = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels,
+                            gated_favg, levels, [1 << 20] * NUM_RAILS,
+                            NUM_RAILS, window_scale=scale, window_vavg=vavg)
+    check("predictor: half clock-gated window at favg gives 0",
+          pkg == 0 and rails == [0, 0], f"({pkg} codes)")
+    clocked_favg = [int(v) for v in estimate["fclocked"]]
+    pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels,
+                        clocked_favg, levels, [1 << 20] * NUM_RAILS,
+                        NUM_RAILS, window_scale=scale, window_vavg=vavg)
+    check("predictor: the same window at Favg keeps a standing delta",
+          pkg > 0, f"({pkg} codes)")
+
+    high = [pricer.volts[min(k + 1, 15)] for k in tops]
+    slew = [(v + h) // 2 for v, h in zip(vavg, high)]
+    slew_scale = [(v * v) >> 16 for v in slew]
+    pkg, _ = cm.predict(cfg, activity, [TEMP] * NUM_CORES, levels, favg,
+                        levels, [1 << 20] * NUM_RAILS, NUM_RAILS,
+                        window_scale=slew_scale, window_vavg=slew)
+    expected = sum(
+        pricer.price(activity[c], TEMP, levels[c], tops[c // 8])
+        - pricer.price_window(activity[c], TEMP, favg[c],
+                              slew_scale[c // 8], slew[c // 8])
+        for c in range(NUM_CORES))
+    check("predictor: a window above the table voltage gives its excess",
+          pkg == expected and pkg < 0, f"({pkg} codes)")
 
 
 def test_signed_guard():
@@ -287,7 +415,10 @@ def main():
     """Run every check."""
     rng = np.random.default_rng(11)
     test_priority_lift()
+    test_unspent_lift()
+    test_hot_core()
     test_band()
+    test_band_rail_water()
     test_price_against_estimate(rng)
     test_predictor()
     test_signed_guard()
