@@ -54,7 +54,6 @@ module msk_droop_response_chk
     level_t lower_prev;
     level_t escalated;
     logic quiet;
-    logic loud;
     logic waiting_prev;
     logic withdrawn_prev;
 
@@ -79,11 +78,9 @@ module msk_droop_response_chk
     assign stretch_expected = (code_prev >= stretch_threshold) ||
         (code_prev >= throttle_threshold) || (clk_stretch[c] && code_prev >= stretch_release);
 
-    // Quiet as the unit sees it, and a loud code at the port
+    // Quiet as the unit sees it, from the registered port code
     assign quiet = (code_prev < stretch_threshold) && (code_prev < stretch_release) &&
         (code_prev < throttle_threshold) && (code_prev < throttle_release);
-    assign loud = (code >= stretch_threshold) || (code >= stretch_release) ||
-        (code >= throttle_threshold) || (code >= throttle_release);
 
     always_ff @(posedge clk) begin
       waiting_prev <= rst_n && ramp_req[c] && !ramp_grant[c];
@@ -172,20 +169,30 @@ module msk_droop_response_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       active[c] == (clk_stretch[c] || issue_throttle[c] || cap[c] != CAP_OPEN));
 
-    // A request shows only in a quiet cycle with no loud code at the port
+    // A request shows only in a quiet cycle
     request_quiet :
-    assert property (@(posedge clk) disable iff (!rst_n) ramp_req[c] |-> quiet && !loud);
+    assert property (@(posedge clk) disable iff (!rst_n) ramp_req[c] |-> quiet);
+
+    // Every grant takes effect, also in the cycle a crossing reaches the port
+    throttle_grant_effect :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ramp_req[c] && ramp_grant[c] && ramp_full[c] |=> !issue_throttle[c]);
+
+    cap_grant_effect :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ramp_req[c] && ramp_grant[c] && !ramp_full[c] && !clk_stretch[c] |=>
+        cap[c] == cap_prev + level_t'(1));
 
     // Ramp requests held stable until granted or withdrawn, dropped after the grant
     request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_grant[c] ##1 (quiet && !loud) |->
+      ramp_req[c] && !ramp_grant[c] ##1 quiet |->
         ramp_req[c] && ramp_full[c] == full_prev && ramp_from[c] == from_prev &&
           ramp_to[c] == to_prev);
 
     request_withdrawn :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ramp_req[c] && !ramp_grant[c] ##1 (!quiet || loud) |->
+      ramp_req[c] && !ramp_grant[c] ##1 !quiet |->
         !ramp_req[c] ##1 !ramp_req[c] ##1 !ramp_req[c]);
 
     withdrawal_rests :

@@ -40,7 +40,6 @@ module msk_droop_core
   logic holds_throttle;
   logic stretch_next;
   logic quiet;
-  logic port_loud;
 
   timer_t persist_q;
   logic persisted;
@@ -81,15 +80,12 @@ module msk_droop_core
   assign stretch_next = over_stretch | over_throttle | (stretch_q & holds_stretch);
   assign quiet = ~(over_stretch | over_throttle | holds_stretch | holds_throttle);
 
-  // Look ahead at the port, so that a crossing withdraws before it is registered
-  assign port_loud = (droop_code >= stretch_threshold) | (droop_code >= throttle_threshold) |
-      (droop_code >= stretch_release) | (droop_code >= throttle_release);
-
   // Release steps
-  // The request is withdrawn in the cycle a crossing reaches the port, before
-  // it is registered, so the limiter cannot grant it in that cycle. The
-  // limiter qualifies its grant with this request combinationally.
-  assign req_live = req_q & quiet & ~port_loud;
+  // The limiter qualifies its grant with this request combinationally, so it
+  // is formed from registers only. A grant in the cycle a crossing reaches the
+  // port therefore still takes effect, and the crossing withdraws the request
+  // one cycle later, when it is in the port register.
+  assign req_live = req_q & quiet;
   assign granted = req_live & grant;
   assign withdraw = req_q & ~req_live;
   assign quiet_long = quiet_q >= release_cycles;

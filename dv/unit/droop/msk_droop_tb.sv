@@ -90,7 +90,7 @@ module msk_droop_tb
   int unsigned grants_taken = 0;
   int unsigned grants_withdrawn = 0;
   int unsigned grants_refused = 0;
-  int unsigned crossing_refusals = 0;
+  int unsigned crossing_grants = 0;
   int unsigned caps_kept = 0;
   int unsigned withdrawals = 0;
   int unsigned throttles_kept = 0;
@@ -138,23 +138,19 @@ module msk_droop_tb
     end
   endfunction
 
-  // Request as the limiter sees it, withdrawn in a cycle that is not quiet or has a loud port code
+  // Request as the limiter sees it, withdrawn in a cycle that is not quiet
   function automatic bit model_request(int c);
     int unsigned st;
     int unsigned sr;
     int unsigned tt;
     int unsigned tr;
-    int unsigned port;
     bit quiet;
-    bit loud;
     st = cfg.stretch_threshold;
     sr = cfg.stretch_release;
     tt = cfg.throttle_threshold;
     tr = cfg.throttle_release;
-    port = droop_code[c*DROOP_W+:DROOP_W];
     quiet = m_code[c] < st && m_code[c] < sr && m_code[c] < tt && m_code[c] < tr;
-    loud = port >= st || port >= sr || port >= tt || port >= tr;
-    return m_req[c] && quiet && !loud;
+    return m_req[c] && quiet;
   endfunction
 
   // Compare the outputs of the cycle that ends with the model
@@ -375,91 +371,129 @@ module msk_droop_tb
     if (!seen || !ramp.full[core]) fail($sformatf("core %0d raised no throttle request", core));
   endtask
 
-  // A crossing k cycles after the request rose and a grant j cycles after it
+  // A crossing k cycles after the request rose and a grant j cycles after the crossing
   task automatic test_release_withdraw();
     localparam int CORE = 3;
     localparam int RELEASE = 12;
+    localparam int PAIRS = 2 * 2 * 3 * 10;
+    int unsigned crossings[2] = '{6, 12};
     configure(8, 6, 10, 8, 40, RELEASE);
     dut_reset();
     idle(5);
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int cross_at = 0; cross_at < 3; cross_at++) begin
-        for (int grant_at = 0; grant_at < 10; grant_at++) begin
-          bit seen;
-          int unsigned cap_start;
-          int unsigned throttle_start;
-          string what;
-          what = $sformatf(
-              "%s request, crossing %0d cycles after it rose, grant %0d cycles after the crossing",
-              (kind == 0) ? "throttle" : "cap",
-              cross_at,
-              grant_at
-          );
-          if (kind == 0) begin
-            throttle_request(CORE, RELEASE, seen);
-          end else begin
-            // Escalate once under stretch alone and wait for the cap request
-            level_in[CORE]  = 9;
-            port_code[CORE] = 9;
-            idle(50);
-            port_code[CORE] = 0;
-            wait_request(CORE, RELEASE + 10, seen);
-            if (!seen || ramp.full[CORE]) fail($sformatf("%s: no cap request", what));
-          end
-          cap_start = cap.cap[CORE];
-          throttle_start = issue_throttle[CORE];
-
-          // One cycle over the stretch release level, below every threshold
-          idle(cross_at);
-          port_code[CORE] = 6;
-          grant_in[CORE] = (grant_at == 0);
-          drive();
-          grant_in[CORE] = 1'b0;
-          port_code[CORE] = 0;
-          if (grant_at == 0) begin
-            #1;
-            if (ramp.grant[CORE]) fail($sformatf("%s: granted in the crossing cycle", what));
-            else crossing_refusals++;
-          end else begin
-            idle(grant_at - 1);
-            grant_now(CORE);
-          end
-          idle(2);
-          if (cap.cap[CORE] != cap_start || issue_throttle[CORE] != throttle_start) begin
-            fail($sformatf(
-                 "%s: cap %0d to %0d, throttle %0d to %0b",
-                 what,
-                 cap_start,
-                 cap.cap[CORE],
-                 throttle_start,
-                 issue_throttle[CORE]
-                 ));
-          end
-
-          // The step is requested again and taken
-          wait_request(CORE, RELEASE + 10, seen);
-          if (!seen) fail($sformatf("%s: step not requested again", what));
-          grant_now(CORE);
-          idle(2);
-          while (issue_throttle[CORE] || cap.cap[CORE] != 15) begin
-            wait_request(CORE, RELEASE + 10, seen);
-            if (!seen) begin
-              fail($sformatf("%s: release stopped at cap %0d", what, cap.cap[CORE]));
-              break;
+    for (int depth = 0; depth < 2; depth++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int cross_at = 0; cross_at < 3; cross_at++) begin
+          for (int grant_at = 0; grant_at < 10; grant_at++) begin
+            bit seen;
+            bit loud_threshold;
+            int unsigned cap_start;
+            int unsigned throttle_start;
+            int unsigned cap_expected;
+            bit throttle_expected;
+            string what;
+            loud_threshold = (crossings[depth] >= 10);
+            what = $sformatf(
+                "%s request, crossing to code %0d %0d cycles after it rose, grant %0d cycles after the crossing",
+                (kind == 0) ? "throttle" : "cap",
+                crossings[depth],
+                cross_at,
+                grant_at
+            );
+            if (kind == 0) begin
+              throttle_request(CORE, RELEASE, seen);
+            end else begin
+              // Escalate once under stretch alone and wait for the cap request
+              level_in[CORE]  = 9;
+              port_code[CORE] = 9;
+              idle(50);
+              port_code[CORE] = 0;
+              wait_request(CORE, RELEASE + 10, seen);
+              if (!seen || ramp.full[CORE]) fail($sformatf("%s: no cap request", what));
             end
-            grant_now(CORE);
+            cap_start = cap.cap[CORE];
+            throttle_start = issue_throttle[CORE];
+
+            // Present the crossing for one cycle
+            idle(cross_at);
+            port_code[CORE] = crossings[depth];
+            grant_in[CORE] = (grant_at == 0);
+            drive();
+            grant_in[CORE] = 1'b0;
+            port_code[CORE] = 0;
+            #1;
+
+            // A grant in the crossing cycle is taken, since the code is not yet registered
+            if (grant_at == 0) begin
+              if (!ramp.grant[CORE]) fail($sformatf("%s: grant refused in the crossing cycle", what));
+              else crossing_grants++;
+              idle(1);
+              #1;
+              if (kind == 0 && issue_throttle[CORE])
+                fail($sformatf("%s: throttle not released by the crossing-cycle grant", what));
+              if (kind == 1 && cap.cap[CORE] != cap_start + 1)
+                fail($sformatf("%s: cap %0d after the crossing-cycle grant", what, cap.cap[CORE]));
+              if (ramp.req[CORE]) fail($sformatf("%s: request high after the grant", what));
+              idle(1);
+            end else begin
+              idle(grant_at - 1);
+              grant_in[CORE] = 1'b1;
+              drive();
+              grant_in[CORE] = 1'b0;
+              #1;
+              if (ramp.grant[CORE]) fail($sformatf("%s: grant taken after the crossing", what));
+              if (grant_at <= 2) idle(2 - grant_at);
+            end
+
+            // Stretch and throttle from a threshold crossing two cycles after it
+            #1;
+            if (grant_at <= 2 && loud_threshold && !(clk_stretch[CORE] && issue_throttle[CORE]))
+              fail($sformatf("%s: stretch %0b throttle %0b two cycles after the crossing",
+                             what, clk_stretch[CORE], issue_throttle[CORE]));
             idle(2);
+            cap_expected = (kind == 1 && grant_at == 0) ? cap_start + 1 : cap_start;
+            throttle_expected = loud_threshold || (throttle_start && !(kind == 0 && grant_at == 0));
+            if (cap.cap[CORE] != cap_expected || issue_throttle[CORE] != throttle_expected) begin
+              fail($sformatf(
+                   "%s: cap %0d to %0d, expected %0d, throttle %0d to %0b, expected %0b",
+                   what,
+                   cap_start,
+                   cap.cap[CORE],
+                   cap_expected,
+                   throttle_start,
+                   issue_throttle[CORE],
+                   throttle_expected
+                   ));
+            end
+
+            // A withdrawn step is requested again and taken
+            if (grant_at != 0) begin
+              wait_request(CORE, RELEASE + 10, seen);
+              if (!seen) fail($sformatf("%s: step not requested again", what));
+              grant_now(CORE);
+              idle(2);
+            end
+
+            // Release the rest, one grant at a time
+            while (issue_throttle[CORE] || cap.cap[CORE] != 15) begin
+              wait_request(CORE, RELEASE + 10, seen);
+              if (!seen) begin
+                fail($sformatf("%s: release stopped at cap %0d", what, cap.cap[CORE]));
+                break;
+              end
+              grant_now(CORE);
+              idle(2);
+            end
           end
         end
       end
     end
     $display("[%0d] %0d grants taken, %0d withdrawals, %0d grants refused, %0d in the crossing cycle",
-             cycle, grants_taken, withdrawals, grants_refused, crossing_refusals);
-    if (withdrawals < 60) fail($sformatf("only %0d withdrawals", withdrawals));
+             cycle, grants_taken, withdrawals, grants_refused, crossing_grants);
+    if (withdrawals < PAIRS - 12) fail($sformatf("only %0d withdrawals", withdrawals));
     if (grants_withdrawn != 0) fail("a grant reached a request in a cycle that is not quiet");
-    if (crossing_refusals != 6) fail($sformatf("%0d crossing-cycle grants refused, expected 6",
-                                               crossing_refusals));
-    if (grants_refused < 60) fail($sformatf("only %0d grants refused", grants_refused));
+    if (crossing_grants != 12) fail($sformatf("%0d crossing-cycle grants taken, expected 12",
+                                              crossing_grants));
+    if (grants_refused < PAIRS - 12) fail($sformatf("only %0d grants refused", grants_refused));
   endtask
 
   // Throttle and cap through a reset of the block alone, released only through grants
