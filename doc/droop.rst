@@ -152,46 +152,53 @@ at an unchanged clock.
 
 A throttle grant in cycle g clears ``issue_throttle[c]`` from cycle g+1, and
 a cap grant raises the cap by one from cycle g+1. The request shows on
-``ramp.req[c]`` only in a quiet cycle whose port code is not loud (see
-`Withdrawal`_), and the limiter grants only a request that is high in the
-grant cycle. Every grant therefore takes effect, and the droop cap never
-rises and throttle never falls in reply to a request that a crossing or a
-level write has overtaken.
+``ramp.req[c]`` only in a quiet cycle (see `Withdrawal`_), and the limiter
+grants only a request that is high in the grant cycle. Every grant therefore
+takes effect. A grant never reaches a request that a registered crossing or a
+level write has overtaken, but a grant in the cycle in which a crossing first
+reaches the port does, as described under `Withdrawal`_.
 
 Withdrawal
 ~~~~~~~~~~
 
 A new crossing withdraws a waiting release request through the ramp
 interface, so the limiter neither grants nor charges it and holds no slot for
-it. The port code ``droop_code[c]`` is loud in cycle t when it is at or above
-the lowest of ST, SR, TT and TR of cycle t, that is when the port register
-will not be quiet in cycle t+1 with unchanged levels. The request is held in
-a register (``req_q``), and the unit shows it to the limiter only in a cycle
-that is quiet and whose port code is not loud:
+it. The request is held in a register (``req_q``), and the unit shows it to
+the limiter only in a quiet cycle:
 
 .. code-block:: none
 
-   ramp.req[c] = req_q and quiet and not loud
+   ramp.req[c] = req_q and quiet
 
-``ramp.req[c]`` therefore falls in the cycle t in which the crossing reaches
-the port, one cycle before ``code`` holds it, and ``req_q`` is cleared at the
-end of cycle t. The ramp limiter qualifies every grant with the request of
-the grant cycle, so a request withdrawn in cycle t gets no grant in cycle t
-or later, also while the limiter is deciding it. A level write that makes a
-cycle not quiet or the port code loud withdraws the request in the same way.
+The limiter qualifies every grant with the request of the grant cycle
+combinationally, so ``ramp.req[c]`` is formed from registers only (``req_q``,
+``code`` and the configuration fields). A crossing presented at the port in
+cycle t is in ``code`` in cycle t+1, so ``ramp.req[c]`` falls in cycle t+1
+and ``req_q`` is cleared at the end of it. A request withdrawn in cycle t+1
+gets no grant in cycle t+1 or later, also while the limiter is deciding it. A
+level write that makes a cycle not quiet withdraws the request in the same
+way, from the first cycle that uses the new level.
 
-The withdrawal is the only path from an input of the unit to an output
-within one cycle. The 4-bit port code is compared with the four levels, and
-the result gates ``req_q`` on its way to the limiter's grant qualification.
-The path from ``droop_code`` to the limiter's grant, charge and slot
-registers is therefore timed from the input, within the block's input budget.
+A grant in cycle t, the cycle in which the crossing first reaches
+``droop_code[c]``, still takes effect. The code is registered at the port, so
+``code`` holds the old value in cycle t, the cycle is quiet and the request
+is high. A throttle grant clears ``issue_throttle[c]`` in cycle t+1, a cap
+grant raises the cap by one from cycle t+1, and the step is charged. A
+crossing at or above TT sets ``issue_throttle[c]`` again from cycle t+2, and
+one at or above ST or TT sets ``clk_stretch[c]`` from cycle t+2, within the
+two-cycle rule of `Stretch and throttle`_. A raised cap falls again only
+through an escalation. This one-cycle exception is accepted because the
+alternative, a compare of the port code gating the request, puts a path from
+the ``droop_code`` input through the limiter's grant qualification to its
+grant, charge and slot registers, and that path misses the clock with the
+block's input budget.
 
-After a withdrawal in cycle t, no step is requested in cycle t+1, so
-``ramp.req[c]`` is low in cycles t, t+1 and t+2, one cycle more than the ramp
-interface requires. The quiet counter is cleared by the crossing, so the next
-step is requested once the core has been quiet for R cycles, and
-``ramp.req[c]`` rises in cycle t+3 at the earliest. An escalation needs
-``clk_stretch[c]``, which follows a cycle that was not quiet, so a cap
+After a withdrawal in cycle d (d = t+1 for a crossing), no step is requested
+in cycle d+1, so ``ramp.req[c]`` is low in cycles d, d+1 and d+2, one cycle
+more than the ramp interface requires. The quiet counter is cleared by the
+crossing, so the next step is requested once the core has been quiet for R
+cycles, and ``ramp.req[c]`` rises in cycle d+3 at the earliest. An escalation
+needs ``clk_stretch[c]``, which follows a cycle that was not quiet, so a cap
 request that is waiting when the cap falls has always been withdrawn first.
 
 For example, let the core be quiet from cycle q0 on (the code has dropped at
@@ -235,15 +242,14 @@ way for q: a value at or below the present count makes a step due in the
 first quiet cycle that sees it, provided no request is waiting. A register
 write never changes the fields of a waiting request. It withdraws the request
 only through the rule of `Withdrawal`_, when a level lowered to or below
-``code`` or ``droop_code[c]`` makes the cycle not quiet or the port code
-loud.
+``code`` makes the cycle not quiet.
 
 Outputs
 -------
 
-Every output other than ``ramp.req`` is a register or is formed from
-registers, so it changes in the cycle after its cause. ``ramp.req`` is also
-gated by the port code of the same cycle (see `Withdrawal`_).
+Every output is a register or is formed from registers and the configuration
+fields, so it changes in the cycle after its cause. No path leads from
+``droop_code`` to an output within one cycle.
 
 =========================  ===========================================================
 Output                     Value
@@ -328,8 +334,9 @@ Event in cycle t                             First cycle of the effect
 escalation                                   cap and ``escalations`` at t+1
 release step due                             ``ramp.req`` at t+1
 grant                                        throttle low or cap + 1 at t+1, ``req`` low at t+1
-request waiting, ``droop_code[c]`` loud      ``req`` low at t, t+1 and t+2, no grant
-or the core not quiet
+crossing at the port, request waiting        a grant at t takes effect, ``req`` low at
+                                             t+1, t+2 and t+3, no grant from t+1
+level write ends quiet, request waiting      ``req`` low at t, t+1 and t+2, no grant
 reset with ``warm_rst`` high                 ``issue_throttle`` and the cap kept
 reset with ``warm_rst`` low                  throttle low, cap 15
 ===========================================  =============================================
@@ -341,10 +348,10 @@ The checker ``msk_droop_response_chk`` is bound to every instance of the unit
 and runs in every simulation. It asserts the two-cycle rule from the port for
 both outputs, the stretch and throttle hysteresis, that the cap never rises
 while ``clk_stretch`` is high and only by one with a cap grant, that throttle
-falls only with a throttle grant, that a request shows only in a quiet cycle
-whose port code is not loud, that a waiting request drops in the cycle of a
-loud port code or of a cycle that is not quiet and stays low for two more
-cycles, that throttle and the cap are kept through a reset of the block alone
+falls only with a throttle grant, that a request shows only in a quiet cycle,
+that a throttle grant clears throttle and a cap grant without stretch raises
+the cap in the next cycle, that a waiting request drops in a cycle that is
+not quiet and stays low for two more cycles, that throttle and the cap are kept through a reset of the block alone
 and reset by a power-on reset, the request rules of the ramp interface, the
 equal levels of a cap request, the ``droop_set`` pulse and the escalation
 count.
@@ -356,13 +363,16 @@ reference model of this chapter written in the testbench.
 =====================  ==========================================================
 Test                   Stimulus and check
 =====================  ==========================================================
-``release_withdraw``   a one-cycle crossing two to four cycles after a throttle or
-                       cap request is raised, and a grant offered in one cycle
-                       from the crossing cycle itself to nine cycles later,
-                       qualified by the request as the limiter does. The request
-                       drops in the cycle in which the crossing reaches the port,
-                       no offered grant is taken, throttle and cap are unchanged,
-                       and the next request follows R quiet cycles
+``release_withdraw``   a one-cycle crossing, to a code over SR only or over TT,
+                       two to four cycles after a throttle or cap request is
+                       raised, and a grant offered in one cycle from the
+                       crossing cycle itself to nine cycles later, qualified by
+                       the request as the limiter does. A grant in the crossing
+                       cycle is taken and releases throttle or raises the cap in
+                       the next cycle, and a crossing over TT sets stretch and
+                       throttle again two cycles after it reaches the port. A
+                       grant offered later is refused, throttle and cap are
+                       unchanged, and the next request follows R quiet cycles
 ``warm_throttle``      a reset of the block alone with throttled, capped and
                        free cores, and a power-on reset. Throttle and cap are
                        kept through the first and reset by the second, and after
