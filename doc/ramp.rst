@@ -61,8 +61,8 @@ low in cycle d+1 as well and may raise a new request in cycle d+2 at the
 earliest. The new request is decided with its own fields, because every
 decision that could still pick the withdrawn request ends by cycle d+1. The
 sequencer and the idle-state unit never withdraw a request. The droop
-response withdraws a release request in the cycle in which a new crossing
-reaches its port, through a combinational gate on ``req[c]`` (see the chapter
+response withdraws a release request in the cycle after a new crossing
+reaches its port, once the crossing is in its port register (see the chapter
 *Droop response*).
 
 Requesters and steps
