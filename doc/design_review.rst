@@ -717,9 +717,9 @@ alone.
    * - RV2-9
      - A release request is high and the limiter's grant comes in cycle t, the cycle in which a crossing first reaches ``droop_code``. The request was dropped only at the end of t, so the grant in t took effect: throttle fell for a cycle, or the cap rose by one, and the step was charged.
      - low
-     - Fixed. The unit shows its registered request to the limiter only in a quiet cycle whose port code is not loud, so the request falls in the crossing cycle itself and the limiter's combinational qualification refuses the grant. Every grant now takes effect. The port code reaches the limiter's grant registers in the same cycle, through one 4-bit compare and a gate.
-     - ``droop_release_withdraw`` (a grant offered in the crossing cycle and in each of the nine cycles after it), ``droop_random``, the droop checker (``request_quiet``, ``request_withdrawn``), ``top_seq_withdraw_small``, ``top_droop_latency_small``, ``top_droop_escalate_small``
-     - passes in the unit tests and, small build, at the top level
+     - The exception is stated. The droop chapter (Withdrawal) gives the one-cycle case: a grant in the cycle in which a crossing first reaches ``droop_code`` takes effect, because the code is registered at the port and the crossing withdraws the request one edge later. Throttle and stretch are then raised again within the two-cycle bound. The unit shows its registered request to the limiter only in a quiet cycle of the registered code, so every grant takes effect and a level write still withdraws in its first cycle. A combinational withdrawal by the port code was tried first and put the ``droop_code`` input through the limiter's grant qualification to its slot registers, which failed the full synthesis of the large build by -306.6 ps with ideal clocks.
+     - ``droop_release_withdraw`` (a grant in the crossing cycle is taken, grants in each of the nine cycles after it get no effect), ``droop_random``, the droop checker (``request_quiet``, ``throttle_grant_effect``, ``cap_grant_effect``, ``request_withdrawn``), ``top_seq_withdraw_small``, ``top_seq_withdraw_large``, ``top_droop_latency_small``, ``top_droop_escalate_small``
+     - passes in the unit tests and at the top level, both builds of ``top_seq_withdraw``
    * - RV2-10
      - Every ``RAMP_STEP`` entry reset to 0xFFFFFF, so a frequency increase (``full`` 0) cost ``max(STEP[to] - STEP[from], 0)`` = 0. After a power-on reset a sequencer increase raised in cycle a was granted in cycle a+4, against the chapter's first grant no earlier than J cycles after reset.
      - low
