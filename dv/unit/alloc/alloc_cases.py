@@ -30,7 +30,7 @@ LOAD_FIELDS = [
     ("sw_floor", "C"), ("sw_ceiling", "C"), ("activity", "C"),
     ("level", "C"), ("gated", "C"), ("act_unit", "C"), ("favg", "C"),
     ("power", "C"),
-    ("rail_recip", "R"),
+    ("rail_recip", "R"), ("rail_scale", "R"), ("rail_vavg", "R"),
     ("temp", "C"), ("thermal_cap", "C"), ("droop_cap", "C"),
     ("idle_cap", "C"), ("committed", "C"), ("ceiling", "C"),
     ("core_fault", "C"), ("rail_fault", "R"), ("policy", 0),
@@ -54,6 +54,38 @@ def favg_of(values):
     if "favg" in values:
         return [int(v) for v in values["favg"]]
     return [values["freq"][lvl] for lvl in values["level"]]
+
+
+def rail_window_of(values):
+    """Scale and average voltage of every rail over the window, those of the
+    rail's highest level unless the window slewed."""
+    if "rail_scale" in values:
+        return ([int(v) for v in values["rail_scale"]],
+                [int(v) for v in values["rail_vavg"]])
+    pricer = cm.Pricer(config_of(values))
+    scale, vavg = [], []
+    for members in cm.rail_members(len(values["level"])):
+        top = max(values["level"][c] for c in members)
+        scale.append(pricer.scale[top])
+        vavg.append(pricer.volts[top])
+    return scale, vavg
+
+
+def slewed(values, fractions):
+    """Rail scale and average voltage of a window that spent the given
+    fraction (of 256) of its cycles at the committed rail level before
+    moving to the window's rail level."""
+    pricer = cm.Pricer(config_of(values))
+    scale, vavg = [], []
+    for members, part in zip(cm.rail_members(len(values["level"])),
+                             fractions):
+        top = max(values["level"][c] for c in members)
+        start = max(values["committed"][c] for c in members)
+        scale.append((pricer.scale[top] * (256 - part)
+                      + pricer.scale[start] * part) >> 8)
+        vavg.append((pricer.volts[top] * (256 - part)
+                     + pricer.volts[start] * part) >> 8)
+    return scale, vavg
 
 
 def base_inputs(rng, cores, rails):
@@ -125,6 +157,11 @@ def random_inputs(rng, cores, rails):
     # Set Favg halfway between the window and committed levels
     inputs["favg"] = [(inputs["freq"][w] + inputs["freq"][c]) // 2
                       for w, c in zip(inputs["level"], inputs["committed"])]
+
+    # Slew half of the windows from the committed rail levels
+    if rng.random() < 0.5:
+        inputs["rail_scale"], inputs["rail_vavg"] = slewed(
+            inputs, [int(x) for x in rng.integers(1, 256, rails)])
     return inputs
 
 
@@ -548,9 +585,10 @@ def simulate(script):
         values = at(run_start)
         committed, _ = cm.committed_levels(opstate_of(values), cores)
         window = work["inputs"]
+        scale, vavg = rail_window_of(window)
         delta = cm.predict(work["cfg"], work["a"], temp, window["level"],
                            favg_of(window), committed, window["rail_recip"],
-                           rails)
+                           rails, window_scale=scale, window_vavg=vavg)
         preds.append({"index": number, "cycle": cycle, "delta": delta})
     return targets, preds, finish, timeline
 
@@ -574,6 +612,10 @@ def write_test(script, out_dir, build):
                     words += unit_of(payload)
                 elif name == "favg":
                     words += favg_of(payload)
+                elif name == "rail_scale":
+                    words += rail_window_of(payload)[0]
+                elif name == "rail_vavg":
+                    words += rail_window_of(payload)[1]
                 else:
                     words += flatten(payload[name])
         elif kind == POLICY:
@@ -901,8 +943,18 @@ def directed(build, cores, rails, jobs, seed):
     inputs["favg"] = [fsum // em.WINDOW_CYCLES if x else freq[8] for x in late]
     inputs["act_unit"] = [int(v) for v in em.act_unit_steady(
         inputs["activity"], inputs["favg"])]
+    part = ((em.WINDOW_CYCLES - 32) << 8) // em.WINDOW_CYCLES
+    inputs["rail_scale"], inputs["rail_vavg"] = slewed(inputs,
+                                                       [part] * rails)
     check_late_change(inputs, cores, rails)
     script.settled("late_level_change", inputs)
+
+    # Levels held at 8 while the rails were still slewing down from 11
+    inputs = base_inputs(rng, cores, rails)
+    held = dict(inputs, committed=[11] * cores)
+    inputs["rail_scale"], inputs["rail_vavg"] = slewed(
+        held, [64 + 40 * r for r in range(rails)])
+    script.settled("rail_slew_held", inputs)
 
     # Inside the band, a rail whose held sum just fits its remainder while
     # its demands are far above it, with one core held well above the others
@@ -957,7 +1009,9 @@ def check_late_change(inputs, cores, rails):
                                inputs["gated"])
     window_freq = favg_of(inputs)
     closing = [inputs["freq"][lvl] for lvl in inputs["level"]]
-    args = (inputs["committed"], inputs["rail_recip"], rails)
+    scale, vavg = rail_window_of(inputs)
+    args = (inputs["committed"], inputs["rail_recip"], rails, None, scale,
+            vavg)
     at_favg = cm.predict(cfg, terms, inputs["temp"], inputs["level"],
                          window_freq, *args)
     at_close = cm.predict(cfg, terms, inputs["temp"], inputs["level"],

@@ -155,6 +155,8 @@ module msk_alloc_tb
     for (int c = 0; c < NUM_CORES; c++) est.favg[c] = freq_t'(read_value(stim_fd));
     read_power();
     for (int r = 0; r < NUM_RAILS; r++) est.rail_recip[r] = recip_t'(read_value(stim_fd));
+    for (int r = 0; r < NUM_RAILS; r++) est.rail_scale[r] = scale_t'(read_value(stim_fd));
+    for (int r = 0; r < NUM_RAILS; r++) est.rail_vavg[r] = vrail_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) thermal_cap.cap[c] = level_t'(read_value(stim_fd));
     for (int c = 0; c < NUM_CORES; c++) droop_cap.cap[c] = level_t'(read_value(stim_fd));
