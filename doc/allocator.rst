@@ -39,7 +39,7 @@ Interfaces
 Interface              Modport         Signals used
 =====================  ==============  ===========================================================
 ``msk_cfg_if``         ``alloc``       ``level_freq``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
-``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``favg``, ``gated``, ``rail_recip``
+``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``favg``, ``gated``, ``rail_scale``, ``rail_vavg``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
 ``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags, priced sums and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
