@@ -39,9 +39,9 @@ Built and tested in both builds:
 - Power estimate per core every 256-cycle window from 4-bit event counts,
   with window-average V² scaling, leakage interpolated in voltage and
   temperature, current from the reciprocal of the window-average voltage,
-  each core's activity term per unit of its window-average frequency, and a
-  result bank committed to every consumer at once, on eight shared multiply
-  lanes.
+  each core's activity term per unit of its window-average frequency over
+  its clocked cycles, and a result bank committed to every consumer at once,
+  on eight shared multiply lanes.
 - Rail model: an exact second-order discretization of each rail's regulator,
   package inductance, resistance and decoupling, with first-order-hold terms
   for regulator slews, every rail every 8 cycles on one shared pipeline,
@@ -49,31 +49,43 @@ Built and tested in both builds:
 - Droop response: per-core thresholds with hysteresis that raise clock
   stretch and issue throttle two cycles after the sensor code, escalation of
   a per-core droop cap while a droop persists, and releases granted by the
-  ramp limiter.
+  ramp limiter. A release request that a new crossing overtakes is withdrawn,
+  and throttle and the droop cap are kept through a reset of the block alone.
 - Ramp limiter: per rail a token bucket and a limit on concurrent ramps for
   wakes, droop releases and frequency increases, charged from a per-level
   worst-case current table, and an age after which later requests of a rail
   wait behind an old one, so that every request is granted within a stated
-  bound.
+  bound. Every grant is qualified by its request in the grant cycle, so a
+  withdrawn request gets no grant, charge or slot. The registers reset to
+  one ramp per rail, the longest hold, the largest steps and the slowest
+  refill, and the limiter leaves a reset of the block alone with its buckets
+  empty and its slots held for the longest hold.
 - PI capping loops with anti-windup and a Smith predictor for package power,
   rail current and core temperature, run every 450 cycles on one pipeline.
   While a scope has nothing left to spend, its integrator is held at or below
-  what the allocator priced for it. The predictor terms of every result can
-  be read back.
+  what the allocator priced for it. The predictor prices each window at its
+  own rail scale and average voltage, so its term is 0 once the levels hold.
+  The capping chapter gives the loop's model and the recommended gains. The
+  predictor terms of every result can be read back.
 - Budget allocator with six policies chosen at run time: water-filled equal
   share, priority classes, power, gradient, demand-weighted, and a hybrid
   whose package set point the capping loop trims from the rail model's
-  voltage margin. Demands, keys and ranks are computed when the estimate bank
-  commits, so an allocation ends within 162 cycles of the capping result.
-  A core held low by a thermal, droop or idle cap asks for no more than its
-  capped ceiling. Prices are taken at the rail's resulting voltage, a fill round spends what
-  rounding left and can lift a rail's voltage, a trim pass accepts one more
-  lift by lowering other cores, budgets always fit, and floored flags are
-  raised per scope.
+  voltage margin below a signed guard. Demands, keys and ranks are computed
+  when the estimate bank commits, so an allocation ends within 182 cycles of
+  the capping result. A core held low by a thermal, droop or idle cap asks
+  for no more than its capped ceiling. A search of each rail's voltage prices
+  every core, floor cores included, at the voltage its rail will have, so the
+  allocation's price is what the estimator then measures. A fill round spends
+  what rounding left and can lift a rail's voltage, a trim pass accepts one
+  more lift by lowering other cores, Power and Gradient hold their levels
+  while every budget holds and the unspent grant is below the cheapest raise,
+  budgets always fit, and floored flags are raised per scope, judged at the
+  floors' own voltage.
 - Operating-point sequencer with regulator and clock-generator handshakes,
   slew waits, timeouts, faults, and voltage floors and frequency ceilings that
   keep every rail above the table voltage of its cores. A frequency increase
-  obeys the droop and thermal caps of the cycle it is granted in.
+  obeys the droop and thermal caps of the cycle it is granted in, and the
+  initialization after reset obeys every cap.
 - Idle states per core: clock gating, power gating with retention, wake
   through a ramp grant, acknowledge timeouts with faults, a wake-level cap
   held until a full powered window is estimated, and, during a reset of the
@@ -104,6 +116,11 @@ The test command, which CI runs through `.ci/run`, is:
 make lint coverage sim-checks elab formal mutants
 ```
 
+`.ci/run` runs these six targets, `make elab formal` beside the other four
+because neither group keeps every core busy to its end, each into its own log
+in `build/ci/`. It runs every target even after one fails, fails if any
+fails, and closes with each target's result, wall-clock and processor time.
+
 CI runs the tests once, under `make coverage`, which builds every testbench
 with coverage and runs the same tests with the same assertions and checks as
 `make test`, so a test that fails there fails CI just the same. The coverage
@@ -121,6 +138,10 @@ hit (`doc/verification.rst` describes both).
 | `make coverage` | The tests with line, branch and cover-point coverage, judged per build into `build/test/coverage/` |
 | `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
 | `make sim-checks` | The tests of `dv/sim_checks.txt` in the team's simulator, with every bound checker's assertions on |
+| `make pnr` | Synthesis and layout of the units of `syn/layout/units.mk` at 450 MHz, outside CI; `make pnr-report` prints their figures |
+| `make equiv` | Equivalence of each routed unit netlist with its RTL |
+| `make gate-test` | `top_smoke_small` with the small build's synthesized netlist compared with the RTL on every cycle (`make gate-netlist` writes it) |
+| `make gate-xcheck` | The small build's synthesized netlist reset from unknown values, every control output checked known |
 | `make clean` | Removes the outputs of these targets from `build/` |
 
 Proofs run from `dv/formal/`, so the paths in the files section of a proof
