@@ -329,7 +329,7 @@ endtask
 
 // Reset, program, enable, and observe every period until the initialization ends
 task automatic bring_up_observed(real cap_watts, int unsigned kp = 16'h0040,
-                                 int unsigned ki = 16'h0080);
+                                 int unsigned ki = 16'h0080, bit clear_faults = 1'b0);
   longint unsigned k;
   bit checked;
   apply_reset();
@@ -338,6 +338,13 @@ task automatic bring_up_observed(real cap_watts, int unsigned kp = 16'h0040,
   program_defaults(cap_watts, kp, ki);
   u_apb.write(REG_CAP_PKG_MAX, watts_code(6.0 * NUM_CORES));
   load_bank(BANK_CHAR);
+
+  // Clear the stray acknowledges of requests that a reset cut, once the devices are quiet
+  if (clear_faults) begin
+    wait (vreg_ack == '0 && clkgen_ack == '0);
+    wait_cycles(4);
+    clear_device_faults();
+  end
   enable_loop();
   k = 0;
   seen_status = 0;
@@ -492,7 +499,7 @@ task automatic test_random();
       rst_n = 1'b0;
     end
   join
-  bring_up_observed(2.5 * NUM_CORES);
+  bring_up_observed(2.5 * NUM_CORES, 16'h0040, 16'h0080, 1'b1);
   u_apb.read_check(REG_CAP_PKG_LIMIT, watts_code(2.5 * NUM_CORES), '1, "cap after reset");
   observe_random(8);
   for (int w = 0; w < int'(windows) / 2; w++) read_estimate_results();
