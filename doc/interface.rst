@@ -22,7 +22,9 @@ Parameter          Large build  Small build
 ``NUM_EVENTS``     16           8
 =================  ===========  ===========
 
-Core ``c`` sits on rail ``c / 8`` in both builds. Each core has 16 operating
+Core ``c`` sits on rail ``c / 8`` in both builds. Other parameter sets must
+keep eight cores on each of one to eight rails, and elaboration stops on any
+other size. Each core has 16 operating
 levels (0 is the slowest). There is one clock, ``clk``, specified at 450 MHz.
 
 Number formats

@@ -98,8 +98,11 @@ the same two-stage adder. All sums are taken modulo 2^80.
 Adder timing
 ~~~~~~~~~~~~
 
-The synthesized adders ripple, so no add in the unit ripples over more than
-16 bits in one cycle. Each 80-bit add is split into two 40-bit halves in
+The synthesized adders ripple, so no add of two operands in the unit ripples
+over more than 16 bits in one cycle. The residency and throttle-reason
+counters are exempt, because each half of a counter only increments, and an
+incrementer's carry into a bit is the AND of the bits below it, which
+synthesis builds as a tree. Each 80-bit add is split into two 40-bit halves in
 consecutive cycles, with the carry out of the low half registered between
 them. Each 40-bit half is a carry-select adder of 16-bit segments, in which
 the carry out of one segment picks the precomputed sum of the next.

@@ -26,10 +26,7 @@ module msk_pmu
 
     // Core activity and sensors
     input logic [NUM_CORES*NUM_EVENTS*ACT_W-1:0] core_activity,
-    // verilator lint_off UNUSEDSIGNAL
-    // The droop response is not connected yet, so the droop codes are not read.
     input logic [NUM_CORES*DROOP_W-1:0] droop_code,
-    // verilator lint_on UNUSEDSIGNAL
     input logic [NUM_CORES*TEMP_W-1:0] temp_code,
     input logic [NUM_CORES-1:0] temp_valid,
 
@@ -43,7 +40,6 @@ module msk_pmu
     input logic [NUM_CORES-1:0] clkgen_ack,
 
     // Idle-state handshakes
-    // The idle-state unit is not connected yet, so its requests and acknowledges are not read.
     input  logic [NUM_CORES-1:0] idle_req,
     input  logic [NUM_CORES-1:0] wake_event,
     output logic [NUM_CORES-1:0] core_clk_en,
@@ -67,9 +63,17 @@ module msk_pmu
 
   logic unit_pready;
   logic [NUM_CORES-1:0] unit_clk_stretch;
+  logic unit_crit_shutdown;
   logic [NUM_CORES-1:0] unit_issue_throttle;
   logic [NUM_RAILS-1:0] unit_vreg_req;
   logic [NUM_CORES-1:0] unit_clkgen_req;
+
+  // Stop elaboration on sizes the units do not support
+  // The rail model's schedule, the sequencer's maximum trees and the ramp
+  // limiter's counts are built for eight cores on each of one to eight rails.
+  if (NUM_CORES != 8 * NUM_RAILS || NUM_RAILS < 1 || NUM_RAILS > 8) begin : g_size_check
+    $error("msk_pmu: %0d cores on %0d rails is not a supported size", NUM_CORES, NUM_RAILS);
+  end
 
   // Unit interfaces
   msk_cfg_if #(
@@ -184,7 +188,7 @@ module msk_pmu
       .temp_code(temp_code),
       .temp_valid(temp_valid),
       .ext_hot_async(ext_hot_async),
-      .crit_shutdown(crit_shutdown),
+      .crit_shutdown(unit_crit_shutdown),
       .cfg(cfg),
       .temp(temperature),
       .cap(thermal_cap),
@@ -343,13 +347,14 @@ module msk_pmu
       .read(telread)
   );
 
-  // Force ready and requests low in the cycles that reset is sampled low
+  // Force ready, requests, stretch and shutdown low in the cycles that reset is sampled low
   // The flops only clear at the first reset edge, and a transfer must not
   // complete at that edge.
   assign pready = unit_pready & rst_n;
   assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
   assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
+  assign crit_shutdown = unit_crit_shutdown & rst_n;
 
   // Keep throttle through a reset of the block alone
   assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n | warm_rst}};
