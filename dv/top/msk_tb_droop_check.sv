@@ -233,9 +233,11 @@ module msk_tb_droop_check
     if (!rst_n) begin
       for (int c = 0; c < core_count; c++) begin
         bit kept;
+        int unsigned cap_kept;
 
-        // A reset of the block alone keeps throttle, a power-on reset clears it
+        // A reset of the block alone keeps throttle and the cap, a power-on reset clears them
         kept = warm_rst && throttle[c];
+        cap_kept = warm_rst ? cap[c] : 15;
         if (clk_stretch[c] || issue_throttle[c] != kept) begin
           mismatch($sformatf(
                    "core %0d stretch %0b throttle %0b during reset, expected throttle %0b",
@@ -247,6 +249,10 @@ module msk_tb_droop_check
         end
         reset_core(c);
         throttle[c] = kept;
+
+        // A kept cap is raised by grants that the ports do not show, as after an escalation
+        cap[c] = cap_kept;
+        escalated[c] = cap_kept != 15;
         port_before[c] = droop_code[c*DROOP_W+:DROOP_W];
         status_bit[c] = 1'b0;
         level[c] = TOP_LEVEL;
