@@ -330,6 +330,7 @@ function automatic logic [31:0] model_droop_word(int unsigned core);
 endfunction
 
 `include "msk_tb_droop_cases.svh"
+`include "msk_tb_droop_warm_cases.svh"
 `include "msk_tb_ramp_cases.svh"
 `include "msk_tb_rail_cases.svh"
 `include "msk_tb_seq_cases.svh"
@@ -342,6 +343,7 @@ task automatic run_droop_test(string name, output bit known);
     "droop_escalate": test_droop_escalate();
     "droop_vdown": test_droop_vdown();
     "droop_reset": test_droop_reset();
+    "droop_warm_cap": test_droop_warm_cap();
     "ramp_stagger": test_ramp_stagger();
     "rail_model": test_rail_model();
     "seq_hold_raise": test_seq_hold_raise();
