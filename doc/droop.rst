@@ -390,4 +390,10 @@ ramp limiter. ``top_seq_withdraw_*`` crosses the release level just after a
 throttle release request and checks that its grant leaves throttle set, and
 ``top_seq_droop_charge_*`` reads the rail's tokens through a release of three
 escalations, in which each cap raise and the clock raise that follows it are
-charged one step together.
+charged one step together. ``top_droop_warm_cap_*`` resets the block alone
+while three cores are escalated and the droop lasts. It checks from the
+registers and the device ports that each core keeps its cap, that the
+initialization sends it level 0 and nothing above the cap, and that the cap
+then rises one level per granted step, after the throttle release, once the
+slots of the reset are free. A power-on reset in a second droop must set
+every cap to 15.
