@@ -686,8 +686,8 @@ chapter and then in the RTL, except where the outcome says otherwise.
      - Rail 0 droops, and cores 0 to 7 are escalated to droop cap 3, at level 3 and throttled. A reset of the block alone set the droop cap to 15 and kept throttle. Once software set ``LOOP_EN``, the initialization sent level 10 to all eight cores in the same cycles, with no ramp grant, on a rail that may still be drooping.
      - medium
      - Fixed on the droop side. A reset of the block alone keeps each core's droop cap as it keeps throttle, and a power-on reset sets it to 15. After the reset the cap rises only through granted cap steps, one level each, after the throttle release. The sequencer side (initial levels under the caps) is in the sequencer chapter. On the sequencer side, together with RV2-8: The droop cap is kept through a reset of the block alone (droop chapter), so the escalated cores have a cap below 15 when the initialization starts. The voltage step sends them level 0, the clock step leaves them there, and the first sequence raises each one through the ramp limiter. Cores of the rail whose droop cap is 15 still get their initial level together in the clock step, as after a power-on reset. The sequencer chapter states this.
-     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``), ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``)
-     - passes in the unit tests. No top-level test yet resets the block alone with a core under a droop cap
+     - ``droop_warm_throttle`` and the droop checker (``cap_kept_warm``, ``cap_opened_cold``), ``seq_init_caps_small``, ``seq_init_caps_large``, ``seq_init_volt_caps_small``, ``seq_init_volt_caps_large``, the bound checker (``init_request_zero``), ``top_droop_warm_cap_large``, ``top_droop_warm_cap_small`` (caps of three escalated cores kept through a reset of the block alone, the initialization at most at each cap, one granted step at a time after the throttle release, 15 after a power-on reset)
+     - passes
    * - RV2-8
      - First enable, rail 0's regulator never acknowledges, so ``vreg_timeout`` holds the rail in its voltage step until software clears the fault. Core 0 trips (thermal cap lowered, or 0 for a critical sample). No clock request was issued in the voltage step, so the core kept its frequency from before the reset for as long as the fault stood, and for the full-range slew (about 40,000 cycles) without a fault.
      - medium
