@@ -191,78 +191,34 @@ module msk_tb_checks
 
   // Regulator handshakes
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_vreg
-    int unsigned waited;
-    bit ack_seen;
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        waited   <= 0;
-        ack_seen <= 1'b0;
-      end else if (vreg_req[r]) begin
-        waited <= waited + 1;
-        if (vreg_ack[r]) ack_seen <= 1'b1;
-      end else begin
-        waited   <= 0;
-        ack_seen <= 1'b0;
-      end
-    end
-
-    always @(posedge clk) begin
-      if (rst_n && $past(rst_n)) begin
-        if (vreg_req[r] && !$past(vreg_req[r]) && vreg_ack[r]) begin
-          report_error($sformatf("vreg %0d: request raised while acknowledge is high", r));
-        end
-        if (vreg_req[r] && $past(
-                vreg_req[r]
-            ) && !ack_seen && vreg_code[r*VCODE_W+:VCODE_W] != $past(
-                vreg_code[r*VCODE_W+:VCODE_W]
-            )) begin
-          report_error($sformatf("vreg %0d: code changed before acknowledge", r));
-        end
-        if (!vreg_req[r] && $past(vreg_req[r]) && !ack_seen && waited < vreg_timeout) begin
-          report_error($sformatf(
-                       "vreg %0d: request dropped after %0d cycles with no acknowledge", r, waited
-                       ));
-        end
-      end
-    end
+    msk_tb_handshake_check #(
+        .DEVICE("vreg"),
+        .INDEX (r),
+        .CODE_W(VCODE_W)
+    ) u_check (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (vreg_req[r]),
+        .ack    (vreg_ack[r]),
+        .code   (vreg_code[r*VCODE_W+:VCODE_W]),
+        .timeout(vreg_timeout)
+    );
   end
 
   // Clock-generator handshakes
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_clkgen
-    int unsigned waited;
-    bit ack_seen;
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        waited   <= 0;
-        ack_seen <= 1'b0;
-      end else if (clkgen_req[c]) begin
-        waited <= waited + 1;
-        if (clkgen_ack[c]) ack_seen <= 1'b1;
-      end else begin
-        waited   <= 0;
-        ack_seen <= 1'b0;
-      end
-    end
-
-    always @(posedge clk) begin
-      if (rst_n && $past(rst_n)) begin
-        if (clkgen_req[c] && !$past(clkgen_req[c]) && clkgen_ack[c]) begin
-          report_error($sformatf("clkgen %0d: request raised while acknowledge is high", c));
-        end
-        if (clkgen_req[c] && $past(
-                clkgen_req[c]
-            ) && !ack_seen && clkgen_code[c*CLK_CODE_W+:CLK_CODE_W] != $past(
-                clkgen_code[c*CLK_CODE_W+:CLK_CODE_W]
-            )) begin
-          report_error($sformatf("clkgen %0d: code changed before acknowledge", c));
-        end
-        if (!clkgen_req[c] && $past(clkgen_req[c]) && !ack_seen && waited < clk_timeout) begin
-          report_error($sformatf(
-                       "clkgen %0d: request dropped after %0d cycles with no acknowledge", c, waited
-                       ));
-        end
-      end
-    end
+    msk_tb_handshake_check #(
+        .DEVICE("clkgen"),
+        .INDEX (c),
+        .CODE_W(CLK_CODE_W)
+    ) u_check (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (clkgen_req[c]),
+        .ack    (clkgen_ack[c]),
+        .code   (clkgen_code[c*CLK_CODE_W+:CLK_CODE_W]),
+        .timeout(clk_timeout)
+    );
   end
 
 endmodule

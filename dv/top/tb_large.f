@@ -7,6 +7,7 @@ dv/top/msk_tb_vreg.sv
 dv/top/msk_tb_clkgen.sv
 dv/top/msk_tb_cores.sv
 dv/top/msk_tb_plant.sv
+dv/top/msk_tb_handshake_check.sv
 dv/top/msk_tb_checks.sv
 dv/top/msk_tb_rail_plant.sv
 dv/top/msk_tb_droop_check.sv
