@@ -360,165 +360,50 @@ module msk_tb
     test_ready = 1'b1;
   end
 
-  initial begin
-    wait (test_ready);
-    if (test_name == "smoke") begin
-      test_smoke();
-      finish_test();
+  // Tests of their own
+  `define MSK_TB_TEST(NAME, CALL) \
+    initial begin \
+      wait (test_ready); \
+      if (test_name == NAME) begin \
+        CALL; \
+        finish_test(); \
+      end \
     end
-  end
 
-  initial begin
-    wait (test_ready);
-    if (test_name == "random") begin
-      test_random();
-      finish_test();
+  // Groups, whose task sets known when it runs the test
+  `define MSK_TB_GROUP(RUN) \
+    initial begin \
+      bit known; \
+      wait (test_ready); \
+      RUN(test_name, known); \
+      if (known) finish_test(); \
+      else unclaimed++; \
     end
-  end
 
-  initial begin
-    wait (test_ready);
-    if (test_name == "coef_swap") begin
-      test_coef_swap();
-      finish_test();
-    end
-  end
+  `MSK_TB_TEST("smoke",        test_smoke())
+  `MSK_TB_TEST("random",       test_random())
+  `MSK_TB_TEST("coef_swap",    test_coef_swap())
+  `MSK_TB_TEST("latency",      test_latency())
+  `MSK_TB_TEST("budget_sum",   test_budget_sum())
+  `MSK_TB_TEST("settle",       test_settle())
+  `MSK_TB_TEST("floor",        floor_case(16'h0040))
+  `MSK_TB_TEST("floor_kp0",    floor_case(16'h0000))
+  `MSK_TB_TEST("vreg_noack",   test_vreg_noack())
+  `MSK_TB_TEST("clk_late_ack", test_clk_late_ack())
+  `MSK_TB_TEST("reset_midseq", test_reset_midseq())
+  `MSK_TB_TEST("cap_in_slew",  test_cap_in_slew())
+  `MSK_TB_TEST("thermal_trip", test_thermal_trip())
+  `MSK_TB_TEST("mixed_rail",   test_mixed_rail())
 
-  initial begin
-    wait (test_ready);
-    if (test_name == "latency") begin
-      test_latency();
-      finish_test();
-    end
-  end
+  `MSK_TB_GROUP(run_droop_test)
+  `MSK_TB_GROUP(run_idle_test)
+  `MSK_TB_GROUP(run_control_test)
+  `MSK_TB_GROUP(run_policy_test)
+  `MSK_TB_GROUP(run_reset_test)
+  `MSK_TB_GROUP(run_pricing_test)
 
-  initial begin
-    wait (test_ready);
-    if (test_name == "budget_sum") begin
-      test_budget_sum();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "settle") begin
-      test_settle();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "floor") begin
-      floor_case(16'h0040);
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "floor_kp0") begin
-      floor_case(16'h0000);
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "vreg_noack") begin
-      test_vreg_noack();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "clk_late_ack") begin
-      test_clk_late_ack();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "reset_midseq") begin
-      test_reset_midseq();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "cap_in_slew") begin
-      test_cap_in_slew();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "thermal_trip") begin
-      test_thermal_trip();
-      finish_test();
-    end
-  end
-
-  initial begin
-    wait (test_ready);
-    if (test_name == "mixed_rail") begin
-      test_mixed_rail();
-      finish_test();
-    end
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_droop_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_idle_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_control_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_policy_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_reset_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
-
-  initial begin
-    bit known;
-    wait (test_ready);
-    run_pricing_test(test_name, known);
-    if (known) finish_test();
-    else unclaimed++;
-  end
+  `undef MSK_TB_TEST
+  `undef MSK_TB_GROUP
 
   // Refuse a test that no block knows
   initial begin
