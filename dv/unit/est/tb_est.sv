@@ -378,61 +378,30 @@ module tb_est #(
     windows_exact++;
   endtask
 
-  // Check against float64 within 0.25 % of full scale
-  task automatic check_float(int w);
+  // Compare one value with float64 and keep the worst error
+  task automatic check_close(int w, string what, longint seen, longint expected);
     longint diff;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      diff = abs_diff(longint'(est_if.power[c]), longint'(flt_power[w][c*STAT_W+:STAT_W]));
-      if (diff > worst_float) worst_float = diff;
-      if (diff > FLOAT_LIMIT)
-        fail($sformatf(
-             "window %0d core %0d power %0d vs float %0d",
-             exp_close[w],
-             c,
-             est_if.power[c],
-             flt_power[w][c*STAT_W+:STAT_W]
-             ));
-      diff = abs_diff(longint'(est_if.current[c]), longint'(flt_current[w][c*STAT_W+:STAT_W]));
-      if (diff > worst_float) worst_float = diff;
-      if (diff > FLOAT_LIMIT)
-        fail($sformatf(
-             "window %0d core %0d current %0d vs float %0d",
-             exp_close[w],
-             c,
-             est_if.current[c],
-             flt_current[w][c*STAT_W+:STAT_W]
-             ));
-    end
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      diff =
-          abs_diff(longint'(est_if.rail_power[r]), longint'(flt_rail_power[w][r*STAT_W+:STAT_W]));
-      if (diff > worst_float) worst_float = diff;
-      if (diff > FLOAT_LIMIT)
-        fail($sformatf(
-             "window %0d rail %0d power %0d vs float %0d",
-             exp_close[w],
-             r,
-             est_if.rail_power[r],
-             flt_rail_power[w][r*STAT_W+:STAT_W]
-             ));
-      diff = abs_diff(longint'(est_if.rail_current[r]),
-                      longint'(flt_rail_current[w][r*STAT_W+:STAT_W]));
-      if (diff > worst_float) worst_float = diff;
-      if (diff > FLOAT_LIMIT)
-        fail($sformatf(
-             "window %0d rail %0d current %0d vs float %0d",
-             exp_close[w],
-             r,
-             est_if.rail_current[r],
-             flt_rail_current[w][r*STAT_W+:STAT_W]
-             ));
-    end
-    diff = abs_diff(longint'(est_if.pkg_power), longint'(flt_pkg[w]));
+    diff = abs_diff(seen, expected);
     if (diff > worst_float) worst_float = diff;
     if (diff > FLOAT_LIMIT)
-      fail($sformatf(
-           "window %0d package power %0d vs float %0d", exp_close[w], est_if.pkg_power, flt_pkg[w]
-           ));
+      fail($sformatf("window %0d %s %0d vs float %0d", exp_close[w], what, seen, expected));
+  endtask
+
+  // Check against float64 within 0.25 % of full scale
+  task automatic check_float(int w);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      check_close(w, $sformatf("core %0d power", c), longint'(est_if.power[c]),
+                  longint'(flt_power[w][c*STAT_W+:STAT_W]));
+      check_close(w, $sformatf("core %0d current", c), longint'(est_if.current[c]),
+                  longint'(flt_current[w][c*STAT_W+:STAT_W]));
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      check_close(w, $sformatf("rail %0d power", r), longint'(est_if.rail_power[r]),
+                  longint'(flt_rail_power[w][r*STAT_W+:STAT_W]));
+      check_close(w, $sformatf("rail %0d current", r), longint'(est_if.rail_current[r]),
+                  longint'(flt_rail_current[w][r*STAT_W+:STAT_W]));
+    end
+    check_close(w, "package power", longint'(est_if.pkg_power), longint'(flt_pkg[w]));
     windows_float++;
   endtask
 
