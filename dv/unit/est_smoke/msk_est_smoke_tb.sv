@@ -291,41 +291,33 @@ module msk_est_smoke_tb
     end
   endtask
 
+  // Report a value that differs from the expected one
+  task automatic compare(string what, int index, longint expected, longint seen);
+    if (seen != expected) report(what, index, expected, seen);
+  endtask
+
   // Compare the committed bank
   task automatic check_bank();
     int errors_before = errors;
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (longint'(est_if.activity[c]) != exp_activity[c])
-        report("activity", c, exp_activity[c], longint'(est_if.activity[c]));
-      if (longint'(est_if.act_unit[c]) != exp_act_unit[c])
-        report("act_unit", c, exp_act_unit[c], longint'(est_if.act_unit[c]));
-      if (longint'(est_if.favg[c]) != exp_favg[c])
-        report("favg", c, exp_favg[c], longint'(est_if.favg[c]));
-      if (longint'(est_if.leakage[c]) != exp_leakage[c])
-        report("leakage", c, exp_leakage[c], longint'(est_if.leakage[c]));
-      if (longint'(est_if.power[c]) != exp_power[c])
-        report("power", c, exp_power[c], longint'(est_if.power[c]));
-      if (longint'(est_if.current[c]) != exp_current[c])
-        report("current", c, exp_current[c], longint'(est_if.current[c]));
-      if (longint'(est_if.level[c]) != snap_level[c])
-        report("level", c, snap_level[c], longint'(est_if.level[c]));
+      compare("activity", c, exp_activity[c], longint'(est_if.activity[c]));
+      compare("act_unit", c, exp_act_unit[c], longint'(est_if.act_unit[c]));
+      compare("favg", c, exp_favg[c], longint'(est_if.favg[c]));
+      compare("leakage", c, exp_leakage[c], longint'(est_if.leakage[c]));
+      compare("power", c, exp_power[c], longint'(est_if.power[c]));
+      compare("current", c, exp_current[c], longint'(est_if.current[c]));
+      compare("level", c, snap_level[c], longint'(est_if.level[c]));
       if (est_if.gated[c] != (snap_powered[c] < 256))
         report("gated", c, longint'(snap_powered[c] < 256), longint'(est_if.gated[c]));
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
-      if (longint'(est_if.rail_power[r]) != exp_rail_power[r])
-        report("rail_power", r, exp_rail_power[r], longint'(est_if.rail_power[r]));
-      if (longint'(est_if.rail_current[r]) != exp_rail_current[r])
-        report("rail_current", r, exp_rail_current[r], longint'(est_if.rail_current[r]));
-      if (longint'(est_if.rail_vavg[r]) != exp_vavg[r])
-        report("rail_vavg", r, exp_vavg[r], longint'(est_if.rail_vavg[r]));
-      if (longint'(est_if.rail_scale[r]) != exp_scale[r])
-        report("rail_scale", r, exp_scale[r], longint'(est_if.rail_scale[r]));
-      if (longint'(est_if.rail_recip[r]) != exp_recip[r])
-        report("rail_recip", r, exp_recip[r], longint'(est_if.rail_recip[r]));
+      compare("rail_power", r, exp_rail_power[r], longint'(est_if.rail_power[r]));
+      compare("rail_current", r, exp_rail_current[r], longint'(est_if.rail_current[r]));
+      compare("rail_vavg", r, exp_vavg[r], longint'(est_if.rail_vavg[r]));
+      compare("rail_scale", r, exp_scale[r], longint'(est_if.rail_scale[r]));
+      compare("rail_recip", r, exp_recip[r], longint'(est_if.rail_recip[r]));
     end
-    if (longint'(est_if.pkg_power) != exp_pkg_power)
-      report("pkg_power", 0, exp_pkg_power, longint'(est_if.pkg_power));
+    compare("pkg_power", 0, exp_pkg_power, longint'(est_if.pkg_power));
     $display("window %0d: done %0d cycles after close, pkg_power %0d, %0d mismatches",
              windows_checked, cycle - expect_close, exp_pkg_power, errors - errors_before);
   endtask
