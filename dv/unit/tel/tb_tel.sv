@@ -617,13 +617,19 @@ module tb_tel #(
     end
   endfunction
 
+  // Start windows of random length, with the given odds of a change per window
+  task automatic start_traffic(int shortest, int longest, int delay, int change, int scale_change);
+    auto_windows = 1'b1;
+    window_min = shortest;
+    window_max = longest;
+    next_window = cycle + delay;
+    change_permille = change;
+    scale_permille = scale_change;
+  endtask
+
   // Cases
   task automatic case_reset_scale();
-    auto_windows = 1'b1;
-    window_min = 256;
-    window_max = 256;
-    next_window = cycle + 5;
-    change_permille = 20;
+    start_traffic(256, 256, 5, 20, 0);
     random_levels();
     run(3000);
     snapshot_at_phase(int'(pick(20, 200)));
@@ -639,12 +645,7 @@ module tb_tel #(
   endtask
 
   task automatic case_random();
-    auto_windows = 1'b1;
-    window_min = MIN_WINDOW;
-    window_max = 300;
-    next_window = cycle + 3;
-    change_permille = 30;
-    scale_permille = 8;
+    start_traffic(MIN_WINDOW, 300, 3, 30, 8);
     random_levels();
     for (int n = 0; n < 60; n++) begin
       if (n % 10 == 0) change_permille = int'(pick(0, 200));
@@ -662,12 +663,7 @@ module tb_tel #(
 
   // Reads started in consecutive cycles, random traffic
   task automatic case_stream();
-    auto_windows = 1'b1;
-    window_min = MIN_WINDOW;
-    window_max = 300;
-    next_window = cycle + 3;
-    change_permille = 30;
-    scale_permille = 8;
+    start_traffic(MIN_WINDOW, 300, 3, 30, 8);
     random_levels();
     for (int n = 0; n < 30; n++) begin
       read_gap = int'(pick(0, 3));
@@ -686,12 +682,7 @@ module tb_tel #(
 
   // Every phase from the window_done to past the commit
   task automatic case_phase();
-    auto_windows = 1'b1;
-    window_min = 40;
-    window_max = 60;
-    next_window = cycle + 3;
-    change_permille = 50;
-    scale_permille = 20;
+    start_traffic(40, 60, 3, 50, 20);
     for (int round = 0; round < 2; round++) begin
       for (int d = 0; d < PHASES; d++) begin
         snapshot_at_phase(d);
@@ -715,12 +706,7 @@ module tb_tel #(
 
   // Reset in mid-traffic, with a read and a snapshot right after it
   task automatic case_midreset();
-    auto_windows = 1'b1;
-    window_min = MIN_WINDOW;
-    window_max = 200;
-    next_window = cycle + 3;
-    change_permille = 40;
-    scale_permille = 10;
+    start_traffic(MIN_WINDOW, 200, 3, 40, 10);
     random_levels();
     for (int n = 0; n < 16; n++) begin
       run(int'(pick(100, 800)));
@@ -787,12 +773,8 @@ module tb_tel #(
     energy_t per_window = energy_t'(NUM_CORES) * energy_t'(64'hFF_FFFF * 64'hFFFF_FFFF);
     energy_t near_wrap = energy_t'(0) - per_window * 150;
     energy_t past_wrap = per_window * 4;
-    auto_windows = 1'b1;
-    window_min = MIN_WINDOW;
-    window_max = MIN_WINDOW;
-    next_window = cycle + 3;
+    start_traffic(MIN_WINDOW, MIN_WINDOW, 3, 0, 0);
     progress_every = 1000000;
-    change_permille = 0;
     power_mode = 1;
     scale = '1;
     $display("[%0d] running to the package wrap, %0d windows of %0d cycles", cycle,
