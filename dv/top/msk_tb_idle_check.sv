@@ -200,6 +200,17 @@ module msk_tb_idle_check
     wake_level_before = 0;
   endfunction
 
+  // Drop the core's clock ceiling and its pending request
+  function automatic void reset_ceiling(int unsigned core);
+    ceiling[core] = TOP_LEVEL;
+    ceiling_update[core] = 1'b0;
+    ceiling_next[core] = TOP_LEVEL;
+    requested[core] = TOP_LEVEL;
+    clock_fault[core] = 1'b0;
+    clock_acked[core] = 1'b0;
+    ceiling_high_cycle[core] = 0;
+  endfunction
+
   // Start a core as the last reset edge leaves it
   function automatic void reset_core(int unsigned core, bit powered);
     state[core] = powered ? ST_ACTIVE : ST_POWER_GATED;
@@ -218,13 +229,7 @@ module msk_tb_idle_check
     wake_start[core] = 0;
     lost[core] = 1'b0;
     powered_before[core] = powered;
-    ceiling[core] = TOP_LEVEL;
-    ceiling_update[core] = 1'b0;
-    ceiling_next[core] = TOP_LEVEL;
-    requested[core] = TOP_LEVEL;
-    clock_fault[core] = 1'b0;
-    clock_acked[core] = 1'b0;
-    ceiling_high_cycle[core] = 0;
+    reset_ceiling(core);
     for (int i = 0; i < int'(HISTORY); i++) begin
       word_history[core][i] = '0;
       cap_history[core][i]  = TOP_LEVEL;
@@ -252,13 +257,7 @@ module msk_tb_idle_check
       charged[core] = TOP_LEVEL;
       wake_start[core] = cycle + 2;
     end
-    ceiling[core] = TOP_LEVEL;
-    ceiling_update[core] = 1'b0;
-    ceiling_next[core] = TOP_LEVEL;
-    requested[core] = TOP_LEVEL;
-    clock_fault[core] = 1'b0;
-    clock_acked[core] = 1'b0;
-    ceiling_high_cycle[core] = 0;
+    reset_ceiling(core);
   endfunction
 
   // Port outputs of a state: clock enable, isolation, switch, save, restore
