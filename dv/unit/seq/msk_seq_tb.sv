@@ -1129,6 +1129,19 @@ module msk_seq_tb
     endcase
   endtask
 
+  // Lift every cap and ceiling, then wait for the raised cores to settle
+  task automatic lift_caps();
+    $display("[%0d] caps lifted", cycle);
+    @(posedge clk);
+    thermal_cap.cap <= '1;
+    droop_cap.cap <= '1;
+    idle_cap.cap <= '1;
+    cfg.sw_ceiling <= '1;
+    step(1);
+    wait_quiet();
+    check_settled("caps lifted");
+  endtask
+
   task automatic test_init_caps();
     localparam int THERMAL = 0;
     localparam int DROOP = 1;
@@ -1225,15 +1238,7 @@ module msk_seq_tb
     check_settled("init under caps");
 
     // Lift the caps, and the first sequences raise the capped cores
-    $display("[%0d] caps lifted", cycle);
-    @(posedge clk);
-    thermal_cap.cap <= '1;
-    droop_cap.cap <= '1;
-    idle_cap.cap <= '1;
-    cfg.sw_ceiling <= '1;
-    step(1);
-    wait_quiet();
-    check_settled("caps lifted");
+    lift_caps();
   endtask
 
   task automatic test_init_faults();
@@ -1412,15 +1417,7 @@ module msk_seq_tb
     wait_quiet();
     check_settled("init after the voltage step");
 
-    $display("[%0d] caps lifted", cycle);
-    @(posedge clk);
-    thermal_cap.cap <= '1;
-    droop_cap.cap <= '1;
-    idle_cap.cap <= '1;
-    cfg.sw_ceiling <= '1;
-    step(1);
-    wait_quiet();
-    check_settled("caps lifted");
+    lift_caps();
   endtask
 
   initial begin
