@@ -943,7 +943,7 @@ unmapped. Reads take 2 wait states.
 ===================  =================  =======  ===========  ======  =====  ================================================
 Offset               Register           Bits     Field        Access  Reset  Meaning
 ===================  =================  =======  ===========  ======  =====  ================================================
-``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      15     droop cap (droop_cap.cap)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      0      droop cap (droop_cap.cap)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [4]      STRETCH      RO      0      clock stretch (droop.stretch)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [5]      THROTTLE     RO      0      issue throttle (droop.throttle)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [6]      HOLD         RO      0      voltage decrease held (droop.hold)

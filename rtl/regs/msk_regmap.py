@@ -571,7 +571,7 @@ def describe():
     # Observation of the droop, idle, rail model and ramp units
     unit_core_obs = [
         ("CORE_DROOP", 0x00, [
-            bits("CAP", 3, 0, "RO", 15, "droop cap (droop_cap.cap)"),
+            bits("CAP", 3, 0, "RO", 0, "droop cap (droop_cap.cap)"),
             bits("STRETCH", 4, 4, "RO", 0, "clock stretch (droop.stretch)"),
             bits("THROTTLE", 5, 5, "RO", 0, "issue throttle (droop.throttle)"),
             bits("HOLD", 6, 6, "RO", 0, "voltage decrease held (droop.hold)"),
