@@ -474,6 +474,12 @@ Test                   Stimulus and check
                        a software ceiling during the fault send level 0 within
                        a few cycles, no uncapped core of rail 0 moves, and after
                        the clear the lowered cores rise through the ramp limiter
+``replace_queued``     every core raised from 2, then targets of 15 and of a
+                       third level sent 8 cycles apart in rail 0's slew wait;
+                       no request asks for level 15 or for more than the third
+                       level and the running plan, and every core ends at the
+                       third level (9 above a running plan of 6, then 4 below
+                       one of 12)
 =====================  ==========================================================
 
 Each test runs at both builds and passes. At the top level,

@@ -105,6 +105,15 @@ module msk_seq_tb
   logic [NUM_CORES-1:0] grant_force;
   logic reset_applied = 1'b0;
 
+  // Highest clock level and regulator code that a new request may ask for while watched
+  logic request_watch = 1'b0;
+  int watch_top_level = 15;
+  int watch_top_code = 255;
+  int watch_clk_count = 0;
+  int watch_vreg_count = 0;
+  logic [NUM_CORES-1:0] clkgen_req_q;
+  logic [NUM_RAILS-1:0] vreg_req_q;
+
   // Caps as driven, for the initial level of each core
   int slow_cap_d1[NUM_CORES];
   int slow_cap_d2[NUM_CORES];
@@ -447,6 +456,39 @@ module msk_seq_tb
                  ));
           end
           req_start_v[rail] <= -1;
+        end
+      end
+    end
+  end
+
+  // Check every new request against the watched limits
+  always @(posedge clk) begin
+    clkgen_req_q <= clkgen_req;
+    vreg_req_q   <= vreg_req;
+    if (rst_n && request_watch) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (clkgen_req[core] && !clkgen_req_q[core]) begin
+          watch_clk_count++;
+          if (code_level(clkgen_code[core]) > watch_top_level) begin
+            fail($sformatf(
+                 "core %0d asked for level %0d, above the latest target %0d",
+                 core,
+                 code_level(
+                     clkgen_code[core]
+                 ),
+                 watch_top_level
+                 ));
+          end
+        end
+      end
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (vreg_req[rail] && !vreg_req_q[rail]) begin
+          watch_vreg_count++;
+          if (int'(vreg_code[rail]) > watch_top_code) begin
+            fail($sformatf(
+                 "rail %0d asked for code %0d, above %0d", rail, vreg_code[rail], watch_top_code
+                 ));
+          end
         end
       end
     end
@@ -798,6 +840,45 @@ module msk_seq_tb
       wait_quiet();
       check_settled($sformatf("round %0d", round));
     end
+  endtask
+
+  // Two targets sent while a raise runs: the second replaces the first, which is never asked for
+  task automatic queued_round(int running, int latest, string what);
+    set_all_targets(2);
+    wait_quiet();
+    check_settled($sformatf("%s, low start", what));
+    $display("[%0d] %s: every core raised to %0d", cycle, what, running);
+    set_all_targets(running);
+    while (!(vreg_req[0] && vreg_ack[0])) step(1);
+    step(30);
+    $display("[%0d] %s: targets 15 and then %0d sent in the slew wait", cycle, what, latest);
+    watch_top_level = max2(latest, 2);
+    watch_top_code = vmin_table[max2(running, latest)];
+    watch_clk_count = 0;
+    watch_vreg_count = 0;
+    request_watch = 1'b1;
+    set_all_targets(15);
+    step(8);
+    set_all_targets(latest);
+    if ((int'(vreg_taken[0]) != vmin_table[running])
+        || (vreg_voltage[0] == int'(vreg_taken[0]) * 51200)) begin
+      fail($sformatf("%s: rail 0 left its slew wait before the latest target was sent", what));
+    end
+    wait_quiet();
+    request_watch = 1'b0;
+    $display("[%0d] %s: %0d clock and %0d regulator requests watched", cycle, what,
+             watch_clk_count, watch_vreg_count);
+    if (watch_clk_count < NUM_CORES) begin
+      fail($sformatf("%s: %0d clock requests after the targets, fewer than the cores", what,
+                     watch_clk_count));
+    end
+    check_settled(what);
+  endtask
+
+  task automatic test_replace_queued();
+    start_up();
+    queued_round(6, 9, "latest above the running plan");
+    queued_round(12, 4, "latest below the running plan");
   endtask
 
   task automatic test_init_wait();
@@ -1509,6 +1590,7 @@ module msk_seq_tb
       "init_caps": test_init_caps();
       "init_faults": test_init_faults();
       "init_volt_caps": test_init_volt_caps();
+      "replace_queued": test_replace_queued();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
