@@ -835,6 +835,91 @@ module msk_regblock_tb
     check(32'(cfg.ret_frac), 32'h42, "cfg.ret_frac");
   endtask
 
+  // Compare every active table word on cfg with the model's active bank
+  function automatic int unsigned active_table_mismatches(input string what);
+    int unsigned wrong;
+    logic [31:0] expected;
+    wrong = 0;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      expected = model_bank[model_active][int'(ADDR_EST_COEF)+4*e];
+      if (32'(cfg.coef[e]) !== expected) begin
+        wrong++;
+        if (wrong <= 4) fail($sformatf("%s: cfg.coef[%0d] 0x%04x, active bank 0x%04x", what, e,
+                                       cfg.coef[e], expected));
+      end
+    end
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      expected = model_bank[model_active][int'(ADDR_EST_FREQ)+4*l];
+      if (32'(cfg.level_freq[l]) !== expected) begin
+        wrong++;
+        if (wrong <= 4) fail($sformatf("%s: cfg.level_freq[%0d] 0x%04x, active bank 0x%04x", what,
+                                       l, cfg.level_freq[l], expected));
+      end
+    end
+    for (int i = 0; i < LEAK_ENTRIES; i++) begin
+      expected = model_bank[model_active][int'(ADDR_EST_LEAK)+4*i];
+      if (32'(cfg.leak_grid[i]) !== expected) begin
+        wrong++;
+        if (wrong <= 4) fail($sformatf("%s: cfg.leak_grid[%0d] 0x%04x, active bank 0x%04x", what,
+                                       i, cfg.leak_grid[i], expected));
+      end
+    end
+    expected = model_bank[model_active][int'(ADDR_EST_RET_FRAC)];
+    if (32'(cfg.ret_frac) !== expected) begin
+      wrong++;
+      fail($sformatf("%s: cfg.ret_frac 0x%02x, active bank 0x%02x", what, cfg.ret_frac, expected));
+    end
+    return wrong;
+  endfunction
+
+  // Every table memory behind the swap: random shadow writes, swap requests and closes, some
+  // of them in the completing cycle of a write, with the active words compared after every step
+  task automatic test_table_banks();
+    logic [15:0] addr;
+    int unsigned writes;
+    int unsigned requests;
+    int unsigned swaps;
+    int unsigned wrong;
+    bit active_before;
+    writes = 0;
+    requests = 0;
+    swaps = 0;
+    wrong = 0;
+    $display("test: every estimation table against the active bank");
+    wrong += active_table_mismatches("after reset");
+    for (int step = 0; step < 3000; step++) begin
+      active_before = model_active;
+      case ($urandom_range(9, 0))
+        0, 1, 2, 3, 4: begin
+          case ($urandom_range(3, 0))
+            0: addr = 16'(ADDR_EST_COEF + 4 * $urandom_range(NUM_EVENTS - 1, 0));
+            1: addr = 16'(ADDR_EST_FREQ + 4 * $urandom_range(NUM_LEVELS - 1, 0));
+            2: addr = 16'(ADDR_EST_LEAK + 4 * $urandom_range(LEAK_ENTRIES - 1, 0));
+            default: addr = ADDR_EST_RET_FRAC;
+          endcase
+          hook_close = ($urandom_range(7, 0) == 0);
+          write_reg(addr, $urandom());
+          hook_close = 0;
+          writes++;
+        end
+        5, 6: begin
+          hook_close = ($urandom_range(3, 0) == 0);
+          write_reg(ADDR_TABLE_CTRL, 32'h1);
+          hook_close = 0;
+          requests++;
+        end
+        7: pulse_close();
+        default: idle_cycle();
+      endcase
+      if (model_active != active_before) swaps++;
+      wrong += active_table_mismatches($sformatf("step %0d", step));
+      if (step % 500 == 499) read_check(ADDR_TABLE_CTRL, $sformatf("TABLE_CTRL at step %0d", step));
+    end
+    $display("test: %0d table writes, %0d swap requests, %0d swaps, %0d active words unequal",
+             writes, requests, swaps, wrong);
+    if (swaps < 50) fail($sformatf("only %0d swaps in the table test", swaps));
+  endtask
+
   // Sticky status, W1C and interrupts
   task automatic test_status();
     logic [31:0] rdata;
@@ -1474,22 +1559,26 @@ module msk_regblock_tb
              NUM_EVENTS);
     @(negedge clk);
     reset_dut(4);
-    test_reset_values();
-    test_unmapped();
-    test_access_types();
-    check_pulse_counts("after the access types");
-    test_cfg_outputs();
-    test_unit_cfg_outputs();
-    test_lock();
-    test_swap();
-    test_status();
-    test_unit_status();
-    test_policies();
-    test_telemetry();
-    test_observation();
-    test_pred_terms();
-    test_reset_traffic();
-    test_random();
+    if ($test$plusargs("table_banks")) begin
+      test_table_banks();
+    end else begin
+      test_reset_values();
+      test_unmapped();
+      test_access_types();
+      check_pulse_counts("after the access types");
+      test_cfg_outputs();
+      test_unit_cfg_outputs();
+      test_lock();
+      test_swap();
+      test_status();
+      test_unit_status();
+      test_policies();
+      test_telemetry();
+      test_observation();
+      test_pred_terms();
+      test_reset_traffic();
+      test_random();
+    end
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin
