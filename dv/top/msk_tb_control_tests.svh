@@ -309,6 +309,8 @@ task automatic test_trip_control();
   if (data[16]) report_error("core 1 still tripped after cooling");
 endtask
 
+`include "msk_tb_therm_cases.svh"
+
 // Run a test of this file by name
 task automatic run_control_test(string name, output bit known);
   known = 1'b1;
@@ -318,6 +320,7 @@ task automatic run_control_test(string name, output bit known);
     "fault_vreg": test_fault_vreg();
     "fault_clk": test_fault_clk();
     "trip_control": test_trip_control();
+    "hot_critical": test_hot_critical();
     default: known = 1'b0;
   endcase
 endtask
