@@ -1011,6 +1011,158 @@ The table now holds 47 rows: the 39 earlier ones, 4 new rows killed and 4
 new rows proved equivalent, with the two earlier waivers (M002 and M015). A
 full ``make mutants`` over the 47 rows was not run for this page.
 
+Thermal events, queued targets and table banks
+----------------------------------------------
+
+Three tests close the first three gaps of the next section. You run them
+with their inputs as follows:
+
+.. code-block:: none
+
+   python3 dv/run_tests.py -k '^characterize$' -k '^top_prepare$' \
+       -k '^top_hot_critical_' -k '^seq_replace_queued_' \
+       -k '^regmap_expect$' -k '^regblock_table_banks_' -j 2
+
+=============================  ================================================================
+Test                           Stimulus and check
+=============================  ================================================================
+``top_hot_critical_*``         The loop runs uncapped and ``ext_hot_async`` is raised for six
+                               periods with a hot level of 3 and a hold of 500 cycles. Every
+                               core must be at or below level 3 130 cycles after the rise.
+                               ``IRQ_STATUS.EXT_HOT`` and ``irq`` must be set, and the bit must
+                               stay clear after a clear while the input is still high. A sample
+                               of core 1 above the critical limit must raise ``crit_shutdown``
+                               exactly one cycle later and send every core to level 0, where it
+                               stays after the sensor cools, and ``IRQ_STATUS.CRITICAL`` is set
+                               once. Only a reset ends the shutdown. In the cycles that the test
+                               watches, which leave out its register accesses, no new clock
+                               request may ask for more than the cap from 8 cycles after it
+                               falls until the hold ends, or for the critical cap until six
+                               periods after the sensor cools. Every core's ``TEL_THR_HOT`` counter,
+                               read from snapshots, must grow by the input's high time plus the
+                               hold, and by every cycle from the rise of ``crit_shutdown``.
+``seq_replace_queued_*``       Every core is raised from level 2, and in rail 0's slew wait
+                               targets of 15 and then of a third level are sent 8 cycles apart.
+                               No new request may ask for level 15, for a clock level above the
+                               third level, or for a regulator code above the table voltage of
+                               the higher of the running plan and the third level. Every core
+                               must end at the third level. The test runs once with 9 above a
+                               running plan of 6 and once with 4 below a plan of 12.
+``regblock_table_banks_*``     3,000 random steps of shadow writes to every table (coefficients,
+                               level frequencies, leakage grid and retention fraction), swap
+                               requests and window closes, some of them in the completing cycle
+                               of a write. After every step each active word on ``cfg`` must
+                               equal the active bank of the testbench's register model, and
+                               ``TABLE_CTRL`` is read every 500 steps.
+=============================  ================================================================
+
+The figures below come from that command with ``--build-dir`` set and
+``taskset -c 0-5``, on commit 9e8a598, where all six tests passed. The HOT
+counts are the rise of each core's counter between two snapshots, and every
+core of the build rose by the same count.
+
+=============================================  =======================  =======================
+Figure                                         Large build              Small build
+=============================================  =======================  =======================
+``crit_shutdown`` after the critical sample    1 cycle                  1 cycle
+Cores above level 3 before, during and after   64, 0, 64                16, 0, 8
+the external hot
+HOT counts, external hot (2,840 and 2,841      3,340                    3,341
+cycles high, hold 500)
+HOT counts, critical shutdown to the first     139 and 3,738            140 and 2,971
+snapshot and between two later snapshots
+New requests watched in ``replace_queued``,    128 and 8, then 64 and   32 and 2, then 16 and 2
+clock and regulator, both rounds               8, none above the limit  none above the limit
+Table steps: writes, swap requests, swaps      1,496, 613, 375          1,528, 599, 351
+Active table words unequal to the model        0                        0
+=============================================  =======================  =======================
+
+None of the three tests failed, so none is listed in ``dv/known_issues.txt``.
+
+Requirements without a test that asserts them
+---------------------------------------------
+
+Each requirement that simulation or a proof can check (functions, figures,
+latencies, reset behaviour, register behaviour and limits) was traced to the
+test or proof that checks it. The table lists the requirements that no test
+asserts, or whose test does not measure the requirement's own figure, with a
+test that would cover each. A check inside a test that ``dv/known_issues.txt``
+lists is counted as not asserted, because a fault it finds is reported as the
+expected failure. The requirements are named by their part and item. The
+first three rows are covered by the tests of the section above.
+
+=====================================  ===============================================  ===============================================
+Requirement                            What is missing                                  Test that would cover it
+=====================================  ===============================================  ===============================================
+Units, thermal manager: external hot   No top-level test takes a sample to the          ``top_hot_critical_*`` (added)
+input and critical shutdown            critical limit, so ``crit_shutdown``, the caps
+                                       of 0 and ``IRQ_STATUS.CRITICAL`` are checked
+                                       only in the thermal unit testbench. External
+                                       hot sets the caps of ``ramp_stagger``, but its
+                                       hold and ``IRQ_STATUS.EXT_HOT`` are not checked
+                                       at the ports.
+Units, operating-point sequencer: a    The sequencer tests change caps in mid-sequence  ``seq_replace_queued_*`` (added)
+new request arriving mid-sequence      and check the settled state, but none sends two
+replaces the queued one                targets during one sequence and checks that the
+                                       first is never asked for.
+Units, register block: tables          Only two coefficient words are checked on        ``regblock_table_banks_*`` (added)
+double-buffered and swapped only at    ``cfg`` before a swap. The level frequencies,
+window boundaries                      the leakage grid and the retention fraction are
+                                       checked only after one, and ``coef_swap``
+                                       changes only the coefficients, so a table
+                                       written straight into the active bank would
+                                       pass.
+Units, budget allocator: operating     The allocator unit tests assert 200 cycles       A top-level test that selects each policy in
+points within 200 cycles               under every policy. At the top every period is   turn with the loop running, steps the cap every
+                                       timed only by the settling tests and             few periods and requires every ``target.valid``
+                                       ``hybrid_trim``, and all settling tests but      within 200 cycles of its ``budget.valid``.
+                                       those of equal share and demand on the large
+                                       build are known failures. Priority, Power and
+                                       Gradient are timed in no passing top-level
+                                       test, and the small build only under the
+                                       hybrid policy.
+Units, budget allocator and capping    ``top_control_policies`` compares every          Run the model comparison (``--compare``) of
+loop: policies chosen at run time      allocation and capping result of the priority,   these logs as its own testlist line, and judge
+                                       power, gradient, demand and hybrid logs with     the pricing bound of ``hybrid_settle`` in
+                                       the control-path model, but it is a known        another.
+                                       failure because of one hybrid pricing bound.
+                                       A wrong allocation under any of these policies
+                                       would count as the expected failure. The
+                                       controller comparison inside the failing
+                                       settling tests is masked the same way.
+Corner cases: all 64 cores waking at   ``wake_all`` checks the grant order, wake        A test of the wake with the loop off alone, with
+once                                   timing and ``RAMP_TOKENS`` in the same test as   the settling left in ``wake_all``.
+                                       the settling that follows, and
+                                       ``top_wake_all_large`` is a known failure on
+                                       its settling.
+Units, telemetry: throttle-reason      The PKG, RAIL, THERM, DROOP and RAMP counters    In ``therm_limit``, ``rail_limit`` and
+counters                               are checked only in the telemetry unit           ``droop_escalate``, a snapshot at the end and
+                                       testbench, which drives ``target.reason``,       each core's counter compared with the cycles in
+                                       ``droop.active`` and ``ramp.hold`` itself. No    which the testbench sees the reason on the
+                                       top-level test reads them, so their sources in   units' interfaces.
+                                       the allocator, the droop response and the ramp
+                                       limiter are not checked. HOT is now read by
+                                       ``top_hot_critical_*``.
+Units, telemetry: energy counters in   ``energy`` runs in the small build only, and     A large-build energy test that reads the 64
+the large build                        the large build's counters are checked in the    core powers over two windows, half in each.
+                                       unit testbench alone.
+Corner cases: a thermal trip           ``thermal_trip`` runs in the small build only.   ``top_thermal_trip_large`` in the testlist.
+mid-transition, large build
+Units, register block: error and       No top-level test takes a rail or thermal scope  A rail current limit below the sum of its
+interrupt reporting                    to its floor, so ``RAIL_FLOORED``,               cores' floors and a thermal limit below a
+                                       ``THERM_FLOORED`` and their ``IRQ_STATUS`` bits  core's floor, with the flags, ``irq`` and the
+                                       are checked only in the unit testbenches.        clears read back.
+Proofs at small-build sizes            ``tel_energy`` is bounded at depth 18 with a     The energy proof by k-induction at the small
+                                       1-bit scale and 24-bit counters. The             build's widths, and the small-build sequencer
+                                       small-build tasks of ``seq_handshake`` and       tasks with every timeout, table code and slew
+                                       ``seq_safety`` hold for timeouts of at most 3    free.
+                                       cycles, a table top of code 2 and fast slews.
+=====================================  ===============================================  ===============================================
+
+Every other requirement of that kind has a test or proof that can fail on it.
+The settling target, which most policies miss in one build or both (see
+``dv/known_issues.txt``), is a missed target and not a missing test.
+
 What this page does not claim
 -----------------------------
 
@@ -1024,4 +1176,10 @@ What this page does not claim
 - Coverage of ``top_droop_escalate_small`` and ``top_ramp_stagger_small`` in
   the run of commit 87a37a6, which stopped at their error limit before they
   wrote their data.
+- Any result of the three tests of *Thermal events, queued targets and table
+  banks* beyond that section's run, or that they would fail on a faulty
+  design. No mutant was run against them. The rest of the suite was run on
+  commit 9e8a598 only as far as ``top_smoke_*``, ``top_thermal_trip_small``,
+  ``top_trip_control_small``, every ``seq_*`` test and ``regblock_*``, which
+  all passed.
 - Toggle, expression and FSM coverage, and any gate-level simulation.
