@@ -65,9 +65,10 @@ Policies
 ==========  ===================  ==========================================================================================================
 
 The policy is latched with the capping result, so a write to ``CTRL.POLICY``
-takes effect from the next ``budget.valid``, and an allocation in flight
-finishes under the policy it started with. ``pol_count`` is latched at
-``budget.valid`` too. ``pol_class`` is read by the demand pass (below), so a
+takes effect from the next ``budget.valid``. An allocation runs under the one
+policy it latched, because a capping result that arrives during an allocation
+restarts it (see *A capping result during an allocation*). ``pol_count`` is
+latched at ``budget.valid`` too. ``pol_class`` is read by the demand pass (below), so a
 class change acts on the first allocation that uses a demand bank started
 after the write.
 
@@ -142,7 +143,11 @@ Limits of each core
 
 Caps, software floors and ceilings are latched at ``budget.valid``, with the
 grant, the rail budgets, the thermal budgets, the temperatures, the policy and
-``N = min(pol_count, NUM_CORES)``.
+``N = min(pol_count, NUM_CORES)``. The rail floors ``kf`` and ``kn`` and the
+active flags ``act`` are formed from these latches in the allocation's first
+cycle. Every ``budget.valid`` latches, and one that arrives during an
+allocation also restarts it, so every allocation reads the limits of one
+capping result.
 
 .. code-block:: none
 
@@ -929,7 +934,8 @@ allocator idle, the allocation starts two cycles after ``budget.valid``, so
 ``target.valid`` comes 170 cycles (large build) or 128 cycles (small build)
 after it. The longest wait is a commit in the cycle of ``budget.valid``,
 because the commit work then runs first, and it adds ``NUM_RAILS + 4``
-cycles. A running predictor or demand pass adds nothing, because it stops.
+cycles. A running predictor or demand pass adds nothing, because it stops,
+and none starts in the cycle of ``budget.valid``.
 
 The latency is measured in the unit testbench by ``make test`` under all six
 policies, in ``alloc_large``, ``alloc_small``, ``alloc_overlap_large``,
@@ -947,9 +953,50 @@ Specification                                    200 cycles   200 cycles
 ===============================================  ===========  ===========
 
 The latency is the same under every policy, because every step has a fixed
-length. A new ``budget.valid`` must not arrive before the previous
-``target.valid``. The control period of 450 cycles guarantees this, and the
-bound checker asserts it.
+length.
+
+A capping result during an allocation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capping loop sends its results 450 cycles apart, so normally an
+allocation ends long before the next ``budget.valid``. A result can come
+sooner after you clear and set ``LOOP_EN`` again, because the first period
+after the enable gives its ``budget.valid`` 84 cycles (large build) or 30
+cycles (small build) after the enable, whatever the allocator is doing.
+
+A ``budget.valid`` that arrives during an allocation, from its first cycle up
+to the cycle before the output guard ends, abandons that allocation. The
+abandoned allocation publishes nothing: no ``target.valid`` follows it, and
+the targets, budgets and flags of the last published allocation stay in
+force. The new result is latched in its own cycle, as every result is, and a
+new allocation starts on it. A result that arrives in the cycle in which the
+output guard ends does not abandon the allocation, which publishes its
+targets in the next cycle, and the new allocation starts as from idle. A
+result that arrives while an allocation is pending but has not started
+replaces the pending one, so only the newest result is allocated.
+
+The restarted allocation waits until the price pipelines have drained, so
+that no price of an abandoned pass reaches the new level search. It starts 8
+cycles (the price latency) after the ``budget.valid`` in place of 2, and
+``target.valid`` comes 176 cycles (large build) or 134 cycles (small build)
+after the result. A commit served in that wait comes first. The longest case
+is a commit 6 cycles after the result, just before the restart would begin,
+which gives 188 cycles (large build) or 140 cycles (small build).
+
+===============================================  ===========  ===========
+Case                                             Large build  Small build
+===============================================  ===========  ===========
+Result during an allocation                      176 cycles   134 cycles
+Longest, commit 6 cycles after the result        188 cycles   140 cycles
+Specification                                    200 cycles   200 cycles
+===============================================  ===========  ===========
+
+Results closer together than the allocation's latency would abandon every
+allocation, and no targets would be published. The capping loop never sends
+them that close, and you can cause at most one early result with each rise of
+``LOOP_EN``. The bound checker asserts that no allocation runs in the cycle
+after a ``budget.valid``, and that ``target.valid`` comes within 200 cycles of
+the newest result.
 
 The predictor's deltas for a commit are published by ``pred_valid`` at most
 240 cycles (large build) or 176 cycles (small build) after the commit's
@@ -971,8 +1018,8 @@ apart, as the capping loop issues them. Stepping the schedule over every
 offset of a 450-cycle result train against the 256-cycle commit train gives
 the same 240 and 176 cycles, and the same longest latencies as the table
 above. If you clear and set ``LOOP_EN`` again, the first result after the
-enable can come sooner, and each such result can add one allocation to the
-bound. The unit
+enable can come sooner, and each such result can add one allocation, or an
+abandoned allocation and its restart, to the bound. The unit
 tests drive capping results closer together than the loop does, and in
 ``alloc_random_large`` a commit that waited for a demand pass and then lost
 its predictor run to a capping result had its deltas later than the bound
@@ -1017,7 +1064,7 @@ not fixed. The fix lets ``pick`` fall to the highest level at or below ``a``
 that fits ``B[c]`` at voltage ``k``, which is a search over up to 16 levels
 for every core and candidate voltage. Two search steps of three prices in
 each step of the rail voltage search add about ``4 x NUM_RAILS`` cycles per
-step, and the large build's longest latency of 182 cycles leaves 18. Gated
+step, and the large build's longest latency of 188 cycles leaves 12. Gated
 cores are priced at ``wake_activity`` and do not set
 the rail's voltage, so the busy cores spend most of the grant. With equal
 cores at level 8, the fill round lifts one rail and the trim pass lifts
@@ -1060,6 +1107,11 @@ Test                                       Content
 ``alloc_reset_large``, ``_small``          The outputs for 100 cycles after reset, two
                                            allocations before the first commit, and the first
                                            allocation with a bank
+``alloc_race_large``, ``_small``           A second capping result, with another grant and
+                                           policy, in every step of a running allocation, in
+                                           the cycle in which its guard ends and in the next
+                                           one, during a pending allocation, and with a commit
+                                           0 to 7 cycles after it
 =========================================  ======================================================
 
 Each directed case runs two commits and two allocations, so that the second
@@ -1162,7 +1214,10 @@ The tests hold the estimate bank, the operating state and the classes still
 while a job reads them, apart from the one class change during a demand pass,
 so a change of those inputs in the middle of the commit work or the predictor
 is not tested. Capping results come closer together than the capping loop
-sends them, but never before the previous ``target.valid``.
+sends them, and in ``alloc_race`` during an allocation. The race tests fail
+unless no ``target.valid`` follows an abandoned allocation and the
+allocation of the newer result matches, value for value and to the cycle,
+the model's allocation of that result alone.
 
 The bound checker asserts on every ``target.valid`` that the budgets fit the
 grant, every rail budget and every thermal budget, that every level lies
