@@ -1174,6 +1174,7 @@ class AllocatorJobs:
     pred: int
     demand: int
     scan: int
+    restart: int = 8
 
 
 def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
@@ -1193,7 +1194,8 @@ def allocator_jobs(num_cores, num_rails, alloc_len=None, demand_len=None,
         demand_len = 2 * num_rails + 12
     if scan_len is None:
         scan_len = num_cores + 3
-    return AllocatorJobs(prep, alloc_len, pred, demand_len, scan_len)
+    return AllocatorJobs(prep, alloc_len, pred, demand_len, scan_len,
+                         price_latency)
 
 
 @dataclass
@@ -1204,11 +1206,13 @@ class AllocatorTimeline:
     each capping result cycle to (first cycle, target.valid cycle).
     ``publishes`` are (pred_valid cycle, first cycle of the predictor run).
     ``demands`` are (first cycle of the run, scan start, swap cycle), with
-    None for a swap that had not come by the end.
+    None for a swap that had not come by the end. ``abandoned`` are the
+    capping results whose allocation a newer result stopped.
     """
 
     preps: list = field(default_factory=list)
     allocs: dict = field(default_factory=dict)
+    abandoned: list = field(default_factory=list)
     publishes: list = field(default_factory=list)
     demands: list = field(default_factory=list)
 
@@ -1235,10 +1239,14 @@ def allocator_timeline(first, last, commits, valids, jobs):
     A pending commit is served first, then a pending allocation, then the
     predictor, then the demand pass, which waits for the scan to be idle
     with no shadow bank waiting. A capping result stops a running predictor
-    or demand pass, which starts again after the allocation. The scan starts
-    in the cycle after the demand pass ends, and its bank is in force from
-    the first cycle, ``jobs.scan`` cycles or more after the start, in which
-    no capping result, pending allocation or allocation holds it.
+    or demand pass, which starts again after the allocation. No job but the
+    commit work starts in the cycle of a capping result. A capping result
+    during an allocation, before its last cycle, abandons it, and the
+    allocation of the new result starts no sooner than ``jobs.restart``
+    cycles after the result. The scan starts in the cycle after the demand
+    pass ends, and its bank is in force from the first cycle, ``jobs.scan``
+    cycles or more after the start, in which no capping result, pending
+    allocation or allocation holds it.
     """
     commits = set(commits)
     valids = sorted(valids)
@@ -1250,6 +1258,7 @@ def allocator_timeline(first, last, commits, valids, jobs):
     serving = None
     latest_valid = None
     prep_pending = alloc_pending = pred_pending = demand_pending = False
+    restart_at = first
     scan_start = None
     scan_active = False
     cycle = first
@@ -1282,11 +1291,14 @@ def allocator_timeline(first, last, commits, valids, jobs):
                 next_prep = done
                 next_state = "prep"
                 run_start = cycle + 1
+            elif valid:
+                pass
             elif alloc_pending:
-                next_alloc = valid
-                next_state = "alloc"
-                serving = latest_valid
-                run_start = cycle + 1
+                if cycle + 1 >= restart_at:
+                    next_alloc = False
+                    next_state = "alloc"
+                    serving = latest_valid
+                    run_start = cycle + 1
             elif pred_pending:
                 next_pred = False
                 next_state = "pred"
@@ -1319,6 +1331,10 @@ def allocator_timeline(first, last, commits, valids, jobs):
         elif state == "alloc":
             if step == jobs.alloc - 1:
                 timeline.allocs[serving] = (run_start, cycle + 1)
+                next_state = "idle"
+            elif valid:
+                timeline.abandoned.append(serving)
+                restart_at = cycle + jobs.restart
                 next_state = "idle"
         if next_state != state:
             next_step = 0
