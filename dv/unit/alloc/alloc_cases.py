@@ -177,6 +177,7 @@ class Script:
         self.events = []
         self.labels = {}
         self.needs = {}
+        self.dropped = set()
 
         # Cycles after a commit, allocator idle, until its bank is in force
         probe = cm.allocator_timeline(0, 4000, [0], [], jobs)
@@ -198,9 +199,11 @@ class Script:
     def commit(self):
         self.add(COMMIT)
 
-    def grant(self, label, needs=()):
+    def grant(self, label, needs=(), dropped=False):
         self.labels[self.now] = label
         self.needs[self.now] = set(needs)
+        if dropped:
+            self.dropped.add(self.now)
         self.add(GRANT)
 
     def policy(self, policy, count):
@@ -451,8 +454,12 @@ def simulate(script):
     timeline = cm.allocator_timeline(0, finish, commits, valids, script.jobs)
     if len(timeline.preps) != len(commits):
         raise ValueError(f"{script.name}: two commits met in one commit work")
-    if sorted(timeline.allocs) != valids:
-        raise ValueError(f"{script.name}: a capping result was not served")
+    unserved = {valid for valid in valids if valid not in timeline.allocs}
+    if unserved != script.dropped:
+        wrong = sorted(unserved ^ script.dropped)
+        raise ValueError(f"{script.name}: capping results {wrong} served "
+                         f"against the script's plan")
+    valids = [valid for valid in valids if valid in timeline.allocs]
 
     # Inputs stay put while a job reads them
     runs = [(first - 2, last) for first, last in timeline.preps]
@@ -1095,6 +1102,87 @@ def random_test(build, cores, rails, jobs, seed, count):
     return script
 
 
+def race_test(build, cores, rails, jobs, seed):
+    """A second capping result while an allocation runs or is pending."""
+    rng = np.random.default_rng(seed)
+    script = Script("race", cores, rails, jobs)
+    alloc = jobs.alloc
+    steps = sorted({0, 1, 2, alloc // 8, alloc // 4, 3 * alloc // 8,
+                    alloc // 2, 5 * alloc // 8, 3 * alloc // 4,
+                    7 * alloc // 8, alloc - 12, alloc - 3, alloc - 2,
+                    alloc - 1, alloc})
+    gap = script.allocation_gap() + jobs.restart + jobs.prep + script.settle
+
+    def second_inputs(number):
+        policy = (number + 3) % 6
+        raising = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+        grant = int((3.0 if raising else rng.uniform(1.2, 2.8)) * cores * WATT)
+        rail = [int(rng.uniform(2.0, 3.2) * (cores // rails) * WATT)
+                for _ in range(rails)]
+        thermal = [int(x) for x in rng.integers(WATT, 4 * WATT, cores)]
+        return policy, grant, rail, thermal
+
+    def settle_run(label, number):
+        inputs = base_inputs(rng, cores, rails)
+        policy = number % 6
+        raising = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+        inputs.update(policy=policy, pol_count=12,
+                      pol_class=[c % 3 for c in range(cores)],
+                      activity=[int(x) for x in
+                                rng.integers(20000, 200000, cores)],
+                      committed=[int(x) for x in rng.integers(5, 11, cores)],
+                      grant=int((3.0 if raising else rng.uniform(1.7, 2.6))
+                                * cores * WATT))
+        script.settled(label, inputs)
+        return inputs
+
+    # Change the ceilings too where no commit work is near
+    def second(label, number, inputs=None):
+        policy, grant, rail, thermal = second_inputs(number)
+        if inputs is None:
+            script.policy(policy, 20)
+            script.budget(grant, rail, thermal)
+        else:
+            changed = copy.deepcopy(inputs)
+            changed.update(policy=policy, pol_count=20, grant=grant,
+                           rail_budget=rail, thermal_budget=thermal,
+                           sw_ceiling=[int(x) for x in
+                                       rng.integers(5, 16, cores)])
+            script.load(changed)
+        script.grant(label)
+
+    # A result in every step of a running allocation, the cycle in which
+    # its guard ends and the cycle after
+    for number, step in enumerate(steps):
+        inputs = settle_run(f"race_before_{step}", number)
+        script.grant(f"race_first_{step}", dropped=step < alloc - 1)
+        script.wait(2 + step)
+        second(f"race_second_{step}", number, inputs)
+        script.wait(gap)
+
+    # A result that replaces a pending one, held behind the commit work
+    number = len(steps)
+    inputs = settle_run("race_before_pending", number)
+    script.commit()
+    script.wait(1)
+    script.grant("race_pending_first", dropped=True)
+    script.wait(3)
+    second("race_pending_second", number)
+    script.wait(gap)
+
+    # A commit in each cycle of the restart's wait and the one after
+    for delay in range(jobs.restart):
+        number += 1
+        inputs = settle_run(f"race_before_commit_{delay}", number)
+        script.grant(f"race_first_commit_{delay}", dropped=True)
+        script.wait(2 + alloc // 3)
+        second(f"race_second_commit_{delay}", number)
+        script.wait(delay)
+        script.commit()
+        script.wait(gap)
+    return script
+
+
 def rotation_test(build, cores, rails, jobs, seed):
     """Equal cores over a whole turn of the rotation and past its wrap."""
     rng = np.random.default_rng(seed)
@@ -1204,6 +1292,14 @@ def report(build, targets, summary):
                              "capped_equal"):
             summary[(item["label"], build)] = (priced, grant)
 
+    # Latency of the results that arrive during an allocation
+    race = [item for item in targets if item["label"].startswith("race_")
+            and not item["label"].startswith("race_before")]
+    if race:
+        longest = max(item["latency"] for item in race)
+        print(f"{build}: {len(race)} results served in the race cases, "
+              f"longest latency {longest} cycles")
+
     # Results during the commit work, predictor, demand pass and scan must
     # tell the banks apart, or a wrong bank would go unseen
     overlap = [item for item in targets
@@ -1244,7 +1340,8 @@ def main():
                        overlaps(build, cores, rails, jobs, seed + 1),
                        random_test(build, cores, rails, jobs, seed + 2, 40),
                        reset_test(build, cores, rails, jobs, seed + 3),
-                       rotation_test(build, cores, rails, jobs, seed + 4)):
+                       rotation_test(build, cores, rails, jobs, seed + 4),
+                       race_test(build, cores, rails, jobs, seed + 5)):
             print(f"writing {build} {script.name}: {len(script.events)} "
                   f"events")
             targets = write_test(script, out_dir, build)
