@@ -155,6 +155,8 @@ module msk_alloc_inputs
   end
 
   // Latch the capping result with the caps, floors, temperatures and policy
+  // Every result is latched, also during an allocation, because the
+  // sequencer then abandons that allocation and starts again on this one.
   // Ceiling without the thermal, droop and idle caps, for the demand
   level_t soft_ceil_l[NUM_CORES];
   level_t present_l[NUM_CORES];

@@ -50,6 +50,8 @@ module msk_alloc_sequencer
   localparam int unsigned TRIM_LEN = 6 + CORE_W;
   localparam int unsigned STEP_W = ALLOC_STEP_W;
   localparam int unsigned ROTATE_W = 4;
+  localparam int unsigned RESTART_WAIT = PRICE_LATENCY - 2;
+  localparam int unsigned RESTART_W = $clog2(RESTART_WAIT + 1);
 
   // Rails are taken in turn by the low bits of the step, and the trim
   // candidates are priced in the fill pass's drain cycles
@@ -65,11 +67,17 @@ module msk_alloc_sequencer
   logic pred_pending;
   logic demand_pending;
   logic [ROTATE_W-1:0] rotate_count;
+  logic abandon;
+  logic [RESTART_W-1:0] restart_wait;
 
   logic [STEP_W-1:0] state_len;
 
   // A capping result stops the predictor and the demand pass
   assign grant_seen = alloc_pending || grant_valid;
+
+  // A capping result abandons a running allocation unless its guard ends now
+  assign abandon = grant_valid && !(state inside {ST_IDLE, ST_PREP, ST_PRED, ST_PRED_SUM, ST_DEMAND}) &&
+      !(state == ST_OUT && guard_out_valid);
 
   always_comb begin
     unique case (state)
@@ -96,8 +104,11 @@ module msk_alloc_sequencer
   always_comb begin
     state_next = state;
     unique case (state)
+      // Wait in the cycle of a capping result, and after an abandoned
+      // allocation until its prices have left the pipelines
       ST_IDLE: begin
         if (prep_pending) state_next = ST_PREP;
+        else if (grant_valid || restart_wait != '0) state_next = ST_IDLE;
         else if (alloc_pending) state_next = ST_START;
         else if (pred_pending) state_next = ST_PRED;
         else if (demand_pending && !scan_busy && !scan_start) state_next = ST_DEMAND;
@@ -122,6 +133,7 @@ module msk_alloc_sequencer
       ST_OUT: if (guard_out_valid) state_next = ST_IDLE;
       default: state_next = ST_IDLE;
     endcase
+    if (abandon) state_next = ST_IDLE;
   end
 
   always_ff @(posedge clk) begin
@@ -134,11 +146,16 @@ module msk_alloc_sequencer
       demand_pending <= 1'b0;
       rot <= '0;
       rotate_count <= '0;
+      restart_wait <= '0;
     end else begin
       state <= state_next;
       step  <= (state_next == state) ? step + 1'b1 : '0;
       if (window_done) prep_pending <= 1'b1;
       if (grant_valid) alloc_pending <= 1'b1;
+
+      // Count down the drain of an abandoned allocation
+      if (abandon) restart_wait <= RESTART_W'(RESTART_WAIT);
+      else if (restart_wait != '0) restart_wait <= restart_wait - 1'b1;
 
       // Take the job that starts
       if (state == ST_IDLE) begin

@@ -47,14 +47,12 @@ module msk_budget_allocator
   // Mirrors of interface strobes for the bound checker
   logic grant_valid;
   logic alloc_run;
-  logic alloc_busy;
   logic pred_strobe;
   logic fill_valid;
   logic trim_valid;
   assign grant_valid = budget.valid;
   assign pred_strobe = budget.pred_valid;
   assign alloc_run   = !(state inside {ST_IDLE, ST_PREP, ST_PRED, ST_PRED_SUM, ST_DEMAND});
-  assign alloc_busy  = alloc_pending || alloc_run;
   assign fill_valid  = (state == ST_TRIM) && (step == '0);
   assign trim_valid  = (state == ST_OUT) && (step == '0);
 

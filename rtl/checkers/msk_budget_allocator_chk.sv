@@ -10,7 +10,7 @@ module msk_budget_allocator_chk
     input logic clk,
     input logic rst_n,
     input logic grant_valid,
-    input logic alloc_busy,
+    input logic alloc_run,
     input logic pred_strobe,
     input logic tgt_valid,
     input level_t tgt_level[NUM_CORES],
@@ -38,6 +38,23 @@ module msk_budget_allocator_chk
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
 
+  // Limits of the cycle before, in which the targets were formed
+  // A capping result in the cycle in which an allocation publishes latches
+  // new limits as its targets come out, so they are checked against these.
+  budget_t grant_q;
+  budget_t rail_budget_q[NUM_RAILS];
+  power_t thermal_q[NUM_CORES];
+  level_t floor_q[NUM_CORES];
+  level_t ceil_q[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    grant_q <= grant_l;
+    rail_budget_q <= rail_budget_l;
+    thermal_q <= thermal_l;
+    floor_q <= floor_l;
+    ceil_q <= ceil_l;
+  end
+
   // Sums and bounds of the published vector
   logic [ BUDGET_W+7:0] pkg_total;
   logic [NUM_RAILS-1:0] rail_fits;
@@ -48,15 +65,15 @@ module msk_budget_allocator_chk
     pkg_total = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       pkg_total = pkg_total + (BUDGET_W + 8)'(tgt_budget[c]);
-      thermal_fits[c] = tgt_budget[c] <= thermal_l[c];
-      level_fits[c] = (tgt_level[c] >= floor_l[c]) && (tgt_level[c] <= ceil_l[c]);
+      thermal_fits[c] = tgt_budget[c] <= thermal_q[c];
+      level_fits[c] = (tgt_level[c] >= floor_q[c]) && (tgt_level[c] <= ceil_q[c]);
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic logic [BUDGET_W+7:0] rail_total = '0;
       for (int j = 0; j < PER_RAIL; j++) begin
         rail_total = rail_total + (BUDGET_W + 8)'(tgt_budget[r*PER_RAIL+j]);
       end
-      rail_fits[r] = rail_total <= (BUDGET_W + 8)'(rail_budget_l[r]);
+      rail_fits[r] = rail_total <= (BUDGET_W + 8)'(rail_budget_q[r]);
     end
   end
 
@@ -102,6 +119,8 @@ module msk_budget_allocator_chk
   end
 
   // Latency from the capping result
+  // Targets that come out in the cycle after a result are those of the
+  // allocation before it, so that result is still waiting.
   int unsigned waited;
 
   always_ff @(posedge clk) begin
@@ -109,7 +128,7 @@ module msk_budget_allocator_chk
       waited <= 0;
     end else if (grant_valid) begin
       waited <= 1;
-    end else if (tgt_valid) begin
+    end else if (tgt_valid && waited != 1) begin
       waited <= 0;
     end else if (waited != 0) begin
       waited <= waited + 1;
@@ -124,7 +143,7 @@ module msk_budget_allocator_chk
 
   a_pkg_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tgt_valid |-> pkg_total <= (BUDGET_W + 8)'(grant_l));
+      tgt_valid |-> pkg_total <= (BUDGET_W + 8)'(grant_q));
 
   a_rail_fit :
   assert property (@(posedge clk) disable iff (!rst_n) tgt_valid |-> &rail_fits);
@@ -146,8 +165,8 @@ module msk_budget_allocator_chk
       trim_valid && trim_keep && lowered_only |->
       (trim_total <= (BUDGET_W + 8)'(grant_l)) && (&trim_rail_fits) && (&trim_thermal_fits));
 
-  a_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !alloc_busy);
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !alloc_run);
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) waited <= MAX_LATENCY);
@@ -161,7 +180,7 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .grant_valid(grant_valid),
-    .alloc_busy(alloc_busy),
+    .alloc_run(alloc_run),
     .pred_strobe(pred_strobe),
     .tgt_valid(tgt_valid),
     .tgt_level(tgt_level),
