@@ -190,6 +190,7 @@ module msk_alloc_tb
   int unsigned base = 0;
   logic running = 1'b0;
   int unsigned grant_cycle = 0;
+  int unsigned grant_before = 0;
   int targets_seen = 0;
   int preds_seen = 0;
   int targets_expected = 0;
@@ -205,7 +206,11 @@ module msk_alloc_tb
     int latency;
     int expected_latency;
     previous = errors;
-    latency  = int'(cycle - grant_cycle);
+
+    // Measure from the newest result that came before the publish cycle,
+    // a result in that cycle belongs to the next allocation
+    if (grant_cycle + 1 == cycle) latency = int'(cycle - grant_before);
+    else latency = int'(cycle - grant_cycle);
     if (targets_seen >= targets_expected) begin
       errors++;
       $display("  target.valid in cycle %0d beyond the %0d expected", cycle - base,
@@ -267,7 +272,10 @@ module msk_alloc_tb
 
   always @(posedge clk) begin
     if (running) begin
-      if (budget.valid) grant_cycle <= cycle;
+      if (budget.valid) begin
+        grant_cycle  <= cycle;
+        grant_before <= grant_cycle;
+      end
       if (target.valid) check_target();
       if (budget.pred_valid) check_pred();
     end
