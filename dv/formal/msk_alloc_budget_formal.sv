@@ -104,14 +104,18 @@ module msk_alloc_budget_formal
         automatic budget_t rail_slice = rail_hist[s+1][c/PER_RAIL] >> LOCAL_W;
         automatic power_t  clamped = u_guard.check_clamped[c];
         automatic power_t  fallback = u_guard.check_fallback[c];
-        if (s < DELAY) begin
-          clamped  = u_guard.clamped[s][c];
-          fallback = u_guard.fallback[s][c];
-        end
+        if (s < DELAY) clamped = u_guard.clamped[s][c];
+        if (s > 0 && s < DELAY) fallback = u_guard.fallback[s][c];
         fits &= clamped == ((proposed_then < thermal_then) ? proposed_then : thermal_then);
-        fits &= fallback <= thermal_then;
-        fits &= BUDGET_W'(fallback) <= pkg_slice;
-        fits &= BUDGET_W'(fallback) <= rail_slice;
+        if (s == 0) begin
+          fits &= u_guard.thermal[c] == thermal_then;
+          fits &= u_guard.slice[c/PER_RAIL] <= pkg_slice;
+          fits &= u_guard.slice[c/PER_RAIL] <= rail_slice;
+        end else begin
+          fits &= fallback <= thermal_then;
+          fits &= BUDGET_W'(fallback) <= pkg_slice;
+          fits &= BUDGET_W'(fallback) <= rail_slice;
+        end
       end
       if (s < DELAY) begin
         fits &= u_guard.grant[s] == grant_hist[s+1];

@@ -27,29 +27,42 @@ module msk_alloc_guard
   localparam int unsigned PKG_SUM_W = POWER_W + CORE_W;
   localparam int unsigned DELAY = SUM_LATENCY + 1;
 
-  // Clamp to the thermal budget and form the fallback share
+  // Clamp to the thermal budget and take each rail's equal slice
   power_t clamped[DELAY][NUM_CORES];
-  power_t fallback[DELAY][NUM_CORES];
+  budget_t slice[NUM_RAILS];
+  power_t thermal[NUM_CORES];
   budget_t grant[DELAY];
   budget_t rail_budget[DELAY][NUM_RAILS];
   logic [DELAY-1:0] valid;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
+      clamped[0][c] <= (in_proposed[c] < in_thermal[c]) ? in_proposed[c] : in_thermal[c];
+      thermal[c] <= in_thermal[c];
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
       automatic budget_t pkg_slice = in_grant >> CORE_W;
-      automatic budget_t rail_slice = in_rail_budget[c/PER_RAIL] >> LOCAL_W;
-      automatic budget_t slice = (pkg_slice < rail_slice) ? pkg_slice : rail_slice;
-      clamped[0][c]  <= (in_proposed[c] < in_thermal[c]) ? in_proposed[c] : in_thermal[c];
-      fallback[0][c] <= (slice < BUDGET_W'(in_thermal[c])) ? POWER_W'(slice) : in_thermal[c];
+      automatic budget_t rail_slice = in_rail_budget[r] >> LOCAL_W;
+      slice[r] <= (pkg_slice < rail_slice) ? pkg_slice : rail_slice;
     end
     grant[0] <= in_grant;
     rail_budget[0] <= in_rail_budget;
     for (int s = 1; s < DELAY; s++) begin
       clamped[s] <= clamped[s-1];
-      fallback[s] <= fallback[s-1];
       grant[s] <= grant[s-1];
       rail_budget[s] <= rail_budget[s-1];
     end
+  end
+
+  // Form the fallback share a stage later
+  power_t fallback[1:DELAY-1][NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      automatic budget_t rail_slice = slice[c/PER_RAIL];
+      fallback[1][c] <= (rail_slice < BUDGET_W'(thermal[c])) ? POWER_W'(rail_slice) : thermal[c];
+    end
+    for (int s = 2; s < DELAY; s++) fallback[s] <= fallback[s-1];
   end
 
   always_ff @(posedge clk) begin
