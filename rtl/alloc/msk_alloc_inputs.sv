@@ -48,8 +48,6 @@ module msk_alloc_inputs
     output class_t class_l[NUM_CORES],
     output logic [NUM_CORES-1:0] can_raise,
     output logic [NUM_CORES-1:0] can_cut,
-    output level_t demand_ceil[NUM_CORES],
-    output level_t demand_ceil_volt[NUM_CORES],
     output level_t demand_hold[NUM_CORES],
     output level_t demand_hold_volt[NUM_CORES],
     output level_t demand_up[NUM_CORES],
@@ -157,8 +155,6 @@ module msk_alloc_inputs
   // Latch the capping result with the caps, floors, temperatures and policy
   // Every result is latched, also during an allocation, because the
   // sequencer then abandons that allocation and starts again on this one.
-  // Ceiling without the thermal, droop and idle caps, for the demand
-  level_t soft_ceil_l[NUM_CORES];
   level_t present_l[NUM_CORES];
 
   always_ff @(posedge clk) begin
@@ -172,7 +168,6 @@ module msk_alloc_inputs
         temp_l[c] <= '0;
         ceil_l[c] <= '0;
         floor_l[c] <= '0;
-        soft_ceil_l[c] <= '0;
         present_l[c] <= '0;
       end
     end else if (budget.valid) begin
@@ -202,11 +197,9 @@ module msk_alloc_inputs
         if (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) begin
           ceil_l[c] <= opstate.ceiling[c];
           floor_l[c] <= opstate.ceiling[c];
-          soft_ceil_l[c] <= opstate.ceiling[c];
         end else begin
           ceil_l[c] <= capped;
           floor_l[c] <= lowest;
-          soft_ceil_l[c] <= (capped > lowest) ? cfg.sw_ceiling[c] : lowest;
         end
       end
     end
@@ -258,7 +251,6 @@ module msk_alloc_inputs
   level_t demand_raised[NUM_CORES];
   level_t demand_rail  [NUM_RAILS];
   level_t demand_keep  [NUM_RAILS];
-  level_t demand_top   [NUM_RAILS];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
@@ -267,19 +259,8 @@ module msk_alloc_inputs
       demand_rail[r] <= top_of(reach);
       demand_keep[r] <= (demand_rail[r] > kfloor[r]) ? demand_rail[r] : kfloor[r];
     end
-    // Price every demand at the voltage of the highest ceiling on its rail,
-    // where a core held low by its own ceiling really runs
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      automatic reach_t reach = '0;
-      for (int j = 0; j < PER_RAIL; j++) reach = reach | reach_of(soft_ceil_l[r*PER_RAIL+j]);
-      demand_top[r] <= top_of(reach);
-    end
     for (int c = 0; c < NUM_CORES; c++) begin
-      automatic level_t kf = kfloor[c/PER_RAIL];
       automatic level_t kp = demand_keep[c/PER_RAIL];
-      automatic level_t kt = demand_top[c/PER_RAIL];
-      demand_ceil[c] <= soft_ceil_l[c];
-      demand_ceil_volt[c] <= (ceil_l[c] > floor_l[c] && kt > kf) ? kt : kf;
       demand_raised[c] <= (demand_commit[c] > floor_l[c]) ? demand_commit[c] : floor_l[c];
       demand_hold[c] <= (demand_raised[c] < ceil_l[c]) ? demand_raised[c] : ceil_l[c];
       demand_hold_volt[c] <= (demand_hold[c] > kp) ? demand_hold[c] : kp;

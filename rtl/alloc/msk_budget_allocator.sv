@@ -218,10 +218,6 @@ module msk_budget_allocator
       .class_l(class_l),
       .can_raise(can_raise),
       .can_cut(can_cut),
-      // verilator lint_off PINCONNECTEMPTY
-      .demand_ceil(),
-      .demand_ceil_volt(),
-      // verilator lint_on PINCONNECTEMPTY
       .demand_hold(demand_hold),
       .demand_hold_volt(demand_hold_volt),
       .demand_up(demand_up),
