@@ -1195,17 +1195,18 @@ equal cores whose fill round depends on the rotation, which shows that the
 allocations before the first commit advance it.
 
 The results of the last run of these tests are given below,
-summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``
-and ``alloc_rotation`` of each build.
+summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``,
+``alloc_rotation`` and ``alloc_race`` of each build.
 
-===============================================  ===========  ===========
-Result                                           Large build  Small build
-===============================================  ===========  ===========
-Allocations compared with the model              1375         607
-Predictor updates compared with the model        266          266
-Values or cycles that differ from the model      0            0
-Longest latency, under each of the six policies  182 cycles   134 cycles
-===============================================  ===========  ===========
+==================================================  ===========  ===========
+Result                                              Large build  Small build
+==================================================  ===========  ===========
+Allocations compared with the model                 1451         683
+Predictor updates compared with the model           324          325
+Values or cycles that differ from the model         0            0
+Longest latency of the other tests, every policy    182 cycles   134 cycles
+Longest latency in ``alloc_race``                   188 cycles   140 cycles
+==================================================  ===========  ===========
 
 The exhaustive check finds no ``y2`` above ``2^46 / m``. The largest ``y2``
 is 131,066, so it fits 17 bits, and ``y2`` is at most 6 codes below the bound.

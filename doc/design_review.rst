@@ -718,3 +718,46 @@ chapter and then in the RTL, except where the outcome says otherwise.
      - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit.
      - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods), ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
      - passes
+
+Review of the allocator's input latching
+----------------------------------------
+
+A read of the allocator's RTL before tape-out found the cases below. The
+allocator chapter was changed first and the RTL after it. AL-1 was
+reproduced by a unit test before the fix, and the other three were found by
+reading the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - AL-1
+     - Large build. A ``budget.valid`` in cycle G starts an allocation that runs from G+2 to G+169. Software clears ``LOOP_EN`` and sets it again in cycle n, no later than G+85, and the first period of the loop gives ``budget.valid`` in n+84, inside the allocation. The grant, the rail and thermal budgets, temperatures, ceilings, floors, policy and count were latched again on that result, while the rail floors and active flags stayed from the allocation's start. The allocation mixed two results and two policies, the output guard checked the budgets against the new grant, a level could end above the new ceiling, and the queued second allocation could end up to about 338 cycles after its result.
+     - medium
+     - Fixed. A capping result that arrives during an allocation, before the cycle in which the output guard ends, abandons it. Nothing is published for the abandoned allocation, and the targets, budgets and flags of the last published one stay in force. The new result is latched in its own cycle and its allocation starts 8 cycles after it, once the price pipelines have drained, so ``target.valid`` comes 176 cycles (large build) or 134 cycles (small build) after the result, and at most 188 or 140 cycles with a commit served in the wait. The bound checker now asserts that no allocation runs in the cycle after a capping result, in place of the assertion that no result arrives during an allocation, and checks targets against the limits of the cycle in which they were formed.
+     - ``alloc_race_large``, ``alloc_race_small`` (a second result with another grant, policy and ceilings in 15 steps of a running allocation, including the cycle in which its guard ends and the next one, a result that replaces a pending one, and a commit 0 to 7 cycles after the result), and the bound checker in every allocator unit test
+     - passes. Both race tests failed on the RTL before the fix, at the bound checker's assertion that no result arrives during an allocation
+   * - AL-2
+     - The allocator's idle cycle looked only at a pending allocation, not at ``budget.valid`` of the same cycle, so it could start the predictor or the demand pass in the cycle of the result. The allocation then started in G+3 instead of G+2, and in ``G + NUM_RAILS + 7`` when a commit came in the same cycle, 183 cycles in the large build against the chapter's longest of 182.
+     - low
+     - Fixed. No job but the commit work starts in the cycle of a capping result. The control model's job order follows the same rule.
+     - every allocator unit test, which checks each latency to the cycle against the model, ``alloc_overlap_large``, ``alloc_overlap_small``
+     - passes. Not reproduced by a test before the fix, because the model's job order then had the same fault
+   * - AL-3
+     - The output guard formed the fallback share in one cycle from two chained 30-bit compare-selects, the minimum of the package and rail slices and then the minimum with the thermal budget, against the rule of one compare-select per stage that the allocator chapter claims.
+     - low
+     - Fixed. The minimum of the two slices is registered for each rail in the guard's first stage, and the fallback share is formed from it and the thermal budget in the second. The guard's latency is unchanged.
+     - proof ``alloc_budget``, whose harness relates the new stage to the inputs it came from, and every allocator unit test
+     - ``alloc_budget`` is proved by k-induction at depth 2 at the small build's sizes, tests pass. No synthesis run was made for this change
+   * - AL-4
+     - The allocator's input latch kept a ceiling without the caps and a rail top of those ceilings, and formed ``demand_ceil`` and ``demand_ceil_volt`` outputs that were left unconnected, with a comment that contradicted the chapter's rule of pricing the demand at the effective ceiling. The live path is the demand ceiling unit.
+     - low
+     - Fixed. The unused registers, outputs and comment were removed.
+     - lint of both builds, every allocator unit test
+     - passes
