@@ -327,11 +327,16 @@ function automatic longint unsigned period_cycle(longint unsigned k);
   return period_start + k * PERIOD_CYCLES;
 endfunction
 
-// Log every request and acknowledge at the device ports
+// Log every request and acknowledge at the device ports. An acknowledge
+// that rises while its request is low is logged as stray. The acknowledge of
+// the cycle before is taken as high through reset, so one that is already
+// high when reset ends does not count, as in the sequencer.
 logic [NUM_RAILS-1:0] logged_vreq;
 logic [NUM_RAILS-1:0] logged_vack;
 logic [NUM_CORES-1:0] logged_creq;
 logic [NUM_CORES-1:0] logged_cack;
+logic [NUM_RAILS-1:0] previous_vack;
+logic [NUM_CORES-1:0] previous_cack;
 
 always @(posedge clk) begin
   if (logging && rst_n) begin
@@ -340,6 +345,8 @@ always @(posedge clk) begin
         $fdisplay(log_fd, "event %0d vreq %0d %0d", cycle, r, vreg_code[r*VCODE_W+:VCODE_W]);
       if (vreg_req[r] && vreg_ack[r] && !logged_vack[r])
         $fdisplay(log_fd, "event %0d vack %0d 0", cycle, r);
+      if (!vreg_req[r] && vreg_ack[r] && !previous_vack[r])
+        $fdisplay(log_fd, "event %0d vstray %0d 0", cycle, r);
     end
     for (int c = 0; c < core_count; c++) begin
       if (clkgen_req[c] && !logged_creq[c]) begin
@@ -348,12 +355,16 @@ always @(posedge clk) begin
       end
       if (clkgen_req[c] && clkgen_ack[c] && !logged_cack[c])
         $fdisplay(log_fd, "event %0d cack %0d 0", cycle, c);
+      if (!clkgen_req[c] && clkgen_ack[c] && !previous_cack[c])
+        $fdisplay(log_fd, "event %0d cstray %0d 0", cycle, c);
     end
   end
   logged_vreq <= rst_n ? vreg_req : '0;
   logged_vack <= rst_n ? (vreg_req & vreg_ack) : '0;
   logged_creq <= rst_n ? clkgen_req : '0;
   logged_cack <= rst_n ? (clkgen_req & clkgen_ack) : '0;
+  previous_vack <= rst_n ? vreg_ack : '1;
+  previous_cack <= rst_n ? clkgen_ack : '1;
 end
 
 // Tell whether a TABLE_CTRL.SWAP write completes at this edge
