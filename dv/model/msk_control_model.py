@@ -1358,14 +1358,16 @@ def allocator_schedule(first, last, commits, valids, jobs):
 class OpStateTrace:
     """Faults and frequency ceilings over time, from the device trace.
 
-    ``events`` are (cycle, kind, index, value) as in ``check_sequence``.
-    ``clears`` are (cycle, 'rail' or 'core', index) for every cycle in which
-    a fault clear of that channel is high. A handshake times out when its
-    acknowledge has not come within the timeout; the fault is seen from the
-    cycle after the last cycle of the timeout and is cleared from the cycle
-    after a clear. A core's ceiling rises to every level requested and drops
-    to the level acknowledged by a handshake made while its channel has no
-    fault.
+    ``events`` are (cycle, kind, index, value) as in ``check_sequence``,
+    with ``vstray`` and ``cstray`` for an acknowledge that rose while its
+    request was low. ``clears`` are (cycle, 'rail' or 'core', index) for
+    every cycle in which a fault clear of that channel is high. A handshake
+    times out when its acknowledge has not come within the timeout, and the
+    fault is seen from the cycle after the last cycle of the timeout. A
+    stray acknowledge sets the fault from the cycle after it. Both are
+    cleared from the cycle after a clear. A core's ceiling rises to every
+    level requested and drops to the level acknowledged by a handshake made
+    while its channel has no fault.
     """
 
     def __init__(self, start, end, num_cores, events, clears,
@@ -1392,6 +1394,9 @@ class OpStateTrace:
             elif kind in ("vack", "cack"):
                 req = "vreq" if kind == "vack" else "creq"
                 expire(req, index, cycle)
+            elif kind in ("vstray", "cstray"):
+                req = "vreq" if kind == "vstray" else "creq"
+                sets.setdefault((req, index), []).append(cycle + 1)
         for req, index in list(pending):
             expire(req, index, end - 1)
         self.intervals = {}
@@ -1510,10 +1515,11 @@ def check_sequence(events, op_vmin, num_cores, slew_step, settle):
 
     ``events`` are (cycle, kind, index, value) tuples in time order, with
     kind one of ``vreq`` (rail, code), ``vack`` (rail), ``creq`` (core,
-    level), ``cack`` (core) and ``reset``. A frequency raise must find its
-    rail at or above the level's minimum voltage, with the slew wait of the
-    last voltage step over. A voltage decrease must find every core of the
-    rail acknowledged at or below a level the new code serves.
+    level), ``cack`` (core) and ``reset``, and stray acknowledges are
+    passed over. A frequency raise must find its rail at or above the
+    level's minimum voltage, with the slew wait of the last voltage step
+    over. A voltage decrease must find every core of the rail acknowledged
+    at or below a level the new code serves.
     """
     num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
     faults = []

@@ -411,6 +411,56 @@ def test_signed_guard():
                                                        (64 * 160) << 8))
 
 
+def test_fault_trace():
+    """Faults and ceilings of the sequencer from a device trace with stray
+    acknowledges, a timeout and clears."""
+    events = [
+        (100, "creq", 3, 12), (110, "cack", 3, 0),
+        (200, "cstray", 5, 0), (220, "creq", 5, 6), (230, "cack", 5, 0),
+        (250, "vstray", 1, 0), (260, "creq", 9, 4), (270, "cack", 9, 0),
+        (400, "creq", 7, 10), (480, "cstray", 7, 0),
+        (500, "cstray", 8, 0)]
+    clears = [(300, "core", 5), (320, "rail", 1), (490, "core", 7),
+              (500, "core", 8)]
+    trace = cm.OpStateTrace(0, 1000, NUM_CORES, events, clears,
+                            lambda cycle: 64, lambda cycle: 64)
+
+    # Clean handshake narrows the ceiling
+    check("clean handshake: ceiling at the acknowledged level",
+          trace.ceiling(3, 110) == 15 and trace.ceiling(3, 111) == 12)
+
+    # Stray acknowledge sets the fault from the next cycle until the clear
+    check("stray clock acknowledge: fault from the next cycle",
+          not trace.fault("core", 5, 200) and trace.fault("core", 5, 201))
+    check("stray clock acknowledge: fault held until the clear",
+          trace.fault("core", 5, 300) and not trace.fault("core", 5, 301))
+    check("handshake during a stray fault: ceiling not narrowed",
+          trace.ceiling(5, 240) == 15)
+    check("stray regulator acknowledge: rail fault until the clear",
+          not trace.fault("rail", 1, 250) and trace.fault("rail", 1, 251)
+          and trace.fault("rail", 1, 320)
+          and not trace.fault("rail", 1, 321))
+    check("rail fault: core handshake still clean",
+          trace.ceiling(9, 271) == 4)
+    state = trace.at(280)
+    check("opstate during a rail fault",
+          state["rail_fault"] == [False, True]
+          and state["core_fault"][5] and not state["core_fault"][9])
+
+    # Timeout, a late acknowledge after it, and one clear for both
+    check("timeout: fault from the cycle after the last timeout cycle",
+          not trace.fault("core", 7, 463) and trace.fault("core", 7, 464))
+    check("late acknowledge: fault held, cleared by one clear",
+          trace.fault("core", 7, 481) and trace.fault("core", 7, 490)
+          and not trace.fault("core", 7, 491))
+    check("timeout: ceiling kept at the requested level",
+          trace.ceiling(7, 600) == 15)
+
+    # A set in the cycle of a clear wins
+    check("stray acknowledge in the cycle of a clear: fault stays set",
+          trace.fault("core", 8, 501) and trace.fault("core", 8, 900))
+
+
 def main():
     """Run every check."""
     rng = np.random.default_rng(11)
@@ -422,6 +472,7 @@ def main():
     test_price_against_estimate(rng)
     test_predictor()
     test_signed_guard()
+    test_fault_trace()
     if failures:
         print(f"test_control_model: {len(failures)} checks FAILED")
         return 1
