@@ -96,6 +96,7 @@ class Segment:
         self.results = {}
         self.est_levels = {}
         self.seq_states = []
+        self.seq_faults = []
         self.margins = {}
 
 
@@ -217,6 +218,8 @@ class Log:
             segment.est_levels[cycle] = [int(w) for w in words[2:]]
         elif kind == "seqstate":
             segment.seq_states.append(seq_fields(words, self.num_cores))
+            segment.seq_faults.append((cycle, int(words[-2], 16),
+                                       int(words[-1], 16)))
         elif kind == "latch":
             segment.latches[cycle] = bank_fields(words)
         elif kind == "flags":
@@ -392,7 +395,7 @@ class Checker:
                       "banks": 0, "alloc_levels_logged": 0,
                       "price_held": 0, "price_compared": 0,
                       "price_undecided": 0, "price_over": 0,
-                      "price_over_cap": 0,
+                      "price_over_cap": 0, "fault_spans": 0,
                       **{f"alloc_policy{p}": 0 for p in range(6)}}
         self.end = segment.end
         if self.end is None:
@@ -597,6 +600,34 @@ class Checker:
                 if bank is not None and value != bank[0]:
                     self.fail(f"PKG_POWER read {value} while the bank in "
                               f"force holds {bank[0]}")
+
+    def check_faults(self):
+        """Compare the core and rail faults that the sequencer logged with
+        the model's, from the timeouts, stray acknowledges and clears of the
+        device trace, in every cycle in which either of them changes."""
+        if not self.seg.seq_faults:
+            self.fail(f"segment from cycle {self.seg.start}: no sequencer "
+                      f"state logged")
+            return
+        logged = self.seg.seq_faults
+        cycles = [c for c, _, _ in logged]
+        points = {c for c in cycles + self.opstate.changes
+                  if cycles[0] <= c < self.end}
+        wrong = 0
+        for cycle in sorted(points):
+            _, core_mask, rail_mask = logged[bisect.bisect_right(cycles,
+                                                                 cycle) - 1]
+            model_core = sum(1 << c for c in range(self.cores)
+                             if self.opstate.fault("core", c, cycle))
+            model_rail = sum(1 << r for r in range(self.rails)
+                             if self.opstate.fault("rail", r, cycle))
+            self.stats["fault_spans"] += 1
+            if (core_mask, rail_mask) != (model_core, model_rail):
+                wrong += 1
+                if wrong <= 4:
+                    self.fail(f"cycle {cycle}: core faults {core_mask:x} and "
+                              f"rail faults {rail_mask:x} logged, model "
+                              f"{model_core:x} and {model_rail:x}")
 
     def window_levels(self, w):
         """(levels, unsure) of window w in its closing cycle."""
@@ -1390,6 +1421,7 @@ def check_log(path):
             continue
         checker = Checker(log, segment)
         checker.check_est_levels()
+        checker.check_faults()
         checker.check_banks()
         faults += checker.run()
         checker.check_prices()
@@ -1443,7 +1475,9 @@ def main():
                   f"({stats.get('levels', 0)} levels, "
                   f"{stats.get('budgets', 0)} budgets, "
                   f"{stats.get('alloc_skipped', 0)} read but not decided), "
-                  f"{stats.get('est_levels', 0)} window levels")
+                  f"{stats.get('est_levels', 0)} window levels, "
+                  f"sequencer faults compared in "
+                  f"{stats.get('fault_spans', 0)} spans")
             policies = ", ".join(
                 f"{name} {stats.get(f'alloc_policy{p}', 0)}"
                 for p, name in enumerate(POLICY_NAMES))
