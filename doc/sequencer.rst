@@ -234,11 +234,24 @@ timeout also applies to the return phase: if the acknowledge stays high for
 that many cycles after the request has dropped, the timeout fault is set,
 but the handshake keeps its result.
 
+Each channel leaves reset in its return phase, as if a handshake had just
+ended, so an acknowledge that is high when reset ends is treated like the end
+of a handshake. Its timeout runs from the first cycle after reset, and the
+channel is not ready until the acknowledge has been seen low. If the
+acknowledge is still high in the last cycle of the timeout, the channel's
+timeout fault is set and the rail or core is handled as any timed-out
+channel: a regulator fault holds the rail in the voltage step of the
+initialization, and a core with a clock fault counts as done in the clock
+step. Because no request has been issued since reset, nothing is re-issued
+after the clear, and the initial request is issued once the acknowledge has
+dropped. A channel whose acknowledge is low when reset ends leaves the
+return phase at the first edge after reset.
+
 An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late
 acknowledge that arrives after a timeout has dropped the request. The
 acknowledge sampler resets to high, so an acknowledge that is already high
-when reset ends is not taken as stray. A device that completes, after a reset
+when reset ends is not taken as stray, and only its timeout applies. A device that completes, after a reset
 of the block alone, a request issued before the reset raises its acknowledge
 with no request outstanding, so its channel is faulted as stray. Before the
 first enable after such a reset, you should wait for the devices' longest
@@ -288,16 +301,19 @@ command is therefore at ``N`` when the wait ends.
 ``opstate.vforce`` is the modelled output in rail codes, registered once.
 While ``known`` is set, it is ``N x 200`` with the remaining distance divided
 by 256 (rounded down) subtracted for an increase or added for a decrease,
-which gives ``N x 200`` once the slew has ended. While ``known`` is clear it is ``vhigh x 200``, and before the first
-request after reset it is ``op_vmin[15] x 200``. These values err high, so the
-power estimate errs high while the regulator state is uncertain.
+which gives ``N x 200`` once the slew has ended. While ``known`` is clear it
+is ``vhigh x 200``. From the first cycle after reset until the first request
+it is ``op_vmin[15] x 200``, because the register is loaded with that value
+in every reset cycle as well. These values err high, so the power estimate
+errs high while the regulator state is uncertain.
 
 Reset and initialization
 ------------------------
 
 After reset no request is issued, every ``vfloor`` is code 0, every
-``ceiling`` and ``level`` is 15, ``known`` is clear and the fault bits are
-clear. The sequencer waits until ``cfg.loop_en`` is first seen high. That
+``ceiling`` and ``level`` is 15, ``known`` is clear, the fault bits are
+clear and every channel is in its return phase, as given in `Handshakes and
+timeouts`_. The sequencer waits until ``cfg.loop_en`` is first seen high. That
 cycle starts the initialization, which cannot be stopped by clearing
 ``cfg.loop_en`` again. Each rail then runs on its own:
 
@@ -474,7 +490,26 @@ Test                   Stimulus and check
                        a software ceiling during the fault send level 0 within
                        a few cycles, no uncapped core of rail 0 moves, and after
                        the clear the lowered cores rise through the ramp limiter
+``ack_at_reset``       core 0's clock acknowledge, then rail 0's regulator
+                       acknowledge, high from reset with the loop enabled; the
+                       timeout fault is set exactly one timeout after reset, no
+                       stray fault, the other rails and cores initialize and
+                       the channel works after the acknowledge drops and the
+                       fault is cleared; an acknowledge that drops halfway
+                       through the timeout sets no fault and only delays the
+                       channel's first request
+``floor_latency``      one write takes core 0's software floor from 0 to 10 and
+                       its ceiling from 15 to 5; ``opstate.committed`` changes
+                       exactly three cycles later, straight to 5, and a new
+                       target is seen exactly four cycles after
+                       ``target.valid``
+``vforce_reset``       ``opstate.vforce`` equals ``op_vmin[15] x 200`` in every
+                       cycle from the first after reset up to the first
+                       regulator request
 =====================  ==========================================================
+
+Every test also checks in every cycle that no rail leaves ``FREQ_DOWN`` while
+a clock request of the rail is high.
 
 Each test runs at both builds and passes. At the top level,
 ``top_seq_hold_raise_*`` raises a core's software limits during a droop hold
