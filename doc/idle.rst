@@ -278,6 +278,10 @@ domain may be partly discharged and only a granted wake may close it. The
 other waits leave the switch as it is, so a core whose save failed is never
 switched off.
 
+The state code that names no state (15) leads to ``FAULT_ENTRY`` at the next
+edge and sets ``status.idle_fault[c]`` as a timeout does, so a corrupted state
+is reported and the core waits for a clear.
+
 A faulted core starts no new sequence until the fault is cleared. After the
 clear, a core in ``FAULT_ENTRY`` returns to ``CLOCK_GATED`` (isolation drops
 at that edge) and follows the rules of that state. A core in ``FAULT_WAKE``
@@ -288,7 +292,8 @@ same cycle stays set.
 
 ``cfg.idle_timeout`` is read through a register, so a change applies to every
 wait, including waits in progress, one cycle after ``cfg.idle_timeout`` first
-shows it.
+shows it. The register resets to the longest limit, so no wait can time out
+in the first cycle after reset.
 The 256-cycle count of ``CLOCK_GATED`` is fixed and does not use it. The wait
 for the ramp grant has no timeout, because the ramp limiter grants every
 request within its stated bound. No timeout therefore includes the wait for
