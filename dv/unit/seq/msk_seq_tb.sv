@@ -79,6 +79,12 @@ module msk_seq_tb
   logic [7:0] clk_taken[NUM_CORES];
   int unsigned clk_unused_voltage[NUM_CORES];
 
+  // Acknowledges held high by a test, over the devices' own
+  logic [NUM_RAILS-1:0] vreg_dev_ack;
+  logic [NUM_CORES-1:0] clk_dev_ack;
+  logic [NUM_RAILS-1:0] vreg_ack_force = '0;
+  logic [NUM_CORES-1:0] clk_ack_force = '0;
+
   // Reference state of the testbench
   int vmin_table[NUM_LEVELS];
   int tgt[NUM_CORES];
@@ -127,7 +133,7 @@ module msk_seq_tb
         .clk(clk),
         .req(vreg_req[rail]),
         .code(vreg_code[rail]),
-        .ack(vreg_ack[rail]),
+        .ack(vreg_dev_ack[rail]),
         .mode(vreg_mode[rail]),
         .latency(vreg_latency[rail]),
         .hold(vreg_hold[rail]),
@@ -147,7 +153,7 @@ module msk_seq_tb
         .clk(clk),
         .req(clkgen_req[core]),
         .code(clkgen_code[core]),
-        .ack(clkgen_ack[core]),
+        .ack(clk_dev_ack[core]),
         .mode(clk_mode[core]),
         .latency(clk_latency[core]),
         .hold(clk_hold[core]),
@@ -182,6 +188,9 @@ module msk_seq_tb
       .clkgen_req(clkgen_req),
       .clkgen_ack(clkgen_ack)
   );
+
+  assign vreg_ack = vreg_dev_ack | vreg_ack_force;
+  assign clkgen_ack = clk_dev_ack | clk_ack_force;
 
   always #5 clk = ~clk;
 
@@ -333,6 +342,25 @@ module msk_seq_tb
         end
       end
       start_checked <= start_checked + checked;
+    end
+  end
+
+  // Check that no rail leaves FREQ_DOWN while one of its clock requests is high
+  localparam logic [2:0] PH_FREQ_DOWN = 3'd1;
+
+  for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_phase
+    logic [2:0] phase;
+    logic [2:0] phase_q = '0;
+    logic [RAIL_CORES-1:0] req_q = '0;
+
+    assign phase = u_dut.g_rail[rail].u_rail.phase;
+
+    always @(posedge clk) begin
+      phase_q <= phase;
+      req_q <= clkgen_req[rail*RAIL_CORES+:RAIL_CORES];
+      if (rst_n && (phase_q == PH_FREQ_DOWN) && (phase != PH_FREQ_DOWN) && (req_q != '0)) begin
+        fail($sformatf("rail %0d left FREQ_DOWN with clock requests %b high", rail, req_q));
+      end
     end
   end
 
@@ -1423,6 +1451,234 @@ module msk_seq_tb
     check_settled("caps lifted");
   endtask
 
+  // Reset with some acknowledges held high, then enable; returns in the first cycle after reset
+  task automatic reset_with_acks(logic [NUM_RAILS-1:0] vreg_held, logic [NUM_CORES-1:0] clk_held);
+    preset_devices();
+    vreg_ack_force = vreg_held;
+    clk_ack_force  = clk_held;
+    rst_n <= 1'b0;
+    enabled = 1'b0;
+    cfg.loop_en <= 1'b0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) init_ack_cycle[rail] = -1;
+    init_seen = '0;
+    zeroed = '0;
+    step(4);
+    rst_n <= 1'b1;
+    enable();
+    #1;
+  endtask
+
+  // Follow one channel from the first cycle after reset; return the cycle number (1 is the
+  // first) of the first timeout fault, or 0, and drop the held acknowledge after drop_after cycles
+  task automatic follow_held_ack(bit regulator, int index, int limit, int drop_after,
+                                 output int fault_at, output int request_at);
+    fault_at   = 0;
+    request_at = 0;
+    for (int count = 1; count <= limit; count++) begin
+      logic timeout_bit;
+      logic stray_bit;
+      logic request;
+      timeout_bit = regulator ? status.vreg_timeout[index] : status.clk_timeout[index];
+      stray_bit = regulator ? status.vreg_stray[index] : status.clk_stray[index];
+      request = regulator ? vreg_req[index] : clkgen_req[index];
+      if (stray_bit) fail($sformatf("cycle %0d after reset: stray fault", count));
+      if (timeout_bit && (fault_at == 0)) fault_at = count;
+      if (request && (request_at == 0)) request_at = count;
+      if (count == drop_after) begin
+        if (regulator) vreg_ack_force[index] = 1'b0;
+        else clk_ack_force[index] = 1'b0;
+      end
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic test_ack_at_reset();
+    int fault_at;
+    int request_at;
+    logic [NUM_RAILS-1:0] no_rails = '0;
+    logic [NUM_CORES-1:0] no_cores = '0;
+    logic [NUM_RAILS-1:0] one_rail = '0;
+    logic [NUM_CORES-1:0] one_core = '0;
+    int counts_before[NUM_CORES];
+
+    // A clock acknowledge held from reset times out and the core counts as done
+    $display("[%0d] core 0 clock acknowledge high from reset", cycle);
+    one_core[0] = 1'b1;
+    reset_with_acks(no_rails, one_core);
+    follow_held_ack(1'b0, 0, CLK_TIMEOUT + 20, 0, fault_at, request_at);
+    if (fault_at != CLK_TIMEOUT + 1) begin
+      fail($sformatf("core 0 timeout fault seen in cycle %0d after reset, expected %0d", fault_at,
+                     CLK_TIMEOUT + 1));
+    end
+    if (request_at != 0) fail($sformatf("core 0 requested in cycle %0d with its ack high", request_at));
+    wait_init();
+    for (int core = 1; core < NUM_CORES; core++) begin
+      if (int'(opstate.level[core]) != INIT_LEVEL)
+        fail($sformatf("core %0d at level %0d after init", core, opstate.level[core]));
+    end
+    if (!status.clk_timeout[0] || status.clk_stray[0]) fail("core 0 fault bits wrong after init");
+    $display("[%0d] acknowledge dropped, fault cleared", cycle);
+    clk_ack_force[0] = 1'b0;
+    step(5);
+    clear_faults();
+    wait_quiet();
+    check_settled("core 0 after its held acknowledge");
+
+    // A regulator acknowledge held from reset times out and holds the rail in its voltage step
+    $display("[%0d] rail 0 regulator acknowledge high from reset", cycle);
+    one_rail[0] = 1'b1;
+    foreach (counts_before[core]) counts_before[core] = clk_req_count[core];
+    reset_with_acks(one_rail, no_cores);
+    follow_held_ack(1'b1, 0, VREG_TIMEOUT + 20, 0, fault_at, request_at);
+    if (fault_at != VREG_TIMEOUT + 1) begin
+      fail($sformatf("rail 0 timeout fault seen in cycle %0d after reset, expected %0d", fault_at,
+                     VREG_TIMEOUT + 1));
+    end
+    if (request_at != 0) fail($sformatf("rail 0 requested in cycle %0d with its ack high", request_at));
+    step(wait_cycles(vmin_table[15]) + 2000);
+    if (opstate.init_done) fail("init_done high with rail 0 faulted in its voltage step");
+    for (int rail = 1; rail < NUM_RAILS; rail++) begin
+      if (!rail_running[rail]) fail($sformatf("rail %0d not in normal sequencing", rail));
+    end
+    for (int core = 0; core < RAIL_CORES; core++) begin
+      if (clk_req_count[core] != counts_before[core]) fail($sformatf("core %0d of rail 0 sent a clock request", core));
+    end
+    $display("[%0d] acknowledge dropped, fault cleared", cycle);
+    vreg_ack_force[0] = 1'b0;
+    step(5);
+    clear_faults();
+    wait_init();
+    wait_quiet();
+    check_settled("rail 0 after its held acknowledge");
+
+    // Acknowledges that drop within the timeout set no fault and delay the first request
+    $display("[%0d] core 1 and rail %0d acknowledges high from reset for half the timeout", cycle,
+             NUM_RAILS - 1);
+    one_rail = '0;
+    one_core = '0;
+    one_rail[NUM_RAILS-1] = 1'b1;
+    one_core[1] = 1'b1;
+    reset_with_acks(one_rail, one_core);
+    fork
+      begin
+        int fault_vreg;
+        int request_vreg;
+        follow_held_ack(1'b1, NUM_RAILS - 1, VREG_TIMEOUT + 20, VREG_TIMEOUT / 2, fault_vreg,
+                        request_vreg);
+        if (fault_vreg != 0) fail($sformatf("rail %0d timeout fault in cycle %0d", NUM_RAILS - 1,
+                                           fault_vreg));
+        if ((request_vreg != 0) && (request_vreg <= VREG_TIMEOUT / 2))
+          fail($sformatf("rail %0d requested in cycle %0d with its ack high", NUM_RAILS - 1,
+                         request_vreg));
+      end
+      begin
+        int fault_clk;
+        int request_clk;
+        follow_held_ack(1'b0, 1, CLK_TIMEOUT + 20, CLK_TIMEOUT / 2, fault_clk, request_clk);
+        if (fault_clk != 0) fail($sformatf("core 1 timeout fault in cycle %0d", fault_clk));
+      end
+    join
+    wait_init();
+    wait_quiet();
+    check_settled("after acknowledges dropped within the timeout");
+  endtask
+
+  // Software floor and ceiling reach committed after three cycles, a target after four
+  task automatic test_floor_latency();
+    level_t [NUM_CORES-1:0] limits;
+    level_t [NUM_CORES-1:0] levels;
+    int seen[8];
+    start_up();
+
+    $display("[%0d] core 0 floor 0 to 10 and ceiling 15 to 5 in one write", cycle);
+    @(posedge clk);
+    limits = cfg.sw_floor;
+    limits[0] = 4'd10;
+    cfg.sw_floor <= limits;
+    limits = cfg.sw_ceiling;
+    limits[0] = 4'd5;
+    cfg.sw_ceiling <= limits;
+    for (int index = 0; index < 8; index++) begin
+      #1;
+      seen[index] = int'(opstate.committed[0]);
+      @(posedge clk);
+    end
+    for (int index = 0; index < 8; index++) begin
+      int expected = (index < 3) ? INIT_LEVEL : 5;
+      if (seen[index] != expected) begin
+        fail($sformatf("cycle %0d after the write: committed %0d, expected %0d", index,
+                       seen[index], expected));
+      end
+    end
+    $display("[%0d] committed after the write: %0d %0d %0d %0d %0d", cycle, seen[0], seen[1],
+             seen[2], seen[3], seen[4]);
+    cfg.sw_floor <= '0;
+    cfg.sw_ceiling <= '1;
+    wait_quiet();
+    check_settled("limits lifted");
+
+    $display("[%0d] core 0 target 6 to 9", cycle);
+    @(posedge clk);
+    levels = target.level;
+    for (int core = 0; core < NUM_CORES; core++) levels[core] = level_t'(tgt[core]);
+    levels[0] = 4'd9;
+    tgt[0] = 9;
+    target.level <= levels;
+    target.valid <= 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      #1;
+      seen[index] = int'(opstate.committed[0]);
+      @(posedge clk);
+      target.valid <= 1'b0;
+    end
+    for (int index = 0; index < 8; index++) begin
+      int expected = (index < 4) ? INIT_LEVEL : 9;
+      if (seen[index] != expected) begin
+        fail($sformatf("cycle %0d after target.valid: committed %0d, expected %0d", index,
+                       seen[index], expected));
+      end
+    end
+    $display("[%0d] committed after the target: %0d %0d %0d %0d %0d", cycle, seen[0], seen[1],
+             seen[2], seen[3], seen[4]);
+    wait_quiet();
+    check_settled("target raised");
+  endtask
+
+  // The voltage in force reads the top table voltage from the first cycle after reset
+  task automatic test_vforce_reset();
+    int wrong = 0;
+    int checked = 0;
+    logic [NUM_RAILS-1:0] no_rails = '0;
+    logic [NUM_CORES-1:0] no_cores = '0;
+    start_up();
+    set_all_targets(2);
+    wait_quiet();
+    check_settled("low start");
+
+    $display("[%0d] reset, enabled in the first cycle after it", cycle);
+    reset_with_acks(no_rails, no_cores);
+    while (vreg_req == '0) begin
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (int'(opstate.vforce[rail]) != vmin_table[15] * 200) begin
+          wrong++;
+          if (wrong < 5) begin
+            fail($sformatf("cycle %0d after reset: rail %0d vforce %0d, expected %0d", checked + 1,
+                           rail, opstate.vforce[rail], vmin_table[15] * 200));
+          end
+        end
+      end
+      checked++;
+      @(posedge clk);
+      #1;
+    end
+    $display("[%0d] %0d cycles before the first request checked, %0d wrong", cycle, checked, wrong);
+    if (wrong != 0) fail($sformatf("vforce wrong in %0d rail cycles", wrong));
+    wait_init();
+    wait_quiet();
+    check_settled("after reset");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1509,6 +1765,9 @@ module msk_seq_tb
       "init_caps": test_init_caps();
       "init_faults": test_init_faults();
       "init_volt_caps": test_init_volt_caps();
+      "ack_at_reset": test_ack_at_reset();
+      "floor_latency": test_floor_latency();
+      "vforce_reset": test_vforce_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
