@@ -60,9 +60,10 @@ module msk_seq_clk_channel
 
   // Handshake and tracking
   always_ff @(posedge clk) begin
+    // Leave reset in the return phase, so an acknowledge still high runs its timeout
     if (!rst_n) begin
-      hs_state <= HS_IDLE;
-      age <= '0;
+      hs_state <= HS_RETURN;
+      age <= timer_t'(1);
       req <= 1'b0;
       code <= '0;
       level <= level_t'(TOP_LEVEL);
