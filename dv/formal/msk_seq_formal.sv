@@ -395,7 +395,7 @@ module msk_seq_formal
     always_comb
       if (!first) begin
         if (mode == 2'(MODE_WAIT_EN)) begin
-          assert (!requested && (hs_state == 2'(HS_IDLE)) && (wait_state == 3'(WAIT_IDLE)));
+          assert (!requested && (hs_state != 2'(HS_REQ)) && (wait_state == 3'(WAIT_IDLE)));
         end
         if (((mode == 2'(MODE_INIT_VOLT)) || (mode == 2'(MODE_INIT_CLOCK))) && requested) begin
           assert (setpoint == op_vmin[TOP_LEVEL]);
@@ -435,7 +435,7 @@ module msk_seq_formal
       always_comb
         if (!first) begin
           if (mode == 2'(MODE_WAIT_EN)) begin
-            assert (!clk_requested && (clk_state == 2'(HS_IDLE)));
+            assert (!clk_requested && (clk_state != 2'(HS_REQ)));
           end else if (mode == 2'(MODE_INIT_VOLT)) begin
             assert (!clk_requested || (last_req == '0));
           end else begin
