@@ -37,7 +37,8 @@ module msk_opp_sequencer
 
   // Effective target pipeline
   level_t [NUM_CORES-1:0] floored;
-  level_t [NUM_CORES-1:0] floored_q;
+  level_t [NUM_CORES-1:0] floored_q1;
+  level_t [NUM_CORES-1:0] floored_q2;
   level_t [NUM_CORES-1:0] cap_soft;
   level_t [NUM_CORES-1:0] cap_hard;
   level_t [NUM_CORES-1:0] cap_all;
@@ -86,13 +87,15 @@ module msk_opp_sequencer
   end
 
   // Raise to the floor, then lower to every cap
+  // The floor path has as many stages as the cap path, so a write of both limits lands at once.
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_target
     assign floored[core] = (target_level[core] > cfg.sw_floor[core]) ? target_level[core]
         : cfg.sw_floor[core];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        floored_q[core] <= '0;
+        floored_q1[core] <= '0;
+        floored_q2[core] <= '0;
         cap_soft[core]  <= '0;
         cap_hard[core]  <= '0;
         cap_all[core]   <= '0;
@@ -100,13 +103,14 @@ module msk_opp_sequencer
         init_capped[core] <= '0;
         cap_level[core] <= '0;
       end else begin
-        floored_q[core] <= floored[core];
+        floored_q1[core] <= floored[core];
+        floored_q2[core] <= floored_q1[core];
         cap_soft[core] <= (cfg.sw_ceiling[core] < thermal_cap.cap[core]) ? cfg.sw_ceiling[core]
             : thermal_cap.cap[core];
         cap_hard[core] <= (droop_cap.cap[core] < idle_cap.cap[core]) ? droop_cap.cap[core]
             : idle_cap.cap[core];
         cap_all[core] <= (cap_soft[core] < cap_hard[core]) ? cap_soft[core] : cap_hard[core];
-        committed[core] <= (floored_q[core] < cap_all[core]) ? floored_q[core] : cap_all[core];
+        committed[core] <= (floored_q2[core] < cap_all[core]) ? floored_q2[core] : cap_all[core];
         init_capped[core] <= (cfg.init_level < cap_all[core]) ? cfg.init_level : cap_all[core];
         cap_level[core] <= cap_all[core];
       end
