@@ -205,10 +205,9 @@ module msk_seq_vreg_channel
   end
 
   // Voltage in force
+  // Load the top voltage in reset cycles too, so it reads so from the first cycle after reset.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      vforce <= '0;
-    end else if (!requested) begin
+    if (!rst_n || !requested) begin
       vforce <= (VRAIL_W'(top_vmin) << 7) + (VRAIL_W'(top_vmin) << 6) + (VRAIL_W'(top_vmin) << 3);
     end else if (!known) begin
       vforce <= (VRAIL_W'(vhigh) << 7) + (VRAIL_W'(vhigh) << 6) + (VRAIL_W'(vhigh) << 3);
