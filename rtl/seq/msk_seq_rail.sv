@@ -287,10 +287,11 @@ module msk_seq_rail
               end
             end
 
+            // The done flags are a cycle old, so also check the requests of this cycle
             PH_FREQ_DOWN: begin
               if (rail_fault) begin
                 phase <= PH_IDLE;
-              end else if (hold_done && (down_done == '1) && (lower == '0)) begin
+              end else if (hold_done && (down_done == '1) && (lower == '0) && (clk_req == '0)) begin
                 phase <= PH_VOLT_UP;
                 hold  <= HOLD_W'(HOLD_CYCLES);
               end
