@@ -308,10 +308,10 @@ module msk_seq_rail
               end
             end
 
+            // The done flags are a cycle old, so also check that nothing starts this cycle
             PH_FREQ_UP: begin
               if (rail_fault) begin
                 phase <= PH_IDLE;
-                // The done flags are a cycle old, so also check that nothing starts this cycle
               end else if (hold_done && (up_done == '1) && (raise == '0) && (ramp_pend == '0)) begin
                 phase <= PH_VOLT_DOWN;
                 hold <= HOLD_W'(HOLD_CYCLES);
@@ -319,6 +319,8 @@ module msk_seq_rail
               end
             end
 
+            // A decrease held by a droop is given up for a waiting increase, and the next
+            // sequence computes it again
             PH_VOLT_DOWN: begin
               if (rail_fault) begin
                 phase <= PH_IDLE;
@@ -326,8 +328,6 @@ module msk_seq_rail
                 if (vreg_idle && !vreg_issue) phase <= PH_IDLE;
               end else if (hold_done && !vreg_issue && (raised || (volt_down >= setpoint))) begin
                 phase <= PH_IDLE;
-                // Give up a decrease held by a droop for a waiting increase, the next sequence
-                // computes it again
               end else if (hold_done && droop_any && up_any) begin
                 phase <= PH_IDLE;
               end
