@@ -35,9 +35,11 @@ module msk_idle_states
   timer_t timeout_limit_q;
 
   // Last cycle of a wait, a timeout of 0 acts as 1
-  // Loaded in every cycle, reset included, so it needs no reset of its own.
+  // Reset to the longest limit, so that no wait a reset of the block alone keeps can time out
+  // in the first cycle after reset.
   always_ff @(posedge clk) begin
-    timeout_limit_q <= (cfg.idle_timeout == '0) ? '0 : cfg.idle_timeout - TIMER_W'(1);
+    if (!rst_n) timeout_limit_q <= '1;
+    else timeout_limit_q <= (cfg.idle_timeout == '0) ? '0 : cfg.idle_timeout - TIMER_W'(1);
   end
 
   // One state machine per core
