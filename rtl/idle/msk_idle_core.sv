@@ -83,6 +83,7 @@ module msk_idle_core
   logic expired;
   logic dwell_done;
   logic timed_out;
+  logic bad_state;
 
   logic wake_seen;
   logic wake_go;
@@ -118,6 +119,7 @@ module msk_idle_core
   always_comb begin
     state_next = state_q;
     timed_out  = 1'b0;
+    bad_state  = 1'b0;
     unique case (state_q)
       CORE_ACTIVE: begin
         if (idle_req && armed_q) state_next = CORE_CLOCK_GATED;
@@ -202,9 +204,10 @@ module msk_idle_core
       CORE_FAULT_WAKE: begin
         if (fault_clr) state_next = CORE_SWITCH_ON;
       end
-      // Park the unused encoding on the powered and isolated side
+      // Park the unused encoding on the powered and isolated side, with the fault raised
       default: begin
         state_next = CORE_FAULT_ENTRY;
+        bad_state  = 1'b1;
       end
     endcase
   end
@@ -288,7 +291,7 @@ module msk_idle_core
     end else if (rst_n) begin
       wake_pending_q <= wake_seen & keeps_wake;
       armed_q <= (state_q == CORE_ACTIVE) && (armed_q || !idle_req);
-      if (timed_out) fault_q <= 1'b1;
+      if (timed_out || bad_state) fault_q <= 1'b1;
       else if (fault_clr) fault_q <= 1'b0;
       if (ramp_next && !ramp_q) charged_q <= charge_level;
     end
