@@ -5,7 +5,6 @@ module msk_droop_response
 #(
     parameter int unsigned NUM_CORES = 64,
     // verilator lint_off UNUSEDPARAM
-    // The new units share one parameter set, and no core here depends on its rail.
     parameter int unsigned NUM_RAILS = 8
     // verilator lint_on UNUSEDPARAM
 ) (

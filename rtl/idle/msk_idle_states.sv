@@ -5,7 +5,6 @@ module msk_idle_states
 #(
     parameter int unsigned NUM_CORES = 64,
     // verilator lint_off UNUSEDPARAM
-    // The new units share one parameter set, and the idle sequences do not depend on the rail.
     parameter int unsigned NUM_RAILS = 8
     // verilator lint_on UNUSEDPARAM
 ) (
