@@ -1451,7 +1451,11 @@ module msk_seq_tb
     check_settled("caps lifted");
   endtask
 
-  // Reset with some acknowledges held high, then enable; returns in the first cycle after reset
+  // The loop is enabled this many cycles after reset, once the effective-target pipeline holds
+  // the caps
+  localparam int ENABLE_AFTER = 8;
+
+  // Reset with some acknowledges held high; returns in the first cycle after reset
   task automatic reset_with_acks(logic [NUM_RAILS-1:0] vreg_held, logic [NUM_CORES-1:0] clk_held);
     preset_devices();
     vreg_ack_force = vreg_held;
@@ -1464,12 +1468,12 @@ module msk_seq_tb
     zeroed = '0;
     step(4);
     rst_n <= 1'b1;
-    enable();
     #1;
   endtask
 
   // Follow one channel from the first cycle after reset; return the cycle number (1 is the
-  // first) of the first timeout fault, or 0, and drop the held acknowledge after drop_after cycles
+  // first) of the first timeout fault, or 0, enable the loop and drop the held acknowledge after
+  // drop_after cycles
   task automatic follow_held_ack(bit regulator, int index, int limit, int drop_after,
                                  output int fault_at, output int request_at);
     fault_at   = 0;
@@ -1484,6 +1488,7 @@ module msk_seq_tb
       if (stray_bit) fail($sformatf("cycle %0d after reset: stray fault", count));
       if (timeout_bit && (fault_at == 0)) fault_at = count;
       if (request && (request_at == 0)) request_at = count;
+      if (count == ENABLE_AFTER) enable();
       if (count == drop_after) begin
         if (regulator) vreg_ack_force[index] = 1'b0;
         else clk_ack_force[index] = 1'b0;
@@ -1656,9 +1661,10 @@ module msk_seq_tb
     wait_quiet();
     check_settled("low start");
 
-    $display("[%0d] reset, enabled in the first cycle after it", cycle);
+    $display("[%0d] reset, loop enabled %0d cycles after it", cycle, ENABLE_AFTER);
     reset_with_acks(no_rails, no_cores);
     while (vreg_req == '0) begin
+      if (checked + 1 == ENABLE_AFTER) enable();
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
         if (int'(opstate.vforce[rail]) != vmin_table[15] * 200) begin
           wrong++;
