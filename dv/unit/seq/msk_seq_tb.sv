@@ -1662,6 +1662,7 @@ module msk_seq_tb
     check_settled("low start");
 
     $display("[%0d] reset, loop enabled %0d cycles after it", cycle, ENABLE_AFTER);
+    for (int core = 0; core < NUM_CORES; core++) tgt[core] = INIT_LEVEL;
     reset_with_acks(no_rails, no_cores);
     while (vreg_req == '0) begin
       if (checked + 1 == ENABLE_AFTER) enable();
