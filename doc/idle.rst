@@ -402,4 +402,8 @@ entry, in the middle of a wake and with cores clock-gated are tested by
 ``top_rv_reset_entry``, ``top_rv_reset_wake`` and ``top_rv_reset_clock_gated``,
 and the wake hold after a gate and wake between a window close and its estimate
 by ``top_rv_wake_hold``. Critical shutdown while a core is gated and the
-``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested.
+``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested. The unit test
+``idle_bad_state`` (``dv/unit/idle``) forces one core's state register to the
+unused code and checks that the fault is raised, the core is parked powered,
+isolated and gated in ``FAULT_ENTRY``, and a clear takes it to
+``CLOCK_GATED``.
