@@ -718,3 +718,59 @@ chapter and then in the RTL, except where the outcome says otherwise.
      - Fixed in the chapter. The bound is stated as 2% of ``pkg_priced`` plus the rounding codes of each core, which holds in floored periods and above the limit. Fixed, wording. The estimator chapter states the transient: a grant down by up to 3.75% of the package's dynamic power after a 10% swap, and about four periods more than 1% below the limit.
      - settling tests of the testbench (against ``PKG_LIMIT`` in settled periods), ``est_bank_large``, ``est_bank_small`` (the one-window price ratio)
      - passes
+
+Review of the sequencer and idle-state RTL
+------------------------------------------
+
+The RTL of the sequencer and the idle states was read against the sequencer
+and idle chapters before tape-out, and the first three cases were confirmed
+in short simulations. For each case the chapter was changed first where it
+needed it, then a test was written from the chapter and seen to fail on the
+RTL as it stood, and then the RTL was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - SR-1
+     - Core 0's clock acknowledge is high from reset, every other device is well-behaved and the loop is enabled. The channel's acknowledge sampler resets to 1, so no stray fault is raised, and no timeout runs outside a request or return phase. After 20,000 cycles ``init_done`` is 0, rail 0 is still in its clock step and no fault bit is set. A regulator acknowledge stuck high from reset holds its rail in the voltage step in the same way.
+     - high
+     - Fixed. Both channels leave reset in their return phase, so the acknowledge's timeout runs from the first cycle after reset and the channel is not ready until the acknowledge drops. An acknowledge still high in the last cycle of the timeout sets the timeout fault, and the rail or core is then handled as any timed-out channel. An acknowledge high at the end of reset is still not a stray. The sequencer chapter states this under *Handshakes and timeouts*.
+     - ``seq_ack_at_reset_small``, ``seq_ack_at_reset_large`` (clock and regulator acknowledge held from reset, fault exactly one timeout after reset, then an acknowledge that drops halfway through the timeout)
+     - passes in both builds, and fails on the RTL before the fix (no fault, initialization not done after 200,000 cycles); the small top-level sequencer, idle and fault tests pass
+   * - SR-2
+     - One ``SEQ_SW_LIMIT`` write takes core 0's floor from 0 to 10 and its ceiling from 15 to 5. The floor path was one register shorter than the cap path, so ``committed`` read the old target, then 10 for one cycle, then 5, and a target was seen after 3 cycles instead of 4. The effective target stood above the new software ceiling for a cycle.
+     - medium
+     - Fixed. The floor path has a second register, so a change of the floor, the ceiling or a cap reaches ``committed`` after three cycles and a target after four, as the chapter gives.
+     - ``seq_floor_latency_small``, ``seq_floor_latency_large`` (``committed`` in each of the eight cycles after the write and after ``target.valid``)
+     - passes in both builds, and fails on the RTL before the fix (``committed`` 6, 6, 10, 5 after the write, the target after three cycles)
+   * - SR-3
+     - ``opstate.vforce`` read 0 in the first cycle after reset and ``op_vmin[15] x 200`` from the second, against the chapter and the ``RAIL_VFORCE`` note.
+     - low
+     - Fixed. The register is loaded with ``op_vmin[15] x 200`` in reset cycles as well. With a reset of one cycle and a table changed just before it, the first cycle still shows the old table's top voltage.
+     - ``seq_vforce_reset_small``, ``seq_vforce_reset_large`` (every rail in every cycle from the first after reset to the first request)
+     - passes in both builds, and fails on the RTL before the fix (``vforce`` 0 in the first cycle after reset)
+   * - SR-4
+     - ``down_done`` is a cycle old, so ``FREQ_DOWN`` could end while a clock decrease issued in the cycle before was in flight, against step 1 of the sequence. The voltage step that follows is only ever an increase, so the case was not unsafe.
+     - low
+     - Fixed. ``FREQ_DOWN`` also waits until no clock request of the rail is high in the present cycle.
+     - a check in every sequencer unit test that no rail leaves ``FREQ_DOWN`` while a clock request of the rail is high
+     - passes in all 40 sequencer unit tests. The RTL before the fix was run only with the three new tests, and the check did not fire there
+   * - SR-5
+     - The idle timeout limit register had no reset and relied on its load in reset cycles. The unused state code of the idle state machine led to ``FAULT_ENTRY`` without raising the fault, so the core showed no ``IDLE_FAULT``.
+     - low
+     - Fixed. The limit resets to its longest value, so no wait can time out in the first cycle after reset. The unused code raises the fault as it parks the core. The idle chapter states both.
+     - ``idle_bad_state`` (state register forced to the unused code), ``top_idle_timeout_small``, ``top_idle_races_small``
+     - passes, and ``idle_bad_state`` fails on the RTL before the fix (no fault). The idle mutants M038 and M039 are killed
+   * - SR-6
+     - Two comments of the rail engine stood inside the branch before the one they describe. The unused ``NUM_RAILS`` parameters of the idle and droop units carried a history comment.
+     - low
+     - Fixed. The comments stand above their branches. The top level passes ``NUM_RAILS`` to both units, so the parameters and their lint waivers stay and only the history comments were removed.
+     - ``make lint``
+     - passes
