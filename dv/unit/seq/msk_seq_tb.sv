@@ -1686,6 +1686,31 @@ module msk_seq_tb
     check_settled("after reset");
   endtask
 
+  // Lower one core of a rail at every offset against the start of a sequence on that rail, so
+  // that some decrease is issued in the cycle in which FREQ_DOWN could end
+  task automatic test_freq_down_race();
+    int level_of[NUM_CORES];
+    start_up();
+    foreach (level_of[core]) level_of[core] = 4;
+    set_targets(level_of);
+    wait_quiet();
+    check_settled("base");
+    for (int offset = 0; offset < 30; offset++) begin
+      level_of[1] = 5;
+      set_targets(level_of);
+      step(offset);
+      level_of[2] = 3;
+      set_targets(level_of);
+      wait_quiet();
+      check_settled($sformatf("offset %0d", offset));
+      level_of[1] = 4;
+      level_of[2] = 4;
+      set_targets(level_of);
+      wait_quiet();
+    end
+    check_settled("after the sweep");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "init";
     $display("[0] test %s, %0d cores on %0d rails", test_name, NUM_CORES, NUM_RAILS);
@@ -1775,6 +1800,7 @@ module msk_seq_tb
       "ack_at_reset": test_ack_at_reset();
       "floor_latency": test_floor_latency();
       "vforce_reset": test_vforce_reset();
+      "freq_down_race": test_freq_down_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
