@@ -760,8 +760,8 @@ RTL as it stood, and then the RTL was fixed.
      - ``down_done`` is a cycle old, so ``FREQ_DOWN`` could end while a clock decrease issued in the cycle before was in flight, against step 1 of the sequence. The voltage step that follows is only ever an increase, so the case was not unsafe.
      - low
      - Fixed. ``FREQ_DOWN`` also waits until no clock request of the rail is high in the present cycle.
-     - a check in every sequencer unit test that no rail leaves ``FREQ_DOWN`` while a clock request of the rail is high
-     - passes in all 40 sequencer unit tests. The RTL before the fix was run only with the three new tests, and the check did not fire there
+     - ``seq_freq_down_race_small``, ``seq_freq_down_race_large`` (core 2 lowered at 30 offsets against the start of a sequence), and a check in every sequencer unit test that no rail leaves ``FREQ_DOWN`` while a clock request of the rail is high
+     - passes in both builds. On the RTL before the fix ``seq_freq_down_race_small`` fails (rail 0 left ``FREQ_DOWN`` twice with core 2's request high), and the other small sequencer tests did not trip the check
    * - SR-5
      - The idle timeout limit register had no reset and relied on its load in reset cycles. The unused state code of the idle state machine led to ``FAULT_ENTRY`` without raising the fault, so the core showed no ``IDLE_FAULT``.
      - low

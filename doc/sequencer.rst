@@ -506,6 +506,9 @@ Test                   Stimulus and check
 ``vforce_reset``       ``opstate.vforce`` equals ``op_vmin[15] x 200`` in every
                        cycle from the first after reset up to the first
                        regulator request
+``freq_down_race``     core 2 of rail 0 lowered at 30 offsets against the start
+                       of a sequence that raises core 1, so that a decrease is
+                       issued in the cycle in which ``FREQ_DOWN`` could end
 =====================  ==========================================================
 
 Every test also checks in every cycle that no rail leaves ``FREQ_DOWN`` while
