@@ -580,21 +580,24 @@ following command from ``dv/formal``, with a wall-clock limit of your own::
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
 The results below were measured on this RTL, with level 0 in the voltage
-step of the initialization, by running ``sby -f`` on one task at a time, with
-up to five runs at once and a wall-clock limit of 50 minutes for the safety
-tasks and 30 to 40 minutes for the others. The times are wall-clock on a
-shared 8-core machine whose load stood between 7 and 21 during the runs, so
-they are several times those of a quiet machine.
+step of the initialization and the channels leaving reset in their return
+phase, by running ``sby -f`` on one task at a time, with six runs at once
+and a wall-clock limit of 50 minutes for the safety tasks and 40 minutes for
+the others. The times are wall-clock on a shared 8-core machine whose load
+stood between 27 and 42 during the first runs. The ``small_build`` handshake
+task and the cover task gave no verdict within 40 minutes in those runs, and
+the times given for them come from a second run with a limit of 47 minutes,
+at a load between 9 and 17.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    28 min 8 s   50 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    23 min 54 s  50 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 38 s  50 min
-``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    1 min 14 s   30 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 7 s    35 min
-``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       9 min 26 s   40 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    44 min 9 s   50 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    37 min 57 s  50 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    37 min 22 s  50 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    32 min 12 s  40 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 35 s   47 min
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       6 min 13 s   47 min
                                                                             steps 11, 27, 27,
                                                                             43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
