@@ -743,7 +743,7 @@ RTL as it stood, and then the RTL was fixed.
      - high
      - Fixed. Both channels leave reset in their return phase, so the acknowledge's timeout runs from the first cycle after reset and the channel is not ready until the acknowledge drops. An acknowledge still high in the last cycle of the timeout sets the timeout fault, and the rail or core is then handled as any timed-out channel. An acknowledge high at the end of reset is still not a stray. The sequencer chapter states this under *Handshakes and timeouts*.
      - ``seq_ack_at_reset_small``, ``seq_ack_at_reset_large`` (clock and regulator acknowledge held from reset, fault exactly one timeout after reset, then an acknowledge that drops halfway through the timeout)
-     - passes in both builds, and fails on the RTL before the fix (no fault, initialization not done after 200,000 cycles); the small top-level sequencer, idle and fault tests pass
+     - passes in both builds, and fails on the RTL before the fix (no fault, initialization not done after 200,000 cycles); the small top-level sequencer, idle and fault tests pass, and ``seq_safety``, ``seq_handshake`` and ``seq_cover`` pass on this RTL
    * - SR-2
      - One ``SEQ_SW_LIMIT`` write takes core 0's floor from 0 to 10 and its ceiling from 15 to 5. The floor path was one register shorter than the cap path, so ``committed`` read the old target, then 10 for one cycle, then 5, and a target was seen after 3 cycles instead of 4. The effective target stood above the new software ceiling for a cycle.
      - medium

@@ -587,7 +587,7 @@ the others. The times are wall-clock on a shared 8-core machine whose load
 stood between 27 and 42 during the first runs. The ``small_build`` handshake
 task and the cover task gave no verdict within 40 minutes in those runs, and
 the times given for them come from a second run with a limit of 47 minutes,
-at a load between 9 and 17.
+during which the load fell from about 30 to about 10.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
