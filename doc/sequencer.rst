@@ -234,11 +234,24 @@ timeout also applies to the return phase: if the acknowledge stays high for
 that many cycles after the request has dropped, the timeout fault is set,
 but the handshake keeps its result.
 
+Each channel leaves reset in its return phase, as if a handshake had just
+ended, so an acknowledge that is high when reset ends is treated like the end
+of a handshake. Its timeout runs from the first cycle after reset, and the
+channel is not ready until the acknowledge has been seen low. If the
+acknowledge is still high in the last cycle of the timeout, the channel's
+timeout fault is set and the rail or core is handled as any timed-out
+channel: a regulator fault holds the rail in the voltage step of the
+initialization, and a core with a clock fault counts as done in the clock
+step. Because no request has been issued since reset, nothing is re-issued
+after the clear, and the initial request is issued once the acknowledge has
+dropped. A channel whose acknowledge is low when reset ends leaves the
+return phase at the first edge after reset.
+
 An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late
 acknowledge that arrives after a timeout has dropped the request. The
 acknowledge sampler resets to high, so an acknowledge that is already high
-when reset ends is not taken as stray. A device that completes, after a reset
+when reset ends is not taken as stray, and only its timeout applies. A device that completes, after a reset
 of the block alone, a request issued before the reset raises its acknowledge
 with no request outstanding, so its channel is faulted as stray. Before the
 first enable after such a reset, you should wait for the devices' longest
@@ -288,16 +301,19 @@ command is therefore at ``N`` when the wait ends.
 ``opstate.vforce`` is the modelled output in rail codes, registered once.
 While ``known`` is set, it is ``N x 200`` with the remaining distance divided
 by 256 (rounded down) subtracted for an increase or added for a decrease,
-which gives ``N x 200`` once the slew has ended. While ``known`` is clear it is ``vhigh x 200``, and before the first
-request after reset it is ``op_vmin[15] x 200``. These values err high, so the
-power estimate errs high while the regulator state is uncertain.
+which gives ``N x 200`` once the slew has ended. While ``known`` is clear it
+is ``vhigh x 200``. From the first cycle after reset until the first request
+it is ``op_vmin[15] x 200``, because the register is loaded with that value
+in every reset cycle as well. These values err high, so the power estimate
+errs high while the regulator state is uncertain.
 
 Reset and initialization
 ------------------------
 
 After reset no request is issued, every ``vfloor`` is code 0, every
-``ceiling`` and ``level`` is 15, ``known`` is clear and the fault bits are
-clear. The sequencer waits until ``cfg.loop_en`` is first seen high. That
+``ceiling`` and ``level`` is 15, ``known`` is clear, the fault bits are
+clear and every channel is in its return phase, as given in `Handshakes and
+timeouts`_. The sequencer waits until ``cfg.loop_en`` is first seen high. That
 cycle starts the initialization, which cannot be stopped by clearing
 ``cfg.loop_en`` again. Each rail then runs on its own:
 
@@ -480,7 +496,29 @@ Test                   Stimulus and check
                        level and the running plan, and every core ends at the
                        third level (9 above a running plan of 6, then 4 below
                        one of 12)
+``ack_at_reset``       core 0's clock acknowledge, then rail 0's regulator
+                       acknowledge, high from reset with the loop enabled; the
+                       timeout fault is set exactly one timeout after reset, no
+                       stray fault, the other rails and cores initialize and
+                       the channel works after the acknowledge drops and the
+                       fault is cleared; an acknowledge that drops halfway
+                       through the timeout sets no fault and only delays the
+                       channel's first request
+``floor_latency``      one write takes core 0's software floor from 0 to 10 and
+                       its ceiling from 15 to 5; ``opstate.committed`` changes
+                       exactly three cycles later, straight to 5, and a new
+                       target is seen exactly four cycles after
+                       ``target.valid``
+``vforce_reset``       ``opstate.vforce`` equals ``op_vmin[15] x 200`` in every
+                       cycle from the first after reset up to the first
+                       regulator request
+``freq_down_race``     core 2 of rail 0 lowered at 30 offsets against the start
+                       of a sequence that raises core 1, so that a decrease is
+                       issued in the cycle in which ``FREQ_DOWN`` could end
 =====================  ==========================================================
+
+Every test also checks in every cycle that no rail leaves ``FREQ_DOWN`` while
+a clock request of the rail is high.
 
 Each test runs at both builds and passes. At the top level,
 ``top_seq_hold_raise_*`` raises a core's software limits during a droop hold
@@ -548,21 +586,24 @@ following command from ``dv/formal``, with a wall-clock limit of your own::
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
 The results below were measured on this RTL, with level 0 in the voltage
-step of the initialization, by running ``sby -f`` on one task at a time, with
-up to five runs at once and a wall-clock limit of 50 minutes for the safety
-tasks and 30 to 40 minutes for the others. The times are wall-clock on a
-shared 8-core machine whose load stood between 7 and 21 during the runs, so
-they are several times those of a quiet machine.
+step of the initialization and the channels leaving reset in their return
+phase, by running ``sby -f`` on one task at a time, with six runs at once
+and a wall-clock limit of 50 minutes for the safety tasks and 40 minutes for
+the others. The times are wall-clock on a shared 8-core machine whose load
+stood between 27 and 42 during the first runs. The ``small_build`` handshake
+task and the cover task gave no verdict within 40 minutes in those runs, and
+the times given for them come from a second run with a limit of 47 minutes,
+during which the load fell from about 30 to about 10.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
-``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    28 min 8 s   50 min
-``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    23 min 54 s  50 min
-``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    20 min 38 s  50 min
-``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    1 min 14 s   30 min
-``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 7 s    35 min
-``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       9 min 26 s   40 min
+``seq_safety``     two_rails    prove   unbounded, k = 6   smtbmc bitwuzla  pass                    44 min 9 s   50 min
+``seq_safety``     one_rail     prove   unbounded, k = 6   smtbmc bitwuzla  pass                    37 min 57 s  50 min
+``seq_safety``     small_build  prove   unbounded, k = 8   smtbmc bitwuzla  pass                    37 min 22 s  50 min
+``seq_handshake``  two_rails    prove   unbounded          abc pdr          pass                    32 min 12 s  40 min
+``seq_handshake``  small_build  prove   unbounded          abc pdr          pass                    8 min 35 s   47 min
+``seq_cover``      none         cover   120                smtbmc yices     all 5 reached, at       6 min 13 s   47 min
                                                                             steps 11, 27, 27,
                                                                             43, 44
 =================  ===========  ======  =================  ===============  ======================  ===========  ======

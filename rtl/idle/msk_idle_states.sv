@@ -5,7 +5,6 @@ module msk_idle_states
 #(
     parameter int unsigned NUM_CORES = 64,
     // verilator lint_off UNUSEDPARAM
-    // The new units share one parameter set, and the idle sequences do not depend on the rail.
     parameter int unsigned NUM_RAILS = 8
     // verilator lint_on UNUSEDPARAM
 ) (
@@ -35,9 +34,11 @@ module msk_idle_states
   timer_t timeout_limit_q;
 
   // Last cycle of a wait, a timeout of 0 acts as 1
-  // Loaded in every cycle, reset included, so it needs no reset of its own.
+  // Reset to the longest limit, so that no wait a reset of the block alone keeps can time out
+  // in the first cycle after reset.
   always_ff @(posedge clk) begin
-    timeout_limit_q <= (cfg.idle_timeout == '0) ? '0 : cfg.idle_timeout - TIMER_W'(1);
+    if (!rst_n) timeout_limit_q <= '1;
+    else timeout_limit_q <= (cfg.idle_timeout == '0) ? '0 : cfg.idle_timeout - TIMER_W'(1);
   end
 
   // One state machine per core

@@ -95,9 +95,10 @@ module msk_seq_vreg_channel
 
   // Handshake and bounds
   always_ff @(posedge clk) begin
+    // Leave reset in the return phase, so an acknowledge still high runs its timeout
     if (!rst_n) begin
-      hs_state <= HS_IDLE;
-      age <= '0;
+      hs_state <= HS_RETURN;
+      age <= timer_t'(1);
       req <= 1'b0;
       setpoint <= '0;
       vfloor <= '0;
@@ -204,10 +205,9 @@ module msk_seq_vreg_channel
   end
 
   // Voltage in force
+  // Load the top voltage in reset cycles too, so it reads so from the first cycle after reset.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      vforce <= '0;
-    end else if (!requested) begin
+    if (!rst_n || !requested) begin
       vforce <= (VRAIL_W'(top_vmin) << 7) + (VRAIL_W'(top_vmin) << 6) + (VRAIL_W'(top_vmin) << 3);
     end else if (!known) begin
       vforce <= (VRAIL_W'(vhigh) << 7) + (VRAIL_W'(vhigh) << 6) + (VRAIL_W'(vhigh) << 3);
