@@ -247,6 +247,15 @@ after the clear, and the initial request is issued once the acknowledge has
 dropped. A channel whose acknowledge is low when reset ends leaves the
 return phase at the first edge after reset.
 
+After a return-phase timeout the channel stays not ready for as long as the
+acknowledge is high. A fault clear in a cycle in which the acknowledge is
+high puts the channel back in its return phase, and the timeout runs again
+from the next cycle. If the acknowledge is still high in the last cycle of
+that timeout, the timeout fault is set again, so it is seen exactly one
+timeout after the clear. The channel becomes ready only once the acknowledge
+is low. An acknowledge that stays high after a stray rise is handled in the
+same way, and after the clear it shows as a timeout fault.
+
 An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late
 acknowledge that arrives after a timeout has dropped the request. The
@@ -280,6 +289,15 @@ request again (``setpoint`` for a rail, ``last_req`` for a core) as soon as it
 is ready. A rail's re-issue is followed by the slew wait described below,
 which starts from the worst case. If the channel has issued no request
 since reset, nothing is re-issued.
+
+A clear does not end a fault whose cause is still present. While the
+channel's acknowledge stays high after a return-phase timeout or a stray
+rise, a clear restarts the return-phase timeout as given in `Handshakes and
+timeouts`_, and the timeout fault is set again one timeout later unless the
+acknowledge drops first. A fault set again in this
+way cancels the re-issue, and the next clear arms it again. A stuck
+acknowledge therefore never leaves a rail or core without a fault for longer
+than one timeout.
 
 Slew wait and voltage in force
 ------------------------------
