@@ -259,12 +259,18 @@ same way, and after the clear it shows as a timeout fault.
 An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late
 acknowledge that arrives after a timeout has dropped the request. The
-acknowledge sampler resets to high, so an acknowledge that is already high
-when reset ends is not taken as stray, and only its timeout applies. A device that completes, after a reset
-of the block alone, a request issued before the reset raises its acknowledge
-with no request outstanding, so its channel is faulted as stray. Before the
-first enable after such a reset, you should wait for the devices' longest
-relock and slew time, then read the fault status and clear it.
+acknowledge sampler resets to high, so an acknowledge that rises during
+reset or in the first cycle after it is not taken as stray. Only the
+return-phase timeout applies to it: if it drops within the timeout no fault
+is set, and otherwise the timeout fault is set.
+
+A device that completes, after a reset of the block alone, a request issued
+before the reset raises its acknowledge with no request outstanding. If it
+raises it in the second cycle after reset or later, its channel is faulted as
+stray. If it raises it earlier, no fault is set unless the acknowledge is
+still high at the end of the timeout. Before the first enable after such a
+reset, you should wait for the devices' longest relock and slew time, then
+read the fault status and clear it.
 
 Faults
 ------
