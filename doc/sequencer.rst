@@ -386,6 +386,11 @@ step in which its clock channel is ready and::
 
 ``last_req`` is 15 after reset, so this holds for every core with a cap
 below 15, and after the request it is 0, so the core is sent level 0 once.
+The effective-target pipeline resets to 0, so ``cap[c]`` reads 0 in the
+first three cycles after reset. If ``cfg.loop_en`` is first seen high in one
+of those cycles, every core is sent level 0 in the voltage step and rises in
+the first sequence through the ramp limiter. This is safe, and it can be
+avoided by enabling the loop later.
 Level 0 is safe at any voltage the rail can be at, because every code the
 sequencer sends is at least ``op_vmin[0]``. The cap itself is not sent,
 because the core may be running below it on a rail that is below ``op_vmin``
