@@ -327,9 +327,11 @@ While ``known`` is set, it is ``N x 200`` with the remaining distance divided
 by 256 (rounded down) subtracted for an increase or added for a decrease,
 which gives ``N x 200`` once the slew has ended. While ``known`` is clear it
 is ``vhigh x 200``. From the first cycle after reset until the first request
-it is ``op_vmin[15] x 200``, because the register is loaded with that value
-in every reset cycle as well. These values err high, so the power estimate
-errs high while the regulator state is uncertain.
+it is 51,000, the top regulator code 255 x 200, because the register is
+loaded with that value in every reset cycle as well. The op-point table is
+not used for it, because its ``op_vmin`` entries reset to 0 and may not be
+written yet. These values err high, so the power estimate errs high while
+the regulator state is uncertain.
 
 Reset and initialization
 ------------------------
@@ -538,9 +540,9 @@ Test                   Stimulus and check
                        exactly three cycles later, straight to 5, and a new
                        target is seen exactly four cycles after
                        ``target.valid``
-``vforce_reset``       ``opstate.vforce`` equals ``op_vmin[15] x 200`` in every
-                       cycle from the first after reset up to the first
-                       regulator request
+``vforce_reset``       ``opstate.vforce`` equals 255 x 200 in every cycle from
+                       the first after reset up to the first regulator
+                       request
 ``freq_down_race``     core 2 of rail 0 lowered at 30 offsets against the start
                        of a sequence that raises core 1, so that a decrease is
                        issued in the cycle in which ``FREQ_DOWN`` could end
