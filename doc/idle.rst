@@ -278,9 +278,16 @@ domain may be partly discharged and only a granted wake may close it. The
 other waits leave the switch as it is, so a core whose save failed is never
 switched off.
 
-The state code that names no state (15) leads to ``FAULT_ENTRY`` at the next
-edge and sets ``status.idle_fault[c]`` as a timeout does, so a corrupted state
-is reported and the core waits for a clear.
+The state code that names no state (15) sets ``status.idle_fault[c]`` at the
+next edge, as a timeout does, and leads to the safe state that matches the
+core's switch. If the switch flop is off or ``pwr_good[c]`` is low, the core
+goes to ``POWER_GATED``, so the switch stays open and only a granted wake
+after the clear can close it. Otherwise it goes to ``FAULT_ENTRY``, powered
+and isolated with its clock off. A corrupted state is therefore reported,
+never closes the switch, and the core waits for a clear. A reset of the
+block alone keeps the code, as it keeps every state, together with the
+switch, isolation and clock-enable flops, and the rule applies at the first
+edge after that reset.
 
 A faulted core starts no new sequence until the fault is cleared. After the
 clear, a core in ``FAULT_ENTRY`` returns to ``CLOCK_GATED`` (isolation drops
@@ -404,6 +411,11 @@ and the wake hold after a gate and wake between a window close and its estimate
 by ``top_rv_wake_hold``. Critical shutdown while a core is gated and the
 ``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested. The unit test
 ``idle_bad_state`` (``dv/unit/idle``) forces one core's state register to the
-unused code and checks that the fault is raised, the core is parked powered,
-isolated and gated in ``FAULT_ENTRY``, and a clear takes it to
-``CLOCK_GATED``.
+unused code. In an active core it checks that the fault is raised, the core
+is parked powered, isolated and gated in ``FAULT_ENTRY``, and a clear takes
+it to ``CLOCK_GATED``. It then does the same to a power-gated core, to a
+powered core whose ``pwr_good`` has dropped and to a power-gated core in a
+reset of the block alone, and checks each time that the core goes to
+``POWER_GATED`` with the fault raised, ignores a wake until the clear, then
+raises a ramp request, and that the switch stays open throughout without a
+grant.
