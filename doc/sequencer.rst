@@ -535,6 +535,14 @@ Test                   Stimulus and check
                        fault is cleared; an acknowledge that drops halfway
                        through the timeout sets no fault and only delays the
                        channel's first request
+``ack_clear_high``     core 0's clock acknowledge, then rail 0's regulator
+                       acknowledge, high from reset and cleared twice while
+                       still high, then a clock acknowledge held 400 cycles
+                       after a request in normal operation and cleared while
+                       high; the timeout fault is seen again exactly one
+                       timeout after each clear, no request is issued while
+                       the acknowledge is high, and the channel works after
+                       it drops and the fault is cleared
 ``floor_latency``      one write takes core 0's software floor from 0 to 10 and
                        its ceiling from 15 to 5; ``opstate.committed`` changes
                        exactly three cycles later, straight to 5, and a new

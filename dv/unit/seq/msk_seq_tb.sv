@@ -20,6 +20,7 @@ module msk_seq_tb
   localparam int VREG_TIMEOUT = 200;
   localparam int CLK_TIMEOUT = 100;
   localparam int INIT_LEVEL = 6;
+  localparam int TOP_VCODE = 255;
 
   // Target to clock request on a quiet rail: 4 cycles to the effective target, 1 to see the
   // work, then three phase waits of 5 cycles, each entered on the next edge, and the ramp grant.
@@ -1667,6 +1668,122 @@ module msk_seq_tb
     check_settled("after acknowledges dropped within the timeout");
   endtask
 
+  // Clear a channel's faults while its acknowledge is still high; return the cycle after the
+  // clear (1 is the first) in which the timeout fault is seen again, or 0
+  task automatic clear_with_ack_high(bit regulator, int index, int limit, output int fault_at);
+    logic ack_now;
+    fault_at = 0;
+    ack_now = regulator ? vreg_ack[index] : clkgen_ack[index];
+    if (!ack_now) fail("acknowledge low before the clear");
+    clear_faults();
+    #1;
+    for (int count = 1; count <= limit; count++) begin
+      logic timeout_bit;
+      logic stray_bit;
+      logic request;
+      timeout_bit = regulator ? status.vreg_timeout[index] : status.clk_timeout[index];
+      stray_bit = regulator ? status.vreg_stray[index] : status.clk_stray[index];
+      request = regulator ? vreg_req[index] : clkgen_req[index];
+      if (stray_bit) fail($sformatf("cycle %0d after the clear: stray fault", count));
+      if (request) fail($sformatf("cycle %0d after the clear: request with the ack high", count));
+      if (timeout_bit && (fault_at == 0)) fault_at = count;
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic test_ack_clear_high();
+    int fault_at;
+    int request_at;
+    longint start;
+    logic [NUM_RAILS-1:0] no_rails = '0;
+    logic [NUM_CORES-1:0] no_cores = '0;
+    logic [NUM_RAILS-1:0] one_rail = '0;
+    logic [NUM_CORES-1:0] one_core = '0;
+
+    // Clock acknowledge held from reset, cleared twice while still high
+    $display("[%0d] core 0 clock acknowledge high from reset", cycle);
+    one_core[0] = 1'b1;
+    reset_with_acks(no_rails, one_core);
+    follow_held_ack(1'b0, 0, CLK_TIMEOUT + 20, 0, fault_at, request_at);
+    if (fault_at != CLK_TIMEOUT + 1) fail($sformatf("core 0 first timeout fault in cycle %0d", fault_at));
+    wait_init();
+    for (int round = 1; round <= 2; round++) begin
+      $display("[%0d] core 0 fault cleared with its acknowledge high, round %0d", cycle, round);
+      clear_with_ack_high(1'b0, 0, CLK_TIMEOUT + 20, fault_at);
+      $display("[%0d] core 0 timeout fault back in cycle %0d after the clear", cycle, fault_at);
+      if (fault_at != CLK_TIMEOUT + 1) begin
+        fail($sformatf("core 0 timeout fault in cycle %0d after the clear, expected %0d", fault_at,
+                       CLK_TIMEOUT + 1));
+      end
+    end
+    $display("[%0d] acknowledge dropped, fault cleared", cycle);
+    clk_ack_force[0] = 1'b0;
+    step(5);
+    clear_faults();
+    wait_quiet();
+    check_settled("core 0 after its acknowledge dropped");
+
+    // Regulator acknowledge held from reset keeps rail 0 in its voltage step with the fault set
+    $display("[%0d] rail 0 regulator acknowledge high from reset", cycle);
+    one_rail[0] = 1'b1;
+    reset_with_acks(one_rail, no_cores);
+    follow_held_ack(1'b1, 0, VREG_TIMEOUT + 20, 0, fault_at, request_at);
+    if (fault_at != VREG_TIMEOUT + 1) fail($sformatf("rail 0 first timeout fault in cycle %0d", fault_at));
+    for (int round = 1; round <= 2; round++) begin
+      $display("[%0d] rail 0 fault cleared with its acknowledge high, round %0d", cycle, round);
+      clear_with_ack_high(1'b1, 0, VREG_TIMEOUT + 20, fault_at);
+      $display("[%0d] rail 0 timeout fault back in cycle %0d after the clear", cycle, fault_at);
+      if (fault_at != VREG_TIMEOUT + 1) begin
+        fail($sformatf("rail 0 timeout fault in cycle %0d after the clear, expected %0d", fault_at,
+                       VREG_TIMEOUT + 1));
+      end
+      if (opstate.init_done) fail("init_done high with rail 0's acknowledge stuck");
+    end
+    $display("[%0d] acknowledge dropped, fault cleared", cycle);
+    vreg_ack_force[0] = 1'b0;
+    step(5);
+    clear_faults();
+    wait_init();
+    wait_quiet();
+    check_settled("rail 0 after its acknowledge dropped");
+
+    // Return-phase timeout in normal operation, cleared while the acknowledge is still high
+    $display("[%0d] core 0 clock generator holds its acknowledge %0d cycles", cycle,
+             4 * CLK_TIMEOUT);
+    clk_mode[0] = MODE_STICKY;
+    clk_hold[0] = 4 * CLK_TIMEOUT;
+    tgt[0] = 9;
+    set_targets(tgt);
+    start = cycle;
+    while (!(clkgen_req[0] && (code_level(clkgen_code[0]) == 9))) begin
+      step(1);
+      if (cycle - start > 5000) begin
+        fail("core 0 not raised");
+        return;
+      end
+    end
+    while (clkgen_req[0]) step(1);
+    start = cycle;
+    while (!status.clk_timeout[0] && (cycle - start < CLK_TIMEOUT + 20)) step(1);
+    if (!status.clk_timeout[0]) fail("held acknowledge set no timeout fault");
+    clear_with_ack_high(1'b0, 0, CLK_TIMEOUT + 20, fault_at);
+    $display("[%0d] core 0 timeout fault back in cycle %0d after the clear", cycle, fault_at);
+    if (fault_at != CLK_TIMEOUT + 1) begin
+      fail($sformatf("core 0 timeout fault in cycle %0d after the clear, expected %0d", fault_at,
+                     CLK_TIMEOUT + 1));
+    end
+    start = cycle;
+    while (clkgen_ack[0] && (cycle - start < 4 * CLK_TIMEOUT)) step(1);
+    if (clkgen_ack[0]) fail("clock generator did not drop its acknowledge");
+    $display("[%0d] acknowledge dropped, fault cleared", cycle);
+    clk_mode[0] = MODE_NORMAL;
+    step(5);
+    clear_faults();
+    wait_quiet();
+    check_settled("core 0 after its held acknowledge dropped");
+  endtask
+
   // Software floor and ceiling reach committed after three cycles, a target after four
   task automatic test_floor_latency();
     level_t [NUM_CORES-1:0] limits;
@@ -1728,7 +1845,7 @@ module msk_seq_tb
     check_settled("target raised");
   endtask
 
-  // The voltage in force reads the top table voltage from the first cycle after reset
+  // The voltage in force reads the top regulator code from the first cycle after reset
   task automatic test_vforce_reset();
     int wrong = 0;
     int checked = 0;
@@ -1745,11 +1862,11 @@ module msk_seq_tb
     while (vreg_req == '0) begin
       if (checked + 1 == ENABLE_AFTER) enable();
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
-        if (int'(opstate.vforce[rail]) != vmin_table[15] * 200) begin
+        if (int'(opstate.vforce[rail]) != TOP_VCODE * 200) begin
           wrong++;
           if (wrong < 5) begin
             fail($sformatf("cycle %0d after reset: rail %0d vforce %0d, expected %0d", checked + 1,
-                           rail, opstate.vforce[rail], vmin_table[15] * 200));
+                           rail, opstate.vforce[rail], TOP_VCODE * 200));
           end
         end
       end
@@ -1877,6 +1994,7 @@ module msk_seq_tb
       "init_volt_caps": test_init_volt_caps();
       "replace_queued": test_replace_queued();
       "ack_at_reset": test_ack_at_reset();
+      "ack_clear_high": test_ack_clear_high();
       "floor_latency": test_floor_latency();
       "vforce_reset": test_vforce_reset();
       "freq_down_race": test_freq_down_race();
