@@ -7,6 +7,8 @@ module msk_idle_core_tb
   localparam logic [3:0] UNUSED_CODE = 4'd15;
   localparam logic [3:0] FAULT_ENTRY_CODE = 4'd13;
   localparam logic [3:0] CLOCK_GATED_CODE = 4'd1;
+  localparam logic [3:0] POWER_GATED_CODE = 4'd6;
+  localparam logic [3:0] RAMP_POWER_CODE = 4'd7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -14,6 +16,8 @@ module msk_idle_core_tb
   logic idle_req = 1'b0;
   logic wake_event = 1'b0;
   logic fault_clr = 1'b0;
+  logic pwr_good = 1'b1;
+  logic switch_seen = 1'b0;
   logic core_clk_en;
   logic core_iso;
   logic ret_save;
@@ -37,7 +41,7 @@ module msk_idle_core_tb
       .wake_event(wake_event),
       .ret_save_ack(1'b0),
       .ret_restore_ack(1'b0),
-      .pwr_good(1'b1),
+      .pwr_good(pwr_good),
       .core_clk_en(core_clk_en),
       .core_iso(core_iso),
       .ret_save(ret_save),
@@ -102,6 +106,105 @@ module msk_idle_core_tb
     if (fault) fail("idle fault not cleared");
     if (u_dut.state_q != CLOCK_GATED_CODE)
       fail($sformatf("state %0d after the clear, expected CLOCK_GATED", u_dut.state_q));
+
+    // Gated core, switch flop off
+    power_on_reset(1'b0);
+    if (pwr_sw_on || !core_iso || u_dut.state_q != POWER_GATED_CODE)
+      fail("core not power gated after a reset with power good low");
+    upset_gated("switch off", 1'b0);
+
+    // Switch flop on with power good low
+    power_on_reset(1'b1);
+    pwr_good <= 1'b0;
+    @(posedge clk);
+    #1;
+    if (!pwr_sw_on) fail("switch opened by a loss of power good");
+    upset_gated("power good low", 1'b0);
+
+    // Unused code held through a reset of the block alone
+    power_on_reset(1'b0);
+    $display("[%0t] unused code during a reset of the block alone", $time);
+    force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+    rst_n <= 1'b0;
+    warm_rst <= 1'b1;
+    @(posedge clk);
+    #1;
+    release u_dut.state_q;
+    upset_gated("reset of the block alone", 1'b1);
+  endtask
+
+  // Watch the switch in every cycle of a gated case
+  always @(posedge clk) if (pwr_sw_on) switch_seen <= 1'b1;
+
+  task automatic power_on_reset(logic power);
+    rst_n <= 1'b0;
+    warm_rst <= 1'b0;
+    pwr_good <= power;
+    fault_clr <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    #1;
+    if (fault) fail("idle fault after a power-on reset");
+  endtask
+
+  // Upset a gated core to the unused code; it must stay gated with the fault raised until a
+  // clear, then wake only through a ramp request
+  task automatic upset_gated(string what, bit in_reset);
+    logic switch_was_on;
+    $display("[%0t] %s: state register set to the unused code", $time, what);
+    switch_was_on = pwr_sw_on;
+    switch_seen = 1'b0;
+    if (!in_reset) begin
+      force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+      @(posedge clk);
+      #1;
+      release u_dut.state_q;
+    end else begin
+      repeat (3) @(posedge clk);
+      #1;
+      if (u_dut.state_q != UNUSED_CODE) fail("unused code not kept by the reset of the block alone");
+      rst_n <= 1'b1;
+      warm_rst <= 1'b0;
+      @(posedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    if (u_dut.state_q != POWER_GATED_CODE)
+      fail($sformatf("%s: state %0d after the unused code, expected POWER_GATED", what,
+                     u_dut.state_q));
+    if (!fault) fail($sformatf("%s: no idle fault after the unused code", what));
+    if (!core_iso || core_clk_en || ramp_req || pwr_sw_on)
+      fail($sformatf("%s: core not isolated, gated and switched off", what));
+    if (switch_was_on) switch_seen = 1'b0;
+
+    $display("[%0t] %s: wake while faulted", $time, what);
+    wake_event <= 1'b1;
+    @(posedge clk);
+    wake_event <= 1'b0;
+    repeat (20) @(posedge clk);
+    #1;
+    if (!fault || (u_dut.state_q != POWER_GATED_CODE) || ramp_req)
+      fail($sformatf("%s: faulted core left POWER_GATED", what));
+
+    $display("[%0t] %s: fault cleared, then a wake", $time, what);
+    fault_clr <= 1'b1;
+    @(posedge clk);
+    fault_clr <= 1'b0;
+    pwr_good <= 1'b0;
+    wake_event <= 1'b1;
+    @(posedge clk);
+    wake_event <= 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    if (fault) fail($sformatf("%s: idle fault not cleared", what));
+    if ((u_dut.state_q != RAMP_POWER_CODE) || !ramp_req)
+      fail($sformatf("%s: state %0d after the wake, expected RAMP_POWER with a ramp request", what,
+                     u_dut.state_q));
+    repeat (10) @(posedge clk);
+    #1;
+    if (switch_seen) fail($sformatf("%s: power switch closed without a ramp grant", what));
   endtask
 
   initial begin
