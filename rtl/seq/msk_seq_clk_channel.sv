@@ -85,6 +85,10 @@ module msk_seq_clk_channel
               last_req <= issue_level;
               if (issue_level > ceiling) ceiling <= issue_level;
             end
+          end else if (ack && fault_clr) begin
+            // Restart the return-phase timeout, so an acknowledge still high faults again
+            hs_state <= HS_RETURN;
+            age <= timer_t'(1);
           end
         end
 

@@ -120,6 +120,10 @@ module msk_seq_vreg_channel
             setpoint <= start_code;
             if (start_code < vfloor) vfloor <= start_code;
             if (!requested || (start_code > vhigh)) vhigh <= start_code;
+          end else if (ack && fault_clr) begin
+            // Restart the return-phase timeout, so an acknowledge still high faults again
+            hs_state <= HS_RETURN;
+            age <= timer_t'(1);
           end
         end
 
