@@ -154,7 +154,6 @@ module msk_opp_sequencer
         .rst_n(rst_n),
         .issue(vreg_issue[rail]),
         .issue_code(vreg_issue_code[rail]),
-        .top_vmin(cfg.op_vmin[TOP_LEVEL]),
         .slew_step(cfg.slew_step),
         .settle(cfg.settle),
         .timeout(cfg.vreg_timeout),

@@ -8,7 +8,6 @@ module msk_seq_vreg_channel
 
     input logic   issue,
     input vcode_t issue_code,
-    input vcode_t top_vmin,
     input slew_t  slew_step,
     input timer_t settle,
     input timer_t timeout,
@@ -27,6 +26,7 @@ module msk_seq_vreg_channel
 );
 
   localparam int unsigned REM_W = VRAIL_W + SLEW_FRAC;
+  localparam vrail_t TOP_VRAIL = VRAIL_W'(255 * 200);
 
   typedef enum logic [1:0] {
     HS_IDLE,
@@ -209,10 +209,11 @@ module msk_seq_vreg_channel
   end
 
   // Voltage in force
-  // Load the top voltage in reset cycles too, so it reads so from the first cycle after reset.
+  // Hold the top regulator code until the first request and load it in reset cycles too. The
+  // table's top voltage resets to 0 and may not be written yet.
   always_ff @(posedge clk) begin
     if (!rst_n || !requested) begin
-      vforce <= (VRAIL_W'(top_vmin) << 7) + (VRAIL_W'(top_vmin) << 6) + (VRAIL_W'(top_vmin) << 3);
+      vforce <= TOP_VRAIL;
     end else if (!known) begin
       vforce <= (VRAIL_W'(vhigh) << 7) + (VRAIL_W'(vhigh) << 6) + (VRAIL_W'(vhigh) << 3);
     end else if (model_up) begin
