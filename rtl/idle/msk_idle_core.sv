@@ -204,9 +204,10 @@ module msk_idle_core
       CORE_FAULT_WAKE: begin
         if (fault_clr) state_next = CORE_SWITCH_ON;
       end
-      // Park the unused encoding on the powered and isolated side, with the fault raised
+      // Park the unused encoding with the fault raised. Send it to POWER_GATED when the switch is
+      // off or unpowered, because only a granted wake may close the switch.
       default: begin
-        state_next = CORE_FAULT_ENTRY;
+        state_next = (switch_q && pwr_good) ? CORE_FAULT_ENTRY : CORE_POWER_GATED;
         bad_state  = 1'b1;
       end
     endcase
