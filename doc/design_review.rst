@@ -769,7 +769,8 @@ The RTL of the sequencer and the idle states was read against the sequencer
 and idle chapters before tape-out, and the first three cases were confirmed
 in short simulations. For each case the chapter was changed first where it
 needed it, then a test was written from the chapter and seen to fail on the
-RTL as it stood, and then the RTL was fixed.
+RTL as it stood, and then the RTL was fixed. Cases SR-7 to SR-11 come from a
+second review of the changed chapters and were handled in the same order.
 
 .. list-table::
    :header-rows: 1
@@ -817,3 +818,33 @@ RTL as it stood, and then the RTL was fixed.
      - Fixed. The comments stand above their branches. The top level passes ``NUM_RAILS`` to both units, so the parameters and their lint waivers stay and only the history comments were removed.
      - ``make lint``
      - passes
+   * - SR-7
+     - Rail 0's regulator acknowledge, or core 0's clock acknowledge, is high from reset and never drops. The timeout fault is set one timeout after reset, and software clears it while the acknowledge is still high. The return phase had ended at the timeout and the idle handshake state has no timer, so the channel stayed not ready with no fault. The rail stayed in its voltage step with ``init_done`` and ``rail_fault`` low, and a clock channel held its rail in the clock step. The same followed a return-phase timeout cleared in normal operation.
+     - high
+     - Fixed. A clear in a cycle in which the channel is idle with its acknowledge high puts the channel back in its return phase and restarts the timeout, so the timeout fault is set again one timeout after the clear unless the acknowledge drops first. The channel becomes ready only once the acknowledge is low. The sequencer chapter states the rule under *Handshakes and timeouts* and *Faults*.
+     - ``seq_ack_clear_high_small``, ``seq_ack_clear_high_large`` (clock and regulator acknowledges held from reset and cleared twice while high, then a clock acknowledge held after a request in normal operation and cleared while high)
+     - passes in both builds, and fails on the RTL before the fix (no fault after any of the five clears). The other sequencer unit tests and the small top-level sequencer, idle and fault tests pass
+   * - SR-8
+     - A power-gated core whose state register took the unused code went to ``FAULT_ENTRY``, whose row drives ``pwr_sw_on`` high, so the switch closed without a ramp grant. After the clear, ``CLOCK_GATED`` dropped isolation with no retention restore.
+     - medium
+     - Fixed. The unused code leads to ``POWER_GATED`` with the fault set when the switch flop is off or ``pwr_good`` is low, and to ``FAULT_ENTRY`` otherwise. A reset of the block alone keeps the code and the port flops, and the rule applies at the first edge after that reset. The idle chapter states this under *Timeouts*.
+     - ``idle_bad_state`` (the unused code in an active core, in a power-gated core, in a powered core with ``pwr_good`` low and in a power-gated core during a reset of the block alone)
+     - passes, and fails on the RTL before the fix (each of the three gated cases went to ``FAULT_ENTRY`` and closed the switch)
+   * - SR-9
+     - ``opstate.vforce`` read ``op_vmin[15] x 200`` until the first regulator request, but the ``OP_POINT`` VMIN fields reset to 0. Until software wrote the table, the voltage in force was 0 after every reset, including a reset of the block alone with the regulators still at full voltage, so the estimator's dynamic power was 0 and the energy counters undercounted. The chapter claimed that the value errs high.
+     - medium
+     - Fixed. The voltage in force reads the top regulator code (255 x 200) from the first cycle after reset until the first request, whatever the table holds. The sequencer chapter gives the value. The note on ``RAIL_VFORCE`` in the interface chapter still gives ``op_vmin[15] x 200``.
+     - ``seq_vforce_reset_small``, ``seq_vforce_reset_large`` (every rail in every cycle from the first after reset to the first request)
+     - passes in both builds, and fails on the RTL before the fix (44,000, the test table's ``op_vmin[15] x 200``). The control check ``top_control`` fails on the steady windows before the first request, because the top-level testbench's copy of the voltage in force still uses ``op_vmin[15] x 200``. With that copy changed to 255 x 200 in a scratch tree, the same tests pass and ``top_control`` reports only the tests that were not run
+   * - SR-10
+     - The chapter said that a device completing, after a reset of the block alone, a request issued before it is faulted as stray. The acknowledge sampler resets high, so an acknowledge that rises during reset or in the first cycle after it is not stray, and if it drops within the timeout no fault is set at all.
+     - low
+     - Fixed in the chapter, under *Handshakes and timeouts*. The RTL is unchanged.
+     - ``seq_ack_at_reset_small``, ``seq_ack_at_reset_large`` (an acknowledge high from reset that drops halfway through the timeout sets no fault)
+     - passes in both builds
+   * - SR-11
+     - The effective-target pipeline resets to 0, so ``cap[c]`` reads 0 in the first three cycles after reset. An enable in those cycles sends every core level 0 in the voltage step, which the chapter did not say.
+     - low
+     - Stated in the sequencer chapter under *Reset and initialization*. The behaviour is safe and the RTL is unchanged.
+     - no test
+     - not tested
