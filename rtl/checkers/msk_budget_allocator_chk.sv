@@ -18,6 +18,7 @@ module msk_budget_allocator_chk
     input budget_t grant_l,
     input budget_t rail_budget_l[NUM_RAILS],
     input power_t thermal_l[NUM_CORES],
+    input logic [NUM_CORES-1:0] thermal_floored,
     input level_t floor_l[NUM_CORES],
     input level_t ceil_l[NUM_CORES],
     input logic fill_valid,
@@ -91,6 +92,9 @@ module msk_budget_allocator_chk
   // Prices after a kept trim against the budgets it can change. The
   // accounting is exact when every lowered core costs at most its price
   // before the lowering, which holds whenever prices rise with level.
+  // A thermally floored core is exempt from its thermal budget, because a
+  // rail with such a core may still be lifted and its floor price alone
+  // already exceeds that budget.
   logic [NUM_RAILS-1:0] star_rail;
   logic lowered_only;
   logic [BUDGET_W+7:0] trim_total;
@@ -107,7 +111,8 @@ module msk_budget_allocator_chk
       else if (star_rail[c/PER_RAIL]) lifted_price = price_volt[c];
       if (trim_taken[c] && final_price[c] > lifted_price) lowered_only = 1'b0;
       trim_total = trim_total + (BUDGET_W + 8)'(final_price[c]);
-      trim_thermal_fits[c] = !star_rail[c/PER_RAIL] || (final_price[c] <= thermal_l[c]);
+      trim_thermal_fits[c] = !star_rail[c/PER_RAIL] || thermal_floored[c] ||
+          (final_price[c] <= thermal_l[c]);
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic logic [BUDGET_W+7:0] rail_total = '0;
@@ -188,6 +193,7 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .grant_l(grant_l),
     .rail_budget_l(rail_budget_l),
     .thermal_l(thermal_l),
+    .thermal_floored(share_thermal_floored),
     .floor_l(floor_l),
     .ceil_l(ceil_l),
     .fill_valid(fill_valid),
