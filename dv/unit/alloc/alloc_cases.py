@@ -296,6 +296,12 @@ def branches(result, bank, inputs, policy, count, cores):
                 > limits.rail_floor[r]:
             tags.add("hot_rail_lifted")
 
+    # A trim lift of a rail that holds a thermally floored core
+    if result["trim"] is not None:
+        r = result["trim"] // PER_RAIL
+        if any(result["thermal_floored"][r * PER_RAIL:(r + 1) * PER_RAIL]):
+            tags.add("trim_hot_rail")
+
     # Budgets below their floor prices, which the unspent grant must not count
     budgets = result["core_budget"]
     floors = result["floor_price"]
@@ -1005,6 +1011,19 @@ def directed(build, cores, rails, jobs, seed):
         slack["thermal_budget"][c] = fp[c] * 2 // 5
     slack["grant"] = sum(fp) + 2 * WATT
     script.settled("floored_slack", slack, ("thermal_floored", "floor_slack"))
+
+    # Equal cores at level 8 with one thermally floored core on every rail,
+    # so that the trim pass lifts a rail on which a core stays above its
+    # thermal budget
+    trimmed = base_inputs(rng, cores, rails)
+    watts = 31.18 if build == "small" else 31.9
+    trimmed.update(granularity, grant=int(watts / 16 * cores * WATT))
+    fp = floor_prices(trimmed, cores)
+    trimmed["thermal_budget"] = list(trimmed["thermal_budget"])
+    for r in range(rails):
+        trimmed["thermal_budget"][r * PER_RAIL + 1] = fp[r * PER_RAIL + 1] // 3
+    script.settled("trim_hot_rail", trimmed,
+                   ("trim", "trim_hot_rail", "thermal_floored"))
     return script
 
 
