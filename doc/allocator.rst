@@ -635,8 +635,10 @@ rail may have been lifted for it. If ``keep`` holds, the pass ends with:
 
 The lifted rail's sum grows by ``d[c*]`` at most, which fits its remainder
 because ``ra[c*]`` holds, and its thermal budgets fit because ``el[c*]``
-holds. The package sum grows by ``d[c*] - T``, which is at most ``G`` minus
-the sum before the pass. A lowered core keeps the voltage of its rail, so its
+holds. The exception is a thermally floored core on ``r*``, which is priced
+above its thermal budget at its floor already and may stay above it at the
+lifted voltage, as in the fill round. The package sum grows by ``d[c*] - T``,
+which is at most ``G`` minus the sum before the pass. A lowered core keeps the voltage of its rail, so its
 price is an upper bound. After the pass, ``level[c] = L[c]`` and ``pf[c] =
 pn[c]``.
 
@@ -1181,6 +1183,13 @@ levels 4 to 7, and rail 0's remainder 1/64 W above its held sum. It fails
 unless the band holds and no level moves (review case RV2-4). With the
 water level as the rail share, the held core was cut in both builds.
 
+The case ``trim_hot_rail`` runs equal cores at level 8 with core 1 of every
+rail thermally floored, and a grant of 31.18 W (small build) or 127.6 W
+(large build), so the trim pass lifts a rail that holds a floored core. It
+fails unless the model keeps the trim on such a rail. The bound checker's
+trim assertion must then hold with the floored core priced above its thermal
+budget.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model
@@ -1223,7 +1232,9 @@ the model's allocation of that result alone.
 The bound checker asserts on every ``target.valid`` that the budgets fit the
 grant, every rail budget and every thermal budget, that every level lies
 between its effective floor and ceiling, and that the latency stays within 200
-cycles. It is bound in every unit test.
+cycles. After every kept trim it asserts that the prices fit the grant, the
+lifted rail's budget and the thermal budget of every core on that rail that is
+not thermally floored. It is bound in every unit test.
 
 The budget rules are proved for the output guard with unconstrained proposed
 budgets and limits in ``dv/formal/alloc_budget.sby`` at the small build's sizes
