@@ -896,8 +896,8 @@ Per-rail observation
 ~~~~~~~~~~~~~~~~~~~~
 
 Rail r has eight words at 0x5000 + 0x20 r. Reads take 2 wait states. Before
-the first regulator request after reset, ``RAIL_VFORCE`` reads
-``op_vmin[15]`` x 200 rather than 0.
+the first regulator request after reset, ``RAIL_VFORCE`` reads the top
+regulator code, 255 x 200 (51,000), whatever the operating-point table holds.
 
 .. regmap-begin: per-rail-observation
 

@@ -254,7 +254,8 @@ from the next cycle. If the acknowledge is still high in the last cycle of
 that timeout, the timeout fault is set again, so it is seen exactly one
 timeout after the clear. The channel becomes ready only once the acknowledge
 is low. An acknowledge that stays high after a stray rise is handled in the
-same way, and after the clear it shows as a timeout fault.
+same way, and after the clear it shows as a timeout fault. A clear while the
+return phase's timeout is still running leaves that timeout as it is.
 
 An acknowledge that rises (low in one cycle, high in the next) while the
 request is low sets the channel's stray fault. This includes a late

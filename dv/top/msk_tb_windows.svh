@@ -280,7 +280,8 @@ function automatic void step_vforce();
     vf_prev_req[r] = rst_n && vreg_req[r];
 
     // Voltage in force
-    if (!vf_requested[r]) vf_value[r] = op_vmin_written[TOP_LEVEL] * VRAIL_PER_VCODE;
+    // Top regulator code until the first request, whatever the table holds
+    if (!vf_requested[r]) vf_value[r] = ((1 << VCODE_W) - 1) * VRAIL_PER_VCODE;
     else if (!vf_known[r]) vf_value[r] = vf_high[r] * VRAIL_PER_VCODE;
     else if (vf_ramping[r] && vf_up[r])
       vf_value[r] = vf_code[r] * VRAIL_PER_VCODE - int'(vf_distance[r] >> 8);
