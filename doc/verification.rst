@@ -2,15 +2,141 @@ Verification
 ============
 
 Every unit has its own testbench under ``dv/unit/``, and the top-level
-testbench in ``dv/top/`` drives ``msk_pmu`` through its ports. The tests are
-listed in a ``testlist`` in each folder, and ``dv/run_tests.py`` runs them.
-Verilator is the default simulator and also measures coverage. The team's
-own simulator runs the same tests through a command in ``tools/tools.mk``,
-and ``tools/README.rst`` names it.
+testbench in ``dv/top/`` drives ``msk_pmu`` through its ports. The
+testbenches compare the design with reference models written from the
+chapters, which are placed in ``dv/model/`` and beside the testbenches. The
+bound checkers in ``rtl/checkers/`` assert each unit's rules in every
+simulation of the unit, and the proofs in ``dv/formal/`` prove the main ones.
+The tests are listed in a ``testlist`` in each folder, and
+``dv/run_tests.py`` runs them. Verilator is the default simulator and also
+measures coverage. The team's simulator runs the same tests through a
+command in ``tools/tools.mk``, and the *Tools* document in ``tools/`` names
+it.
 
-Each figure on this page is given with the command that measured it, and
-where a commit is named, with that commit. The page does not claim that a
-figure still holds for the present tree unless it says so.
+This chapter describes what each target runs and how it judges the result.
+The figures of the last CI run are given in the README, section "Measured
+results", together with the commit they were measured on.
+
+Test plan
+---------
+
+``python3 dv/run_tests.py --list`` prints every test with its testlist and
+the Verilator options of each file list. The 16 testlists hold 302 tests. A
+``py`` line runs a script that writes the inputs of the later tests of its
+testlist or checks what the earlier ones wrote. Every other line is a
+simulation, and most run in both builds, with names ending in ``_large`` and
+``_small``.
+
+========================  =====  ==============================================================  ===========================
+Testlist                  Tests  Content                                                         Described in
+========================  =====  ==============================================================  ===========================
+``dv/top``                120    ``characterize``, ``top_prepare``, 113 simulations of the       *Top-level testbench*,
+                                 block and five offline checks, in the table below               section "Tests"
+``dv/unit/seq``           46     23 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
+                                 ``cap_in_slew``, ``vreg_no_ack``, ``clk_late_ack``,             sequencer*, section
+                                 ``reset_mid``, ``stray_ack``, ``random``, ``init_wait``,        "Verification"
+                                 ``vforce_down``, ``clk_ack_hold``, ``idle_latency``,
+                                 ``cap_at_grant``, ``hold_raise``, ``init_caps``,
+                                 ``init_faults``, ``init_volt_caps``, ``replace_queued``,
+                                 ``ack_at_reset``, ``ack_clear_high``, ``floor_latency``,
+                                 ``vforce_reset`` and ``freq_down_race``
+``dv/unit/alloc``         13     ``alloc_cases``, then six tests in both builds: the directed    *Budget allocator*,
+                                 cases (``alloc_large``, ``alloc_small``), ``overlap``,          section "Verification"
+                                 ``random``, ``reset``, ``rotation`` and ``race``. The directed
+                                 cases include ``trim_hot_rail``, a trim pass that lifts a
+                                 rail holding a thermally floored core.
+``dv/unit/alloc_scan``    4      ``alloc_scan_vectors``, the demand scan in both builds and
+                                 ``alloc_scan_recip`` in the small build
+``dv/unit/alloc_share``   5      ``alloc_share_vectors``, the share step and its reset in both
+                                 builds
+``dv/unit/cap``           20     ``cap_hybrid_cases``, ``cap_pred_price``, then ``period``,      *Capping loop*
+                                 ``step``, ``windup_high``, ``windup_low``,
+                                 ``windup_priced``, ``pred``, ``random``, ``carry`` and
+                                 ``hybrid`` in both builds
+``dv/unit/droop``         4      ``release_withdraw``, ``cap_charge``, ``random`` and            *Droop response*, section
+                                 ``warm_throttle``, small build                                  "Verification"
+``dv/unit/est``           19     ``est_model_checks``, ``est_characterize``, ``est_vectors``,    *Power estimator*, section
+                                 then ``dr01``, ``dr02``, ``bank``, ``gating``, ``reset``,       "Verification"
+                                 ``corner``, ``random_s1`` and ``random_s2`` in both builds
+``dv/unit/est_smoke``     2      the estimator smoke test in both builds                         *Power estimator*
+``dv/unit/idle``          1      ``idle_bad_state``, one core's idle state machine with its      *Idle states*, section
+                                 state register forced to the unused code                        "Verification"
+``dv/unit/rail``          18     ``rail_model_checks``, ``rail_vectors``, seven cases in both    *Rail model and ramp
+                                 builds and ``rail_check`` per build                             limiter* below
+``dv/unit/ramp``          13     ``ramp_model_checks``, five cases in both builds and            *Rail model and ramp
+                                 ``ramp_check`` per build                                        limiter* below
+``dv/unit/regs``          6      ``regmap_in_step``, ``regmap_expect``, then ``regblock`` and    *Register block* below
+                                 ``regblock_table_banks`` in both builds
+``dv/unit/tel``           12     six cases in both builds                                        *Telemetry* below
+``dv/unit/therm``         18     ``therm_model_checks``, ``therm_vectors``, then ``filter``,     *Thermal manager*, section
+                                 ``trip``, ``critical``, ``hot``, ``hot_async``, ``reset``,      "Verification"
+                                 ``random_s1`` and ``random_s2`` in both builds
+``dv/model``              1      ``control_model_checks``, the unit checks of the control-path
+                                 model
+========================  =====  ==============================================================  ===========================
+
+Most unit tests are named after their unit, case and build, for example
+``seq_ack_clear_high_small``.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+A top-level test is named ``top_<test>_<build>``. Of the 60 tests below, 53
+run in both builds, ``latency`` runs in the large build only, and
+``floor_kp0``, ``vreg_noack``, ``clk_late_ack``, ``cap_in_slew``,
+``thermal_trip`` and ``energy`` run in the small build only.
+
+==================================  ==========================================================================
+Group                               Tests
+==================================  ==========================================================================
+Registers and traffic               ``smoke``, ``random``, ``coef_swap``
+Loop timing and budgets             ``latency``, ``budget_sum``, ``mixed_rail``
+Settling under each policy          ``settle``, ``settle_priority``, ``settle_power``, ``settle_gradient``,
+                                    ``settle_demand``, ``settle_hybrid``, ``settle_hybrid_guard``
+Budget cuts, trim and floors        ``band_cut_power``, ``band_cut_gradient``, ``hybrid``, ``floor``,
+                                    ``floor_kp0``
+Faults, resets and trips in         ``vreg_noack``, ``clk_late_ack``, ``reset_midseq``, ``cap_in_slew``,
+mid-sequence                        ``thermal_trip``, ``reset_traffic``, ``reset_ramp``
+Droop, ramp limiter and rail model  ``droop_latency``, ``droop_escalate``, ``droop_vdown``, ``droop_reset``,
+                                    ``droop_warm_cap``, ``ramp_stagger``, ``rail_model``
+Sequencer                           ``seq_hold_raise``, ``seq_droop_charge``, ``seq_withdraw``,
+                                    ``seq_init_faults``, ``seq_fault_moves``, ``seq_init_caps``,
+                                    ``droop_to_zero``
+Idle states                         ``idle_cycle``, ``wake_all``, ``reset_gated``, ``wake_clock_gated``,
+                                    ``idle_timeout``, ``idle_races``
+Review cases                        ``rv_reset_entry``, ``rv_reset_wake``, ``rv_reset_clock_gated``,
+                                    ``rv_wake_hold``, ``rv_ramp_starve``
+Telemetry                           ``energy``, ``residency``
+Limits, faults and thermal events   ``therm_limit``, ``rail_limit``, ``fault_vreg``, ``fault_clk``,
+                                    ``trip_control``, ``hot_critical``, ``capped_price``,
+                                    ``capped_price_priority``
+==================================  ==========================================================================
+
+The testlist first runs ``characterize`` and ``top_prepare``, which write the
+tables and plant files of every top-level test, and ends with five offline
+checks of the logs. ``top_estimates`` compares the logged estimates with the
+estimator model, ``top_control`` and ``top_control_policies`` compare the
+allocations and capping results with the control-path model, and
+``top_capped_pricing_equal`` and ``top_capped_pricing_priority`` judge the
+pricing of the ``capped_price`` logs. Each offline check reads the logs of
+the tests named on its testlist line.
+
+Register block
+~~~~~~~~~~~~~~
+
+``regmap_in_step`` fails if a file generated from the register description
+differs from it, and ``regmap_expect`` writes the reset values and access
+rules that the register block testbench expects. ``regblock_large`` and
+``regblock_small`` check the reset values, unmapped addresses, access types,
+configuration outputs, the table lock, coefficient swaps, status and
+interrupts, and then run 20,000 random transfers against the testbench's
+register model. ``regblock_table_banks_large`` and
+``regblock_table_banks_small`` run 3,000 random steps of shadow writes to
+every table (coefficients, level frequencies, leakage grid and retention
+fraction), swap requests and window closes, some of them in the completing
+cycle of a write. After every step each active word on ``cfg`` must equal
+the active bank of the register model, and ``TABLE_CTRL`` is read every 500
+steps.
 
 Running the tests
 -----------------
@@ -30,25 +156,22 @@ closes with a line of the form ``N passed, N failed``. A test listed in
 
 You select tests with ``TEST_ARGS``. The Makefile hands ``TEST_ARGS`` to the
 shell without quotes, so give one ``-k`` for each pattern instead of an
-alternation in parentheses, and write ``$`` as ``$$``. The top-level tests
-read the tables and plant files that ``characterize`` and ``top_prepare``
-write, and the offline checks ``top_estimates`` and ``top_control`` read the
-logs of the tests named on their testlist line, so keep all four in a
-selection of top-level tests. The unit tests and the small build's top-level
-tests were selected as follows:
+alternation in parentheses, and write ``$`` as ``$$``. Select the ``py``
+lines of a testlist together with the simulations that need them. The
+top-level tests read the files that ``characterize`` and ``top_prepare``
+write, and the offline checks read the logs of the tests named on their
+testlist line. For example, the small build's top-level tests run with:
 
 .. code-block:: none
 
-   make test SIM=<name> TEST_ARGS='-k ^alloc -k ^cap -k ^est -k ^regmap \
-       -k ^regblock -k ^seq -k ^therm -k _small$$ -k ^characterize \
-       -k ^top_prepare -k ^top_estimates -k ^top_control \
-       --build-dir build/sim -j 2'
+   make test TEST_ARGS='-k ^characterize$$ -k ^top_prepare$$ \
+       -k ^top_.*_small$$ -k ^top_estimates$$ -k ^top_control$$ -j 2'
 
-Leave out ``SIM`` to run the same selection in Verilator, and replace
-``test`` by ``coverage`` to measure coverage. The offline check
-``top_capped_pricing_equal`` reads the logs of ``top_capped_price_*``, and
-``top_capped_pricing_priority`` those of ``top_capped_price_priority_*``, so
-select them together as well.
+Add ``SIM=<name>`` to run the same selection in another simulator, and
+replace ``test`` by ``coverage`` to measure coverage.
+The offline check ``top_capped_pricing_equal`` reads the logs of
+``top_capped_price_*``, and ``top_capped_pricing_priority`` those of
+``top_capped_price_priority_*``, so select them together as well.
 
 Checker run
 ~~~~~~~~~~~
@@ -62,14 +185,33 @@ by the test's seed as in Verilator, while the testbench stays in four states.
 The simulator stops a test at its first failed assertion. The run fails at
 once if ``tools.mk`` gives no command for ``CHECK_SIM`` or the list is empty.
 
-The list holds ``characterize`` and ``top_prepare``, which write the inputs
-of the top-level tests, the top-level tests ``smoke``, ``random``,
-``budget_sum`` and ``reset_midseq`` in both builds, ``vreg_noack``,
-``clk_late_ack``, ``cap_in_slew``, ``floor`` and ``hybrid`` in the small
-build, and the unit tests of the sequencer, the budget allocator, the capping
-loop and telemetry in both builds. The offline checks of the top-level logs
-are not in the list. To add a test, add its name to the list together with
-every script that writes its inputs.
+The list holds 79 tests:
+
+- ``characterize`` and ``top_prepare``,
+- ``smoke``, ``random``, ``budget_sum`` and ``reset_midseq`` of the top
+  level in both builds, and ``vreg_noack``, ``clk_late_ack``,
+  ``cap_in_slew``, ``floor`` and ``hybrid`` in the small build,
+- the first twelve sequencer cases of the testlist, ``init`` to
+  ``idle_latency``, in both builds,
+- ``alloc_cases`` and the allocator's ``cases``, ``overlap``, ``random``,
+  ``reset`` and ``rotation`` in both builds,
+- ``cap_hybrid_cases`` and the capping loop's ``period``, ``step``,
+  ``windup_high``, ``windup_low``, ``pred``, ``random``, ``carry`` and
+  ``hybrid`` in both builds,
+- the six telemetry cases in both builds.
+
+The offline checks of the top-level logs are not in the list. To add a test,
+add its name to the list together with every script that writes its inputs.
+
+Two constructs behave differently in the two simulators, so avoid them in
+testbenches and checkers. Put a reset qualifier of a checker's property in
+its antecedent and not in ``disable iff``. The condition of ``disable iff``
+is evaluated with current values, so after a reset of one cycle the team's
+simulator checks the first edge that Verilator skips. Configure the
+testbench models only after a wait of one time step (``#0``), as the
+top-level tests do, because the simulators run the initial blocks of
+different modules in different orders and a model's defaults could
+otherwise overwrite the test's settings.
 
 Continuous integration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -79,10 +221,8 @@ packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
 ``make lint coverage sim-checks mutants`` one target after the other and,
 beside them, ``make elab formal``. The proofs run beside the simulations
-because neither keeps every core busy to its end: the longest proof runs
-alone for minutes, and so do the last long tests of the coverage run.
-``make coverage`` runs every test once, so CI does not run ``make test`` as
-well.
+because neither keeps every core busy to its end. ``make coverage`` runs
+every test once, so CI does not run ``make test`` as well.
 
 Every target runs even when an earlier one fails. The output of the
 simulation targets is shown as they run, and that of ``elab`` and
@@ -91,55 +231,54 @@ ends with a table of every target, its result, wall-clock time and
 processor time, then the test counts of ``make coverage`` and ``make
 sim-checks`` as the runner printed them, and fails if any target failed.
 
+Results
+~~~~~~~
+
+The runner judges every test on its own log. A simulation passes when it
+exits with status 0, prints ``TEST PASSED`` and prints none of ``TEST
+FAILED``, ``%Error`` and ``%Fatal``. A ``py`` step passes when it exits with
+status 0 and prints no ``TEST FAILED``. A test whose model does not compile
+or that reaches the runner's wall-clock limit fails. A failing test that
+``dv/known_issues.txt`` lists, with its reason, is an expected failure. A
+listed test that passes fails the run, so the list must be kept up to date.
+
+==========================  ====================================================================
+Target                      Passes when
+==========================  ====================================================================
+``make lint``               Verilator ``-Wall`` and slang report no warning on either build
+``make elab``               both builds elaborate under the synthesis tool's chip rules
+``make test``               every test passes or fails as listed
+``make coverage``           as ``make test``, and the coverage report passes (see *Coverage*)
+``make sim-checks``         every test of ``dv/sim_checks.txt`` passes or fails as listed
+``make formal``             every proof file passes (see *Formal proofs*)
+``make mutants``            every row is killed, proved equivalent or waived, with at most two
+                            waived (see *Mutants*)
+==========================  ====================================================================
+
+The tests print the figures that the specification asks for, such as the
+worst estimate error, the longest latency or the settling time of each step,
+and the offline checks print the counts of what they compared. The README,
+section "Measured results", gives these figures for the last CI run, and
+``dv/known_issues.txt`` gives the figures of every expected failure.
+
 Run time
 ~~~~~~~~
 
-The figures below come from ``taskset -c 6,7 bash .ci/run`` on a clean clone
-of commit 2815523 with an empty ``HOME``, started while other engineers' jobs
-kept the load average of the 8 cores between 14 and 47. The run was stopped
-after 94 minutes, when ``make sim-checks`` had ended and ``make mutants``
-had begun, with 5 of the 8 proof files done. Its wall-clock
-times are several times the processor times and say more about the load
-than about the run, so the processor time is the figure to use. Every
-figure is an upper bound for an idle machine.
+``.ci/run`` prints the wall-clock and processor time of every target, the
+runner prints the processor time spent in compiles and in tests, and ``make
+formal`` prints the processor time of every proof file. On a shared machine
+the wall-clock times depend mostly on the load, so compare processor times.
+The README, section "Measured results", gives the times of the last CI run.
 
-==========================  ====================  ===============================
-Part                        Processor time        Wall clock in this run
-==========================  ====================  ===============================
-``make lint``               102 s                 613 s
-``make elab``               2 s                   36 s
-``make coverage``           5,673 s               4,483 s
-of which 27 compiles        2,648 s               ``tb_large.f`` 771 s and
-                                                  ``tb_small.f`` 372 s of
-                                                  processor time
-of which 254 tests          3,015 s
-``make sim-checks``         479 s                 453 s
-``make formal``, 5 files    1,025 s               ``seq_cover`` 524 s,
-                                                  ``cap_floor`` 307 s,
-                                                  ``alloc_budget`` 130 s,
-                                                  ``cap_recover`` 61 s and
-                                                  ``cap_history`` 3 s of
-                                                  processor time
-==========================  ====================  ===============================
-
-The rest was not measured in this run. The other three proof files took
-about 1,800 s in earlier runs (``tel_energy`` 667 s, ``seq_safety`` 744 s
-over its three tasks and ``seq_handshake`` 409 s).
-``make mutants`` took 251 s of wall clock on 8 cores in the last CI run, so
-at most about 2,000 s of processor time. Together these give an estimate of
-about 11,100 s of processor time, or about 93 minutes on 2 cores if both
-stay busy, which is above the aim of 90 minutes and inside the limit of 120.
-On 8 cores the same work is at least 23 minutes. Neither figure was
-measured.
-
-In this run ``make coverage`` failed on ``tel_wrap_large`` and
-``tel_wrap_small`` alone. They run for 4 and 30 million cycles, and each had
-used about 330 s of processor time when the runner's wall-clock limit of
-600 s stopped it. Every other test passed or failed as a known issue, and
-both builds met the line and branch minimums. The runner's limit is now
-1,800 s, because each test ends on its own watchdog or cycle limit and the
-wall-clock limit only has to catch a hang on a loaded machine, and the
-untimed tests with the largest cycle limits now start first.
+Each test has a wall-clock limit of 1,800 s and each compile one of
+3,600 s (``--timeout`` and ``--compile-timeout`` of the runner). Every test
+also ends on its own watchdog or cycle limit, so the wall-clock limit only
+has to catch a hang on a loaded machine. The largest cycle limits are those
+of ``tel_wrap_large`` and ``tel_wrap_small``, 4 and 30 million cycles. Each
+proof file is stopped at ``FORMAL_TIMEOUT`` (3,600 s). The files that take
+longest (``tel_energy``, ``seq_cover``, ``seq_handshake``, ``seq_safety`` and
+``cap_floor``, in ``FORMAL_FIRST`` of the Makefile) start first, so that
+none of them is left running alone at the end.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -149,8 +288,8 @@ Three targets outside CI check the synthesized netlist of the small build.
 ``top_smoke_small`` with the netlist bound beside the RTL and compares every
 output on every cycle out of reset, and ``make gate-xcheck`` resets the
 netlist from unknown values and checks that every control output is known
-afterwards. ``syn/layout/README.rst`` describes them with the layout flow and
-gives their results.
+afterwards. The *Layout* document in ``syn/layout/`` describes them with the
+layout flow and gives their results.
 
 Compile options and order
 -------------------------
@@ -158,20 +297,24 @@ Compile options and order
 A testlist line of the form ``verilator <file list> <options>`` adds Verilator
 options to every compile of that file list. The options apply only when
 Verilator runs the tests, and a second line for the same file list fails the
-run. Two file lists use it:
+run. Five file lists use it:
 
-==============================  ================================================
-File list                       Options
-==============================  ================================================
-``dv/unit/seq/msk_seq_tb.f``    ``--unroll-count 4 --output-split-cfuncs 200``
-``dv/unit/alloc/alloc_tb.f``    ``--unroll-count 4``
-==============================  ================================================
+=====================================  ================================================
+File list                              Options
+=====================================  ================================================
+``dv/top/tb_large.f``                  ``--unroll-count 4``
+``dv/top/tb_small.f``                  ``--unroll-count 4``
+``dv/unit/alloc/alloc_tb.f``           ``--unroll-count 4``
+``dv/unit/alloc_scan/alloc_scan.f``    ``--unroll-count 4``
+``dv/unit/seq/msk_seq_tb.f``           ``--unroll-count 4 --output-split-cfuncs 200``
+=====================================  ================================================
 
 Verilator unrolls loops of up to 64 passes and copies every task into each of
-its calls, so the 64-core loops of the sequencer testbench's tasks made one
-function of about 415,000 lines in the large build. With loops of more than
-four passes kept, the longest function is the register update of the 64
-clock channels and device models, which ``--output-split-cfuncs`` splits.
+its calls, so the 64-core loops of these testbenches would make functions of
+hundreds of thousands of lines in the large build, which take many minutes to
+compile. With loops of more than four passes kept, the longest function of
+the sequencer testbench is the register update of the 64 clock channels and
+device models, which ``--output-split-cfuncs`` splits.
 
 Note that Verilator keeps only the last nonblocking write to an element of a
 packed array made in a loop that it does not unroll, inside an initial block
@@ -182,12 +325,13 @@ The runner starts the compiles that took longest in the last run in the same
 build folder first, and keeps their times in ``compile_seconds.json`` there.
 A compile without a recorded time could be long, so it starts ahead of the
 timed ones, in the order of the size of its sources, the large build first.
-Tests are ordered the same way by ``test_seconds.json``: among the tests
+Tests are ordered the same way by ``test_seconds.json``. Among the tests
 that are ready, the one that took longest in the last run starts first. A
 test without a recorded time starts ahead of the timed ones, those with the
 largest ``+watchdog`` or ``+max_cycles`` first and the others in testlist
-order. A test starts as soon as its own model is built, without waiting for
-the other models of its testlist.
+order. A simulation starts as soon as its own model is built, without
+waiting for the other models of its testlist. A ``py`` line waits for every
+earlier line of its testlist, and no later line starts before it ends.
 
 By default the runner runs as many tests at once as the processes it may
 use, which ``taskset`` limits. While models are still being compiled, every
@@ -198,11 +342,8 @@ own beyond them.
 Each compile has two steps. Verilator writes the model's C++ into the
 model's folder, one file for about every 20,000 statements, and ``make``
 then compiles those files. Every ``make`` of a run takes its jobs from one
-pool of ``-j`` slots, so a top-level testbench, whose C++ is 44 MB (small
-build) or 85 MB (large build) in 72 or 102 files, is compiled on every slot
-that the short unit compiles leave free. Before, Verilator was given
-``-j 2`` per compile, which also joined the C++ into two files, and the
-two halves of the top-level testbench were compiled one per core.
+pool of ``-j`` slots, so a top-level testbench is compiled on every slot
+that the short unit compiles leave free.
 
 =====================  ===============  ==================================
 Make variable          Value            Code
@@ -213,162 +354,16 @@ Make variable          Value            Code
 =====================  ===============  ==================================
 
 Verilator's makefile defaults to ``-Os`` for the model, at which gcc spends
-most of a top-level compile in a few functions of several megabytes. You can
-compile at another level with ``--cxx-opt`` (for example
+most of a top-level compile in a few functions of several megabytes. At
+``-O0`` the top-level model runs several times slower, which costs more in
+the top-level tests than the compile saves, so the runner uses ``-O1``. You
+can compile at another level with ``--cxx-opt`` (for example
 ``--cxx-opt=-O0``). The runner keeps the make variables of the last compile
 in the model's folder and rebuilds every object when they change, because
-make itself would keep the old objects. When
-``ccache`` is installed the runner compiles through it, and ``.ci/run``
-keeps its cache in ``build/ccache``. Within one run this saves the runtime
-library, which every model compiles with the same flags, and most of a
-mutant's compile. In a run of M034 alone, limited to 2 cores and started
-with an empty cache, the unmutated ``tb_small.f`` model took 376 s of
-processor time at ``-O1`` and the mutated one 36 s, because most of its C++
-files were found in the cache. At ``-O0`` the same two compiles took 180 s
-and 114 s, and the three droop tests took 51 s instead of 9 s, so the mutant
-run keeps ``-O1``.
-
-The top-level testbench of the small build was compiled by hand from one
-Verilator output with each setting, two jobs each. The ``-O0`` and ``-Os``
-compiles were started together and the ``-O1`` compile four minutes later,
-all beside other engineers' jobs on the 8-core machine. The
-load average is given with each figure, because it changed the wall-clock
-times far more than the settings did, and the processor time is the figure to
-compare. ``top_random_small`` was then run with each binary.
-
-=====================================  ================  ===========================  ======================
-Step                                   ``-O0``           ``-O1``                      ``-Os``
-=====================================  ================  ===========================  ======================
-C++ compile, processor time            128 s             496 s                        stopped after 37 min
-                                                                                      with 24 of 75 files
-C++ compile, wall clock with ``-j2``   201 s, load 6-24  3,660 s, load 25-69
-``top_random_small``, processor time   45.4 s, 35.3 s    6.2 s, beside the second
-                                                         ``-O0`` run
-=====================================  ================  ===========================  ======================
-
-Verilator itself took 22 s (small build) and 49 s (large build) with the
-machine nearly idle. The large build's C++ compile and the other tests were
-not timed with each setting. At ``-O0`` the model runs six to seven
-times slower, which costs more in the top-level tests than the compile
-saves, so the runner uses ``-O1``. These runs do not settle ``-O1`` against
-``-Os``. Per file, ``-O1`` took 63 s of processor time for a 2.6 MB file and
-``-Os`` 44 s and 52 s for files of 1.0 MB and 2.1 MB, and the binary and run
-time at ``-Os`` were not measured.
-
-The sequencer and allocator suites were timed on commit 7ab537a and on
-commit f681c29 with
-``python3 dv/run_tests.py -k '^seq_|^alloc_' -j 2 --build-dir <folder>``.
-Other jobs shared the 8-core machine, so the one-minute load average is given
-with each run. All 29 tests passed in every run, and each test log matched
-the one of commit 7ab537a.
-
-========================================  ==================  ================
-Figure                                    Commit 7ab537a      Commit f681c29
-========================================  ==================  ================
-Compile of the large sequencer testbench  1,186 s             17.3 s, 22.5 s
-All 29 tests, wall clock                  20 min 15 s         31 s, 39 s
-Load average during the run               0.7 rising to 30.4  5.5 to 7.0
-========================================  ==================  ================
-
-The same compile run by hand, with the runner's Verilator command and
-``-j 2``, took 1,168 s of processor time before the change and 41 s after
-it. This page gives no time for ``make test`` or ``.ci/run`` after the
-change.
-
-Results in Verilator
---------------------
-
-The selection above, run by ``make coverage``, gave 102 passed, 0 failed and
-1 expected failure (``top_settle_small``).
-
-Results in the team's simulator
--------------------------------
-
-In the runs below the team's simulator started every register at X, where
-Verilator starts it at a random value. The command in ``tools/tools.mk`` now
-starts the design under test from a random two-state state instead, and the
-page does not claim that the results below hold with it. The simulator ran
-the selection above as follows.
-
-==========================  =====  ======  ======  =================
-Testlist                    Tests  Passed  Failed  Expected failure
-==========================  =====  ======  ======  =================
-``dv/unit/alloc``           5      5       0       0
-``dv/unit/cap``             14     14      0       0
-``dv/unit/est``             19     15      4       0
-``dv/unit/est_smoke``       2      2       0       0
-``dv/unit/regs``            4      4       0       0
-``dv/unit/seq``             24     24      0       0
-``dv/unit/therm``           18     18      0       0
-``dv/top``, small build     17     14      2       1
-Total                       103    96      6       1
-==========================  =====  ======  ======  =================
-
-In the large build, ``top_smoke_large`` and ``top_random_large`` passed. The
-offline checks of the ``top_random_large`` log, run by hand as
-``MSK_BUILD_DIR=<build folder> python3 dv/top/check_estimates.py random`` and
-the same for ``check_control.py``, passed as well. They compared 840
-estimates (784 bit-exact, worst 0.18 W from the float64 model) and 48
-allocations with the control-path model.
-
-The six failures and the expected one have two causes.
-
-==========  ======================================  ==========================================================
-Cause       Tests                                   First error
-==========  ======================================  ==========================================================
-Checker     ``est_reset_large``,                    ``a_bank_stable`` in ``msk_power_estimator_chk``: result
-            ``est_reset_small``,                    bank changed without ``window_done``
-            ``est_random_s1_large``,
-            ``est_random_s2_small``
-Testbench   ``top_floor_small``,                    recovery: package power 13.96 W is still far below the
-            ``top_floor_kp0_small``                 18.48 W cap
-Testbench   ``top_settle_small``                    an expected failure, but with an overshoot of 23.91 %
-                                                    where Verilator shows at most 4.15 %
-==========  ======================================  ==========================================================
-
-The estimator checker disables ``a_bank_stable`` with ``!out_of_reset``, a
-register loaded from ``rst_n`` at the same edge. The condition of
-``disable iff`` is evaluated with current values, so after a reset of one
-cycle the property is already enabled on the next edge, and ``$stable``
-compares the cleared bank with the bank before the reset. Verilator takes
-the sampled value and skips that edge. Moving ``out_of_reset`` from the
-``disable iff`` into the antecedent makes all four tests pass.
-
-The top-level testbench sets the core loads and the plant's event energies
-at time 0, while the initial blocks of ``msk_tb_cores`` and ``msk_tb_plant``
-set the same variables to their defaults. The team's simulator ran the
-models' initial blocks last, so every core kept the default load of 128 and
-the plant counted no event energy. The uncapped package power of the floor
-test is then 23.10 W instead of 37.96 W. The top-level tests that pass in the
-team's simulator ran with this lighter stimulus too. Declaring the defaults
-with the variables, whose initializers run before any initial block, or
-letting the test wait one time step (``#0``) before it configures the models,
-removes the race. In a copy of the testbench of commit 9d381ce with that
-wait, ``top_floor_small``, ``top_floor_kp0_small`` and ``top_random_large``
-passed, the floor test
-reported the same 30.18 W as Verilator, and ``top_settle_small`` failed on
-the same steps as in Verilator.
-
-Both causes are now removed: the assertion takes ``out_of_reset`` in its
-antecedent, and the top-level test waits one time step before it configures
-the models. On the tree with both changes the team's simulator passed every
-estimator test (``make test SIM=<name> TEST_ARGS='-k ^est'``, 21 passed, 0 failed), and
-``top_floor_small``, ``top_floor_kp0_small`` and ``top_random_small``, with
-``top_settle_small`` an expected failure as in Verilator. In Verilator the
-estimator tests and ``top_smoke_small``, ``top_floor_small`` and
-``top_random_small`` passed again with both changes. This page gives no
-result of the whole selection in the team's simulator after the changes.
-
-Every top-level test that the large build then had ran in the team's
-simulator on that tree, with ``characterize``, ``top_prepare`` and the two
-offline checks. All nine passed and ``top_settle_large`` failed as the expected
-failure, with the same settling times as in Verilator. ``top_estimates``
-passed. ``top_control`` found no fault in any log, but failed because the
-logs of ``vreg_noack`` and ``clk_late_ack``, which run at the small build
-only, were not in that selection. The small build's top-level tests, run
-again the same way (``-k ^top_.*_small$$`` with the four helper tests), gave
-16 passed, 0 failed and ``top_settle_small`` as the expected failure, and
-``top_control`` passed on their logs.
+make itself would keep the old objects. When ``ccache`` is installed the
+runner compiles through it, and ``.ci/run`` keeps its cache in
+``build/ccache``. Within one run this saves the runtime library, which every
+model compiles with the same flags, and most of a mutant's compile.
 
 Rail model and ramp limiter
 ---------------------------
@@ -387,15 +382,17 @@ The rail model testbench (``dv/unit/rail``) replays vector files that
 (``est.rail_current``) changes only with a window-done strobe every 256
 cycles, and the set point (``opstate.vforce``) slews like a regulator. The
 testbench compares every output in every cycle with the bit-exact model in
-``dv/model/msk_rail_model.py``, with the timing of ``doc/rail_model.rst``, and
-logs each valid pulse. ``check_rail.py`` then compares the logged pulses with
-the bit-exact model again and compares each voltage with a SciPy simulation
-of the continuous circuit (``solve_ivp``, DOP853 at a relative tolerance of
-1e-12). In that simulation the load is constant over each step and the set
-point runs linearly between the samples of two steps. The coefficients are
-the exact discretization of each rail's R, L and C, computed from one matrix
-exponential and rounded to Q11.20. Every rail has its own circuit, with a
-characteristic impedance of 1 to 3 mOhm.
+``dv/model/msk_rail_model.py``, with the timing of the *Rail model* chapter,
+and logs each valid pulse. ``check_rail.py`` then compares the logged pulses
+with the bit-exact model again and compares each voltage with a SciPy
+simulation of the continuous circuit (``solve_ivp``, DOP853 at a relative
+tolerance of 1e-12). In that simulation the load is constant over each step
+and the set point runs linearly between the samples of two steps. The
+coefficients are the exact discretization of each rail's R, L and C,
+computed from one matrix exponential and rounded to Q11.20. Every rail has
+its own circuit, with a characteristic impedance of 1 to 3 mOhm. The check
+fails if a voltage differs from the SciPy simulation by more than the
+specification's 1 mV.
 
 =============  ======================================================================  ======================
 Case           Stimulus                                                                Compared with
@@ -417,66 +414,51 @@ Case           Stimulus                                                         
 =============  ======================================================================  ======================
 
 ``dv/model/test_rail_model.py`` (``rail_model_checks``) tests the model
-itself. Its float64 step matches the SciPy simulation within 2e-12 mV, and
-its integer update is checked on hand-worked sums, floors and clamps.
+itself. Its float64 step is compared with the SciPy simulation, and its
+integer update is checked on hand-worked sums, floors and clamps. Most of the
+design's voltage error is the floor of the 25 uV output code, so the
+bit-exact model is as far from the SciPy simulation as the design.
 
 The ramp limiter testbench (``dv/unit/ramp``) drives the three requester
 classes of every core with random requests, random levels and full flags.
-Each request is held until its grant, dropped in the next cycle, and raised
-again at the earliest one cycle later. The testbench asserts the handshake,
-one grant per rail per cycle, no grant during reset and, in the bursts, the
-latency bound B of ``doc/ramp.rst``. It writes a trace of every cycle.
-``check_ramp.py`` replays the trace through ``ramp_model.py``, a model
-written from ``doc/ramp.rst``, and compares every grant and every status
-output in every cycle. On the logged outputs alone it also checks that each
-grant had enough tokens or a full bucket at its decision, that the slots in
-use never exceed the limit, and that grants of one rail are at least three
-cycles apart.
+Outside the ``withdraw`` case, each request is held until its grant, dropped
+in the next cycle, and raised again at the earliest one cycle later. The
+testbench asserts the handshake, one grant per rail per cycle, no grant
+during reset and, in the bursts, the latency bound B of the *Ramp limiter*
+chapter. It writes a trace of every cycle. ``check_ramp.py`` replays the
+trace through ``ramp_model.py``, a model written from that chapter, and
+compares every grant and every status output in every cycle. On the logged
+outputs alone it also checks that each grant had enough tokens or a full
+bucket at its decision, that the slots in use never exceed the limit, and
+that grants of one rail are at least three cycles apart. The limiter's bound
+checker asserts the wait bound W on every grant (*Ramp limiter*, section
+"Checks").
 
-==========  =============================================================================
-Case        Stimulus
-==========  =============================================================================
-``reset``   the registers at their reset values, request rates of 0.5 % to 30 % per
-            requester and cycle, then one burst
-``random``  14 phases of random register sets (slot-limited, bucket-limited, steps larger
-            than the bucket), single fields and table entries changed in flight, and a
-            reset in mid-run with requests held through it
-``burst``   21 bursts in which every requester of every rail requests in the same cycle,
-            with the reset values, random sets and sets limited by slots or by the bucket
-==========  =============================================================================
-
-The figures below come from ``make test`` with the selection above, run on
-commit f89ad79, where all 27 tests passed. The limit of 1 mV is the
-specification's.
-
-=========================================  ======================  ======================
-Figure                                     Large build             Small build
-=========================================  ======================  ======================
-Worst voltage error from SciPy, step       0.027 mV                0.026 mV
-Worst voltage error from SciPy, ramp       0.025 mV                0.025 mV
-Worst voltage error from SciPy, resonance  0.055 mV                0.056 mV
-Rail valid pulses unequal to the model     0 of 47,424             0 of 11,928
-Ramp grants unequal to the model           0 of 55,573             0 of 14,306
-Last grant of a burst, reset values        74 cycles, bound 74     74 cycles, bound 74
-=========================================  ======================  ======================
-
-Most of the voltage error is the floor of the 25 uV output code. The
-bit-exact model alone is as far from SciPy as the design, and the float64
-model with unrounded coefficients is within 2e-9 mV.
-
-The ramp model also matched the status outputs in every cycle outside reset.
-
-The same 27 tests also passed in the team's simulator (``make test
-SIM=<name>`` with the same selection), with the same voltage errors. Its
-random sequences differ, so the ramp requesters there made other requests.
-This page gives no coverage figure for the rail model or the ramp limiter.
+============  =============================================================================
+Case          Stimulus
+============  =============================================================================
+``reset``     the registers at their reset values after a power-on reset, with every
+              requester raised and no grant in the first 300 cycles, then a reset of the
+              block alone in mid-traffic with every slot held for 65,535 cycles, then the
+              kept requests drained under programmed settings and one burst
+``random``    14 phases of random register sets (slot-limited, bucket-limited, steps larger
+              than the bucket), single fields and table entries changed in flight, and a
+              reset in mid-run with requests held through it
+``burst``     21 bursts in which every requester of every rail requests in the same cycle,
+              with the reset values, random sets and sets limited by slots or by the bucket
+``starve``    seven small requesters of every rail raised again at once after their
+              grants, beside one large wake
+``withdraw``  a request withdrawn before its decision, in the decision cycle, in the next
+              cycle and in the grant cycle, alone and beside a rival, then withdrawals at
+              random
+============  =============================================================================
 
 Telemetry
 ---------
 
 The telemetry testbench (``dv/unit/tel``) drives ``msk_telemetry`` on its own
 in both builds, with the unit's checker bound. Its reference model is part of
-the testbench and follows ``doc/telemetry.rst``. You run it with:
+the testbench and follows the *Telemetry* chapter. You run it with:
 
 .. code-block:: none
 
@@ -522,36 +504,21 @@ Case          Stimulus
 ============  ================================================================================
 
 The counters start from reset, so the wraps are reached by running at the
-highest scale, not by starting near the wrap point. The model's checks were
-tested by planting six faults in a copy of the model: the commit one cycle
-early, ``critical`` left out of HOT, a read latency of 3, the fraction
-dropped, cores mapped to the wrong rail and ``IDLE_TRANSITION`` left out of
-CGATED. The small build's ``random`` or ``phase`` case reported each of them.
+highest scale, not by starting near the wrap point. Six faults planted in a
+copy of the model were each reported by the small build's ``random`` or
+``phase`` case: the commit one cycle early, ``critical`` left out of HOT, a
+read latency of 3, the fraction dropped, cores mapped to the wrong rail and
+``IDLE_TRANSITION`` left out of CGATED.
 
-The results below were measured with the command above on commit 9a76d9c.
-
-============================  ================  ============================
-Figure                        Large build       Small build
-============================  ================  ============================
-Tests passed                  6 of 6            6 of 6
-Words read                    20,617            18,150
-Words unequal to the model    0                 0
-Snapshots                     246               299
-Windows committed             263,331           2,098,168
-Wraps                         package once      package twice, rail 0 once
-============================  ================  ============================
-
-The following was not run. No core energy counter, no rail counter of the
-large build and no cycle counter was run to its wrap point (2^24 windows for
-a core, 2^48 cycles), so the ``HI`` words of the cycle counters were read
-only as 0. No snapshot falls within the 4 cycles from a read's start to its
-answer, because the register block cannot issue both at once and the
-chapter does not say in which read stage the snapshot is taken. An answer
-due in a cycle in which ``rst_n`` is low is accepted with or without
-``valid``. The fraction of a counter cannot be read and is seen only through
-its carries into the integer part. ``make sim-checks`` runs the telemetry
-tests in the team's simulator, but this page gives no result of that run and
-no coverage figure for the telemetry testbench.
+The testbench leaves the following unchecked. No core energy counter, no
+rail counter of the large build and no cycle counter reaches its wrap point
+(2^24 windows for a core, 2^48 cycles), so the ``HI`` words of the cycle
+counters are read only as 0. No snapshot falls within the 4 cycles from a
+read's start to its answer, because the register block cannot issue both at
+once and the chapter does not say in which read stage the snapshot is taken.
+An answer due in a cycle in which ``rst_n`` is low is accepted with or
+without ``valid``. The fraction of a counter cannot be read and is seen only
+through its carries into the integer part.
 
 Coverage
 --------
@@ -564,10 +531,12 @@ integration*). Each simulation writes
 judges the data of each build on its own.
 
 A build's coverage is that of every simulation compiled with the build's
-parameters: the top-level tests of ``tb_large.f`` or ``tb_small.f`` and the
-unit tests whose testbench top ends in ``_large`` or ``_small``. The unit
-tests count for the units they instantiate. Within a build, a point is taken
-as one source point (file, line, column and kind), hit if any instance of its
+parameters. The runner takes the build from the name of the testbench top
+or of the file list, which must hold ``large`` or ``small`` as a part of its
+own between underscores (``msk_seq_tb_large``, ``tb_small.f``). A
+simulation whose names hold neither fails the coverage run. The unit tests
+count for the units they instantiate. Within a build, a point is taken as one
+source point (file, line, column and kind), hit if any instance of its
 module was hit by any test. The report counts the line and branch points of
 ``rtl/`` and fails if either is below 90 % in either build. It also fails if
 a simulation that passed wrote no data, if a data file holds a line it
@@ -587,7 +556,7 @@ an exclusion that matches no point. The exclusions are:
   functions of ``msk_cap_pi.sv``, ``msk_rail_update.sv`` and
   ``msk_rail_extrapolate.sv``),
 - functions that only set parameters, which run during elaboration and keep
-  their points at zero (the depth functions of the carry-save trees, the
+  their points at zero (the depth functions of ``msk_csa_tree.sv``, the
   reciprocal table of ``msk_alloc_water.sv`` and the product offset of
   ``msk_rail_update.sv``).
 
@@ -615,30 +584,9 @@ A point is hit if any test of either build hits it, and the report lists
 each one as hit or missed with its count in each build. A missed point fails
 the run unless ``dv/known_issues.txt`` holds a line for ``cover.<name>`` with
 the reason, as for a failing test. A listed point that is hit fails as well.
+The list holds no cover point, so every one of the 54 points must be hit.
 To add a point, add one labelled ``cover property`` line to the module of its
 unit. The report finds it by its label.
-
-Every top-level test of the small build, 38 simulations with
-``characterize`` and ``top_prepare``, was run under coverage with
-``python3 dv/run_tests.py --coverage --cxx-opt=-O0 -k ... -j 3`` in two
-selections, and the report was run on their data together. All passed, the
-six settling tests as expected failures. Over these tests alone, without the
-unit tests, the small build reached 98.1 % of its line points (991 of 1,010)
-and 98.6 % of its branch points (947 of 960), with ``rtl/seq`` lowest at
-88.7 % of its line points. The plan then had 53 cover points, and 45 of them
-were hit. The eight missed ones are listed in ``dv/known_issues.txt``: droop
-escalation to level 0, a rail and a thermal scope flagged floored, clock
-handshake faults during initialization and while frequencies are lowered,
-regulator faults during initialization and while the voltage is raised, and
-a swap in the commit cycle. That run left out the large build and the unit
-tests. The six sequencer, droop and swap points among them are now reached by
-``top_seq_init_faults``, ``top_seq_fault_moves``, ``top_droop_to_zero`` and
-the commit steps of ``top_coef_swap``, each of which also checks the outcome
-that its chapter gives. A coverage run of the small build's four tests hit
-all six, so they are no longer listed. The top-level tests added since then and ``c_ramp_age_holds``, the
-54th point, were not in it, and this page does not claim that
-``c_ramp_age_holds`` is hit. It has no line in ``dv/known_issues.txt``, so a
-coverage run in which no test hits it fails.
 
 ==========================================  ================================  ================================================
 Cover points                                Module                            Hit when
@@ -662,126 +610,6 @@ Cover points                                Module                            Hi
                                                                               differs from its committed level or its clock
                                                                               request is out
 ==========================================  ================================  ================================================
-
-The figures below were measured on commit 87a37a6 in a clean clone with
-``python3 dv/run_tests.py --coverage -j 3``, before the report above
-existed. They count a point once for each testbench and build that
-instantiates its module, over both builds together, so a block that only the
-unit test reaches counts as missed in the top-level instance.
-That runs all 216 tests of the 13 testlists, which are 194 simulations in
-both builds, the large build's top-level tests included, and 22 Python steps.
-198 tests passed, 16 failed and 2 failed as expected. The failures are
-``top_latency_large``, ``top_mixed_rail_small``, the ten settling tests under
-the policies other than equal share, ``top_droop_escalate_small``,
-``top_ramp_stagger_small`` and the offline checks ``top_estimates`` and
-``top_control``. Run again without coverage on the same commit,
-``top_latency_large``, ``top_mixed_rail_small``, ``top_droop_escalate_small``,
-``top_ramp_stagger_small`` and ``top_estimates`` failed with the same errors.
-The settling tests and ``top_control`` were not run again. Every simulation
-wrote its data except ``top_droop_escalate_small`` and
-``top_ramp_stagger_small``, which stopped at their error limit. With the
-testbenches, the run printed 91.8 % of line points (8775 of 9554) and 87.4 %
-of branch points (9837 of 11260).
-
-=================  ========================  ========================
-Folder             Line points               Branch points
-=================  ========================  ========================
-``rtl/regs``       76.0 % (563 of 741)       96.8 % (300 of 310)
-``rtl/est``        100.0 % (439 of 439)      100.0 % (484 of 484)
-``rtl/therm``      96.6 % (85 of 88)         97.5 % (78 of 80)
-``rtl/cap``        100.0 % (280 of 280)      95.3 % (204 of 214)
-``rtl/alloc``      95.5 % (3629 of 3801)     99.7 % (4406 of 4418)
-``rtl/seq``        88.9 % (193 of 217)       97.8 % (405 of 414)
-``rtl/rail``       72.9 % (151 of 207)       94.3 % (164 of 174)
-``rtl/droop``      100.0 % (21 of 21)        100.0 % (22 of 22)
-``rtl/ramp``       87.7 % (171 of 195)       97.9 % (137 of 140)
-``rtl/idle``       100.0 % (45 of 45)        95.7 % (67 of 70)
-``rtl/telemetry``  82.8 % (245 of 296)       95.7 % (270 of 282)
-``rtl/top``        no points                 no points
-``rtl/common``     100.0 % (3 of 3)          100.0 % (6 of 6)
-All of the above   92.0 % (5825 of 6333)     98.9 % (6543 of 6614)
-``rtl/checkers``   98.8 % (251 of 254)       93.5 % (359 of 384)
-=================  ========================  ========================
-
-The RTL as a whole meets the specification's 90 % of lines and branches.
-``rtl/regs``, ``rtl/seq``, ``rtl/rail``, ``rtl/ramp`` and ``rtl/telemetry``
-are below 90 % of their line points, mostly because of points that Verilator
-cannot count, as described next. ``rtl/top`` holds only instances and
-continuous assignments, which carry no points.
-
-Verilator 5.052 keeps two kinds of points that can never show a hit. An
-``if`` arm or ``case`` item whose statement is a ``return`` from a function
-is never counted. A small module in which such a function returned every
-value showed zero counts on those points, and nonzero counts once the returns
-were replaced by assignments. This affects the register read multiplexers
-``image()`` of ``msk_regs_config.sv`` and ``msk_regs_units.sv``, although the
-register block tests read every register, and the saturating functions of
-``msk_cap_pi.sv``, ``msk_rail_update.sv`` and ``msk_rail_extrapolate.sv``.
-A function that is called only to set a parameter runs during elaboration,
-but the body keeps its line points, which stay at zero. A small module showed
-the same. This affects the depth functions of the carry-save trees (at the
-time of the measurement four modules, now the shared ``msk_csa_tree.sv``), the
-reciprocal table of ``msk_alloc_water.sv`` and the product offset of
-``msk_rail_update.sv``. These are 446 line points and 24 branch points in all.
-The run excludes none of them. The folders that change
-when they are left out are:
-
-=================  ========================  ========================
-Folder             Line points               Branch points
-=================  ========================  ========================
-``rtl/regs``       98.3 % (563 of 573)       99.3 % (300 of 302)
-``rtl/cap``        100.0 % (280 of 280)      99.0 % (204 of 206)
-``rtl/alloc``      99.4 % (3629 of 3651)     99.7 % (4406 of 4418)
-``rtl/rail``       100.0 % (151 of 151)      98.8 % (164 of 166)
-``rtl/ramp``       100.0 % (171 of 171)      97.9 % (137 of 140)
-``rtl/telemetry``  98.8 % (245 of 248)       95.7 % (270 of 282)
-All RTL folders    98.9 % (5825 of 5887)     99.3 % (6543 of 6590)
-=================  ========================  ========================
-
-Without these points, only ``rtl/seq`` stays below 90 % of its line points,
-mostly because of the rail faults and illegal states of ``msk_seq_rail.sv``.
-
-The ten RTL files with the lowest coverage of line and branch points
-together, outside ``rtl/checkers`` and without the points above, are listed
-below. "Never" marks code that no test reaches in any instance, "missed at
-the top" code that only the unit tests reach, and "missed in the unit tests"
-code that only the top-level tests reach.
-
-===================================  ===========  =============  ==============================================================
-File                                 Line points  Branch points  Uncovered code
-===================================  ===========  =============  ==============================================================
-``idle/msk_idle_states.sv``          100.0 %      50.0 %         An ``IDLE_TIMEOUT`` of 0 (line 39), never. The idle states
-                                                                 have no unit testbench.
-``seq/msk_seq_rail.sv``              80.8 %       100.0 %        Rail fault while the frequencies are lowered (line 261) or
-                                                                 raised (line 281), never. Rail fault while the voltage is
-                                                                 raised (line 270), missed at the top, and while it is lowered
-                                                                 (line 292), missed in the unit tests. Illegal phase and mode
-                                                                 (lines 301 and 305), never.
-``seq/msk_seq_vreg_channel.sv``      92.0 %       95.0 %         Slew step of zero (line 84), never. Acknowledge held past the
-                                                                 timeout after the request falls (line 92), never. Illegal
-                                                                 handshake and wait states (lines 148 and 201), never.
-``regs/msk_regs_apb.sv``             85.7 %       100.0 %        Illegal bus state (line 134), never.
-``telemetry/msk_tel_read.sv``        97.4 %       89.8 %         Package word select (line 118) and the answer of a package or
-                                                                 rail word (line 195), missed at the top of the large build,
-                                                                 which has no energy test. Answer of zero for a word that is
-                                                                 not a counter (line 197), missed at the top. Misc item past
-                                                                 the table (line 165), never. Block past the last group (line
-                                                                 179), never, and out of reach in both builds.
-``ramp/msk_ramp_wait.sv``            100.0 %      90.0 %         Wait counter saturated at 65535 cycles (line 35), never.
-``alloc/msk_alloc_scan.sv``          93.0 %       100.0 %        Hold, cut or raise price below the floor price (lines 135 to
-                                                                 146), missed in the allocator unit tests and reached in the
-                                                                 scan unit tests and at the top.
-``seq/msk_seq_clk_channel.sv``       91.7 %       98.5 %         Acknowledge held past the timeout after the request falls
-                                                                 (line 57), missed at the top. Illegal handshake state (line
-                                                                 110), never.
-``regs/msk_regs_obs.sv``             100.0 %      91.7 %         Rail index past the last rail (line 132), reached in the small
-                                                                 build and out of reach in the large build, whose 8 rails fill
-                                                                 the index field.
-``alloc/msk_alloc_inputs.sv``        95.9 %       98.1 %         Activity above its maximum (line 130), never. Table voltage
-                                                                 above the leakage grid (line 157), never. ``POL_COUNT`` above
-                                                                 the core count (line 197), reached only in the small build's
-                                                                 allocator unit tests.
-===================================  ===========  =============  ==============================================================
 
 Formal proofs
 -------------
@@ -856,271 +684,131 @@ harnesses add to close an induction (for example those under
 ``SEQ_HELPERS``) are not mirrored in the checkers. ``seq_cover`` proves no
 property and has no row.
 
-The energy proof ``tel_energy`` stays bounded, at depth 18 with a 1-bit
-scale and 24-bit counters. An unbounded proof at the small build's own
-widths was tried once, by k-induction at depth 16 with bitwuzla, and gave no
-answer in 45 minutes.
-
-The proofs were timed on commit c2fc7d1 beside other engineers' jobs, with a
-load average of 30 to 80 on the 8 cores, so the wall-clock times are far
-longer than on an idle machine and the processor time that SymbiYosys
-reports is the figure to use. ``alloc_budget``, ``cap_floor`` and
-``cap_history`` ran under ``make formal`` (before the proofs ran side by
-side), and ``seq_safety`` and ``tel_energy`` were started by hand with the
-same ``sby`` command at the same time.
-
-====================  ==============================  ===============  ===================
-File or task          Result                          Processor time   Wall clock
-====================  ==============================  ===============  ===================
-``alloc_budget``      proved by k-induction           199 s            2,390 s
-``cap_floor``         ``gap`` and ``positive``        9 s, 20 s
-                      proved, ``positive_cover``
-                      reached                         65 s
-``cap_history``       proved by PDR                   3 s              73 s
-``seq_safety``        ``one_rail`` and                197 s, 324 s
-                      ``small_build`` proved
-====================  ==============================  ===============  ===================
-
-``cap_floor``'s ``gap_cover`` (solver at 228 s of processor time),
-``seq_safety``'s ``two_rails`` (223 s) and ``tel_energy`` (214 s, at step 14
-of 18) had not ended when this page was written, and ``cap_recover``,
-``seq_cover`` and ``seq_handshake`` were not run.
-
-The floor recovery proof ``cap_floor`` was run task by task, one task at a
-time on one core, on commit ea06f8d. Its proof tasks use smtbmc with
+The floor recovery proof ``cap_floor`` has four tasks, which use smtbmc with
 bitwuzla.
 
-==================  =====================  =====================================================  =====
-Task                Mode                   Result                                                 Time
-==================  =====================  =====================================================  =====
-``positive``        k-induction, depth 12  proved, ``K = 2`` for leaving 0                        9 s
-``gap``             k-induction, depth 12  proved, ``K = 4`` above ``F = 767``                    5 s
-``positive_cover``  cover, depth 24        ``K - 1`` steps at 0, reached in step 21               35 s
-``gap_cover``       cover, depth 46        ``K - 1`` steps at or below ``F``, reached in step 41  201 s
-==================  =====================  =====================================================  =====
+==================  =====================  =====================================================
+Task                Mode                   Shows
+==================  =====================  =====================================================
+``positive``        k-induction, depth 12  the output leaves 0 within ``K = 2`` steps
+``gap``             k-induction, depth 12  the output rises above ``F = 767`` within ``K = 4``
+                                           steps
+``positive_cover``  cover, depth 24        ``K - 1`` steps at 0 can be reached
+``gap_cover``       cover, depth 46        ``K - 1`` steps at or below ``F`` can be reached
+==================  =====================  =====================================================
 
-The proof tasks were also run as bounded model checks to depth 50 on a copy
-of ``msk_cap_pi.sv`` that drops every step while the scope is blocked upward
-or downward. Both failed in step 21, with the integrator held at 0 by the
-floored flag or by the ``low`` flag of an output at 0. The other files of
-``dv/formal/`` were not run for this page.
+The cover tasks show that ``K`` is not larger than it needs to be. The
+proof tasks were also run as bounded checks to depth 50 on a copy of
+``msk_cap_pi.sv`` that drops every step while the scope is blocked upward or
+downward. Both failed in step 21, with the integrator held at 0 by the
+floored flag or by the ``low`` flag of an output at 0.
+
+Two proofs hold only within bounds. ``tel_energy`` is a bounded check to
+depth 18, one window and its commit, with the scale narrowed to 1 bit and
+the counters to 24 bits. The handshake proof and the small-build safety task
+of the sequencer use the bounded configuration that the *Operating-point
+sequencer* chapter gives (timeouts of at most 3 cycles, a table top of at
+most code 2, fast slews), while the safety tasks ``two_rails`` and
+``one_rail`` cover every configuration.
 
 Mutants
 -------
 
 ``make mutants`` runs ``dv/mutants/run.py`` on every row of the units listed
-in ``dv/mutants/enabled.txt``, as ``dv/mutants/README.rst`` describes. The
-telemetry unit is listed now, because both of its rows are proved
-equivalent. M041 is proved at ``msk_tel_read``. M040 loads the lane's select
-registers in every cycle instead of only with ``feed``. They are read only
-in the cycle after a ``feed``, when both copies hold the same values, so no
-test can kill it. It is proved at ``msk_tel_lane`` with the multipliers cut
-(``abc pdr``, 25 s, and 93 s again after the lane's products were split into
-12 x 8 parts). Without the cut the same proof was undecided after 800 s
-with ``abc pdr`` and after 600 s with ``scorr``, and the proof at
-``msk_telemetry`` after 1,202 s. With the cut, k-induction was still
-undecided after 600 s.
+in ``dv/mutants/enabled.txt``, as the *Mutants* document in ``dv/mutants/``
+describes. Every unit that has rows is listed, so the run takes the whole
+table. It first runs the catching tests on the unmutated tree, then applies
+each row and runs its catching tests. It passes only when every row is
+killed, proved equivalent or waived, and no more than two rows are waived.
 
-To check that the cut miter can still fail, three faults that do change the
-lane's outputs were planted in copies of it: the select registers never
-loaded, the select valid held high, and the power of slot 0 loaded for every
-core. Each gave a counterexample within 8 s and was reported as
-``undecided``.
+``dv/mutants/mutants.tsv`` holds 46 rows, M001 to M049 without M013, M024
+and M036, which were removed when their lines left the RTL. Its waiver
+column gives each row's status:
 
-.. code-block:: none
+======================  =====  =====================================================
+Status in the table     Rows   Rows
+======================  =====  =====================================================
+no waiver               35     each must be killed by one of its catching tests
+proved equivalent       9      M003, M011, M014, M040, M041, M042, M043, M044, M045
+waived with a reason    2      M002, M015
+======================  =====  =====================================================
 
-   python3 dv/mutants/run.py --id M040 --id M041 -j 1
+The table records no kill. The README, section "Measured results", gives
+the outcome of every row in the last run.
 
-This run, limited to 2 cores with ``taskset``, passed the four catching
-tests on the unmutated tree and reported both rows as equivalent (47 s and
-45 s, on commit 351de1d). The whole ``make mutants``, run by ``.ci/run`` on a
-clean clone of commit 5ba43bb, gave 32 killed, 5 equivalent and 2 waived of
-the table's 39 rows.
+======  ============================================  ===============================================
+Row     Change                                        Proof or reason
+======  ============================================  ===============================================
+M002    ``msk_est_recip``: ``busy`` resets to 1       waived. ``busy`` reaches only the bound
+                                                      checker, and the extra shift after reset
+                                                      changes only ``recip``, which every division
+                                                      rewrites before the core pipeline reads it.
+M003    ``msk_thermal``: ``trip_cap < hot_cap``       equivalent at the small build, ``abc pdr``
+        becomes ``<=``
+M011    ``msk_capping_loop``: ``low_q`` resets to     equivalent by ``cap_history``. ``low_q`` is
+        all ones                                      read only after every scope's bit is written.
+M014    ``msk_capping_loop``: ``snap_rail_limit``     equivalent at 2 cores on 1 rail, ``scorr``
+        resets to all ones
+M015    ``msk_regs_apb``: ``data_q`` resets to all    waived. ``data_q`` is read only while
+        ones                                          ``write_valid`` is high, after a write that
+                                                      has loaded it from ``pwdata``.
+M040    ``msk_tel_lane``: the select registers are    equivalent at the small build with the
+        loaded in every cycle, not only with          multipliers cut, ``abc pdr``
+        ``feed``
+M041    ``msk_tel_read``: ``core_q[0]`` resets to     equivalent at the small build, ``abc pdr``
+        all ones
+M042    ``msk_tel_read``: the request is decoded in   equivalent at the small build, ``abc pdr``
+        every cycle, not only with ``start``
+M043    ``msk_tel_lane``: the products are loaded in  equivalent at the small build with the
+        every cycle, not only after a select          multipliers cut, ``abc pdr``
+M044    ``msk_tel_split_add``: the low half resets    equivalent at ``msk_tel_energy``, 2 cores on 1
+        to all ones                                   rail with narrow counters, ``abc pdr``
+M045    ``msk_tel_energy``: the window's scale        equivalent at 2 cores on 1 rail with narrow
+        resets to all ones                            counters, ``abc pdr``
+======  ============================================  ===============================================
 
-New rows for telemetry and the allocator
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Both units were reworked after their first rows were drawn, so four more rows
-were drawn for each, which brings the table to 47 rows. The allocator's
-pricing passes were being changed at the time of the draw, so its rows were
-drawn only from the sources whose lines that change was not expected to
-touch, with ``draw.py --file``: the job sequencer, the scan tree, the demand
-total reciprocal and the rail sum tree. The draw gave three rows in the job
-sequencer and one in the scan tree. The table was committed with the
-catching tests before any row was run.
-
-======  ===========================================  ==========================================
-Row     Change                                       Result
-======  ===========================================  ==========================================
-M042    ``msk_tel_read``: the request is decoded     equivalent at ``msk_tel_read``, ``abc
-        in every cycle, not only with ``start``      pdr``, 37 s
-M043    ``msk_tel_lane``: the products are loaded    equivalent at ``msk_tel_lane`` with the
-        in every cycle, not only after a select      multipliers cut, ``abc pdr``, 46 s
-M044    ``msk_tel_split_add``: the low half resets   equivalent at ``msk_tel_energy`` at 2
-        to all ones                                  cores on 1 rail with narrow counters,
-                                                     ``abc pdr``, 116 s
-M045    ``msk_tel_energy``: the window's scale       equivalent at 2 cores on 1 rail with
-        resets to all ones                           narrow counters, ``abc pdr``, 137 s
-M046    ``msk_alloc_sequencer``: the rotation        killed by ``alloc_small``,
-        never steps                                  ``alloc_random_small``,
-                                                     ``alloc_rotation_small`` and
-                                                     ``alloc_reset_small``
-M047    ``msk_alloc_sequencer``: no price pass       killed by the same four tests
-        issues
-M048    ``msk_alloc_scan_tree``: the tree subtracts  killed by ``alloc_small``,
-        the right node                               ``alloc_random_small`` and
-                                                     ``alloc_scan_small``
-M049    ``msk_alloc_sequencer``: the rotation        killed by the same four tests as M046
-        count never steps
-======  ===========================================  ==========================================
-
-No test can kill the four telemetry rows. In M042 and M043, a register that
-is loaded only with a valid strobe is loaded in every cycle instead, and it is
-read only in the cycle after the strobe, when both copies hold the same value.
-M044 and M045 change a reset value that is never read: the low half of the
-split adder is read only after an add has loaded it, and the window's scale
-only after a ``window_done`` has loaded it. M044 is proved at
+No test can kill M040 or M042 to M045. In M040, M042 and M043 a register
+that is loaded only with a valid strobe is loaded in every cycle instead, and
+it is read only in the cycle after the strobe, when both copies hold the same
+value. M044 and M045 change a reset value that is never read. The low
+half of the split adder is read only after an add has loaded it, and the
+window's scale only after a ``window_done`` has loaded it. M044 is proved at
 ``msk_tel_energy``, which holds every instance of the adder, because the
 adder's own output shows the reset value.
 
-M044 and M045 are proved with the counter and scale widths of the energy
-proof (``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1) at 2 cores on
-1 rail. Like the proof of M014, they do not cover the small build. At the
-small build, ``abc pdr`` had no answer within 2,700 s for either row with
-the narrow widths, nor within 1,200 s for M045 at full width with the
-multipliers cut. These limits are wall-clock times on a machine with a load
-average of 20 to 47, where each proof got a small share of a core.
+A proof with the multipliers cut can report a spurious difference, which
+ends as ``undecided`` and never as equivalence. Three faults that do change
+the lane's outputs (the select registers never loaded, the select valid held
+high, and the power of slot 0 loaded for every core) were planted in
+copies of the lane, and each gave a counterexample with the cut.
 
-.. code-block:: none
-
-   python3 dv/mutants/run.py --id M042 --id M043 --id M044 --id M045 -j 1
-   python3 dv/mutants/run.py --id M046 --id M047 --id M048 --id M049 -j 1
-   python3 dv/mutants/equiv.py M042 --record
-   python3 dv/mutants/equiv.py M043 --cut-multipliers --record
-   python3 dv/mutants/equiv.py M044 --scope M044=msk_tel_energy \
-       --build NUM_CORES=2 --build NUM_RAILS=1 \
-       --build SCALE_WIDTH=1 --build INT_W=8 --record
-   python3 dv/mutants/equiv.py M045 \
-       --build NUM_CORES=2 --build NUM_RAILS=1 \
-       --build SCALE_WIDTH=1 --build INT_W=8 --record
-
-Both runs were limited to 2 cores with ``taskset`` and passed every catching
-test on the unmutated tree first, on commit ab63766. The telemetry rows all
-survived their five catching tests, and the allocator rows were all killed.
-The table now holds 47 rows: the 39 earlier ones, 4 new rows killed and 4
-new rows proved equivalent, with the two earlier waivers (M002 and M015). A
-full ``make mutants`` over the 47 rows was not run for this page.
-
-Thermal events, queued targets and table banks
-----------------------------------------------
-
-Three tests close the first three gaps of the next section. You run them
-with their inputs as follows:
-
-.. code-block:: none
-
-   python3 dv/run_tests.py -k '^characterize$' -k '^top_prepare$' \
-       -k '^top_hot_critical_' -k '^seq_replace_queued_' \
-       -k '^regmap_expect$' -k '^regblock_table_banks_' -j 2
-
-=============================  ================================================================
-Test                           Stimulus and check
-=============================  ================================================================
-``top_hot_critical_*``         The loop runs uncapped and ``ext_hot_async`` is raised for six
-                               periods with a hot level of 3 and a hold of 500 cycles. Every
-                               core must be at or below level 3 130 cycles after the rise.
-                               ``IRQ_STATUS.EXT_HOT`` and ``irq`` must be set, and the bit must
-                               stay clear after a clear while the input is still high. A sample
-                               of core 1 above the critical limit must raise ``crit_shutdown``
-                               exactly one cycle later and send every core to level 0, where it
-                               stays after the sensor cools, and ``IRQ_STATUS.CRITICAL`` is set
-                               once. Only a reset ends the shutdown. In the cycles that the test
-                               watches, which leave out its register accesses, no new clock
-                               request may ask for more than the cap from 8 cycles after it
-                               falls until the hold ends, or for the critical cap until six
-                               periods after the sensor cools. Every core's ``TEL_THR_HOT`` counter,
-                               read from snapshots, must grow by the input's high time plus the
-                               hold, and by every cycle from the rise of ``crit_shutdown``.
-``seq_replace_queued_*``       Every core is raised from level 2, and in rail 0's slew wait
-                               targets of 15 and then of a third level are sent 8 cycles apart.
-                               No new request may ask for level 15, for a clock level above the
-                               third level, or for a regulator code above the table voltage of
-                               the higher of the running plan and the third level. Every core
-                               must end at the third level. The test runs once with 9 above a
-                               running plan of 6 and once with 4 below a plan of 12.
-``regblock_table_banks_*``     3,000 random steps of shadow writes to every table (coefficients,
-                               level frequencies, leakage grid and retention fraction), swap
-                               requests and window closes, some of them in the completing cycle
-                               of a write. After every step each active word on ``cfg`` must
-                               equal the active bank of the testbench's register model, and
-                               ``TABLE_CTRL`` is read every 500 steps.
-=============================  ================================================================
-
-The figures below come from that command with ``--build-dir`` set and
-``taskset -c 0-5``, on commit 9e8a598, where all six tests passed. The HOT
-counts are the rise of each core's counter between two snapshots, and every
-core of the build rose by the same count.
-
-=============================================  =======================  =======================
-Figure                                         Large build              Small build
-=============================================  =======================  =======================
-``crit_shutdown`` after the critical sample    1 cycle                  1 cycle
-Cores above level 3 before, during and after   64, 0, 64                16, 0, 8
-the external hot
-HOT counts, external hot (2,840 and 2,841      3,340                    3,341
-cycles high, hold 500)
-HOT counts, critical shutdown to the first     139 and 3,738            140 and 2,971
-snapshot and between two later snapshots
-New requests watched in ``replace_queued``,    128 and 8, then 64 and   32 and 2, then 16 and 2
-clock and regulator, both rounds               8, none above the limit  none above the limit
-Table steps: writes, swap requests, swaps      1,496, 613, 375          1,528, 599, 351
-Active table words unequal to the model        0                        0
-=============================================  =======================  =======================
-
-None of the three tests failed, so none is listed in ``dv/known_issues.txt``.
+M014, M044 and M045 are proved at reduced sizes, not at the small build.
+M044 and M045 use the counter and scale widths of the energy proof
+(``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1).
 
 Requirements without a test that asserts them
 ---------------------------------------------
 
-Each requirement that simulation or a proof can check (functions, figures,
-latencies, reset behaviour, register behaviour and limits) was traced to the
-test or proof that checks it. The table lists the requirements that no test
-asserts, or whose test does not measure the requirement's own figure, with a
-test that would cover each. A check inside a test that ``dv/known_issues.txt``
-lists is counted as not asserted, because a fault it finds is reported as the
-expected failure. The requirements are named by their part and item. The
-first three rows are covered by the tests of the section above.
+The table lists the requirements that simulation or a proof can check
+(functions, figures, latencies, reset behaviour, register behaviour and
+limits) but that no test asserts, or whose test does not measure the
+requirement's own figure, with a test that would cover each. A check inside
+a test that ``dv/known_issues.txt`` lists is counted as not asserted,
+because a fault it finds is reported as the expected failure. The
+requirements are named by their part and item.
 
 =====================================  ===============================================  ===============================================
 Requirement                            What is missing                                  Test that would cover it
 =====================================  ===============================================  ===============================================
-Units, thermal manager: external hot   No top-level test takes a sample to the          ``top_hot_critical_*`` (added)
-input and critical shutdown            critical limit, so ``crit_shutdown``, the caps
-                                       of 0 and ``IRQ_STATUS.CRITICAL`` are checked
-                                       only in the thermal unit testbench. External
-                                       hot sets the caps of ``ramp_stagger``, but its
-                                       hold and ``IRQ_STATUS.EXT_HOT`` are not checked
-                                       at the ports.
-Units, operating-point sequencer: a    The sequencer tests change caps in mid-sequence  ``seq_replace_queued_*`` (added)
-new request arriving mid-sequence      and check the settled state, but none sends two
-replaces the queued one                targets during one sequence and checks that the
-                                       first is never asked for.
-Units, register block: tables          Only two coefficient words are checked on        ``regblock_table_banks_*`` (added)
-double-buffered and swapped only at    ``cfg`` before a swap. The level frequencies,
-window boundaries                      the leakage grid and the retention fraction are
-                                       checked only after one, and ``coef_swap``
-                                       changes only the coefficients, so a table
-                                       written straight into the active bank would
-                                       pass.
 Units, budget allocator: operating     The allocator unit tests assert 200 cycles       A top-level test that selects each policy in
 points within 200 cycles               under every policy. At the top every period is   turn with the loop running, steps the cap every
                                        timed only by the settling tests and             few periods and requires every ``target.valid``
-                                       ``hybrid_trim``, and all settling tests but      within 200 cycles of its ``budget.valid``.
-                                       those of equal share and demand on the large
-                                       build are known failures. Priority, Power and
-                                       Gradient are timed in no passing top-level
-                                       test, and the small build only under the
-                                       hybrid policy.
+                                       ``top_hybrid_*``, and every settling test is a   within 200 cycles of its ``budget.valid``.
+                                       known failure except those of equal share,
+                                       demand-weighted and the hybrid guard case on
+                                       the large build. Priority, Power and Gradient
+                                       are timed in no passing top-level test, and
+                                       the small build only under the hybrid policy.
 Units, budget allocator and capping    ``top_control_policies`` compares every          Run the model comparison (``--compare``) of
 loop: policies chosen at run time      allocation and capping result of the priority,   these logs as its own testlist line, and judge
                                        power, gradient, demand and hybrid logs with     the pricing bound of ``hybrid_settle`` in
@@ -1141,17 +829,17 @@ counters                               are checked only in the telemetry unit   
                                        ``droop.active`` and ``ramp.hold`` itself. No    which the testbench sees the reason on the
                                        top-level test reads them, so their sources in   units' interfaces.
                                        the allocator, the droop response and the ramp
-                                       limiter are not checked. HOT is now read by
+                                       limiter are not checked. HOT is read by
                                        ``top_hot_critical_*``.
 Units, telemetry: energy counters in   ``energy`` runs in the small build only, and     A large-build energy test that reads the 64
 the large build                        the large build's counters are checked in the    core powers over two windows, half in each.
                                        unit testbench alone.
 Corner cases: a thermal trip           ``thermal_trip`` runs in the small build only.   ``top_thermal_trip_large`` in the testlist.
 mid-transition, large build
-Units, register block: error and       No top-level test takes a rail or thermal scope  A rail current limit below the sum of its
-interrupt reporting                    to its floor, so ``RAIL_FLOORED``,               cores' floors and a thermal limit below a
-                                       ``THERM_FLOORED`` and their ``IRQ_STATUS`` bits  core's floor, with the flags, ``irq`` and the
-                                       are checked only in the unit testbenches.        clears read back.
+Units, register block: error and       No top-level test reads ``RAIL_FLOORED``,        A rail current limit below the sum of its
+interrupt reporting                    ``THERM_FLOORED`` or their ``IRQ_STATUS`` bits,  cores' floors and a thermal limit below a
+                                       so they are checked only in the unit             core's floor, with the flags, ``irq`` and the
+                                       testbenches.                                     clears read back.
 Proofs at small-build sizes            ``tel_energy`` is bounded at depth 18 with a     The energy proof by k-induction at the small
                                        1-bit scale and 24-bit counters. The             build's widths, and the small-build sequencer
                                        small-build tasks of ``seq_handshake`` and       tasks with every timeout, table code and slew
@@ -1159,27 +847,31 @@ Proofs at small-build sizes            ``tel_energy`` is bounded at depth 18 wit
                                        cycles, a table top of code 2 and fast slews.
 =====================================  ===============================================  ===============================================
 
-Every other requirement of that kind has a test or proof that can fail on it.
 The settling target, which most policies miss in one build or both (see
 ``dv/known_issues.txt``), is a missed target and not a missing test.
 
-What this page does not claim
------------------------------
+What this chapter does not claim
+--------------------------------
 
-- Any result of the top-level tests added in this round: ``reset_traffic``,
-  ``capped_price`` and its offline checks ``top_capped_pricing_equal`` and
-  ``top_capped_pricing_priority``, the ``rv_*`` and ``seq_*`` tests, and
-  ``wake_all`` with its settling measured from the end of the wake hold.
+- Any pass or fail result, figure or run time. The README, section
+  "Measured results", gives them for the run and commit that it names, and
   ``dv/known_issues.txt`` gives the reason for every test that is expected
   to fail.
-- Any result of ``make sim-checks``, or of a CI run that includes it.
-- Coverage of ``top_droop_escalate_small`` and ``top_ramp_stagger_small`` in
-  the run of commit 87a37a6, which stopped at their error limit before they
-  wrote their data.
-- Any result of the three tests of *Thermal events, queued targets and table
-  banks* beyond that section's run, or that they would fail on a faulty
-  design. No mutant was run against them. The rest of the suite was run on
-  commit 9e8a598 only as far as ``top_smoke_*``, ``top_thermal_trip_small``,
-  ``top_trip_control_small``, every ``seq_*`` test and ``regblock_*``, which
-  all passed.
-- Toggle, expression and FSM coverage, and any gate-level simulation.
+- That a test named by no mutant row would fail on a faulty design. No row
+  names ``alloc_race_*``, ``idle_bad_state``, ``seq_ack_clear_high_*``,
+  ``seq_replace_queued_*``, ``seq_freq_down_race_*``,
+  ``regblock_table_banks_*``, ``top_hot_critical_*`` or
+  ``top_droop_warm_cap_*`` among its catching tests. The *Design review*
+  chapter gives, for some of these tests, their result on the RTL before
+  the fix they check.
+- Any result in the team's simulator of a test that ``dv/sim_checks.txt``
+  does not list. The estimator, thermal, rail, ramp, droop, idle, register
+  block, demand scan and share step testbenches, the later sequencer cases,
+  ``alloc_race_*``, ``cap_windup_priced_*``, ``cap_pred_price`` and most
+  top-level tests run in CI in Verilator only.
+- Toggle, expression and FSM coverage, and the coverage of each instance of
+  a module, since a point counts as hit when any instance hits it.
+- Any proof beyond the sizes, depths and configurations given in *Formal
+  proofs* and *Mutants*.
+- Gate-level simulation beyond ``make gate-test`` and ``make gate-xcheck``,
+  which run outside CI.
