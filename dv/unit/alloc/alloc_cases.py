@@ -260,7 +260,7 @@ def opstate_of(inputs):
                                          "rail_fault")}
 
 
-def branches(result, bank, inputs, policy, count, cores):
+def branches(result, bank, inputs, policy, count, cores, rot=0):
     """Tags naming the branches an allocation took in the model."""
     tags = set()
     remainder = inputs["grant"] - sum(result["floor_price"])
@@ -301,6 +301,14 @@ def branches(result, bank, inputs, policy, count, cores):
         r = result["trim"] // PER_RAIL
         if any(result["thermal_floored"][r * PER_RAIL:(r + 1) * PER_RAIL]):
             tags.add("trim_hot_rail")
+
+            # The floored core leads the rail order at the voltage before
+            # the lift, so only its thermal budget keeps it from paying
+            first = cm.rail_order(r, cores, rot)[0]
+            members = range(r * PER_RAIL, (r + 1) * PER_RAIL)
+            if result["thermal_floored"][first] and result["level"][first] \
+                    == max(result["level"][c] for c in members) - 1:
+                tags.add("trim_hot_first")
 
     # Budgets below their floor prices, which the unspent grant must not count
     budgets = result["core_budget"]
@@ -543,7 +551,8 @@ def simulate(script):
             values["grant"], values["rail_budget"], values["thermal_budget"],
             cm.rotation(number, cores), bank=bank, policy=policy, count=count,
             wake=wake, committed=prep is not None)
-        tags = (branches(result, bank, values, policy, count, cores)
+        tags = (branches(result, bank, values, policy, count, cores,
+                         cm.rotation(number, cores))
                 if prep is not None else {"before_commit"})
 
         # The bank in force matters where the next or last bank changes it
@@ -1024,6 +1033,20 @@ def directed(build, cores, rails, jobs, seed):
         trimmed["thermal_budget"][r * PER_RAIL + 1] = fp[r * PER_RAIL + 1] // 3
     script.settled("trim_hot_rail", trimmed,
                    ("trim", "trim_hot_rail", "thermal_floored"))
+
+    # A thermally floored core held at level 8 first in every rail order,
+    # so that the payer of the trim's lift must pass over it
+    leading = base_inputs(rng, cores, rails)
+    leading.update(granularity, grant=int(34.0 / 16 * cores * WATT))
+    rot = cm.rotation(len(script.labels) + 1, cores)
+    heads = [cm.rail_order(r, cores, rot)[0] for r in range(rails)]
+    leading["sw_floor"] = [8 if c in heads else 2 for c in range(cores)]
+    fp = floor_prices(leading, cores)
+    leading["thermal_budget"] = list(leading["thermal_budget"])
+    for c in heads:
+        leading["thermal_budget"][c] = fp[c] // 3
+    script.settled("trim_hot_first", leading,
+                   ("trim", "trim_hot_rail", "trim_hot_first"))
     return script
 
 
