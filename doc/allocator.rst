@@ -1190,6 +1190,16 @@ fails unless the model keeps the trim on such a rail. The bound checker's
 trim assertion must then hold with the floored core priced above its thermal
 budget.
 
+The case ``trim_hot_first`` runs the same cores with a grant of 34 W (small
+build) or 136 W (large build). The first core of every rail order has a
+software floor of 8 and a thermal budget of a third of its floor price, and
+the other cores have a floor of 2. The floored core then sits at its rail's
+voltage ahead of every other core of the rail, and only its thermal budget
+keeps it from being the payer. The case fails unless the model keeps a trim
+whose rail order starts with such a core. The trim assertion exempts a
+floored core whatever its level, so a design that raised it would pass that
+assertion, and the case catches it by its levels instead.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model
