@@ -691,7 +691,7 @@ class Runner:
         unknown = [t.name for t in simulations if build_of(t) == "unknown"]
         for name in unknown:
             self.console.say(f"coverage: no build named in the top or file "
-                             f"list of {name}")
+                             f"list of {name}, counted with every build")
         manifest = {sanitize(t.name): {"build": build_of(t),
                                        "status": t.status}
                     for t in simulations}

@@ -223,10 +223,13 @@ def report(options):
 
     # Check that every simulation that passed wrote its data
     by_build = {}
+    shared = []
     failed = False
     for name, entry in sorted(tests.items()):
         path = options.data / entry["build"] / f"{name}.dat"
-        if path.is_file():
+        if path.is_file() and entry["build"] == "unknown":
+            shared.append(path)
+        elif path.is_file():
             by_build.setdefault(entry["build"], []).append(path)
         elif entry["status"] in ("PASS", "XPASS"):
             say(f"{name} passed but wrote no coverage data")
@@ -235,6 +238,10 @@ def report(options):
             say(f"{name} wrote no coverage data ({entry['status']})")
     if not by_build:
         raise CoverageError("no coverage data written")
+
+    # Count a testbench of no build, such as one core's unit, with every build
+    for files in by_build.values():
+        files.extend(shared)
 
     # Figures of each build over the RTL
     covers = {}
