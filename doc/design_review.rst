@@ -242,7 +242,7 @@ chapter. Cases marked open are in the known issues of the README.
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
      - Fixed. While a droop hold keeps the decrease waiting, ``VOLT_DOWN`` ends without a request when a core wants an increase, and the next sequence computes the decrease again. The sequencer chapter shows why the order of the two does not matter to the safety rules.
-     - ``seq_hold_raise_large``, ``seq_hold_raise_small``, ``top_seq_hold_raise_small``, ``top_seq_hold_raise_large`` (not run in this round)
+     - ``seq_hold_raise_large``, ``seq_hold_raise_small``, ``top_seq_hold_raise_small``, ``top_seq_hold_raise_large``
      - passes
    * - RV-8
      - Enabled under load, the rail model starts from zero inductor current and rings for tens of microseconds before it follows the circuit within 1 mV.
@@ -278,7 +278,7 @@ chapter. Cases marked open are in the known issues of the README.
      - A droop cap raise and the sequencer's following frequency increase are both charged the same current step.
      - low
      - Fixed. A cap raise carries equal levels, so it is charged nothing, and the clock raise that follows it is charged the step.
-     - ``droop_cap_charge``, ``top_seq_droop_charge_small`` (the rail's tokens read around each step), ``top_seq_droop_charge_large`` (not run in this round)
+     - ``droop_cap_charge``, ``top_seq_droop_charge_small`` (the rail's tokens read around each step), ``top_seq_droop_charge_large``
      - passes
    * - RV-14
      - An unmapped word of the telemetry space was said to read 0 in one document and to end in PSLVERR in another.
@@ -518,11 +518,11 @@ change was reviewed the same way, in the reference model.
 Review of the activity, capping, ramp, idle and sequencer changes
 -----------------------------------------------------------------
 
-The chapters changed in this round (activity per clock in the estimator, the
-saturated flags and ceiling rules of the allocator and capping loop, the ramp
-age rule and the reset of the block alone, and the sequencer's droop and cap
-paths) were reviewed against the requirements by a reviewer who had no part
-in them, from the documents only. The allocator cases were worked in the
+The estimator, allocator, capping loop, ramp limiter and sequencer chapters
+were reviewed against the requirements for their changes to the activity per
+clock, the saturated flags and ceiling rules, the ramp age rule, the reset of
+the block alone, and the sequencer's droop and cap paths. The reviewer had no
+part in these chapters and worked from the documents only. The allocator cases were worked in the
 reference model at the small build, and the ramp cases in a cycle model of
 the ramp chapter. The review found the precision of the activity per clock,
 the age bound W, the reset of the block alone state by state, and the
@@ -545,7 +545,7 @@ sequencer's cap and droop paths sound.
      - ``alloc_large``, ``alloc_small`` (late level change), ``est_smoke_large``, ``est_smoke_small`` (bank ``favg``), ``top_control_policies`` (every predictor term of the small build's policy settling runs)
      - passes
    * - RE-2
-     - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The rule before this round gave the same 0.22, so this is not a regression.
+     - The estimator chapter said that a clock-gated core keeps its level, but its idle cap is the wake level, so the sequencer lowers it and its clock-gated cycles add the wake level's frequency to the sum. With the unit-case table, a core active for 56 cycles at level 12 and then clock-gated for 200 cycles at wake level 0 is priced at 0.77 of its energy per clock. With a wake level of 15 the core stays at level 12, is priced at 0.22 of it, and can wake at level 15 at up to 4.5 times its price. The activity rule before the change gave the same 0.22, so this is not a regression.
      - low
      - Fixed. A cycle with ``core_clk_en`` low adds 0 to the frequency sum, as a power-gated cycle does, so a clock-gated core is priced at its energy per clock while it ran, whatever level it sat at while its clock was off.
      - ``est_gating_large``, ``est_gating_small`` (clock-gated cores moved to a wake level), ``est_smoke_large``, ``est_smoke_small``
@@ -617,15 +617,16 @@ sequencer's cap and droop paths sound.
      - ``seq_init_caps_small``, ``seq_init_caps_large``
      - fixed
 
-Review of the second round of changes
--------------------------------------
+Review of the ramp, droop, sequencer, allocator, capping and estimator changes
+------------------------------------------------------------------------------
 
-The changed chapters of this round (the ramp limiter's reset values and
-withdrawal, the droop response through a reset of the block alone, the
-sequencer's initialization under caps, the allocator's rail voltage search
-and band, the capping loop's model and gains, the signed hybrid guard, and
-the estimator's frequency sums) were reviewed against the requirements by a
-reviewer who had no part in them, from the documents only. The reviewer ran
+The ramp limiter, droop response, sequencer, allocator, capping loop and
+estimator chapters were reviewed against the requirements for their changes to
+the ramp limiter's reset values and withdrawal, the droop response through a
+reset of the block alone, the sequencer's initialization under caps, the
+allocator's rail voltage search and band, the capping loop's model and gains,
+the signed hybrid guard, and the estimator's frequency sums. The reviewer had
+no part in these chapters and worked from the documents only. The reviewer ran
 the loop model's roots and a random-delay step response in a short script.
 The cases that held were the ramp arithmetic at the reset values, withdrawal
 in each cycle of a decision, repeated droop withdrawals, throttle through a
@@ -673,7 +674,7 @@ chapter and then in the RTL, except where the outcome says otherwise.
    * - RV2-5
      - One busy core per rail and light cores above ``min_activity``. An allocation with each rail at level 15, the busy core at 5 and the light cores at 15 fits every budget (55.3 W of 128 W). ``pick`` lets the busy core fall one level only, so its thermal budget fails at high rail voltages and the whole rail stays low, 46.8 W of 128 W. The light cores are not ``full``, so the package integrator winds up.
      - medium
-     - Open. The chapter now says that the demands are not served and the integrator winds up. A fallback to the highest fitting level is a level search for every core and candidate voltage, about ``4 x NUM_RAILS`` cycles per rail search step, against 18 cycles left in the large build's latency.
+     - Open. The chapter now says that the demands are not served and the integrator winds up. A fallback to the highest fitting level is a level search for every core and candidate voltage, about ``4 x NUM_RAILS`` cycles per rail search step, against 12 cycles left of 200 in the large build. Its longest latency is 188 cycles, for a commit 6 cycles after a capping result that abandons an allocation.
      - ``alloc_large``, ``alloc_small`` (one busy core per rail, priced sums in the spending table)
      - open
    * - RV2-6
@@ -744,7 +745,7 @@ reading the RTL.
      - ``alloc_race_large``, ``alloc_race_small`` (a second result with another grant, policy and ceilings in 15 steps of a running allocation, including the cycle in which its guard ends and the next one, a result that replaces a pending one, and a commit 0 to 7 cycles after the result), and the bound checker in every allocator unit test
      - passes. Both race tests failed on the RTL before the fix, at the bound checker's assertion that no result arrives during an allocation
    * - AL-2
-     - The allocator's idle cycle looked only at a pending allocation, not at ``budget.valid`` of the same cycle, so it could start the predictor or the demand pass in the cycle of the result. The allocation then started in G+3 instead of G+2, and in ``G + NUM_RAILS + 7`` when a commit came in the same cycle, 183 cycles in the large build against the chapter's longest of 182.
+     - The allocator's idle cycle looked only at a pending allocation, not at ``budget.valid`` of the same cycle, so it could start the predictor or the demand pass in the cycle of the result. The allocation then started in G+3 instead of G+2, and in ``G + NUM_RAILS + 7`` when a commit came in the same cycle, 183 cycles in the large build against the chapter's 182 for a commit in the cycle of the result.
      - low
      - Fixed. No job but the commit work starts in the cycle of a capping result. The control model's job order follows the same rule.
      - every allocator unit test, which checks each latency to the cycle against the model, ``alloc_overlap_large``, ``alloc_overlap_small``
@@ -847,4 +848,46 @@ second review of the changed chapters and were handled in the same order.
      - low
      - Stated in the sequencer chapter under *Reset and initialization*. The behaviour is safe and the RTL is unchanged.
      - no test
+     - not tested
+
+Review of the top level for tape-out
+------------------------------------
+
+The top module was read against the interface and telemetry chapters before
+tape-out. The cases below were found by reading, and their fixes were made in
+the RTL of the top and in the two chapters. No test was added with the fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - TR-1
+     - ``crit_shutdown`` came straight from the thermal manager's flop, which clears only at the first reset edge. In the cycles in which reset is sampled low before that edge, the port kept a shutdown from before the reset, or the flop's unknown value at power-on.
+     - medium
+     - Fixed. The top forces ``crit_shutdown`` low in every cycle in which ``rst_n`` is low, as it already did for ``pready``, the requests and ``clk_stretch``.
+     - none. ``top_hot_critical_large`` and ``top_hot_critical_small`` reset with the shutdown high but read it only after the release. ``top_reset_traffic_large`` and ``top_reset_traffic_small`` read it in each reset cycle from the first edge on, with the shutdown low before the reset.
+     - not tested
+   * - TR-2
+     - The top accepted any ``NUM_CORES`` and ``NUM_RAILS``, but the rail model's schedule, the sequencer's maximum trees and the ramp limiter's counts are built for eight cores on each of one to eight rails.
+     - low
+     - Fixed. Elaboration stops with an error when ``NUM_CORES`` is not ``8 x NUM_RAILS`` or ``NUM_RAILS`` is outside 1 to 8. The interface chapter states the rule.
+     - none. ``make elab`` and ``make lint`` elaborate only the two supported builds, which shows that the check lets them through.
+     - ``make elab`` and ``make lint`` pass. No unsupported size is elaborated
+   * - TR-3
+     - The top still held a lint waiver for ``droop_code`` and comments that said the droop response and the idle-state unit were not connected, although both are.
+     - low
+     - Fixed. The waiver and both comments were removed.
+     - ``make lint`` (Verilator and slang, which fail on any warning)
+     - passes
+   * - TR-4
+     - The telemetry chapter said that no add in the unit ripples over more than 16 bits in one cycle, but each residency and throttle-reason counter increments a 24-bit half in one cycle.
+     - low
+     - Fixed in the chapter. The 16-bit rule applies to adds of two operands. The counters are exempt, because an incrementer's carry into a bit is the AND of the bits below it, which synthesis builds as a tree. The RTL is unchanged.
+     - none
      - not tested
