@@ -132,7 +132,7 @@ Findings on the plan
      - medium
      - Fixed. The ramp registers reset to ``MAX`` 1, ``TIME`` 0xFFFF, every ``RAMP_STEP`` 0xFFFFFF and ``RATE`` 1. Every reset empties the buckets, and a reset with ``warm_rst`` high holds all 15 slots of every rail for 65,535 cycles. A core throttled when a reset of the block alone starts stays throttled and is released by a granted release step. The ramp chapter gives W at the reset values (520,093,850 cycles), and no wake timeout includes the wait for a grant.
      - ``ramp_reset_large``, ``ramp_reset_small`` with ``ramp_check_large``, ``ramp_check_small`` (empty buckets after a power-on reset and a reset of the block alone, every slot busy for 65,535 cycles, no grant at the reset values, each cycle against the model), ``droop_warm_throttle``, the limiter checker's reset assertions, ``top_reset_ramp_large``, ``top_reset_ramp_small``
-     - see the report of this round
+     - passes
    * - DR-19
      - A withdrawal arriving while the arbiter was deciding the request still produced the grant, charged the bucket and held the slot for the longest hold with nothing ramping.
      - low
@@ -237,7 +237,7 @@ chapter. Cases marked open are in the known issues of the README.
      - medium
      - Fixed. A loud code at the port or a cycle that is not quiet withdraws a waiting request, which drops at once. The ramp limiter qualifies every grant with its request of the grant cycle (DR-19), so the withdrawn request is neither granted nor charged, and a new step is requested only after the release time.
      - ``droop_release_withdraw`` (crossings one to three cycles after the request, grants offered from the crossing cycle to nine cycles later), ``droop_random``, ``ramp_withdraw_large``, ``ramp_withdraw_small``, ``top_seq_withdraw_small``, ``top_seq_withdraw_large``
-     - passes in the unit tests, see the report of this round for the top
+     - passes
    * - RV-7
      - A droop hold that keeps a voltage decrease waiting also holds back later frequency increases on that rail that need no more voltage.
      - medium
@@ -597,7 +597,7 @@ sequencer's cap and droop paths sound.
      - high
      - Fixed as DR-18. The ramp registers reset to their slowest safe values, the buckets come out of every reset empty and a reset with ``warm_rst`` high holds every slot for 65,535 cycles, so no switch closes before the longest hold has passed and one largest step has refilled.
      - ``ramp_reset_large``, ``ramp_reset_small``, ``ramp_check_large``, ``ramp_check_small``, ``top_reset_ramp_large``, ``top_reset_ramp_small``
-     - passes in the unit tests, see the report of this round for the top
+     - passes
    * - RG-2
      - The interface chapter said that reset leaves a powered core running. With ``warm_rst`` high, a clock-gated core keeps its clock off and a core in the middle of its entry stays isolated.
      - low
@@ -615,7 +615,7 @@ sequencer's cap and droop paths sound.
      - low
      - Fixed. The clock step of the initialization sends each core ``cfg.init_level`` lowered to its software ceiling and its thermal, droop and idle caps as ``committed`` sees them, and to the droop and thermal caps of the request's own cycle. A core whose cap falls during that step is lowered again as soon as its clock channel is ready. A cap that falls during the full-range slew is obeyed by the clock step, because no clock is set before it. The critical shutdown reaches the sequencer as a thermal cap of 0. The sequencer chapter gives the rule, and the bound checker asserts that every request of the initialization is at or below ``cfg.init_level`` and the droop and thermal caps of its cycle.
      - ``seq_init_caps_small``, ``seq_init_caps_large``
-     - fixed
+     - passes
 
 Review of the ramp, droop, sequencer, allocator, capping and estimator changes
 ------------------------------------------------------------------------------
