@@ -48,7 +48,7 @@ Findings on the plan
      - high
      - Cores are priced at the rail's resulting voltage, and a raise that lifts the rail is charged on every core of the rail.
      - ``top_mixed_rail_large``, ``top_mixed_rail_small``, mixed-rail case of ``alloc_large`` and ``alloc_small``, unequal-load steps of ``top_settle_large`` and ``top_settle_small``
-     - mixed-rail tests pass, ``top_settle_large`` and ``top_settle_small`` fail (known issue)
+     - mixed-rail tests pass, ``top_settle_large`` passes and ``top_settle_small`` fails (known issue)
    * - DR-05
      - A running sequence raised cores to a target that a newer, lower target had already replaced.
      - high
@@ -84,19 +84,19 @@ Findings on the plan
      - high
      - Gated or low-activity cores are priced at a programmable wake activity. A waking core is capped at the wake level until an active window has been estimated, and the ramp limiter charges every wake from its worst-case current table. While a scope is saturated its integrator is held at or below what the allocator priced for it, so the package grant does not sit far above what the cores can draw before a mass wake.
      - Wake-activity case of ``alloc_large`` and ``alloc_small``, ``cap_windup_priced_large`` and ``cap_windup_priced_small``, ``top_wake_all_large`` and ``top_wake_all_small`` for all cores waking at once
-     - ``alloc`` and ``cap`` tests pass. With the loop on, package power in ``top_wake_all_small`` now stays below the cap after the wake-level hold (69% above it before the clamp) but settles within 1% only after 41 periods, against 40 (known issue). ``top_wake_all_large`` also stays below the cap (33% above it before) but is still 1.6% below it after 50 periods (known issue).
+     - ``alloc`` and ``cap`` tests pass. With the loop on, package power never rises above the cap after the wake-level hold on either build. ``top_wake_all_small`` is within 1% inside 40 periods, ``top_wake_all_large`` only after 49 periods (known issue)
    * - DR-11
      - The loop sees its own action two to three periods late, which alone puts the 40-period settling target out of reach.
      - high
      - The package and rail measurements add the predicted change from the window's levels to the committed targets.
      - ``cap_pred_large``, ``cap_pred_small``, ``top_settle_large``, ``top_settle_small``
-     - ``cap_pred`` passes, ``top_settle_large`` and ``top_settle_small`` fail (known issue)
+     - ``cap_pred`` passes, ``top_settle_large`` passes and ``top_settle_small`` fails (known issue)
    * - DR-12
      - The allocation as planned needed 250 to 330 cycles against 200.
      - medium
      - Grant-independent work is done when the estimate bank commits.
-     - Latency checks in ``alloc_large``, ``alloc_small`` and ``top_latency_large``, and the allocator's bound checker on every period. Only the equal-share policy is built, so the other policies are not measured.
-     - passes for equal share, other policies planned
+     - Latency checks in the allocator unit tests under all six policies and in ``top_latency_large``, and the allocator's bound checker on every period
+     - passes under every policy, at most 188 cycles (large build) and 140 (small build)
    * - DR-13
      - Two compare-selects or adds per stage do not fit 2.222 ns.
      - medium
@@ -114,19 +114,19 @@ Findings on the plan
      - high
      - Power and Gradient hold only while every budget holds and the unspent grant is below the cheapest raise that lifts no rail. The fill and trim passes still run.
      - ``alloc_share_large``, ``alloc_share_small`` (the band's edges on random banks), cases ``band_inside_power``, ``band_inside_gradient``, ``band_edge_power`` and ``band_edge_gradient`` of ``alloc_large`` and ``alloc_small``, and the settling tests of Power and Gradient
-     - unit tests pass. ``top_settle_power_small`` settles 3 of 6 steps inside 40 periods (known issue), the gradient tests were not run
+     - unit tests pass. ``top_settle_power_*`` and ``top_settle_gradient_*`` miss on 5 or 6 of their 6 steps (known issue)
    * - DR-16
      - A dead band judged on the package grant alone kept Power and Gradient from moving any core while a thermal budget fell 30% below a core's price or a rail budget was cut.
      - high
      - The band applies only while every package, rail and thermal budget holds at the present levels. Any exceeded budget ends it.
-     - ``alloc_share_large``, ``alloc_share_small`` (band ended by a rail and by a thermal budget), cases ``band_rail`` and ``band_thermal`` of ``alloc_large`` and ``alloc_small``. The top-level case with a cut inside the band is not written.
-     - unit tests pass, top-level case open
+     - ``alloc_share_large``, ``alloc_share_small`` (band ended by a rail and by a thermal budget), cases ``band_rail`` and ``band_thermal`` of ``alloc_large`` and ``alloc_small``, and ``top_band_cut_power_*`` and ``top_band_cut_gradient_*`` (a thermal budget cut, then a rail budget cut after the levels have held over four allocations, each allocation after the cuts checked against every budget)
+     - passes
    * - DR-17
      - Judging floors at the rail's resulting voltage raised the floored flag whenever another core's share lifted the rail, so downward integration stopped and the package settled above a lowered cap.
      - high
      - The allocation's price is taken at the rail's resulting voltage, and the rail voltage search lets a lift happen only where the rail's budgets pay for every core at the new voltage. The floored flag is judged with every core at its floor and each rail at its floors' voltage.
      - Cases ``priority_lift`` (a floor core priced above its own budget, no flag) and ``floor_true`` (flag) of ``alloc_large`` and ``alloc_small``, the price check on every unit allocation in ``alloc_cases``, and the estimate against the allocation's price in the settling tests
-     - unit tests pass. ``top_settle_priority_small`` settles all 6 steps inside 40 periods, with a 3.64% overshoot on the first cap (known issue)
+     - unit tests pass. ``top_settle_priority_large`` and ``top_settle_priority_small`` each miss 1 of 6 steps by settling in 45 or 46 periods (known issue)
    * - DR-18
      - After a reset of the block alone the ramp slots came out free and the buckets possibly full, so a second wake on a rail still drawing inrush from a wake granted just before the reset was granted in the first cycles. Throttled cores on a drooping rail were all released at once, and a refill of 0 as the safe reset value would stop every rail after one grant.
      - medium
