@@ -834,9 +834,9 @@ second review of the changed chapters and were handled in the same order.
    * - SR-9
      - ``opstate.vforce`` read ``op_vmin[15] x 200`` until the first regulator request, but the ``OP_POINT`` VMIN fields reset to 0. Until software wrote the table, the voltage in force was 0 after every reset, including a reset of the block alone with the regulators still at full voltage, so the estimator's dynamic power was 0 and the energy counters undercounted. The chapter claimed that the value errs high.
      - medium
-     - Fixed. The voltage in force reads the top regulator code (255 x 200) from the first cycle after reset until the first request, whatever the table holds. The sequencer chapter gives the value. The note on ``RAIL_VFORCE`` in the interface chapter still gives ``op_vmin[15] x 200``.
+     - Fixed. The voltage in force reads the top regulator code (255 x 200) from the first cycle after reset until the first request, whatever the table holds. The sequencer chapter gives the value, and the interface chapter's note on ``RAIL_VFORCE`` gives it too.
      - ``seq_vforce_reset_small``, ``seq_vforce_reset_large`` (every rail in every cycle from the first after reset to the first request)
-     - passes in both builds, and fails on the RTL before the fix (44,000, the test table's ``op_vmin[15] x 200``). The control check ``top_control`` fails on the steady windows before the first request, because the top-level testbench's copy of the voltage in force still uses ``op_vmin[15] x 200``. With that copy changed to 255 x 200 in a scratch tree, the same tests pass and ``top_control`` reports only the tests that were not run
+     - passes in both builds, and fails on the RTL before the fix (44,000, the test table's ``op_vmin[15] x 200``). The top-level testbench's copy of the voltage in force and the interface chapter's note on ``RAIL_VFORCE`` now give 255 x 200 as well. With the old copy, ``top_control`` and both ``top_capped_pricing`` checks failed on the first windows after reset; with the new one they pass
    * - SR-10
      - The chapter said that a device completing, after a reset of the block alone, a request issued before it is faulted as stray. The acknowledge sampler resets high, so an acknowledge that rises during reset or in the first cycle after it is not stray, and if it drops within the timeout no fault is set at all.
      - low
