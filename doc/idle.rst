@@ -189,6 +189,14 @@ A clock channel that faults after a wake was charged at the wake level,
 while the ceiling is still above it, holds the core in ``CLOCK_WAIT`` until
 the fault is cleared and a clean handshake lowers the ceiling.
 
+A reset of the block alone keeps the charged level of a core in the middle of
+its wake, but the sequencer's ceiling comes out of reset at 15 because it
+cannot know the level the clock generator holds. A core whose wake was
+charged below 15 therefore waits in ``CLOCK_WAIT`` until you enable the loop
+and the sequencer's initialization lowers its ceiling. Enabling the clock
+earlier could run the core above the level its wake was charged at. After a
+reset of the block alone, enable the loop before you wait for such a core.
+
 Level changes during an idle request
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
