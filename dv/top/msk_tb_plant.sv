@@ -43,6 +43,10 @@ module msk_tb_plant
   bit sensors_on;
   real package_power;
 
+  // Sensors held at a fixed code, reported in every cycle
+  logic [NUM_CORES-1:0] held;
+  int unsigned held_code[NUM_CORES];
+
   initial begin
     leak_p0_watts = 0.35;
     leak_v0_volts = 0.8;
@@ -50,6 +54,7 @@ module msk_tb_plant
     leak_t0_c = 25.0;
     leak_t_scale_c = 45.0;
     sensors_on = 1'b1;
+    held = '0;
     package_power = 0.0;
     temp_code = '0;
     temp_valid = '0;
@@ -58,6 +63,7 @@ module msk_tb_plant
       core_power[c] = 0.0;
       core_celsius[c] = AMBIENT_C;
       sensor_offset_c[c] = 0.0;
+      held_code[c] = 0;
     end
   end
 
@@ -96,8 +102,10 @@ module msk_tb_plant
   always @(negedge clk) begin
     cycle++;
     for (int c = 0; c < core_count; c++) begin
-      temp_valid[c] = sensors_on && ((cycle + c) % SENSOR_PERIOD == 0);
-      if (temp_valid[c]) begin
+      temp_valid[c] = held[c] || (sensors_on && ((cycle + c) % SENSOR_PERIOD == 0));
+      if (held[c]) begin
+        temp_code[c*TEMP_W+:TEMP_W] = TEMP_W'(held_code[c]);
+      end else if (temp_valid[c]) begin
         temp_code[c*TEMP_W+:TEMP_W] = TEMP_W'(temp_c_to_code(core_celsius[c] + sensor_offset_c[c]));
       end
     end
