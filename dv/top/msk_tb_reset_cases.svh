@@ -547,12 +547,15 @@ task automatic test_reset_ramp();
   check_transitions("reset_ramp");
 endtask
 
+`include "msk_tb_crit_reset_cases.svh"
+
 // Run a test of this file, telling whether the name is one of them
 task automatic run_reset_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "reset_traffic": test_reset_traffic();
     "reset_ramp": test_reset_ramp();
+    "crit_reset": test_crit_reset();
     default: known = 1'b0;
   endcase
 endtask
