@@ -871,8 +871,8 @@ the RTL of the top and in the two chapters. No test was added with the fixes.
      - ``crit_shutdown`` came straight from the thermal manager's flop, which clears only at the first reset edge. In the cycles in which reset is sampled low before that edge, the port kept a shutdown from before the reset, or the flop's unknown value at power-on.
      - medium
      - Fixed. The top forces ``crit_shutdown`` low in every cycle in which ``rst_n`` is low, as it already did for ``pready``, the requests and ``clk_stretch``.
-     - none. ``top_hot_critical_large`` and ``top_hot_critical_small`` reset with the shutdown high but read it only after the release. ``top_reset_traffic_large`` and ``top_reset_traffic_small`` read it in each reset cycle from the first edge on, with the shutdown low before the reset.
-     - not tested
+     - ``top_crit_reset_large``, ``top_crit_reset_small`` (a critical sensor code and the external hot input held through two resets of the block alone and two power-on resets, with the shutdown already latched before the second of each, every reset cycle checked, then the rise one cycle after the first cycle out of reset and a read of the thermal and interrupt registers in the first cycle after reset)
+     - passes in both builds
    * - TR-2
      - The top accepted any ``NUM_CORES`` and ``NUM_RAILS``, but the rail model's schedule, the sequencer's maximum trees and the ramp limiter's counts are built for eight cores on each of one to eight rails.
      - low

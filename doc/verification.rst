@@ -21,7 +21,7 @@ Test plan
 ---------
 
 ``python3 dv/run_tests.py --list`` prints every test with its testlist and
-the Verilator options of each file list. The 16 testlists hold 302 tests. A
+the Verilator options of each file list. The 16 testlists hold 304 tests. A
 ``py`` line runs a script that writes the inputs of the later tests of its
 testlist or checks what the earlier ones wrote. Every other line is a
 simulation, and most run in both builds, with names ending in ``_large`` and
@@ -30,7 +30,7 @@ simulation, and most run in both builds, with names ending in ``_large`` and
 ========================  =====  ==============================================================  ===========================
 Testlist                  Tests  Content                                                         Described in
 ========================  =====  ==============================================================  ===========================
-``dv/top``                120    ``characterize``, ``top_prepare``, 113 simulations of the       *Top-level testbench*,
+``dv/top``                122    ``characterize``, ``top_prepare``, 115 simulations of the       *Top-level testbench*,
                                  block and five offline checks, in the table below               section "Tests"
 ``dv/unit/seq``           46     23 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
                                  ``cap_in_slew``, ``vreg_no_ack``, ``clk_late_ack``,             sequencer*, section
@@ -81,7 +81,7 @@ Most unit tests are named after their unit, case and build, for example
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-A top-level test is named ``top_<test>_<build>``. Of the 60 tests below, 53
+A top-level test is named ``top_<test>_<build>``. Of the 61 tests below, 54
 run in both builds, ``latency`` runs in the large build only, and
 ``floor_kp0``, ``vreg_noack``, ``clk_late_ack``, ``cap_in_slew``,
 ``thermal_trip`` and ``energy`` run in the small build only.
@@ -96,7 +96,7 @@ Settling under each policy          ``settle``, ``settle_priority``, ``settle_po
 Budget cuts, trim and floors        ``band_cut_power``, ``band_cut_gradient``, ``hybrid``, ``floor``,
                                     ``floor_kp0``
 Faults, resets and trips in         ``vreg_noack``, ``clk_late_ack``, ``reset_midseq``, ``cap_in_slew``,
-mid-sequence                        ``thermal_trip``, ``reset_traffic``, ``reset_ramp``
+mid-sequence                        ``thermal_trip``, ``reset_traffic``, ``reset_ramp``, ``crit_reset``
 Droop, ramp limiter and rail model  ``droop_latency``, ``droop_escalate``, ``droop_vdown``, ``droop_reset``,
                                     ``droop_warm_cap``, ``ramp_stagger``, ``rail_model``
 Sequencer                           ``seq_hold_raise``, ``seq_droop_charge``, ``seq_withdraw``,
