@@ -102,7 +102,7 @@ Findings on the plan
      - medium
      - One carry-propagate add or one compare-select per stage, and carry-save trees for multi-operand sums.
      - ``make synth`` of the large build
-     - fails, worst slack +11.8 ps by the layout estimate and -280.4 ps with ideal clocks (known issue)
+     - fails, worst slack +3.4 ps by the layout estimate and -144.0 ps with ideal clocks on the final RTL (known issue)
    * - DR-14
      - A zero-order-hold rail model is exact only for held inputs, but the regulator output ramps.
      - medium

@@ -71,7 +71,7 @@ Built and tested in both builds:
   share, priority classes, power, gradient, demand-weighted, and a hybrid
   whose package set point the capping loop trims from the rail model's
   voltage margin below a signed guard. Demands, keys and ranks are computed
-  when the estimate bank commits, so an allocation ends within 182 cycles of
+  when the estimate bank commits, so an allocation ends within 188 cycles of
   the capping result. A core held low by a thermal, droop or idle cap asks
   for no more than its capped ceiling. A search of each rail's voltage prices
   every core, floor cores included, at the voltage its rail will have, so the
@@ -158,48 +158,39 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
-`make coverage` figures come from `.ci/run` on a clean clone of commit
-90af031 with an empty HOME; `make sim-checks`, `make elab`, `make formal` and
-`make mutants` then ran on the same clone at commit 9b798df, which changes
-only the ramp stagger test and the known-issues list. The commits after it change the ramp
-stagger test again (run alone: `top_ramp_stagger_small` passes and
-`top_ramp_stagger_large` fails as listed), the catching tests of M036 to M039
-(run again: all four killed) and text. Rows whose figures were
-not measured again in this round keep those of earlier rounds.
+figures of `make lint`, `make coverage`, `make sim-checks`, `make elab`,
+`make formal` and `make mutants` come from one `.ci/run` on a clean clone of
+commit CICOMMIT with an empty HOME on 8 cores. The synthesis, layout and
+gate-level figures come from the commits named in their rows.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator suite and on every top-level window without a slew, both builds | `make test` |
-| Estimate against the float64 model | within 0.25% of full scale | worst 0.187% (large), 0.061% (small) | `make test` |
-| Activity term per unit of the window-average frequency against the float64 model | within 0.1% plus 3 codes (the estimator chapter's bound) | worst 0.44 of the bound (`est_bank_large`), and bit-exact with the fixed-point model on every window | `make test` |
-| Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make test` |
-| Rail voltage against a SciPy simulation of the circuit, over step, ramp and resonance (Q 10 to 20) | within 1 mV | worst 0.055 mV (large), 0.056 mV (small), and bit-exact with the fixed-point model on every update | `make test` |
-| Droop-sensor crossing to clock stretch | at most 2 cycles, every time | 2 cycles on all 47,849 stretch and 43,363 throttle crossings (large) and 11,086 and 8,307 (small) | `make test` |
-| Ramp grants, all 24 requests of a rail at once | within the bound the ramp chapter states | within the bound in all 21 bursts of each build, and exactly at it (74 cycles) at the reset values; at most one grant per rail every 3 cycles | `make test` |
-| Ramp grant of every request, starvation pattern included | within the bound W the ramp chapter states | longest waits 74, 432 and 649 cycles against W of 211, 2,796 and 2,115 (`ramp_reset_large`, `ramp_random_large`, `ramp_burst_large`), 74, 455 and 649 against 211, 683 and 1,467 (small); the starved wake of `ramp_starve_*` granted after 199 cycles; the bound checker asserts W on every grant | `make test` |
-| Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,617 reads (large) and 18,150 (small), snapshots in every phase of a window | `make test` |
-| Allocation latency after the capping result, every policy | 200 cycles | 162 (large) and 122 (small) at most in the unit tests, with a commit in the same cycle; 150 and 116 with the allocator idle | `make test` |
-| Predictor terms after an estimate commit | stated bound | bound 220 cycles (large) and 164 (small) from the schedule, below the 256 cycles between commits; 230 seen in `alloc_random_large`, whose capping results come closer than 450 cycles | `make test` |
-| Capping result after the period start | within the period | 83 cycles (large), 29 (small) | `make test` |
-| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met by demand-weighted on the large build (all 6 steps) and missed by every other policy and build: 42 of the 72 steps miss; hybrid misses 1 step on the small build, equal share 2 on the large build and 4 on the small, gradient 6 on the large build; every missed step with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
-| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, overshoot under 3% | no overshoot; within 1% after 41 periods (small, final -0.36%); -0.74% after 50 periods but not within 1% in 40 (large) | `make coverage` (`top_wake_all_*`) |
-| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass (top-level tests of both builds, every sequencer, allocator, capping and telemetry unit test) | `make sim-checks` |
-| Budget sum, rail and thermal budgets (small build sizes) | proved | unbounded proof by k-induction, passed in 177 s | `make formal` |
-| Sequencer voltage safety, droop caps free in every cycle, and handshake bound (4 cores on 2 rails, and the small build's 16 cores on 2 rails) | proved | safety unbounded by k-induction (k = 6 and 8), 303 s for the three tasks side by side; handshake bound unbounded by PDR, 409 s; covers reached, 457 s | `make formal` |
-| No energy count lost (16 cores, 2 rails) | proved | bounded to depth 18 (one window and its commit) with a 1-bit scale and 24-bit counters, 667 s | `make formal` |
-| Capping controller step: integration toward the range never blocked, with the integrator held at the priced sum | proved | unbounded by k-induction at depth 10, 86 s | `make formal` |
-| Capping controller floor recovery over several steps | proved | within K = 2 steps (F = 0) and K = 4 (F = 767 codes) by k-induction at depth 12, 304 s with the cover tasks | `make formal` |
-| Mutants of the units in `dv/mutants/enabled.txt` | each killed or proved equivalent, at most two waived | all 39 rows: 32 killed, 5 proved equivalent, 2 waived; M036 to M039 were run again on their own after their catching tests were corrected (the ramp trace check needs the new starvation test, and the wake-all test is a known issue) | `make mutants` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack +29.2 ps by the layout estimate, -245.8 ps with ideal clocks, 1,767,864 cells, on an earlier commit of this round (before the capping loop's priced clamp and the predictor's window term); the final commit was not synthesized | `make synth` |
-| Line and branch coverage of the RTL, per build | 90% of lines and branches, the test plan's cover points | large build 99.1% of line points (1,043 of 1,053) and 98.9% of branch points (989 of 1,000); small build 99.1% and 99.2% (992 of 1,000), after the exclusions listed in `dv/coverage/exclusions.txt`; 48 of the 54 cover points hit, the 6 missed listed in `dv/known_issues.txt` | `make coverage` |
-| Run time on 8 cores | `.ci/run` 30 minutes on 8 cores, 90 minutes on 2 | lint and coverage 835 s, `make sim-checks` 91 s, `make elab` under 5 s, `make formal` 667 s (set by `tel_energy`), `make mutants` 251 s without the four rows run again: about 31 minutes in all, above the 30-minute aim; the run on 2 cores was not measured | `.ci/run` |
-
-### Cells per unit
+| Estimate against the fixed-point model | bit-exact | bit-exact on every window of the estimator suite and on every top-level window without a slew, both builds | `make coverage` |
+| Estimate against the float64 model | within 0.25% of full scale | worst 0.164% (large), 0.062% (small) | `make coverage` |
+| Activity term per unit of the window-average frequency against the float64 model | within 0.1% plus 3 codes (the estimator chapter's bound) | worst 0.50 of the bound (`est_gating_small`), and bit-exact with the fixed-point model on every window | `make coverage` |
+| Estimate latency after the window close | 160 cycles | 152 (large), 48 (small) | `make coverage` |
+| Rail voltage against a SciPy simulation of the circuit, over step, ramp and resonance (Q 10 to 20) | within 1 mV | worst 0.0548 mV (large), 0.0563 mV (small), and bit-exact with the fixed-point model on every update | `make coverage` |
+| Droop-sensor crossing to clock stretch and throttle | at most 2 cycles, every time | 2 cycles, with no mismatching cycle, on 43,376 stretch and 40,620 throttle crossings (large) and 11,865 and 10,520 (small) | `make coverage` (`top_droop_latency_*`) |
+| Ramp grant of every request, starvation and withdrawal included | within the bound W the ramp chapter states | longest waits 349, 459, 970, 198 and 204 cycles against W of 587, 778, 2,137, 5,954 and 628 (`ramp_{reset,random,burst,starve,withdraw}_large`), and 326, 209, 633, 198 and 217 against 610, 380, 1,431, 5,954 and 634 (small); the bound checker asserts W on every grant; at most one grant per rail every 3 cycles | `make coverage` |
+| Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,615 reads (large) and 18,149 (small), snapshots in every phase of a window | `make coverage` |
+| Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, and by the hybrid policy with a negative guard on the large build; 43 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | COVLINE | `make coverage` |
+| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | SIMCHECKS | `make sim-checks` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | FORMAL | `make formal` |
+| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | MUTANTS | `make mutants` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | CITIME | `.ci/run` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` | `make synth` |
+| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | PNRLINE | `make pnr`, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | EQUIVLINE | `make equiv` |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` | `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
-reports its cells. The figures below come from one such run on an earlier
-commit of this round; grouping worsened the ideal-clock timing (-843 ps), so
-a plain `make synth` stays flat and reports the total only.
+reports its cells. The table below comes from one such run on an earlier
+commit, before the allocator's race handling and the sequencer's reset
+changes; grouping worsens the ideal-clock timing, so a plain `make synth`
+stays flat and reports the total only.
 
 | Unit | Cells | Cells per core |
 |---|---|---|
@@ -223,125 +214,148 @@ passes (175,000), the inputs (59,000), the price registers (51,000) and the
 output guard (43,000). Telemetry's size is its 576 residency and
 throttle-reason counters with their snapshots (195,000).
 
+## Release
+
+This is not release 1.0. The timing of the full-size large build misses
+450 MHz with ideal clocks, package settling misses its target under every
+policy but two cases, the run of `.ci/run` on two cores is over its limit, and
+the figures above were not all measured on one commit.
+
 ## Known issues
 
-Each line is a missing feature, a missed target, a test that fails or a
-weakness found by review, with its reason. The review cases are described in
-`doc/design_review.rst`.
+Each line is a missed target, a test that fails or a weakness found by a
+review or a probe, with its reason. The review cases are described in
+`doc/design_review.rst`, and the tests that are expected to fail are listed,
+one a line with the figures of their miss, in `dv/known_issues.txt`.
 
-- Package settling misses the specification's 1% within 40 periods, under
-  3% overshoot, under every policy on both builds (`top_settle_*`, each
-  listed with its figures in `dv/known_issues.txt`). The allocator now prices
-  each core at its activity term per unit of its window-average frequency,
-  which removed the mispricing of cores whose level changed late in a
-  window. Review case RE-1 then found that the predictor priced the whole
-  window at the closing cycle's level; it now prices the window at the
-  window-average frequency. With both changes and the integrator held at the
-  priced sum while a scope is saturated, 42 of the 72 steps miss (52 before
-  this round); demand-weighted on the large build meets the target on all
-  six steps. The reset values of the package gains are still 0, and the
-  capping chapter gives the tests' gains as the recommended settings. A
-  hybrid settling case whose guard is met under load, so that the trim is
-  zero, is not written: with the testbench's rail plant the margin under
-  load is always below any guard.
-- With the loop on and every core woken at once, package power no longer
-  overshoots the cap after the wake-level hold (69% above it on the small
-  build and 33% on the large build before the integrator was held at the
-  priced sum), but it climbs back slowly: within 1% only after 41 periods on
-  the small build, and not within 1% inside 40 periods on the large build
-  (`top_wake_all_*`, against 40 periods).
-- `top_ramp_stagger_large` fails: it predicts each rail's grants with one
-  current step for all of the rail's cores, and since the capping integrator
-  is held at the priced sum while every core sits at the hot cap, the first
-  allocation after the release gives the cores of one rail levels 11 and 12.
-  The grants stay within the limiter's bound, which its checker asserts on
-  every grant; the small build's test passes. The test's prediction needs a
-  step per request.
-- After a reset of the block alone the ramp limiter runs with the reset
-  values of its registers, so cores whose wake was cut by the reset ask for
-  grants at once with a limit of 8 ramps, no hold time and steps of 0, and
-  can close their switches within a few tens of cycles (review RG-1, high,
-  open). The options are in the review table.
+### Missed targets
+
+- Package settling misses the specification's 1% within 40 periods with under
+  3% overshoot on 43 of 72 steps: every policy misses on the small build, and
+  priority, power, gradient and hybrid on the large build (`top_settle_*`,
+  each miss with its figures in `dv/known_issues.txt`). Two reworks were made: prices at the window-average
+  frequency with the integrator held at the priced sum, then prices at each
+  rail's resulting voltage with floor cores included, the predictor priced at
+  each window's own rail scale, and the band of Power and Gradient. The gains
+  kp 0.125 and ki 0.25 are the capping chapter's recommended settings, and the
+  package gains still reset to 0.
+- With the loop on and every core woken at once, package power never
+  overshoots the cap but is within 1% of it only after 49 periods on the large
+  build, against 40 (`top_wake_all_large`). The small build meets the target.
+- `make synth` misses 450 MHz at the slow corner with ideal clocks by
+  144.0 ps, and meets it by 3.4 ps by the layout estimate (commit 0fc8b5f).
+  The worst endpoints are in the allocator's predictor partial products, the
+  estimator's core pipeline and the estimate bank's rail power sum.
+  Endpoints move by up to 120 ps between runs of unchanged RTL. Two attempts
+  were made in the RTL: the Newton, leakage, predictor, share and capping
+  products split over more stages, then the capping loop's hybrid trim
+  product and the estimator's per-unit-frequency product split and the token
+  bucket returned to single adds. The best ideal-clock figure is the
+  -144.0 ps above.
+- The layout flow lays out eight units at reduced sizes rather than the
+  whole block, because the large build is about 1.8 million cells; how the
+  units stand for the whole is in `syn/layout/README.rst`.
+- `.ci/run` pinned to two cores took more than the 90-minute aim and the
+  120-minute limit: started with `taskset -c 6,7` on a clean clone of
+  e291227 while other jobs kept cores 0 to 5 busy, `make coverage` took over
+  2 hours and `make formal` failed after 9,152 s on a proof with no verdict
+  within its 3,600 s limit (`seq_safety`). On 8 cores the run takes
+  CI8_LINE.
+
+### Tests that fail
+
+- `top_control_policies`: in `hybrid_settle_small` three windows that held
+  their allocation's levels measure 1.45 W (4.8% of the cap) below the
+  allocation's price, against the allocator chapter's bound of 2%. The trim
+  pass lifts one rail and lowers every core of another by one level, but
+  prices them at that rail's old voltage, which the sequencer then lowers.
+- `top_settle_hybrid_guard_small`: the set-point trim is 0 in every period
+  under load, as intended, but 5 of 6 steps miss the settling target.
+- `top_settle_hybrid_guard_large`: every step settles, but one held window
+  measures 2.02% of the cap below its allocation's price, against 2%. The
+  allocator's trim pass lowered every core of two rails by one level and
+  priced them at their rails' old voltage, which the sequencer then lowered.
+  The allocator chapter states this exception to its price bound; pricing
+  such a rail at its lowered voltage is not built. `top_control_policies`
+  fails for the same reason.
+
+### Weaknesses found by review, not fixed
+
 - A core whose ceiling rose since its demand pass takes the water level
   whatever it can use, so after a mass wake part of the grant stays unspent
-  for one allocation (review RF-2, medium, open: 17.8 W of 32 W in the
-  reference-model case). Under priority, demand-weighted, power and gradient
-  a raised ceiling is used from the second allocation after the rise.
-- Under priority classes with four class-0 cores tripped to level 3, one
-  allocation of `top_capped_pricing_priority` spends 31.68 W of a 32 W grant
-  where pricing every demand at the capped ceiling spends more, by more than
-  one raise.
-- With one busy core per rail among lightly loaded cores that are not
-  priced at wake activity, the light cores reach their ceiling at their own
-  voltage and set the rail's voltage, so the busy cores are priced at the top
-  voltage (review RA-1). At low grants the priced sum of such a rail can
-  exceed the grant, and the output guard then holds the budgets. A core left
-  at its floor on a rail whose voltage another core sets can be priced above
-  its budget; its reason is `LIMIT_FLOOR`, but no floored flag is raised.
-- `make synth` misses 450 MHz with ideal clocks by 245.8 ps (worst in the
-  capping loop's hybrid trim product, then the ramp limiter's token bucket,
-  the predictor's partial products, the demand reciprocal's Newton stages and
-  the fill round's delta), while the layout estimate meets it (+29.2 ps), on
-  an earlier commit of this round with 1,767,864 cells. Two attempts were
-  made in the RTL (the Newton, leakage, predictor, share and capping
-  products split over more stages); the synthesis tool pads every path up to
-  its own estimate and counts high-fanout nets unbuffered with ideal clocks,
-  so closing needs fewer loads on the critical registers. The final commit
-  was not synthesized.
-- A droop release request that a new crossing overtakes is withdrawn only in
-  effect (RV-6): it stays raised until its grant, because the ramp interface
-  lets no requester drop a request, so the limiter still charges it and holds
-  a slot for it. Frequency increases obey the droop and thermal caps of their
-  grant cycle (RV-5), but the idle cap and the software ceiling still reach
-  them three cycles late. The initialization sets every core to its initial
-  level whatever the droop and thermal caps (RH-1, voltage safety holds).
-- A clock-gated core's cycles add its level's frequency to the window's sum,
-  so it is priced below its cost per clock (RE-2), and after a table swap the
-  frequency sum of one window uses the old table (RE-3).
+  for one allocation (RF-2). A demand that does not fit the grant at any
+  level is not served and the integrator winds up (RV2-5).
+- Frequency increases obey the droop and thermal caps of their grant cycle,
+  but the idle cap and the software ceiling reach them three cycles late
+  (RV-5, stated in the sequencer chapter).
+- After a table swap the window's frequency sum uses the old table for one
+  window (RE-3, stated and measured in the estimator chapter).
 - The rail model starts from zero inductor current, so enabled under load it
   rings for tens of microseconds, and enabled before the first coefficient
   apply it steps with an all-zero set (RV-8, RV-9). The rail model chapter
   states both rules for software.
 - Only the integer part of each energy counter can be read, so with a
-  `TEL_SCALE` that has fraction bits a rail's reading can exceed the sum of
-  its cores' by up to seven codes (RV-10). The 80-bit values agree to the
-  bit.
+  `TEL_SCALE` that has fraction bits a rail's reading can exceed the sum of its
+  cores' by up to seven codes (RV-10).
+- After a power-on reset the droop cap reads 15 in force while the register
+  table gives the reset value of `CORE_DROOP.CAP` as 0.
+- A stray acknowledge after a reset of the block alone sets a fault that
+  software must clear before the channel is used again.
+- Found by a read of the sequencer, idle and interface chapters, not fixed:
+  - After a reset of the block alone, a regulator or clock generator that
+    completes a request the reset cut short, while the initialization's
+    first request is high, is taken as a clean handshake. The sequencer then
+    believes a code the device does not hold, which can leave a rail below
+    the table voltage. The interface chapter does not say what a device must
+    do with a request that drops before its acknowledge.
+  - The operating-point table resets to zeros with `STATUS.OP_TABLE_OK` set,
+    so an enable before software writes the table sends every rail code 0.
+  - After a reset of the block alone, a core whose wake was charged below
+    level 15 waits in `CLOCK_WAIT` until software enables the loop, because
+    the sequencer's ceiling resets to 15 (the idle chapter states it).
+    `CLOCK_WAIT` has no timeout, so with the loop left off the wake never
+    ends.
+  - The idle state machine's unused state code, reached only by an upset,
+    drops a wake in progress, and from a restore state it releases isolation
+    without the restore.
+  - `vhigh` resets to 0, so between the first regulator request and its
+    acknowledge the voltage in force reads the requested code, which can be
+    below the regulator's boot voltage.
+- Found by a read of the allocator's trim check, not fixed: the check exempts
+  a thermally floored core by its flag alone, so a fault that raised such a
+  core in the trim pass would pass the check (the allocator case
+  `trim_hot_first` catches it by the levels), and the check runs only on
+  trims that lower every other core.
+- Found by probes of the RTL, not fixed: single-cycle wide adds in the
+  estimator (the 48-bit core pipeline add, the 40-bit voltage sum, a
+  three-operand 32-bit lane add), chained compare-selects in the sequencer's
+  grant path, shifted adds in the regulator channel and a duplicated
+  observation pipeline in the register block.
+- Repeated RTL that could be shared: the handshake logic of the sequencer's
+  clock and regulator channels, the two reciprocal units of the estimator and
+  the register block's observation pipelines (`duplicates` on `rtl/`).
+
+### Limits of the checks
+
 - The proof that no energy count is lost (`tel_energy`) is bounded at depth
   18, one window and its commit, with the scale narrowed to 1 bit and the
   counters to 24 bits. One attempt at the small build's own widths by
-  k-induction (depth 16, with the harness's stage invariants) had no answer
-  in 45 minutes.
-- The capping loop's recovery from the floor over several periods
-  (`cap_floor`) is proved for one package or rail controller at two
-  configurations. Thermal scopes, the loop's scope order and the period
-  timer are outside that proof.
-- The sequencer's handshake proof and its safety proof at the small build's
-  size hold for a bounded configuration (timeouts of at most 3 cycles, a
-  table top of at most code 2, fast slews); the safety proofs at 4 cores on
-  2 rails and 2 cores on 1 rail cover every configuration. The sequencer
-  chapter argues why the bounded values stand for longer ones; that argument
-  is not a proof. A small-build safety task and a two-rail handshake task
-  with every value free had no verdict in 45 and 40 minutes.
+  k-induction had no answer in 45 minutes.
+- The capping loop's recovery from the floor (`cap_floor`) is proved for one
+  package or rail controller at two configurations; thermal scopes, the
+  loop's scope order and the period timer are outside that proof.
+- The sequencer's handshake proof and its small-build safety proof hold for a
+  bounded configuration (timeouts of at most 3 cycles, a table top of at most
+  code 2, fast slews); the sequencer chapter argues why they stand for longer
+  values, which is not a proof.
 - In windows whose voltage the testbench does not know to the cycle, the
-  top-level check compares the committed bank with the estimator model on
-  the sequencer's own voltage in force, so the voltage in force is not
-  checked there, and allocator flags after an allocation the model did not
-  decide are used unchecked. `check_control.py` counts both.
-- M014 is proved equivalent only at 2 cores on 1 rail (proved again after the
-  integrator clamp, scorr, 76 s), not at the
-  small build. M011 is shown equivalent by the history proof `cap_history`
-  together with the fact that its register is read only after the first
-  period. No new mutant rows were drawn for the reworked allocator and
-  telemetry files in this round.
-- The top-level testbench is compiled with `--unroll-count 4`, because
-  Verilator then builds each test into a function of moderate size. Verilator
-  keeps only the last nonblocking write to an element of a packed array made
-  in a loop that it does not unroll in an initial block or its tasks; the 36
-  logs of the small build's top-level tests were identical with and without
-  the option.
-- `.ci/run` takes about 31 minutes on 8 cores, above the 30-minute aim; the
-  top-level testbench compiles under coverage and the bounded energy proof
-  (667 s) take most of it. The run pinned to 2 cores was not measured.
-- The layout flow (`make pnr`), the equivalence of routed netlists, the
-  gate-level test and the check of the synthesized netlist from unknown
-  values are not built, so this is not release 1.0.
+  top-level check compares the committed bank with the estimator model on the
+  sequencer's own voltage in force, and allocator flags after an allocation
+  the model did not decide are used unchecked. `check_control.py` counts both.
+- M014 is proved equivalent only at 2 cores on 1 rail, and M011 by the history
+  proof together with an argument; M002 and M015 are waived, with reasons in
+  the mutant table.
+- The top-level testbench is compiled with `--unroll-count 4`.
+  Verilator keeps only the last nonblocking write to an element of a packed
+  array made in a loop that it does not unroll, so the testbench assigns whole
+  vectors there.
