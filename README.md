@@ -181,10 +181,10 @@ gate-level figures come from the commits named in their rows.
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | FORMAL | `make formal` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | MUTANTS | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | CITIME | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` | `make synth` |
-| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | PNRLINE | `make pnr`, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | EQUIVLINE | `make equiv` |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` | `make gate-test`, `make gate-xcheck` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` |
+| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +39.9 ps (`predictor`), worst hold +2.3 ps (`trim`, BC), on commit 5507340, whose RTL is that of 0fc8b5f; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 2 to 10 s each, on the same run | `make equiv` |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from one such run on an earlier
@@ -252,9 +252,12 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   product and the estimator's per-unit-frequency product split and the token
   bucket returned to single adds. The best ideal-clock figure is the
   -144.0 ps above.
-- The layout flow lays out eight units at reduced sizes rather than the
-  whole block, because the large build is about 1.8 million cells; how the
-  units stand for the whole is in `syn/layout/README.rst`.
+- The layout flow lays out eight units, most at the small build's size,
+  rather than the whole block, because the large build is about 1.9 million
+  cells. The units hold the worst paths of the full synthesis, and
+  `syn/layout/README.rst` says why they stand for the whole; the buffering
+  of the nets whose fan-out grows with the core count is the part they do
+  not show.
 - `.ci/run` pinned to two cores took more than the 90-minute aim and the
   120-minute limit: started with `taskset -c 6,7` on a clean clone of
   e291227 while other jobs kept cores 0 to 5 busy, `make coverage` took over
