@@ -559,7 +559,7 @@ sequencer's cap and droop paths sound.
    * - RE-4
      - The allocator no longer reads ``cfg.level_freq_inv``, but the interface chapter still described ``EST_FREQ.FREQ_INV`` as the reciprocal in use.
      - low
-     - Fixed. The interface chapter and the register description mark the field as kept for software compatibility and unused by the hardware, and the generated files were written again from the description.
+     - Fixed. The field is removed from the register description, the generated header, the register model and the interface chapter, and its lint waiver is dropped.
      - ``regmap_in_step``
      - passes
    * - RE-5
