@@ -357,7 +357,10 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   the model did not decide are used unchecked. `check_control.py` counts both.
 - M014 is proved equivalent only at 2 cores on 1 rail, and M011 by the history
   proof together with an argument; M002 and M015 are waived, with reasons in
-  the mutant table.
+  the mutant table. The six telemetry rows (M040 to M045) are all proved
+  equivalent, so no telemetry mutant shows a test catching a fault.
+- `make gate-test` runs `top_smoke_small`, 216 cycles, shorter than one
+  estimate window, so the netlist's estimator results are not compared.
 - The top-level testbench is compiled with `--unroll-count 4`.
   Verilator keeps only the last nonblocking write to an element of a packed
   array made in a loop that it does not unroll, so the testbench assigns whole
