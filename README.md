@@ -217,9 +217,12 @@ throttle-reason counters with their snapshots (195,000).
 ## Release
 
 This is not release 1.0. The timing of the full-size large build misses
-450 MHz with ideal clocks, package settling misses its target under every
-policy but two cases, the run of `.ci/run` on two cores is over its limit, and
-the figures above were not all measured on one commit.
+450 MHz with ideal clocks, package settling misses its target on 43 of 72
+steps, a wake cut by a reset of the block alone can wait without a timeout
+while the loop is off, a device answer that a reset cut short can be taken
+as a clean handshake, the run of `.ci/run` on two cores is over its limit,
+and the synthesis, layout and gate-level figures above come from commits
+other than the CI run's, with the same RTL.
 
 ## Known issues
 
