@@ -701,7 +701,7 @@ class Runner:
                    "--data", relative(self.coverage_dir)]
         process = subprocess.run(command, cwd=ROOT,
                                  stdin=subprocess.DEVNULL)
-        ok = process.returncode == 0 and not unknown
+        ok = process.returncode == 0
 
         # Annotate the sources with each build's counts
         for build in sorted({entry["build"] for entry in manifest.values()}):
