@@ -534,7 +534,9 @@ A build's coverage is that of every simulation compiled with the build's
 parameters. The runner takes the build from the name of the testbench top
 or of the file list, which must hold ``large`` or ``small`` as a part of its
 own between underscores (``msk_seq_tb_large``, ``tb_small.f``). A
-simulation whose names hold neither fails the coverage run. The unit tests
+simulation whose names hold neither, such as a testbench of one core's idle
+state machine, sets no build's parameters, so its data is merged into both
+builds and the runner names it in its output. The unit tests
 count for the units they instantiate. Within a build, a point is taken as one
 source point (file, line, column and kind), hit if any instance of its
 module was hit by any test. The report counts the line and branch points of
