@@ -270,9 +270,10 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
 
 ### Tests that fail
 
-- `top_control_policies`: in `hybrid_settle_small` three windows that held
-  their allocation's levels measure 1.45 W (4.8% of the cap) below the
-  allocation's price, against the allocator chapter's bound of 2%. The trim
+- `top_control_policies`: in `hybrid_settle_small` 9 of 247 windows that
+  held their allocation's levels, and in `hybrid_trim_small` 4 of 63, measure
+  up to 1.46 W (4.8% of the cap) below the allocation's price, against the
+  allocator chapter's bound of 2% of the price plus rounding codes. The trim
   pass lifts one rail and lowers every core of another by one level, but
   prices them at that rail's old voltage, which the sequencer then lowers.
 - `top_settle_hybrid_guard_small`: the set-point trim is 0 in every period
