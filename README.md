@@ -160,7 +160,7 @@ Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 figures of `make lint`, `make coverage`, `make sim-checks`, `make elab`,
 `make formal` and `make mutants` come from one `.ci/run` on a clean clone of
-commit CICOMMIT with an empty HOME on 8 cores. The synthesis, layout and
+commit a117d94 with an empty HOME on 8 cores of an otherwise idle machine; the later commits change only documents and the reasons in the known-issues list. The synthesis, layout and
 gate-level figures come from the commits named in their rows.
 
 | Figure | Target | Measured | Make target |
@@ -176,11 +176,11 @@ gate-level figures come from the commits named in their rows.
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, and by the hybrid policy with a negative guard on the large build; 43 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | COVLINE | `make coverage` |
-| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | SIMCHECKS | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | FORMAL | `make formal` |
-| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | MUTANTS | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | CITIME | `.ci/run` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.1% of line points (1,088 of 1,098) and 99.2% of branch points (1,055 of 1,064); small build 99.1% (1,088 of 1,098) and 99.4% (1,058 of 1,064), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 290 tests passed and 14 failed as listed known issues | `make coverage` |
+| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal` |
+| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 46 rows: 35 killed, 9 proved equivalent, 2 waived (M002, M015) | `make mutants` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,332 s (38.9 minutes) on 8 cores with 20,260 s of processor time (lint 76 s, coverage 1,366 s, sim-checks 120 s and mutants 770 s one after the other, elab 4 s and formal 2,135 s beside them), above the 30-minute aim; over the 120-minute limit pinned to 2 cores (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +39.9 ps (`predictor`), worst hold +2.3 ps (`trim`, BC), on commit 5507340, whose RTL is that of 0fc8b5f; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 2 to 10 s each, on the same run | `make equiv` |
@@ -265,8 +265,11 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   120-minute limit: started with `taskset -c 6,7` on a clean clone of
   e291227 while other jobs kept cores 0 to 5 busy, `make coverage` took over
   2 hours and `make formal` failed after 9,152 s on a proof with no verdict
-  within its 3,600 s limit (`seq_safety`). On 8 cores the run takes
-  CI8_LINE.
+  within its 3,600 s limit (`seq_safety`). On 8 cores the run took 2,332 s
+  (38.9 minutes), above the 30-minute aim, and its 20,260 s of processor
+  time alone are 169 minutes for two cores. The top-level testbenches'
+  compiles under coverage, the mutants and the sequencer and energy proofs
+  take most of it.
 
 ### Tests that fail
 
