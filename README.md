@@ -160,8 +160,10 @@ Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 figures of `make lint`, `make coverage`, `make sim-checks`, `make elab`,
 `make formal` and `make mutants` come from one `.ci/run` on a clean clone of
-commit a117d94 with an empty HOME on 8 cores of an otherwise idle machine; the later commits change only documents and the reasons in the known-issues list. The synthesis, layout and
-gate-level figures come from the commits named in their rows.
+commit a117d94 with an empty HOME, on 8 cores that ran nothing else. The
+later commits change only documents and the reasons in the known-issues
+list. The synthesis, layout and gate-level figures come from the commits
+named in their rows, whose RTL is the same.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
