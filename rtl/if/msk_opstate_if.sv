@@ -11,6 +11,7 @@ interface msk_opstate_if #(
   level_t [NUM_CORES-1:0] ceiling;
   level_t [NUM_CORES-1:0] committed;
   logic [NUM_CORES-1:0] core_fault;
+  logic [NUM_CORES-1:0] clk_fresh;
 
   // Per rail
   vcode_t [NUM_RAILS-1:0] setpoint;
@@ -26,6 +27,7 @@ interface msk_opstate_if #(
       output ceiling,
       output committed,
       output core_fault,
+      output clk_fresh,
       output setpoint,
       output vfloor,
       output vforce,
@@ -38,6 +40,7 @@ interface msk_opstate_if #(
       input ceiling,
       input committed,
       input core_fault,
+      input clk_fresh,
       input setpoint,
       input vfloor,
       input vforce,

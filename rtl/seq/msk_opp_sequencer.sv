@@ -57,6 +57,8 @@ module msk_opp_sequencer
   logic [NUM_CORES-1:0] clk_stray_fault;
   logic [NUM_CORES-1:0] core_fault;
 
+  logic [NUM_CORES-1:0] clk_fresh;
+
   // Regulator channel state
   logic [NUM_RAILS-1:0] vreg_issue;
   vcode_t [NUM_RAILS-1:0] vreg_issue_code;
@@ -119,6 +121,15 @@ module msk_opp_sequencer
     // Droop and thermal caps of the present cycle, for frequency increases
     assign fast_cap[core] = (droop_cap.cap[core] < thermal_cap.cap[core]) ? droop_cap.cap[core]
         : thermal_cap.cap[core];
+  end
+
+  // Mark clock channels that have not raised a request since reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clk_fresh <= '1;
+    end else begin
+      clk_fresh <= clk_fresh & ~clkgen_req;
+    end
   end
 
   // Clock channels
@@ -209,6 +220,7 @@ module msk_opp_sequencer
   assign opstate.ceiling = ceiling;
   assign opstate.committed = committed;
   assign opstate.core_fault = core_fault;
+  assign opstate.clk_fresh = clk_fresh;
   assign opstate.setpoint = vreg_code;
   assign opstate.vfloor = vfloor;
   assign opstate.rail_fault = rail_fault;
