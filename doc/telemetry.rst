@@ -44,7 +44,8 @@ Port        Dir   Width or modport              Description
 The parameters are ``NUM_CORES`` and ``NUM_RAILS`` (64 and 8 by default), and
 core c belongs to rail c / 8. Three more parameters, ``SCALE_WIDTH``,
 ``ENERGY_INT_WIDTH`` and ``CYCLE_WIDTH`` (32, 64 and 48), narrow the scale and
-the counters for the proof only. A build must keep their defaults.
+the counters for the proof and for one unit test. A build must keep their
+defaults.
 
 Counter formats
 ---------------
@@ -324,9 +325,14 @@ testbench outside the repository ran both builds against an independent
 model of every counter, with snapshots in commit cycles and reads of every
 mapped and unmapped word. The unit testbench ``dv/unit/tel/`` compares every
 counter, snapshot and read with a cycle-exact reference model on both builds
-(``make test``, tests ``tel_*``). Synthesis of the large build (``make synth``)
-finds the energy lanes' product registers among the paths that miss the
-clock with ideal clocks, by up to 154 ps. Coverage was not measured.
+(``make test``, tests ``tel_*``). At full width the low half of a cycle
+counter first wraps 2^24 cycles after reset, and no full-width test takes a
+snapshot on that edge, so ``tel_halves_narrow`` runs the small build with
+16-bit cycle counters and takes a snapshot on the edge of every low-half
+wrap, or in the cycle before or after it, up to past the counters' own wrap.
+Synthesis of the large build (``make synth``) finds the energy lanes'
+product registers among the paths that miss the clock with ideal clocks, by
+up to 154 ps. Coverage was not measured.
 
 Only the 64-bit integer part of each energy counter is snapshotted and read.
 The 80-bit values of a rail and of its cores agree to the bit, but with a

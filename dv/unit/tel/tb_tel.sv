@@ -1,9 +1,10 @@
 // Telemetry unit testbench
 
 module tb_tel #(
-    parameter int unsigned NUM_CORES  = 64,
-    parameter int unsigned NUM_RAILS  = 8,
-    parameter int unsigned NUM_EVENTS = 16
+    parameter int unsigned NUM_CORES   = 64,
+    parameter int unsigned NUM_RAILS   = 8,
+    parameter int unsigned NUM_EVENTS  = 16,
+    parameter int unsigned CYCLE_WIDTH = 48
 );
   import msk_pkg::*;
 
@@ -18,6 +19,7 @@ module tb_tel #(
   localparam int unsigned LAST_WORD = 32'h7FFC >> 2;
   localparam int unsigned PHASES = 24;
   localparam logic [TEL_SCALE_W-1:0] SCALE_RESET = 32'h0100_0000;
+  localparam int unsigned HALF_STEP = 1 << (CYCLE_WIDTH / 2);
 
   // Counter index: residency, then the reasons in register order
   localparam int unsigned ACTIVE = 0;
@@ -33,6 +35,8 @@ module tb_tel #(
   typedef bit [ENERGY_W+ENERGY_FRAC_W-1:0] energy_t;
   typedef bit [RES_W-1:0] cycles_t;
   typedef bit [ENERGY_W-1:0] energy_int_t;
+
+  localparam cycles_t CYCLE_MASK = cycles_t'((64'(1) << CYCLE_WIDTH) - 64'(1));
 
   typedef struct {
     int due;
@@ -64,8 +68,9 @@ module tb_tel #(
   msk_telread_if read_if ();
 
   msk_telemetry #(
-      .NUM_CORES(NUM_CORES),
-      .NUM_RAILS(NUM_RAILS)
+      .NUM_CORES  (NUM_CORES),
+      .NUM_RAILS  (NUM_RAILS),
+      .CYCLE_WIDTH(CYCLE_WIDTH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -179,6 +184,8 @@ module tb_tel #(
   int reads = 0;
   int nonzero_reads = 0;
   int resets = 0;
+  int live_cycles = 0;
+  int half_snapshots = 0;
   int pkg_wraps = 0;
   int rail_wraps = 0;
   bit wrap_rail = 1'b0;
@@ -195,6 +202,7 @@ module tb_tel #(
   int scale_permille = 0;
   int power_mode = 0;
   int read_gap = 5;
+  int steady_cores = 0;
   logic [WORD_W-1:0] read_queue[$];
 
   function automatic void fail(string text);
@@ -266,7 +274,7 @@ module tb_tel #(
     if (held_cycles == 0) return;
     for (int c = 0; c < NUM_CORES; c++)
       for (int k = 0; k < NUM_COUNTS; k++)
-        if (condition(c, k)) counts[c][k] = counts[c][k] + cycles_t'(held_cycles);
+        if (condition(c, k)) counts[c][k] = (counts[c][k] + cycles_t'(held_cycles)) & CYCLE_MASK;
     held_cycles = 0;
   endtask
 
@@ -345,11 +353,13 @@ module tb_tel #(
       snap_pkg    = '0;
       run_pending = 1'b0;
       held_cycles = 0;
+      live_cycles = 0;
       seen_reset  = 1'b1;
       return;
     end
 
     count_cycle();
+    live_cycles++;
 
     // Commit a run
     if (run_pending && run_commit == cycle) begin
@@ -453,7 +463,7 @@ module tb_tel #(
 
     // Idle states and reasons
     if (change_permille > 0) begin
-      for (int c = 0; c < NUM_CORES; c++) begin
+      for (int c = steady_cores; c < NUM_CORES; c++) begin
         if (($urandom % 1000) < change_permille) state[c] = random_state();
         if (($urandom % 1000) < change_permille) reason[c] = random_reason();
         if (($urandom % 1000) < change_permille) trip[c] = ~trip[c];
@@ -800,6 +810,53 @@ module tb_tel #(
     drain_reads();
   endtask
 
+  // Snapshot on the edge that ends the given cycle out of reset
+  task automatic snapshot_at_count(int target);
+    int wait_cycles = target - 1 - live_cycles;
+    if (wait_cycles < 0) begin
+      fail($sformatf("test bench: cycle %0d out of reset has passed", target));
+      return;
+    end
+    if (wait_cycles > 0) run(wait_cycles);
+    take_snapshot();
+  endtask
+
+  // Snapshots on the edges where a cycle counter's low half wraps, one cycle before and one after
+  task automatic case_halves();
+    int steps = 1 << (CYCLE_WIDTH - CYCLE_WIDTH / 2);
+    int target;
+    if (CYCLE_WIDTH > 24) $fatal(1, "case halves needs cycle counters of 24 bits or less");
+
+    // Core 0 counts ACTIVE, THERM, DROOP and HOT in every cycle
+    start_traffic(MIN_WINDOW, 300, 3, 100, 8);
+    random_levels();
+    steady_cores = 1;
+    state[0] = IDLE_ACTIVE;
+    reason[0] = LIMIT_THERMAL;
+    trip[0] = 1'b1;
+    droop_active[0] = 1'b1;
+    ramp_hold[0] = 1'b0;
+    read_gap = 0;
+
+    // Step through every wrap of the low half and past the wrap of the counter
+    for (int step = 1; step <= steps + 1; step++) begin
+      target = step * int'(HALF_STEP) + step % 3 - 1;
+      snapshot_at_count(target);
+      run(1);
+      if (snap_counts[0][ACTIVE] != (cycles_t'(target) & CYCLE_MASK))
+        fail($sformatf(
+             "test bench: model ACTIVE of core 0 is %0d at cycle %0d out of reset",
+             snap_counts[0][ACTIVE],
+             target
+             ));
+      half_snapshots++;
+      queue_core(0);
+      queue_core(int'(pick(1, NUM_CORES - 1)));
+      drain_reads();
+      if (step % 64 == 0) $display("[%0d] %0d snapshots at a low-half wrap", cycle, half_snapshots);
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("case=%s", case_name)) $fatal(1, "+case= is required");
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
@@ -815,6 +872,7 @@ module tb_tel #(
       "stream": case_stream();
       "midreset": case_midreset();
       "wrap": case_wrap();
+      "halves": case_halves();
       default: $fatal(1, "unknown case %s", case_name);
     endcase
     drain_reads();
@@ -829,6 +887,8 @@ module tb_tel #(
       if (phase_hits[p] == 0) fail($sformatf("no snapshot %0d cycles after window_done", p));
     if (case_name == "wrap" && pkg_wraps == 0) fail("the package counter did not wrap");
     if (wrap_rail && rail_wraps == 0) fail("the counter of rail 0 did not wrap");
+    if (case_name == "halves" && half_snapshots <= (1 << (CYCLE_WIDTH - CYCLE_WIDTH / 2)))
+      fail("the cycle counters did not wrap");
     $display("tb_tel: %0d cycles, %0d windows, %0d commits, %0d snapshots, %0d reads (%0d nonzero)",
              cycle, windows, commits, snapshots, reads, nonzero_reads);
     $display("tb_tel: %0d resets, %0d package wraps, %0d wraps of rail 0", resets, pkg_wraps,

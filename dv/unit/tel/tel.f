@@ -20,3 +20,4 @@ rtl/checkers/msk_telemetry_chk.sv
 dv/unit/tel/tb_tel.sv
 dv/unit/tel/tb_tel_large.sv
 dv/unit/tel/tb_tel_small.sv
+dv/unit/tel/tb_tel_narrow.sv
