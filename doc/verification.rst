@@ -723,15 +723,15 @@ table. It first runs the catching tests on the unmutated tree, then applies
 each row and runs its catching tests. It passes only when every row is
 killed, proved equivalent or waived, and no more than two rows are waived.
 
-``dv/mutants/mutants.tsv`` holds 46 rows, M001 to M049 without M013, M024
+``dv/mutants/mutants.tsv`` holds 54 rows, M001 to M057 without M013, M024
 and M036, which were removed when their lines left the RTL. Its waiver
 column gives each row's status:
 
 ======================  =====  =====================================================
 Status in the table     Rows   Rows
 ======================  =====  =====================================================
-no waiver               35     each must be killed by one of its catching tests
-proved equivalent       9      M003, M011, M014, M040, M041, M042, M043, M044, M045
+no waiver               40     each must be killed by one of its catching tests
+proved equivalent       12     M003, M011, M014, M040 to M045, M051, M052, M053
 waived with a reason    2      M002, M015
 ======================  =====  =====================================================
 
@@ -767,6 +767,14 @@ M044    ``msk_tel_split_add``: the low half resets    equivalent at ``msk_tel_en
         to all ones                                   rail with narrow counters, ``abc pdr``
 M045    ``msk_tel_energy``: the window's scale        equivalent at 2 cores on 1 rail with narrow
         resets to all ones                            counters, ``abc pdr``
+M051    ``msk_tel_read``: ``core_hit_q[0]`` resets    equivalent at the small build, ``abc pdr``
+        to 1
+M052    ``msk_tel_lane``: ``select_valid_q`` resets   equivalent at ``msk_tel_energy``, 2 cores on 1
+        to 1                                          rail with narrow counters and the multipliers
+                                                      cut, ``abc pdr``
+M053    ``msk_tel_read``: ``rdata`` is loaded in      equivalent at the small build, ``abc pdr``
+        every cycle, not only in the last stage of
+        a read
 ======  ============================================  ===============================================
 
 No test can kill M040 or M042 to M045. In M040, M042 and M043 a register
@@ -784,9 +792,54 @@ the lane's outputs (the select registers never loaded, the select valid held
 high, and the power of slot 0 loaded for every core) were planted in
 copies of the lane, and each gave a counterexample with the cut.
 
-M014, M044 and M045 are proved at reduced sizes, not at the small build.
-M044 and M045 use the counter and scale widths of the energy proof
-(``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1).
+M051 and M053 cannot be killed either. ``core_hit_q[0]`` is copied on only
+after a ``start`` has loaded it. The registers that ``rdata`` is loaded from
+hold between reads, so loading ``rdata`` in every cycle gives the word it
+already holds, and 0 after reset. In M052 the lane takes one slot through its
+pipeline in the first cycles out of reset, with a power of 0 and a core
+count of 0. The lane's outputs show that pass, so the mutant is proved at
+``msk_tel_energy``, where it only writes 0 over the held count of slot 0,
+which is already 0. The same proof at the small build gave no answer within
+900 s.
+
+M014, M044, M045 and M052 are proved at reduced sizes, not at the small
+build. M044, M045 and M052 use the counter and scale widths of the energy
+proof (``INT_W`` 8, so 24-bit counters, and ``SCALE_WIDTH`` 1).
+
+The telemetry rows M050 to M057 were drawn from the energy, lane, adder,
+read, cycle counter and top sources of the unit. Of the faults that the
+telemetry tests are meant to catch, M056 counts a residency in the wrong
+state and M057 leaves every core but the last out of a rail's increment.
+No drawn row drops the carried fraction, splits a snapshot over two cycles
+or swaps two throttle reasons. These faults were planted by hand, one at a
+time, in copies of the RTL and run against the small build's telemetry
+cases:
+
+=====================================================  ===========================================
+Planted fault                                          Cases that failed
+=====================================================  ===========================================
+every new energy count drops its fraction              ``random``, ``phase``, ``stream``,
+                                                       ``midreset``
+a snapshot in a commit cycle keeps a rail's value      ``random``, ``phase``, ``stream``,
+before the commit                                      ``midreset``
+a cycle counter's snapshot takes the high half         none, ``halves`` (16-bit counters), on
+before the edge and the low half after it              the unit checker's snapshot assertion
+CGATED counts ``IDLE_POWER_GATED`` in place of         all five
+``IDLE_CLOCK_GATED``
+PKG counts ``LIMIT_RAIL``                              all five
+the last core of each rail left out of the rail        all five
+increment
+=====================================================  ===========================================
+
+``reset`` keeps ``TEL_SCALE`` at its reset value, whose increments have no
+fraction, so it cannot see a dropped fraction. The split snapshot shows only
+on the edge where a low half wraps into the high half, 2^24 cycles after
+reset at full width, which no full-width case takes a snapshot on. The
+``halves`` case (``tel_halves_narrow``) narrows the cycle counters to 16 bits
+and takes a snapshot on that edge, or in the cycle before or after it, for
+every wrap of the low half. The unit has no priority between throttle
+reasons, which are counted independently, so a swapped reason stands for a
+swapped priority.
 
 Requirements without a test that asserts them
 ---------------------------------------------
