@@ -25,6 +25,7 @@ module msk_idle_core
     input logic   fault_clr,
     input level_t ceiling,
     input logic   clock_fault,
+    input logic   clock_fresh,
     input logic   sequencer_ready,
     input logic   critical,
     input logic   window_close,
@@ -84,11 +85,17 @@ module msk_idle_core
   logic dwell_done;
   logic timed_out;
   logic bad_state;
+  logic clock_timeout;
 
   logic wake_seen;
   logic wake_go;
   logic wake_pending_q;
   logic keeps_wake;
+  logic resume_wake;
+  logic wake_run_q;
+  logic restore_due_q;
+  logic wake_run_next;
+  logic restore_due_next;
   logic armed_q;
   logic fault_q;
   level_t charged_q;
@@ -120,6 +127,7 @@ module msk_idle_core
     state_next = state_q;
     timed_out  = 1'b0;
     bad_state  = 1'b0;
+    clock_timeout = 1'b0;
     unique case (state_q)
       CORE_ACTIVE: begin
         if (idle_req && armed_q) state_next = CORE_CLOCK_GATED;
@@ -195,8 +203,18 @@ module msk_idle_core
       CORE_RAMP_CLOCK: begin
         if (ramp_grant) state_next = CORE_CLOCK_WAIT;
       end
+      // A fresh clock channel still holds its level from before reset, so charge the wake
+      // again at the ceiling instead of waiting for a sequencer that may never run.
       CORE_CLOCK_WAIT: begin
-        if (ceiling <= charged_q) state_next = CORE_ACTIVE;
+        if (ceiling <= charged_q) begin
+          state_next = CORE_ACTIVE;
+        end else if (clock_fresh) begin
+          state_next = CORE_RAMP_CLOCK;
+        end else if (expired) begin
+          state_next = CORE_FAULT_ENTRY;
+          timed_out = 1'b1;
+          clock_timeout = 1'b1;
+        end
       end
       CORE_FAULT_ENTRY: begin
         if (fault_clr) state_next = CORE_CLOCK_GATED;
@@ -205,10 +223,13 @@ module msk_idle_core
         if (fault_clr) state_next = CORE_SWITCH_ON;
       end
       // Park the unused encoding with the fault raised. Send it to POWER_GATED when the switch is
-      // off or unpowered, because only a granted wake may close the switch.
+      // off or unpowered, because only a granted wake may close the switch, and to FAULT_WAKE
+      // when the domain still owes its restore, so that isolation stays on until the restore.
       default: begin
-        state_next = (switch_q && pwr_good) ? CORE_FAULT_ENTRY : CORE_POWER_GATED;
-        bad_state  = 1'b1;
+        if (!switch_q || !pwr_good) state_next = CORE_POWER_GATED;
+        else if (restore_due_q) state_next = CORE_FAULT_WAKE;
+        else state_next = CORE_FAULT_ENTRY;
+        bad_state = 1'b1;
       end
     endcase
   end
@@ -223,10 +244,19 @@ module msk_idle_core
     ramp_next = state_next inside {CORE_RAMP_POWER, CORE_RAMP_CLOCK};
     keeps_wake = state_next inside {CORE_CLOCK_GATED, CORE_ISO_ON, CORE_SAVE, CORE_SAVE_RELEASE,
                                     CORE_SWITCH_OFF, CORE_POWER_GATED, CORE_FAULT_ENTRY};
+    wake_run_next = state_next inside {CORE_RAMP_POWER, CORE_SWITCH_ON, CORE_RESTORE,
+                                       CORE_RESTORE_RELEASE, CORE_RAMP_CLOCK, CORE_CLOCK_WAIT,
+                                       CORE_FAULT_WAKE};
+    restore_due_next = state_next inside {CORE_SWITCH_OFF, CORE_POWER_GATED, CORE_RAMP_POWER,
+                                          CORE_SWITCH_ON, CORE_RESTORE, CORE_RESTORE_RELEASE,
+                                          CORE_FAULT_WAKE};
   end
 
-  // Charge a faulted or uninitialized clock channel at its ceiling
-  assign charge_level = (clock_fault || !sequencer_ready) ? ceiling : wake_level;
+  // Restart a wake that a clock timeout or a corrupted state interrupted
+  assign resume_wake = clock_timeout || (bad_state && wake_run_q);
+
+  // Charge a faulted, uninitialized or fresh clock channel at its ceiling
+  assign charge_level = (clock_fault || !sequencer_ready || clock_fresh) ? ceiling : wake_level;
 
   // Reset kinds
   assign cold_reset   = !rst_n && !warm_rst;
@@ -277,7 +307,8 @@ module msk_idle_core
     end else if (state_q == CORE_CLOCK_GATED) begin
       count_q <= idle_req ? count_q + TIMER_W'(1) : '0;
     end else if (state_q inside {CORE_ISO_ON, CORE_SAVE, CORE_SAVE_RELEASE, CORE_SWITCH_OFF,
-                                 CORE_SWITCH_ON, CORE_RESTORE, CORE_RESTORE_RELEASE}) begin
+                                 CORE_SWITCH_ON, CORE_RESTORE, CORE_RESTORE_RELEASE,
+                                 CORE_CLOCK_WAIT}) begin
       count_q <= count_q + TIMER_W'(1);
     end
   end
@@ -289,8 +320,12 @@ module msk_idle_core
       armed_q <= 1'b0;
       fault_q <= 1'b0;
       charged_q <= '0;
+      wake_run_q <= 1'b0;
+      restore_due_q <= !pwr_good;
     end else if (rst_n) begin
-      wake_pending_q <= wake_seen & keeps_wake;
+      wake_pending_q <= (wake_seen || resume_wake) && keeps_wake;
+      wake_run_q <= wake_run_next;
+      restore_due_q <= restore_due_next;
       armed_q <= (state_q == CORE_ACTIVE) && (armed_q || !idle_req);
       if (timed_out || bad_state) fault_q <= 1'b1;
       else if (fault_clr) fault_q <= 1'b0;

@@ -62,6 +62,7 @@ module msk_idle_states
         .fault_clr(cfg.idle_fault_clr[c]),
         .ceiling(opstate.ceiling[c]),
         .clock_fault(opstate.core_fault[c]),
+        .clock_fresh(opstate.clk_fresh[c]),
         .sequencer_ready(opstate.init_done),
         .critical(temp.critical),
         .window_close(est.window_close),
