@@ -24,12 +24,34 @@ module msk_idle_states_chk
     input timer_t timeout_limit
 );
 
+  // Timed waits as the ports show them
+  typedef enum logic [2:0] {
+    WAIT_NONE,
+    WAIT_ISOLATED,
+    WAIT_SAVE,
+    WAIT_RESTORE,
+    WAIT_SWITCH_OFF,
+    WAIT_CLOCK
+  } wait_e;
+
   timer_t [NUM_CORES-1:0] save_cycles;
   timer_t [NUM_CORES-1:0] restore_cycles;
   logic   [NUM_CORES-1:0] saved;
   logic   [NUM_CORES-1:0] needs_restore;
   logic   [NUM_CORES-1:0] switch_prev;
   logic                   held_q;
+  wait_e  [NUM_CORES-1:0] wait_kind;
+  wait_e  [NUM_CORES-1:0] wait_prev;
+  timer_t [NUM_CORES-1:0] wait_index;
+  timer_t [NUM_CORES-1:0] wait_index_q;
+  logic                   run_q;
+  logic   [NUM_CORES-1:0] off_wait;
+  logic   [NUM_CORES-1:0] off_wait_q;
+  logic   [NUM_CORES-1:0] clock_wait;
+  logic   [NUM_CORES-1:0] clock_wait_q;
+  logic   [NUM_CORES-1:0] iso_prev;
+  logic   [NUM_CORES-1:0] fault_prev;
+  logic   [NUM_CORES-1:0] grant_prev;
 
   // Count the cycles each retention request has been high
   always_ff @(posedge clk) begin
@@ -54,6 +76,46 @@ module msk_idle_states_chk
         if (!pwr_sw_on[c]) needs_restore[c] <= 1'b1;
         else if (ret_restore[c] && ret_restore_ack[c]) needs_restore[c] <= 1'b0;
       end
+    end
+  end
+
+  // Classify each cycle of a core by the wait it is in
+  // A wait ends when its kind changes. The switch-off wait starts when the switch opens and the
+  // clock wait at a clock-gating grant or when isolation drops after a restore.
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      off_wait[c] = !pwr_sw_on[c] && pwr_good[c] && !ramp_req[c] && !fault[c] &&
+          (switch_prev[c] || off_wait_q[c]);
+      clock_wait[c] = !core_iso[c] && !core_clk_en[c] && pwr_sw_on[c] && !ramp_req[c] &&
+          !fault[c] && (grant_prev[c] || (iso_prev[c] && !fault_prev[c]) || clock_wait_q[c]);
+      if (fault[c]) wait_kind[c] = WAIT_NONE;
+      else if (ret_save[c]) wait_kind[c] = WAIT_SAVE;
+      else if (ret_restore[c]) wait_kind[c] = WAIT_RESTORE;
+      else if (core_iso[c] && pwr_sw_on[c] && !ramp_req[c]) wait_kind[c] = WAIT_ISOLATED;
+      else if (off_wait[c]) wait_kind[c] = WAIT_SWITCH_OFF;
+      else if (clock_wait[c]) wait_kind[c] = WAIT_CLOCK;
+      else wait_kind[c] = WAIT_NONE;
+      if (!run_q || wait_kind[c] == WAIT_NONE || wait_kind[c] != wait_prev[c]) begin
+        wait_index[c] = '0;
+      end else if (wait_index_q[c] != '1) begin
+        wait_index[c] = wait_index_q[c] + TIMER_W'(1);
+      end else begin
+        wait_index[c] = wait_index_q[c];
+      end
+    end
+  end
+
+  // Count the cycles of each wait, restarting after every reset as the unit does
+  always_ff @(posedge clk) begin
+    run_q <= rst_n;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      off_wait_q[c] <= off_wait[c];
+      clock_wait_q[c] <= clock_wait[c];
+      iso_prev[c] <= core_iso[c];
+      fault_prev[c] <= fault[c];
+      grant_prev[c] <= ramp_req[c] && ramp_grant[c] && pwr_sw_on[c];
+      wait_prev[c] <= wait_kind[c];
+      wait_index_q[c] <= wait_index[c];
     end
   end
 
@@ -184,6 +246,14 @@ module msk_idle_states_chk
     ramp_drops_after_grant :
     assert property (@(posedge clk) disable iff (!rst_n) ramp_req[c] && ramp_grant[c] |=> !ramp_req[c])
     else $error("core %0d: ramp request held after its grant", c);
+
+    // Every timed wait ends or faults within the timeout
+    wait_within_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wait_index[c] != '0 |-> $past(
+        wait_index[c] < timeout_limit
+    ))
+    else $error("core %0d: %s wait held past the timeout", c, wait_kind[c].name());
 
     // Outputs during reset
     reset_follows_power_good :
