@@ -34,7 +34,7 @@ Port                 Dir   Width or modport             Description
 ``ret_restore``      out   NUM_CORES                    retention restore request
 ``pwr_sw_on``        out   NUM_CORES                    power switch on
 ``cfg``              in    ``msk_cfg_if.idle``          ``idle_timeout``, ``wake_level``, ``idle_fault_clr``
-``opstate``          in    ``msk_opstate_if.consumer``  ``ceiling``, ``core_fault``, ``init_done``
+``opstate``          in    ``msk_opstate_if.consumer``  ``ceiling``, ``core_fault``, ``clk_fresh``, ``init_done``
 ``temp``             in    ``msk_temp_if.consumer``     ``critical``
 ``est``              in    ``msk_est_if.consumer``      ``window_close``, ``window_done``
 ``idle``             out   ``msk_idle_if.idle``         ``state``, ``powered``, ``waking``
@@ -53,30 +53,30 @@ Each core is in one of the states below. The columns give the port outputs
 in every cycle of the state and the value of ``idle.state``. The unit leaves
 a state by the first row of the transition table below that applies.
 
-=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
-State                  clk_en      iso     sw   save  restore  ramp    ack   ``idle.state``
-=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
-``ACTIVE``             1           0       1    0     0        0       no    ``IDLE_ACTIVE``
-``CLOCK_GATED``        0           0       1    0     0        0       no    ``IDLE_CLOCK_GATED``
-``ISO_ON``             0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
-``SAVE``               0           1       1    1     0        0       yes   ``IDLE_TRANSITION``
-``SAVE_RELEASE``       0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
-``SWITCH_OFF``         0           1       0    0     0        0       yes   ``IDLE_TRANSITION``
-``POWER_GATED``        0           1       0    0     0        0       no    ``IDLE_POWER_GATED``
-``RAMP_POWER``         0           1       0    0     0        1       no    ``IDLE_TRANSITION``
-``SWITCH_ON``          0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
-``RESTORE``            0           1       1    0     1        0       yes   ``IDLE_TRANSITION``
-``RESTORE_RELEASE``    0           1       1    0     0        0       yes   ``IDLE_TRANSITION``
-``RAMP_CLOCK``         0           0       1    0     0        1       no    ``IDLE_TRANSITION``
-``CLOCK_WAIT``         0           0       1    0     0        0       no    ``IDLE_TRANSITION``
-``FAULT_ENTRY``        0           1       1    0     0        0       no    ``IDLE_TRANSITION``
-``FAULT_WAKE``         0           1       1    0     0        0       no    ``IDLE_TRANSITION``
-=====================  ==========  ======  ===  ====  =======  ======  ====  ==================
+=====================  ==========  ======  ===  ====  =======  ======  =====  ==================
+State                  clk_en      iso     sw   save  restore  ramp    timed  ``idle.state``
+=====================  ==========  ======  ===  ====  =======  ======  =====  ==================
+``ACTIVE``             1           0       1    0     0        0       no     ``IDLE_ACTIVE``
+``CLOCK_GATED``        0           0       1    0     0        0       no     ``IDLE_CLOCK_GATED``
+``ISO_ON``             0           1       1    0     0        0       yes    ``IDLE_TRANSITION``
+``SAVE``               0           1       1    1     0        0       yes    ``IDLE_TRANSITION``
+``SAVE_RELEASE``       0           1       1    0     0        0       yes    ``IDLE_TRANSITION``
+``SWITCH_OFF``         0           1       0    0     0        0       yes    ``IDLE_TRANSITION``
+``POWER_GATED``        0           1       0    0     0        0       no     ``IDLE_POWER_GATED``
+``RAMP_POWER``         0           1       0    0     0        1       no     ``IDLE_TRANSITION``
+``SWITCH_ON``          0           1       1    0     0        0       yes    ``IDLE_TRANSITION``
+``RESTORE``            0           1       1    0     1        0       yes    ``IDLE_TRANSITION``
+``RESTORE_RELEASE``    0           1       1    0     0        0       yes    ``IDLE_TRANSITION``
+``RAMP_CLOCK``         0           0       1    0     0        1       no     ``IDLE_TRANSITION``
+``CLOCK_WAIT``         0           0       1    0     0        0       yes    ``IDLE_TRANSITION``
+``FAULT_ENTRY``        0           1       1    0     0        0       no     ``IDLE_TRANSITION``
+``FAULT_WAKE``         0           1       1    0     0        0       no     ``IDLE_TRANSITION``
+=====================  ==========  ======  ===  ====  =======  ======  =====  ==================
 
 The columns are ``core_clk_en``, ``core_iso``, ``pwr_sw_on``, ``ret_save``,
-``ret_restore`` and ``ramp.req``. States marked in the ack column are
-acknowledge waits with a timeout (see `Timeouts`_). The transitions, checked
-in the order given for each state, are:
+``ret_restore`` and ``ramp.req``. States marked in the timed column are
+waits with a timeout (see `Timeouts`_). The transitions, checked in the order
+given for each state, are:
 
 =====================  ===================================================  =====================
 State                  Condition in the cycle                               Next state
@@ -97,6 +97,7 @@ State                  Condition in the cycle                               Next
 ``RESTORE_RELEASE``    ``ret_restore_ack`` low                              ``CLOCK_WAIT``
 ``RAMP_CLOCK``         ``ramp.grant``                                       ``CLOCK_WAIT``
 ``CLOCK_WAIT``         ``opstate.ceiling`` at or below the charged level    ``ACTIVE``
+``CLOCK_WAIT``         ``opstate.clk_fresh[c]``                             ``RAMP_CLOCK``
 ``FAULT_ENTRY``        ``cfg.idle_fault_clr``                               ``CLOCK_GATED``
 ``FAULT_WAKE``         ``cfg.idle_fault_clr``                               ``SWITCH_ON``
 =====================  ===================================================  =====================
@@ -109,7 +110,9 @@ switch on until ``pwr_good`` is high, then ``ret_restore`` high until
 ``ret_restore_ack``, then ``ret_restore`` low until the acknowledge falls, then
 isolation off, then the clock on once the ceiling allows it. A wake from clock
 gating runs only the ramp request and the clock step. Isolation always drops
-at least one cycle before the clock is enabled.
+at least one cycle before the clock is enabled. Each wait that follows a step
+of the unit is timed, and its timeout leads to a fault state (see
+`Timeouts`_).
 
 Both retention channels are four-phase. A request is raised only in the cycle
 after its acknowledge was seen low, which also covers an acknowledge that is
@@ -137,7 +140,9 @@ Wake events
 
 A wake event is taken in every state other than ``ACTIVE`` and the wake
 states (``RAMP_POWER`` to ``CLOCK_WAIT`` and ``FAULT_WAKE``), and it is
-remembered until the wake starts. In the cycle in which an armed idle request
+remembered until the wake starts. A wake that a ``CLOCK_WAIT`` timeout or the
+unused state code interrupts is remembered in the same way (see
+`Timeouts`_). In the cycle in which an armed idle request
 gates the clock, a wake event of the same cycle is remembered too, so the core
 gates and wakes again at once. In the tables, "wake" means a wake event in this
 cycle or a remembered one, while ``temp.critical`` is low. A wake event in
@@ -166,12 +171,13 @@ charged level, and holds all of them until ``ramp.grant[c]``. The request
 drops at the edge that ends the grant cycle. The charged level is taken in
 the cycle in which the wake starts:
 
-============================================================  ========================
-Condition in that cycle                                       Charged level
-============================================================  ========================
-``opstate.core_fault[c]`` high or ``opstate.init_done`` low   ``opstate.ceiling[c]``
-otherwise                                                     ``cfg.wake_level``
-============================================================  ========================
+=================================================================  ========================
+Condition in that cycle                                            Charged level
+=================================================================  ========================
+``opstate.core_fault[c]`` or ``opstate.clk_fresh[c]`` high, or     ``opstate.ceiling[c]``
+``opstate.init_done`` low
+otherwise                                                          ``cfg.wake_level``
+=================================================================  ========================
 
 The clock is enabled in ``CLOCK_WAIT`` at the edge that ends the first cycle
 in which ``opstate.ceiling[c]`` is at or below the charged level. Because the
@@ -185,17 +191,25 @@ it has set no clock, so every wake is charged at the ceiling (level 15 after
 reset) and the wake level is not enforced. This lets the unit work with the
 control loop disabled.
 
+``opstate.clk_fresh[c]`` is high from reset until the core's clock channel
+first raises a request. While it is high the clock generator still holds the
+level it had before the reset, which the sequencer's ceiling of 15 covers, and
+the sequencer will not lower it before you enable the loop. A wake of such a
+core is charged at the ceiling and its clock is enabled in the first cycle of
+``CLOCK_WAIT``, whether or not the loop has been enabled. A core that reaches
+``CLOCK_WAIT`` with a fresh channel and a charged level below the ceiling has
+had its wake cut by a reset of the block alone after its grant (see
+`Reset`_). Its grant was given by the ramp limiter before that reset and its
+charge is below the level the generator may hold, so the core returns to
+``RAMP_CLOCK`` at the next edge and asks for a new grant, charged at the
+ceiling. The clock is then enabled in the first cycle of ``CLOCK_WAIT`` after
+that grant.
+
 A clock channel that faults after a wake was charged at the wake level,
 while the ceiling is still above it, holds the core in ``CLOCK_WAIT`` until
-the fault is cleared and a clean handshake lowers the ceiling.
-
-A reset of the block alone keeps the charged level of a core in the middle of
-its wake, but the sequencer's ceiling comes out of reset at 15 because it
-cannot know the level the clock generator holds. A core whose wake was
-charged below 15 therefore waits in ``CLOCK_WAIT`` until you enable the loop
-and the sequencer's initialization lowers its ceiling. Enabling the clock
-earlier could run the core above the level its wake was charged at. After a
-reset of the block alone, enable the loop before you wait for such a core.
+the fault is cleared and a clean handshake lowers the ceiling, or until the
+wait times out. The wake after the clear of that timeout is charged at the
+ceiling while the channel's fault is still set.
 
 Level changes during an idle request
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -261,41 +275,76 @@ Signal                 Value
 Timeouts
 --------
 
-Every acknowledge wait lasts at most ``max(cfg.idle_timeout, 1)`` cycles. If
-the condition that ends the wait has not been seen in the last of those
-cycles, the timeout takes effect at the edge that ends it: the request
-output drops, ``status.idle_fault[c]`` is set and the core goes to the state
-below, which is the safe side of the step. The fault is held until
-``cfg.idle_fault_clr[c]`` is high (a write of 1 to its ``IDLE_FAULT`` bit).
-The timeout counter restarts in the first cycle of every state.
+Every wait that follows a step of the unit is timed. It lasts at most
+``max(cfg.idle_timeout, 1)`` cycles. If the condition that ends the wait has
+not been seen in the last of those cycles, the timeout takes effect at the
+edge that ends it: the request output drops, ``status.idle_fault[c]`` is set
+and the core goes to the state below, which is the safe side of the step. The
+fault is held until ``cfg.idle_fault_clr[c]`` is high (a write of 1 to its
+``IDLE_FAULT`` bit). The timeout counter restarts in the first cycle of every
+state and in every reset cycle.
 
-=====================  ========================================  =============================================
-Wait                   Next state                                Safe side
-=====================  ========================================  =============================================
-``ISO_ON``             ``FAULT_ENTRY``                           powered, isolated, clock off, nothing saved
-``SAVE``               ``FAULT_ENTRY``                           as above, ``ret_save`` dropped
-``SAVE_RELEASE``       ``FAULT_ENTRY``                           as above
-``SWITCH_OFF``         ``POWER_GATED``                           switch off, isolated, clock off, state saved
-``SWITCH_ON``          ``FAULT_WAKE``                            switch on, isolated, clock off
-``RESTORE``            ``FAULT_WAKE``                            as above, ``ret_restore`` dropped
-``RESTORE_RELEASE``    ``FAULT_WAKE``                            as above
-=====================  ========================================  =============================================
+=====================  ===========================  =======================  =============================================
+Wait                   Step that starts it          Next state               Safe side
+=====================  ===========================  =======================  =============================================
+``ISO_ON``             isolation on                 ``FAULT_ENTRY``          powered, isolated, clock off, nothing saved
+``SAVE``               ``ret_save`` raised          ``FAULT_ENTRY``          as above, ``ret_save`` dropped
+``SAVE_RELEASE``       ``ret_save`` dropped         ``FAULT_ENTRY``          as above
+``SWITCH_OFF``         switch opened                ``POWER_GATED``          switch off, isolated, clock off, state saved
+``SWITCH_ON``          switch closed                ``FAULT_WAKE``           switch on, isolated, clock off
+``RESTORE``            ``ret_restore`` raised       ``FAULT_WAKE``           as above, ``ret_restore`` dropped
+``RESTORE_RELEASE``    ``ret_restore`` dropped      ``FAULT_WAKE``           as above
+``CLOCK_WAIT``         wake granted and charged     ``FAULT_ENTRY``          powered, isolated, clock off, wake remembered
+=====================  ===========================  =======================  =============================================
 
 The switch is never closed again after a ``SWITCH_OFF`` timeout, because the
 domain may be partly discharged and only a granted wake may close it. The
 other waits leave the switch as it is, so a core whose save failed is never
 switched off.
 
+``CLOCK_WAIT`` waits for the sequencer to lower the core's clock to the
+charged level. The sequencer only runs once the loop has been enabled, but a
+core waits in ``CLOCK_WAIT`` only with a clock channel that has raised a
+request since reset (see `Ramp requests and the clock enable`_), so the
+timeout never runs out while the unit waits for you to enable the loop. A
+timeout there means that the clock generator or the sequencer did not let the
+wake finish. The core is isolated at that edge with its clock still off, and
+its wake is remembered, so after the clear it returns to ``CLOCK_GATED`` and
+runs a new wake from clock gating with a new grant and a new charged level.
+
+The states that are not timed wait for something the unit has not asked for:
+an idle request (``ACTIVE``, ``CLOCK_GATED`` and its 256-cycle count, which is
+fixed), a wake event (``CLOCK_GATED``, ``POWER_GATED``) or a clear
+(``FAULT_ENTRY``, ``FAULT_WAKE``). The wait for the ramp grant
+(``RAMP_POWER``, ``RAMP_CLOCK``) is not timed either, because the ramp
+limiter grants every request within its stated bound, which at the limiter's
+reset values can last about 1.2 s (see the chapter *Ramp limiter*). No
+timeout includes the wait for a grant, and the unit never withdraws a wake
+request.
+
 The state code that names no state (15) sets ``status.idle_fault[c]`` at the
 next edge, as a timeout does, and leads to the safe state that matches the
-core's switch. If the switch flop is off or ``pwr_good[c]`` is low, the core
-goes to ``POWER_GATED``, so the switch stays open and only a granted wake
-after the clear can close it. Otherwise it goes to ``FAULT_ENTRY``, powered
-and isolated with its clock off. A corrupted state is therefore reported,
-never closes the switch, and the core waits for a clear. A reset of the
-block alone keeps the code, as it keeps every state, together with the
-switch, isolation and clock-enable flops, and the rule applies at the first
-edge after that reset.
+core's switch and its retention. A shadow flop next to the state register
+records whether the domain owes a restore (from the edge that opens the
+switch until the restore handshake ends) and another whether a wake is in
+progress. The rule is, in this order:
+
+- If the switch flop is off or ``pwr_good[c]`` is low, the core goes to
+  ``POWER_GATED``, so the switch stays open and only a granted wake after the
+  clear can close it.
+- If the domain owes a restore, the core goes to ``FAULT_WAKE``, powered and
+  isolated with its clock off. After the clear it runs the wake from
+  ``SWITCH_ON``, so isolation drops only after the restore.
+- Otherwise it goes to ``FAULT_ENTRY``, powered and isolated with its clock
+  off.
+
+A wake in progress is remembered when the core goes to ``POWER_GATED`` or
+``FAULT_ENTRY``, so it starts again after the clear without a new wake event.
+A corrupted state is therefore reported, never closes the switch, never drops
+isolation before the restore, keeps a wake in progress, and the core waits for
+a clear. A reset of the block alone keeps the code and both shadow flops, as
+it keeps every state, together with the switch, isolation and clock-enable
+flops, and the rule applies at the first edge after that reset.
 
 A faulted core starts no new sequence until the fault is cleared. After the
 clear, a core in ``FAULT_ENTRY`` returns to ``CLOCK_GATED`` (isolation drops
@@ -309,12 +358,6 @@ same cycle stays set.
 wait, including waits in progress, one cycle after ``cfg.idle_timeout`` first
 shows it. The register resets to the longest limit, so no wait can time out
 in the first cycle after reset.
-The 256-cycle count of ``CLOCK_GATED`` is fixed and does not use it. The wait
-for the ramp grant has no timeout, because the ramp limiter grants every
-request within its stated bound. No timeout therefore includes the wait for
-a grant, which at the limiter's reset values can last about 1.2 s (see the
-chapter *Ramp limiter*). ``CLOCK_WAIT`` has no timeout either. The unit never
-withdraws a wake request.
 
 Thermal events
 --------------
@@ -361,10 +404,15 @@ A core in ``RAMP_POWER`` or ``RAMP_CLOCK`` after such a reset raises its
 request in the second cycle after reset, with the charged level taken in the
 first cycle after reset by the rule of `Ramp requests and the clock enable`_.
 Because the sequencer is reset as well, that level is the ceiling, 15, until
-the loop is enabled again. A core caught in the middle of its entry therefore
-completes the entry, a core caught in the middle of its wake completes the
-wake with its retention restore, and a clock-gated or power-gated core stays
-so until a wake event brings it back through a ramp grant.
+the loop is enabled again. A core caught in ``SWITCH_ON``, ``RESTORE`` or
+``RESTORE_RELEASE`` keeps the level it was charged at before the reset. Its
+clock channel is fresh after the reset, so in ``CLOCK_WAIT`` it asks for a
+new grant at the ceiling, as given in `Ramp requests and the clock enable`_,
+and it does not wait for the loop. A core caught in the middle of its entry
+therefore completes the entry, a core caught in the middle of its wake
+completes the wake with its retention restore whether or not you enable the
+loop, and a clock-gated or power-gated core stays so until a wake event
+brings it back through a ramp grant.
 
 In a cycle with ``rst_n`` low and ``warm_rst`` low (a power-on reset),
 ``pwr_sw_on[c]`` and ``core_clk_en[c]`` equal ``pwr_good[c]``,
@@ -406,24 +454,62 @@ acknowledge or its timeout, no request is raised before the acknowledge of
 the previous one has fallen, entry runs clock off before isolation, isolation
 before save and save before switch off, a wake runs grant before switch on,
 power good before restore, restore before isolation off and isolation off
-before clock on, the switch never closes and the clock is never enabled in a reset of the
-block alone, the switch never closes without a wake grant after reset, and the
-outputs follow ``pwr_good`` during a power-on reset. The unit is tested at the
-top level of both builds (``make test``): ``top_idle_cycle``, ``top_wake_all``,
-``top_reset_gated``, ``top_wake_clock_gated``, ``top_idle_timeout``,
-``top_idle_races`` and ``top_residency``, against a cycle model of this
-chapter in the testbench. The resets of the block alone in the middle of an
-entry, in the middle of a wake and with cores clock-gated are tested by
-``top_rv_reset_entry``, ``top_rv_reset_wake`` and ``top_rv_reset_clock_gated``,
-and the wake hold after a gate and wake between a window close and its estimate
-by ``top_rv_wake_hold``. Critical shutdown while a core is gated and the
-``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested. The unit test
-``idle_bad_state`` (``dv/unit/idle``) forces one core's state register to the
-unused code. In an active core it checks that the fault is raised, the core
-is parked powered, isolated and gated in ``FAULT_ENTRY``, and a clear takes
-it to ``CLOCK_GATED``. It then does the same to a power-gated core, to a
-powered core whose ``pwr_good`` has dropped and to a power-gated core in a
-reset of the block alone, and checks each time that the core goes to
-``POWER_GATED`` with the fault raised, ignores a wake until the clear, then
-raises a ramp request, and that the switch stays open throughout without a
-grant.
+before clock on, isolation never drops while the domain owes a restore, the
+clock is never enabled above the charged level, the switch never closes and
+the clock is never enabled in a reset of the block alone, the switch never
+closes without a wake grant after reset, and the outputs follow ``pwr_good``
+during a power-on reset. The checker also tells each timed wait from the
+ports (isolated with no request, a retention request, the switch open with
+power good still high, the clock wait after a grant or a restore) and asserts
+that every one of them ends or faults within ``max(cfg.idle_timeout, 1)``
+cycles, counted as the unit counts them.
+
+The unit is tested at the top level of both builds (``make test``):
+``top_idle_cycle``, ``top_wake_all``, ``top_reset_gated``,
+``top_wake_clock_gated``, ``top_idle_timeout``, ``top_idle_races`` and
+``top_residency``, against a cycle model of this chapter in the testbench.
+The resets of the block alone in the middle of an entry, in the middle of a
+wake and with cores clock-gated are tested by ``top_rv_reset_entry``,
+``top_rv_reset_wake`` and ``top_rv_reset_clock_gated``, and the wake hold
+after a gate and wake between a window close and its estimate by
+``top_rv_wake_hold``. Critical shutdown while a core is gated and the
+``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested.
+
+The unit tests in ``dv/unit/idle`` take their expected values from this
+chapter:
+
+=========================  ===================================================================
+Test                       What it checks
+=========================  ===================================================================
+``idle_bad_state``         the unused code in an active core parks it in ``FAULT_ENTRY`` with
+                           the fault, and a clear takes it to ``CLOCK_GATED``; in a
+                           power-gated core, a powered core whose ``pwr_good`` has dropped
+                           and a power-gated core in a reset of the block alone it goes to
+                           ``POWER_GATED``, ignores a wake until the clear and never closes
+                           the switch without a grant
+``idle_bad_state_wake``    the unused code in ``RESTORE`` parks the core in ``FAULT_WAKE``
+                           and the restore runs again after the clear before isolation
+                           drops; in ``RAMP_POWER`` and in ``CLOCK_WAIT`` the wake starts
+                           again after the clear without a new wake event
+``idle_fresh_wake``        with a fresh clock channel, before the first enable and after it,
+                           a wake from clock gating and from power gating is charged at the
+                           ceiling and its clock is enabled in the first cycle of
+                           ``CLOCK_WAIT``; once the channel has raised a request the wake
+                           is charged at the wake level and waits for the ceiling
+``idle_reset_wake``        a wake charged at the wake level and cut by a reset of the block
+                           alone in ``RESTORE`` or in ``CLOCK_WAIT``, with the loop left off,
+                           runs the restore again, asks for a new grant at the ceiling in the
+                           cycle after isolation drops and enables the clock two cycles after
+                           that grant
+``idle_clock_timeout``     a ceiling that never falls ends ``CLOCK_WAIT`` after exactly one
+                           timeout with the fault, isolated and with the clock off, from clock
+                           gating and from power gating; the wake runs again after the clear,
+                           charged at the ceiling while the channel's fault is set, and a
+                           clear in the timeout's last cycle leaves the fault set
+``idle_wait_timeouts``     each of the eight timed waits, held back, sets the fault exactly one
+                           timeout after its step and leaves the core on the safe side of the
+                           table in `Timeouts`_, the fault held until the clear
+``idle_states_waits``      the unit with its bound checker: a power cycle with every answer in
+                           time, then each timed wait held back until its timeout, with the
+                           checker's count reaching the limit in each
+=========================  ===================================================================
