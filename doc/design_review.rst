@@ -891,3 +891,47 @@ the RTL of the top and in the two chapters. No test was added with the fixes.
      - Fixed in the chapter. The 16-bit rule applies to adds of two operands. The counters are exempt, because an incrementer's carry into a bit is the AND of the bits below it, which synthesis builds as a tree. The RTL is unchanged.
      - none
      - not tested
+
+Review of the idle waits
+------------------------
+
+Every wait state of the idle state machine was read against the rule that a
+wait which follows a step of the unit is timed, and the unused state code was
+read against the retention rules. For each case the idle chapter was changed
+first, then a unit test was written from the chapter and seen to fail on the
+RTL as it stood, and then the RTL was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - IW-1
+     - A core woken from power gating with the loop running is charged at wake level 4. A reset of the block alone cuts its wake in ``RESTORE``, and the loop is left off. The sequencer's ceiling comes out of reset at 15, so after the restore the core waited in ``CLOCK_WAIT`` until software enabled the loop, and with the loop left off its clock never came on.
+     - medium
+     - Fixed. The sequencer publishes ``opstate.clk_fresh``. A wake with a fresh clock channel is charged at the ceiling, and a core that reaches ``CLOCK_WAIT`` with a fresh channel and a lower charge asks the ramp limiter again at the ceiling, so its clock is enabled after that grant without the loop. The idle chapter states the rule under *Ramp requests and the clock enable* and *Reset*.
+     - ``idle_reset_wake`` (a wake cut in ``RESTORE`` and one cut in ``CLOCK_WAIT``), ``idle_fresh_wake`` (wakes from clock and power gating before the first enable, and a wake with ``init_done`` high and the channel still fresh)
+     - passes. ``idle_reset_wake`` fails on the RTL before the fix (no new ramp request after the restore, clock never enabled). ``idle_fresh_wake`` passes its cases before the first enable on that RTL as well, because ``init_done`` was low, and fails the case with ``init_done`` high (charged at level 4)
+   * - IW-2
+     - ``CLOCK_WAIT`` had no timeout. A clock generator that never completes its handshake, or a sequencer that never lowers the ceiling, held a woken core in ``CLOCK_WAIT`` with no fault and no interrupt.
+     - medium
+     - Fixed. ``CLOCK_WAIT`` is timed by ``IDLE_TIMEOUT`` from its first cycle and leads to ``FAULT_ENTRY`` with ``IDLE_FAULT`` set and the wake remembered, so the wake runs again after the clear. It never runs out while the unit waits for the first enable, because such a core has a fresh channel. Every other wait state was checked: the acknowledge waits were already timed, and the idle, wake, clear and ramp-grant waits follow no step of the unit or are bounded by the ramp limiter. The idle chapter lists them under *Timeouts*. No register bit was added.
+     - ``idle_clock_timeout`` (clock and power wakes, clear in the timeout's last cycle, wake after the clear with a clock fault), ``idle_wait_timeouts`` (each of the eight timed waits held back), ``idle_states_waits``
+     - passes, and ``idle_clock_timeout`` and the clock case of ``idle_wait_timeouts`` fail on the RTL before the fix (no fault 24 cycles into a 20-cycle timeout)
+   * - IW-3
+     - The unused state code, reached only by an upset, went to ``FAULT_ENTRY`` whenever the switch was on and powered. From ``RESTORE`` the clear then took the core to ``CLOCK_GATED``, which drops isolation with no restore. From ``RAMP_POWER`` or ``CLOCK_WAIT`` the wake in progress was dropped, so the core stayed gated until a new wake event.
+     - medium
+     - Fixed. Two shadow flops record whether the domain owes a restore and whether a wake is in progress. A core that owes a restore goes to ``FAULT_WAKE`` and runs the restore after the clear. A wake in progress is remembered when the core goes to ``POWER_GATED`` or ``FAULT_ENTRY``. The idle chapter states the rule under *Timeouts*.
+     - ``idle_bad_state_wake`` (the unused code in ``RESTORE``, ``RAMP_POWER`` and ``CLOCK_WAIT``), ``idle_bad_state``
+     - passes, and ``idle_bad_state_wake`` fails on the RTL before the fix (isolation released without the restore, and no wake after the clear in each case)
+   * - IW-4
+     - The bound checker bounded only the waits with a retention request high. An isolated wait for an acknowledge to fall, the wait for power good after the switch opened and the clock wait could last any time without an assertion.
+     - low
+     - Fixed. The checker tells each timed wait from the ports, counts it as the unit does and asserts that it ends or faults within the timeout.
+     - ``idle_states_waits`` (the unit with the checker bound)
+     - passes. On a copy of the RTL whose timeout ends one cycle late the assertion fires in the ``ISO_ON`` case, and on the RTL before the fix it fires in the clock case

@@ -491,11 +491,12 @@ Test                       What it checks
                            and the restore runs again after the clear before isolation
                            drops; in ``RAMP_POWER`` and in ``CLOCK_WAIT`` the wake starts
                            again after the clear without a new wake event
-``idle_fresh_wake``        with a fresh clock channel, before the first enable and after it,
-                           a wake from clock gating and from power gating is charged at the
-                           ceiling and its clock is enabled in the first cycle of
-                           ``CLOCK_WAIT``; once the channel has raised a request the wake
-                           is charged at the wake level and waits for the ceiling
+``idle_fresh_wake``        before the first enable, a wake from clock gating and from power
+                           gating is charged at the ceiling and its clock is enabled in the
+                           first cycle of ``CLOCK_WAIT``; the same holds with ``init_done``
+                           high while the channel is still fresh; once the channel has
+                           raised a request the wake is charged at the wake level and waits
+                           for the ceiling
 ``idle_reset_wake``        a wake charged at the wake level and cut by a reset of the block
                            alone in ``RESTORE`` or in ``CLOCK_WAIT``, with the loop left off,
                            runs the restore again, asks for a new grant at the ceiling in the

@@ -799,8 +799,9 @@ Register          Entries     Stride
 Idle states
 ~~~~~~~~~~~
 
-``IDLE_TIMEOUT`` bounds every acknowledge wait of the idle handshakes, and
-``IDLE_WAKE`` is the level a core wakes to. The faults are in ``IDLE_FAULT``
+``IDLE_TIMEOUT`` bounds every timed wait of the idle handshakes (each
+acknowledge wait and the wait for the clock), and ``IDLE_WAKE`` is the level a
+core wakes to. The faults are in ``IDLE_FAULT``
 (see *Status and interrupts*).
 
 .. regmap-begin: idle-states
