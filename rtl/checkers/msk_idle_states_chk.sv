@@ -249,8 +249,7 @@ module msk_idle_states_chk
 
     // Every timed wait ends or faults within the timeout
     wait_within_timeout :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      wait_index[c] != '0 |-> $past(
+    assert property (@(posedge clk) disable iff (!rst_n) wait_index[c] != '0 |-> $past(
         wait_index[c] < timeout_limit
     ))
     else $error("core %0d: %s wait held past the timeout", c, wait_kind[c].name());

@@ -125,8 +125,8 @@ module msk_idle_core
   // Next state
   always_comb begin
     state_next = state_q;
-    timed_out  = 1'b0;
-    bad_state  = 1'b0;
+    timed_out = 1'b0;
+    bad_state = 1'b0;
     clock_timeout = 1'b0;
     unique case (state_q)
       CORE_ACTIVE: begin
@@ -253,7 +253,7 @@ module msk_idle_core
   end
 
   // Restart a wake that a clock timeout or a corrupted state interrupted
-  assign resume_wake = clock_timeout || (bad_state && wake_run_q);
+  assign resume_wake  = clock_timeout || (bad_state && wake_run_q);
 
   // Charge a faulted, uninitialized or fresh clock channel at its ceiling
   assign charge_level = (clock_fault || !sequencer_ready || clock_fresh) ? ceiling : wake_level;

@@ -148,20 +148,20 @@ module msk_idle_core_tb
   // Answer each handshake after DEVICE_DELAY cycles unless the test holds it back
   always @(posedge clk) begin
     if (device_on) begin
-      if (ret_save != ret_save_ack && !held[ret_save ? SAVE_RISE : SAVE_FALL]) begin
+      if (ret_save != ret_save_ack && !held[ret_save?SAVE_RISE : SAVE_FALL]) begin
         save_count <= save_count + 1;
         if (save_count == DEVICE_DELAY - 1) ret_save_ack <= ret_save;
       end else begin
         save_count <= 0;
       end
       if (save_ack_high) ret_save_ack <= 1'b1;
-      if (ret_restore != ret_restore_ack && !held[ret_restore ? RESTORE_RISE : RESTORE_FALL]) begin
+      if (ret_restore != ret_restore_ack && !held[ret_restore?RESTORE_RISE : RESTORE_FALL]) begin
         restore_count <= restore_count + 1;
         if (restore_count == DEVICE_DELAY - 1) ret_restore_ack <= ret_restore;
       end else begin
         restore_count <= 0;
       end
-      if (pwr_sw_on != pwr_good && !held[pwr_sw_on ? POWER_ON : POWER_OFF]) begin
+      if (pwr_sw_on != pwr_good && !held[pwr_sw_on?POWER_ON : POWER_OFF]) begin
         power_count <= power_count + 1;
         if (power_count == DEVICE_DELAY - 1) pwr_good <= pwr_sw_on;
       end else begin
@@ -186,7 +186,7 @@ module msk_idle_core_tb
         requests++;
       end
       if (ramp_req && ramp_grant) begin
-        grant_cycle = cycle;
+        grant_cycle   = cycle;
         granted_level = ramp_level;
       end
       if (!pwr_sw_on) restore_owed = 1'b1;
@@ -194,8 +194,11 @@ module msk_idle_core_tb
       if (core_clk_en && !clk_en_before) begin
         clock_on_cycle = cycle;
         if (ceiling_sampled > granted_level)
-          fail($sformatf("clock enabled with the ceiling %0d above the charged level %0d",
-                         ceiling_sampled, granted_level));
+          fail($sformatf(
+               "clock enabled with the ceiling %0d above the charged level %0d",
+               ceiling_sampled,
+               granted_level
+               ));
       end
       if (!core_iso && iso_before) begin
         iso_off_cycle = cycle;
@@ -241,9 +244,9 @@ module msk_idle_core_tb
     clock_fresh = fresh;
     sequencer_ready = !fresh;
     ceiling = fresh ? LEVEL_W'(TOP_LEVEL) : level_t'(WAKE_LEVEL);
-    idle_req <= 1'b0;
+    idle_req   <= 1'b0;
     wake_event <= 1'b0;
-    fault_clr <= 1'b0;
+    fault_clr  <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     restores = 0;
@@ -269,7 +272,9 @@ module msk_idle_core_tb
 
   task automatic wait_port(string name, logic value, int unsigned limit, string what);
     int unsigned waited = 0;
-    while (port(name) !== value && waited < limit) begin
+    while (port(
+        name
+    ) !== value && waited < limit) begin
       tick();
       waited++;
     end
@@ -312,22 +317,29 @@ module msk_idle_core_tb
     wait_port("ramp", 1'b1, 10, what);
     if (req_cycle < called) fail($sformatf("%s: no new ramp request", what));
     if (req_level != level)
-      fail($sformatf("%s: ramp request charged at level %0d, expected %0d", what, req_level, level));
+      fail($sformatf("%s: ramp request charged at level %0d, expected %0d", what, req_level, level
+           ));
   endtask
 
   // After a grant the clock comes on at the second edge when the ceiling allows it
   task automatic expect_clock_after_grant(string what);
     wait_port("clk_en", 1'b1, 10 * GRANT_DELAY, what);
     if (core_clk_en && clock_on_cycle != grant_cycle + 2)
-      fail($sformatf("%s: clock enabled %0d cycles after the grant, expected 2", what,
-                     clock_on_cycle - grant_cycle));
+      fail($sformatf(
+           "%s: clock enabled %0d cycles after the grant, expected 2",
+           what,
+           clock_on_cycle - grant_cycle
+           ));
   endtask
 
   task automatic expect_clock_after_isolation(string what);
     wait_port("clk_en", 1'b1, 10 * GRANT_DELAY, what);
     if (core_clk_en && clock_on_cycle != iso_off_cycle + 1)
-      fail($sformatf("%s: clock enabled %0d cycles after isolation dropped, expected 1", what,
-                     clock_on_cycle - iso_off_cycle));
+      fail($sformatf(
+           "%s: clock enabled %0d cycles after isolation dropped, expected 1",
+           what,
+           clock_on_cycle - iso_off_cycle
+           ));
   endtask
 
   // A wake before the loop's first request is charged at the ceiling and not held back
@@ -404,8 +416,10 @@ module msk_idle_core_tb
     if (core_clk_en) fail("clock enabled with isolation");
     expect_request(TOP_LEVEL, "new charge after the reset");
     if (req_cycle != iso_off_cycle + 1)
-      fail($sformatf("new charge requested %0d cycles after isolation dropped, expected 1",
-                     req_cycle - iso_off_cycle));
+      fail($sformatf(
+           "new charge requested %0d cycles after isolation dropped, expected 1",
+           req_cycle - iso_off_cycle
+           ));
     expect_clock_after_grant("wake after the reset");
     if (fault) fail("idle fault in the wake after the reset");
 
@@ -439,8 +453,8 @@ module msk_idle_core_tb
     entered = grant_cycle + 1;
     wait_port("fault", 1'b1, TIMEOUT + 4, "clock wait timeout");
     if (fault_on_cycle != entered + TIMEOUT)
-      fail($sformatf("clock wait lasted %0d cycles, expected %0d", fault_on_cycle - entered,
-                     TIMEOUT));
+      fail($sformatf("clock wait lasted %0d cycles, expected %0d", fault_on_cycle - entered, TIMEOUT
+           ));
     if (!core_iso || core_clk_en || !pwr_sw_on || ramp_req)
       fail("clock wait timeout not on its safe side (powered, isolated, clock off)");
     repeat (3 * TIMEOUT) tick();
@@ -465,8 +479,8 @@ module msk_idle_core_tb
     entered = iso_off_cycle;
     wait_port("fault", 1'b1, TIMEOUT + 4, "clock wait timeout after a restore");
     if (fault_on_cycle != entered + TIMEOUT)
-      fail($sformatf("clock wait lasted %0d cycles, expected %0d", fault_on_cycle - entered,
-                     TIMEOUT));
+      fail($sformatf("clock wait lasted %0d cycles, expected %0d", fault_on_cycle - entered, TIMEOUT
+           ));
     if (!core_iso || core_clk_en || !pwr_sw_on)
       fail("clock wait timeout not on its safe side (powered, isolated, clock off)");
 
@@ -547,8 +561,8 @@ module msk_idle_core_tb
 
     wait_port("fault", 1'b1, TIMEOUT + 4, kind.name());
     if (fault_on_cycle != entered + TIMEOUT)
-      fail($sformatf("%s lasted %0d cycles, expected %0d", kind.name(), fault_on_cycle - entered,
-                     TIMEOUT));
+      fail($sformatf(
+           "%s lasted %0d cycles, expected %0d", kind.name(), fault_on_cycle - entered, TIMEOUT));
     if (core_clk_en || !core_iso || ret_save || ret_restore || ramp_req)
       fail($sformatf("%s: timeout not isolated with the clock and requests off", kind.name()));
     if (pwr_sw_on != (kind != WAIT_SWITCH_OFF))
@@ -572,7 +586,7 @@ module msk_idle_core_tb
   // Upset the state register to the unused code for one cycle
   task automatic upset();
     tick();
-    force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+    force u_dut.state_q = type (u_dut.state_q)'(UNUSED_CODE);
     @(posedge clk);
     #1;
     release u_dut.state_q;
@@ -650,7 +664,7 @@ module msk_idle_core_tb
     if (fault || !core_clk_en || core_iso) fail("core not active and clean after reset");
 
     $display("[%0t] state register set to the unused code %0d", $time, UNUSED_CODE);
-    force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+    force u_dut.state_q = type (u_dut.state_q)'(UNUSED_CODE);
     @(posedge clk);
     #1;
     release u_dut.state_q;
@@ -692,7 +706,7 @@ module msk_idle_core_tb
     // Unused code held through a reset of the block alone
     power_on_reset(1'b0);
     $display("[%0t] unused code during a reset of the block alone", $time);
-    force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+    force u_dut.state_q = type (u_dut.state_q)'(UNUSED_CODE);
     rst_n <= 1'b0;
     warm_rst <= 1'b1;
     @(posedge clk);
@@ -722,16 +736,17 @@ module msk_idle_core_tb
     logic switch_was_on;
     $display("[%0t] %s: state register set to the unused code", $time, what);
     switch_was_on = pwr_sw_on;
-    switch_seen = 1'b0;
+    switch_seen   = 1'b0;
     if (!in_reset) begin
-      force u_dut.state_q = type(u_dut.state_q)'(UNUSED_CODE);
+      force u_dut.state_q = type (u_dut.state_q)'(UNUSED_CODE);
       @(posedge clk);
       #1;
       release u_dut.state_q;
     end else begin
       repeat (3) @(posedge clk);
       #1;
-      if (u_dut.state_q != UNUSED_CODE) fail("unused code not kept by the reset of the block alone");
+      if (u_dut.state_q != UNUSED_CODE)
+        fail("unused code not kept by the reset of the block alone");
       rst_n <= 1'b1;
       warm_rst <= 1'b0;
       @(posedge clk);
@@ -740,8 +755,8 @@ module msk_idle_core_tb
     @(posedge clk);
     #1;
     if (u_dut.state_q != POWER_GATED_CODE)
-      fail($sformatf("%s: state %0d after the unused code, expected POWER_GATED", what,
-                     u_dut.state_q));
+      fail($sformatf(
+           "%s: state %0d after the unused code, expected POWER_GATED", what, u_dut.state_q));
     if (!fault) fail($sformatf("%s: no idle fault after the unused code", what));
     if (!core_iso || core_clk_en || ramp_req || pwr_sw_on)
       fail($sformatf("%s: core not isolated, gated and switched off", what));
@@ -759,8 +774,8 @@ module msk_idle_core_tb
     $display("[%0t] %s: fault cleared, then a wake", $time, what);
     fault_clr <= 1'b1;
     @(posedge clk);
-    fault_clr <= 1'b0;
-    pwr_good <= 1'b0;
+    fault_clr  <= 1'b0;
+    pwr_good   <= 1'b0;
     wake_event <= 1'b1;
     @(posedge clk);
     wake_event <= 1'b0;
@@ -768,8 +783,11 @@ module msk_idle_core_tb
     #1;
     if (fault) fail($sformatf("%s: idle fault not cleared", what));
     if ((u_dut.state_q != RAMP_POWER_CODE) || !ramp_req)
-      fail($sformatf("%s: state %0d after the wake, expected RAMP_POWER with a ramp request", what,
-                     u_dut.state_q));
+      fail($sformatf(
+           "%s: state %0d after the wake, expected RAMP_POWER with a ramp request",
+           what,
+           u_dut.state_q
+           ));
     repeat (10) @(posedge clk);
     #1;
     if (switch_seen) fail($sformatf("%s: power switch closed without a ramp grant", what));

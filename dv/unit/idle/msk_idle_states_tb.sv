@@ -184,7 +184,8 @@ module msk_idle_states_tb
     rst_n <= 1'b1;
     repeat (4) tick();
     for (int k = 0; k < NUM_KINDS; k++) deepest[k] = 0;
-    if (status.idle_fault != '0 || core_clk_en != '1) fail("cores not active and clean after reset");
+    if (status.idle_fault != '0 || core_clk_en != '1)
+      fail("cores not active and clean after reset");
   endtask
 
   task automatic wait_until(string what, int unsigned limit);
@@ -245,8 +246,12 @@ module msk_idle_states_tb
     end
     wait_until("fault", GATE_CYCLES + 10 * GRANT_DELAY + 8 * DEVICE_DELAY + 2 * TIMEOUT);
     if (deepest[kind] != TIMEOUT - 1)
-      fail($sformatf("%s: checker timed %0d cycles of the wait, expected %0d", which.name(),
-                     deepest[kind] + 1, TIMEOUT));
+      fail($sformatf(
+           "%s: checker timed %0d cycles of the wait, expected %0d",
+           which.name(),
+           deepest[kind] + 1,
+           TIMEOUT
+           ));
     repeat (TIMEOUT) tick();
     idle_req[0] <= 1'b0;
   endtask
