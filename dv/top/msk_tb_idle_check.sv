@@ -96,6 +96,8 @@ module msk_tb_idle_check
   bit ceiling_update[NUM_CORES];
   int unsigned requested[NUM_CORES];
   bit clock_fault[NUM_CORES];
+  bit clock_fresh[NUM_CORES];
+  bit clock_fresh_now[NUM_CORES];
   bit clock_req_before[NUM_CORES];
   bit clock_acked[NUM_CORES];
   bit clock_ack_before[NUM_CORES];
@@ -207,6 +209,8 @@ module msk_tb_idle_check
     ceiling_next[core] = TOP_LEVEL;
     requested[core] = TOP_LEVEL;
     clock_fault[core] = 1'b0;
+    clock_fresh[core] = 1'b1;
+    clock_fresh_now[core] = 1'b1;
     clock_acked[core] = 1'b0;
     ceiling_high_cycle[core] = 0;
   endfunction
@@ -291,7 +295,7 @@ module msk_tb_idle_check
   // Tell whether a state waits for an acknowledge with a timeout
   function automatic bit ack_wait(state_e s);
     return s inside {ST_ISO_ON, ST_SAVE, ST_SAVE_RELEASE, ST_SWITCH_OFF, ST_SWITCH_ON, ST_RESTORE,
-                     ST_RESTORE_RELEASE};
+                     ST_RESTORE_RELEASE, ST_CLOCK_WAIT};
   endfunction
 
   // Idle cap of a state, as the chapter's table gives it
@@ -352,7 +356,8 @@ module msk_tb_idle_check
 
   // Start a wake in this cycle with the charged level of the chapter
   function automatic void start_wake(int unsigned core, state_e next);
-    charged[core] = (clock_fault[core] || !init_done) ? ceiling[core] : wake_level;
+    charged[core] = (clock_fault[core] || !init_done || clock_fresh_now[core]) ? ceiling[core] :
+        wake_level;
     wake_start[core] = cycle + 1;
     wake_remembered[core] = 1'b0;
     enter(core, next);
@@ -452,6 +457,7 @@ module msk_tb_idle_check
     bit wake;
     bit gating;
     bit timed_out;
+    bit resume;
     int unsigned limit;
 
     wake  = (wake_event[core] || wake_remembered[core]) && !crit_shutdown;
@@ -459,6 +465,7 @@ module msk_tb_idle_check
     if (ack_wait(state[core])) wait_count[core]++;
     timed_out = ack_wait(state[core]) && wait_count[core] >= limit;
     gating = 1'b0;
+    resume = 1'b0;
 
     // Remember wake events outside the active and wake states
     if (state[core] != ST_ACTIVE && !wake_state(state[core]) && wake_event[core]) begin
@@ -518,6 +525,15 @@ module msk_tb_idle_check
         if (!ret_restore_ack[core]) enter(core, ST_CLOCK_WAIT);
         else if (timed_out) timeout(core, ST_FAULT_WAKE);
       end
+      // The ports show the clock enable, the model takes the recharge and the timeout
+      ST_CLOCK_WAIT: begin
+        if (ceiling[core] > charged[core] && clock_fresh_now[core]) begin
+          start_wake(core, ST_WAKE_CLOCK);
+        end else if (ceiling[core] > charged[core] && timed_out) begin
+          timeout(core, ST_FAULT_ENTRY);
+          resume = 1'b1;
+        end
+      end
       ST_FAULT_ENTRY: begin
         if (clear) enter(core, ST_CLOCK_GATED);
       end
@@ -531,6 +547,7 @@ module msk_tb_idle_check
     if (!gating && (state_before[core] == ST_ACTIVE || wake_state(state_before[core]))) begin
       wake_remembered[core] = 1'b0;
     end
+    if (resume) wake_remembered[core] = 1'b1;
   endfunction
 
   // Take a timeout at the edge that ends this cycle
@@ -550,6 +567,8 @@ module msk_tb_idle_check
       ceiling[core] = ceiling_next[core];
       ceiling_update[core] = 1'b0;
     end
+    clock_fresh_now[core] = clock_fresh[core];
+    if (clkgen_req[core]) clock_fresh[core] = 1'b0;
     level = code_level(core);
     if (clkgen_req[core] && !clock_req_before[core]) begin
       requested[core] = level;
