@@ -1,42 +1,42 @@
-// Reciprocal voltage divider
+// Restoring reciprocal divider
 
-module msk_est_recip
-  import msk_pkg::*;
-(
+module msk_est_recip #(
+    parameter int unsigned DIVISOR_W = 16,
+    parameter int unsigned QUOTIENT_W = 23,
+    parameter longint unsigned DIVISOR_MIN = 1,
+    parameter longint unsigned DIVIDEND = 1
+) (
     input logic clk,
     input logic rst_n,
 
-    input logic   start,
-    input vrail_t vavg,
+    input logic start,
+    input logic [DIVISOR_W-1:0] divisor_in,
 
-    output logic   busy,
-    output recip_t recip
+    output logic busy,
+    output logic [QUOTIENT_W-1:0] quotient
 );
 
-  localparam int unsigned STEP_W = $clog2(RECIP_W);
-  localparam int unsigned TRIAL_W = VRAIL_W + 1;
-  localparam vrail_t DIVISOR_MIN = VRAIL_W'(RECIP_VMIN);
-  localparam vrail_t DIVIDEND_HIGH = VRAIL_W'(RECIP_DIVIDEND >> RECIP_W);
+  localparam int unsigned STEP_W = $clog2(QUOTIENT_W);
   localparam int unsigned STEP_SLOTS = 1 << STEP_W;
-  localparam logic [STEP_SLOTS-1:0] DIVIDEND_LOW = STEP_SLOTS'(RECIP_W'(RECIP_DIVIDEND));
+  localparam logic [DIVISOR_W-1:0] DIVISOR_FLOOR = DIVISOR_W'(DIVISOR_MIN);
+  localparam logic [STEP_SLOTS-1:0] DIVIDEND_LOW = STEP_SLOTS'(QUOTIENT_W'(DIVIDEND));
 
-  // The quotient fits RECIP_W bits only if the dividend bits above it are
-  // already below the smallest divisor.
-  if ((RECIP_DIVIDEND >> RECIP_W) >= 64'(RECIP_VMIN)) begin : g_bad_dividend
-    $error("reciprocal dividend does not fit the quotient width");
+  // The quotient fits only if the dividend above it is below the smallest divisor
+  if ((DIVIDEND >> QUOTIENT_W) >= DIVISOR_MIN) begin : g_bad_dividend
+    $error("dividend does not fit the quotient width");
   end
 
   logic [STEP_W-1:0] step;
-  vrail_t divisor;
-  vrail_t remainder;
-  logic [TRIAL_W-1:0] trial;
-  logic [TRIAL_W:0] difference;
+  logic [DIVISOR_W-1:0] divisor;
+  logic [DIVISOR_W-1:0] remainder;
+  logic [DIVISOR_W:0] trial;
+  logic [DIVISOR_W+1:0] difference;
   logic fits;
 
   // Bring down one dividend bit and try the divisor
   assign trial = {remainder, DIVIDEND_LOW[step]};
   assign difference = {1'b0, trial} - {2'b00, divisor};
-  assign fits = !difference[TRIAL_W];
+  assign fits = !difference[DIVISOR_W+1];
 
   // Count quotient bits
   always_ff @(posedge clk) begin
@@ -45,7 +45,7 @@ module msk_est_recip
       step <= '0;
     end else if (start) begin
       busy <= 1'b1;
-      step <= STEP_W'(RECIP_W - 1);
+      step <= STEP_W'(QUOTIENT_W - 1);
     end else if (busy) begin
       busy <= step != '0;
       step <= step - STEP_W'(1);
@@ -55,11 +55,11 @@ module msk_est_recip
   // Restoring division, one bit per cycle
   always_ff @(posedge clk) begin
     if (start) begin
-      divisor   <= (vavg < DIVISOR_MIN) ? DIVISOR_MIN : vavg;
-      remainder <= DIVIDEND_HIGH;
+      divisor   <= (divisor_in < DIVISOR_FLOOR) ? DIVISOR_FLOOR : divisor_in;
+      remainder <= DIVISOR_W'(DIVIDEND >> QUOTIENT_W);
     end else if (busy) begin
-      remainder <= fits ? difference[VRAIL_W-1:0] : trial[VRAIL_W-1:0];
-      recip     <= {recip[RECIP_W-2:0], fits};
+      remainder <= fits ? difference[DIVISOR_W-1:0] : trial[DIVISOR_W-1:0];
+      quotient  <= {quotient[QUOTIENT_W-2:0], fits};
     end
   end
 

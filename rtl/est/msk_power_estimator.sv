@@ -26,6 +26,8 @@ module msk_power_estimator
   localparam int unsigned LANE_IDX_W = $clog2(NUM_LANES);
   localparam int unsigned EVENT_IDX_W = (NUM_EVENTS > 1) ? $clog2(NUM_EVENTS) : 1;
   localparam int unsigned UNIT_RECIP_W = 17;
+  localparam longint unsigned UNIT_DIVISOR_MIN = 1 << (FREQ_FRAC - 1);
+  localparam longint unsigned UNIT_DIVIDEND = 1 << (FREQ_FRAC + FREQ_INV_FRAC);
 
   // Hold the lanes back until the first core in the pipeline can find its
   // rail's reciprocal. The divider delivers it RECIP_W + 3 cycles after the
@@ -162,13 +164,18 @@ module msk_power_estimator
   );
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_recip
-    msk_est_recip u_recip (
-        .clk  (clk),
+    msk_est_recip #(
+        .DIVISOR_W  (VRAIL_W),
+        .QUOTIENT_W (RECIP_W),
+        .DIVISOR_MIN(RECIP_VMIN),
+        .DIVIDEND   (RECIP_DIVIDEND)
+    ) u_recip (
+        .clk(clk),
         .rst_n(rst_n),
         .start(vavg_done),
-        .vavg (vavg[r]),
-        .busy (recip_busy[r]),
-        .recip(recip[r])
+        .divisor_in(vavg[r]),
+        .busy(recip_busy[r]),
+        .quotient(recip[r])
     );
   end
 
@@ -187,13 +194,16 @@ module msk_power_estimator
   );
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unit_recip
-    msk_est_unit_recip #(
-        .QUOTIENT_W(UNIT_RECIP_W)
+    msk_est_recip #(
+        .DIVISOR_W  (FREQ_W),
+        .QUOTIENT_W (UNIT_RECIP_W),
+        .DIVISOR_MIN(UNIT_DIVISOR_MIN),
+        .DIVIDEND   (UNIT_DIVIDEND)
     ) u_unit_recip (
         .clk(clk),
         .rst_n(rst_n),
         .start(vavg_done),
-        .favg(favg[c]),
+        .divisor_in(favg[c]),
         .busy(unit_recip_busy[c]),
         .quotient(unit_recip[c])
     );

@@ -16,7 +16,6 @@ rtl/est/msk_est_lane.sv
 rtl/est/msk_est_leakage.sv
 rtl/est/msk_est_recip.sv
 rtl/est/msk_est_fsum.sv
-rtl/est/msk_est_unit_recip.sv
 rtl/est/msk_est_vsum.sv
 rtl/est/msk_est_window.sv
 rtl/est/msk_power_estimator.sv
