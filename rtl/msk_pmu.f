@@ -32,6 +32,7 @@ rtl/regs/msk_regs_units.sv
 rtl/regs/msk_regs_obs_units.sv
 rtl/regs/msk_regs_telread.sv
 rtl/regs/msk_regblock.sv
+rtl/est/msk_est_split_add.sv
 rtl/est/msk_est_window.sv
 rtl/est/msk_est_vsum.sv
 rtl/est/msk_est_recip.sv

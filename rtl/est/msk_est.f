@@ -1,3 +1,5 @@
+rtl/common/msk_csa_tree.sv
+rtl/est/msk_est_split_add.sv
 rtl/est/msk_est_window.sv
 rtl/est/msk_est_vsum.sv
 rtl/est/msk_est_recip.sv

@@ -66,12 +66,33 @@ module msk_est_bank
   activity_t [NUM_CORES-1:0] unit_work;
   power_t [NUM_CORES-1:0] power_work;
   current_t [NUM_CORES-1:0] current_work;
-  rail_power_t [NUM_RAILS-1:0] rail_power_sum;
-  rail_current_t [NUM_RAILS-1:0] rail_current_sum;
-  pkg_power_t pkg_power_sum;
   logic [RAIL_IDX_W-1:0] power_rail;
   logic [RAIL_IDX_W-1:0] current_rail;
+  logic current_done;
   logic commit;
+
+  // Carry-save sums over the cores
+  rail_power_t [NUM_RAILS-1:0] rail_power_term;
+  rail_power_t [NUM_RAILS-1:0] rail_power_sum_row;
+  rail_power_t [NUM_RAILS-1:0] rail_power_carry_row;
+  rail_power_t [NUM_RAILS-1:0] rail_power_acc_sum;
+  rail_power_t [NUM_RAILS-1:0] rail_power_acc_carry;
+  rail_power_t [NUM_RAILS-1:0] rail_power_total;
+  rail_power_t [NUM_RAILS-1:0] rail_power_sum;
+  rail_current_t [NUM_RAILS-1:0] rail_current_term;
+  rail_current_t [NUM_RAILS-1:0] rail_current_sum_row;
+  rail_current_t [NUM_RAILS-1:0] rail_current_carry_row;
+  rail_current_t [NUM_RAILS-1:0] rail_current_acc_sum;
+  rail_current_t [NUM_RAILS-1:0] rail_current_acc_carry;
+  rail_current_t [NUM_RAILS-1:0] rail_current_total;
+  rail_current_t [NUM_RAILS-1:0] rail_current_sum;
+  pkg_power_t pkg_power_term;
+  pkg_power_t pkg_power_sum_row;
+  pkg_power_t pkg_power_carry_row;
+  pkg_power_t pkg_power_acc_sum;
+  pkg_power_t pkg_power_acc_carry;
+  pkg_power_t pkg_power_total;
+  pkg_power_t pkg_power_sum;
 
   assign power_rail   = RAIL_IDX_W'(power_core >> 3);
   assign current_rail = RAIL_IDX_W'(current_core >> 3);
@@ -95,35 +116,108 @@ module msk_est_bank
     end
   end
 
-  // Sum per rail and package
+  // Gate each result into the sums of its rail and the package
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      rail_power_term[r] = (power_valid && power_rail == RAIL_IDX_W'(r)) ?
+          RAIL_POWER_W'(power_in) : '0;
+      rail_current_term[r] = (current_valid && current_rail == RAIL_IDX_W'(r)) ?
+          RAIL_CURRENT_W'(current_in) : '0;
+    end
+    pkg_power_term = power_valid ? PKG_POWER_W'(power_in) : '0;
+  end
+
+  // Fold each result into a sum and a carry row, which need no carry chain
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_sum
+    msk_csa_tree #(
+        .ROWS (3),
+        .WIDTH(RAIL_POWER_W)
+    ) u_power_tree (
+        .rows ({rail_power_term[r], rail_power_acc_carry[r], rail_power_acc_sum[r]}),
+        .sum  (rail_power_sum_row[r]),
+        .carry(rail_power_carry_row[r])
+    );
+
+    msk_csa_tree #(
+        .ROWS (3),
+        .WIDTH(RAIL_CURRENT_W)
+    ) u_current_tree (
+        .rows ({rail_current_term[r], rail_current_acc_carry[r], rail_current_acc_sum[r]}),
+        .sum  (rail_current_sum_row[r]),
+        .carry(rail_current_carry_row[r])
+    );
+  end
+
+  msk_csa_tree #(
+      .ROWS (3),
+      .WIDTH(PKG_POWER_W)
+  ) u_pkg_tree (
+      .rows ({pkg_power_term, pkg_power_acc_carry, pkg_power_acc_sum}),
+      .sum  (pkg_power_sum_row),
+      .carry(pkg_power_carry_row)
+  );
+
   always_ff @(posedge clk) begin
     if (window_close) begin
-      rail_power_sum   <= '0;
-      rail_current_sum <= '0;
-      pkg_power_sum    <= '0;
+      rail_power_acc_sum     <= '0;
+      rail_power_acc_carry   <= '0;
+      rail_current_acc_sum   <= '0;
+      rail_current_acc_carry <= '0;
+      pkg_power_acc_sum      <= '0;
+      pkg_power_acc_carry    <= '0;
     end else begin
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        if (power_valid && power_rail == RAIL_IDX_W'(r)) begin
-          rail_power_sum[r] <= rail_power_sum[r] + RAIL_POWER_W'(power_in);
-        end
-        if (current_valid && current_rail == RAIL_IDX_W'(r)) begin
-          rail_current_sum[r] <= rail_current_sum[r] + RAIL_CURRENT_W'(current_in);
-        end
-      end
-      if (power_valid) begin
-        pkg_power_sum <= pkg_power_sum + PKG_POWER_W'(power_in);
-      end
+      rail_power_acc_sum     <= rail_power_sum_row;
+      rail_power_acc_carry   <= rail_power_carry_row;
+      rail_current_acc_sum   <= rail_current_sum_row;
+      rail_current_acc_carry <= rail_current_carry_row;
+      pkg_power_acc_sum      <= pkg_power_sum_row;
+      pkg_power_acc_carry    <= pkg_power_carry_row;
     end
   end
 
-  // Commit one cycle after the last current
+  // Resolve the rows one cycle behind
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_total
+    msk_est_split_add #(
+        .WIDTH(RAIL_POWER_W)
+    ) u_power_add (
+        .left (rail_power_acc_sum[r]),
+        .right(rail_power_acc_carry[r]),
+        .sum  (rail_power_total[r])
+    );
+
+    msk_est_split_add #(
+        .WIDTH(RAIL_CURRENT_W)
+    ) u_current_add (
+        .left (rail_current_acc_sum[r]),
+        .right(rail_current_acc_carry[r]),
+        .sum  (rail_current_total[r])
+    );
+  end
+
+  msk_est_split_add #(
+      .WIDTH(PKG_POWER_W)
+  ) u_pkg_add (
+      .left (pkg_power_acc_sum),
+      .right(pkg_power_acc_carry),
+      .sum  (pkg_power_total)
+  );
+
+  always_ff @(posedge clk) begin
+    rail_power_sum   <= rail_power_total;
+    rail_current_sum <= rail_current_total;
+    pkg_power_sum    <= pkg_power_total;
+  end
+
+  // Commit once the last current has passed the final add
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit      <= 1'b0;
-      window_done <= 1'b0;
+      current_done <= 1'b0;
+      commit       <= 1'b0;
+      window_done  <= 1'b0;
     end else begin
-      commit      <= current_valid && current_last;
-      window_done <= commit;
+      current_done <= current_valid && current_last;
+      commit       <= current_done;
+      window_done  <= commit;
     end
   end
 

@@ -20,7 +20,6 @@ module msk_est_lane
     input coef_t coef,
 
     input logic accumulate_en,
-    input logic accumulate_first,
     input logic accumulate_last,
 
     output activity_t activity
@@ -35,7 +34,9 @@ module msk_est_lane
   count_t count_q;
   logic [PART_W-1:0] product_low;
   logic [PART_W-1:0] product_high;
-  logic [SUM_W-1:0] product;
+  logic [2:0][SUM_W-1:0] terms;
+  logic [SUM_W-1:0] sum_row;
+  logic [SUM_W-1:0] carry_row;
   logic [SUM_W-1:0] sum;
   logic [SUM_W-1:0] sum_next;
 
@@ -55,19 +56,35 @@ module msk_est_lane
   end
 
   // Accumulate over the core's events
-  // The first product bypasses the running sum, and the flag selects after
-  // the carry chains instead of gating the tree input, because the flag is
-  // late and drives every lane.
-  assign product = SUM_W'(product_low) + (SUM_W'(product_high) << COUNT_LOW_W);
-  assign sum_next = accumulate_first ? product : sum + SUM_W'(product_low) +
-      (SUM_W'(product_high) << COUNT_LOW_W);
+  // The sum restarts from zero after a core's last event and while the lane
+  // is idle, so that no select sits in front of the adder.
+  assign terms = {sum, SUM_W'(product_low), SUM_W'(product_high) << COUNT_LOW_W};
+
+  msk_csa_tree #(
+      .ROWS (3),
+      .WIDTH(SUM_W)
+  ) u_tree (
+      .rows (terms),
+      .sum  (sum_row),
+      .carry(carry_row)
+  );
+
+  msk_est_split_add #(
+      .WIDTH(SUM_W)
+  ) u_add (
+      .left (sum_row),
+      .right(carry_row),
+      .sum  (sum_next)
+  );
 
   always_ff @(posedge clk) begin
-    if (accumulate_en) begin
+    if (accumulate_en && !accumulate_last) begin
       sum <= sum_next;
-      if (accumulate_last) begin
-        activity <= sum_next[SUM_W-1:ACTIVITY_SHIFT];
-      end
+    end else begin
+      sum <= '0;
+    end
+    if (accumulate_en && accumulate_last) begin
+      activity <= sum_next[SUM_W-1:ACTIVITY_SHIFT];
     end
   end
 

@@ -60,9 +60,18 @@ module msk_est_vsum
   // Add this cycle's terms
   always_comb begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      vsum_next[r]  = vsum_acc[r] + VSUM_W'(vforce_q[r]);
-      v2sum_next[r] = v2sum_acc[r] + V2SUM_W'(square_q[r]);
+      vsum_next[r] = vsum_acc[r] + VSUM_W'(vforce_q[r]);
     end
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_square_add
+    msk_est_split_add #(
+        .WIDTH(V2SUM_W)
+    ) u_add (
+        .left (v2sum_acc[r]),
+        .right(V2SUM_W'(square_q[r])),
+        .sum  (v2sum_next[r])
+    );
   end
 
   // Accumulate one cycle behind the window

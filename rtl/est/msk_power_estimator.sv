@@ -82,12 +82,10 @@ module msk_power_estimator
   logic step_final;
   coef_t coef_q;
   logic select_valid;
-  logic select_first;
   logic select_last;
   logic select_final;
   logic [LANE_CORE_W-1:0] select_core;
   logic multiply_valid;
-  logic multiply_first;
   logic multiply_last;
   logic multiply_final;
   logic [LANE_CORE_W-1:0] multiply_core;
@@ -280,12 +278,10 @@ module msk_power_estimator
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_valid   <= 1'b0;
-      select_first   <= 1'b0;
       select_last    <= 1'b0;
       select_final   <= 1'b0;
       select_core    <= '0;
       multiply_valid <= 1'b0;
-      multiply_first <= 1'b0;
       multiply_last  <= 1'b0;
       multiply_final <= 1'b0;
       multiply_core  <= '0;
@@ -294,12 +290,10 @@ module msk_power_estimator
       hold_core      <= '0;
     end else begin
       select_valid   <= step_active;
-      select_first   <= step_event == '0;
       select_last    <= step_last;
       select_final   <= step_final;
       select_core    <= step_core;
       multiply_valid <= select_valid;
-      multiply_first <= select_first;
       multiply_last  <= select_last;
       multiply_final <= select_final;
       multiply_core  <= select_core;
@@ -324,7 +318,6 @@ module msk_power_estimator
         .multiply_en(select_valid),
         .coef(coef_q),
         .accumulate_en(multiply_valid),
-        .accumulate_first(multiply_first),
         .accumulate_last(multiply_last),
         .activity(lane_activity[k])
     );

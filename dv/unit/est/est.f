@@ -10,6 +10,8 @@ rtl/if/msk_ramp_if.sv
 rtl/if/msk_status_if.sv
 rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
+rtl/common/msk_csa_tree.sv
+rtl/est/msk_est_split_add.sv
 rtl/est/msk_est_bank.sv
 rtl/est/msk_est_core_pipe.sv
 rtl/est/msk_est_lane.sv
