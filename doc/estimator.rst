@@ -154,7 +154,8 @@ The voltage in force is registered before it is squared, and the square has a
 pipeline stage of its own. The sum of voltages therefore trails the window by
 one cycle and the sum of squares by two, and each is closed by a delayed copy
 of ``window_close``. Both pipeline registers are reset to zero, so the first
-window after reset counts exactly its own 256 cycles. Note that ``v2sum`` is
+window after reset counts exactly its own 256 cycles. The 40-bit sum of
+squares is added in two 20-bit halves with a carry select. Note that ``v2sum`` is
 always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
 never acts.
 
@@ -213,8 +214,9 @@ Lanes step through the snapshot                             3 to 130     11 to 2
 Frequency reciprocals ``Q`` valid                           20           20
 Cores enter the core pipeline                               21 to 140    21 to 36
 Reciprocals ``R`` valid                                     26           26
-``U`` of the last core stored                               145          41
-Current of the last core                                    150          46
+``U`` of the last core stored                               144          40
+Current of the last core                                    149          45
+Rail and package sums resolved                              151          47
 ``window_done`` high, new bank visible                      152          48
 ==========================================================  ===========  ===========
 
@@ -231,9 +233,14 @@ All eight lanes step through their cores in the same order, one event per
 cycle, with the event index as the inner loop. The coefficient of the current
 event is read once into a register that every lane shares. A lane has three
 stages: it selects the count from the snapshot, multiplies it by the
-coefficient (16 x 12 bits) and adds the product into a 32-bit sum. After the
-core's last event it places ``A = sum >> 8`` in its result register, which
-holds until the lane finishes its next core ``NUM_EVENTS`` cycles later.
+coefficient (16 x 12 bits, as two products by the halves of the count) and
+adds the product into a 32-bit sum. The add reduces the sum and the two
+products to two rows with one level of full adders and resolves them with a
+carry-select adder of two 16-bit halves. After the core's last event the lane
+places ``A = sum >> 8`` in its result register, which holds until the lane
+finishes its next core ``NUM_EVENTS`` cycles later. The sum is cleared after
+the last event and while the lane is idle, so the first event of a core adds
+to zero and no select sits in front of the adder.
 
 Core pipeline
 -------------
@@ -243,27 +250,37 @@ When the lanes finish a core, their results are passed to it in lane order over
 eight cycles. This is why a build must have at least 8 events per core. A core
 enters the pipeline with index ``{lane, core in lane}``.
 
-=====  ==================================================================================================================
+=====  ==========================================================================================
 Stage  Work
-=====  ==================================================================================================================
+=====  ==========================================================================================
 0      register ``A``, select ``S`` of the core's rail and ``Q`` of the core
-1      ``A[23:12] * S`` and ``A[11:0] * S``, four partial products of ``A * Q`` (12 bits by 8 or 9 bits)
-2      join the products by ``S`` (40 bits) and shift by 14, add the partial products of each half of ``A`` at weight 2^9
-3      saturate ``Pdyn`` to 24 bits and fetch the core's leakage, join the halves of ``A * Q`` (41 bits) and shift by 15
-4      add the leakage, saturate ``U`` to 24 bits
+1      reduce the partial products of ``A * S`` (16 rows) and ``A * Q`` (17 rows) to two rows each
+2      add the rows of each product (40 and 41 bits), shift ``A * S`` by 14 and ``A * Q`` by 15
+3      saturate ``Pdyn`` and ``U`` to 24 bits and fetch the core's leakage
+4      add the leakage
 5      saturate ``P`` and select ``R`` of the rail
-6      four partial products of ``P * R``, 12 bits by at most 12 bits
-7      add the two middle products, place the outer products side by side
-8      add the middle sum at weight 2^12 and shift by 20
-9      saturate ``I`` to 24 bits
-=====  ==================================================================================================================
+6      reduce the partial products of ``P * R`` (23 rows) to two rows
+7      add the rows (47 bits) and shift by 20
+8      saturate ``I`` to 24 bits
+=====  ==========================================================================================
 
-``U`` is stored in the bank's work registers as it leaves stage 4. Power is
+Each partial product is a copy of ``A`` or ``P`` gated by one bit of the
+other operand. The carry-save tree of ``msk_csa_tree`` reduces the rows with
+full adders alone, and the add of the next stage resolves them. Every add
+wider than 24 bits, here and in the bank, lanes and voltage sums, is a
+carry-select adder (``msk_est_split_add``) that adds the two halves side by
+side and picks the upper half by the carry out of the lower one, because the
+synthesized adders ripple and a 32-bit ripple misses the cycle at the slow
+corner.
+
+``U`` is stored in the bank's work registers as it leaves stage 3. Power is
 added to its rail and package sums as it leaves stage 5, and current to its
-rail sum as it leaves stage 9. Each rail and the package have an adder
-of their own. ``U`` adds no cycle to the estimate, because its multiply runs
-beside the one by ``S`` and its divider finishes before the first core enters
-the pipeline.
+rail sum as it leaves stage 8. Each rail sum and the package sum are kept as a
+sum row and a carry row, which one level of full adders updates with the new
+result. A carry-select add resolves the rows into a register one cycle later,
+so the rail sums are complete two cycles after the last current. ``U`` adds
+no cycle to the estimate, because its multiply runs beside the one by ``S``
+and its divider finishes before the first core enters the pipeline.
 
 Leakage
 -------
@@ -281,22 +298,36 @@ multiply has its own stage, and every signed product fits in 18 x 18 bits.
 Reciprocal
 ----------
 
-Each rail has a restoring divider that produces one quotient bit per cycle, 23
-cycles in all. It starts with the divisor ``max(Vavg, 10000)`` and the partial
-remainder ``41943040000 >> 23 = 5000``. Because 5000 is below the smallest
-divisor, the quotient fits in 23 bits. The 23 dividend bits brought down are
-the low bits of 41943040000, which are all zero.
+Both reciprocals come from one restoring divider, ``msk_est_recip``, that
+produces one quotient bit per cycle. It is placed once per rail for ``R`` and
+once per core for ``Q`` with the parameters below.
 
-Each core has a divider of the same kind for ``Q``, 17 cycles in all, which
-starts in the same cycle with the divisor ``max(Favg, 2048)`` and the partial
-remainder ``2^27 >> 17 = 1024``. Because 1024 is below 2048, the quotient fits
-in 17 bits, and the 17 dividend bits brought down are zero.
+===============  =========================  ===================================
+Parameter        ``R``, per rail            ``Q``, per core
+===============  =========================  ===================================
+``DIVISOR_W``    16 (``VRAIL_W``)           16 (``FREQ_W``)
+``QUOTIENT_W``   23 (``RECIP_W``)           17
+``DIVISOR_MIN``  10000                      2048
+``DIVIDEND``     41943040000                2^27
+===============  =========================  ===================================
+
+Each rail's divider runs 23 cycles. It starts with the divisor
+``max(Vavg, 10000)`` and the partial remainder ``41943040000 >> 23 = 5000``.
+Because 5000 is below the smallest divisor, the quotient fits in 23 bits. The
+23 dividend bits brought down are the low bits of 41943040000, which are all
+zero.
+
+Each core's divider runs 17 cycles. It starts in the same cycle with the
+divisor ``max(Favg, 2048)`` and the partial remainder ``2^27 >> 17 = 1024``.
+Because 1024 is below 2048, the quotient fits in 17 bits, and the 17 dividend
+bits brought down are zero.
 
 Result bank
 -----------
 
-The result bank is committed one cycle after the current of the last core has
-been added to its rail. Every field of the bank and ``window_done`` are loaded
+The result bank is committed one cycle after the rail sums have been
+resolved, which is three cycles after the current of the last core leaves the
+core pipeline. Every field of the bank and ``window_done`` are loaded
 on the same clock edge, so in the cycle in which ``window_done`` is high the
 bank already holds the new window. The bank then holds until the next commit.
 
