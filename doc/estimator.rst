@@ -154,8 +154,10 @@ The voltage in force is registered before it is squared, and the square has a
 pipeline stage of its own. The sum of voltages therefore trails the window by
 one cycle and the sum of squares by two, and each is closed by a delayed copy
 of ``window_close``. Both pipeline registers are reset to zero, so the first
-window after reset counts exactly its own 256 cycles. The 40-bit sum of
-squares is added in two 20-bit halves with a carry select. Note that ``v2sum`` is
+window after reset counts exactly its own 256 cycles. The square stage keeps
+its result as a sum row and a carry row, and the next stage folds both rows
+into the running sum with one level of full adders and a 40-bit carry-select
+add. Note that ``v2sum`` is
 always below 2^40, so ``S`` is the top 16 bits of the sum and its saturation
 never acts.
 
@@ -266,10 +268,10 @@ Stage  Work
 
 Each partial product is a copy of ``A`` or ``P`` gated by one bit of the
 other operand. The carry-save tree of ``msk_csa_tree`` reduces the rows with
-full adders alone, and the add of the next stage resolves them. Every add
-wider than 24 bits, here and in the bank, lanes and voltage sums, is a
-carry-select adder (``msk_est_split_add``) that adds the two halves side by
-side and picks the upper half by the carry out of the lower one, because the
+full adders alone, and the add of the next stage resolves them. The wide
+adds of the core pipeline, the bank, the lanes and the sum of squares are
+carry-select adders (``msk_est_split_add``) that add the two halves side by
+side and pick the upper half by the carry out of the lower one, because the
 synthesized adders ripple and a 32-bit ripple misses the cycle at the slow
 corner.
 

@@ -23,7 +23,13 @@ module msk_est_vsum
   logic close_d1;
   logic close_d2;
   vrail_t [NUM_RAILS-1:0] vforce_q;
-  logic [NUM_RAILS-1:0][SQUARE_W-1:0] square_q;
+  logic [NUM_RAILS-1:0][VRAIL_W-1:0][SQUARE_W-1:0] square_rows;
+  logic [NUM_RAILS-1:0][SQUARE_W-1:0] square_sum_row;
+  logic [NUM_RAILS-1:0][SQUARE_W-1:0] square_carry_row;
+  logic [NUM_RAILS-1:0][SQUARE_W-1:0] square_sum_q;
+  logic [NUM_RAILS-1:0][SQUARE_W-1:0] square_carry_q;
+  logic [NUM_RAILS-1:0][V2SUM_W-1:0] v2sum_sum_row;
+  logic [NUM_RAILS-1:0][V2SUM_W-1:0] v2sum_carry_row;
   logic [NUM_RAILS-1:0][VSUM_W-1:0] vsum_acc;
   logic [NUM_RAILS-1:0][VSUM_W-1:0] vsum_next;
   logic [NUM_RAILS-1:0][V2SUM_W-1:0] v2sum_acc;
@@ -43,17 +49,36 @@ module msk_est_vsum
   end
 
   // Register and square the voltage in force
-  // Both stages start from zero so that the first window after reset counts
-  // only its own 256 cycles.
+  // The square is kept as a sum and a carry row, and both stages start from
+  // zero so that the first window after reset counts only its own 256 cycles.
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int j = 0; j < VRAIL_W; j++) begin
+        square_rows[r][j] = vforce_q[r][j] ? SQUARE_W'(vforce_q[r]) << j : '0;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_square_tree
+    msk_csa_tree #(
+        .ROWS (VRAIL_W),
+        .WIDTH(SQUARE_W)
+    ) u_tree (
+        .rows (square_rows[r]),
+        .sum  (square_sum_row[r]),
+        .carry(square_carry_row[r])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       vforce_q <= '0;
-      square_q <= '0;
+      square_sum_q <= '0;
+      square_carry_q <= '0;
     end else begin
       vforce_q <= vforce;
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        square_q[r] <= SQUARE_W'(vforce_q[r]) * SQUARE_W'(vforce_q[r]);
-      end
+      square_sum_q <= square_sum_row;
+      square_carry_q <= square_carry_row;
     end
   end
 
@@ -65,11 +90,20 @@ module msk_est_vsum
   end
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_square_add
+    msk_csa_tree #(
+        .ROWS (3),
+        .WIDTH(V2SUM_W)
+    ) u_tree (
+        .rows ({v2sum_acc[r], V2SUM_W'(square_sum_q[r]), V2SUM_W'(square_carry_q[r])}),
+        .sum  (v2sum_sum_row[r]),
+        .carry(v2sum_carry_row[r])
+    );
+
     msk_est_split_add #(
         .WIDTH(V2SUM_W)
     ) u_add (
-        .left (v2sum_acc[r]),
-        .right(V2SUM_W'(square_q[r])),
+        .left (v2sum_sum_row[r]),
+        .right(v2sum_carry_row[r]),
         .sum  (v2sum_next[r])
     );
   end
