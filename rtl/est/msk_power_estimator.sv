@@ -26,6 +26,8 @@ module msk_power_estimator
   localparam int unsigned LANE_IDX_W = $clog2(NUM_LANES);
   localparam int unsigned EVENT_IDX_W = (NUM_EVENTS > 1) ? $clog2(NUM_EVENTS) : 1;
   localparam int unsigned UNIT_RECIP_W = 17;
+  localparam longint unsigned UNIT_DIVISOR_MIN = 1 << (FREQ_FRAC - 1);
+  localparam longint unsigned UNIT_DIVIDEND = 1 << (FREQ_FRAC + FREQ_INV_FRAC);
 
   // Hold the lanes back until the first core in the pipeline can find its
   // rail's reciprocal. The divider delivers it RECIP_W + 3 cycles after the
@@ -80,12 +82,10 @@ module msk_power_estimator
   logic step_final;
   coef_t coef_q;
   logic select_valid;
-  logic select_first;
   logic select_last;
   logic select_final;
   logic [LANE_CORE_W-1:0] select_core;
   logic multiply_valid;
-  logic multiply_first;
   logic multiply_last;
   logic multiply_final;
   logic [LANE_CORE_W-1:0] multiply_core;
@@ -162,13 +162,18 @@ module msk_power_estimator
   );
 
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_recip
-    msk_est_recip u_recip (
-        .clk  (clk),
+    msk_est_recip #(
+        .DIVISOR_W  (VRAIL_W),
+        .QUOTIENT_W (RECIP_W),
+        .DIVISOR_MIN(RECIP_VMIN),
+        .DIVIDEND   (RECIP_DIVIDEND)
+    ) u_recip (
+        .clk(clk),
         .rst_n(rst_n),
         .start(vavg_done),
-        .vavg (vavg[r]),
-        .busy (recip_busy[r]),
-        .recip(recip[r])
+        .divisor_in(vavg[r]),
+        .busy(recip_busy[r]),
+        .quotient(recip[r])
     );
   end
 
@@ -187,13 +192,16 @@ module msk_power_estimator
   );
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unit_recip
-    msk_est_unit_recip #(
-        .QUOTIENT_W(UNIT_RECIP_W)
+    msk_est_recip #(
+        .DIVISOR_W  (FREQ_W),
+        .QUOTIENT_W (UNIT_RECIP_W),
+        .DIVISOR_MIN(UNIT_DIVISOR_MIN),
+        .DIVIDEND   (UNIT_DIVIDEND)
     ) u_unit_recip (
         .clk(clk),
         .rst_n(rst_n),
         .start(vavg_done),
-        .favg(favg[c]),
+        .divisor_in(favg[c]),
         .busy(unit_recip_busy[c]),
         .quotient(unit_recip[c])
     );
@@ -270,12 +278,10 @@ module msk_power_estimator
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       select_valid   <= 1'b0;
-      select_first   <= 1'b0;
       select_last    <= 1'b0;
       select_final   <= 1'b0;
       select_core    <= '0;
       multiply_valid <= 1'b0;
-      multiply_first <= 1'b0;
       multiply_last  <= 1'b0;
       multiply_final <= 1'b0;
       multiply_core  <= '0;
@@ -284,12 +290,10 @@ module msk_power_estimator
       hold_core      <= '0;
     end else begin
       select_valid   <= step_active;
-      select_first   <= step_event == '0;
       select_last    <= step_last;
       select_final   <= step_final;
       select_core    <= step_core;
       multiply_valid <= select_valid;
-      multiply_first <= select_first;
       multiply_last  <= select_last;
       multiply_final <= select_final;
       multiply_core  <= select_core;
@@ -314,7 +318,6 @@ module msk_power_estimator
         .multiply_en(select_valid),
         .coef(coef_q),
         .accumulate_en(multiply_valid),
-        .accumulate_first(multiply_first),
         .accumulate_last(multiply_last),
         .activity(lane_activity[k])
     );
