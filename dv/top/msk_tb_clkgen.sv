@@ -68,6 +68,13 @@ module msk_tb_clkgen
     logic req;
     int   new_level;
     req = clkgen_req[core];
+
+    // A stuck acknowledge stays high until the mode changes, then returns to a normal drop
+    if (mode[core] == DEV_STUCK_ACK) begin
+      clkgen_ack[core] = 1'b1;
+      state[core] = ACKED;
+      return;
+    end
     case (state[core])
       IDLE: begin
         if (req) begin

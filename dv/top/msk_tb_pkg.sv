@@ -51,7 +51,8 @@ package msk_tb_pkg;
     DEV_NORMAL,
     DEV_NEVER_ACK,
     DEV_LATE_ACK,
-    DEV_STRAY_ACK
+    DEV_STRAY_ACK,
+    DEV_STUCK_ACK
   } dev_mode_e;
 
   // Op-point table, loaded from the characterization set at start

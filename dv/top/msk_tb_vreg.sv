@@ -85,10 +85,30 @@ module msk_tb_vreg
     voltage[rail] = int'(voltage_q8[rail] >> 8);
   endfunction
 
+  // Tell whether a rail has taken a request and not yet acknowledged it
+  function automatic bit taking(int unsigned rail);
+    return state[rail] == TAKING;
+  endfunction
+
+  // Finish the request in progress a number of cycles from now, as a device that a reset of the
+  // block cut off still does
+  function automatic void finish_in(int unsigned rail, int unsigned cycles);
+    if (state[rail] == TAKING) count[rail] = (cycles == 0) ? 1 : cycles;
+    else report_error($sformatf("vreg %0d: no request in progress to finish late", rail));
+  endfunction
+
   // Run the four-phase handshake of one rail
   function automatic void step_handshake(int unsigned rail);
     logic req;
     req = vreg_req[rail];
+
+    // A stuck acknowledge stays high until the mode changes, then returns to a normal drop
+    if (mode[rail] == DEV_STUCK_ACK) begin
+      vreg_ack[rail] = 1'b1;
+      state[rail] = ACKED;
+      req_seen[rail] = req;
+      return;
+    end
     case (state[rail])
       IDLE: begin
         if (req && !req_seen[rail]) begin
