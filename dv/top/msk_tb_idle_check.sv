@@ -99,6 +99,7 @@ module msk_tb_idle_check
   bit clock_req_before[NUM_CORES];
   bit clock_acked[NUM_CORES];
   bit clock_ack_before[NUM_CORES];
+  bit clock_asked[NUM_CORES];
   longint unsigned ceiling_high_cycle[NUM_CORES];
   int unsigned cap_history[NUM_CORES][HISTORY];
 
@@ -208,6 +209,7 @@ module msk_tb_idle_check
     requested[core] = TOP_LEVEL;
     clock_fault[core] = 1'b0;
     clock_acked[core] = 1'b0;
+    clock_asked[core] = 1'b0;
     ceiling_high_cycle[core] = 0;
   endfunction
 
@@ -343,6 +345,10 @@ module msk_tb_idle_check
     gate_count[core] = 0;
     state_start[core] = first;
     if (next == ST_ACTIVE) armed[core] = 1'b0;
+
+    // A clock channel with no request since reset holds the state from before it, so the wake
+    // takes the ceiling as its charge and its clock needs no wait for the loop
+    if (next == ST_CLOCK_WAIT && !clock_asked[core]) charged[core] = ceiling[core];
   endfunction
 
   // Enter a state at the edge that ends this cycle
@@ -352,7 +358,8 @@ module msk_tb_idle_check
 
   // Start a wake in this cycle with the charged level of the chapter
   function automatic void start_wake(int unsigned core, state_e next);
-    charged[core] = (clock_fault[core] || !init_done) ? ceiling[core] : wake_level;
+    charged[core] = (clock_fault[core] || !init_done || !clock_asked[core]) ? ceiling[core] :
+        wake_level;
     wake_start[core] = cycle + 1;
     wake_remembered[core] = 1'b0;
     enter(core, next);
@@ -552,6 +559,7 @@ module msk_tb_idle_check
     end
     level = code_level(core);
     if (clkgen_req[core] && !clock_req_before[core]) begin
+      clock_asked[core] = 1'b1;
       requested[core] = level;
       if (level > ceiling[core]) ceiling[core] = level;
       clock_acked[core] = 1'b0;
