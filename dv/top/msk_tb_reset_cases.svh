@@ -548,6 +548,7 @@ task automatic test_reset_ramp();
 endtask
 
 `include "msk_tb_crit_reset_cases.svh"
+`include "msk_tb_restart_cases.svh"
 
 // Run a test of this file, telling whether the name is one of them
 task automatic run_reset_test(string name, output bit known);
@@ -556,6 +557,6 @@ task automatic run_reset_test(string name, output bit known);
     "reset_traffic": test_reset_traffic();
     "reset_ramp": test_reset_ramp();
     "crit_reset": test_crit_reset();
-    default: known = 1'b0;
+    default: run_restart_test(name, known);
   endcase
 endtask
