@@ -21,7 +21,7 @@ Test plan
 ---------
 
 ``python3 dv/run_tests.py --list`` prints every test with its testlist and
-the Verilator options of each file list. The 16 testlists hold 304 tests. A
+the Verilator options of each file list. The 16 testlists hold 311 tests. A
 ``py`` line runs a script that writes the inputs of the later tests of its
 testlist or checks what the earlier ones wrote. Every other line is a
 simulation, and most run in both builds, with names ending in ``_large`` and
@@ -30,7 +30,7 @@ simulation, and most run in both builds, with names ending in ``_large`` and
 ========================  =====  ==============================================================  ===========================
 Testlist                  Tests  Content                                                         Described in
 ========================  =====  ==============================================================  ===========================
-``dv/top``                122    ``characterize``, ``top_prepare``, 115 simulations of the       *Top-level testbench*,
+``dv/top``                129    ``characterize``, ``top_prepare``, 122 simulations of the       *Top-level testbench*,
                                  block and five offline checks, in the table below               section "Tests"
 ``dv/unit/seq``           46     23 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
                                  ``cap_in_slew``, ``vreg_no_ack``, ``clk_late_ack``,             sequencer*, section
@@ -81,10 +81,11 @@ Most unit tests are named after their unit, case and build, for example
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-A top-level test is named ``top_<test>_<build>``. Of the 61 tests below, 54
+A top-level test is named ``top_<test>_<build>``. Of the 68 tests below, 54
 run in both builds, ``latency`` runs in the large build only, and
 ``floor_kp0``, ``vreg_noack``, ``clk_late_ack``, ``cap_in_slew``,
-``thermal_trip`` and ``energy`` run in the small build only.
+``thermal_trip``, ``energy`` and the seven restart, table and idle-wait
+cases run in the small build only.
 
 ==================================  ==========================================================================
 Group                               Tests
@@ -106,11 +107,29 @@ Idle states                         ``idle_cycle``, ``wake_all``, ``reset_gated`
                                     ``idle_timeout``, ``idle_races``
 Review cases                        ``rv_reset_entry``, ``rv_reset_wake``, ``rv_reset_clock_gated``,
                                     ``rv_wake_hold``, ``rv_ramp_starve``
+Restart, table and idle waits       ``restart_late_ack``, ``restart_stuck_ack``, ``op_table_enable``,
+                                    ``wake_before_enable``, ``wake_warm_loop_off``, ``wake_clock_noack``,
+                                    ``reset_reads``
 Telemetry                           ``energy``, ``residency``
 Limits, faults and thermal events   ``therm_limit``, ``rail_limit``, ``fault_vreg``, ``fault_clk``,
                                     ``trip_control``, ``hot_critical``, ``capped_price``,
                                     ``capped_price_priority``
 ==================================  ==========================================================================
+
+The restart, table check and idle-wait cases check the rules of design
+review case DR-24:
+
+========================  ==========================================================================
+Test                      Rule checked
+========================  ==========================================================================
+``restart_late_ack``      the late end of a request cut by a reset of the block alone is waited out
+``restart_stuck_ack``     an acknowledge high a timeout after reset or after its rise faults
+``op_table_enable``       an enable is refused until the whole table is written and monotonic
+``wake_before_enable``    a wake before the first enable gets its clock without the loop
+``wake_warm_loop_off``    a wake cut by a reset of the block alone completes with the loop off
+``wake_clock_noack``      the idle wait for a clock that never comes times out with a held fault
+``reset_reads``           ``CORE_DROOP.CAP`` and ``RAIL_VFORCE`` read the safe values after reset
+========================  ==========================================================================
 
 The testlist first runs ``characterize`` and ``top_prepare``, which write the
 tables and plant files of every top-level test, and ends with five offline
