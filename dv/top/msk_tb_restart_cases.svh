@@ -224,7 +224,7 @@ task automatic test_restart_late_ack();
 
   // The late acknowledge came after the reset and was waited out
   $display("tb: rail %0d late acknowledge fell at release + %0d, first request at release + %0d",
-           RAIL, vreg_fall_before_request[RAIL] - release_cycle,
+           RAIL, longint'(vreg_fall_before_request[RAIL]) - longint'(release_cycle),
            vreg_first_request[RAIL] - release_cycle);
   if (vreg_fall_before_request[RAIL] <= release_cycle) begin
     report_error($sformatf(
@@ -399,7 +399,8 @@ task automatic test_restart_stuck_ack();
   for (int r = 0; r < NUM_RAILS; r++) begin
     if (!stuck_rails[r]) continue;
     $display("tb: rail %0d acknowledge fell at release + %0d, first request at release + %0d", r,
-             vreg_fall_before_request[r] - release_cycle, vreg_first_request[r] - release_cycle);
+             longint'(vreg_fall_before_request[r]) - longint'(release_cycle),
+             vreg_first_request[r] - release_cycle);
     if (!vreg_asked[r]) report_error($sformatf("rail %0d: no request after the clear", r));
   end
   if (!clk_asked[CORE]) report_error($sformatf("core %0d: no request after the clear", CORE));
