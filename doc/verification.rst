@@ -21,7 +21,7 @@ Test plan
 ---------
 
 ``python3 dv/run_tests.py --list`` prints every test with its testlist and
-the Verilator options of each file list. The 16 testlists hold 311 tests. A
+the Verilator options of each file list. The 16 testlists hold 318 tests. A
 ``py`` line runs a script that writes the inputs of the later tests of its
 testlist or checks what the earlier ones wrote. Every other line is a
 simulation, and most run in both builds, with names ending in ``_large`` and
@@ -30,7 +30,7 @@ simulation, and most run in both builds, with names ending in ``_large`` and
 ========================  =====  ==============================================================  ===========================
 Testlist                  Tests  Content                                                         Described in
 ========================  =====  ==============================================================  ===========================
-``dv/top``                129    ``characterize``, ``top_prepare``, 122 simulations of the       *Top-level testbench*,
+``dv/top``                136    ``characterize``, ``top_prepare``, 129 simulations of the       *Top-level testbench*,
                                  block and five offline checks, in the table below               section "Tests"
 ``dv/unit/seq``           46     23 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
                                  ``cap_in_slew``, ``vreg_no_ack``, ``clk_late_ack``,             sequencer*, section
@@ -81,11 +81,10 @@ Most unit tests are named after their unit, case and build, for example
 Top-level tests
 ~~~~~~~~~~~~~~~
 
-A top-level test is named ``top_<test>_<build>``. Of the 68 tests below, 54
+A top-level test is named ``top_<test>_<build>``. Of the 68 tests below, 61
 run in both builds, ``latency`` runs in the large build only, and
 ``floor_kp0``, ``vreg_noack``, ``clk_late_ack``, ``cap_in_slew``,
-``thermal_trip``, ``energy`` and the seven restart, table and idle-wait
-cases run in the small build only.
+``thermal_trip`` and ``energy`` run in the small build only.
 
 ==================================  ==========================================================================
 Group                               Tests
