@@ -1,4 +1,4 @@
-// Pipelined observation read mux
+// Observation words of the estimator, thermal manager, allocator and sequencer
 
 module msk_regs_obs
   import msk_pkg::*;
@@ -28,33 +28,7 @@ module msk_regs_obs
     msk_opstate_if.consumer opstate
 );
 
-  localparam int unsigned FIELD_W = 3;
-  localparam int unsigned FIELDS = 1 << FIELD_W;
-  localparam int unsigned GROUP_CORES = 8;
-  localparam int unsigned GROUPS = NUM_CORES / GROUP_CORES;
-  localparam int unsigned CORE_W = $clog2(MAX_CORES);
-  localparam int unsigned RAIL_W = $clog2(MAX_RAILS);
-  localparam int unsigned MEMBER_W = $clog2(GROUP_CORES);
-  localparam int unsigned GROUP_W = CORE_W - MEMBER_W;
-  localparam int unsigned GROUP_SLOTS = 1 << GROUP_W;
-
-  localparam logic [WORD_W-1:0] W_CORE_BASE = WORD_W'(ADDR_CORE_POWER >> 2);
-  localparam logic [WORD_W-1:0] W_RAIL_BASE = WORD_W'(ADDR_RAIL_POWER >> 2);
-
-  // Decode the two spaces, the field bits take no part
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic core_space(input logic [WORD_W-1:0] address);
-    return (address[WORD_W-1:CORE_W+FIELD_W] == W_CORE_BASE[WORD_W-1:CORE_W+FIELD_W]) &&
-        (32'(address[CORE_W+FIELD_W-1:FIELD_W]) < NUM_CORES);
-  endfunction
-
-  function automatic logic rail_space(input logic [WORD_W-1:0] address);
-    return (address[WORD_W-1:RAIL_W+FIELD_W] == W_RAIL_BASE[WORD_W-1:RAIL_W+FIELD_W]) &&
-        (32'(address[RAIL_W+FIELD_W-1:FIELD_W]) < NUM_RAILS);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign lookup_hit = core_space(lookup_word) || rail_space(lookup_word);
+  localparam int unsigned FIELDS = 8;
 
   // Assemble the words of every core and rail
   logic [NUM_CORES-1:0][FIELDS-1:0][APB_DATA_W-1:0] core_words;
@@ -96,54 +70,26 @@ module msk_regs_obs
     end
   end
 
-  // Stage one: one word per group of eight cores, and one rail word
-  logic [ FIELD_W-1:0] field;
-  logic [MEMBER_W-1:0] member;
-  logic [  RAIL_W-1:0] rail_index;
-
-  assign field = word[FIELD_W-1:0];
-  assign member = word[FIELD_W+:MEMBER_W];
-  assign rail_index = word[FIELD_W+:RAIL_W];
-
-  logic stage_valid_q;
-  logic stage_core_q;
-  logic stage_rail_q;
-  logic [GROUP_W-1:0] stage_group_q;
-  logic [GROUPS-1:0][APB_DATA_W-1:0] group_word_q;
-  logic [APB_DATA_W-1:0] rail_word_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-      stage_core_q  <= 1'b0;
-      stage_rail_q  <= 1'b0;
-      stage_group_q <= '0;
-      group_word_q  <= '0;
-      rail_word_q   <= '0;
-    end else begin
-      stage_valid_q <= start && (core_space(word) || rail_space(word));
-      if (start) begin
-        stage_core_q  <= core_space(word);
-        stage_rail_q  <= rail_space(word);
-        stage_group_q <= word[FIELD_W+MEMBER_W+:GROUP_W];
-        for (int unsigned group = 0; group < GROUPS; group++) begin
-          group_word_q[group] <= core_words[group*GROUP_CORES+32'(member)][field];
-        end
-        rail_word_q <= (32'(rail_index) < NUM_RAILS) ? rail_words[rail_index][field] : '0;
-      end
-    end
-  end
-
-  // Stage two: pick the group, zero when another space was read
-  assign valid = stage_valid_q;
-  logic [GROUP_SLOTS-1:0][APB_DATA_W-1:0] group_view;
-
-  always_comb begin
-    group_view = '0;
-    group_view[GROUPS-1:0] = group_word_q;
-  end
-
-  assign rdata = ({APB_DATA_W{stage_rail_q}} & rail_word_q) |
-      ({APB_DATA_W{stage_core_q}} & group_view[stage_group_q]);
+  // Read pipeline
+  msk_regs_obs_pipe #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_RAILS(NUM_RAILS),
+      .CORE_FIELDS(FIELDS),
+      .RAIL_FIELDS(FIELDS),
+      .CORE_BASE(ADDR_CORE_POWER),
+      .RAIL_BASE(ADDR_RAIL_POWER),
+      .WORD_W(WORD_W)
+  ) u_pipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_word(lookup_word),
+      .lookup_hit(lookup_hit),
+      .start(start),
+      .word(word),
+      .valid(valid),
+      .rdata(rdata),
+      .core_words(core_words),
+      .rail_words(rail_words)
+  );
 
 endmodule

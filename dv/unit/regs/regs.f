@@ -17,6 +17,7 @@ rtl/regs/msk_regs_apb.sv
 rtl/regs/msk_regs_config.sv
 rtl/regs/msk_regs_tables.sv
 rtl/regs/msk_regs_status.sv
+rtl/regs/msk_regs_obs_pipe.sv
 rtl/regs/msk_regs_obs.sv
 rtl/regs/msk_regs_units.sv
 rtl/regs/msk_regs_obs_units.sv
