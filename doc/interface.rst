@@ -261,7 +261,9 @@ as it is, and a write with every strobe at 0 completes without a change.
 Reserved bits read 0 and ignore writes. In the small build, bits that stand
 for a rail or core that does not exist read 0 and ignore writes, and array
 entries past the build's count are unmapped. Reset values of RO fields that
-follow a unit's signal are the values read while that signal is 0.
+follow a unit's signal are the values read while that signal is 0, except
+``CORE_DROOP.CAP``, which reads 15 because every droop cap is 15 after a
+power-on reset.
 
 Transfers
 ~~~~~~~~~
@@ -281,7 +283,7 @@ at most 5. Only mapped words are sent, and every other word of that range ends
 in PSLVERR like any unmapped address.
 
 A transfer ends in PSLVERR, with no wait state and with no change to any
-register, in these cases:
+register other than ``IRQ_STATUS.LOOP_REFUSED``, in these cases:
 
 - the address is not word aligned (PADDR[1:0] is not 0);
 - the address is unmapped;
@@ -311,13 +313,36 @@ on the op-point table and ``CTRL.INIT_LEVEL`` are locked. A write that sets
 ``LOOP_EN`` and changes ``INIT_LEVEL`` in one transfer is accepted with the
 new level.
 
-The op-point table is monotonic when, for every level l from 1 to 15,
-``CLK_CODE[l] >= CLK_CODE[l-1]`` and ``VMIN[l] >= VMIN[l-1]``.
-``STATUS.OP_TABLE_OK`` shows this for the table as it stands. An enabling
-write against a table that is not monotonic ends in PSLVERR and leaves the
-loop disabled and not started. ``POLICY`` takes the values 0 to 5 of
-``policy_e``. A write of 6 or 7 ends in PSLVERR and leaves ``CTRL``
-unchanged.
+The op-point table resets invalid, and the loop can only be enabled once
+the table is valid. The table is valid when both fields of every level have
+been written since reset and it is monotonic. A field counts as written after
+any accepted write to its ``OP_POINT`` word with its byte lane strobed
+(PSTRB[0] for ``CLK_CODE``, PSTRB[1] for ``VMIN``), whatever the value, so you
+can write a level in one transfer or in two. The table is monotonic when, for
+every level l from 1 to 15, ``CLK_CODE[l] >= CLK_CODE[l-1]`` and
+``VMIN[l] >= VMIN[l-1]``. Equal codes on adjacent levels are allowed.
+``STATUS.OP_TABLE_OK`` shows validity for the table as it stands, and it
+reads 0 after every reset.
+
+A write to ``CTRL`` with PSTRB[0] = 1 and ``LOOP_EN`` = 1 while
+``OP_TABLE_OK`` is 0 is refused. It ends in PSLVERR, leaves every field of
+``CTRL`` unchanged and the loop disabled and not started, and sets the sticky
+bit ``IRQ_STATUS.LOOP_REFUSED``, which raises ``irq`` when
+``IRQ_ENABLE.LOOP_REFUSED`` is set. Only a privileged, word-aligned write sets
+the bit, and it sets it whether or not the write was also refused for another
+reason. The bus error tells the master at once, and the status bit leaves a
+record for software that does not see bus errors. Because the table is
+locked from the first accepted enable, ``OP_TABLE_OK`` stays 1 until reset
+once the loop has started, so later enables are never refused for the table.
+
+An ``OP_POINT`` write and an enabling write are always separate transfers. The
+validity check follows the table on the edge that completes an ``OP_POINT``
+write, so an enabling write in the very next transfer is checked against the
+table that includes it. ``cfg.loop_en`` keeps its meaning: it is the value of
+``LOOP_EN``, which can only be 1 while the table is valid.
+
+``POLICY`` takes the values 0 to 5 of ``policy_e``. A write of 6 or 7 ends in
+PSLVERR and leaves ``CTRL`` unchanged.
 
 Estimation tables
 ~~~~~~~~~~~~~~~~~
@@ -345,12 +370,13 @@ every entry you want changed again before the next swap.
 Status and interrupts
 ~~~~~~~~~~~~~~~~~~~~~
 
-The trip, critical, external-hot, floored, rail-model overflow and droop
-bits are sticky. A bit is set on the edge that ends any cycle in which its
-source is high (a one-cycle pulse for ``trip_set``, ``critical_set``,
-``ext_hot_set``, ``rm_overflow_set`` and ``droop_set``, and every cycle of a
-floored level for ``pkg_floored``, ``rail_floored`` and ``thermal_floored``),
-and is cleared only by a write of 1 or by reset. The summary bits of
+The trip, critical, external-hot, floored, rail-model overflow, droop and
+loop-refused bits are sticky. A bit is set on the edge that ends any cycle in
+which its source is high (a one-cycle pulse for ``trip_set``,
+``critical_set``, ``ext_hot_set``, ``rm_overflow_set`` and ``droop_set``,
+every cycle of a floored level for ``pkg_floored``, ``rail_floored`` and
+``thermal_floored``, and the completing cycle of a refused enable for
+``LOOP_REFUSED``), and is cleared only by a write of 1 or by reset. The summary bits of
 ``IRQ_STATUS`` marked RO are the OR of their detail registers and are cleared
 through those registers.
 
@@ -388,9 +414,9 @@ SWAP write in the cycle after the close       the swap waits for the next close
 Read of ``TABLE_CTRL`` in a swap cycle        returns the state of the setup cycle, before the swap
 Configuration write and its use, same cycle   a unit that samples the field on that edge gets the old value,
                                               because the write takes effect on the completing edge
-Lock write and the first enable               cannot meet, because transfers are serial: an ``OP_POINT`` write
-                                              completed before the enabling write is accepted and checked for
-                                              monotonicity, and one after it ends in PSLVERR
+``OP_POINT`` write and the first enable       cannot meet, because transfers are serial: an ``OP_POINT`` write
+                                              completed before the enabling write is accepted and counted in
+                                              ``OP_TABLE_OK`` for that write, and one after it ends in PSLVERR
 Observation read during a ``window_done``     returns the value of the first access cycle, old or new bank whole
 ``IDLE_FAULT`` write and a new fault           the idle-state unit keeps the new fault, the bit reads 1 afterwards
 ``RM_CTRL.APPLY`` write                       ``cfg.rm_apply`` is high in the completing cycle only, and
@@ -410,21 +436,21 @@ Identification and control
 
 .. regmap-begin: identification-and-control
 
-==========  ================  =======  ============  ======  =======  =============================================================
+==========  ================  =======  ============  ======  =======  =================================================================
 Offset      Register          Bits     Field         Access  Reset    Meaning
-==========  ================  =======  ============  ======  =======  =============================================================
+==========  ================  =======  ============  ======  =======  =================================================================
 ``0x0000``  ``ID``            [15:0]   VERSION       RO      0x100    register map version 1.0
 ``0x0000``  ``ID``            [31:16]  MAGIC         RO      0x4D53   block identifier
 ``0x0004``  ``BUILD``         [7:0]    CORES         RO      64 / 16  NUM_CORES
 ``0x0004``  ``BUILD``         [15:8]   RAILS         RO      8 / 2    NUM_RAILS
 ``0x0004``  ``BUILD``         [23:16]  EVENTS        RO      16 / 8   NUM_EVENTS
 ``0x0004``  ``BUILD``         [31:24]  LEVELS        RO      16       operating levels per core
-``0x0008``  ``CTRL``          [0]      LOOP_EN       RW      0        capping loop enable (cfg.loop_en)
+``0x0008``  ``CTRL``          [0]      LOOP_EN       RW      0        capping loop enable, refused while OP_TABLE_OK is 0 (cfg.loop_en)
 ``0x0008``  ``CTRL``          [6:4]    POLICY        RW      0        allocation policy, policy_e, 6 and 7 are refused (cfg.policy)
 ``0x0008``  ``CTRL``          [11:8]   INIT_LEVEL    RWL     0        level set on every core by the first enable
 ``0x000C``  ``STATUS``        [0]      LOOP_STARTED  RO      0        1 from the first write that sets LOOP_EN until reset
 ``0x000C``  ``STATUS``        [1]      INIT_DONE     RO      0        sequencer initialization done (opstate.init_done)
-``0x000C``  ``STATUS``        [2]      OP_TABLE_OK   RO      1        op-point table is monotonic
+``0x000C``  ``STATUS``        [2]      OP_TABLE_OK   RO      0        every op-point level written since reset and the table monotonic
 ``0x0010``  ``TABLE_CTRL``    [0]      SWAP          WO      0        1 requests a bank swap at the next window close
 ``0x0010``  ``TABLE_CTRL``    [8]      SWAP_PENDING  RO      0        swap requested and not yet applied
 ``0x0010``  ``TABLE_CTRL``    [9]      ACTIVE_BANK   RO      0        bank in use by the estimator and allocator
@@ -432,7 +458,7 @@ Offset      Register          Bits     Field         Access  Reset    Meaning
 ``0x0018``  ``PERIOD_COUNT``  [31:0]   COUNT         RO      0        control periods since reset, wraps
 ``0x001C``  ``PKG_POWER``     [29:0]   POWER         RO      0        committed package power, 2^-16 W
 ``0x0020``  ``PKG_GRANT``     [29:0]   GRANT         RO      0        package grant of the capping loop, 2^-16 W
-==========  ================  =======  ============  ======  =======  =============================================================
+==========  ================  =======  ============  ======  =======  =================================================================
 
 .. regmap-end
 
@@ -461,6 +487,7 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0040``          ``IRQ_STATUS``        [10]    RM_OVERFLOW    RO      0      an RM_OVERFLOW bit is set
 ``0x0040``          ``IRQ_STATUS``        [11]    DROOP          RO      0      a DROOP_STATUS bit is set
 ``0x0040``          ``IRQ_STATUS``        [12]    IDLE_FAULT     RO      0      an IDLE_FAULT bit is set
+``0x0040``          ``IRQ_STATUS``        [13]    LOOP_REFUSED   W1C     0      a write setting LOOP_EN was refused, OP_TABLE_OK was 0
 ``0x0044``          ``IRQ_ENABLE``        [0]     TRIP           RW      0      enable of IRQ_STATUS.TRIP
 ``0x0044``          ``IRQ_ENABLE``        [1]     CRITICAL       RW      0      enable of IRQ_STATUS.CRITICAL
 ``0x0044``          ``IRQ_ENABLE``        [2]     EXT_HOT        RW      0      enable of IRQ_STATUS.EXT_HOT
@@ -474,6 +501,7 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0044``          ``IRQ_ENABLE``        [10]    RM_OVERFLOW    RW      0      enable of IRQ_STATUS.RM_OVERFLOW
 ``0x0044``          ``IRQ_ENABLE``        [11]    DROOP          RW      0      enable of IRQ_STATUS.DROOP
 ``0x0044``          ``IRQ_ENABLE``        [12]    IDLE_FAULT     RW      0      enable of IRQ_STATUS.IDLE_FAULT
+``0x0044``          ``IRQ_ENABLE``        [13]    LOOP_REFUSED   RW      0      enable of IRQ_STATUS.LOOP_REFUSED
 ``0x0048``          ``RAIL_FLOORED``      [7:0]   RAIL           W1C     0      bit r: rail r floored (budget.rail_floored)
 ``0x004C``          ``VREG_FAULT``        [7:0]   TIMEOUT        W1C     0      bit r: regulator timeout of rail r
 ``0x004C``          ``VREG_FAULT``        [15:8]  STRAY          W1C     0      bit r: stray regulator acknowledge of rail r
@@ -943,7 +971,7 @@ unmapped. Reads take 2 wait states.
 ===================  =================  =======  ===========  ======  =====  ================================================
 Offset               Register           Bits     Field        Access  Reset  Meaning
 ===================  =================  =======  ===========  ======  =====  ================================================
-``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      0      droop cap (droop_cap.cap)
+``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      15     droop cap (droop_cap.cap)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [4]      STRETCH      RO      0      clock stretch (droop.stretch)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [5]      THROTTLE     RO      0      issue throttle (droop.throttle)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [6]      HOLD         RO      0      voltage decrease held (droop.hold)

@@ -6,7 +6,7 @@ module msk_regblock_chk
 #(
     parameter int unsigned NUM_CORES = 64,
     parameter int unsigned NUM_RAILS = 8,
-    parameter int unsigned IRQ_W = 13
+    parameter int unsigned IRQ_W = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,6 +25,10 @@ module msk_regblock_chk
     input logic loop_started,
     input policy_e policy,
     input logic op_table_ok,
+    input logic [NUM_LEVELS-1:0] op_clk_written,
+    input logic [NUM_LEVELS-1:0] op_vmin_written,
+    input logic [NUM_LEVELS-1:1] op_rising,
+    input logic loop_refused,
     input clk_code_t [NUM_LEVELS-1:0] op_clk_code,
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
     input logic window_close,
@@ -44,6 +48,17 @@ module msk_regblock_chk
 
   localparam logic [APB_ADDR_W-3:0] W_RM_CTRL = (APB_ADDR_W - 2)'(ADDR_RM_CTRL >> 2);
   localparam logic [APB_ADDR_W-3:0] W_TEL_CTRL = (APB_ADDR_W - 2)'(ADDR_TEL_CTRL >> 2);
+  localparam int unsigned IRQ_LOOP_REFUSED = 13;
+
+  // Compare every adjacent pair of the table as it stands
+  logic [NUM_LEVELS-1:1] table_rising;
+
+  always_comb begin
+    for (int unsigned level = 1; level < NUM_LEVELS; level++) begin
+      table_rising[level] = (op_clk_code[level] >= op_clk_code[level-1]) &&
+          (op_vmin[level] >= op_vmin[level-1]);
+    end
+  end
 
   // Track the cycle after reset and the access cycles of a transfer
   logic armed_q;
@@ -107,6 +122,29 @@ module msk_regblock_chk
   assert property (@(posedge clk) disable iff (!rst_n) armed_q && $rose(
       loop_started
   ) |-> op_table_ok);
+  a_loop_off_with_bad_table :
+  assert property (@(posedge clk) disable iff (!rst_n) !op_table_ok |-> !loop_en);
+  a_loop_on_after_good_table :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q && $rose(
+      loop_en
+  ) |-> $past(
+      op_table_ok
+  ));
+  a_table_ok_when_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_table_ok == ((&op_clk_written) && (&op_vmin_written) && (table_rising == '1)));
+  a_rising_follows_table :
+  assert property (@(posedge clk) disable iff (!rst_n) op_rising == table_rising);
+  a_refusal_commits_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_refused |-> pslverr && !write_valid);
+  a_refusal_leaves_loop_off :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_refused |=> $stable(
+      loop_en
+  ) && $stable(
+      loop_started
+  ));
+  a_refusal_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_refused |=> irq_status[IRQ_LOOP_REFUSED]);
   a_table_locked :
   assert property (@(posedge clk) disable iff (!rst_n) armed_q && $past(
       loop_started
@@ -219,6 +257,10 @@ bind msk_regblock msk_regblock_chk #(
     .loop_started(u_config.loop_started_q),
     .policy(u_config.policy_q),
     .op_table_ok(u_config.op_table_ok),
+    .op_clk_written(u_config.op_clk_written_q),
+    .op_vmin_written(u_config.op_vmin_written_q),
+    .op_rising(u_config.op_rising_q),
+    .loop_refused(loop_refused),
     .op_clk_code(u_config.op_clk_code_q),
     .op_vmin(u_config.op_vmin_q),
     .window_close(est.window_close),

@@ -47,6 +47,7 @@ module msk_regblock
   logic lookup_hit;
   logic lookup_writable;
   logic lookup_refused;
+  logic lookup_loop_refused;
   logic lookup_slow;
   logic [APB_DATA_W-1:0] lookup_rdata;
 
@@ -54,6 +55,7 @@ module msk_regblock
   logic [WORD_W-1:0] write_word;
   logic [APB_DATA_W-1:0] write_data;
   logic [APB_DATA_W-1:0] write_mask;
+  logic loop_refused;
 
   logic obs_start;
   logic [WORD_W-1:0] obs_word;
@@ -100,12 +102,14 @@ module msk_regblock
       .lookup_hit(lookup_hit),
       .lookup_writable(lookup_writable),
       .lookup_refused(lookup_refused),
+      .lookup_loop_refused(lookup_loop_refused),
       .lookup_slow(lookup_slow),
       .lookup_rdata(lookup_rdata),
       .write_valid(write_valid),
       .write_word(write_word),
       .write_data(write_data),
       .write_mask(write_mask),
+      .loop_refused(loop_refused),
       .obs_start(obs_start),
       .obs_word(obs_word),
       .obs_valid(obs_valid),
@@ -137,6 +141,7 @@ module msk_regblock
       .lookup_hit(config_hit),
       .lookup_readonly(config_readonly),
       .lookup_refused(lookup_refused),
+      .lookup_loop_refused(lookup_loop_refused),
       .lookup_rdata(config_rdata),
       .write_valid(write_valid),
       .write_word(write_word),
@@ -197,6 +202,7 @@ module msk_regblock
       .write_data(write_data),
       .write_mask(write_mask),
       .window_close(est.window_close),
+      .loop_refused(loop_refused),
       .pkg_power(est.pkg_power),
       .status(status),
       .budget(budget),

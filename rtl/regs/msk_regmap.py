@@ -145,7 +145,7 @@ def describe():
         ], "build parameters"),
         Register("CTRL", 0x0008, [
             bits("LOOP_EN", 0, 0, "RW", 0,
-                 "capping loop enable (cfg.loop_en)"),
+                 "capping loop enable, refused while OP_TABLE_OK is 0 (cfg.loop_en)"),
             bits("POLICY", 6, 4, "RW", 0,
                  "allocation policy, policy_e, 6 and 7 are refused (cfg.policy)"),
             bits("INIT_LEVEL", 11, 8, "RWL", 0,
@@ -156,7 +156,8 @@ def describe():
                  "1 from the first write that sets LOOP_EN until reset"),
             bits("INIT_DONE", 1, 1, "RO", 0,
                  "sequencer initialization done (opstate.init_done)"),
-            bits("OP_TABLE_OK", 2, 2, "RO", 1, "op-point table is monotonic"),
+            bits("OP_TABLE_OK", 2, 2, "RO", 0,
+                 "every op-point level written since reset and the table monotonic"),
         ], "loop status"),
         Register("TABLE_CTRL", 0x0010, [
             bits("SWAP", 0, 0, "WO", 0,
@@ -197,6 +198,7 @@ def describe():
         ("RM_OVERFLOW", 10, "RO", "an RM_OVERFLOW bit is set"),
         ("DROOP", 11, "RO", "a DROOP_STATUS bit is set"),
         ("IDLE_FAULT", 12, "RO", "an IDLE_FAULT bit is set"),
+        ("LOOP_REFUSED", 13, "W1C", "a write setting LOOP_EN was refused, OP_TABLE_OK was 0"),
     ]
     groups.append(("Interrupts and status", "", [
         Register("IRQ_STATUS", 0x0040, [
@@ -571,7 +573,7 @@ def describe():
     # Observation of the droop, idle, rail model and ramp units
     unit_core_obs = [
         ("CORE_DROOP", 0x00, [
-            bits("CAP", 3, 0, "RO", 0, "droop cap (droop_cap.cap)"),
+            bits("CAP", 3, 0, "RO", 15, "droop cap (droop_cap.cap)"),
             bits("STRETCH", 4, 4, "RO", 0, "clock stretch (droop.stretch)"),
             bits("THROTTLE", 5, 5, "RO", 0, "issue throttle (droop.throttle)"),
             bits("HOLD", 6, 6, "RO", 0, "voltage decrease held (droop.hold)"),

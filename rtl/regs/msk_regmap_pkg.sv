@@ -19,7 +19,7 @@ package msk_regmap_pkg;
   localparam logic [15:0] ADDR_CTRL = 16'h0008;
   localparam logic [31:0] RESET_CTRL = 32'h00000000;
   localparam logic [15:0] ADDR_STATUS = 16'h000C;
-  localparam logic [31:0] RESET_STATUS = 32'h00000004;
+  localparam logic [31:0] RESET_STATUS = 32'h00000000;
   localparam logic [15:0] ADDR_TABLE_CTRL = 16'h0010;
   localparam logic [31:0] RESET_TABLE_CTRL = 32'h00000000;
   localparam logic [15:0] ADDR_WINDOW_COUNT = 16'h0014;

@@ -34,6 +34,7 @@ module msk_regs_apb
     input logic lookup_hit,
     input logic lookup_writable,
     input logic lookup_refused,
+    input logic lookup_loop_refused,
     input logic lookup_slow,
     input logic [APB_DATA_W-1:0] lookup_rdata,
 
@@ -42,6 +43,9 @@ module msk_regs_apb
     output logic [WORD_W-1:0] write_word,
     output logic [APB_DATA_W-1:0] write_data,
     output logic [APB_DATA_W-1:0] write_mask,
+
+    // Loop enable refused by the op-point table, in the completing cycle
+    output logic loop_refused,
 
     // Observation read
     output logic obs_start,
@@ -61,6 +65,7 @@ module msk_regs_apb
   logic error_q;
   logic [APB_DATA_W-1:0] rdata_q;
   logic commit_q;
+  logic loop_refused_q;
   logic obs_start_q;
   logic [WORD_W-1:0] word_q;
   logic [APB_DATA_W-1:0] data_q;
@@ -93,6 +98,7 @@ module msk_regs_apb
       error_q <= 1'b0;
       rdata_q <= '0;
       commit_q <= 1'b0;
+      loop_refused_q <= 1'b0;
       obs_start_q <= 1'b0;
       word_q <= '0;
       data_q <= '0;
@@ -109,11 +115,12 @@ module msk_regs_apb
               state_q <= APB_OBS;
               obs_start_q <= 1'b1;
             end else begin
-              state_q  <= APB_RESP;
-              ready_q  <= 1'b1;
-              error_q  <= access_error;
-              rdata_q  <= (pwrite || access_error) ? '0 : lookup_rdata;
+              state_q <= APB_RESP;
+              ready_q <= 1'b1;
+              error_q <= access_error;
+              rdata_q <= (pwrite || access_error) ? '0 : lookup_rdata;
               commit_q <= pwrite && !access_error;
+              loop_refused_q <= pwrite && pprot[0] && (paddr[1:0] == 2'b00) && lookup_loop_refused;
             end
           end
         end
@@ -126,10 +133,11 @@ module msk_regs_apb
           end
         end
         APB_RESP: begin
-          state_q  <= APB_IDLE;
-          ready_q  <= 1'b0;
-          error_q  <= 1'b0;
+          state_q <= APB_IDLE;
+          ready_q <= 1'b0;
+          error_q <= 1'b0;
           commit_q <= 1'b0;
+          loop_refused_q <= 1'b0;
         end
         default: state_q <= APB_IDLE;
       endcase
@@ -145,6 +153,7 @@ module msk_regs_apb
   assign write_word = word_q;
   assign write_data = data_q;
   assign write_mask = mask_q;
+  assign loop_refused = loop_refused_q && rst_n;
 
   assign obs_start = obs_start_q;
   assign obs_word = word_q;

@@ -21,6 +21,7 @@ module msk_regs_config
     output logic lookup_hit,
     output logic lookup_readonly,
     output logic lookup_refused,
+    output logic lookup_loop_refused,
     output logic [APB_DATA_W-1:0] lookup_rdata,
 
     // Write commit
@@ -119,6 +120,10 @@ module msk_regs_config
   vrail_t pol_guard_q;
   logic [CLASS_WORDS-1:0][APB_DATA_W-1:0] pol_class_q;
 
+  // Op-point table validity, one flag per field and a compare per adjacent pair
+  logic [NUM_LEVELS-1:0] op_clk_written_q;
+  logic [NUM_LEVELS-1:0] op_vmin_written_q;
+  logic [NUM_LEVELS-1:1] op_rising_q;
   logic op_table_ok;
 
   // Register images
@@ -193,16 +198,8 @@ module msk_regs_config
     end
   end
 
-  // Check the op-point table
-  always_comb begin
-    op_table_ok = 1'b1;
-    for (int unsigned level = 1; level < NUM_LEVELS; level++) begin
-      if ((op_clk_code_q[level] < op_clk_code_q[level-1]) ||
-          (op_vmin_q[level] < op_vmin_q[level-1])) begin
-        op_table_ok = 1'b0;
-      end
-    end
-  end
+  // Check the op-point table from its flags
+  assign op_table_ok = (&op_clk_written_q) && (&op_vmin_written_q) && (&op_rising_q);
 
   // Decode arrays
   function automatic logic rail_array(input logic [WORD_W-1:0] word);
@@ -295,6 +292,7 @@ module msk_regs_config
       (op_array(
       lookup_word
   ) && loop_started_q);
+  assign lookup_loop_refused = ctrl_lookup && enable_refused;
 
   // Merge the write into the image of its register, whose hit bit is not needed here
   // verilator lint_off UNUSEDSIGNAL
@@ -312,6 +310,52 @@ module msk_regs_config
   assign write_limit = write_word[LIMIT_INDEX_W-1:0];
   assign write_class = write_word[CLASS_INDEX_W-1:0];
   assign write_level = write_word[LEVEL_W-1:0];
+
+  // Merge an op-point write and compare it with both neighbours. The compare
+  // vector is updated on the edge that writes the entry, so an enabling write
+  // in the next transfer already sees the new table.
+  logic op_write;
+  clk_code_t op_next_clk_code;
+  vcode_t op_next_vmin;
+  level_t below_level;
+  level_t above_level;
+  logic rising_from_below;
+  logic rising_to_above;
+
+  assign op_write = write_valid && op_array(write_word);
+  assign op_next_clk_code = write_mask[0] ? write_data[CLK_CODE_W-1:0] : op_clk_code_q[write_level];
+  assign op_next_vmin = write_mask[CLK_CODE_W] ? write_data[CLK_CODE_W+:VCODE_W] :
+      op_vmin_q[write_level];
+  assign below_level = write_level - level_t'(1);
+  assign above_level = write_level + level_t'(1);
+  assign rising_from_below = (op_next_clk_code >= op_clk_code_q[below_level]) &&
+      (op_next_vmin >= op_vmin_q[below_level]);
+  assign rising_to_above = (op_clk_code_q[above_level] >= op_next_clk_code) &&
+      (op_vmin_q[above_level] >= op_next_vmin);
+
+  // Track the op-point table validity
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op_clk_written_q <= '0;
+      op_vmin_written_q <= '0;
+      // Every entry resets to the same value, so every pair counts as rising
+      op_rising_q <= '1;
+    end else if (op_write) begin
+      if (write_mask[0]) begin
+        op_clk_written_q[write_level] <= 1'b1;
+      end
+      if (write_mask[CLK_CODE_W]) begin
+        op_vmin_written_q[write_level] <= 1'b1;
+      end
+      for (int unsigned level = 1; level < NUM_LEVELS; level++) begin
+        if (32'(write_level) == level) begin
+          op_rising_q[level] <= rising_from_below;
+        end else if (32'(write_level) == level - 1) begin
+          op_rising_q[level] <= rising_to_above;
+        end
+      end
+    end
+  end
 
   // Commit writes
   always_ff @(posedge clk) begin
@@ -403,8 +447,8 @@ module msk_regs_config
             sw_limit_q[write_limit] <= write_next;
           end
           if (op_array(write_word)) begin
-            op_clk_code_q[write_level] <= write_next[CLK_CODE_W-1:0];
-            op_vmin_q[write_level] <= write_next[CLK_CODE_W+:VCODE_W];
+            op_clk_code_q[write_level] <= op_next_clk_code;
+            op_vmin_q[write_level] <= op_next_vmin;
           end
           if (class_array(write_word)) begin
             pol_class_q[write_class] <= write_next;

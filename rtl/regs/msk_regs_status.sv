@@ -26,6 +26,7 @@ module msk_regs_status
 
     // Hardware sources
     input logic window_close,
+    input logic loop_refused,
     input pkg_power_t pkg_power,
     msk_status_if.regs status,
     msk_budget_if.monitor budget,
@@ -37,7 +38,7 @@ module msk_regs_status
   localparam int unsigned CORE_WORDS = (NUM_CORES + 31) / 32;
   localparam int unsigned CORE_BITS = MAX_CORES;
   localparam int unsigned CORE_WORD_INDEX_W = 1;
-  localparam int unsigned IRQ_W = 13;
+  localparam int unsigned IRQ_W = 14;
   localparam int unsigned STRAY_LSB = 8;
   localparam int unsigned RAIL_INDEX_W = $clog2(MAX_RAILS);
 
@@ -75,12 +76,14 @@ module msk_regs_status
     IRQ_CLK_STRAY = 9,
     IRQ_RM_OVERFLOW = 10,
     IRQ_DROOP = 11,
-    IRQ_IDLE_FAULT = 12
+    IRQ_IDLE_FAULT = 12,
+    IRQ_LOOP_REFUSED = 13
   } irq_bit_e;
 
   // Sticky status
   logic critical_q;
   logic ext_hot_q;
+  logic loop_refused_q;
   logic pkg_floored_q;
   logic [NUM_RAILS-1:0] rail_floored_q;
   logic [NUM_CORES-1:0] trip_q;
@@ -136,6 +139,7 @@ module msk_regs_status
     irq_status[IRQ_RM_OVERFLOW] = |rm_overflow_q;
     irq_status[IRQ_DROOP] = |droop_q;
     irq_status[IRQ_IDLE_FAULT] = |status.idle_fault;
+    irq_status[IRQ_LOOP_REFUSED] = loop_refused_q;
   end
 
   // Decode per-core words, whose bases are aligned to two words
@@ -274,6 +278,7 @@ module msk_regs_status
     if (!rst_n) begin
       critical_q <= 1'b0;
       ext_hot_q <= 1'b0;
+      loop_refused_q <= 1'b0;
       pkg_floored_q <= 1'b0;
       rail_floored_q <= '0;
       trip_q <= '0;
@@ -287,6 +292,7 @@ module msk_regs_status
     end else begin
       critical_q <= (critical_q && !(irq_clear && ones[IRQ_CRITICAL])) || status.critical_set;
       ext_hot_q <= (ext_hot_q && !(irq_clear && ones[IRQ_EXT_HOT])) || status.ext_hot_set;
+      loop_refused_q <= (loop_refused_q && !(irq_clear && ones[IRQ_LOOP_REFUSED])) || loop_refused;
       pkg_floored_q <= (pkg_floored_q && !(irq_clear && ones[IRQ_PKG_FLOORED])) ||
           budget.pkg_floored;
       rail_floored_q <= (rail_floored_q & ~(rail_clear ? ones[NUM_RAILS-1:0] : '0)) |

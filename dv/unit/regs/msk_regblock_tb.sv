@@ -18,6 +18,9 @@ module msk_regblock_tb
   localparam int unsigned FLAG_TEL = 32;
   localparam logic [15:0] UNIT_CORE_BASE = 16'h4800;
   localparam logic [15:0] UNIT_RAIL_BASE = 16'h5100;
+  localparam int unsigned IRQ_LOOP_REFUSED = 13;
+  localparam int unsigned STATUS_OP_TABLE_OK = 2;
+  localparam logic [3:0] CAP_OPEN = 4'hF;
 
   typedef struct {
     logic [15:0] addr;
@@ -244,6 +247,9 @@ module msk_regblock_tb
   bit model_active;
   bit model_pending;
   bit model_started;
+  bit model_loop_refused;
+  bit model_clk_written[16];
+  bit model_vmin_written[16];
   int unsigned model_windows;
   int unsigned model_periods;
   int unsigned model_applies;
@@ -269,13 +275,22 @@ module msk_regblock_tb
     model_active = 0;
     model_pending = 0;
     model_started = 0;
+    model_loop_refused = 0;
     model_windows = 0;
     model_periods = 0;
     model_applies = 0;
     model_snapshots = 0;
+    foreach (model_clk_written[level]) begin
+      model_clk_written[level]  = 0;
+      model_vmin_written[level] = 0;
+    end
   endfunction
 
+  // The table is valid once both fields of every level were written and it never falls
   function automatic bit model_table_ok();
+    for (int level = 0; level < 16; level++) begin
+      if (!model_clk_written[level] || !model_vmin_written[level]) return 0;
+    end
     for (int level = 1; level < 16; level++) begin
       logic [31:0] low;
       logic [31:0] high;
@@ -284,6 +299,13 @@ module msk_regblock_tb
       if (high[7:0] < low[7:0] || high[15:8] < low[15:8]) return 0;
     end
     return 1;
+  endfunction
+
+  // A privileged, aligned write that sets LOOP_EN against an invalid table sets LOOP_REFUSED
+  function automatic bit model_loop_refusal(input bit write, input logic [15:0] addr,
+                                            input logic [31:0] data, input logic [3:0] strb,
+                                            input logic [2:0] prot);
+    return write && addr == ADDR_CTRL && prot[0] && strb[0] && data[0] && !model_table_ok();
   endfunction
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
@@ -386,6 +408,7 @@ module msk_regblock_tb
     if ((entry.flags & FLAG_TABLE) != 0) return model_bank[!model_active][int'(addr)];
     case (addr)
       ADDR_TABLE_CTRL: return (32'(model_pending) << 8) | (32'(model_active) << 9);
+      ADDR_IRQ_STATUS: return 32'(model_loop_refused) << IRQ_LOOP_REFUSED;
       ADDR_STATUS:
       return 32'(model_started) | (32'(opstate.init_done) << 1) | (32'(model_table_ok()) << 2);
       ADDR_WINDOW_COUNT: return model_windows;
@@ -418,6 +441,11 @@ module msk_regblock_tb
       model_value[int'(addr)] = (model_value[int'(addr)] & ~mask) | (data & mask);
     end
     if (addr == ADDR_CTRL && model_value[int'(ADDR_CTRL)][0]) model_started = 1;
+    if (addr >= ADDR_OP_POINT && addr < ADDR_OP_POINT + 16'h40) begin
+      if (strb[0]) model_clk_written[int'(addr-ADDR_OP_POINT)/4] = 1;
+      if (strb[1]) model_vmin_written[int'(addr-ADDR_OP_POINT)/4] = 1;
+    end
+    if (addr == ADDR_IRQ_STATUS && strb[1] && data[IRQ_LOOP_REFUSED]) model_loop_refused = 0;
     if (addr == ADDR_RM_CTRL && strb[0] && data[1]) model_applies++;
     if (addr == ADDR_TEL_CTRL && strb[0] && data[0]) model_snapshots++;
     if (swap_now) begin
@@ -458,6 +486,8 @@ module msk_regblock_tb
                      input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
                      output bit error, output int waits);
     bit close;
+    bit refusal;
+    refusal = model_loop_refusal(write, addr, data, strb, prot);
     psel = 1'b1;
     penable = 1'b0;
     paddr = addr;
@@ -491,6 +521,7 @@ module msk_regblock_tb
     end else begin
       model_edge(close);
     end
+    if (refusal) model_loop_refused = 1;
     if (close) model_windows++;
     @(negedge clk);
     est.window_close = 1'b0;
@@ -627,7 +658,7 @@ module msk_regblock_tb
     droop.hold = '0;
     droop.active = '0;
     droop.escalations = '0;
-    droop_cap.cap = '0;
+    for (int core = 0; core < NUM_CORES; core++) droop_cap.cap[core] = CAP_OPEN;
     idle_cap.cap = '0;
     for (int core = 0; core < NUM_CORES; core++) idle.state[core] = IDLE_ACTIVE;
     idle.powered = '0;
@@ -756,6 +787,8 @@ module msk_regblock_tb
     read_check(ADDR_STATUS, "non-monotonic table");
     write_reg(ADDR_CTRL, 32'h0000_0301, 1);
     if (cfg.loop_en || cfg.loop_started) fail("loop enabled with a non-monotonic table");
+    read_check(ADDR_IRQ_STATUS, "LOOP_REFUSED after a refused enable");
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
     write_reg(16'(ADDR_OP_POINT + 4 * 7), 32'(7 * 16 + (21 << 8)));
     read_check(ADDR_STATUS, "monotonic table");
     write_reg(ADDR_CTRL, 32'h0000_0361, 1);
@@ -777,6 +810,139 @@ module msk_regblock_tb
     read_check(ADDR_CTRL, "CTRL after lane-0 enable");
     read_reg(ADDR_STATUS, rdata);
     if (rdata[0] !== 1'b1) fail("LOOP_STARTED cleared");
+    read_check(ADDR_IRQ_STATUS, "LOOP_REFUSED after the lock");
+  endtask
+
+  // Write one op-point level with the given strobes
+  task automatic write_level(input int level, input logic [7:0] clk_code, input logic [7:0] vmin,
+                             input logic [3:0] strb = 4'hF);
+    write_reg(16'(ADDR_OP_POINT + 4 * level), {16'h0, vmin, clk_code}, 0, strb);
+  endtask
+
+  // Write a table that rises with the level in both codes
+  task automatic write_good_table();
+    for (int level = 0; level < 16; level++) begin
+      write_level(level, 8'(8'h21 + 3 * level), 8'(100 + 8 * level));
+    end
+  endtask
+
+  // Try to enable the loop against an invalid table and check the refusal
+  task automatic expect_refused_enable(input string what);
+    logic [31:0] rdata;
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
+    read_reg(ADDR_STATUS, rdata);
+    if (rdata[STATUS_OP_TABLE_OK] !== 1'b0) fail($sformatf("%s: OP_TABLE_OK is 1", what));
+    write_reg(ADDR_CTRL, 32'h0000_0001, 1);
+    if (cfg.loop_en !== 1'b0 || cfg.loop_started !== 1'b0) begin
+      fail($sformatf("%s: loop turned on", what));
+    end
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    if (rdata[IRQ_LOOP_REFUSED] !== 1'b1) fail($sformatf("%s: LOOP_REFUSED not set", what));
+    read_check(ADDR_IRQ_STATUS, $sformatf("%s: IRQ_STATUS", what));
+    @(negedge clk);
+    if (irq !== 1'b1) fail($sformatf("%s: irq low with LOOP_REFUSED enabled", what));
+    read_check(ADDR_CTRL, $sformatf("%s: CTRL", what));
+    read_check(ADDR_STATUS, $sformatf("%s: STATUS", what));
+  endtask
+
+  // The op-point table resets invalid and the loop stays off until it is complete and rising
+  task automatic test_loop_refusal();
+    logic [31:0] rdata;
+    $display("test: loop enable against the op-point table");
+    write_reg(ADDR_IRQ_ENABLE, 32'(1) << IRQ_LOOP_REFUSED);
+    read_reg(ADDR_STATUS, rdata);
+    check(rdata, 32'h0, "STATUS after reset");
+
+    $display("test: enable before the table is written");
+    expect_refused_enable("table not written");
+    for (int level = 0; level < 16; level++) begin
+      if (level != 9) write_level(level, 8'(8'h21 + 3 * level), 8'(100 + 8 * level));
+    end
+    expect_refused_enable("level 9 not written");
+    write_level(9, 8'(8'h21 + 27), 8'h0, 4'b0001);
+    expect_refused_enable("level 9 without its voltage code");
+    write_level(9, 8'h0, 8'(100 + 72), 4'b0010);
+    read_reg(ADDR_STATUS, rdata);
+    check(rdata, 32'h4, "STATUS with a complete rising table");
+
+    $display("test: enable with a falling frequency code");
+    write_level(5, 8'(8'h21 + 3 * 4 - 1), 8'(100 + 40));
+    expect_refused_enable("level 5 frequency below level 4");
+    write_level(5, 8'(8'h21 + 15), 8'(100 + 40));
+    write_level(15, 8'(8'h21 + 3 * 14 - 1), 8'(100 + 120));
+    expect_refused_enable("level 15 frequency below level 14");
+    write_level(15, 8'(8'h21 + 45), 8'(100 + 120));
+    write_level(0, 8'h25, 8'd100);
+    expect_refused_enable("level 0 frequency above level 1");
+    write_level(0, 8'h21, 8'd100);
+
+    $display("test: enable with a falling voltage code");
+    write_level(12, 8'(8'h21 + 36), 8'(100 + 88 - 1), 4'b0010);
+    expect_refused_enable("level 12 voltage below level 11");
+    write_level(11, 8'(8'h21 + 33), 8'(100 + 88 - 1), 4'b0010);
+    read_check(ADDR_STATUS, "level 11 lowered to level 12");
+    write_level(11, 8'(8'h21 + 33), 8'(100 + 88), 4'b0010);
+    expect_refused_enable("level 11 raised back above level 12");
+    write_level(12, 8'(8'h21 + 36), 8'(100 + 96), 4'b0010);
+    write_level(1, 8'(8'h21 + 3), 8'd99);
+    expect_refused_enable("level 1 voltage below level 0");
+    write_level(1, 8'(8'h21 + 3), 8'd108);
+
+    $display("test: enable with a complete rising table");
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
+    read_check(ADDR_STATUS, "STATUS before the enable");
+    write_reg(ADDR_CTRL, 32'h0000_0001);
+    if (cfg.loop_en !== 1'b1 || cfg.loop_started !== 1'b1) fail("loop not enabled");
+    read_reg(ADDR_STATUS, rdata);
+    check(rdata, 32'h5, "STATUS after the enable");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after an accepted enable");
+    write_reg(16'(ADDR_OP_POINT + 4 * 3), 32'h0, 1);
+    read_check(16'(ADDR_OP_POINT + 4 * 3), "locked op point");
+    write_reg(ADDR_CTRL, 32'h0000_0000);
+    write_reg(ADDR_CTRL, 32'h0000_0001);
+    if (cfg.loop_en !== 1'b1) fail("loop not enabled again after the lock");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+    reset_dut(4);
+  endtask
+
+  // Random op-point writes, with the table check and the enable refusal against the model
+  task automatic test_table_check_random();
+    int unsigned valid_seen;
+    int unsigned refused;
+    valid_seen = 0;
+    refused = 0;
+    $display("test: random op-point writes against the table check");
+    for (int step = 0; step < 600; step++) begin
+      int level;
+      logic [3:0] strb;
+      logic [31:0] rdata;
+      level = $urandom_range(15, 0);
+      strb  = ($urandom_range(3, 0) == 0) ? 4'($urandom()) : 4'hF;
+      write_level(level, 8'(8'h20 + 3 * level + $urandom_range(4, 0) - 2),
+                  8'(100 + 8 * level + $urandom_range(10, 0) - 5), strb);
+      read_check(ADDR_STATUS, $sformatf("STATUS at step %0d", step));
+      if (model_table_ok()) valid_seen++;
+      if (step % 50 == 49 && !model_table_ok()) begin
+        write_reg(ADDR_CTRL, 32'h0000_0001, 1);
+        if (cfg.loop_en) fail($sformatf("loop on with an invalid table at step %0d", step));
+        refused++;
+      end
+    end
+    read_check(ADDR_IRQ_STATUS, "IRQ_STATUS after random table writes");
+    $display("test: %0d steps with a valid table, %0d enables refused", valid_seen, refused);
+    if (valid_seen < 20 || refused < 3) fail("random table writes cover too few cases");
+    reset_dut(4);
+  endtask
+
+  // The droop cap reads 15 after a power-on reset, as every droop cap is then open
+  task automatic test_droop_cap_reset();
+    logic [31:0] rdata;
+    $display("test: CORE_DROOP.CAP after reset");
+    for (int core = 0; core < NUM_CORES; core++) begin
+      read_reg(16'(ADDR_CORE_DROOP + 32 * core), rdata);
+      check(rdata, 32'h0000_000F, $sformatf("CORE_DROOP[%0d] after reset", core));
+    end
   endtask
 
   // Double-buffered tables against the window close
@@ -1563,6 +1729,9 @@ module msk_regblock_tb
       test_table_banks();
     end else begin
       test_reset_values();
+      test_droop_cap_reset();
+      test_loop_refusal();
+      test_table_check_random();
       test_unmapped();
       test_access_types();
       check_pulse_counts("after the access types");
