@@ -86,6 +86,7 @@ localparam int unsigned IRQ_PKG_FLOORED = 3;
 localparam int unsigned IRQ_VREG_TIMEOUT = 6;
 localparam int unsigned IRQ_CLK_TIMEOUT = 8;
 localparam int unsigned IRQ_CLK_STRAY = 9;
+localparam int unsigned IRQ_LOOP_REFUSED = 13;
 
 // Address of a per-core or per-rail observation word
 function automatic logic [15:0] core_reg(int unsigned core, int unsigned word);

@@ -241,7 +241,7 @@ task automatic test_reset_traffic();
   // Register reset values
   u_apb.read_check(REG_ID, 32'h4D53_0100, '1, "ID after reset");
   u_apb.read_check(REG_CTRL, 32'h0, '1, "CTRL after reset");
-  u_apb.read_check(REG_STATUS, 32'h4, 32'h7, "STATUS after reset");
+  u_apb.read_check(REG_STATUS, 32'h0, 32'h7, "STATUS after reset");
   u_apb.read_check(REG_TABLE_CTRL, 32'h0, 32'h301, "TABLE_CTRL after reset");
   u_apb.read_check(REG_PERIOD_COUNT, 32'h0, '1, "PERIOD_COUNT after reset");
   u_apb.read_check(REG_PKG_GRANT, 32'h0, '1, "PKG_GRANT after reset");
@@ -259,6 +259,10 @@ task automatic test_reset_traffic();
   u_apb.read_check(REG_RESET_RAMP_TIME, 32'hFFFF, '1, "RAMP_TIME after reset");
   u_apb.read_check(rail_reg(0, RESET_RAMP_STATE), 32'h0, '1, "RAMP_STATE[0] after reset");
   u_apb.read_check(REG_OP_POINT + 16'(4 * (NUM_LEVELS - 1)), 32'h0, '1, "OP_POINT[15] after reset");
+  for (int c = 0; c < NUM_CORES; c++) begin
+    u_apb.read_check(core_reg(c, CORE_DROOP), 32'hF, 32'hF, $sformatf(
+                     "CORE_DROOP[%0d].CAP after reset", c));
+  end
 
   // Idle state of the running, woken and gated cores
   check_idle_word(0, IDLE_ACTIVE, 1'b1, 15, "running core after reset");

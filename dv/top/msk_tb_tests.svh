@@ -389,7 +389,7 @@ task automatic test_smoke();
   u_apb.read_check(REG_ID, 32'h4D53_0100, '1, "ID");
   u_apb.read_check(REG_BUILD, {8'd16, 8'(NUM_EVENTS), 8'(NUM_RAILS), 8'(NUM_CORES)}, '1, "BUILD");
   u_apb.read_check(REG_CTRL, 0, '1, "CTRL reset");
-  u_apb.read_check(REG_STATUS, 32'h4, 32'h7, "STATUS reset");
+  u_apb.read_check(REG_STATUS, 32'h0, 32'h7, "STATUS reset");
   u_apb.read_check(REG_THERM_TRIP, 32'h3FF, '1, "THERM_TRIP reset");
   u_apb.read_check(REG_SEQ_SLEW, 32'h100, '1, "SEQ_SLEW reset");
   u_apb.read_check(REG_SEQ_SW_LIMIT, 32'hF0F0_F0F0, '1, "SEQ_SW_LIMIT reset");
@@ -426,6 +426,10 @@ task automatic test_smoke();
   u_apb.read_check(REG_STATUS, 32'h0, 32'h4, "STATUS.OP_TABLE_OK with a falling table");
   u_apb.write(REG_CTRL, 32'h1, 1'b1);
   u_apb.read_check(REG_STATUS, 32'h0, 32'h1, "STATUS.LOOP_STARTED after a refused enable");
+  u_apb.read_check(REG_IRQ_STATUS, 32'(1 << IRQ_LOOP_REFUSED), '1,
+                   "IRQ_STATUS.LOOP_REFUSED after a refused enable");
+  u_apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_LOOP_REFUSED));
+  u_apb.read_check(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after clearing LOOP_REFUSED");
 
   // Check observation wait states
   u_apb.max_wait = 0;
@@ -990,7 +994,7 @@ task automatic test_reset_midseq();
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
-    u_apb.read_check(REG_STATUS, 32'h4, 32'h7, "STATUS in the first cycle after reset");
+    u_apb.read_check(REG_STATUS, 32'h0, 32'h7, "STATUS in the first cycle after reset");
 
     // Stay quiet until enabled
     wait_cycles(1000);
