@@ -891,3 +891,27 @@ the RTL of the top and in the two chapters. No test was added with the fixes.
      - Fixed in the chapter. The 16-bit rule applies to adds of two operands. The counters are exempt, because an incrementer's carry into a bit is the AND of the bits below it, which synthesis builds as a tree. The RTL is unchanged.
      - none
      - not tested
+
+Review of the operating-point table's reset
+-------------------------------------------
+
+The register block was read against the plan's rule that the op-point table
+resets invalid. The case below was found by reading, and the fix was made in
+the register block, its checker and the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - OT-1
+     - The op-point table reset to zeros with ``STATUS.OP_TABLE_OK`` set, because an all-zero table is monotonic. An enable before software wrote the table was accepted, and the initialization then sent every rail regulator code 0 and every core clock-generator code 0, whatever the devices needed.
+     - high
+     - Fixed. Each level's ``CLK_CODE`` and ``VMIN`` carry a written flag that reset clears, and a per-level compare with the level below is updated on every table write, so the check is a flag AND at enable time. An enable against an invalid table ends in PSLVERR, leaves the loop off and sets the sticky ``IRQ_STATUS.LOOP_REFUSED`` with its interrupt. ``STATUS.OP_TABLE_OK`` resets to 0. The checker asserts that the loop is never on with an invalid table and that the compare vector follows the table.
+     - ``regblock_large``, ``regblock_small`` (an enable before the table is written, with a level missing, with one field of a level missing, with a falling frequency code at levels 0, 5 and 15, with a falling voltage code at levels 1 and 12, then with a good table and the lock, and 600 random table writes against the model's check), ``top_smoke_large``, ``top_smoke_small``
+     - the ``regblock`` tests and both ``top_smoke`` tests pass with ``make test SIM=<name>`` and the simulator of ``tools.mk``, and ``top_smoke_small`` also passes in Verilator. ``regblock_small`` fails on the RTL before the fix, where the enable before any table write is accepted. The Verilator builds of the register block testbench and the large top-level testbench did not finish within the compile time limit on a loaded machine

@@ -130,7 +130,12 @@ rules that the register block testbench expects. ``regblock_large`` and
 ``regblock_small`` check the reset values, unmapped addresses, access types,
 configuration outputs, the table lock, coefficient swaps, status and
 interrupts, and then run 20,000 random transfers against the testbench's
-register model. ``regblock_table_banks_large`` and
+register model. Before that they try to enable the loop against an op-point
+table that is not written, that lacks one level or one field of a level, and
+whose frequency or voltage code falls at the first, a middle and the last
+level, then enable it against a good table and check the lock. A run of 600
+random table writes follows, each checked against the model's
+``OP_TABLE_OK``. ``regblock_table_banks_large`` and
 ``regblock_table_banks_small`` run 3,000 random steps of shadow writes to
 every table (coefficients, level frequencies, leakage grid and retention
 fraction), swap requests and window closes, some of them in the completing
