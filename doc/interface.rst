@@ -338,8 +338,8 @@ once the loop has started, so later enables are never refused for the table.
 An ``OP_POINT`` write and an enabling write are always separate transfers. The
 validity check follows the table on the edge that completes an ``OP_POINT``
 write, so an enabling write in the very next transfer is checked against the
-table that includes it. ``cfg.loop_en`` keeps its meaning: it is the value of
-``LOOP_EN``, which can only be 1 while the table is valid.
+table that includes it. ``cfg.loop_en`` is still the value of ``LOOP_EN``,
+which can only be 1 while the table is valid.
 
 ``POLICY`` takes the values 0 to 5 of ``policy_e``. A write of 6 or 7 ends in
 PSLVERR and leaves ``CTRL`` unchanged.
