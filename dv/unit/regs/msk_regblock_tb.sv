@@ -486,8 +486,6 @@ module msk_regblock_tb
                      input logic [3:0] strb, input logic [2:0] prot, output logic [31:0] rdata,
                      output bit error, output int waits);
     bit close;
-    bit refusal;
-    refusal = model_loop_refusal(write, addr, data, strb, prot);
     psel = 1'b1;
     penable = 1'b0;
     paddr = addr;
@@ -521,7 +519,6 @@ module msk_regblock_tb
     end else begin
       model_edge(close);
     end
-    if (refusal) model_loop_refused = 1;
     if (close) model_windows++;
     @(negedge clk);
     est.window_close = 1'b0;
@@ -540,11 +537,14 @@ module msk_regblock_tb
     bit error;
     int waits;
     bit predicted;
+    bit refusal;
     predicted = model_error(1, addr, data, strb, prot);
+    refusal = model_loop_refusal(1, addr, data, strb, prot);
     if (predicted != expect_error) begin
       fail($sformatf("model and test disagree on the error of a write to 0x%04x", addr));
     end
     apb(1, addr, data, strb, prot, rdata, error, waits);
+    if (refusal) model_loop_refused = 1;
     if (error != expect_error) begin
       fail($sformatf(
            "write 0x%04x = 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
@@ -1695,6 +1695,7 @@ module msk_regblock_tb
       logic [31:0] rdata;
       logic [31:0] expected;
       bit expect_error;
+      bit refusal;
       bit error;
       int waits;
       bit write;
@@ -1713,8 +1714,10 @@ module msk_regblock_tb
       if ($urandom_range(0, 3) != 0) prot[0] = 1'b1;
       tel_latency = $urandom_range(1, 4);
       expect_error = model_error(write, addr, data, strb, prot);
+      refusal = model_loop_refusal(write, addr, data, strb, prot);
       expected = (!write && !expect_error) ? model_read(addr) : 32'h0;
       apb(write, addr, data, strb, prot, rdata, error, waits);
+      if (refusal) model_loop_refused = 1;
       if (error != expect_error) begin
         fail($sformatf(
              "random %s 0x%04x data 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
