@@ -539,7 +539,7 @@ module msk_regblock_tb
     bit predicted;
     bit refusal;
     predicted = model_error(1, addr, data, strb, prot);
-    refusal = model_loop_refusal(1, addr, data, strb, prot);
+    refusal   = model_loop_refusal(1, addr, data, strb, prot);
     if (predicted != expect_error) begin
       fail($sformatf("model and test disagree on the error of a write to 0x%04x", addr));
     end
