@@ -935,3 +935,27 @@ RTL as it stood, and then the RTL was fixed.
      - Fixed. The checker tells each timed wait from the ports, counts it as the unit does and asserts that it ends or faults within the timeout.
      - ``idle_states_waits`` (the unit with the checker bound)
      - passes. On a copy of the RTL whose timeout ends one cycle late the assertion fires in the ``ISO_ON`` case, and on the RTL before the fix it fires in the clock case
+
+Review of the operating-point table's reset
+-------------------------------------------
+
+The register block was read against the plan's rule that the op-point table
+resets invalid. The case below was found by reading, and the fix was made in
+the register block, its checker and the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - OT-1
+     - The op-point table reset to zeros with ``STATUS.OP_TABLE_OK`` set, because an all-zero table is monotonic. An enable before software wrote the table was accepted, and the initialization then sent every rail regulator code 0 and every core clock-generator code 0, whatever the devices needed.
+     - high
+     - Fixed. Each level's ``CLK_CODE`` and ``VMIN`` carry a written flag that reset clears, and a per-level compare with the level below is updated on every table write, so the check is a flag AND at enable time. An enable against an invalid table ends in PSLVERR, leaves the loop off and sets the sticky ``IRQ_STATUS.LOOP_REFUSED`` with its interrupt. ``STATUS.OP_TABLE_OK`` resets to 0. The checker asserts that the loop is never on with an invalid table and that the compare vector follows the table.
+     - ``regblock_large``, ``regblock_small`` (an enable before the table is written, with a level missing, with one field of a level missing, with a falling frequency code at levels 0, 5 and 15, with a falling voltage code at levels 1 and 12, then with a good table and the lock, and 600 random table writes against the model's check), ``top_smoke_large``, ``top_smoke_small``
+     - the ``regblock`` tests and both ``top_smoke`` tests pass with ``make test SIM=<name>`` and the simulator of ``tools.mk``, and ``top_smoke_small`` also passes in Verilator. ``regblock_small`` fails on the RTL before the fix, where the enable before any table write is accepted. The Verilator builds of the register block testbench and the large top-level testbench did not finish within the compile time limit on a loaded machine

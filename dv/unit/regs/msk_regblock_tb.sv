@@ -18,6 +18,9 @@ module msk_regblock_tb
   localparam int unsigned FLAG_TEL = 32;
   localparam logic [15:0] UNIT_CORE_BASE = 16'h4800;
   localparam logic [15:0] UNIT_RAIL_BASE = 16'h5100;
+  localparam int unsigned IRQ_LOOP_REFUSED = 13;
+  localparam int unsigned STATUS_OP_TABLE_OK = 2;
+  localparam logic [3:0] CAP_OPEN = 4'hF;
 
   typedef struct {
     logic [15:0] addr;
@@ -244,6 +247,9 @@ module msk_regblock_tb
   bit model_active;
   bit model_pending;
   bit model_started;
+  bit model_loop_refused;
+  bit model_clk_written[16];
+  bit model_vmin_written[16];
   int unsigned model_windows;
   int unsigned model_periods;
   int unsigned model_applies;
@@ -269,13 +275,22 @@ module msk_regblock_tb
     model_active = 0;
     model_pending = 0;
     model_started = 0;
+    model_loop_refused = 0;
     model_windows = 0;
     model_periods = 0;
     model_applies = 0;
     model_snapshots = 0;
+    foreach (model_clk_written[level]) begin
+      model_clk_written[level]  = 0;
+      model_vmin_written[level] = 0;
+    end
   endfunction
 
+  // The table is valid once both fields of every level were written and it never falls
   function automatic bit model_table_ok();
+    for (int level = 0; level < 16; level++) begin
+      if (!model_clk_written[level] || !model_vmin_written[level]) return 0;
+    end
     for (int level = 1; level < 16; level++) begin
       logic [31:0] low;
       logic [31:0] high;
@@ -284,6 +299,13 @@ module msk_regblock_tb
       if (high[7:0] < low[7:0] || high[15:8] < low[15:8]) return 0;
     end
     return 1;
+  endfunction
+
+  // A privileged, aligned write that sets LOOP_EN against an invalid table sets LOOP_REFUSED
+  function automatic bit model_loop_refusal(input bit write, input logic [15:0] addr,
+                                            input logic [31:0] data, input logic [3:0] strb,
+                                            input logic [2:0] prot);
+    return write && addr == ADDR_CTRL && prot[0] && strb[0] && data[0] && !model_table_ok();
   endfunction
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
@@ -386,6 +408,7 @@ module msk_regblock_tb
     if ((entry.flags & FLAG_TABLE) != 0) return model_bank[!model_active][int'(addr)];
     case (addr)
       ADDR_TABLE_CTRL: return (32'(model_pending) << 8) | (32'(model_active) << 9);
+      ADDR_IRQ_STATUS: return 32'(model_loop_refused) << IRQ_LOOP_REFUSED;
       ADDR_STATUS:
       return 32'(model_started) | (32'(opstate.init_done) << 1) | (32'(model_table_ok()) << 2);
       ADDR_WINDOW_COUNT: return model_windows;
@@ -418,6 +441,11 @@ module msk_regblock_tb
       model_value[int'(addr)] = (model_value[int'(addr)] & ~mask) | (data & mask);
     end
     if (addr == ADDR_CTRL && model_value[int'(ADDR_CTRL)][0]) model_started = 1;
+    if (addr >= ADDR_OP_POINT && addr < ADDR_OP_POINT + 16'h40) begin
+      if (strb[0]) model_clk_written[int'(addr-ADDR_OP_POINT)/4] = 1;
+      if (strb[1]) model_vmin_written[int'(addr-ADDR_OP_POINT)/4] = 1;
+    end
+    if (addr == ADDR_IRQ_STATUS && strb[1] && data[IRQ_LOOP_REFUSED]) model_loop_refused = 0;
     if (addr == ADDR_RM_CTRL && strb[0] && data[1]) model_applies++;
     if (addr == ADDR_TEL_CTRL && strb[0] && data[0]) model_snapshots++;
     if (swap_now) begin
@@ -509,11 +537,14 @@ module msk_regblock_tb
     bit error;
     int waits;
     bit predicted;
+    bit refusal;
     predicted = model_error(1, addr, data, strb, prot);
+    refusal   = model_loop_refusal(1, addr, data, strb, prot);
     if (predicted != expect_error) begin
       fail($sformatf("model and test disagree on the error of a write to 0x%04x", addr));
     end
     apb(1, addr, data, strb, prot, rdata, error, waits);
+    if (refusal) model_loop_refused = 1;
     if (error != expect_error) begin
       fail($sformatf(
            "write 0x%04x = 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
@@ -627,7 +658,7 @@ module msk_regblock_tb
     droop.hold = '0;
     droop.active = '0;
     droop.escalations = '0;
-    droop_cap.cap = '0;
+    for (int core = 0; core < NUM_CORES; core++) droop_cap.cap[core] = CAP_OPEN;
     idle_cap.cap = '0;
     for (int core = 0; core < NUM_CORES; core++) idle.state[core] = IDLE_ACTIVE;
     idle.powered = '0;
@@ -756,6 +787,8 @@ module msk_regblock_tb
     read_check(ADDR_STATUS, "non-monotonic table");
     write_reg(ADDR_CTRL, 32'h0000_0301, 1);
     if (cfg.loop_en || cfg.loop_started) fail("loop enabled with a non-monotonic table");
+    read_check(ADDR_IRQ_STATUS, "LOOP_REFUSED after a refused enable");
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
     write_reg(16'(ADDR_OP_POINT + 4 * 7), 32'(7 * 16 + (21 << 8)));
     read_check(ADDR_STATUS, "monotonic table");
     write_reg(ADDR_CTRL, 32'h0000_0361, 1);
@@ -777,6 +810,180 @@ module msk_regblock_tb
     read_check(ADDR_CTRL, "CTRL after lane-0 enable");
     read_reg(ADDR_STATUS, rdata);
     if (rdata[0] !== 1'b1) fail("LOOP_STARTED cleared");
+    read_check(ADDR_IRQ_STATUS, "LOOP_REFUSED after the lock");
+  endtask
+
+  // Write one op-point level with the given strobes
+  task automatic write_level(input int level, input logic [7:0] clk_code, input logic [7:0] vmin,
+                             input logic [3:0] strb = 4'hF);
+    write_reg(16'(ADDR_OP_POINT + 4 * level), {16'h0, vmin, clk_code}, 0, strb);
+  endtask
+
+  // Try to enable the loop against an invalid table and check the refusal
+  task automatic expect_refused_enable(input string what);
+    logic [31:0] rdata;
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
+    read_reg(ADDR_STATUS, rdata);
+    if (rdata[STATUS_OP_TABLE_OK] !== 1'b0) fail($sformatf("%s: OP_TABLE_OK is 1", what));
+    write_reg(ADDR_CTRL, 32'h0000_0001, 1);
+    if (cfg.loop_en !== 1'b0 || cfg.loop_started !== 1'b0) begin
+      fail($sformatf("%s: loop turned on", what));
+    end
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    if (rdata[IRQ_LOOP_REFUSED] !== 1'b1) fail($sformatf("%s: LOOP_REFUSED not set", what));
+    @(negedge clk);
+    if (irq !== 1'b1) fail($sformatf("%s: irq low with LOOP_REFUSED enabled", what));
+    read_check(ADDR_CTRL, $sformatf("%s: CTRL", what));
+  endtask
+
+  // One step of the table test: an optional write, then a refused enable or a valid table
+  typedef enum int {
+    STEP_WRITE,
+    STEP_REFUSED,
+    STEP_VALID
+  } step_check_e;
+
+  typedef struct {
+    int level;
+    logic [7:0] clk_code;
+    logic [7:0] vmin;
+    logic [3:0] strb;
+    step_check_e check;
+    string what;
+  } table_step_t;
+
+  table_step_t table_steps[$];
+
+  function automatic void add_step(input int level, input int clk_code, input int vmin,
+                                   input logic [3:0] strb, input step_check_e check,
+                                   input string what = "");
+    table_step_t step;
+    step.level = level;
+    step.clk_code = 8'(clk_code);
+    step.vmin = 8'(vmin);
+    step.strb = strb;
+    step.check = check;
+    step.what = what;
+    table_steps.push_back(step);
+  endfunction
+
+  // Codes of the good table, rising with the level
+  function automatic int good_clk(input int level);
+    return 8'h21 + 3 * level;
+  endfunction
+
+  function automatic int good_vmin(input int level);
+    return 100 + 8 * level;
+  endfunction
+
+  // The op-point table resets invalid and the loop stays off until it is complete and rising
+  task automatic test_loop_refusal();
+    logic [31:0] rdata;
+    $display("test: loop enable against the op-point table");
+    table_steps.delete();
+    add_step(-1, 0, 0, 4'h0, STEP_REFUSED, "table not written");
+    for (int level = 0; level < 16; level++) begin
+      if (level != 9) add_step(level, good_clk(level), good_vmin(level), 4'hF, STEP_WRITE);
+    end
+    add_step(-1, 0, 0, 4'h0, STEP_REFUSED, "level 9 not written");
+    add_step(9, good_clk(9), 0, 4'b0001, STEP_REFUSED, "level 9 without its voltage code");
+    add_step(9, 0, good_vmin(9), 4'b0010, STEP_VALID, "complete rising table");
+
+    // Falling frequency codes at a middle, the last and the first level
+    add_step(5, good_clk(4) - 1, good_vmin(5), 4'hF, STEP_REFUSED, "level 5 frequency below 4");
+    add_step(5, good_clk(5), good_vmin(5), 4'hF, STEP_VALID, "level 5 restored");
+    add_step(15, good_clk(14) - 1, good_vmin(15), 4'hF, STEP_REFUSED,
+             "level 15 frequency below 14");
+    add_step(15, good_clk(15), good_vmin(15), 4'hF, STEP_VALID, "level 15 restored");
+    add_step(0, good_clk(1) + 1, good_vmin(0), 4'hF, STEP_REFUSED, "level 0 frequency above 1");
+    add_step(0, good_clk(0), good_vmin(0), 4'hF, STEP_VALID, "level 0 restored");
+
+    // Falling voltage codes, written through byte lane 1 alone
+    add_step(12, 0, good_vmin(11) - 1, 4'b0010, STEP_REFUSED, "level 12 voltage below 11");
+    add_step(11, 0, good_vmin(11) - 1, 4'b0010, STEP_VALID, "level 11 equal to 12");
+    add_step(11, 0, good_vmin(11), 4'b0010, STEP_REFUSED, "level 11 voltage above 12");
+    add_step(12, 0, good_vmin(12), 4'b0010, STEP_VALID, "level 12 restored");
+    add_step(1, good_clk(1), good_vmin(0) - 1, 4'hF, STEP_REFUSED, "level 1 voltage below 0");
+    add_step(1, good_clk(1), good_vmin(1), 4'hF, STEP_VALID, "level 1 restored");
+
+    write_reg(ADDR_IRQ_ENABLE, 32'(1) << IRQ_LOOP_REFUSED);
+    read_reg(ADDR_STATUS, rdata);
+    check(rdata, 32'h0, "STATUS after reset");
+    foreach (table_steps[index]) begin
+      table_step_t step;
+      step = table_steps[index];
+      if (step.check == STEP_REFUSED) $display("test: enable with %s", step.what);
+      if (step.level >= 0) begin
+        write_reg(16'(ADDR_OP_POINT + 4 * step.level), {16'h0, step.vmin, step.clk_code}, 0,
+                  step.strb);
+      end
+      if (step.check == STEP_REFUSED) begin
+        expect_refused_enable(step.what);
+      end else if (step.check == STEP_VALID) begin
+        read_reg(ADDR_STATUS, rdata);
+        check(rdata, 32'h4, $sformatf("STATUS with %s", step.what));
+      end
+    end
+
+    $display("test: enable with a complete rising table");
+    write_reg(ADDR_IRQ_STATUS, 32'(1) << IRQ_LOOP_REFUSED);
+    write_reg(ADDR_CTRL, 32'h0000_0001);
+    if (cfg.loop_en !== 1'b1 || cfg.loop_started !== 1'b1) fail("loop not enabled");
+    read_reg(ADDR_STATUS, rdata);
+    check(rdata, 32'h5, "STATUS after the enable");
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after an accepted enable");
+    write_reg(16'(ADDR_OP_POINT + 4 * 3), 32'h0, 1);
+    read_check(16'(ADDR_OP_POINT + 4 * 3), "locked op point");
+    write_reg(ADDR_CTRL, 32'h0000_0000);
+    write_reg(ADDR_CTRL, 32'h0000_0001);
+    if (cfg.loop_en !== 1'b1) fail("loop not enabled again after the lock");
+    write_reg(ADDR_IRQ_ENABLE, 32'h0);
+    reset_dut(4);
+  endtask
+
+  // Random op-point writes, with the table check and the enable refusal against the model
+  task automatic test_table_check_random();
+    int unsigned valid_seen;
+    int unsigned refused;
+    valid_seen = 0;
+    refused = 0;
+    $display("test: random op-point writes against the table check");
+    for (int step = 0; step < 600; step++) begin
+      int level;
+      logic [3:0] strb;
+      logic [31:0] rdata;
+      level = $urandom_range(15, 0);
+      strb  = ($urandom_range(3, 0) == 0) ? 4'($urandom()) : 4'hF;
+      write_level(level, 8'(8'h20 + 3 * level + $urandom_range(4, 0) - 2),
+                  8'(100 + 8 * level + $urandom_range(10, 0) - 5), strb);
+      read_check(ADDR_STATUS, $sformatf("STATUS at step %0d", step));
+      if (model_table_ok()) valid_seen++;
+      if (step % 50 == 49 && !model_table_ok()) begin
+        write_reg(ADDR_CTRL, 32'h0000_0001, 1);
+        if (cfg.loop_en) fail($sformatf("loop on with an invalid table at step %0d", step));
+        refused++;
+      end
+    end
+    read_check(ADDR_IRQ_STATUS, "IRQ_STATUS after random table writes");
+    $display("test: %0d steps with a valid table, %0d enables refused", valid_seen, refused);
+    if (valid_seen < 20 || refused < 3) fail("random table writes cover too few cases");
+    reset_dut(4);
+  endtask
+
+  // The droop cap reads 15 after a power-on reset, as every droop cap is then open
+  task automatic test_droop_cap_reset();
+    logic [31:0] rdata;
+    $display("test: CORE_DROOP.CAP after reset");
+    foreach (entries[index]) begin
+      logic [15:0] addr;
+      addr = entries[index].addr;
+      if (addr >= ADDR_CORE_DROOP && addr < ADDR_CORE_DROOP + 16'(32 * NUM_CORES) &&
+          addr[4:0] == 5'h0) begin
+        read_reg(addr, rdata);
+        check(rdata, 32'h0000_000F, $sformatf("CORE_DROOP at 0x%04x after reset", addr));
+      end
+    end
   endtask
 
   // Double-buffered tables against the window close
@@ -1488,6 +1695,7 @@ module msk_regblock_tb
       logic [31:0] rdata;
       logic [31:0] expected;
       bit expect_error;
+      bit refusal;
       bit error;
       int waits;
       bit write;
@@ -1506,8 +1714,10 @@ module msk_regblock_tb
       if ($urandom_range(0, 3) != 0) prot[0] = 1'b1;
       tel_latency = $urandom_range(1, 4);
       expect_error = model_error(write, addr, data, strb, prot);
+      refusal = model_loop_refusal(write, addr, data, strb, prot);
       expected = (!write && !expect_error) ? model_read(addr) : 32'h0;
       apb(write, addr, data, strb, prot, rdata, error, waits);
+      if (refusal) model_loop_refused = 1;
       if (error != expect_error) begin
         fail($sformatf(
              "random %s 0x%04x data 0x%08x strb %b prot %b: PSLVERR %0d, expected %0d",
@@ -1563,6 +1773,9 @@ module msk_regblock_tb
       test_table_banks();
     end else begin
       test_reset_values();
+      test_droop_cap_reset();
+      test_loop_refusal();
+      test_table_check_random();
       test_unmapped();
       test_access_types();
       check_pulse_counts("after the access types");
