@@ -35,12 +35,17 @@ routed_netlist = $(LAYOUT_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
 include syn/layout/units.mk
 
 # Formal
+# The proofs of FORMAL_RELEASE take hours on two cores, so they run in make
+# formal-release before each release and make formal runs the others.
 FORMAL_PROOFS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_RELEASE := seq_safety seq_handshake seq_cover tel_energy
 # Start the longest proofs first, so that none of them is left running alone
 FORMAL_FIRST := tel_energy seq_cover seq_handshake seq_safety cap_floor
 FORMAL_ALL = $(basename $(notdir $(FORMAL_PROOFS)))
-FORMAL_NAMES = $(foreach name,$(FORMAL_FIRST),$(filter $(name),$(FORMAL_ALL))) \
-	$(filter-out $(FORMAL_FIRST),$(FORMAL_ALL))
+formal_order = $(foreach name,$(FORMAL_FIRST),$(filter $(name),$(1))) \
+	$(filter-out $(FORMAL_FIRST),$(1))
+FORMAL_NAMES = $(call formal_order,$(filter-out $(FORMAL_RELEASE),$(FORMAL_ALL)))
+FORMAL_RELEASE_NAMES = $(call formal_order,$(FORMAL_RELEASE))
 FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS ?= $(NPROC)
 
@@ -58,7 +63,7 @@ endif
 export MSK_SIM_COMMAND := $(SIM_COMMAND_$(SIM))
 endif
 
-.PHONY: all lint test elab synth pnr pnr-report equiv gate-netlist gate-test gate-xcheck formal coverage mutants sim-checks clean
+.PHONY: all lint test elab synth pnr pnr-report equiv gate-netlist gate-test gate-xcheck formal formal-release coverage mutants sim-checks clean
 
 all: lint test elab
 
@@ -189,19 +194,29 @@ gate-xcheck:
 	@grep -q '^xcheck: PASSED' $(GATE_DIR)/xcheck.log || { echo "gate-xcheck: FAILED"; exit 1; }
 
 # Proofs run side by side, each into its own log and verdict file
-formal:
-	@if [ -z "$(FORMAL_PROOFS)" ]; then echo "formal: no proofs in dv/formal"; exit 1; fi
+# A proof of the list without a file fails, as does one without a verdict.
+define formal_recipe
+	@if [ -z "$(strip $(2))" ]; then echo "$(1): no proofs in dv/formal"; exit 1; fi
 	@mkdir -p $(BUILD_DIR)/formal
-	@rm -f $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .verdict,$(FORMAL_NAMES)))
-	@echo "formal: $(words $(FORMAL_NAMES)) proofs, $(FORMAL_JOBS) at once"
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_NAMES)) || true
+	@rm -f $(addprefix $(BUILD_DIR)/formal/,$(addsuffix .verdict,$(2)))
+	@echo "$(1): $(words $(2)) proofs ($(strip $(2))), $(FORMAL_JOBS) at once"
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(2)) || true
 	@status=0; \
-	for name in $(FORMAL_NAMES); do \
+	for name in $(strip $(2)); do \
 	  verdict=$(BUILD_DIR)/formal/$$name.verdict; \
-	  if ! grep -q "^formal: $$name passed" $$verdict 2>/dev/null; then status=1; fi; \
+	  if ! grep -q "^formal: $$name passed" $$verdict 2>/dev/null; then \
+	    echo "$(1): $$name has no passing verdict"; status=1; \
+	  fi; \
 	done; \
-	if [ $$status -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; \
-	echo "formal: passed"
+	if [ $$status -ne 0 ]; then echo "$(1): FAILED"; exit 1; fi; \
+	echo "$(1): passed"
+endef
+
+formal:
+	$(call formal_recipe,formal,$(FORMAL_NAMES))
+
+formal-release:
+	$(call formal_recipe,formal-release,$(FORMAL_RELEASE_NAMES))
 
 formal-%: dv/formal/%.sby
 	@log=$(BUILD_DIR)/formal/$*.log; \

@@ -616,17 +616,25 @@ Cover points                                Module                            Hi
 Formal proofs
 -------------
 
-``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys,
-from that folder, ``FORMAL_JOBS`` files at once (the number of cores unless
-you set it). It fails if a task fails or ends without a verdict, and a file
-stopped at ``FORMAL_TIMEOUT`` (3,600 s) has none. The log of each file is
+The proofs are split in two runs. ``make formal-release`` runs the files
+named in ``FORMAL_RELEASE`` of the Makefile (``seq_safety``,
+``seq_handshake``, ``seq_cover`` and ``tel_energy``), which take hours on two
+cores, and must pass before each release. ``make formal`` runs every other
+``.sby`` file in ``dv/formal/``, and CI runs it. A new proof file therefore
+runs in CI until it is named in ``FORMAL_RELEASE``.
+
+Both targets run their files with SymbiYosys, from ``dv/formal/``,
+``FORMAL_JOBS`` files at once (the number of cores unless you set it). Each
+fails if a task fails or ends without a verdict, and a file stopped at
+``FORMAL_TIMEOUT`` (3,600 s) has none. A name in ``FORMAL_RELEASE`` without
+its file fails ``make formal-release``. The log of each file is
 ``build/formal/<file>.log``, and the run prints each file's verdict, its wall
 clock time and the processor time that SymbiYosys reports.
-Every file runs even when another has failed, and ``make formal`` fails at
+Every file runs even when another has failed, and the target fails at
 the end if any file's verdict is not ``passed``. The verdict line is also
 kept in ``build/formal/<file>.verdict``, and the lines of the log that give
-each task's result follow it. ``make formal`` fails at once if
-``dv/formal/`` holds no ``.sby`` file.
+each task's result follow it. Either target fails at once if it has no
+file to run.
 ``make formal-<file>`` runs one file. SymbiYosys starts the tasks of one
 file at the same time. To run a single task, name it after the file:
 
