@@ -28,7 +28,8 @@ VERILATOR_OPTIONS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
+                    "dv/coverage/rtl_only.vlt"]
 
 # C++ optimization of the generated model. At -Os, gcc spends most of a
 # top-level testbench compile on a few functions of several megabytes, so
