@@ -15,6 +15,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests as runner  # noqa: E402
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator",
            "old", "new", "test", "waiver"]
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__")
@@ -97,6 +99,7 @@ def apply_mutant(tree, row):
 
 
 def run_tests(tree, names, options, jobs):
+    """Runs the named tests in the tree; returns their rows or None."""
     pattern = "^(" + "|".join(re.escape(name) for name in names) + ")$"
     command = [sys.executable, "dv/run_tests.py", "--no-known-issues",
                "-k", pattern, "-j", str(jobs),
@@ -132,27 +135,96 @@ def verdict(results):
     return "error", f"outcomes {', '.join(sorted(outcomes))}"
 
 
-def keep_logs(tree, target):
-    shutil.rmtree(target, ignore_errors=True)
+def keep_logs(tree, target, stage=""):
+    """Copies the test logs of one run, adding to those of earlier stages."""
+    if not stage:
+        shutil.rmtree(target, ignore_errors=True)
     logs = tree / "build" / "test" / "logs"
     if logs.is_dir():
-        shutil.copytree(logs, target)
+        shutil.copytree(logs, target, dirs_exist_ok=True)
     run_log = tree / "build" / "mutant_run.log"
     if run_log.is_file():
         target.mkdir(parents=True, exist_ok=True)
-        shutil.copy(run_log, target / "run.log")
+        shutil.copy(run_log, target / f"run{stage}.log")
 
 
-def run_mutant(row, options, work, jobs):
+class Costs:
+    """Expected seconds of each catching test, from the baseline run.
+
+    A test's testlist is its stage, and a stage costs its tests' seconds
+    plus the compiles of their testbenches.
+    """
+
+    def __init__(self):
+        _, tests, _ = runner.discover(ROOT / "dv")
+        self.tests = {test.name: test for test in tests}
+        self.test_seconds = {}
+        self.compile_seconds = {}
+
+    def read(self, tree):
+        build = tree / "build" / "test"
+        for name, values in ((runner.TEST_SECONDS, self.test_seconds),
+                             (runner.COMPILE_SECONDS,
+                              self.compile_seconds)):
+            try:
+                values.update(json.loads((build / name).read_text()))
+            except (OSError, ValueError):
+                pass
+
+    def stages(self, names):
+        """Groups the tests by testlist, the cheapest group first."""
+        groups = {}
+        for name in names:
+            test = self.tests.get(name)
+            key = str(test.testlist) if test else name
+            groups.setdefault(key, []).append(name)
+
+        def cost(group):
+            seconds = 0.0
+            pairs = set()
+            for name in group:
+                test = self.tests.get(name)
+                seconds += self.test_seconds.get(name, runner.UNTIMED)
+                if test and test.kind == "sv":
+                    pairs.add(f"{test.filelist} {test.top}")
+            for pair in pairs:
+                seconds += self.compile_seconds.get(pair, runner.UNTIMED)
+            return seconds
+
+        return sorted(groups.values(), key=cost)
+
+
+def run_stages(tree, row, options, jobs, costs, logs):
+    """Runs the catching tests a testlist at a time, the cheapest first.
+
+    The run stops at the first stage that kills the mutant or does not
+    build, since the later stages could only add to the same verdict.
+    """
+    results = []
+    stages = costs.stages(test_names(row))
+    for number, names in enumerate(stages, start=1):
+        stage = run_tests(tree, names, options, jobs)
+        keep_logs(tree, logs, stage=f".{number}")
+        if stage is None:
+            return None
+        results += stage
+        status, _ = verdict(results)
+        if status in ("killed", "no-build", "error"):
+            break
+    return results
+
+
+def run_mutant(row, options, work, jobs, costs):
     start = time.monotonic()
     tree = work / row["id"]
+    logs = work / "logs" / row["id"]
+    shutil.rmtree(logs, ignore_errors=True)
     copy_tree(tree)
     problem = apply_mutant(tree, row)
     if problem:
         result = ("line-gone", problem)
     else:
-        result = verdict(run_tests(tree, test_names(row), options, jobs))
-    keep_logs(tree, work / "logs" / row["id"])
+        result = verdict(run_stages(tree, row, options, jobs, costs, logs))
     if not options.keep:
         shutil.rmtree(tree, ignore_errors=True)
     status, detail = result
@@ -165,7 +237,7 @@ def run_mutant(row, options, work, jobs):
     return row["id"], status, detail
 
 
-def baseline(rows, options, work, jobs):
+def baseline(rows, options, work, jobs, costs):
     """Runs every catching test on the unmutated tree."""
     names = sorted({name for row in rows for name in test_names(row)})
     say(f"baseline: {len(names)} catching tests on the unmutated tree")
@@ -173,6 +245,7 @@ def baseline(rows, options, work, jobs):
     copy_tree(tree)
     results = run_tests(tree, names, options, jobs)
     keep_logs(tree, work / "logs" / "baseline")
+    costs.read(tree)
     shutil.rmtree(tree, ignore_errors=True)
     broken = set()
     for name, result in zip(names, results or [None] * len(names)):
@@ -234,7 +307,8 @@ def main():
 
     results = [(row["id"], "no-test", "") for row in untested]
     if rows:
-        broken = baseline(rows, options, work, cpu_count())
+        costs = Costs()
+        broken = baseline(rows, options, work, cpu_count(), costs)
         runnable = []
         for row in rows:
             bad = broken.intersection(test_names(row))
@@ -247,7 +321,8 @@ def main():
         print(f"mutants: {len(runnable)} to run, {workers} at once")
         with ThreadPoolExecutor(max_workers=workers) as pool:
             results += list(pool.map(
-                lambda row: run_mutant(row, options, work, jobs), runnable))
+                lambda row: run_mutant(row, options, work, jobs, costs),
+                runnable))
 
     # Summarize
     summary_path = work / "results.tsv"
