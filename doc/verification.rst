@@ -219,17 +219,20 @@ Continuous integration
 ``.ci/run`` installs Verilator, ``ccache`` and the other missing Debian
 packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
-``make lint coverage sim-checks mutants`` one target after the other and,
-beside them, ``make elab formal``. The proofs run beside the simulations
-because neither keeps every core busy to its end. ``make coverage`` runs
-every test once, so CI does not run ``make test`` as well.
+two lanes side by side, ``make lint coverage`` in one and ``make elab formal
+sim-checks mutants`` in the other, so that the second lane keeps the cores
+busy that the last long tests of the coverage run leave free. ``make
+coverage`` runs every test once, so CI does not run ``make test`` as well.
+CI runs ``make formal`` and not ``make formal-release`` (see *Formal
+proofs*).
 
-Every target runs even when an earlier one fails. The output of the
-simulation targets is shown as they run, and that of ``elab`` and
-``formal`` after them. Each target's log is kept in ``build/ci/``. The run
-ends with a table of every target, its result, wall-clock time and
-processor time, then the test counts of ``make coverage`` and ``make
-sim-checks`` as the runner printed them, and fails if any target failed.
+Every target runs even when an earlier one fails. The output of the first
+lane is shown as it runs, and that of the second lane after it. Each
+target's log is kept in ``build/ci/``. The run ends with a table of every
+target, its result, wall-clock time and processor time, then the test
+counts of ``make coverage`` and ``make sim-checks`` as the runner printed
+them and their sum in a line ``ci: N passed, N failed``, and fails if any
+target failed.
 
 Results
 ~~~~~~~
@@ -526,7 +529,11 @@ Coverage
 ``make coverage`` builds every testbench with ``--coverage-line`` and
 ``--coverage-user`` and runs every test, with the same assertions and checks
 as ``make test``. CI runs the tests this way only (see *Continuous
-integration*). Each simulation writes
+integration*). Only the RTL is instrumented. ``dv/coverage/rtl_only.vlt``
+turns line and branch coverage off in ``dv/`` and in the bound checkers of
+``rtl/checkers/``, which are verification code that the report does not
+judge, and the cover properties of the test plan still count because they
+are user points. Each simulation writes
 ``build/test/coverage/<build>/<test>.dat``, and ``dv/coverage/report.py``
 judges the data of each build on its own.
 
@@ -551,7 +558,6 @@ each, with a file or glob, a scope (``file``, ``lines:A-B`` or
 ``function:NAME``), the kinds of point and the reason. The report warns about
 an exclusion that matches no point. The exclusions are:
 
-- the bound checkers in ``rtl/checkers/``, which are verification code,
 - functions whose ``if`` arms or ``case`` items are ``return`` statements,
   which Verilator 5.052 never counts (the read multiplexers ``image()`` of
   ``msk_regs_config.sv`` and ``msk_regs_units.sv``, and the saturating
@@ -728,8 +734,10 @@ Mutants
 in ``dv/mutants/enabled.txt``, as the *Mutants* document in ``dv/mutants/``
 describes. Every unit that has rows is listed, so the run takes the whole
 table. It first runs the catching tests on the unmutated tree, then applies
-each row and runs its catching tests. It passes only when every row is
-killed, proved equivalent or waived, and no more than two rows are waived.
+each row and runs its catching tests, one testlist at a time and the
+cheapest first, until one kills the mutant. It passes only when every row
+is killed, proved equivalent or waived, and no more than two rows are
+waived.
 
 ``dv/mutants/mutants.tsv`` holds 46 rows, M001 to M049 without M013, M024
 and M036, which were removed when their lines left the RTL. Its waiver

@@ -116,10 +116,14 @@ The test command, which CI runs through `.ci/run`, is:
 make lint coverage sim-checks elab formal mutants
 ```
 
-`.ci/run` runs these six targets, `make elab formal` beside the other four
-because neither group keeps every core busy to its end, each into its own log
-in `build/ci/`. It runs every target even after one fails, fails if any
-fails, and closes with each target's result, wall-clock and processor time.
+`.ci/run` runs these six targets in two lanes side by side, `make lint
+coverage` in one and `make elab formal sim-checks mutants` in the other,
+because the coverage run ends on a few long tests that leave cores free.
+Each target writes its own log in `build/ci/`. The run goes on after a
+target fails, fails if any target failed, and closes with each target's
+result, wall-clock and processor time, followed by the test counts of `make
+coverage` and `make sim-checks` added up in a last line `ci: N passed, N
+failed`. A run that printed no counts adds one failure.
 
 CI runs the tests once, under `make coverage`, which builds every testbench
 with coverage and runs the same tests with the same assertions and checks as
@@ -134,7 +138,8 @@ hit (`doc/verification.rst` describes both).
 | `make test` | Every test listed in a `testlist` under `dv/`, from random initial state |
 | `make elab` | Elaboration of both builds with the synthesis tool's chip rules |
 | `make synth` | Synthesis and timing of the large build at the ASAP7 slow corner |
-| `make formal` | Every proof in `dv/formal/`, each of which must pass; an undecided proof fails |
+| `make formal` | The proofs of `dv/formal/` that fit in CI, each of which must pass; an undecided proof fails |
+| `make formal-release` | The four long proofs, run before each release, with the same rule |
 | `make coverage` | The tests with line, branch and cover-point coverage, judged per build into `build/test/coverage/` |
 | `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
 | `make sim-checks` | The tests of `dv/sim_checks.txt` in the team's simulator, with every bound checker's assertions on |
@@ -143,6 +148,30 @@ hit (`doc/verification.rst` describes both).
 | `make gate-test` | `top_smoke_small` with the small build's synthesized netlist compared with the RTL on every cycle (`make gate-netlist` writes it) |
 | `make gate-xcheck` | The small build's synthesized netlist reset from unknown values, every control output checked known |
 | `make clean` | Removes the outputs of these targets from `build/` |
+
+CI must finish within 90 minutes on two cores, so `make formal` leaves out
+the four proofs that take hours there. You run them before each release
+with:
+
+```
+make formal-release
+```
+
+| Proof | Run by | Processor time | Measured with |
+|---|---|---|---|
+| `alloc_budget` | `make formal` | 66 s | `make formal`, commit 8f463f6 |
+| `cap_floor` | `make formal` | 276 s | `make formal`, commit 8f463f6 |
+| `cap_history` | `make formal` | 2 s | `make formal`, commit 8f463f6 |
+| `cap_recover` | `make formal` | 45 s | `make formal`, commit 8f463f6 |
+| `seq_safety` | `make formal-release` | no verdict within its 3,600 s limit on two cores | `.ci/run` pinned to two cores, commit e291227 |
+| `seq_handshake`, `seq_cover`, `tel_energy` | `make formal-release` | not timed alone on two cores | |
+
+The four `make formal` proofs took 403 s of wall clock together on one core
+(`taskset -c 7 make formal FORMAL_JOBS=2`). The processor times are those
+that SymbiYosys reports. The *Operating-point sequencer* chapter gives the
+times of each sequencer task on a loaded 8-core machine. `make
+formal-release` fails on a proof without a verdict just as `make formal`
+does, and on a name in `FORMAL_RELEASE` of the Makefile without its file.
 
 Proofs run from `dv/formal/`, so the paths in the files section of a proof
 are relative to that folder. You can select tests by name with `make test TEST_ARGS="-k PATTERN"`, list
