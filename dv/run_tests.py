@@ -258,6 +258,7 @@ class JobServer:
 
     def __init__(self, jobs):
         self.read_fd, self.write_fd = os.pipe()
+        os.set_blocking(self.read_fd, False)
         self.slots = max(0, jobs - 1)
         os.write(self.write_fd, b"+" * self.slots)
 
@@ -274,10 +275,16 @@ class JobServer:
     def take(self, needed):
         """Waits for a free slot while needed() holds; None once it doesn't.
 
-        Make may set the pipe to non-blocking, so the read waits in select.
+        The read waits in select and reads only a pipe that select found
+        readable, because with a single job the pipe never holds a slot and
+        a blocking read would wait forever once the compiles end. Another
+        thread or make can take the slot between the two calls, so a read
+        that would block is retried.
         """
         while needed():
-            select.select([self.read_fd], [], [], 1.0)
+            ready, _, _ = select.select([self.read_fd], [], [], 1.0)
+            if not ready:
+                continue
             try:
                 token = os.read(self.read_fd, 1)
             except BlockingIOError:
