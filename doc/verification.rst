@@ -278,10 +278,15 @@ Each test has a wall-clock limit of 1,800 s and each compile one of
 also ends on its own watchdog or cycle limit, so the wall-clock limit only
 has to catch a hang on a loaded machine. The largest cycle limits are those
 of ``tel_wrap_large`` and ``tel_wrap_small``, 4 and 30 million cycles. Each
-proof file is stopped at ``FORMAL_TIMEOUT`` (3,600 s). The files that take
-longest (``tel_energy``, ``seq_cover``, ``seq_handshake``, ``seq_safety`` and
-``cap_floor``, in ``FORMAL_FIRST`` of the Makefile) start first, so that
-none of them is left running alone at the end.
+proof file is stopped at ``FORMAL_TIMEOUT`` (3,600 s). Within each of
+``make formal`` and ``make formal-release``, the files that take longest
+(those of ``FORMAL_FIRST`` in the Makefile, of which ``cap_floor`` is the
+only one that CI runs) start first, so that none of them is left running
+alone at the end.
+
+CI must end within 90 minutes on two cores. The README, section "Build and
+test", lists which proofs CI runs, with their times, and section "Known
+issues" gives the estimate of a two-core run and its largest parts.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -366,7 +371,9 @@ in the model's folder and rebuilds every object when they change, because
 make itself would keep the old objects. When ``ccache`` is installed the
 runner compiles through it, and ``.ci/run`` keeps its cache in
 ``build/ccache``. Within one run this saves the runtime library, which every
-model compiles with the same flags, and most of a mutant's compile.
+model compiles with the same flags. It saves little else of a mutant's
+compile, because each mutant's tree builds its own precompiled header, which
+every file of the model includes.
 
 Rail model and ramp limiter
 ---------------------------

@@ -209,7 +209,7 @@ named in their rows, whose RTL is the same.
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.1% of line points (1,088 of 1,098) and 99.2% of branch points (1,055 of 1,064); small build 99.1% (1,088 of 1,098) and 99.4% (1,058 of 1,064), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 290 tests passed and 14 failed as listed known issues | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal`, which ran all eight before the last four moved to `make formal-release` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 46 rows: 35 killed, 9 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,332 s (38.9 minutes) on 8 cores with 20,260 s of processor time (lint 76 s, coverage 1,366 s, sim-checks 120 s and mutants 770 s one after the other, elab 4 s and formal 2,135 s beside them), above the 30-minute aim; over the 120-minute limit pinned to 2 cores (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` |
@@ -292,15 +292,30 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   `syn/layout/README.rst` says why they stand for the whole; the buffering
   of the nets whose fan-out grows with the core count is the part they do
   not show.
-- `.ci/run` pinned to two cores took more than the 90-minute aim and the
-  120-minute limit: started with `taskset -c 6,7` on a clean clone of
-  e291227 while other jobs kept cores 0 to 5 busy, `make coverage` took over
-  2 hours and `make formal` failed after 9,152 s on a proof with no verdict
-  within its 3,600 s limit (`seq_safety`). On 8 cores the run took 2,332 s
-  (38.9 minutes), above the 30-minute aim, and its 20,260 s of processor
-  time alone are 169 minutes for two cores. The top-level testbenches'
-  compiles under coverage, the mutants and the sequencer and energy proofs
-  take most of it.
+- `.ci/run` pinned to two cores is estimated above the 90-minute aim, and
+  likely above the 120-minute limit, although the four long proofs now run in
+  `make formal-release` (see Build and test). The last full two-core run, on
+  a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
+  0 to 5 busy, took over 2 hours in `make coverage`, and `make formal` failed
+  after 9,152 s on `seq_safety`, which gave no verdict within 3,600 s. On 8
+  cores the run took 2,332 s (38.9 minutes) with 20,260 s of processor time.
+  The parts measured since on cores 6 and 7, on the same loaded machine, are
+  these:
+
+  | Part | Processor time | Measured with |
+  |---|---|---|
+  | The four proofs of `make formal` | 389 s, 403 s of wall clock on one core | `make formal`, commit 8f463f6 |
+  | The 12 largest coverage compiles of 29 | 4,229 s: `tb_large.f` 1,580 s, `tb_small.f` 917 s, the register block testbench 447 s (large) and 368 s (small), the rest 191 s or less | `make coverage`, commit fb5bca6, stopped before its end |
+  | The first 34 tests of 304 under coverage | 1,126 s, each top-level settling test of the small build about 72 s | the same run |
+  | One mutant of the capping loop (M009) | 60 s to compile its testbench on the unmutated tree and 40 s in the mutant's tree, where 3 of 56 compiles hit the compiler cache | `python3 dv/mutants/run.py --id M009`, commit 84f2441 |
+
+  From these, the coverage run needs about 5,200 s of processor time for its
+  29 compiles and several thousand more for its tests. `make mutants` compiles
+  a unit testbench again for each of its 46 rows and the top-level testbench
+  for the three rows that only top-level tests catch, because the compiler
+  cache finds almost nothing in a mutant's tree, so it is of the same order.
+  These two, with the top-level and register block compiles leading, are the
+  largest parts left.
 
 ### Tests that fail
 
