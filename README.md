@@ -305,12 +305,13 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   | Part | Processor time | Measured with |
   |---|---|---|
   | The four proofs of `make formal` | 389 s, 403 s of wall clock on one core | `make formal`, commit 8f463f6 |
-  | The 12 largest coverage compiles of 29 | 4,229 s: `tb_large.f` 1,580 s, `tb_small.f` 917 s, the register block testbench 447 s (large) and 368 s (small), the rest 191 s or less | `make coverage`, commit fb5bca6, stopped before its end |
-  | The first 34 tests of 304 under coverage | 1,126 s, each top-level settling test of the small build about 72 s | the same run |
+  | 23 of the 29 coverage compiles, the largest first | 5,171 s: `tb_large.f` 1,580 s, `tb_small.f` 917 s, the register block testbench 447 s (large) and 368 s (small), the rest 191 s or less | `make coverage`, commit fb5bca6, stopped before its end |
+  | The first 35 tests of 304 under coverage | 1,498 s, each top-level settling test about 72 s in the small build and 352 to 372 s in the large build | the same run |
   | One mutant of the capping loop (M009) | 60 s to compile its testbench on the unmutated tree and 40 s in the mutant's tree, where 3 of 56 compiles hit the compiler cache | `python3 dv/mutants/run.py --id M009`, commit 84f2441 |
 
-  From these, the coverage run needs about 5,200 s of processor time for its
-  29 compiles and several thousand more for its tests. `make mutants` compiles
+  From these, the coverage run needs about 5,500 s of processor time for its
+  29 compiles and several thousand more for its tests, of which the seven
+  settling tests of the large build take about 2,500 s. `make mutants` compiles
   a unit testbench again for each of its 46 rows and the top-level testbench
   for the three rows that only top-level tests catch, because the compiler
   cache finds almost nothing in a mutant's tree, so it is of the same order.
