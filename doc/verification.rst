@@ -242,17 +242,20 @@ Continuous integration
 ``.ci/run`` installs Verilator, ``ccache`` and the other missing Debian
 packages, stops if slang, ``verilator_coverage``, SymbiYosys, Yosys or the
 solvers are missing, and installs SciPy into ``build/venv``. It then runs
-``make lint coverage sim-checks mutants`` one target after the other and,
-beside them, ``make elab formal``. The proofs run beside the simulations
-because neither keeps every core busy to its end. ``make coverage`` runs
-every test once, so CI does not run ``make test`` as well.
+two lanes side by side, ``make lint coverage`` in one and ``make elab formal
+sim-checks mutants`` in the other, so that the second lane keeps the cores
+busy that the last long tests of the coverage run leave free. ``make
+coverage`` runs every test once, so CI does not run ``make test`` as well.
+CI runs ``make formal`` and not ``make formal-release`` (see *Formal
+proofs*).
 
-Every target runs even when an earlier one fails. The output of the
-simulation targets is shown as they run, and that of ``elab`` and
-``formal`` after them. Each target's log is kept in ``build/ci/``. The run
-ends with a table of every target, its result, wall-clock time and
-processor time, then the test counts of ``make coverage`` and ``make
-sim-checks`` as the runner printed them, and fails if any target failed.
+Every target runs even when an earlier one fails. The output of the first
+lane is shown as it runs, and that of the second lane after it. Each
+target's log is kept in ``build/ci/``. The run ends with a table of every
+target, its result, wall-clock time and processor time, then the test
+counts of ``make coverage`` and ``make sim-checks`` as the runner printed
+them and their sum in a line ``ci: N passed, N failed``, and fails if any
+target failed.
 
 Results
 ~~~~~~~
@@ -298,10 +301,15 @@ Each test has a wall-clock limit of 1,800 s and each compile one of
 also ends on its own watchdog or cycle limit, so the wall-clock limit only
 has to catch a hang on a loaded machine. The largest cycle limits are those
 of ``tel_wrap_large`` and ``tel_wrap_small``, 4 and 30 million cycles. Each
-proof file is stopped at ``FORMAL_TIMEOUT`` (3,600 s). The files that take
-longest (``tel_energy``, ``seq_cover``, ``seq_handshake``, ``seq_safety`` and
-``cap_floor``, in ``FORMAL_FIRST`` of the Makefile) start first, so that
-none of them is left running alone at the end.
+proof file is stopped at ``FORMAL_TIMEOUT`` (3,600 s). Within each of
+``make formal`` and ``make formal-release``, the files that take longest
+(those of ``FORMAL_FIRST`` in the Makefile, of which ``cap_floor`` is the
+only one that CI runs) start first, so that none of them is left running
+alone at the end.
+
+CI must end within 90 minutes on two cores. The README, section "Build and
+test", lists which proofs CI runs, with their times, and section "Known
+issues" gives the estimate of a two-core run and its largest parts.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -386,7 +394,9 @@ in the model's folder and rebuilds every object when they change, because
 make itself would keep the old objects. When ``ccache`` is installed the
 runner compiles through it, and ``.ci/run`` keeps its cache in
 ``build/ccache``. Within one run this saves the runtime library, which every
-model compiles with the same flags, and most of a mutant's compile.
+model compiles with the same flags. It saves little else of a mutant's
+compile, because each mutant's tree builds its own precompiled header, which
+every file of the model includes.
 
 Rail model and ramp limiter
 ---------------------------
@@ -549,7 +559,11 @@ Coverage
 ``make coverage`` builds every testbench with ``--coverage-line`` and
 ``--coverage-user`` and runs every test, with the same assertions and checks
 as ``make test``. CI runs the tests this way only (see *Continuous
-integration*). Each simulation writes
+integration*). Only the RTL is instrumented. ``dv/coverage/rtl_only.vlt``
+turns line and branch coverage off in ``dv/`` and in the bound checkers of
+``rtl/checkers/``, which are verification code that the report does not
+judge, and the cover properties of the test plan still count because they
+are user points. Each simulation writes
 ``build/test/coverage/<build>/<test>.dat``, and ``dv/coverage/report.py``
 judges the data of each build on its own.
 
@@ -574,7 +588,6 @@ each, with a file or glob, a scope (``file``, ``lines:A-B`` or
 ``function:NAME``), the kinds of point and the reason. The report warns about
 an exclusion that matches no point. The exclusions are:
 
-- the bound checkers in ``rtl/checkers/``, which are verification code,
 - functions whose ``if`` arms or ``case`` items are ``return`` statements,
   which Verilator 5.052 never counts (the read multiplexers ``image()`` of
   ``msk_regs_config.sv`` and ``msk_regs_units.sv``, and the saturating
@@ -639,17 +652,25 @@ Cover points                                Module                            Hi
 Formal proofs
 -------------
 
-``make formal`` runs every ``.sby`` file in ``dv/formal/`` with SymbiYosys,
-from that folder, ``FORMAL_JOBS`` files at once (the number of cores unless
-you set it). It fails if a task fails or ends without a verdict, and a file
-stopped at ``FORMAL_TIMEOUT`` (3,600 s) has none. The log of each file is
+The proofs are split in two runs. ``make formal-release`` runs the files
+named in ``FORMAL_RELEASE`` of the Makefile (``seq_safety``,
+``seq_handshake``, ``seq_cover`` and ``tel_energy``), which take hours on two
+cores, and must pass before each release. ``make formal`` runs every other
+``.sby`` file in ``dv/formal/``, and CI runs it. A new proof file therefore
+runs in CI until it is named in ``FORMAL_RELEASE``.
+
+Both targets run their files with SymbiYosys, from ``dv/formal/``,
+``FORMAL_JOBS`` files at once (the number of cores unless you set it). Each
+fails if a task fails or ends without a verdict, and a file stopped at
+``FORMAL_TIMEOUT`` (3,600 s) has none. A name in ``FORMAL_RELEASE`` without
+its file fails ``make formal-release``. The log of each file is
 ``build/formal/<file>.log``, and the run prints each file's verdict, its wall
 clock time and the processor time that SymbiYosys reports.
-Every file runs even when another has failed, and ``make formal`` fails at
+Every file runs even when another has failed, and the target fails at
 the end if any file's verdict is not ``passed``. The verdict line is also
 kept in ``build/formal/<file>.verdict``, and the lines of the log that give
-each task's result follow it. ``make formal`` fails at once if
-``dv/formal/`` holds no ``.sby`` file.
+each task's result follow it. Either target fails at once if it has no
+file to run.
 ``make formal-<file>`` runs one file. SymbiYosys starts the tasks of one
 file at the same time. To run a single task, name it after the file:
 
@@ -743,8 +764,10 @@ Mutants
 in ``dv/mutants/enabled.txt``, as the *Mutants* document in ``dv/mutants/``
 describes. Every unit that has rows is listed, so the run takes the whole
 table. It first runs the catching tests on the unmutated tree, then applies
-each row and runs its catching tests. It passes only when every row is
-killed, proved equivalent or waived, and no more than two rows are waived.
+each row and runs its catching tests, one testlist at a time and the
+cheapest first, until one kills the mutant. It passes only when every row
+is killed, proved equivalent or waived, and no more than two rows are
+waived.
 
 ``dv/mutants/mutants.tsv`` holds 54 rows, M001 to M057 without M013, M024
 and M036, which were removed when their lines left the RTL. Its waiver

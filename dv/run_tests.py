@@ -28,7 +28,8 @@ VERILATOR_OPTIONS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
 ]
-COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user"]
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user",
+                    "dv/coverage/rtl_only.vlt"]
 
 # C++ optimization of the generated model. At -Os, gcc spends most of a
 # top-level testbench compile on a few functions of several megabytes, so
@@ -257,6 +258,7 @@ class JobServer:
 
     def __init__(self, jobs):
         self.read_fd, self.write_fd = os.pipe()
+        os.set_blocking(self.read_fd, False)
         self.slots = max(0, jobs - 1)
         os.write(self.write_fd, b"+" * self.slots)
 
@@ -273,10 +275,16 @@ class JobServer:
     def take(self, needed):
         """Waits for a free slot while needed() holds; None once it doesn't.
 
-        Make may set the pipe to non-blocking, so the read waits in select.
+        The read waits in select and reads only a pipe that select found
+        readable, because with a single job the pipe never holds a slot and
+        a blocking read would wait forever once the compiles end. Another
+        thread or make can take the slot between the two calls, so a read
+        that would block is retried.
         """
         while needed():
-            select.select([self.read_fd], [], [], 1.0)
+            ready, _, _ = select.select([self.read_fd], [], [], 1.0)
+            if not ready:
+                continue
             try:
                 token = os.read(self.read_fd, 1)
             except BlockingIOError:

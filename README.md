@@ -116,10 +116,14 @@ The test command, which CI runs through `.ci/run`, is:
 make lint coverage sim-checks elab formal mutants
 ```
 
-`.ci/run` runs these six targets, `make elab formal` beside the other four
-because neither group keeps every core busy to its end, each into its own log
-in `build/ci/`. It runs every target even after one fails, fails if any
-fails, and closes with each target's result, wall-clock and processor time.
+`.ci/run` runs these six targets in two lanes side by side, `make lint
+coverage` in one and `make elab formal sim-checks mutants` in the other,
+because the coverage run ends on a few long tests that leave cores free.
+Each target writes its own log in `build/ci/`. The run goes on after a
+target fails, fails if any target failed, and closes with each target's
+result, wall-clock and processor time, followed by the test counts of `make
+coverage` and `make sim-checks` added up in a last line `ci: N passed, N
+failed`. A run that printed no counts adds one failure.
 
 CI runs the tests once, under `make coverage`, which builds every testbench
 with coverage and runs the same tests with the same assertions and checks as
@@ -134,7 +138,8 @@ hit (`doc/verification.rst` describes both).
 | `make test` | Every test listed in a `testlist` under `dv/`, from random initial state |
 | `make elab` | Elaboration of both builds with the synthesis tool's chip rules |
 | `make synth` | Synthesis and timing of the large build at the ASAP7 slow corner |
-| `make formal` | Every proof in `dv/formal/`, each of which must pass; an undecided proof fails |
+| `make formal` | The proofs of `dv/formal/` that fit in CI, each of which must pass; an undecided proof fails |
+| `make formal-release` | The four long proofs, run before each release, with the same rule |
 | `make coverage` | The tests with line, branch and cover-point coverage, judged per build into `build/test/coverage/` |
 | `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
 | `make sim-checks` | The tests of `dv/sim_checks.txt` in the team's simulator, with every bound checker's assertions on |
@@ -143,6 +148,30 @@ hit (`doc/verification.rst` describes both).
 | `make gate-test` | `top_smoke_small` with the small build's synthesized netlist compared with the RTL on every cycle (`make gate-netlist` writes it) |
 | `make gate-xcheck` | The small build's synthesized netlist reset from unknown values, every control output checked known |
 | `make clean` | Removes the outputs of these targets from `build/` |
+
+CI must finish within 90 minutes on two cores, so `make formal` leaves out
+the four proofs that take hours there. You run them before each release
+with:
+
+```
+make formal-release
+```
+
+| Proof | Run by | Processor time | Measured with |
+|---|---|---|---|
+| `alloc_budget` | `make formal` | 66 s | `make formal`, commit 8f463f6 |
+| `cap_floor` | `make formal` | 276 s | `make formal`, commit 8f463f6 |
+| `cap_history` | `make formal` | 2 s | `make formal`, commit 8f463f6 |
+| `cap_recover` | `make formal` | 45 s | `make formal`, commit 8f463f6 |
+| `seq_safety` | `make formal-release` | no verdict within its 3,600 s limit on two cores | `.ci/run` pinned to two cores, commit e291227 |
+| `seq_handshake`, `seq_cover`, `tel_energy` | `make formal-release` | not timed alone on two cores | |
+
+The four `make formal` proofs took 403 s of wall clock together on one core
+(`taskset -c 7 make formal FORMAL_JOBS=2`). The processor times are those
+that SymbiYosys reports. The *Operating-point sequencer* chapter gives the
+times of each sequencer task on a loaded 8-core machine. `make
+formal-release` fails on a proof without a verdict just as `make formal`
+does, and on a name in `FORMAL_RELEASE` of the Makefile without its file.
 
 Proofs run from `dv/formal/`, so the paths in the files section of a proof
 are relative to that folder. You can select tests by name with `make test TEST_ARGS="-k PATTERN"`, list
@@ -180,7 +209,7 @@ named in their rows, whose RTL is the same.
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.1% of line points (1,088 of 1,098) and 99.2% of branch points (1,055 of 1,064); small build 99.1% (1,088 of 1,098) and 99.4% (1,058 of 1,064), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 290 tests passed and 14 failed as listed known issues | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal`, which ran all eight before the last four moved to `make formal-release` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 46 rows: 35 killed, 9 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,332 s (38.9 minutes) on 8 cores with 20,260 s of processor time (lint 76 s, coverage 1,366 s, sim-checks 120 s and mutants 770 s one after the other, elab 4 s and formal 2,135 s beside them), above the 30-minute aim; over the 120-minute limit pinned to 2 cores (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` |
@@ -263,15 +292,31 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   `syn/layout/README.rst` says why they stand for the whole; the buffering
   of the nets whose fan-out grows with the core count is the part they do
   not show.
-- `.ci/run` pinned to two cores took more than the 90-minute aim and the
-  120-minute limit: started with `taskset -c 6,7` on a clean clone of
-  e291227 while other jobs kept cores 0 to 5 busy, `make coverage` took over
-  2 hours and `make formal` failed after 9,152 s on a proof with no verdict
-  within its 3,600 s limit (`seq_safety`). On 8 cores the run took 2,332 s
-  (38.9 minutes), above the 30-minute aim, and its 20,260 s of processor
-  time alone are 169 minutes for two cores. The top-level testbenches'
-  compiles under coverage, the mutants and the sequencer and energy proofs
-  take most of it.
+- `.ci/run` pinned to two cores is estimated above the 90-minute aim, and
+  likely above the 120-minute limit, although the four long proofs now run in
+  `make formal-release` (see Build and test). The last full two-core run, on
+  a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
+  0 to 5 busy, took over 2 hours in `make coverage`, and `make formal` failed
+  after 9,152 s on `seq_safety`, which gave no verdict within 3,600 s. On 8
+  cores the run took 2,332 s (38.9 minutes) with 20,260 s of processor time.
+  The parts measured since on cores 6 and 7, on the same loaded machine, are
+  these:
+
+  | Part | Processor time | Measured with |
+  |---|---|---|
+  | The four proofs of `make formal` | 389 s, 403 s of wall clock on one core | `make formal`, commit 8f463f6 |
+  | 23 of the 29 coverage compiles, the largest first | 5,171 s: `tb_large.f` 1,580 s, `tb_small.f` 917 s, the register block testbench 447 s (large) and 368 s (small), the rest 191 s or less | `make coverage`, commit fb5bca6, stopped before its end |
+  | The first 35 tests of 304 under coverage | 1,498 s, each top-level settling test about 72 s in the small build and 352 to 372 s in the large build | the same run |
+  | One mutant of the capping loop (M009) | 60 s to compile its testbench on the unmutated tree and 40 s in the mutant's tree, where 3 of 56 compiles hit the compiler cache | `python3 dv/mutants/run.py --id M009`, commit 84f2441 |
+
+  From these, the coverage run needs about 5,500 s of processor time for its
+  29 compiles and several thousand more for its tests, of which the seven
+  settling tests of the large build take about 2,500 s. `make mutants` compiles
+  a unit testbench again for each of its 46 rows and the top-level testbench
+  for the three rows that only top-level tests catch, because the compiler
+  cache finds almost nothing in a mutant's tree, so it is of the same order.
+  These two, with the top-level and register block compiles leading, are the
+  largest parts left.
 
 ### Tests that fail
 
