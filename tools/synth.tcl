@@ -122,6 +122,12 @@ write_netlist -flat $out_dir/$top.v
 # Report
 report_results > $out_dir/results.txt
 report_checks -path_count 20 > $out_dir/paths.txt
+# List every endpoint within the watch margin, one line each
+set watch_margin 100
+if {[info exists ::env(SYNTH_WATCH_MARGIN)] && $::env(SYNTH_WATCH_MARGIN) ne ""} {
+  set watch_margin $::env(SYNTH_WATCH_MARGIN)
+}
+report_checks -path_count 100000 -slack_max $watch_margin -format end > $out_dir/endpoints.txt
 report_estimate > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 
