@@ -512,8 +512,10 @@ Each stage holds at most one carry-propagate add or one compare-select. The
 32-bit adds of stages 1, 6 and 8 are split into two 16-bit halves that are
 added side by side, and the carry out of the lower half selects the upper sum,
 because a 32-bit ripple adder does not fit the cycle at the slow corner. Each
-multiply takes one 16-bit half of the 32-bit error and one 8-bit half of a
-gain, so every product is at most 17 x 9 bits. Stage 5 saturates p and step to
+multiply takes one 8-bit quarter of the 32-bit error and one 8-bit half of a
+gain, so every product is at most 9 x 9 bits. Stage 3 adds the four products
+of each error half by two levels of full adders and one such split add.
+Stage 5 saturates p and step to
 the 31-bit signed range. This never changes a result, because max is below
 2^30 and every clamp that follows is to [0, max].
 
@@ -525,7 +527,7 @@ Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 =====  ===========================================================
 0      select the scope's latched operands, the set point for the package
 1      error, integrator ceiling of the scope
-2      eight partial products, error halves times gain halves
+2      sixteen partial products, error quarters times gain halves
 3      add the partial products of each error half
 4      join the halves, scale to budget units
 5      saturate p and step, drop a blocked step

@@ -38,8 +38,10 @@ module msk_cap_pi
   localparam int unsigned ERR_W = BUDGET_W + 2;
   localparam int unsigned ERR_HALF_W = ERR_W / 2;
   localparam int unsigned GAIN_HALF_W = GAIN_W / 2;
-  localparam int unsigned PART_W = ERR_HALF_W + GAIN_HALF_W;
-  localparam int unsigned PAIR_W = PART_W + GAIN_HALF_W + 1;
+  localparam int unsigned ERR_QUARTER_W = ERR_W / 4;
+  localparam int unsigned PART_W = ERR_QUARTER_W + GAIN_HALF_W;
+  localparam int unsigned PAIR_W = ERR_HALF_W + GAIN_W + 1;
+  localparam int unsigned PAIR_LOW_W = PAIR_W / 2;
   localparam int unsigned PROD_W = ERR_W + GAIN_W;
   localparam int unsigned SCALED_W = PROD_W - GAIN_FRAC;
   localparam int unsigned TERM_W = BUDGET_W + 1;
@@ -55,12 +57,16 @@ module msk_cap_pi
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Partial products of one gain
+  // Partial products of one gain, by error quarter and gain half
   typedef struct packed {
-    logic [PART_W-1:0] low_low;
-    logic [PART_W-1:0] low_high;
-    logic signed [PART_W:0] high_low;
-    logic signed [PART_W:0] high_high;
+    logic [PART_W-1:0] e0_g0;
+    logic [PART_W-1:0] e0_g1;
+    logic [PART_W-1:0] e1_g0;
+    logic [PART_W-1:0] e1_g1;
+    logic [PART_W-1:0] e2_g0;
+    logic [PART_W-1:0] e2_g1;
+    logic signed [PART_W:0] e3_g0;
+    logic signed [PART_W:0] e3_g1;
   } parts_t;
 
   logic [DEPTH-1:0] valid_q;
@@ -151,22 +157,74 @@ module msk_cap_pi
   term_t prop_term;
   term_t step_term;
 
+  // Multiply in quarters of the error, so that each product is short. The
+  // top quarter carries the sign.
   function automatic parts_t multiply(err_t err, gain_t gain);
     parts_t parts;
-    logic [ERR_HALF_W-1:0] err_low;
-    logic signed [ERR_HALF_W-1:0] err_high;
+    logic [ERR_QUARTER_W-1:0] err_0;
+    logic [ERR_QUARTER_W-1:0] err_1;
+    logic [ERR_QUARTER_W-1:0] err_2;
+    logic signed [ERR_QUARTER_W-1:0] err_3;
     logic [GAIN_HALF_W-1:0] gain_low;
     logic [GAIN_HALF_W-1:0] gain_high;
-    err_low = err[ERR_HALF_W-1:0];
-    err_high = err[ERR_W-1:ERR_HALF_W];
+    err_0 = err[ERR_QUARTER_W-1:0];
+    err_1 = err[2*ERR_QUARTER_W-1:ERR_QUARTER_W];
+    err_2 = err[3*ERR_QUARTER_W-1:2*ERR_QUARTER_W];
+    err_3 = err[ERR_W-1:3*ERR_QUARTER_W];
     gain_low = gain[GAIN_HALF_W-1:0];
     gain_high = gain[GAIN_W-1:GAIN_HALF_W];
-    parts.low_low = err_low * gain_low;
-    parts.low_high = err_low * gain_high;
-    parts.high_low = err_high * $signed({1'b0, gain_low});
-    parts.high_high = err_high * $signed({1'b0, gain_high});
+    parts.e0_g0 = err_0 * gain_low;
+    parts.e0_g1 = err_0 * gain_high;
+    parts.e1_g0 = err_1 * gain_low;
+    parts.e1_g1 = err_1 * gain_high;
+    parts.e2_g0 = err_2 * gain_low;
+    parts.e2_g1 = err_2 * gain_high;
+    parts.e3_g0 = err_3 * $signed({1'b0, gain_low});
+    parts.e3_g1 = err_3 * $signed({1'b0, gain_high});
     return parts;
   endfunction
+
+  // Add four rows of one error half by two levels of full adders and a split
+  // add, the upper half picked by the lower carry
+  function automatic pair_t pair_sum(pair_t first, pair_t second, pair_t third, pair_t fourth);
+    pair_t sum_1;
+    pair_t carry_1;
+    pair_t sum_2;
+    pair_t carry_2;
+    logic [PAIR_LOW_W:0] low;
+    logic [PAIR_W-PAIR_LOW_W-1:0] high_plain;
+    logic [PAIR_W-PAIR_LOW_W-1:0] high_raised;
+    sum_1 = first ^ second ^ third;
+    carry_1 = ((first & second) | (first & third) | (second & third)) << 1;
+    sum_2 = sum_1 ^ carry_1 ^ fourth;
+    carry_2 = ((sum_1 & carry_1) | (sum_1 & fourth) | (carry_1 & fourth)) << 1;
+    low = {1'b0, sum_2[PAIR_LOW_W-1:0]} + {1'b0, carry_2[PAIR_LOW_W-1:0]};
+    high_plain = sum_2[PAIR_W-1:PAIR_LOW_W] + carry_2[PAIR_W-1:PAIR_LOW_W];
+    high_raised = sum_2[PAIR_W-1:PAIR_LOW_W] + carry_2[PAIR_W-1:PAIR_LOW_W] + 1'b1;
+    return {low[PAIR_LOW_W] ? high_raised : high_plain, low[PAIR_LOW_W-1:0]};
+  endfunction
+
+  // Join the parts of each error half. Each join reads only its own half of
+  // the parts.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PAIR_W-2:0] low_pair(parts_t parts);
+    return (PAIR_W - 1)'(pair_sum(
+        pair_t'(parts.e0_g0),
+        pair_t'(parts.e0_g1) << GAIN_HALF_W,
+        pair_t'(parts.e1_g0) << ERR_QUARTER_W,
+        pair_t'(parts.e1_g1) << (ERR_QUARTER_W + GAIN_HALF_W)
+    ));
+  endfunction
+
+  function automatic pair_t high_pair(parts_t parts);
+    return pair_sum(
+        pair_t'(parts.e2_g0),
+        pair_t'(parts.e2_g1) << GAIN_HALF_W,
+        pair_t'(parts.e3_g0) <<< ERR_QUARTER_W,
+        pair_t'(parts.e3_g1) <<< (ERR_QUARTER_W + GAIN_HALF_W)
+    );
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // The synthesized adders ripple, and a 32-bit ripple misses the cycle at the
   // slow corner. Add the halves side by side and pick the upper half by the
@@ -279,10 +337,10 @@ module msk_cap_pi
 
   // Stage 3: add the partial products of each error half
   always_ff @(posedge clk) begin
-    s4_prop_low <= (PAIR_W - 1)'(s3_prop.low_low) + ((PAIR_W - 1)'(s3_prop.low_high) << GAIN_HALF_W);
-    s4_prop_high <= pair_t'(s3_prop.high_low) + (pair_t'(s3_prop.high_high) <<< GAIN_HALF_W);
-    s4_step_low <= (PAIR_W - 1)'(s3_step.low_low) + ((PAIR_W - 1)'(s3_step.low_high) << GAIN_HALF_W);
-    s4_step_high <= pair_t'(s3_step.high_low) + (pair_t'(s3_step.high_high) <<< GAIN_HALF_W);
+    s4_prop_low <= low_pair(s3_prop);
+    s4_prop_high <= high_pair(s3_prop);
+    s4_step_low <= low_pair(s3_step);
+    s4_step_high <= high_pair(s3_step);
     s4_thermal <= s3_thermal;
     s4_max <= s3_max;
     s4_integ <= s3_integ;
