@@ -38,6 +38,7 @@ module msk_rail_update
   localparam int unsigned SUM_W = 65;
   localparam int unsigned LOW_W = 32;
   localparam int unsigned HIGH_W = SUM_W - LOW_W;
+  localparam int unsigned HIGH_SEGMENT_W = 11;
   localparam int unsigned QUOTIENT_W = SUM_W - RM_COEF_FRAC;
   localparam int unsigned LOAD_SHIFT = 4;
 
@@ -292,8 +293,11 @@ module msk_rail_update
     end
 
     // Stage 4: high half, which leaves the sum floored by 2^20
+    // Its segments are shorter than the adder's own, because a 16-bit ripple
+    // and two selects left only some 40 ps at the slow corner.
     msk_rail_add #(
-        .WIDTH(HIGH_W)
+        .WIDTH(HIGH_W),
+        .SEGMENT_W(HIGH_SEGMENT_W)
     ) u_high (
         .left(s4_sum_high[state]),
         .right(s4_carry_high[state]),
