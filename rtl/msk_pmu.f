@@ -20,6 +20,8 @@ rtl/if/msk_temp_if.sv
 // Common wrappers
 rtl/common/msk_sync2.sv
 rtl/common/msk_csa_tree.sv
+rtl/common/msk_select_add.sv
+rtl/common/msk_csa_multiply.sv
 
 // Units
 rtl/regs/msk_regmap_pkg.sv

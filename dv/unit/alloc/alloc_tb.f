@@ -20,6 +20,8 @@ rtl/alloc/msk_alloc_scan_unit.sv
 rtl/alloc/msk_alloc_scan_tree.sv
 rtl/alloc/msk_alloc_scan.sv
 rtl/common/msk_csa_tree.sv
+rtl/common/msk_select_add.sv
+rtl/common/msk_csa_multiply.sv
 rtl/alloc/msk_alloc_water.sv
 rtl/alloc/msk_alloc_share_demand.sv
 rtl/alloc/msk_alloc_share.sv

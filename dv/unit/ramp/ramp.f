@@ -5,6 +5,8 @@ rtl/if/msk_ramp_if.sv
 rtl/if/msk_rampstat_if.sv
 rtl/ramp/msk_ramp_bucket.sv
 rtl/common/msk_csa_tree.sv
+rtl/common/msk_select_add.sv
+rtl/common/msk_csa_multiply.sv
 rtl/ramp/msk_ramp_count.sv
 rtl/ramp/msk_ramp_group_pick.sv
 rtl/ramp/msk_ramp_requests.sv
