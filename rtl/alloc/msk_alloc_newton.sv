@@ -20,8 +20,6 @@ module msk_alloc_newton
   localparam int unsigned SEED_BASE = SEED_ENTRIES + 1;
   localparam int unsigned SEED_DIVIDEND = 1 << 22;
   localparam int unsigned STEP_SHIFT = 16;
-  localparam int unsigned LOW_W = RESULT_W / 2;
-  localparam int unsigned HIGH_PART_W = RESULT_W - LOW_W;
 
   typedef logic [RESULT_W-1:0] result_t;
   typedef logic [SHIFT_W-1:0] shift_t;
@@ -75,26 +73,56 @@ module msk_alloc_newton
     s3_lead <= s2_lead;
   end
 
-  // Newton steps, each multiply split over two stages: the partial products
-  // of the low and high parts of the right operand, then their sum. The error
-  // term 2^17 - (((x * y) >> 16) + 1) equals the inverted 17 bits of
+  // Newton steps, each multiply split over two stages: the product in
+  // carry-save form, then the sum of its two rows. The error term
+  // 2^17 - (((x * y) >> 16) + 1) equals the inverted 17 bits of
   // (x * y) >> 16, because that quotient stays below 2^17 for every operand
   // (at most 65536), so no adder is needed between the products.
   typedef struct packed {
-    logic [RESULT_W+HIGH_PART_W-1:0] high;
-    logic [RESULT_W+LOW_W-1:0] low;
+    logic [PRODUCT_W-1:0] sum;
+    logic [PRODUCT_W-1:0] carry;
   } parts_t;
 
-  function automatic parts_t parts_of(result_t left, result_t right);
-    parts_t parts;
-    parts.high = (RESULT_W + HIGH_PART_W)'(left) * (RESULT_W + HIGH_PART_W)'(right[RESULT_W-1:LOW_W]);
-    parts.low = (RESULT_W + LOW_W)'(left) * (RESULT_W + LOW_W)'(right[LOW_W-1:0]);
-    return parts;
-  endfunction
+  localparam int unsigned STEPS = 4;
+  localparam int unsigned ADD_SEGMENTS = 3;
 
-  function automatic result_t product_high(parts_t parts);
-    return RESULT_W'(((PRODUCT_W'(parts.high) << LOW_W) + PRODUCT_W'(parts.low)) >> STEP_SHIFT);
-  endfunction
+  result_t multiply_left[STEPS];
+  result_t multiply_right[STEPS];
+  parts_t  multiply_parts[STEPS];
+  parts_t  add_parts[STEPS];
+  result_t add_high[STEPS];
+
+  for (genvar k = 0; k < STEPS; k++) begin : g_step
+    // The bits below the quotient and the carry out are dropped
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PRODUCT_W-1:0] product;
+    logic carry_out;
+    // verilator lint_on UNUSEDSIGNAL
+
+    msk_csa_multiply #(
+        .LEFT_W(RESULT_W),
+        .RIGHT_W(RESULT_W),
+        .PRODUCT_W(PRODUCT_W)
+    ) u_multiply (
+        .left(multiply_left[k]),
+        .right(multiply_right[k]),
+        .sum(multiply_parts[k].sum),
+        .carry(multiply_parts[k].carry)
+    );
+
+    msk_select_add #(
+        .WIDTH(PRODUCT_W),
+        .SEGMENTS(ADD_SEGMENTS)
+    ) u_add (
+        .left(add_parts[k].sum),
+        .right(add_parts[k].carry),
+        .carry_in(1'b0),
+        .sum(product),
+        .carry_out(carry_out)
+    );
+
+    assign add_high[k] = RESULT_W'(product >> STEP_SHIFT);
+  end
 
   // Multiply x by the seed
   result_t s4_x;
@@ -102,10 +130,13 @@ module msk_alloc_newton
   parts_t  s4_parts;
   shift_t  s4_lead;
 
+  assign multiply_left[0]  = s3_x;
+  assign multiply_right[0] = s3_seed;
+
   always_ff @(posedge clk) begin
     s4_x <= s3_x;
     s4_y <= s3_seed;
-    s4_parts <= parts_of(s3_x, s3_seed);
+    s4_parts <= multiply_parts[0];
     s4_lead <= s3_lead;
   end
 
@@ -114,10 +145,12 @@ module msk_alloc_newton
   result_t s5_q;
   shift_t  s5_lead;
 
+  assign add_parts[0] = s4_parts;
+
   always_ff @(posedge clk) begin
     s5_x <= s4_x;
     s5_y <= s4_y;
-    s5_q <= product_high(s4_parts);
+    s5_q <= add_high[0];
     s5_lead <= s4_lead;
   end
 
@@ -126,9 +159,12 @@ module msk_alloc_newton
   parts_t  s6_parts;
   shift_t  s6_lead;
 
+  assign multiply_left[1]  = s5_y;
+  assign multiply_right[1] = ~s5_q;
+
   always_ff @(posedge clk) begin
     s6_x <= s5_x;
-    s6_parts <= parts_of(s5_y, ~s5_q);
+    s6_parts <= multiply_parts[1];
     s6_lead <= s5_lead;
   end
 
@@ -136,9 +172,11 @@ module msk_alloc_newton
   result_t s7_y;
   shift_t  s7_lead;
 
+  assign add_parts[1] = s6_parts;
+
   always_ff @(posedge clk) begin
     s7_x <= s6_x;
-    s7_y <= product_high(s6_parts);
+    s7_y <= add_high[1];
     s7_lead <= s6_lead;
   end
 
@@ -147,9 +185,12 @@ module msk_alloc_newton
   parts_t  s8_parts;
   shift_t  s8_lead;
 
+  assign multiply_left[2]  = s7_y;
+  assign multiply_right[2] = s7_x;
+
   always_ff @(posedge clk) begin
     s8_y <= s7_y;
-    s8_parts <= parts_of(s7_y, s7_x);
+    s8_parts <= multiply_parts[2];
     s8_lead <= s7_lead;
   end
 
@@ -157,9 +198,11 @@ module msk_alloc_newton
   result_t s9_q;
   shift_t  s9_lead;
 
+  assign add_parts[2] = s8_parts;
+
   always_ff @(posedge clk) begin
     s9_y <= s8_y;
-    s9_q <= product_high(s8_parts);
+    s9_q <= add_high[2];
     s9_lead <= s8_lead;
   end
 
@@ -167,13 +210,18 @@ module msk_alloc_newton
   parts_t s10_parts;
   shift_t s10_lead;
 
+  assign multiply_left[3]  = s9_y;
+  assign multiply_right[3] = ~s9_q;
+
   always_ff @(posedge clk) begin
-    s10_parts <= parts_of(s9_y, ~s9_q);
+    s10_parts <= multiply_parts[3];
     s10_lead  <= s9_lead;
   end
 
+  assign add_parts[3] = s10_parts;
+
   always_ff @(posedge clk) begin
-    recip <= product_high(s10_parts);
+    recip <= add_high[3];
     shift <= s10_lead;
   end
 

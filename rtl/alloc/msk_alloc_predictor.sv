@@ -25,10 +25,6 @@ module msk_alloc_predictor
 );
 
   localparam int unsigned MAG_W = RAIL_SUM_W;
-  localparam int unsigned MAG_HI = MAG_W - MAG_W / 2;
-  localparam int unsigned MAG_LO = MAG_W / 2;
-  localparam int unsigned REC_HI = RECIP_W - RECIP_W / 2;
-  localparam int unsigned REC_LO = RECIP_W / 2;
   localparam int unsigned FULL_W = MAG_W + RECIP_W;
 
   // Take the differences of the two sums
@@ -48,39 +44,54 @@ module msk_alloc_predictor
     end
   end
 
-  // Convert each rail's power to current in partial products
-  localparam int unsigned UPPER_W = MAG_HI + RECIP_W + 1;
-  localparam int unsigned LOWER_W = MAG_LO + RECIP_W + 1;
-
-  localparam int unsigned CARRY_W = LOWER_W - MAG_LO;
-
-  // Join the halves in two segments side by side and pick the upper one by
-  // the lower carry, because the synthesized adders ripple and a ripple over
-  // all bits misses the cycle at the slow corner
-  function automatic logic [FULL_W-1:0] join_halves(logic [UPPER_W-1:0] high,
-                                                    logic [LOWER_W-1:0] low);
-    logic [CARRY_W:0] middle;
-    logic [UPPER_W-CARRY_W-1:0] top;
-    middle = {1'b0, high[CARRY_W-1:0]} + {1'b0, low[LOWER_W-1:MAG_LO]};
-    top = middle[CARRY_W] ? high[UPPER_W-1:CARRY_W] + 1'b1 : high[UPPER_W-1:CARRY_W];
-    return FULL_W'({top, middle[CARRY_W-1:0], low[MAG_LO-1:0]});
-  endfunction
+  // Convert each rail's power to current
+  // The product is reduced to a sum and a carry row in one stage, and the two
+  // rows are added by a carry-select adder in the next.
+  localparam int unsigned ADD_SEGMENTS = 4;
+  localparam int unsigned AMPS_W = FULL_W - RECIP_FRAC;
 
   logic [NUM_RAILS-1:0] negative[4];
   logic [MAG_W-1:0] magnitude[NUM_RAILS];
   recip_t recip_copy[NUM_RAILS];
-  logic [MAG_HI+REC_HI-1:0] part_hh[NUM_RAILS];
-  logic [MAG_HI+REC_LO-1:0] part_hl[NUM_RAILS];
-  logic [MAG_LO+REC_HI-1:0] part_lh[NUM_RAILS];
-  logic [MAG_LO+REC_LO-1:0] part_ll[NUM_RAILS];
-  logic [UPPER_W-1:0] upper[NUM_RAILS];
-  logic [LOWER_W-1:0] lower[NUM_RAILS];
+  logic [FULL_W-1:0] product_sum[NUM_RAILS];
+  logic [FULL_W-1:0] product_carry[NUM_RAILS];
+  logic [FULL_W-1:0] row_sum[NUM_RAILS];
+  logic [FULL_W-1:0] row_carry[NUM_RAILS];
+  // The fraction bits below the current and the carry out of the exact
+  // product are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FULL_W-1:0] product_next[NUM_RAILS];
+  logic [NUM_RAILS-1:0] product_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [AMPS_W-1:0] product[NUM_RAILS];
   logic [RAIL_CURRENT_W-1:0] amps[NUM_RAILS];
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail
+    msk_csa_multiply #(
+        .LEFT_W(MAG_W),
+        .RIGHT_W(RECIP_W),
+        .PRODUCT_W(FULL_W)
+    ) u_multiply (
+        .left(magnitude[r]),
+        .right(recip_copy[r]),
+        .sum(row_sum[r]),
+        .carry(row_carry[r])
+    );
+
+    msk_select_add #(
+        .WIDTH(FULL_W),
+        .SEGMENTS(ADD_SEGMENTS)
+    ) u_add (
+        .left(product_sum[r]),
+        .right(product_carry[r]),
+        .carry_in(1'b0),
+        .sum(product_next[r]),
+        .carry_out(product_carry_out[r])
+    );
+  end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
-      automatic recip_t recip = recip_copy[r];
-      automatic logic [FULL_W-1:0] full;
       negative[0][r] <= rail_delta[r][RAIL_SUM_W];
       magnitude[r] <= rail_delta[r][RAIL_SUM_W] ? MAG_W'(-rail_delta[r]) : MAG_W'(rail_delta[r]);
 
@@ -88,21 +99,19 @@ module msk_alloc_predictor
       // drives every consumer. The bank holds it from one commit to the next.
       recip_copy[r] <= rail_recip[r];
 
+      // Reduce the product rows
       negative[1][r] <= negative[0][r];
-      part_hh[r] <= magnitude[r][MAG_W-1:MAG_LO] * recip[RECIP_W-1:REC_LO];
-      part_hl[r] <= magnitude[r][MAG_W-1:MAG_LO] * recip[REC_LO-1:0];
-      part_lh[r] <= magnitude[r][MAG_LO-1:0] * recip[RECIP_W-1:REC_LO];
-      part_ll[r] <= magnitude[r][MAG_LO-1:0] * recip[REC_LO-1:0];
+      product_sum[r] <= row_sum[r];
+      product_carry[r] <= row_carry[r];
 
-      // Add the products of each magnitude half
+      // Add the two rows
       negative[2][r] <= negative[1][r];
-      upper[r] <= (UPPER_W'(part_hh[r]) << REC_LO) + UPPER_W'(part_hl[r]);
-      lower[r] <= (LOWER_W'(part_lh[r]) << REC_LO) + LOWER_W'(part_ll[r]);
+      product[r] <= product_next[r][FULL_W-1:RECIP_FRAC];
 
+      // Saturate to the current width
       negative[3][r] <= negative[2][r];
-      full = join_halves(upper[r], lower[r]) >> RECIP_FRAC;
-      amps[r] <= (full > FULL_W'({RAIL_CURRENT_W{1'b1}})) ? {RAIL_CURRENT_W{1'b1}} :
-          full[RAIL_CURRENT_W-1:0];
+      amps[r] <= (|product[r][AMPS_W-1:RAIL_CURRENT_W]) ? {RAIL_CURRENT_W{1'b1}} :
+          product[r][RAIL_CURRENT_W-1:0];
     end
   end
 

@@ -21,8 +21,6 @@ module msk_alloc_water #(
   localparam int unsigned SLICE_W = (VALUE_W + PARTS - 1) / PARTS;
   localparam int unsigned RECIP_PARTS = 2;
   localparam int unsigned RECIP_SLICE_W = (RECIP_W + RECIP_PARTS - 1) / RECIP_PARTS;
-  localparam int unsigned PART_W = SLICE_W + RECIP_SLICE_W;
-  localparam int unsigned ROWS = PARTS * RECIP_PARTS;
   localparam int unsigned PRODUCT_W = VALUE_W + RECIP_SHIFT;
 
   typedef logic [ENTRIES-1:0][RECIP_W-1:0] recip_table_t;
@@ -57,24 +55,24 @@ module msk_alloc_water #(
     for (int i = 0; i < PARTS; i++) recip[i] <= RECIP[count];
   end
 
-  // Multiply in parts of both operands and reduce the parts to two rows
-  logic [PART_W-1:0] part[PARTS][RECIP_PARTS];
-  logic [ROWS-1:0][PRODUCT_W-1:0] row;
+  // Multiply by one row for each reciprocal bit and reduce the rows to two.
+  // Each slice of a row reads the copies that belong to it.
+  logic [RECIP_W-1:0][PRODUCT_W-1:0] row;
   logic [PRODUCT_W-1:0] row_sum;
   logic [PRODUCT_W-1:0] row_carry;
 
-  always_comb begin
-    for (int i = 0; i < PARTS; i++) begin
-      for (int j = 0; j < RECIP_PARTS; j++) begin
-        part[i][j] = PART_W'(SLICE_W'(excess[j] >> (i * SLICE_W))) *
-            PART_W'(RECIP_SLICE_W'(recip[i] >> (j * RECIP_SLICE_W)));
-        row[i*RECIP_PARTS+j] = PRODUCT_W'(part[i][j]) << (i * SLICE_W + j * RECIP_SLICE_W);
-      end
+  for (genvar b = 0; b < RECIP_W; b++) begin : g_row
+    logic [VALUE_W-1:0] masked;
+
+    for (genvar k = 0; k < VALUE_W; k++) begin : g_bit
+      assign masked[k] = excess[b/RECIP_SLICE_W][k] & recip[k/SLICE_W][b];
     end
+
+    assign row[b] = PRODUCT_W'(masked) << b;
   end
 
   msk_csa_tree #(
-      .ROWS (ROWS),
+      .ROWS (RECIP_W),
       .WIDTH(PRODUCT_W)
   ) u_csa (
       .rows (row),
