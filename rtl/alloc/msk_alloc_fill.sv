@@ -129,12 +129,26 @@ module msk_alloc_fill
   end
 
   // Prefix sums over the package
+  // Each add is split into halves with the upper half picked by the lower
+  // carry, because the synthesized adders ripple.
+  localparam int unsigned LOW_W = SUM_W / 2;
+
+  function automatic logic [SUM_W-1:0] split_add(logic [SUM_W-1:0] left, logic [SUM_W-1:0] right);
+    logic [LOW_W:0] low;
+    logic [SUM_W-LOW_W-1:0] high_plain;
+    logic [SUM_W-LOW_W-1:0] high_raised;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    high_plain = left[SUM_W-1:LOW_W] + right[SUM_W-1:LOW_W];
+    high_raised = left[SUM_W-1:LOW_W] + right[SUM_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_raised : high_plain, low[LOW_W-1:0]};
+  endfunction
+
   for (genvar lv = 0; lv < CORE_W - 1; lv++) begin : g_pkg_prefix
     always_ff @(posedge clk) begin
       for (int i = 0; i < NUM_CORES; i++) begin
         pkg_el[lv+1][i] <= pkg_el[lv][i];
         if (i >= (1 << lv)) begin
-          pkg_sum[lv+1][i] <= pkg_sum[lv][i] + pkg_sum[lv][i-(1<<lv)];
+          pkg_sum[lv+1][i] <= split_add(pkg_sum[lv][i], pkg_sum[lv][i-(1<<lv)]);
         end else begin
           pkg_sum[lv+1][i] <= pkg_sum[lv][i];
         end

@@ -45,11 +45,59 @@ module msk_alloc_round
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] volt_fits;
 
+  // Each rise is the difference where it is positive. The sign of the one
+  // difference picks it, so no compare runs beside the subtract.
+  localparam int unsigned DIFF_W = POWER_W + 1;
+
+  logic [DIFF_W-1:0] diff_up[NUM_CORES];
+  logic [DIFF_W-1:0] diff_volt[NUM_CORES];
+  logic [DIFF_W-1:0] diff_follow[NUM_CORES];
+
+  // The carries out of the modulo differences are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] diff_carry[NUM_CORES];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rise
+    msk_select_add #(
+        .WIDTH(DIFF_W),
+        .SEGMENTS(2)
+    ) u_up (
+        .left({1'b0, price_up[c]}),
+        .right({1'b1, ~price[c]}),
+        .carry_in(1'b1),
+        .sum(diff_up[c]),
+        .carry_out(diff_carry[c][0])
+    );
+
+    msk_select_add #(
+        .WIDTH(DIFF_W),
+        .SEGMENTS(2)
+    ) u_volt (
+        .left({1'b0, price_volt[c]}),
+        .right({1'b1, ~price[c]}),
+        .carry_in(1'b1),
+        .sum(diff_volt[c]),
+        .carry_out(diff_carry[c][1])
+    );
+
+    msk_select_add #(
+        .WIDTH(DIFF_W),
+        .SEGMENTS(2)
+    ) u_follow (
+        .left({1'b0, price_up[c]}),
+        .right({1'b1, ~price_volt[c]}),
+        .carry_in(1'b1),
+        .sum(diff_follow[c]),
+        .carry_out(diff_carry[c][2])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      rise_up[c] <= (price_up[c] > price[c]) ? price_up[c] - price[c] : '0;
-      rise_volt[c] <= (price_volt[c] > price[c]) ? price_volt[c] - price[c] : '0;
-      rise_follow[c] <= (price_up[c] > price_volt[c]) ? price_up[c] - price_volt[c] : '0;
+      rise_up[c] <= diff_up[c][POWER_W] ? '0 : diff_up[c][POWER_W-1:0];
+      rise_volt[c] <= diff_volt[c][POWER_W] ? '0 : diff_volt[c][POWER_W-1:0];
+      rise_follow[c] <= diff_follow[c][POWER_W] ? '0 : diff_follow[c][POWER_W-1:0];
       can_raise[c] <= (level[c] < ceil_level[c]) && (price_up[c] <= thermal[c]);
       lift[c] <= level[c] >= rail_level[c/PER_RAIL];
       volt_fits[c] <= (price_volt[c] <= thermal[c]) || hot[c];
@@ -67,17 +115,51 @@ module msk_alloc_round
     end
   end
 
-  // Take the slack and the rail voltage steps once the trees settle
+  // Take the slack and the payers' costs once the trees settle
+  // A payer's cost adds the rail's voltage step to its own rise here, so that
+  // the delta stage below only selects.
   logic signed [SLACK_W-1:0] rail_slack[NUM_RAILS];
   logic signed [SLACK_W-1:0] pkg_slack;
-  logic [RAIL_SUM_W-1:0] lift_cost[NUM_RAILS];
+  logic [DELTA_W-1:0] payer_cost[NUM_CORES];
+  logic [DELTA_W-1:0] payer_cost_next[NUM_CORES];
+
+  // The carry out of the modulo sum is dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_CORES-1:0] payer_cost_carry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_cost
+    logic [DELTA_W-1:0] rise;
+    logic [DELTA_W-1:0] step;
+    logic [DELTA_W-1:0] volt_inv;
+    logic [DELTA_W-2:0] majority;
+
+    // Reduce rise_up + step - rise_volt to two rows
+    assign rise = DELTA_W'(rise_up[c]);
+    assign step = DELTA_W'(step_rail[c/PER_RAIL]);
+    assign volt_inv = ~DELTA_W'(rise_volt[c]);
+    assign majority = (DELTA_W - 1)'((rise & step) | (rise & volt_inv) | (step & volt_inv));
+
+    msk_select_add #(
+        .WIDTH(DELTA_W),
+        .SEGMENTS(2)
+    ) u_add (
+        .left(rise ^ step ^ volt_inv),
+        .right({majority, 1'b0}),
+        .carry_in(1'b1),
+        .sum(payer_cost_next[c]),
+        .carry_out(payer_cost_carry[c])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (capture) begin
       pkg_slack <= $signed({1'b0, grant}) - $signed(SLACK_W'(price_total));
       for (int r = 0; r < NUM_RAILS; r++) begin
         rail_slack[r] <= $signed({1'b0, rail_budget[r]}) - $signed(SLACK_W'(price_rail[r]));
-        lift_cost[r]  <= step_rail[r];
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        payer_cost[c] <= payer_cost_next[c];
       end
     end
   end
@@ -117,7 +199,7 @@ module msk_alloc_round
     payer <= payer_now;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (payer_now[c]) begin
-        delta[c] <= DELTA_W'(rise_up[c]) + DELTA_W'(lift_cost[c/PER_RAIL]) - DELTA_W'(rise_volt[c]);
+        delta[c] <= payer_cost[c];
       end else if (lift[c]) begin
         delta[c] <= DELTA_W'(rise_follow[c]);
       end else begin
