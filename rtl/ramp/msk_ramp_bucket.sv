@@ -15,6 +15,7 @@ module msk_ramp_bucket
 );
 
   localparam int unsigned SUM_W = RAIL_CURRENT_W + 2;
+  localparam int unsigned ADD_SEGMENTS = 3;
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -27,28 +28,27 @@ module msk_ramp_bucket
   sum_t wide_tokens;
   sum_t wide_rate;
   sum_t wide_size_inv;
-  rail_current_t refill_sum;
-  sum_t refill_excess;
-  sum_t rate_excess;
+  sum_t refill_excess_sum;
+  sum_t refill_excess_carry;
   logic refill_over;
   logic rate_over;
 
-  // Three or four rows to two by full adders, then one carry-propagate add
-  function automatic sum_t add3(sum_t first, sum_t second, sum_t third, logic carry_in);
-    sum_t row_sum;
-    sum_t row_carry;
-    row_sum   = first ^ second ^ third;
-    row_carry = ((first & second) | (first & third) | (second & third)) << 1;
-    return row_sum + row_carry + SUM_W'(carry_in);
+  // Only the sign bits of the compare sums are read, and every carry out of
+  // the top bit is dropped, because the sums are modulo 2^SUM_W
+  // verilator lint_off UNUSEDSIGNAL
+  sum_t refill_sum;
+  sum_t refill_excess;
+  sum_t rate_excess;
+  logic [2:0] refill_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Three rows to two by full adders
+  function automatic sum_t row_sum(sum_t first, sum_t second, sum_t third);
+    return first ^ second ^ third;
   endfunction
 
-  function automatic sum_t add4(sum_t first, sum_t second, sum_t third, sum_t fourth,
-                                logic carry_in);
-    sum_t row_sum;
-    sum_t row_carry;
-    row_sum   = first ^ second ^ third;
-    row_carry = ((first & second) | (first & third) | (second & third)) << 1;
-    return add3(row_sum, row_carry, fourth, carry_in);
+  function automatic sum_t row_carry(sum_t first, sum_t second, sum_t third);
+    return ((first & second) | (first & third) | (second & third)) << 1;
   endfunction
 
   assign wide_tokens = SUM_W'(tokens_q);
@@ -56,13 +56,49 @@ module msk_ramp_bucket
   assign wide_size_inv = ~SUM_W'(size);
 
   // Refill alone, sum and saturation compare side by side
-  assign refill_sum = RAIL_CURRENT_W'(wide_tokens + wide_rate);
-  assign refill_excess = add3(wide_tokens, wide_rate, wide_size_inv, 1'b0);
+  // Every carry-propagate add below is split into segments with a carry
+  // select, because the bucket updates every cycle and a ripple over all bits
+  // misses the cycle at the slow corner.
+  msk_select_add #(
+      .WIDTH(SUM_W),
+      .SEGMENTS(ADD_SEGMENTS)
+  ) u_refill_add (
+      .left(wide_tokens),
+      .right(wide_rate),
+      .carry_in(1'b0),
+      .sum(refill_sum),
+      .carry_out(refill_carry_out[0])
+  );
+
+  assign refill_excess_sum = row_sum(wide_tokens, wide_rate, wide_size_inv);
+  assign refill_excess_carry = row_carry(wide_tokens, wide_rate, wide_size_inv);
+
+  msk_select_add #(
+      .WIDTH(SUM_W),
+      .SEGMENTS(ADD_SEGMENTS)
+  ) u_refill_excess_add (
+      .left(refill_excess_sum),
+      .right(refill_excess_carry),
+      .carry_in(1'b0),
+      .sum(refill_excess),
+      .carry_out(refill_carry_out[1])
+  );
+
   assign refill_over = !refill_excess[SUM_W-1];
-  assign refill_only = refill_over ? size : refill_sum;
+  assign refill_only = refill_over ? size : RAIL_CURRENT_W'(refill_sum);
 
   // An overdrawn bucket keeps only this cycle's refill
-  assign rate_excess = wide_rate + wide_size_inv;
+  msk_select_add #(
+      .WIDTH(SUM_W),
+      .SEGMENTS(ADD_SEGMENTS)
+  ) u_rate_excess_add (
+      .left(wide_rate),
+      .right(wide_size_inv),
+      .carry_in(1'b0),
+      .sum(rate_excess),
+      .carry_out(refill_carry_out[2])
+  );
+
   assign rate_over = !rate_excess[SUM_W-1];
   assign rate_capped = rate_over ? size : RAIL_CURRENT_W'(rate);
 
@@ -72,17 +108,66 @@ module msk_ramp_bucket
   // add before the selects.
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     sum_t wide_step_inv;
-    sum_t remainder;
-    rail_current_t charged_sum;
-    sum_t charged_excess;
+    sum_t charged_row_sum;
+    sum_t charged_row_carry;
+    sum_t excess_row_sum;
+    sum_t excess_row_carry;
     logic short_of_step;
     logic charged_over;
 
+    // verilator lint_off UNUSEDSIGNAL
+    sum_t remainder;
+    sum_t charged_sum;
+    sum_t charged_excess;
+    logic [2:0] carry_out;
+    // verilator lint_on UNUSEDSIGNAL
+
     assign wide_step_inv = ~SUM_W'(group_step[g]);
-    assign remainder = wide_tokens + wide_step_inv + SUM_W'(1);
+
+    // Tokens less the step, for the clamp at zero
+    msk_select_add #(
+        .WIDTH(SUM_W),
+        .SEGMENTS(ADD_SEGMENTS)
+    ) u_remainder_add (
+        .left(wide_tokens),
+        .right(wide_step_inv),
+        .carry_in(1'b1),
+        .sum(remainder),
+        .carry_out(carry_out[0])
+    );
+
     assign short_of_step = remainder[SUM_W-1];
-    assign charged_sum = RAIL_CURRENT_W'(add3(wide_tokens, wide_rate, wide_step_inv, 1'b1));
-    assign charged_excess = add4(wide_tokens, wide_rate, wide_step_inv, wide_size_inv, 1'b1);
+
+    // Tokens less the step plus the refill
+    assign charged_row_sum = row_sum(wide_tokens, wide_rate, wide_step_inv);
+    assign charged_row_carry = row_carry(wide_tokens, wide_rate, wide_step_inv);
+
+    msk_select_add #(
+        .WIDTH(SUM_W),
+        .SEGMENTS(ADD_SEGMENTS)
+    ) u_charged_add (
+        .left(charged_row_sum),
+        .right(charged_row_carry),
+        .carry_in(1'b1),
+        .sum(charged_sum),
+        .carry_out(carry_out[1])
+    );
+
+    // The same against the size, for the saturation
+    assign excess_row_sum = row_sum(charged_row_sum, charged_row_carry, wide_size_inv);
+    assign excess_row_carry = row_carry(charged_row_sum, charged_row_carry, wide_size_inv);
+
+    msk_select_add #(
+        .WIDTH(SUM_W),
+        .SEGMENTS(ADD_SEGMENTS)
+    ) u_excess_add (
+        .left(excess_row_sum),
+        .right(excess_row_carry),
+        .carry_in(1'b1),
+        .sum(charged_excess),
+        .carry_out(carry_out[2])
+    );
+
     assign charged_over = !charged_excess[SUM_W-1];
 
     always_comb begin
@@ -91,7 +176,7 @@ module msk_ramp_bucket
       end else if (charged_over) begin
         after_charge[g] = size;
       end else begin
-        after_charge[g] = charged_sum;
+        after_charge[g] = RAIL_CURRENT_W'(charged_sum);
       end
     end
   end

@@ -16,7 +16,6 @@ module msk_ramp_slots
   timer_t [  NUM_SLOTS-1:0] remaining_q;
   logic   [  NUM_SLOTS-1:0] busy;
   logic   [  NUM_SLOTS-1:0] first_free;
-  logic   [  NUM_SLOTS-1:0] busy_next;
   logic   [RAMP_CONC_W-1:0] busy_count;
   logic   [RAMP_CONC_W-1:0] active_q;
 
@@ -48,24 +47,38 @@ module msk_ramp_slots
     end
   end
 
-  // Count the slots in use next cycle
+  // Count the slots in use next cycle, with and without a grant
+  // Both counts are formed ahead of take and picked by it, because take
+  // arrives late from the grant pick.
+  logic [NUM_SLOTS-1:0] busy_kept;
+  logic [NUM_SLOTS-1:0] busy_taken;
+  logic [RAMP_CONC_W-1:0] count_kept;
+  logic [RAMP_CONC_W-1:0] count_taken;
+
   always_comb begin
     for (int j = 0; j < NUM_SLOTS; j++) begin
-      if (take && first_free[j]) begin
-        busy_next[j] = hold_time != '0;
-      end else begin
-        busy_next[j] = |remaining_q[j][TIMER_W-1:1];
-      end
+      busy_kept[j] = |remaining_q[j][TIMER_W-1:1];
+      busy_taken[j] = first_free[j] ? hold_time != '0 : busy_kept[j];
     end
   end
 
   msk_ramp_count #(
       .NUM_BITS(NUM_SLOTS),
       .WIDTH(RAMP_CONC_W)
-  ) u_count (
-      .bits (busy_next),
-      .count(busy_count)
+  ) u_count_kept (
+      .bits (busy_kept),
+      .count(count_kept)
   );
+
+  msk_ramp_count #(
+      .NUM_BITS(NUM_SLOTS),
+      .WIDTH(RAMP_CONC_W)
+  ) u_count_taken (
+      .bits (busy_taken),
+      .count(count_taken)
+  );
+
+  assign busy_count = take ? count_taken : count_kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
