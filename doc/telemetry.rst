@@ -104,8 +104,10 @@ counters are exempt, because each half of a counter only increments, and an
 incrementer's carry into a bit is the AND of the bits below it, which
 synthesis builds as a tree. Each 80-bit add is split into two 40-bit halves in
 consecutive cycles, with the carry out of the low half registered between
-them. Each 40-bit half is a carry-select adder of 16-bit segments, in which
-the carry out of one segment picks the precomputed sum of the next.
+them. Each 40-bit half is a carry-select adder of 10-bit segments, in which
+the carry out of one segment picks the precomputed sum of the next. The
+segments are short, because the high half's sum passes the commit and
+snapshot selects in the same cycle.
 
 These adds compute the new counts beside the counters, and a counter is only
 ever written with a fully resolved value. No carry is in flight in a counter
@@ -115,7 +117,9 @@ correction on the read path.
 The 48-bit cycle counters are kept as two 24-bit halves. A flag registered
 with the low half says that it is all ones, so the high half steps on the same
 edge as the low half wraps, and the counter holds its exact count after every
-edge.
+edge. Both halves are incremented ahead of the count enable, which only picks
+the incremented or the held value, because some enables come late in the cycle
+from the ramp limiter's grants.
 
 Commit timing
 -------------

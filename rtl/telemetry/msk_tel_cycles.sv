@@ -24,9 +24,15 @@ module msk_tel_cycles #(
 
   // The high half steps in the cycle the low half wraps. The wrap is known a
   // cycle ahead from low_full_q, so no carry is ever pending and every edge
-  // leaves the exact count.
-  assign low_next  = low_q + LOW_W'(count);
-  assign high_next = high_q + HIGH_W'(count && low_full_q);
+  // leaves the exact count. Both halves are stepped ahead of count and picked
+  // by it, because count arrives late from the ramp grants.
+  logic [LOW_W-1:0] low_step;
+  logic [HIGH_W-1:0] high_step;
+
+  assign low_step  = low_q + LOW_W'(1);
+  assign high_step = high_q + HIGH_W'(1);
+  assign low_next  = count ? low_step : low_q;
+  assign high_next = (count && low_full_q) ? high_step : high_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
