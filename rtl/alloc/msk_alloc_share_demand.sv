@@ -81,35 +81,29 @@ module msk_alloc_share_demand
   end
 
   // Add up both products and keep the smaller one
-  // The carries out of the exact products are dropped
+  // Each pair is added in two halves side by side and the upper half picked
+  // by the lower carry, because the synthesized adders ripple. With two
+  // adder instances here, synthesis moved the select in front of one shared
+  // carry chain.
+  localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
+
   logic [KEY_PRODUCT_W-1:0] excess_scaled;
   logic [KEY_PRODUCT_W-1:0] total_scaled;
   logic [KEY_PRODUCT_W-1:0] scaled;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] scaled_carry;
-  // verilator lint_on UNUSEDSIGNAL
 
-  msk_select_add #(
-      .WIDTH(KEY_PRODUCT_W),
-      .SEGMENTS(ADD_SEGMENTS)
-  ) u_excess_add (
-      .left(excess_sum),
-      .right(excess_carry),
-      .carry_in(1'b0),
-      .sum(excess_scaled),
-      .carry_out(scaled_carry[0])
-  );
+  function automatic logic [KEY_PRODUCT_W-1:0] split_add(logic [KEY_PRODUCT_W-1:0] left,
+                                                         logic [KEY_PRODUCT_W-1:0] right);
+    logic [LOW_W:0] low;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_zero;
+    logic [KEY_PRODUCT_W-LOW_W-1:0] high_one;
+    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+    high_zero = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W];
+    high_one = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W] + 1'b1;
+    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
+  endfunction
 
-  msk_select_add #(
-      .WIDTH(KEY_PRODUCT_W),
-      .SEGMENTS(ADD_SEGMENTS)
-  ) u_total_add (
-      .left(total_sum),
-      .right(total_carry),
-      .carry_in(1'b0),
-      .sum(total_scaled),
-      .carry_out(scaled_carry[1])
-  );
+  assign excess_scaled = split_add(excess_sum, excess_carry);
+  assign total_scaled  = split_add(total_sum, total_carry);
 
   always_ff @(posedge clk) begin
     scaled <= excess_smaller ? excess_scaled : total_scaled;

@@ -13,7 +13,6 @@ module msk_tel_split_add #(
 );
 
   localparam int unsigned HIGH_W = WIDTH - LOW_W;
-  localparam int unsigned SEGMENT_W = 10;
 
   logic [LOW_W:0] low;
   logic [LOW_W-1:0] low_q;
@@ -24,8 +23,7 @@ module msk_tel_split_add #(
 
   // Add the low halves and hold the high rows beside them
   msk_tel_add #(
-      .WIDTH(LOW_W + 1),
-      .SEGMENT_W(SEGMENT_W)
+      .WIDTH(LOW_W + 1)
   ) u_low (
       .left({1'b0, sum_row[LOW_W-1:0]}),
       .right({1'b0, carry_row[LOW_W-1:0]}),
@@ -47,11 +45,8 @@ module msk_tel_split_add #(
   end
 
   // Add the high halves with the registered carry
-  // The segments are shorter than the adder's own, because the sum goes on
-  // through the commit and snapshot selects in the same cycle.
   msk_tel_add #(
-      .WIDTH(HIGH_W),
-      .SEGMENT_W(SEGMENT_W)
+      .WIDTH(HIGH_W)
   ) u_high (
       .left(high_sum_q),
       .right(high_carry_q),
