@@ -104,10 +104,8 @@ counters are exempt, because each half of a counter only increments, and an
 incrementer's carry into a bit is the AND of the bits below it, which
 synthesis builds as a tree. Each 80-bit add is split into two 40-bit halves in
 consecutive cycles, with the carry out of the low half registered between
-them. Each 40-bit half is a carry-select adder of 10-bit segments, in which
-the carry out of one segment picks the precomputed sum of the next. The
-segments are short, because the high half's sum passes the commit and
-snapshot selects in the same cycle.
+them. Each 40-bit half is a carry-select adder of 16-bit segments, in which
+the carry out of one segment picks the precomputed sum of the next.
 
 These adds compute the new counts beside the counters, and a counter is only
 ever written with a fully resolved value. No carry is in flight in a counter
