@@ -116,7 +116,9 @@ correction on the read path.
 The 48-bit cycle counters are kept as two 24-bit halves. A flag registered
 with the low half says that it is all ones, so the high half steps on the same
 edge as the low half wraps, and the counter holds its exact count after every
-edge.
+edge. Both halves are incremented ahead of the count enable, which only picks
+the incremented or the held value, because some enables come late in the cycle
+from the ramp limiter's grants.
 
 Commit timing
 -------------
