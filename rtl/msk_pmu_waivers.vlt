@@ -12,6 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_cfg_if.sv" -match "*'policy'*"
 
 // No unit reads the rail model's per-rail refresh strobe yet, and the register block reads the outputs it qualifies.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_railstate_if.sv" -match "*'valid'*"
-
-// The idle unit is the only reader of the fresh-clock flags, and it takes them up in its next revision.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/msk_opstate_if.sv" -match "*'clk_fresh'*"
