@@ -69,6 +69,7 @@ rtl/alloc/msk_alloc_lanes.sv
 rtl/alloc/msk_alloc_output.sv
 rtl/alloc/msk_budget_allocator.sv
 rtl/seq/msk_seq_max_tree.sv
+rtl/seq/msk_seq_handshake.sv
 rtl/seq/msk_seq_clk_channel.sv
 rtl/seq/msk_seq_vreg_channel.sv
 rtl/seq/msk_seq_rail.sv

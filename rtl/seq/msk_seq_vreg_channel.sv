@@ -26,13 +26,7 @@ module msk_seq_vreg_channel
 );
 
   localparam int unsigned REM_W = VRAIL_W + SLEW_FRAC;
-  localparam vrail_t TOP_VRAIL = VRAIL_W'(255 * 200);
-
-  typedef enum logic [1:0] {
-    HS_IDLE,
-    HS_REQ,
-    HS_RETURN
-  } hs_state_e;
+  localparam vcode_t TOP_VCODE = '1;
 
   typedef enum logic [2:0] {
     WAIT_IDLE,
@@ -42,116 +36,93 @@ module msk_seq_vreg_channel
     WAIT_SETTLE
   } wait_state_e;
 
-  hs_state_e hs_state;
   wait_state_e wait_state;
-  timer_t age;
   timer_t settle_count;
-  logic ack_q;
-  logic requested;
-  logic reissue;
   logic known;
   logic clean;
   vcode_t vhigh;
+
+  // Handshake
+  logic slewing;
+  logic start;
+  logic done;
+  logic expire;
+  logic reissue;
+  logic fault;
+  vcode_t start_code;
 
   // Slew model
   vcode_t pend_target;
   vcode_t pend_start;
   logic pend_up;
   vcode_t distance;
+  vcode_t distance_next;
+  logic [VCODE_W+1:0] distance_x3;
   vcode_t model_target;
+  vrail_t model_volt;
+  vrail_t vhigh_volt;
   logic model_up;
   logic [REM_W-1:0] rem;
 
-  logic fault;
-  logic ack_rise;
-  logic expired;
-  logic start;
-  vcode_t start_code;
-  logic timeout_set;
-  logic stray_set;
   logic [REM_W-1:0] step;
   logic [REM_W:0] rem_diff;
 
-  assign fault = timeout_fault | stray_fault;
-  assign ack_rise = ack & ~ack_q;
-  assign expired = (age >= timeout);
-  assign idle = (hs_state == HS_IDLE) & (wait_state == WAIT_IDLE) & ~reissue;
-  assign ready = idle & ~ack;
-  assign start = (hs_state == HS_IDLE) & (wait_state == WAIT_IDLE) & ~ack & (reissue | issue);
+  msk_seq_handshake u_handshake (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue(issue),
+      .busy(slewing),
+      .timeout(timeout),
+      .fault_clr(fault_clr),
+      .ack(ack),
+      .req(req),
+      .ready(ready),
+      .idle(idle),
+      .start(start),
+      .done(done),
+      .expire(expire),
+      .reissue(reissue),
+      .fault(fault),
+      .timeout_fault(timeout_fault),
+      .stray_fault(stray_fault)
+  );
+
+  assign slewing = (wait_state != WAIT_IDLE);
   assign start_code = reissue ? setpoint : issue_code;
+  assign distance_next = pend_up ? (pend_target - pend_start) : (pend_start - pend_target);
 
   // Treat a zero slew step as the smallest step so the wait stays bounded
   assign step = (slew_step == '0) ? REM_W'(1) : REM_W'(slew_step);
   assign rem_diff = {1'b0, rem} - {1'b0, step};
 
-  // Fault events
-  always_comb begin
-    timeout_set = 1'b0;
-    stray_set   = 1'b0;
-    if ((hs_state == HS_REQ) && !ack && expired) timeout_set = 1'b1;
-    if ((hs_state == HS_RETURN) && ack && expired) timeout_set = 1'b1;
-    if ((hs_state != HS_REQ) && ack_rise) stray_set = 1'b1;
-  end
-
-  // Handshake and bounds
+  // Bounds
+  // vhigh resets to the top code, because the regulator may hold any code until the first
+  // clean handshake.
   always_ff @(posedge clk) begin
-    // Leave reset in the return phase, so an acknowledge still high runs its timeout
     if (!rst_n) begin
-      hs_state <= HS_RETURN;
-      age <= timer_t'(1);
-      req <= 1'b0;
       setpoint <= '0;
       vfloor <= '0;
-      vhigh <= '0;
+      vhigh <= TOP_VCODE;
       known <= 1'b0;
-      requested <= 1'b0;
       clean <= 1'b0;
       pend_target <= '0;
       pend_start <= '0;
       pend_up <= 1'b0;
     end else begin
-      case (hs_state)
-        HS_IDLE: begin
-          if (start) begin
-            hs_state <= HS_REQ;
-            age <= timer_t'(1);
-            req <= 1'b1;
-            requested <= 1'b1;
-            setpoint <= start_code;
-            if (start_code < vfloor) vfloor <= start_code;
-            if (!requested || (start_code > vhigh)) vhigh <= start_code;
-          end else if (ack && fault_clr) begin
-            // Restart the return-phase timeout, so an acknowledge still high faults again
-            hs_state <= HS_RETURN;
-            age <= timer_t'(1);
-          end
-        end
+      if (start) begin
+        setpoint <= start_code;
+        if (start_code < vfloor) vfloor <= start_code;
+        if (start_code > vhigh) vhigh <= start_code;
+      end
 
-        HS_REQ: begin
-          if (ack) begin
-            hs_state <= HS_RETURN;
-            age <= timer_t'(1);
-            req <= 1'b0;
-            clean <= ~fault;
-            pend_target <= setpoint;
-            pend_up <= (setpoint > vfloor);
-            pend_start <= (setpoint > vfloor) ? vfloor : vhigh;
-          end else if (expired) begin
-            hs_state <= HS_IDLE;
-            req <= 1'b0;
-            known <= 1'b0;
-          end else begin
-            age <= age + timer_t'(1);
-          end
-        end
+      if (done) begin
+        clean <= ~fault;
+        pend_target <= setpoint;
+        pend_up <= (setpoint > vfloor);
+        pend_start <= (setpoint > vfloor) ? vfloor : vhigh;
+      end
 
-        HS_RETURN: begin
-          if (!ack || expired) hs_state <= HS_IDLE;
-          else age <= age + timer_t'(1);
-        end
-
-        default: hs_state <= HS_IDLE;
-      endcase
+      if (expire) known <= 1'b0;
 
       // Narrow the bounds once the slew wait is over
       if ((wait_state == WAIT_SETTLE) && (settle_count >= settle) && clean) begin
@@ -167,26 +138,32 @@ module msk_seq_vreg_channel
     if (!rst_n) begin
       wait_state <= WAIT_IDLE;
       distance <= '0;
+      distance_x3 <= '0;
       model_target <= '0;
+      model_volt <= '0;
       model_up <= 1'b0;
       rem <= '0;
       settle_count <= '0;
     end else begin
       case (wait_state)
         WAIT_IDLE: begin
-          if ((hs_state == HS_REQ) && ack) wait_state <= WAIT_DIST;
+          if (done) wait_state <= WAIT_DIST;
         end
 
+        // Triple the distance here, so the load below is a single add
         WAIT_DIST: begin
-          distance   <= pend_up ? (pend_target - pend_start) : (pend_start - pend_target);
+          distance <= distance_next;
+          distance_x3 <= {2'b00, distance_next} + {1'b0, distance_next, 1'b0};
           wait_state <= WAIT_LOAD;
         end
 
         // Load 51200 x distance, the distance in rail codes with eight fraction bits
         WAIT_LOAD: begin
           model_target <= pend_target;
+          model_volt <= (VRAIL_W'(pend_target) << 7) + (VRAIL_W'(pend_target) << 6)
+              + (VRAIL_W'(pend_target) << 3);
           model_up <= pend_up;
-          rem <= (REM_W'(distance) << 15) + (REM_W'(distance) << 14) + (REM_W'(distance) << 11);
+          rem <= (REM_W'(distance_x3) << 14) + (REM_W'(distance) << 11);
           wait_state <= WAIT_SLEW;
         end
 
@@ -208,38 +185,20 @@ module msk_seq_vreg_channel
     end
   end
 
-  // Voltage in force
-  // Hold the top regulator code until the first request and load it in reset cycles too. The
-  // table's top voltage resets to 0 and may not be written yet.
-  always_ff @(posedge clk) begin
-    if (!rst_n || !requested) begin
-      vforce <= TOP_VRAIL;
-    end else if (!known) begin
-      vforce <= (VRAIL_W'(vhigh) << 7) + (VRAIL_W'(vhigh) << 6) + (VRAIL_W'(vhigh) << 3);
-    end else if (model_up) begin
-      vforce <= (VRAIL_W'(model_target) << 7) + (VRAIL_W'(model_target) << 6)
-          + (VRAIL_W'(model_target) << 3) - rem[REM_W-1:SLEW_FRAC];
-    end else begin
-      vforce <= (VRAIL_W'(model_target) << 7) + (VRAIL_W'(model_target) << 6)
-          + (VRAIL_W'(model_target) << 3) + rem[REM_W-1:SLEW_FRAC];
-    end
-  end
+  assign vhigh_volt = (VRAIL_W'(vhigh) << 7) + (VRAIL_W'(vhigh) << 6) + (VRAIL_W'(vhigh) << 3);
 
-  // Sticky faults and re-issue
+  // Voltage in force
+  // Load the top regulator code in reset cycles too, where vhigh already reads it. The table's
+  // top voltage resets to 0 and may not be written yet.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ack_q <= 1'b1;
-      timeout_fault <= 1'b0;
-      stray_fault <= 1'b0;
-      reissue <= 1'b0;
+      vforce <= vrail_t'(VRAIL_PER_VCODE * 255);
+    end else if (!known) begin
+      vforce <= vhigh_volt;
+    end else if (model_up) begin
+      vforce <= model_volt - rem[REM_W-1:SLEW_FRAC];
     end else begin
-      ack_q <= ack;
-      timeout_fault <= timeout_set | (timeout_fault & ~fault_clr);
-      stray_fault <= stray_set | (stray_fault & ~fault_clr);
-
-      if (timeout_set || stray_set) reissue <= 1'b0;
-      else if (fault && fault_clr && requested) reissue <= 1'b1;
-      else if (start) reissue <= 1'b0;
+      vforce <= model_volt + rem[REM_W-1:SLEW_FRAC];
     end
   end
 
