@@ -33,6 +33,8 @@ module msk_seq_formal
     input logic [NUM_RAILS-1:0][VRAIL_W+SLEW_FRAC-1:0] slew_amount,
     input logic [NUM_CORES-1:0] clkgen_ack,
     input logic [NUM_CORES-1:0] clk_take,
+    input logic [NUM_RAILS-1:0] vreg_finish,
+    input logic [NUM_CORES-1:0] clk_finish,
 
     // Configuration, held constant below
     input vcode_t [NUM_LEVELS-1:0] op_vmin,
@@ -162,13 +164,24 @@ module msk_seq_formal
     if (first) assume (!rst_n);
   end
 
+  timer_t vreg_limit;
+  timer_t clk_limit;
+
+  assign vreg_limit = (vreg_timeout == '0) ? timer_t'(1) : vreg_timeout;
+  assign clk_limit  = (clk_timeout == '0) ? timer_t'(1) : clk_timeout;
+
   for (genvar level = 1; level < NUM_LEVELS; level++) begin : g_monotonic
     always_comb assume (op_vmin[level-1] <= op_vmin[level]);
   end
 
-  // Regulators: take a code only while requested, slew no slower than programmed
+  // Regulators: take a code only while requested, slew no slower than programmed. A request
+  // that a reset cuts short may still be finished, with its acknowledge, within one timeout
+  // counted from the reset cycle.
   volt_t  [NUM_RAILS-1:0] volt;
   vcode_t [NUM_RAILS-1:0] vreg_taken;
+  logic   [NUM_RAILS-1:0] vcut_pending = '0;
+  vcode_t [NUM_RAILS-1:0] vcut_code;
+  timer_t [NUM_RAILS-1:0] vcut_age;
 
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_vreg
     volt_t goal;
@@ -184,25 +197,62 @@ module msk_seq_formal
     always_comb begin
       assume (slew_amount[rail] >= least);
       assume (slew_amount[rail] <= distance);
+      assume (!vreg_finish[rail] || (vcut_pending[rail] && vreg_ack[rail]));
+      if (vcut_pending[rail] && (vcut_age[rail] >= vreg_limit)) assume (vreg_finish[rail]);
     end
 
     always_ff @(posedge clk) begin
       if (goal > volt[rail]) volt[rail] <= volt[rail] + slew_amount[rail];
       else volt[rail] <= volt[rail] - slew_amount[rail];
-      if (vreg_req[rail] && (vreg_take[rail] || vreg_ack[rail]))
+      if (vreg_finish[rail]) vreg_taken[rail] <= vcut_code[rail];
+      else if (vreg_req[rail] && (vreg_take[rail] || vreg_ack[rail]))
         vreg_taken[rail] <= vreg_code[rail];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n && vreg_req[rail] && !vreg_ack[rail]) begin
+        vcut_pending[rail] <= 1'b1;
+        vcut_code[rail] <= vreg_code[rail];
+        vcut_age[rail] <= timer_t'(2);
+      end else if (vreg_finish[rail]) begin
+        vcut_pending[rail] <= 1'b0;
+      end else if (vcut_pending[rail]) begin
+        vcut_age[rail] <= vcut_age[rail] + timer_t'(1);
+      end
     end
   end
 
-  // Clock generators: relock only to a requested code
+  // Clock generators: relock only to a requested code, or to one cut short by a reset
   level_t [NUM_CORES-1:0] core_level;
+  logic   [NUM_CORES-1:0] ccut_pending = '0;
+  level_t [NUM_CORES-1:0] ccut_level;
+  timer_t [NUM_CORES-1:0] ccut_age;
 
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_clkgen
     localparam int unsigned RAIL = core / RAIL_CORES;
 
+    always_comb begin
+      assume (!clk_finish[core] || (ccut_pending[core] && clkgen_ack[core]));
+      if (ccut_pending[core] && (ccut_age[core] >= clk_limit)) assume (clk_finish[core]);
+    end
+
     always_ff @(posedge clk) begin
-      if (clkgen_req[core] && (clk_take[core] || clkgen_ack[core])) begin
+      if (clk_finish[core]) begin
+        core_level[core] <= ccut_level[core];
+      end else if (clkgen_req[core] && (clk_take[core] || clkgen_ack[core])) begin
         core_level[core] <= level_t'(clkgen_code[core]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n && clkgen_req[core] && !clkgen_ack[core]) begin
+        ccut_pending[core] <= 1'b1;
+        ccut_level[core] <= level_t'(clkgen_code[core]);
+        ccut_age[core] <= timer_t'(2);
+      end else if (clk_finish[core]) begin
+        ccut_pending[core] <= 1'b0;
+      end else if (ccut_pending[core]) begin
+        ccut_age[core] <= ccut_age[core] + timer_t'(1);
       end
     end
 
@@ -223,12 +273,7 @@ module msk_seq_formal
   end
 
 `ifdef SEQ_HANDSHAKE
-  timer_t vreg_limit;
-  timer_t clk_limit;
   logic   rst_n_q = 1'b0;
-
-  assign vreg_limit = (vreg_timeout == '0) ? timer_t'(1) : vreg_timeout;
-  assign clk_limit  = (clk_timeout == '0) ? timer_t'(1) : clk_timeout;
 
   always_ff @(posedge clk) rst_n_q <= rst_n;
 
@@ -305,6 +350,8 @@ module msk_seq_formal
   // State codes of the channel and rail enums, in their declared order
   localparam int unsigned HS_IDLE = 0;
   localparam int unsigned HS_REQ = 1;
+  localparam int unsigned HS_GUARD = 3;
+  localparam int unsigned HS_GUARD_HELD = 4;
   localparam int unsigned WAIT_IDLE = 0;
   localparam int unsigned WAIT_LOAD = 2;
   localparam int unsigned WAIT_SLEW = 3;
@@ -312,14 +359,17 @@ module msk_seq_formal
   localparam int unsigned MODE_WAIT_EN = 0;
   localparam int unsigned MODE_INIT_VOLT = 1;
   localparam int unsigned MODE_INIT_CLOCK = 2;
+  localparam int unsigned MODE_RUN = 3;
 
   // Induction helpers, proved together with the safety rule and checked from
   // the cycle after the first reset, because the block starts in any state
   for (genvar rail = 0; rail < NUM_RAILS; rail++) begin : g_rail_helper
     logic [1:0] mode;
-    logic [1:0] hs_state;
+    logic [2:0] hs_state;
+    timer_t hs_age;
     logic [2:0] wait_state;
     logic requested;
+    logic vreg_fault;
     logic reissue;
     logic pend_up;
     logic model_up;
@@ -329,15 +379,18 @@ module msk_seq_formal
     vcode_t pend_start;
     vcode_t model_target;
     vcode_t distance;
+    logic [VCODE_W+1:0] distance_x3;
     volt_t rem;
     volt_t floor_volt;
     volt_t model_volt;
 
     assign mode = u_dut.g_rail[rail].u_rail.mode;
-    assign hs_state = u_dut.g_rail[rail].u_vreg_channel.hs_state;
+    assign hs_state = u_dut.g_rail[rail].u_vreg_channel.u_handshake.hs_state;
+    assign hs_age = u_dut.g_rail[rail].u_vreg_channel.u_handshake.age;
     assign wait_state = u_dut.g_rail[rail].u_vreg_channel.wait_state;
-    assign requested = u_dut.g_rail[rail].u_vreg_channel.requested;
-    assign reissue = u_dut.g_rail[rail].u_vreg_channel.reissue;
+    assign requested = u_dut.g_rail[rail].u_vreg_channel.u_handshake.requested;
+    assign reissue = u_dut.g_rail[rail].u_vreg_channel.u_handshake.reissue;
+    assign vreg_fault = u_dut.g_rail[rail].u_vreg_channel.u_handshake.fault;
     assign pend_up = u_dut.g_rail[rail].u_vreg_channel.pend_up;
     assign model_up = u_dut.g_rail[rail].u_vreg_channel.model_up;
     assign setpoint = u_dut.g_rail[rail].u_vreg_channel.setpoint;
@@ -346,6 +399,7 @@ module msk_seq_formal
     assign pend_start = u_dut.g_rail[rail].u_vreg_channel.pend_start;
     assign model_target = u_dut.g_rail[rail].u_vreg_channel.model_target;
     assign distance = u_dut.g_rail[rail].u_vreg_channel.distance;
+    assign distance_x3 = u_dut.g_rail[rail].u_vreg_channel.distance_x3;
     assign rem = u_dut.g_rail[rail].u_vreg_channel.rem;
     assign floor_volt = volt_t'(vfloor) * volt_t'(VOLT_PER_CODE);
     assign model_volt = volt_t'(model_target) * volt_t'(VOLT_PER_CODE);
@@ -353,11 +407,21 @@ module msk_seq_formal
     // Handshake state
     always_comb
       if (!first) begin
-        assert (hs_state != 2'd3);
+        assert (hs_state <= 3'(HS_GUARD_HELD));
         assert (wait_state <= 3'(WAIT_SETTLE));
-        assert (vreg_req[rail] == (hs_state == 2'(HS_REQ)));
+        assert (vreg_req[rail] == (hs_state == 3'(HS_REQ)));
         assert (!vreg_req[rail] || requested);
         assert (!reissue || requested);
+        if (!requested) assert ((vfloor == '0) && (wait_state == 3'(WAIT_IDLE)));
+      end
+
+    // A request cut short by a reset is finished before the guard lets the channel request
+    always_comb
+      if (!first && vcut_pending[rail]) begin
+        assert ((vcut_age[rail] >= timer_t'(2)) && ((vcut_age[rail] <= vreg_limit) || (vcut_age[rail] == timer_t'(2))));
+        assert ((hs_state == 3'(HS_GUARD)) && (hs_age < vcut_age[rail]));
+        assert (!requested && !vreg_fault && !u_dut.g_rail[rail].u_rail.vreg_sent);
+        assert ((mode == 2'(MODE_WAIT_EN)) || (mode == 2'(MODE_INIT_VOLT)));
       end
 
     // Rail floor against the modelled regulator
@@ -382,6 +446,9 @@ module msk_seq_formal
         if ((wait_state == 3'(WAIT_LOAD)) && pend_up) begin
           assert (distance == pend_target - pend_start);
         end
+        if (wait_state == 3'(WAIT_LOAD)) begin
+          assert (distance_x3 == {2'b00, distance} + {1'b0, distance, 1'b0});
+        end
         if ((wait_state == 3'(WAIT_SLEW)) || (wait_state == 3'(WAIT_SETTLE))) begin
           assert ((model_target == pend_target) && (model_up == pend_up));
         end
@@ -395,7 +462,7 @@ module msk_seq_formal
     always_comb
       if (!first) begin
         if (mode == 2'(MODE_WAIT_EN)) begin
-          assert (!requested && (hs_state != 2'(HS_REQ)) && (wait_state == 3'(WAIT_IDLE)));
+          assert (!requested && (hs_state != 3'(HS_REQ)) && (wait_state == 3'(WAIT_IDLE)));
         end
         if (((mode == 2'(MODE_INIT_VOLT)) || (mode == 2'(MODE_INIT_CLOCK))) && requested) begin
           assert (setpoint == op_vmin[TOP_LEVEL]);
@@ -406,23 +473,30 @@ module msk_seq_formal
     for (genvar index = 0; index < RAIL_CORES; index++) begin : g_core_helper
       localparam int unsigned CORE = rail * RAIL_CORES + index;
 
-      logic [1:0] clk_state;
+      logic [2:0] clk_state;
+      timer_t clk_age;
       logic clk_requested;
       logic clk_reissue;
+      logic clk_fault;
+      logic init_sent;
       level_t last_req;
       level_t ceiling;
 
-      assign clk_state = u_dut.g_clk[CORE].u_clk_channel.hs_state;
-      assign clk_requested = u_dut.g_clk[CORE].u_clk_channel.requested;
-      assign clk_reissue = u_dut.g_clk[CORE].u_clk_channel.reissue;
+      assign clk_state = u_dut.g_clk[CORE].u_clk_channel.u_handshake.hs_state;
+      assign clk_age = u_dut.g_clk[CORE].u_clk_channel.u_handshake.age;
+      assign clk_requested = u_dut.g_clk[CORE].u_clk_channel.u_handshake.requested;
+      assign clk_reissue = u_dut.g_clk[CORE].u_clk_channel.u_handshake.reissue;
+      assign clk_fault = u_dut.g_clk[CORE].u_clk_channel.u_handshake.fault;
+      assign init_sent = u_dut.g_rail[rail].u_rail.init_sent[index];
       assign last_req = u_dut.g_clk[CORE].u_clk_channel.last_req;
       assign ceiling = u_dut.g_clk[CORE].u_clk_channel.ceiling;
 
       // Core ceiling against the modelled clock generator
       always_comb
         if (!first) begin
-          assert (clk_state != 2'd3);
-          assert (clkgen_req[CORE] == (clk_state == 2'(HS_REQ)));
+          assert (clk_state <= 3'(HS_GUARD_HELD));
+          assert (clkgen_req[CORE] == (clk_state == 3'(HS_REQ)));
+          if (!clk_requested) assert ((ceiling == level_t'(TOP_LEVEL)) && (last_req == ceiling));
           assert (!clkgen_req[CORE] || clk_requested);
           assert (!clk_reissue || clk_requested);
           assert (!clk_requested || (clkgen_code[CORE] == clk_code_t'(last_req)));
@@ -435,11 +509,27 @@ module msk_seq_formal
       always_comb
         if (!first) begin
           if (mode == 2'(MODE_WAIT_EN)) begin
-            assert (!clk_requested && (clk_state != 2'(HS_REQ)));
+            assert (!clk_requested && (clk_state != 3'(HS_REQ)));
           end else if (mode == 2'(MODE_INIT_VOLT)) begin
             assert (!clk_requested || (last_req == '0));
           end else begin
             assert (op_vmin[ceiling] <= vfloor);
+          end
+        end
+
+      // Cut requests: the guard holds the channel, and every level the core may finish at is
+      // covered by every code the rail may finish at
+      always_comb
+        if (!first) begin
+          if (vcut_pending[rail]) assert (op_vmin[core_level[CORE]] <= vcut_code[rail]);
+          if (ccut_pending[CORE]) begin
+            assert ((ccut_age[CORE] >= timer_t'(2)) && ((ccut_age[CORE] <= clk_limit) || (ccut_age[CORE] == timer_t'(2))));
+            assert ((clk_state == 3'(HS_GUARD)) && (clk_age < ccut_age[CORE]));
+            assert (!clk_requested && !clk_fault && !init_sent);
+            assert (mode != 2'(MODE_RUN));
+            assert (op_vmin[ccut_level[CORE]] <= vreg_taken[rail]);
+            assert (volt[rail] >= volt_t'(op_vmin[ccut_level[CORE]]) * volt_t'(VOLT_PER_CODE));
+            if (vcut_pending[rail]) assert (op_vmin[ccut_level[CORE]] <= vcut_code[rail]);
           end
         end
     end

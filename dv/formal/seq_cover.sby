@@ -6,7 +6,7 @@ depth 120
 smtbmc yices
 
 [script]
-read_slang -D SEQ_COVER --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
+read_slang -D SEQ_COVER --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_handshake.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
 prep -top msk_seq_formal
 
 [files]
@@ -18,6 +18,7 @@ prep -top msk_seq_formal
 ../../rtl/if/msk_opstate_if.sv
 ../../rtl/if/msk_status_if.sv
 ../../rtl/seq/msk_seq_max_tree.sv
+../../rtl/seq/msk_seq_handshake.sv
 ../../rtl/seq/msk_seq_clk_channel.sv
 ../../rtl/seq/msk_seq_vreg_channel.sv
 ../../rtl/seq/msk_seq_rail.sv

@@ -13,9 +13,9 @@ small_build: depth 8
 smtbmc bitwuzla
 
 [script]
-two_rails: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G VMIN_TOP=255 -G SLEW_MIN=0 -G SETTLE_MAX=65535 -G TIMEOUT_MAX=65535 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
-one_rail: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G VMIN_TOP=255 -G SLEW_MIN=0 -G SETTLE_MAX=65535 -G TIMEOUT_MAX=65535 -G NUM_CORES=2 -G NUM_RAILS=1 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
-small_build: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G NUM_CORES=16 -G NUM_RAILS=2 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
+two_rails: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G VMIN_TOP=255 -G SLEW_MIN=0 -G SETTLE_MAX=65535 -G TIMEOUT_MAX=65535 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_handshake.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
+one_rail: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G VMIN_TOP=255 -G SLEW_MIN=0 -G SETTLE_MAX=65535 -G TIMEOUT_MAX=65535 -G NUM_CORES=2 -G NUM_RAILS=1 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_handshake.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
+small_build: read_slang -D SEQ_SAFETY -D SEQ_HELPERS -G NUM_CORES=16 -G NUM_RAILS=2 --top msk_seq_formal msk_pkg.sv msk_cfg_if.sv msk_target_if.sv msk_cap_if.sv msk_ramp_if.sv msk_opstate_if.sv msk_status_if.sv msk_seq_max_tree.sv msk_seq_handshake.sv msk_seq_clk_channel.sv msk_seq_vreg_channel.sv msk_seq_rail.sv msk_opp_sequencer.sv msk_seq_formal.sv
 prep -top msk_seq_formal
 
 [files]
@@ -27,6 +27,7 @@ prep -top msk_seq_formal
 ../../rtl/if/msk_opstate_if.sv
 ../../rtl/if/msk_status_if.sv
 ../../rtl/seq/msk_seq_max_tree.sv
+../../rtl/seq/msk_seq_handshake.sv
 ../../rtl/seq/msk_seq_clk_channel.sv
 ../../rtl/seq/msk_seq_vreg_channel.sv
 ../../rtl/seq/msk_seq_rail.sv
