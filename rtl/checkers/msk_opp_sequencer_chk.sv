@@ -32,6 +32,8 @@ module msk_opp_sequencer_chk
     input logic   [NUM_RAILS-1:0] rail_running,
     input logic   [NUM_RAILS-1:0] vreg_timeout_fault,
     input logic   [NUM_CORES-1:0] clk_timeout_fault,
+    input logic   [NUM_RAILS-1:0] vreg_stray_fault,
+    input logic   [NUM_CORES-1:0] clk_stray_fault,
 
     input vcode_t [NUM_RAILS-1:0] vreg_code,
     input logic [NUM_RAILS-1:0] vreg_req,
@@ -53,6 +55,67 @@ module msk_opp_sequencer_chk
   // A timeout of 0 behaves as 1
   assign vreg_limit = (vreg_timeout == '0) ? timer_t'(1) : vreg_timeout;
   assign clk_limit  = (clk_timeout == '0) ? timer_t'(1) : clk_timeout;
+
+  // Restart guard of every channel, the regulators first
+  localparam int unsigned CHANNELS = NUM_RAILS + NUM_CORES;
+
+  logic [CHANNELS-1:0] chan_req;
+  logic [CHANNELS-1:0] chan_ack;
+  logic [CHANNELS-1:0] chan_timeout;
+  logic [CHANNELS-1:0] chan_stray;
+
+  assign chan_req = {clkgen_req, vreg_req};
+  assign chan_ack = {clkgen_ack, vreg_ack};
+  assign chan_timeout = {clk_timeout_fault, vreg_timeout_fault};
+  assign chan_stray = {clk_stray_fault, vreg_stray_fault};
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_guard
+    timer_t limit;
+    timer_t low_run;
+    timer_t high_run;
+    timer_t low_now;
+    timer_t high_now;
+    logic guard_done;
+    logic held_full;
+    logic held_short;
+
+    assign limit = (channel < NUM_RAILS) ? vreg_limit : clk_limit;
+
+    // Runs of the acknowledge's level since reset, this cycle included
+    assign low_now = chan_ack[channel] ? '0 : ((low_run == '1) ? low_run : low_run + timer_t'(1));
+    assign high_now = !chan_ack[channel] ? '0
+        : ((high_run == '1) ? high_run : high_run + timer_t'(1));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        low_run <= '0;
+        high_run <= '0;
+        guard_done <= 1'b0;
+        held_full <= 1'b0;
+        held_short <= 1'b0;
+      end else begin
+        low_run <= low_now;
+        high_run <= high_now;
+        if (low_now >= limit) guard_done <= 1'b1;
+        held_full <= !guard_done && (high_now == limit);
+        held_short <= !guard_done && !chan_timeout[channel] && (high_now < limit);
+      end
+    end
+
+    // No request until the acknowledge has been low for a full timeout
+    guard_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n) !guard_done |-> !chan_req[channel]);
+
+    // An acknowledge high for a full timeout in the guard faults the channel
+    guard_held_fault :
+    assert property (@(posedge clk) disable iff (!rst_n) held_full |-> chan_timeout[channel]);
+
+    // Nothing else faults the channel in the guard
+    guard_no_stray :
+    assert property (@(posedge clk) disable iff (!rst_n) !guard_done |-> !chan_stray[channel]);
+    guard_timeout_cause :
+    assert property (@(posedge clk) disable iff (!rst_n) held_short |-> !chan_timeout[channel]);
+  end
 
   // Nothing is requested before the first enable
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -268,6 +331,8 @@ bind msk_opp_sequencer msk_opp_sequencer_chk #(
     .rail_running(rail_running),
     .vreg_timeout_fault(vreg_timeout_fault),
     .clk_timeout_fault(clk_timeout_fault),
+    .vreg_stray_fault(vreg_stray_fault),
+    .clk_stray_fault(clk_stray_fault),
     .vreg_code(vreg_code),
     .vreg_req(vreg_req),
     .vreg_ack(vreg_ack),
