@@ -385,7 +385,11 @@ module msk_seq_tb
   // Clock requests: ramp grant for increases, cap watch, init order, timeouts
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int core = 0; core < NUM_CORES; core++) last_clk_req[core] <= -1;
+      // A reset cuts a request short, which is no timeout
+      for (int core = 0; core < NUM_CORES; core++) begin
+        last_clk_req[core] <= -1;
+        req_start_c[core]  <= -1;
+      end
       if (reset_applied && (clkgen_req != '0)) fail("clock request during reset");
     end else begin
       for (int core = 0; core < NUM_CORES; core++) begin
@@ -454,7 +458,10 @@ module msk_seq_tb
   always @(posedge clk) begin
     droop_hold_q <= droop_hold;
     if (!rst_n) begin
-      for (int rail = 0; rail < NUM_RAILS; rail++) last_vreg_req[rail] <= -1;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        last_vreg_req[rail] <= -1;
+        req_start_v[rail]   <= -1;
+      end
       if (reset_applied && (vreg_req != '0)) fail("regulator request during reset");
     end else begin
       for (int rail = 0; rail < NUM_RAILS; rail++) begin
@@ -1467,8 +1474,9 @@ module msk_seq_tb
     start_checked = 0;
     enable();
 
-    // The capped cores go to 0 while rail 0 waits for its regulator
-    step(60);
+    // The capped cores go to 0 while rail 0 waits for its regulator, once their clock channels
+    // have passed the restart guard
+    step(60 + CLK_TIMEOUT);
     for (int core = 0; core < RAIL_CORES; core++) begin
       int expected = (core == ABOVE) || (core == DROOP) || (core == IDLE);
       if (zeroed[core] != expected[0]) begin
@@ -1784,6 +1792,288 @@ module msk_seq_tb
     check_settled("core 0 after its held acknowledge dropped");
   endtask
 
+  // Follow one channel from the first cycle after reset (1 is the first) and drive its
+  // acknowledge from the testbench: high from reset if high_at_reset, then toggled at each cycle
+  // of toggle_at (0 ends the list). Returns the first cycle with a timeout fault and the first
+  // with the request high, or 0. Enables the loop after ENABLE_AFTER cycles.
+  task automatic follow_guard(bit regulator, int index, int limit, int toggle_at[4],
+                              output int fault_at, output int request_at);
+    logic level;
+    fault_at   = 0;
+    request_at = 0;
+    level = regulator ? vreg_ack_force[index] : clk_ack_force[index];
+    for (int count = 1; count <= limit; count++) begin
+      logic timeout_bit;
+      logic stray_bit;
+      logic request;
+      foreach (toggle_at[step_index]) begin
+        if (toggle_at[step_index] == count) begin
+          level = !level;
+          if (regulator) vreg_ack_force[index] = level;
+          else clk_ack_force[index] = level;
+        end
+      end
+      timeout_bit = regulator ? status.vreg_timeout[index] : status.clk_timeout[index];
+      stray_bit = regulator ? status.vreg_stray[index] : status.clk_stray[index];
+      request = regulator ? vreg_req[index] : clkgen_req[index];
+      if (stray_bit) fail($sformatf("cycle %0d after reset: stray fault", count));
+      if (timeout_bit && (fault_at == 0)) fault_at = count;
+      if (request && (request_at == 0)) request_at = count;
+      if (count == ENABLE_AFTER) enable();
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic test_guard_drop();
+    localparam int CLK_DROP = CLK_TIMEOUT / 2;
+    localparam int VREG_DROP = VREG_TIMEOUT / 2;
+    localparam int VREG_RISE = VREG_DROP + VREG_TIMEOUT / 2;
+    localparam int VREG_FALL = VREG_RISE + 5;
+    logic [NUM_RAILS-1:0] one_rail = '0;
+    logic [NUM_CORES-1:0] one_core = '0;
+    int clk_toggles[4] = '{CLK_DROP, 0, 0, 0};
+    int vreg_toggles[4] = '{VREG_DROP, VREG_RISE, VREG_FALL, 0};
+
+    // Core 0 is capped, so it is sent level 0 as soon as its channel is ready
+    set_cap(1, 0, 3);
+    one_rail[0] = 1'b1;
+    one_core[0] = 1'b1;
+    $display("[%0d] rail 0 and core 0 acknowledges high from reset, dropped in the guard", cycle);
+    reset_with_acks(one_rail, one_core);
+    fork
+      begin
+        int fault_at;
+        int request_at;
+        follow_guard(1'b1, 0, VREG_FALL + VREG_TIMEOUT + 20, vreg_toggles, fault_at, request_at);
+        $display("[%0d] rail 0 first request in cycle %0d after reset", cycle, request_at);
+        if (fault_at != 0) fail($sformatf("rail 0 timeout fault in cycle %0d", fault_at));
+        if (request_at != VREG_FALL + VREG_TIMEOUT + 1) begin
+          fail($sformatf("rail 0 first request in cycle %0d, expected %0d", request_at,
+                         VREG_FALL + VREG_TIMEOUT + 1));
+        end
+      end
+      begin
+        int fault_at;
+        int request_at;
+        follow_guard(1'b0, 0, CLK_DROP + CLK_TIMEOUT + 20, clk_toggles, fault_at, request_at);
+        $display("[%0d] core 0 first request in cycle %0d after reset", cycle, request_at);
+        if (fault_at != 0) fail($sformatf("core 0 timeout fault in cycle %0d", fault_at));
+        if (request_at != CLK_DROP + CLK_TIMEOUT + 1) begin
+          fail($sformatf("core 0 first request in cycle %0d, expected %0d", request_at,
+                         CLK_DROP + CLK_TIMEOUT + 1));
+        end
+      end
+    join
+    wait_init();
+    wait_quiet();
+    check_settled("after acknowledges waited out");
+  endtask
+
+  task automatic test_guard_stuck();
+    localparam int CLK_RISE = 30;
+    localparam int VREG_RISE = 60;
+    logic [NUM_RAILS-1:0] no_rails = '0;
+    logic [NUM_CORES-1:0] no_cores = '0;
+    int clk_toggles[4] = '{CLK_RISE, 0, 0, 0};
+    int vreg_toggles[4] = '{VREG_RISE, 0, 0, 0};
+
+    $display("[%0d] rail 0 and core 0 acknowledges rise in the guard and stay high", cycle);
+    reset_with_acks(no_rails, no_cores);
+    fork
+      begin
+        int fault_at;
+        int request_at;
+        follow_guard(1'b1, 0, VREG_RISE + VREG_TIMEOUT + 20, vreg_toggles, fault_at, request_at);
+        $display("[%0d] rail 0 timeout fault in cycle %0d after reset", cycle, fault_at);
+        if (fault_at != VREG_RISE + VREG_TIMEOUT) begin
+          fail($sformatf("rail 0 timeout fault in cycle %0d, expected %0d", fault_at,
+                         VREG_RISE + VREG_TIMEOUT));
+        end
+        if (request_at != 0) fail($sformatf("rail 0 requested in cycle %0d", request_at));
+      end
+      begin
+        int fault_at;
+        int request_at;
+        follow_guard(1'b0, 0, CLK_RISE + CLK_TIMEOUT + 20, clk_toggles, fault_at, request_at);
+        $display("[%0d] core 0 timeout fault in cycle %0d after reset", cycle, fault_at);
+        if (fault_at != CLK_RISE + CLK_TIMEOUT) begin
+          fail($sformatf("core 0 timeout fault in cycle %0d, expected %0d", fault_at,
+                         CLK_RISE + CLK_TIMEOUT));
+        end
+        if (request_at != 0) fail($sformatf("core 0 requested in cycle %0d", request_at));
+      end
+    join
+
+    // Rail 0 stays in its voltage step, the other rails initialize
+    step(wait_cycles(vmin_table[15]) + 2000);
+    if (!status.vreg_timeout[0] || !status.clk_timeout[0]) fail("timeout faults not held");
+    if ((status.vreg_stray != '0) || (status.clk_stray != '0)) fail("stray fault set");
+    if (opstate.init_done) fail("init_done high with rail 0 faulted in its voltage step");
+    for (int rail = 1; rail < NUM_RAILS; rail++) begin
+      if (!rail_running[rail]) fail($sformatf("rail %0d not in normal sequencing", rail));
+    end
+    if ((vreg_req_count[0] != 0) || (clk_req_count[0] != 0)) fail("request with the ack high");
+
+    $display("[%0d] acknowledges dropped, faults cleared", cycle);
+    vreg_ack_force[0] = 1'b0;
+    clk_ack_force[0]  = 1'b0;
+    step(5);
+    clear_faults();
+    wait_init();
+    wait_quiet();
+    check_settled("after the stuck acknowledges dropped");
+  endtask
+
+  // Reset the block alone in the middle of a request, devices keep their state
+  task automatic warm_reset();
+    rst_n <= 1'b0;
+    enabled = 1'b0;
+    cfg.loop_en <= 1'b0;
+    for (int rail = 0; rail < NUM_RAILS; rail++) init_ack_cycle[rail] = -1;
+    init_seen = '0;
+    zeroed = '0;
+    step(4);
+    rst_n <= 1'b1;
+    #1;
+  endtask
+
+  // Follow one channel after a reset that cut its request: the device acknowledges the cut
+  // request late, and the first request must come a full timeout after that acknowledge drops
+  task automatic follow_cut(bit regulator, int index, int limit, output int rise_at,
+                            output int fall_at, output int request_at);
+    rise_at = 0;
+    fall_at = 0;
+    request_at = 0;
+    for (int count = 1; count <= limit; count++) begin
+      logic ack_now;
+      logic request;
+      ack_now = regulator ? vreg_ack[index] : clkgen_ack[index];
+      request = regulator ? vreg_req[index] : clkgen_req[index];
+      if (ack_now && (rise_at == 0)) rise_at = count;
+      if (!ack_now && (rise_at != 0) && (fall_at == 0)) fall_at = count;
+      if (request && (request_at == 0)) request_at = count;
+      if (count == ENABLE_AFTER) enable();
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic test_guard_late_finish();
+    int rise_at;
+    int fall_at;
+    int request_at;
+    longint start;
+
+    start_up();
+
+    // Regulator: a decrease cut by the reset and finished 40 cycles after its request
+    vreg_mode[0] = MODE_LATE;
+    vreg_latency[0] = 40;
+    set_all_targets(2);
+    start = cycle;
+    while (!vreg_req[0]) begin
+      step(1);
+      if (cycle - start > 5000) begin
+        fail("rail 0 not lowered");
+        return;
+      end
+    end
+    step(5);
+    $display("[%0d] reset in the middle of rail 0's decrease to code %0d", cycle, vreg_code[0]);
+    warm_reset();
+    follow_cut(1'b1, 0, 400, rise_at, fall_at, request_at);
+    $display("[%0d] late acknowledge in cycles %0d to %0d, first request in cycle %0d", cycle,
+             rise_at, fall_at - 1, request_at);
+    if ((rise_at == 0) || (fall_at == 0)) fail("regulator did not finish the cut request");
+    if (request_at != fall_at + VREG_TIMEOUT + 1) begin
+      fail($sformatf("rail 0 first request in cycle %0d, expected %0d", request_at,
+                     fall_at + VREG_TIMEOUT + 1));
+    end
+    if ((status.vreg_timeout | status.vreg_stray) != '0) fail("rail fault from the late acknowledge");
+
+    // The reset set the targets back to the initial level
+    wait_init();
+    set_targets(tgt);
+    wait_quiet();
+    check_settled("after the regulator's late finish");
+
+    // Clock generator: a capped core, so its first request follows the guard at once
+    vreg_mode[0] = MODE_NORMAL;
+    clk_mode[1] = MODE_LATE;
+    clk_latency[1] = 60;
+    @(posedge clk);
+    set_cap(1, 1, 3);
+    tgt[1] = 1;
+    set_targets(tgt);
+    start = cycle;
+    while (!clkgen_req[1]) begin
+      step(1);
+      if (cycle - start > 5000) begin
+        fail("core 1 not lowered");
+        return;
+      end
+    end
+    step(5);
+    $display("[%0d] reset in the middle of core 1's decrease to level %0d", cycle,
+             code_level(clkgen_code[1]));
+    warm_reset();
+    follow_cut(1'b0, 1, 300, rise_at, fall_at, request_at);
+    $display("[%0d] late acknowledge in cycles %0d to %0d, first request in cycle %0d", cycle,
+             rise_at, fall_at - 1, request_at);
+    if ((rise_at == 0) || (fall_at == 0)) fail("clock generator did not finish the cut request");
+    if (request_at != fall_at + CLK_TIMEOUT + 1) begin
+      fail($sformatf("core 1 first request in cycle %0d, expected %0d", request_at,
+                     fall_at + CLK_TIMEOUT + 1));
+    end
+    if ((status.clk_timeout | status.clk_stray) != '0) fail("core fault from the late acknowledge");
+    wait_init();
+    set_targets(tgt);
+    wait_quiet();
+    check_settled("after the clock generator's late finish");
+  endtask
+
+  // vhigh resets to the top code, so the voltage in force reads it until a clean handshake
+  task automatic test_vhigh_reset();
+    int wrong = 0;
+    int count = 0;
+    longint acked_at = -1;
+    logic [NUM_RAILS-1:0] no_rails = '0;
+    logic [NUM_CORES-1:0] no_cores = '0;
+
+    $display("[%0d] rail 0 never acknowledges its first request", cycle);
+    vreg_mode[0] = MODE_NEVER;
+    reset_with_acks(no_rails, no_cores);
+    while (!status.vreg_timeout[0] || (count < VREG_TIMEOUT + 100)) begin
+      count++;
+      if (count == ENABLE_AFTER) enable();
+      if ((acked_at < 0) && vreg_req[NUM_RAILS-1] && vreg_ack[NUM_RAILS-1]) acked_at = count;
+      for (int rail = 0; rail < NUM_RAILS; rail++) begin
+        if (((rail == 0) || (acked_at < 0) || (count <= acked_at + 10))
+            && (int'(opstate.vforce[rail]) != TOP_VCODE * 200)) begin
+          wrong++;
+          if (wrong < 5) begin
+            fail($sformatf("cycle %0d after reset: rail %0d vforce %0d, expected %0d", count,
+                           rail, opstate.vforce[rail], TOP_VCODE * 200));
+          end
+        end
+      end
+      @(posedge clk);
+      #1;
+    end
+    $display("[%0d] %0d cycles checked, rail %0d acknowledged in cycle %0d, %0d wrong", cycle,
+             count, NUM_RAILS - 1, acked_at, wrong);
+    if (vreg_req_count[0] == 0) fail("rail 0 sent no request");
+    if (acked_at < 0) fail($sformatf("rail %0d did not acknowledge", NUM_RAILS - 1));
+
+    $display("[%0d] regulator repaired, fault cleared", cycle);
+    vreg_mode[0] = MODE_NORMAL;
+    clear_faults();
+    wait_init();
+    wait_quiet();
+    check_settled("after the repaired regulator");
+  endtask
+
   // Software floor and ceiling reach committed after three cycles, a target after four
   task automatic test_floor_latency();
     level_t [NUM_CORES-1:0] limits;
@@ -1998,6 +2288,10 @@ module msk_seq_tb
       "floor_latency": test_floor_latency();
       "vforce_reset": test_vforce_reset();
       "freq_down_race": test_freq_down_race();
+      "guard_drop": test_guard_drop();
+      "guard_stuck": test_guard_stuck();
+      "guard_late_finish": test_guard_late_finish();
+      "vhigh_reset": test_vhigh_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
