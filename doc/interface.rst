@@ -139,8 +139,10 @@ charged level and fault, and each core's ``issue_throttle`` and droop cap. The r
 both kinds are given below.
 
 After reset every handshake channel waits until its acknowledge input has been
-seen low before it raises its first request. An APB access may start in the
-first cycle after reset and completes normally.
+seen low before it raises its first request. A regulator or clock-generator
+channel waits until its acknowledge has been low for a full handshake
+timeout (the restart guard of the chapter *Operating-point sequencer*). An
+APB access may start in the first cycle after reset and completes normally.
 
 The block is one reset domain. The regulators and clock generators are not
 reset with it and keep their state. After reset the block therefore assumes
@@ -188,6 +190,18 @@ and the device drops ``ack``. The code is held from the rise of ``req`` until
 and after the acknowledge was seen low. An acknowledge that rises while no
 request is outstanding is a stray acknowledge and sets the channel's fault.
 Timeouts and fault handling are specified in the chapter *Operating-point sequencer*.
+
+A request can drop before its acknowledge, because a timeout or a reset of
+the block ends it. The device may then abandon the request, or it may finish
+it by taking the code and raising ``ack`` as usual. A regulator or clock
+generator whose request a reset of the block cuts short must take the cut
+code, if at all, in a cycle in which it raises ``ack``, and no later than
+the last cycle of one handshake timeout counted from the first cycle of the
+reset. The timeout is that of the configuration in force after the reset,
+``0x1000`` cycles until software writes ``SEQ_VREG_TIMEOUT`` or
+``SEQ_CLK_TIMEOUT``. Such an acknowledge is waited out by the restart guard
+and sets no fault unless it stays high for a full timeout. A device that may
+take longer must abandon the cut request instead.
 
 Activity window and estimate timing
 -----------------------------------

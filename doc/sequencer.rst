@@ -12,7 +12,9 @@ the second need more than the first.
 The unit is ``msk_opp_sequencer``. It contains one rail engine per rail
 (``msk_seq_rail``), one regulator channel per rail (``msk_seq_vreg_channel``)
 and one clock channel per core (``msk_seq_clk_channel``). Core ``c`` is on
-rail ``c / 8``.
+rail ``c / 8``. Both kinds of channel run their handshake, timeout, faults,
+re-issue and restart guard in the same module (``msk_seq_handshake``) and
+add their own tracked state around it.
 
 Effective target
 ----------------
@@ -78,7 +80,9 @@ Name               Scope     Meaning
 ``ceiling``        core      highest level the core may be running at
 =================  ========  ====================================================
 
-When a regulator request with code ``N`` is issued, ``setpoint`` becomes
+Reset sets ``vhigh`` to the top regulator code (255), because the regulator
+may hold any code until the first clean handshake. When a regulator request
+with code ``N`` is issued, ``setpoint`` becomes
 ``N``, ``vhigh`` becomes ``max(vhigh, N)`` and, if ``N`` is below
 ``vfloor``, ``vfloor`` becomes ``N`` at once. An increase therefore leaves
 the floor where it was. When the slew wait of a clean handshake ends,
@@ -234,21 +238,45 @@ timeout also applies to the return phase: if the acknowledge stays high for
 that many cycles after the request has dropped, the timeout fault is set,
 but the handshake keeps its result.
 
-Each channel leaves reset in its return phase, as if a handshake had just
-ended, so an acknowledge that is high when reset ends is treated like the end
-of a handshake. Its timeout runs from the first cycle after reset, and the
-channel is not ready until the acknowledge has been seen low. If the
-acknowledge is still high in the last cycle of the timeout, the channel's
-timeout fault is set and the rail or core is handled as any timed-out
-channel: a regulator fault holds the rail in the voltage step of the
-initialization, and a core with a clock fault counts as done in the clock
-step. Because no request has been issued since reset, nothing is re-issued
-after the clear, and the initial request is issued once the acknowledge has
-dropped. A channel whose acknowledge is low when reset ends leaves the
-return phase at the first edge after reset.
+Each channel leaves reset in its restart guard. A device may still finish a
+request that a reset of the block alone cut short, and its acknowledge must
+not be taken for the first request after reset. The guard therefore counts
+the consecutive cycles in which the acknowledge keeps its present level,
+from the first cycle after reset, and starts again from 1 in every cycle in
+which the acknowledge changes. With a timeout of ``T`` cycles (the value of
+``cfg.vreg_timeout`` or ``cfg.clk_timeout`` in force, 0 counting as 1), the
+guard behaves as follows:
 
-After a return-phase timeout the channel stays not ready for as long as the
-acknowledge is high. A fault clear in a cycle in which the acknowledge is
+- When the acknowledge has been low in ``T`` consecutive cycles, the guard
+  ends at the following edge and the channel is ready from the next cycle.
+  The first request is therefore high at the earliest ``T + 1`` cycles after
+  the first cycle of that low run, which is cycle ``T + 2`` after reset for an
+  acknowledge that is low when reset ends.
+- An acknowledge that rises during the guard is waited out. It sets no stray
+  fault, and the count starts again.
+- An acknowledge that is high in ``T`` consecutive cycles, counted from the
+  first cycle after reset or from its rise, sets the channel's timeout fault
+  at the end of the ``T``-th cycle, so the fault is seen ``T`` cycles after
+  the rise (cycle ``T + 1`` after reset for an acknowledge high from reset).
+  The channel stays in the guard. A fault clear while the acknowledge is
+  still high starts the count again from the cycle after the clear, so the
+  fault is set again exactly one timeout after the clear unless the
+  acknowledge drops first. A clear while the count is still running leaves
+  it as it is.
+
+A rail or core whose channel is faulted in the guard is handled as any
+timed-out channel: a regulator fault holds the rail in the voltage step of
+the initialization, and a core with a clock fault counts as done in the
+clock step. Because no request has been issued since reset, nothing is
+re-issued after the clear, and the initial request is issued once the
+acknowledge has been low for a full timeout. A request that a device
+finishes late after a reset shows as an acknowledge that rises during the
+guard, so the first request waits for the end of that acknowledge plus a
+full timeout. The interface chapter gives the time within which a device
+must finish such a request.
+
+After a return-phase timeout in normal operation the channel stays not
+ready for as long as the acknowledge is high. A fault clear in a cycle in which the acknowledge is
 high puts the channel back in its return phase, and the timeout runs again
 from the next cycle. If the acknowledge is still high in the last cycle of
 that timeout, the timeout fault is set again, so it is seen exactly one
@@ -258,20 +286,10 @@ same way, and after the clear it shows as a timeout fault. A clear while the
 return phase's timeout is still running leaves that timeout as it is.
 
 An acknowledge that rises (low in one cycle, high in the next) while the
-request is low sets the channel's stray fault. This includes a late
-acknowledge that arrives after a timeout has dropped the request. The
-acknowledge sampler resets to high, so an acknowledge that rises during
-reset or in the first cycle after it is not taken as stray. Only the
-return-phase timeout applies to it: if it drops within the timeout no fault
-is set, and otherwise the timeout fault is set.
-
-A device that completes, after a reset of the block alone, a request issued
-before the reset raises its acknowledge with no request outstanding. If it
-raises it in the second cycle after reset or later, its channel is faulted as
-stray. If it raises it earlier, no fault is set unless the acknowledge is
-still high at the end of the timeout. Before the first enable after such a
-reset, you should wait for the devices' longest relock and slew time, then
-read the fault status and clear it.
+request is low sets the channel's stray fault once the restart guard has
+ended. This includes a late acknowledge that arrives after a timeout has
+dropped the request. During the guard a rise is never stray, and only the
+guard's own timeout applies to it.
 
 Faults
 ------
@@ -298,8 +316,8 @@ which starts from the worst case. If the channel has issued no request
 since reset, nothing is re-issued.
 
 A clear does not end a fault whose cause is still present. While the
-channel's acknowledge stays high after a return-phase timeout or a stray
-rise, a clear restarts the return-phase timeout as given in `Handshakes and
+channel's acknowledge stays high after a return-phase or guard timeout or a
+stray rise, a clear restarts that timeout as given in `Handshakes and
 timeouts`_, and the timeout fault is set again one timeout later unless the
 acknowledge drops first. A fault set again in this
 way cancels the re-issue, and the next clear arms it again. A stuck
@@ -327,20 +345,26 @@ command is therefore at ``N`` when the wait ends.
 While ``known`` is set, it is ``N x 200`` with the remaining distance divided
 by 256 (rounded down) subtracted for an increase or added for a decrease,
 which gives ``N x 200`` once the slew has ended. While ``known`` is clear it
-is ``vhigh x 200``. From the first cycle after reset until the first request
-it is 51,000, the top regulator code 255 x 200, because the register is
-loaded with that value in every reset cycle as well. The op-point table is
-not used for it, because its ``op_vmin`` entries reset to 0 and may not be
-written yet. These values err high, so the power estimate errs high while
-the regulator state is uncertain.
+is ``vhigh x 200``. Because ``vhigh`` resets to the top code, it reads 51,000
+(255 x 200) from the first cycle after reset until the slew wait of the first
+clean handshake ends, across the first request and its acknowledge. The
+register is loaded with that value in every reset cycle as well. The
+op-point table is not used for it, because its ``op_vmin`` entries reset to
+0 and may not be written yet. These values err high, so the power estimate
+errs high while the regulator state is uncertain.
+
+The product ``N x 200`` of the model's target is registered when the slew
+wait loads its distance, and the tripled distance is registered one state
+earlier, so neither the load nor ``opstate.vforce`` chains more than one
+carry-propagate add. The wait and its latency are unchanged.
 
 Reset and initialization
 ------------------------
 
 After reset no request is issued, every ``vfloor`` is code 0, every
-``ceiling`` and ``level`` is 15, ``known`` is clear, the fault bits are
-clear and every channel is in its return phase, as given in `Handshakes and
-timeouts`_. The sequencer waits until ``cfg.loop_en`` is first seen high. That
+``vhigh`` is code 255, every ``ceiling`` and ``level`` is 15, ``known`` is
+clear, the fault bits are clear and every channel is in its restart guard, as
+given in `Handshakes and timeouts`_. The sequencer waits until ``cfg.loop_en`` is first seen high. That
 cycle starts the initialization, which cannot be stopped by clearing
 ``cfg.loop_en`` again. Each rail then runs on its own:
 
@@ -434,7 +458,9 @@ cap is 15 get their initial level in the clock step as after a power-on
 reset.
 
 Because the regulators and clock generators keep their state through a reset
-of the block, a reset in mid-sequence is safe. The regulator may be anywhere
+of the block, a reset in mid-sequence is safe. A request that the reset cut
+short and the device finishes later lands in the restart guard, so the
+initialization does not take it for its own handshake. The regulator may be anywhere
 at or above the lowest code it was sent, and the initialization raises it to
 the top voltage before any clock is set above level 0. Every level is safe at
 the top voltage, so the caps do not change the safety of the clock step.
@@ -555,6 +581,28 @@ Test                   Stimulus and check
 ``freq_down_race``     core 2 of rail 0 lowered at 30 offsets against the start
                        of a sequence that raises core 1, so that a decrease is
                        issued in the cycle in which ``FREQ_DOWN`` could end
+``guard_drop``         rail 0's regulator acknowledge and capped core 0's clock
+                       acknowledge high from reset and dropped halfway through
+                       the timeout, the regulator's raised again for 5 cycles;
+                       no fault, and each first request comes exactly
+                       ``T + 1`` cycles after the last drop, then the
+                       initialization completes
+``guard_stuck``        rail 0's regulator and core 0's clock acknowledges rise
+                       in the guard and stay high; the timeout fault is seen
+                       exactly ``T`` cycles after each rise, with no stray
+                       fault and no request, rail 0 stays in its voltage step
+                       while the other rails initialize, and both channels work
+                       after the acknowledges drop and the faults are cleared
+``guard_late_finish``  a reset of the block alone cuts rail 0's decrease, then
+                       a capped core's decrease, and the device finishes each
+                       late, taking the old code; the first request after reset
+                       comes exactly ``T + 1`` cycles after the late
+                       acknowledge drops, no fault is set, and the devices end
+                       at the codes the sequencer publishes
+``vhigh_reset``        rail 0's regulator never acknowledges its first request;
+                       its ``opstate.vforce`` is 51,000 in every cycle from reset
+                       through the timeout, and so is every other rail's up to
+                       10 cycles after its first acknowledge
 =====================  ==========================================================
 
 Every test also checks in every cycle that no rail leaves ``FREQ_DOWN`` while
@@ -573,7 +621,12 @@ inputs and models the regulators and clock generators without a reset of
 their own. A device may take the presented code in any cycle in which the
 request is high and has always taken it when it acknowledges during the
 request. Its acknowledge is otherwise free, so it may acknowledge late,
-never or unprompted. A regulator moves toward its last taken code by at
+never or unprompted. A request that is high in a reset cycle without an
+acknowledge is cut short, and the device may still finish it: in any later
+cycle with its acknowledge high it may take the cut code, and it must have
+done so by the last cycle of one timeout counted from that reset cycle (or
+in the next cycle for a timeout of 1), whatever the block requests
+meanwhile. A regulator moves toward its last taken code by at
 least ``max(slew_step, 1)`` and at most the remaining distance every cycle.
 The devices start in any state in which every rail is at or above the table
 voltage of each of its cores and is heading to such a code. The reset input
@@ -602,7 +655,11 @@ slew wait the voltage plus the remaining wait covers the target of an
 increase, and that no clock generator runs above its core's ``ceiling``.
 In the voltage step of the initialization they assert that a clock channel
 has requested only level 0, and from the clock step on they assert the
-invariant ``op_vmin[ceiling] <= vfloor``. The helpers read the channels and
+invariant ``op_vmin[ceiling] <= vfloor``. While a cut request is pending,
+they assert that its channel is in the restart guard with a count below the
+cut's age and has no fault, that its rail has not left the voltage step (the
+clock step for a clock cut), and that the cut code covers every level its
+rail's cores run at or may finish at. The helpers read the channels and
 rail engines by hierarchical name, so they must follow a rename there. The
 voltage-target pipeline and the phase hold have no helpers, and the
 induction depth spans them (depth 8 with eight cores per rail).
@@ -625,15 +682,24 @@ following command from ``dv/formal``, with a wall-clock limit of your own::
 
    TMPDIR=/tmp timeout 45m sby -f seq_safety.sby small_build
 
-The results below were measured on this RTL, with level 0 in the voltage
-step of the initialization and the channels leaving reset in their return
-phase, by running ``sby -f`` on one task at a time, with six runs at once
+The results in the table were measured on the RTL before the restart guard,
+with level 0 in the voltage step of the initialization and the channels
+leaving reset in their return phase, by running ``sby -f`` on one task at a time, with six runs at once
 and a wall-clock limit of 50 minutes for the safety tasks and 40 minutes for
 the others. The times are wall-clock on a shared 8-core machine whose load
 stood between 27 and 42 during the first runs. The ``small_build`` handshake
 task and the cover task gave no verdict within 40 minutes in those runs, and
 the times given for them come from a second run with a limit of 47 minutes,
 during which the load fell from about 30 to about 10.
+
+The restart guard, the shared handshake module and the harness's cut
+requests were then run with ``make formal-seq_handshake``,
+``make formal-seq_safety`` and ``make formal-seq_cover`` side by side, so
+every task of a file ran at once, with a limit of 65 minutes, on the same
+machine with a load of about 80. A bounded check of the safety assertions
+and helpers on ``two_rails`` with the small bounds passed up to step 7
+first. None of the six tasks had a verdict at the end of that run, so the
+guard is not yet covered by a finished proof.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
