@@ -836,7 +836,7 @@ second review of the changed chapters and were handled in the same order.
      - medium
      - Fixed. The voltage in force reads the top regulator code (255 x 200) from the first cycle after reset until the first request, whatever the table holds. The sequencer chapter gives the value, and the interface chapter's note on ``RAIL_VFORCE`` gives it too.
      - ``seq_vforce_reset_small``, ``seq_vforce_reset_large`` (every rail in every cycle from the first after reset to the first request)
-     - passes in both builds, and fails on the RTL before the fix (44,000, the test table's ``op_vmin[15] x 200``). The top-level testbench's copy of the voltage in force and the interface chapter's note on ``RAIL_VFORCE`` now give 255 x 200 as well. With the old copy, ``top_control`` and both ``top_capped_pricing`` checks failed on the first windows after reset; with the new one they pass
+     - passes in both builds, and the small build fails on the RTL before the fix (44,000, the test table's ``op_vmin[15] x 200``). The top-level testbench's copy of the voltage in force and the interface chapter's note on ``RAIL_VFORCE`` now give 255 x 200 as well. With the old copy, ``top_control`` and both ``top_capped_pricing`` checks failed on the first windows after reset; with the new one they pass
    * - SR-10
      - The chapter said that a device completing, after a reset of the block alone, a request issued before it is faulted as stray. The acknowledge sampler resets high, so an acknowledge that rises during reset or in the first cycle after it is not stray, and if it drops within the timeout no fault is set at all.
      - low
@@ -854,19 +854,19 @@ second review of the changed chapters and were handled in the same order.
      - high
      - Fixed. Each channel leaves reset in a restart guard and raises its first request only once its acknowledge has been low for a full handshake timeout. An acknowledge that rises in the guard is waited out and starts the count again, and one that stays high for a full timeout sets the timeout fault. The interface chapter gives the time within which a device must finish a cut request, and the formal harness lets its devices finish one within that time.
      - ``seq_guard_late_finish_small``, ``seq_guard_late_finish_large`` (regulator, then clock generator, finishing a request cut by a reset of the block alone), ``seq_guard_drop_*``, ``seq_safety``, ``seq_handshake``, the bound checker's guard assertions
-     - passes in both builds, and fails on the RTL before the fix (the first request 11 cycles after reset, the ack of the cut request taken for it, and rail 0 at code 116 under cores at level 6, which needs 148). The proofs with the guard had no verdict in the last run (see the sequencer chapter)
+     - passes in both builds, and the small build fails on the RTL before the fix (the first request 11 cycles after reset, the ack of the cut request taken for it, and rail 0 at code 116 under cores at level 6, which needs 148). The proofs with the guard had no verdict in the last run (see the sequencer chapter)
    * - SR-13
      - An acknowledge that rose in the first cycle after reset or later, while no request was outstanding, set the stray fault at once, and one high from reset was never taken as stray. An acknowledge that rose in the guard and stayed high therefore showed as a stray, which software cannot tell from a device fault in normal operation.
      - medium
      - Fixed with the guard. No acknowledge in the guard is stray. One still high a full timeout after reset, or after its rise, sets the channel's timeout fault and interrupt, and the rail or core is handled as a timed-out channel.
      - ``seq_guard_stuck_small``, ``seq_guard_stuck_large`` (regulator and clock acknowledges that rise in the guard and stay high), ``seq_ack_at_reset_*``, ``seq_ack_clear_high_*``
-     - passes in both builds, and fails on the RTL before the fix (stray faults from the rise on). The changed ``seq_ack_at_reset`` and ``seq_ack_clear_high`` pass in both builds
+     - passes in both builds, and the small build fails on the RTL before the fix (stray faults from the rise on). The changed ``seq_ack_at_reset`` and ``seq_ack_clear_high`` pass in both builds
    * - SR-14
      - ``vhigh`` reset to 0 and took the code of the first request, so from the first regulator request until its slew wait ended the voltage in force read the table's top voltage (44,000 with the test table) although the regulator could still be at code 255 after a reset of the block alone.
      - medium
      - Fixed. ``vhigh`` resets to the top regulator code, so the voltage in force reads 51,000 until the first clean handshake's slew wait ends, and a decrease before that waits from code 255.
      - ``seq_vhigh_reset_small``, ``seq_vhigh_reset_large`` (a regulator that never acknowledges its first request), ``seq_vforce_reset_*``
-     - passes in both builds, and fails on the RTL before the fix (44,000 from the first request on)
+     - passes in both builds, and the small build fails on the RTL before the fix (44,000 from the first request on)
 
 Review of the top level for tape-out
 ------------------------------------
