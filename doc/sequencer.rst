@@ -698,10 +698,11 @@ requests were then run with ``make formal-seq_handshake``,
 every task of a file ran at once, with a limit of 65 minutes, on the same
 machine with a load of about 80. A bounded check of the safety assertions
 and helpers on ``two_rails`` with the small bounds passed up to step 7
-first. The ``two_rails`` handshake task passed (``abc pdr``, 49 min 34 s).
-The other five tasks (``small_build`` of the handshake file, the three
-safety tasks and the cover task) had no verdict when this was written, so
-the guard's safety is not yet covered by a finished proof.
+first. The ``two_rails`` handshake task passed (``abc pdr``, 49 min 34 s),
+and the safety tasks ``small_build`` (53 min 19 s) and ``one_rail``
+(56 min 9 s) passed by unbounded induction. The safety task ``two_rails``,
+the handshake task ``small_build`` and the cover task had no verdict when
+this was written.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
