@@ -854,7 +854,7 @@ second review of the changed chapters and were handled in the same order.
      - high
      - Fixed. Each channel leaves reset in a restart guard and raises its first request only once its acknowledge has been low for a full handshake timeout. An acknowledge that rises in the guard is waited out and starts the count again, and one that stays high for a full timeout sets the timeout fault. The interface chapter gives the time within which a device must finish a cut request, and the formal harness lets its devices finish one within that time.
      - ``seq_guard_late_finish_small``, ``seq_guard_late_finish_large`` (regulator, then clock generator, finishing a request cut by a reset of the block alone), ``seq_guard_drop_*``, ``seq_safety``, ``seq_handshake``, the bound checker's guard assertions
-     - passes in both builds, and the small build fails on the RTL before the fix (the first request 11 cycles after reset, the ack of the cut request taken for it, and rail 0 at code 116 under cores at level 6, which needs 148). With the guard, ``seq_handshake`` two_rails and ``seq_safety`` small_build and one_rail pass, and the other seq tasks had no verdict in the last run (see the sequencer chapter)
+     - passes in both builds, and the small build fails on the RTL before the fix (the first request 11 cycles after reset, the ack of the cut request taken for it, and rail 0 at code 116 under cores at level 6, which needs 148). With the guard, both ``seq_handshake`` tasks and ``seq_safety`` small_build and one_rail pass, and ``seq_safety`` two_rails and ``seq_cover`` had no verdict in the last run (see the sequencer chapter)
    * - SR-13
      - An acknowledge that rose in the first cycle after reset or later, while no request was outstanding, set the stray fault at once, and one high from reset was never taken as stray. An acknowledge that rose in the guard and stayed high therefore showed as a stray, which software cannot tell from a device fault in normal operation.
      - medium

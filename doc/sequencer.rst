@@ -700,9 +700,10 @@ machine with a load of about 80. A bounded check of the safety assertions
 and helpers on ``two_rails`` with the small bounds passed up to step 7
 first. The ``two_rails`` handshake task passed (``abc pdr``, 49 min 34 s),
 and the safety tasks ``small_build`` (53 min 19 s) and ``one_rail``
-(56 min 9 s) passed by unbounded induction. The safety task ``two_rails``,
-the handshake task ``small_build`` and the cover task had no verdict when
-this was written.
+(56 min 9 s) passed by unbounded induction, and so did the handshake task
+``small_build`` (59 min 48 s). The safety task ``two_rails`` and the cover
+task had no verdict after 63 minutes, when one of the five covers had been
+reached at step 40 or earlier.
 
 =================  ===========  ======  =================  ===============  ======================  ===========  ======
 File               Task         Mode    Depth              Engine           Result                  Run time     Limit
