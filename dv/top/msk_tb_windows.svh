@@ -56,7 +56,6 @@ int unsigned vf_code[NUM_RAILS];
 int unsigned vf_floor[NUM_RAILS];
 int unsigned vf_high[NUM_RAILS];
 bit vf_known[NUM_RAILS];
-bit vf_requested[NUM_RAILS];
 bit vf_ramping[NUM_RAILS];
 bit vf_up[NUM_RAILS];
 bit vf_acked[NUM_RAILS];
@@ -232,9 +231,8 @@ function automatic void step_vforce();
     code = vreg_code[r*VCODE_W+:VCODE_W];
     if (!rst_n) begin
       vf_floor[r] = 0;
-      vf_high[r] = 0;
+      vf_high[r] = (1 << VCODE_W) - 1;
       vf_known[r] = 1'b0;
-      vf_requested[r] = 1'b0;
       vf_ramping[r] = 1'b0;
       vf_acked[r] = 1'b0;
       vf_distance[r] = 0;
@@ -257,7 +255,6 @@ function automatic void step_vforce();
         vf_setpoint[r] = code;
         if (code > vf_high[r]) vf_high[r] = code;
         if (code < vf_floor[r]) vf_floor[r] = code;
-        vf_requested[r] = 1'b1;
         vf_acked[r] = 1'b0;
       end
 
@@ -280,9 +277,8 @@ function automatic void step_vforce();
     vf_prev_req[r] = rst_n && vreg_req[r];
 
     // Voltage in force
-    // Top regulator code until the first request, whatever the table holds
-    if (!vf_requested[r]) vf_value[r] = ((1 << VCODE_W) - 1) * VRAIL_PER_VCODE;
-    else if (!vf_known[r]) vf_value[r] = vf_high[r] * VRAIL_PER_VCODE;
+    // Highest code since the last clean handshake, which reset sets to the top code
+    if (!vf_known[r]) vf_value[r] = vf_high[r] * VRAIL_PER_VCODE;
     else if (vf_ramping[r] && vf_up[r])
       vf_value[r] = vf_code[r] * VRAIL_PER_VCODE - int'(vf_distance[r] >> 8);
     else if (vf_ramping[r]) vf_value[r] = vf_code[r] * VRAIL_PER_VCODE + int'(vf_distance[r] >> 8);
