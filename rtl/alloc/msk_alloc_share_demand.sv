@@ -19,12 +19,20 @@ module msk_alloc_share_demand
 );
 
   localparam int unsigned LANES = NUM_CORES / STEPS;
+  localparam int unsigned PARTS = 3;
   localparam int unsigned RHO_W = DEMAND_RECIP_W;
   localparam int unsigned RHO_FRAC = 16;
+  localparam int unsigned FACTOR_PARTS = 2;
+  localparam int unsigned KEY_SLICE_W = (KEY_W + PARTS - 1) / PARTS;
+  localparam int unsigned RECIP_SLICE_W = (DEMAND_RECIP_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
+  localparam int unsigned KEY_PART_W = KEY_SLICE_W + RECIP_SLICE_W;
   localparam int unsigned KEY_PRODUCT_W = KEY_W + DEMAND_RECIP_W;
+  localparam int unsigned KEY_ROWS = PARTS * FACTOR_PARTS;
+  localparam int unsigned SHARE_SLICE_W = (POWER_W + PARTS - 1) / PARTS;
+  localparam int unsigned RHO_SLICE_W = (RHO_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
+  localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_SLICE_W;
   localparam int unsigned SHARE_PRODUCT_W = POWER_W + RHO_W;
-  localparam int unsigned LIMIT_ROWS = 3;
-  localparam int unsigned ADD_SEGMENTS = 4;
+  localparam int unsigned LIMIT_ROWS = PARTS * FACTOR_PARTS + 1;
   localparam int unsigned PHASES = STEPS + 3;
 
   // Step the phases after the start
@@ -38,58 +46,74 @@ module msk_alloc_share_demand
     end
   end
 
-  // Multiply both the remainder and the total demand by the reciprocal into
-  // a sum and a carry row each
-  logic [KEY_PRODUCT_W-1:0] excess_row_sum;
-  logic [KEY_PRODUCT_W-1:0] excess_row_carry;
-  logic [KEY_PRODUCT_W-1:0] total_row_sum;
-  logic [KEY_PRODUCT_W-1:0] total_row_carry;
-  logic [KEY_PRODUCT_W-1:0] excess_sum;
-  logic [KEY_PRODUCT_W-1:0] excess_carry;
-  logic [KEY_PRODUCT_W-1:0] total_sum;
-  logic [KEY_PRODUCT_W-1:0] total_carry;
+  // Multiply both the remainder and the total demand by the reciprocal, in
+  // parts of both operands
+  logic [RECIP_SLICE_W-1:0] recip_slice[FACTOR_PARTS];
+  logic [KEY_PART_W-1:0] excess_part[PARTS][FACTOR_PARTS];
+  logic [KEY_PART_W-1:0] total_part[PARTS][FACTOR_PARTS];
   logic excess_smaller;
 
-  msk_csa_multiply #(
-      .LEFT_W(KEY_W),
-      .RIGHT_W(DEMAND_RECIP_W),
-      .PRODUCT_W(KEY_PRODUCT_W)
-  ) u_excess_multiply (
-      .left(excess),
-      .right(demand_recip),
-      .sum(excess_row_sum),
-      .carry(excess_row_carry)
-  );
-
-  msk_csa_multiply #(
-      .LEFT_W(KEY_W),
-      .RIGHT_W(DEMAND_RECIP_W),
-      .PRODUCT_W(KEY_PRODUCT_W)
-  ) u_total_multiply (
-      .left(demand_total),
-      .right(demand_recip),
-      .sum(total_row_sum),
-      .carry(total_row_carry)
-  );
+  always_comb begin
+    for (int j = 0; j < FACTOR_PARTS; j++) begin
+      recip_slice[j] = RECIP_SLICE_W'(demand_recip >> (j * RECIP_SLICE_W));
+    end
+  end
 
   always_ff @(posedge clk) begin
-    excess_sum <= excess_row_sum;
-    excess_carry <= excess_row_carry;
-    total_sum <= total_row_sum;
-    total_carry <= total_row_carry;
+    for (int i = 0; i < PARTS; i++) begin
+      for (int j = 0; j < FACTOR_PARTS; j++) begin
+        excess_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(excess >> (i * KEY_SLICE_W))) *
+            KEY_PART_W'(recip_slice[j]);
+        total_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(demand_total >> (i * KEY_SLICE_W))) *
+            KEY_PART_W'(recip_slice[j]);
+      end
+    end
     excess_smaller <= excess < demand_total;
   end
 
   // Add up both products and keep the smaller one
-  // Each pair is added in two halves side by side and the upper half picked
-  // by the lower carry, because the synthesized adders ripple. With two
-  // adder instances here, synthesis moved the select in front of one shared
-  // carry chain.
-  localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
-
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] excess_row;
+  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] total_row;
+  logic [KEY_PRODUCT_W-1:0] excess_sum;
+  logic [KEY_PRODUCT_W-1:0] excess_carry;
+  logic [KEY_PRODUCT_W-1:0] total_sum;
+  logic [KEY_PRODUCT_W-1:0] total_carry;
   logic [KEY_PRODUCT_W-1:0] excess_scaled;
   logic [KEY_PRODUCT_W-1:0] total_scaled;
   logic [KEY_PRODUCT_W-1:0] scaled;
+
+  always_comb begin
+    for (int i = 0; i < PARTS; i++) begin
+      for (int j = 0; j < FACTOR_PARTS; j++) begin
+        automatic int unsigned place = i * KEY_SLICE_W + j * RECIP_SLICE_W;
+        excess_row[i*FACTOR_PARTS+j] = KEY_PRODUCT_W'(excess_part[i][j]) << place;
+        total_row[i*FACTOR_PARTS+j]  = KEY_PRODUCT_W'(total_part[i][j]) << place;
+      end
+    end
+  end
+
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
+      .WIDTH(KEY_PRODUCT_W)
+  ) u_excess_csa (
+      .rows (excess_row),
+      .sum  (excess_sum),
+      .carry(excess_carry)
+  );
+
+  msk_csa_tree #(
+      .ROWS (KEY_ROWS),
+      .WIDTH(KEY_PRODUCT_W)
+  ) u_total_csa (
+      .rows (total_row),
+      .sum  (total_sum),
+      .carry(total_carry)
+  );
+
+  // Add each pair in two halves side by side and pick the upper half by the
+  // lower carry, because the synthesized adders ripple and a ripple over all
+  // 47 bits misses the cycle at the slow corner
+  localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
 
   function automatic logic [KEY_PRODUCT_W-1:0] split_add(logic [KEY_PRODUCT_W-1:0] left,
                                                          logic [KEY_PRODUCT_W-1:0] right);
@@ -129,34 +153,30 @@ module msk_alloc_share_demand
     end
   end
 
-  // Multiply the block by rho into a sum and a carry row
-  logic [SHARE_PRODUCT_W-1:0] lane_product_sum[LANES];
-  logic [SHARE_PRODUCT_W-1:0] lane_product_carry[LANES];
+  // Multiply the block by rho in parts of both operands
+  logic [RHO_SLICE_W-1:0] rho_slice[FACTOR_PARTS];
+  logic [SHARE_PART_W-1:0] lane_part[LANES][PARTS][FACTOR_PARTS];
 
-  for (genvar k = 0; k < LANES; k++) begin : g_multiply
-    logic [SHARE_PRODUCT_W-1:0] row_sum;
-    logic [SHARE_PRODUCT_W-1:0] row_carry;
+  always_comb begin
+    for (int j = 0; j < FACTOR_PARTS; j++) rho_slice[j] = RHO_SLICE_W'(rho >> (j * RHO_SLICE_W));
+  end
 
-    msk_csa_multiply #(
-        .LEFT_W(POWER_W),
-        .RIGHT_W(RHO_W),
-        .PRODUCT_W(SHARE_PRODUCT_W)
-    ) u_multiply (
-        .left(lane_value[k]),
-        .right(rho),
-        .sum(row_sum),
-        .carry(row_carry)
-    );
-
-    always_ff @(posedge clk) begin
-      lane_product_sum[k] <= row_sum;
-      lane_product_carry[k] <= row_carry;
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LANES; k++) begin
+      for (int i = 0; i < PARTS; i++) begin
+        for (int j = 0; j < FACTOR_PARTS; j++) begin
+          lane_part[k][i][j] <= SHARE_PART_W'(SHARE_SLICE_W'(lane_value[k] >> (i * SHARE_SLICE_W))) *
+              SHARE_PART_W'(rho_slice[j]);
+        end
+      end
     end
   end
 
-  // Add the product to the block's floor prices, dropping rho's fraction
+  // Add the parts to the block's floor prices, dropping rho's fraction
+  logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] lane_row[LANES];
+  logic [SHARE_PRODUCT_W-1:0] lane_sum[LANES];
+  logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
   power_t lane_floor[LANES];
-  logic [POWER_W:0] lane_total[LANES];
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -168,48 +188,32 @@ module msk_alloc_share_demand
   end
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
-    logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] rows;
-    logic [SHARE_PRODUCT_W-1:0] row_sum;
-    logic [SHARE_PRODUCT_W-1:0] row_carry;
-
-    // The fraction bits and the carry out are dropped
-    // verilator lint_off UNUSEDSIGNAL
-    logic [SHARE_PRODUCT_W-1:0] total;
-    logic carry_out;
-    // verilator lint_on UNUSEDSIGNAL
-
-    assign rows[0] = lane_product_sum[k];
-    assign rows[1] = lane_product_carry[k];
-    assign rows[2] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
+    for (genvar i = 0; i < PARTS; i++) begin : g_part
+      for (genvar j = 0; j < FACTOR_PARTS; j++) begin : g_factor
+        assign lane_row[k][i*FACTOR_PARTS+j] = SHARE_PRODUCT_W'(lane_part[k][i][j]) <<
+            (i * SHARE_SLICE_W + j * RHO_SLICE_W);
+      end
+    end
+    assign lane_row[k][LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
     msk_csa_tree #(
         .ROWS (LIMIT_ROWS),
         .WIDTH(SHARE_PRODUCT_W)
     ) u_csa (
-        .rows (rows),
-        .sum  (row_sum),
-        .carry(row_carry)
+        .rows (lane_row[k]),
+        .sum  (lane_sum[k]),
+        .carry(lane_carry[k])
     );
-
-    msk_select_add #(
-        .WIDTH(SHARE_PRODUCT_W),
-        .SEGMENTS(ADD_SEGMENTS)
-    ) u_add (
-        .left(row_sum),
-        .right(row_carry),
-        .carry_in(1'b0),
-        .sum(total),
-        .carry_out(carry_out)
-    );
-
-    assign lane_total[k] = (POWER_W + 1)'(total >> RHO_FRAC);
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < STEPS; i++) begin
       if (phase[i+4]) begin
         for (int k = 0; k < LANES; k++) begin
-          limit[i*LANES+k] <= lane_total[k][POWER_W] ? '1 : lane_total[k][POWER_W-1:0];
+          automatic
+          logic [POWER_W:0]
+          total = (POWER_W + 1)'((lane_sum[k] + lane_carry[k]) >> RHO_FRAC);
+          limit[i*LANES+k] <= total[POWER_W] ? '1 : total[POWER_W-1:0];
         end
       end
     end
