@@ -85,21 +85,32 @@ Built and tested in both builds:
   slew waits, timeouts, faults, and voltage floors and frequency ceilings that
   keep every rail above the table voltage of its cores. A frequency increase
   obeys the droop and thermal caps of the cycle it is granted in, and the
-  initialization after reset obeys every cap.
+  initialization after reset obeys every cap. After any reset a channel
+  raises its first request only once its acknowledge has been low for a full
+  handshake timeout, so a device that finishes a request the reset cut short
+  is waited out, and one whose acknowledge stays high is faulted. Until its
+  first clean handshake a rail's voltage in force reads the top regulator
+  code. One handshake module serves both kinds of channel.
 - Idle states per core: clock gating, power gating with retention, wake
-  through a ramp grant, acknowledge timeouts with faults, a wake-level cap
+  through a ramp grant, a timeout with a sticky fault on every wait that
+  follows a step of the unit (the clock wait included), a wake-level cap
   held until a full powered window is estimated, and, during a reset of the
   block alone (`warm_rst` high), every core's switch, isolation, clock enable
   and state kept, so that nothing turns on after it except through a ramp
-  grant.
+  grant. A wake whose clock channel has had no request since reset is
+  charged at the ceiling and does not wait for the loop, and the unused
+  state code returns to a state that keeps the wake and the restore.
 - Thermal manager with per-core filtering, trip, external hot input with hold
   time, and latched critical shutdown.
 - Telemetry: 64-bit energy counters per core, per rail and for the package
   with a carried 16-bit fraction, residency and throttle-reason counters, all
   copied into a snapshot in one cycle.
 - APB4 register block with PSTRB, PPROT and PSLVERR, double-buffered
-  estimation tables swapped at window boundaries, a locked op-point table,
-  sticky status and interrupts. The C header `rtl/include/msk_pmu_regs.h` is
+  estimation tables swapped at window boundaries, sticky status and
+  interrupts. The op-point table resets invalid, and `CTRL.LOOP_EN` is
+  refused (PSLVERR, `IRQ_STATUS.LOOP_REFUSED`) until every level has been
+  written and both codes rise with the level; the table is locked from the
+  first enable. The C header `rtl/include/msk_pmu_regs.h` is
   generated from the register description `rtl/regs/msk_regmap.py`.
 
 The specification is in `doc/`, starting with `doc/interface.rst`.
@@ -354,43 +365,25 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
 - Only the integer part of each energy counter can be read, so with a
   `TEL_SCALE` that has fraction bits a rail's reading can exceed the sum of its
   cores' by up to seven codes (RV-10).
-- After a power-on reset the droop cap reads 15 in force while the register
-  table gives the reset value of `CORE_DROOP.CAP` as 0.
-- A stray acknowledge after a reset of the block alone sets a fault that
-  software must clear before the channel is used again.
-- Found by a read of the sequencer, idle and interface chapters, not fixed:
-  - After a reset of the block alone, a regulator or clock generator that
-    completes a request the reset cut short, while the initialization's
-    first request is high, is taken as a clean handshake. The sequencer then
-    believes a code the device does not hold, which can leave a rail below
-    the table voltage. The interface chapter does not say what a device must
-    do with a request that drops before its acknowledge.
-  - The operating-point table resets to zeros with `STATUS.OP_TABLE_OK` set,
-    so an enable before software writes the table sends every rail code 0.
-  - After a reset of the block alone, a core whose wake was charged below
-    level 15 waits in `CLOCK_WAIT` until software enables the loop, because
-    the sequencer's ceiling resets to 15 (the idle chapter states it).
-    `CLOCK_WAIT` has no timeout, so with the loop left off the wake never
-    ends.
-  - The idle state machine's unused state code, reached only by an upset,
-    drops a wake in progress, and from a restore state it releases isolation
-    without the restore.
-  - `vhigh` resets to 0, so between the first regulator request and its
-    acknowledge the voltage in force reads the requested code, which can be
-    below the regulator's boot voltage.
+- A wake cut by a reset of the block alone goes back for a new ramp grant
+  at the ceiling when it reaches `CLOCK_WAIT`. The ramp limiter leaves such a
+  reset with empty buckets, its slowest refill and its slots held, so with
+  the loop left off the clock comes on only after that grant, not at once as
+  the plan's wake rule asks (`top_wake_warm_loop_off_*`, which fail: both
+  cores still wait for the grant 2,000 cycles after the reset).
+- The idle unit's ramp-grant waits have no timeout of their own. The ramp
+  limiter bounds them, but its bound (about 1.2 s at the slowest settings)
+  is beyond the 16-bit `IDLE_TIMEOUT`.
 - Found by a read of the allocator's trim check, not fixed: the check exempts
   a thermally floored core by its flag alone, so a fault that raised such a
   core in the trim pass would pass the check (the allocator case
   `trim_hot_first` catches it by the levels), and the check runs only on
   trims that lower every other core.
-- Found by probes of the RTL, not fixed: single-cycle wide adds in the
-  estimator (the 48-bit core pipeline add, the 40-bit voltage sum, a
-  three-operand 32-bit lane add), chained compare-selects in the sequencer's
-  grant path, shifted adds in the regulator channel and a duplicated
-  observation pipeline in the register block.
-- Repeated RTL that could be shared: the handshake logic of the sequencer's
-  clock and regulator channels, the two reciprocal units of the estimator and
-  the register block's observation pipelines (`duplicates` on `rtl/`).
+- Found by probes of the RTL, not fixed: chained compare-selects in the
+  sequencer's grant path, whose restaging needs a form that keeps the grant
+  cycle's caps (the sequencer chapter), the three-operand 31-bit add of the
+  leakage interpolation, and three carry-select adders (`msk_rail_add`,
+  `msk_tel_add`, `msk_select_add`) that could be one module.
 
 ### Limits of the checks
 
