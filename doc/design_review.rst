@@ -853,19 +853,19 @@ second review of the changed chapters and were handled in the same order.
      - A reset of the block alone cuts rail 0's decrease to code 116 short, the loop is enabled 8 cycles after the reset, and the regulator finishes the cut request 32 cycles after the reset, taking code 116. Its acknowledge arrives while the initialization's request for the top code is high, so the sequencer takes it for that handshake, runs the full slew wait and sets every core of the rail to level 6, which needs code 148. The rail stays at code 116. A clock generator that finishes a cut request during a level-0 request of the voltage step is taken the same way.
      - high
      - Fixed. Each channel leaves reset in a restart guard and raises its first request only once its acknowledge has been low for a full handshake timeout. An acknowledge that rises in the guard is waited out and starts the count again, and one that stays high for a full timeout sets the timeout fault. The interface chapter gives the time within which a device must finish a cut request, and the formal harness lets its devices finish one within that time.
-     - ``seq_guard_late_finish_small``, ``seq_guard_late_finish_large`` (regulator, then clock generator, finishing a request cut by a reset of the block alone), ``seq_guard_drop_*``, ``seq_safety``, ``seq_handshake``, the bound checker's guard assertions
+     - ``seq_guard_late_finish_small``, ``seq_guard_late_finish_large`` (regulator, then clock generator, finishing a request cut by a reset of the block alone), ``seq_guard_drop_*``, ``seq_safety``, ``seq_handshake``, the bound checker's guard assertions and ``top_restart_late_ack_*`` at the top level (the regulator model finishes a request cut by a reset of the block alone 200 cycles after it, with the voltage-safety checker on)
      - passes in both builds, and the small build fails on the RTL before the fix (the first request 11 cycles after reset, the ack of the cut request taken for it, and rail 0 at code 116 under cores at level 6, which needs 148). With the guard, both ``seq_handshake`` tasks and ``seq_safety`` small_build and one_rail pass, and ``seq_safety`` two_rails and ``seq_cover`` had no verdict in the last run (see the sequencer chapter)
    * - SR-13
      - An acknowledge that rose in the first cycle after reset or later, while no request was outstanding, set the stray fault at once, and one high from reset was never taken as stray. An acknowledge that rose in the guard and stayed high therefore showed as a stray, which software cannot tell from a device fault in normal operation.
      - medium
      - Fixed with the guard. No acknowledge in the guard is stray. One still high a full timeout after reset, or after its rise, sets the channel's timeout fault and interrupt, and the rail or core is handled as a timed-out channel.
-     - ``seq_guard_stuck_small``, ``seq_guard_stuck_large`` (regulator and clock acknowledges that rise in the guard and stay high), ``seq_ack_at_reset_*``, ``seq_ack_clear_high_*``
+     - ``seq_guard_stuck_small``, ``seq_guard_stuck_large`` (regulator and clock acknowledges that rise in the guard and stay high), ``seq_ack_at_reset_*``, ``seq_ack_clear_high_*`` and ``top_restart_stuck_ack_*`` at the top level (acknowledges held high through reset, and one that rises 100 cycles after it)
      - passes in both builds, and the small build fails on the RTL before the fix (stray faults from the rise on). The changed ``seq_ack_at_reset`` and ``seq_ack_clear_high`` pass in both builds
    * - SR-14
      - ``vhigh`` reset to 0 and took the code of the first request, so from the first regulator request until its slew wait ended the voltage in force read the table's top voltage (44,000 with the test table) although the regulator could still be at code 255 after a reset of the block alone.
      - medium
      - Fixed. ``vhigh`` resets to the top regulator code, so the voltage in force reads 51,000 until the first clean handshake's slew wait ends, and a decrease before that waits from code 255.
-     - ``seq_vhigh_reset_small``, ``seq_vhigh_reset_large`` (a regulator that never acknowledges its first request), ``seq_vforce_reset_*``
+     - ``seq_vhigh_reset_small``, ``seq_vhigh_reset_large`` (a regulator that never acknowledges its first request), ``seq_vforce_reset_*`` and ``top_reset_reads_*`` at the top level (``RAIL_VFORCE`` read between the first request and its acknowledge)
      - passes in both builds, and the small build fails on the RTL before the fix (44,000 from the first request on)
 
 Review of the top level for tape-out
@@ -933,13 +933,13 @@ RTL as it stood, and then the RTL was fixed.
      - A core woken from power gating with the loop running is charged at wake level 4. A reset of the block alone cuts its wake in ``RESTORE``, and the loop is left off. The sequencer's ceiling comes out of reset at 15, so after the restore the core waited in ``CLOCK_WAIT`` until software enabled the loop, and with the loop left off its clock never came on.
      - medium
      - Fixed. The sequencer publishes ``opstate.clk_fresh``. A wake with a fresh clock channel is charged at the ceiling, and a core that reaches ``CLOCK_WAIT`` with a fresh channel and a lower charge asks the ramp limiter again at the ceiling, so its clock is enabled after that grant without the loop. The idle chapter states the rule under *Ramp requests and the clock enable* and *Reset*.
-     - ``idle_reset_wake`` (a wake cut in ``RESTORE`` and one cut in ``CLOCK_WAIT``), ``idle_fresh_wake`` (wakes from clock and power gating before the first enable, and a wake with ``init_done`` high and the channel still fresh)
+     - ``idle_reset_wake`` (a wake cut in ``RESTORE`` and one cut in ``CLOCK_WAIT``), ``idle_fresh_wake`` (wakes from clock and power gating before the first enable, and a wake with ``init_done`` high and the channel still fresh) and ``top_wake_before_enable_*`` and ``top_wake_warm_loop_off_*`` at the top level. The second fails: the cut wake waits for a new ramp grant at the ceiling, which the ramp limiter, restarted with empty buckets and its slowest refill, gives none of within 2,000 cycles
      - passes. ``idle_reset_wake`` fails on the RTL before the fix (no new ramp request after the restore, clock never enabled). ``idle_fresh_wake`` passes its cases before the first enable on that RTL as well, because ``init_done`` was low, and fails the case with ``init_done`` high (charged at level 4)
    * - IW-2
      - ``CLOCK_WAIT`` had no timeout. A clock generator that never completes its handshake, or a sequencer that never lowers the ceiling, held a woken core in ``CLOCK_WAIT`` with no fault and no interrupt.
      - medium
      - Fixed. ``CLOCK_WAIT`` is timed by ``IDLE_TIMEOUT`` from its first cycle and leads to ``FAULT_ENTRY`` with ``IDLE_FAULT`` set and the wake remembered, so the wake runs again after the clear. It never runs out while the unit waits for the first enable, because such a core has a fresh channel. Every other wait state was checked: the acknowledge waits were already timed, and the idle, wake, clear and ramp-grant waits follow no step of the unit or are bounded by the ramp limiter. The idle chapter lists them under *Timeouts*. No register bit was added.
-     - ``idle_clock_timeout`` (clock and power wakes, clear in the timeout's last cycle, wake after the clear with a clock fault), ``idle_wait_timeouts`` (each of the eight timed waits held back), ``idle_states_waits``
+     - ``idle_clock_timeout`` (clock and power wakes, clear in the timeout's last cycle, wake after the clear with a clock fault), ``idle_wait_timeouts`` (each of the eight timed waits held back), ``idle_states_waits`` and ``top_wake_clock_noack_*`` at the top level (a clock generator that never answers the wake's decrease)
      - passes, and ``idle_clock_timeout`` and the clock case of ``idle_wait_timeouts`` fail on the RTL before the fix (no fault 24 cycles into a 20-cycle timeout)
    * - IW-3
      - The unused state code, reached only by an upset, went to ``FAULT_ENTRY`` whenever the switch was on and powered. From ``RESTORE`` the clear then took the core to ``CLOCK_GATED``, which drops isolation with no restore. From ``RAMP_POWER`` or ``CLOCK_WAIT`` the wake in progress was dropped, so the core stayed gated until a new wake event.
@@ -975,5 +975,5 @@ the register block, its checker and the interface chapter.
      - The op-point table reset to zeros with ``STATUS.OP_TABLE_OK`` set, because an all-zero table is monotonic. An enable before software wrote the table was accepted, and the initialization then sent every rail regulator code 0 and every core clock-generator code 0, whatever the devices needed.
      - high
      - Fixed. Each level's ``CLK_CODE`` and ``VMIN`` carry a written flag that reset clears, and a per-level compare with the level below is updated on every table write, so the check is a flag AND at enable time. An enable against an invalid table ends in PSLVERR, leaves the loop off and sets the sticky ``IRQ_STATUS.LOOP_REFUSED`` with its interrupt. ``STATUS.OP_TABLE_OK`` resets to 0. The checker asserts that the loop is never on with an invalid table and that the compare vector follows the table.
-     - ``regblock_large``, ``regblock_small`` (an enable before the table is written, with a level missing, with one field of a level missing, with a falling frequency code at levels 0, 5 and 15, with a falling voltage code at levels 1 and 12, then with a good table and the lock, and 600 random table writes against the model's check), ``top_smoke_large``, ``top_smoke_small``
+     - ``regblock_large``, ``regblock_small`` (an enable before the table is written, with a level missing, with one field of a level missing, with a falling frequency code at levels 0, 5 and 15, with a falling voltage code at levels 1 and 12, then with a good table and the lock, and 600 random table writes against the model's check), ``top_smoke_large``, ``top_smoke_small`` and ``top_op_table_enable_*`` at the top level (an enable with no table, a level missing, a falling clock code and a falling voltage code, then a good table that locks)
      - the ``regblock`` tests and both ``top_smoke`` tests pass with ``make test SIM=<name>`` and the simulator of ``tools.mk``, and ``top_smoke_small`` also passes in Verilator. ``regblock_small`` fails on the RTL before the fix, where the enable before any table write is accepted. The Verilator builds of the register block testbench and the large top-level testbench did not finish within the compile time limit on a loaded machine
