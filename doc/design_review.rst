@@ -977,3 +977,77 @@ the register block, its checker and the interface chapter.
      - Fixed. Each level's ``CLK_CODE`` and ``VMIN`` carry a written flag that reset clears, and a per-level compare with the level below is updated on every table write, so the check is a flag AND at enable time. An enable against an invalid table ends in PSLVERR, leaves the loop off and sets the sticky ``IRQ_STATUS.LOOP_REFUSED`` with its interrupt. ``STATUS.OP_TABLE_OK`` resets to 0. The checker asserts that the loop is never on with an invalid table and that the compare vector follows the table.
      - ``regblock_large``, ``regblock_small`` (an enable before the table is written, with a level missing, with one field of a level missing, with a falling frequency code at levels 0, 5 and 15, with a falling voltage code at levels 1 and 12, then with a good table and the lock, and 600 random table writes against the model's check), ``top_smoke_large``, ``top_smoke_small`` and ``top_op_table_enable_*`` at the top level (an enable with no table, a level missing, a falling clock code and a falling voltage code, then a good table that locks)
      - the ``regblock`` tests and both ``top_smoke`` tests pass with ``make test SIM=<name>`` and the simulator of ``tools.mk``, and ``top_smoke_small`` also passes in Verilator. ``regblock_small`` fails on the RTL before the fix, where the enable before any table write is accepted. The Verilator builds of the register block testbench and the large top-level testbench did not finish within the compile time limit on a loaded machine
+
+Review of the restart guard, the table check and the idle waits
+---------------------------------------------------------------
+
+The sequencer, idle and interface chapters were read against the plan's
+restart and table rules after the guard, the table check and the timed idle
+waits were built, and the RTL of the sequencer, idle unit and register block
+was read to confirm each case. Nothing was simulated for this review. The
+cases below were found at the end of that work and are not yet fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV3-1
+     - Rail 0's decrease from 200 to 150 times out and the request drops with the fault set. A reset of the block alone clears the fault, the guard ends after a full timeout of low acknowledge, and the initialization asks for the top level's voltage. The regulator, which the interface chapter lets finish a timed-out request at any time, takes code 150 during that request. The handshake counts as clean, the floor becomes the top voltage after the slew wait, and cores are raised with the rail at 150. A clock channel fails the same way with a timed-out raise finished during the initialization's request.
+     - high
+     - Not fixed. The interface chapter should give every dropped request one deadline (taken within one timeout of the drop, or abandoned), and the formal devices should follow it.
+     - none
+     - not tested
+   * - RV3-2
+     - The guard reads the timeout in force. Software writes ``SEQ_VREG_TIMEOUT`` to 100 twenty cycles after a reset of the block alone that cut a decrease short, then the table and ``CTRL.LOOP_EN``. The guard ends about 100 cycles after the reset, and a device that finishes the cut request at cycle 1,000, within the reset timeout it was promised, is taken as the initialization's handshake.
+     - high
+     - Not fixed. The guard should count at least the reset value of the timeout, and the device deadline should be stated from the reset alone.
+     - none
+     - not tested
+   * - RV3-3
+     - With ``IDLE_TIMEOUT`` and ``SEQ_CLK_TIMEOUT`` both at their reset value, a wake reaches ``CLOCK_WAIT`` while a raise is in flight on its clock channel. The generator answers in the last cycle of its timeout, the decrease to the wake level then takes up to another timeout, and ``CLOCK_WAIT`` times out first, so a legal device faults the core.
+     - medium
+     - Not fixed. Either the idle chapter relates the two timeouts (``IDLE_TIMEOUT`` of at least three clock timeouts and the pipeline) with reset values that meet it, or ``CLOCK_WAIT`` ends on the clock channel's own fault.
+     - none
+     - not tested
+   * - RV3-4
+     - The re-issue after a fault clear has no droop, grant or present-cycle cap term. A timed-out decrease is re-issued while a core of the rail droops above the stretch threshold, and a timed-out raise is re-issued long after its ramp slot was released, with no new grant and without the caps of its cycle.
+     - medium
+     - Not fixed. A decrease should be re-issued only while the droop hold is low, and a raise only through the frequency-increase path with its grant and caps.
+     - none
+     - not tested
+   * - RV3-5
+     - A wake charged at level 3 is cut in ``RESTORE`` by a reset of the block alone, and the loop stays off. The core reaches ``CLOCK_WAIT`` with a fresh channel and goes back for a ramp grant at the ceiling, which the limiter, restarted with its slots held and empty buckets, gives only after about 0.3 s. The plan's wake rule enables such a clock at once.
+     - medium
+     - Not fixed. The plan's rule and the idle chapter disagree. Either the chapter states the bound and the test expects the new grant, or the clock is enabled at once.
+     - ``top_wake_warm_loop_off_small``, ``top_wake_warm_loop_off_large``
+     - fails (listed as known issues)
+   * - RV3-6
+     - The reset column of the interface chapter gives 0 for ``CORE_LEVEL.LEVEL``, ``CORE_LEVEL.CEILING``, ``RAIL_VFORCE`` and the ``CORE_IDLE`` fields, while the sequencer and idle chapters and the RTL give 15, 15, 51,000 and the powered state after a power-on reset, and the droop cap and throttle are kept through a reset of the block alone.
+     - medium
+     - Not fixed. The reset column should give the value after each kind of reset.
+     - none
+     - not tested
+   * - RV3-7
+     - The sequencer chapter's proof table was measured before the restart guard. On the current RTL the two-rail safety task and the cover task had no verdict within 65 minutes, and RV3-1 and RV3-2 lie outside the harness.
+     - medium
+     - Partly fixed. The chapter gives the verdicts with the guard, and ``make formal-release`` runs these proofs.
+     - ``make formal-release``
+     - see the README's measured results
+   * - RV3-8
+     - With a timeout of 0 or 1 the guard's held state returns to the count at 2, so the first request comes one cycle later than the chapter gives.
+     - low
+     - Not fixed.
+     - none
+     - not tested
+   * - RV3-9
+     - The unused idle state code reached in ``ACTIVE`` goes to ``FAULT_ENTRY`` with the clock on and isolation off, so the clock stops and isolation rises at the same edge, against the entry order of the idle chapter and the checker's ``clock_off_before_isolation``.
+     - low
+     - Not fixed.
+     - none
+     - not tested
