@@ -371,6 +371,25 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   the loop left off the clock comes on only after that grant, not at once as
   the plan's wake rule asks (`top_wake_warm_loop_off_*`, which fail: both
   cores still wait for the grant 2,000 cycles after the reset).
+- Found by a read of the restart guard, the table check and the idle waits
+  (RV3 in the design review), not fixed:
+  - A regulator or clock generator that finishes, during the
+    initialization's request, a request that timed out before a reset of the
+    block alone is taken as a clean handshake, because the interface chapter
+    gives a deadline only to a request cut by the reset (RV3-1).
+  - The guard counts the timeout in force, so a shorter timeout written just
+    after the reset ends it before a device's deadline under the reset value
+    (RV3-2).
+  - `CLOCK_WAIT` can time out with a clock generator that meets every
+    timeout, because no chapter relates `IDLE_TIMEOUT` to three clock
+    handshake timeouts (RV3-3).
+  - The re-issue after a fault clear has no droop-hold, ramp-grant or
+    present-cycle cap term (RV3-4).
+  - The reset column of the interface chapter's register table gives 0 for
+    fields that reset to 15, 51,000 or the powered idle state (RV3-6).
+  - With a timeout of 0 or 1 the guard ends one cycle late (RV3-8), and the
+    unused idle state code reached in `ACTIVE` stops the clock and raises
+    isolation at the same edge (RV3-9).
 - The idle unit's ramp-grant waits have no timeout of their own. The ramp
   limiter bounds them, but its bound (about 1.2 s at the slowest settings)
   is beyond the 16-bit `IDLE_TIMEOUT`.
