@@ -749,9 +749,9 @@ A rail whose cores the trim pass lowered is also outside the bound. A lowered
 core keeps the price of its rail's old voltage (see the trim pass), but when
 every core at the top of that rail is lowered the sequencer lowers the rail by
 one level, so the window measures less than the price. On the large build one
-such rail is about 1% of the cap below its price, and two such rails put the
-held window of ``top_settle_hybrid_guard_large`` 2.02% of the cap below it.
-Pricing such a rail at its lowered voltage is not built.
+such rail is about 1% of the cap below its price, and two such rails put a
+held window 2% of the cap or more below it. Pricing such a rail at its
+lowered voltage is not built.
 
 Ceiling changes between periods
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -337,15 +337,20 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   allocator chapter's bound of 2% of the price plus rounding codes. The trim
   pass lifts one rail and lowers every core of another by one level, but
   prices them at that rail's old voltage, which the sequencer then lowers.
+  The allocator chapter states this exception to its price bound; pricing
+  such a rail at its lowered voltage is not built.
 - `top_settle_hybrid_guard_small`: the set-point trim is 0 in every period
   under load, as intended, but 5 of 6 steps miss the settling target.
-- `top_settle_hybrid_guard_large`: every step settles, but one held window
-  measures 2.02% of the cap below its allocation's price, against 2%. The
-  allocator's trim pass lowered every core of two rails by one level and
-  priced them at their rails' old voltage, which the sequencer then lowered.
-  The allocator chapter states this exception to its price bound; pricing
-  such a rail at its lowered voltage is not built. `top_control_policies`
-  fails for the same reason.
+- `top_wake_warm_loop_off_small` and `top_wake_warm_loop_off_large`: a wake
+  cut by a reset of the block alone waits for a new ramp grant at the
+  ceiling instead of enabling its clock at once (see the weaknesses below).
+
+`top_settle_hybrid_guard_large`, which failed with one held window 2.02% of
+the cap below its price, passes in the `.ci/run` of this revision: every step
+settles, and the worst held window is 0.99% of the cap from its price. The
+trim pass still prices a rail it lowers at its old voltage, so the exception
+stays in the allocator chapter. Which of this revision's changes moved the
+window was not traced.
 
 ### Weaknesses found by review, not fixed
 
