@@ -1380,7 +1380,11 @@ class OpStateTrace:
     every cycle in which a fault clear of that channel is high. A handshake
     times out when its acknowledge has not come within the timeout, and the
     fault is seen from the cycle after the last cycle of the timeout. A
-    stray acknowledge sets the fault from the cycle after it. Both are
+    stray acknowledge sets the fault from the cycle after it, except in the
+    restart guard: an acknowledge that rises before a channel's first
+    request after ``start`` (a reset) is waited out and sets no fault. An
+    acknowledge held high for a full timeout in the guard does fault the
+    channel, which this trace does not follow. Both faults are
     cleared from the cycle after a clear. A core's ceiling rises to every
     level requested and drops to the level acknowledged by a handshake made
     while its channel has no fault.
@@ -1392,6 +1396,7 @@ class OpStateTrace:
         self.num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
         sets = {}
         pending = {}
+        requested_once = set()
 
         def limit(req, begin):
             rule = vreg_timeout if req == "vreq" else clk_timeout
@@ -1407,12 +1412,14 @@ class OpStateTrace:
             if kind in ("vreq", "creq"):
                 expire(kind, index, cycle)
                 pending[(kind, index)] = cycle
+                requested_once.add((kind, index))
             elif kind in ("vack", "cack"):
                 req = "vreq" if kind == "vack" else "creq"
                 expire(req, index, cycle)
             elif kind in ("vstray", "cstray"):
                 req = "vreq" if kind == "vstray" else "creq"
-                sets.setdefault((req, index), []).append(cycle + 1)
+                if (req, index) in requested_once:
+                    sets.setdefault((req, index), []).append(cycle + 1)
         for req, index in list(pending):
             expire(req, index, end - 1)
         self.intervals = {}

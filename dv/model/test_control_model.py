@@ -413,9 +413,13 @@ def test_signed_guard():
 
 def test_fault_trace():
     """Faults and ceilings of the sequencer from a device trace with stray
-    acknowledges, a timeout and clears."""
+    acknowledges, one in the restart guard, a timeout and clears."""
     events = [
+        (50, "cstray", 10, 0),
         (100, "creq", 3, 12), (110, "cack", 3, 0),
+        (150, "creq", 5, 15), (160, "cack", 5, 0),
+        (170, "vreq", 1, 200), (180, "vack", 1, 0),
+        (185, "creq", 8, 15), (190, "cack", 8, 0),
         (200, "cstray", 5, 0), (220, "creq", 5, 6), (230, "cack", 5, 0),
         (250, "vstray", 1, 0), (260, "creq", 9, 4), (270, "cack", 9, 0),
         (400, "creq", 7, 10), (480, "cstray", 7, 0),
@@ -424,6 +428,10 @@ def test_fault_trace():
               (500, "core", 8)]
     trace = cm.OpStateTrace(0, 1000, NUM_CORES, events, clears,
                             lambda cycle: 64, lambda cycle: 64)
+
+    # Acknowledge in the restart guard, before the channel's first request
+    check("acknowledge before the first request: no fault",
+          not trace.fault("core", 10, 51) and not trace.fault("core", 10, 900))
 
     # Clean handshake narrows the ceiling
     check("clean handshake: ceiling at the acknowledged level",
