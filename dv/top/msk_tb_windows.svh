@@ -56,6 +56,7 @@ int unsigned vf_code[NUM_RAILS];
 int unsigned vf_floor[NUM_RAILS];
 int unsigned vf_high[NUM_RAILS];
 bit vf_known[NUM_RAILS];
+int unsigned vf_settle_left[NUM_RAILS];
 bit vf_ramping[NUM_RAILS];
 bit vf_up[NUM_RAILS];
 bit vf_acked[NUM_RAILS];
@@ -233,20 +234,35 @@ function automatic void step_vforce();
       vf_floor[r] = 0;
       vf_high[r] = (1 << VCODE_W) - 1;
       vf_known[r] = 1'b0;
+      vf_settle_left[r] = 0;
       vf_ramping[r] = 1'b0;
       vf_acked[r] = 1'b0;
       vf_distance[r] = 0;
     end else begin
       // Slew wait of the previous acknowledge
-      if (vf_ramping[r]) begin
-        step = (slew_step == 0) ? 1 : slew_step;
-        vf_distance[r] = (vf_distance[r] > step) ? vf_distance[r] - step : 0;
-        if (vf_distance[r] == 0) begin
-          vf_ramping[r] = 1'b0;
+      // Hold an unknown rail at its highest code through the settle count as well. The
+      // sequencer chapter narrows the bounds settle + 5 cycles after the slew, and
+      // opstate.vforce adds one register.
+      if (vf_settle_left[r] != 0) begin
+        vf_settle_left[r]--;
+        if (vf_settle_left[r] == 0) begin
           vf_floor[r] = vf_code[r];
           vf_high[r] = vf_code[r];
           vf_known[r] = 1'b1;
           vf_settled_from[r] = cycle + VF_SLEW_SLACK;
+        end
+      end else if (vf_ramping[r]) begin
+        step = (slew_step == 0) ? 1 : slew_step;
+        vf_distance[r] = (vf_distance[r] > step) ? vf_distance[r] - step : 0;
+        if (vf_distance[r] == 0) begin
+          vf_ramping[r] = 1'b0;
+          if (vf_known[r]) begin
+            vf_floor[r] = vf_code[r];
+            vf_high[r] = vf_code[r];
+            vf_settled_from[r] = cycle + VF_SLEW_SLACK;
+          end else begin
+            vf_settle_left[r] = SEQ_SETTLE + 6;
+          end
         end
       end
 

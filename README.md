@@ -345,6 +345,13 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   cut by a reset of the block alone waits for a new ramp grant at the
   ceiling instead of enabling its clock at once (see the weaknesses below).
 
+- `top_restart_stuck_ack_large`: the restart guard behaves as specified,
+  but the testbench's package-controller trace sees the grant at its maximum
+  where it expects 0x1800000 in the first period after the cap is set, while
+  the initialization still waits in the guard. The small build passes. The
+  cause, in the trace or in the loop's handling of the saturated flag before
+  the first allocation, was not traced.
+
 `top_settle_hybrid_guard_large`, which failed with one held window 2.02% of
 the cap below its price, passes in the `.ci/run` of this revision: every step
 settles, and the worst held window is 0.99% of the cap from its price. The
