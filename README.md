@@ -198,12 +198,19 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
-figures of `make lint`, `make coverage`, `make sim-checks`, `make elab`,
-`make formal` and `make mutants` come from one `.ci/run` on a clean clone of
-commit a117d94 with an empty HOME, on 8 cores that ran nothing else. The
-later commits change only documents and the reasons in the known-issues
-list. The synthesis, layout and gate-level figures come from the commits
-named in their rows, whose RTL is the same.
+coverage, test counts, checker, proof, mutant and run-time figures come from
+one `.ci/run` on a clean clone of commit 03b8e5a with an empty HOME, on 8
+cores that also ran a synthesis and two short test runs for part of that
+time. That run ended with four failures, which later commits mend in the
+testbench, the control model and the known-issues list alone: the control
+model's fault trace now waits out an acknowledge in the restart guard
+(`top_control`), the testbench's voltage in force follows the settle count
+of the first slew wait (`top_estimates`), `top_settle_hybrid_guard_large`
+passed and left the list, and `top_restart_stuck_ack_large` joined it. The
+accuracy, latency and settling figures of the rows that name no commit were
+read from the `.ci/run` of commit a117d94 and were not read again for this
+revision. The synthesis figure comes from the RTL of 03b8e5a, and the
+layout and gate-level figures from the commits named in their rows.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -218,12 +225,12 @@ named in their rows, whose RTL is the same.
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, and by the hybrid policy with a negative guard on the large build; 43 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.1% of line points (1,088 of 1,098) and 99.2% of branch points (1,055 of 1,064); small build 99.1% (1,088 of 1,098) and 99.4% (1,058 of 1,064), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 290 tests passed and 14 failed as listed known issues | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,091 of 1,100) and 99.3% of branch points (1,068 of 1,076); small build 99.2% (1,091 of 1,100) and 99.4% (1,070 of 1,076), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 314 tests passed, 15 failed as listed known issues and 4 failed as described above | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | all 8 proof files pass (`alloc_budget`, `cap_history`, `cap_recover`, `cap_floor`, `seq_cover`, `seq_safety`, `seq_handshake`, `tel_energy`), 2,135 s of wall clock beside the simulations; `tel_energy` is bounded (see Known issues) | `make formal`, which ran all eight before the last four moved to `make formal-release` |
-| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 46 rows: 35 killed, 9 proved equivalent, 2 waived (M002, M015) | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,332 s (38.9 minutes) on 8 cores with 20,260 s of processor time (lint 76 s, coverage 1,366 s, sim-checks 120 s and mutants 770 s one after the other, elab 4 s and formal 2,135 s beside them), above the 30-minute aim; over the 120-minute limit pinned to 2 cores (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -144.0 ps with ideal clocks and +3.4 ps by the layout estimate, 1,863,602 cells, on commit 0fc8b5f; worst endpoints in the predictor's partial products, the estimator's core pipeline and the estimate bank's rail power sum; an earlier run at 4fabd58 gave -208.8 ps and -36.6 ps | `make synth` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass, 651 s of wall clock beside the simulations. `make formal-release` was not run whole on this revision. With the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015); eight telemetry rows were drawn (M050 to M057, five killed), and M018 and M028 left the table because the restaging removed their lines | `make mutants` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,506 s (58.4 minutes) on 8 cores with 25,844 s of processor time, in two lanes (lint 122 s and coverage 3,287 s; elab 6 s, formal 651 s, sim-checks 573 s and mutants 2,276 s), above the 30-minute aim; a synthesis and two short test runs shared the cores for part of it. Not measured pinned to 2 cores on this revision; estimated at 115 to 185 minutes from its parts (see Known issues) | `.ci/run` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -271.2 ps with ideal clocks and +2.7 ps by the layout estimate, 1,896,717 cells, 3,223 endpoints below +100 ps, on the RTL of 03b8e5a; worst endpoints the demand pass's partial sums (`u_share.u_demand.excess_part` and `total_part`, -271.2 to -266.2 ps). Earlier runs: -144.0 ps at 0fc8b5f, -208.8 ps at 4fabd58 | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +39.9 ps (`predictor`), worst hold +2.3 ps (`trim`, BC), on commit 5507340, whose RTL is that of 0fc8b5f; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 2 to 10 s each, on the same run | `make equiv` |
 | Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
@@ -260,11 +267,11 @@ throttle-reason counters with their snapshots (195,000).
 
 This is not release 1.0. The timing of the full-size large build misses
 450 MHz with ideal clocks, package settling misses its target on 43 of 72
-steps, a wake cut by a reset of the block alone can wait without a timeout
-while the loop is off, a device answer that a reset cut short can be taken
-as a clean handshake, the run of `.ci/run` on two cores is over its limit,
-and the synthesis, layout and gate-level figures above come from commits
-other than the CI run's, with the same RTL.
+steps, a wake cut by a reset of the block alone waits for a ramp grant
+instead of enabling its clock at once, the restart guard has the open review
+cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
+run of `.ci/run` on two cores is estimated over its limit, and the layout
+and gate-level figures above come from an earlier RTL.
 
 ## Known issues
 
@@ -288,15 +295,19 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   overshoots the cap but is within 1% of it only after 49 periods on the large
   build, against 40 (`top_wake_all_large`). The small build meets the target.
 - `make synth` misses 450 MHz at the slow corner with ideal clocks by
-  144.0 ps, and meets it by 3.4 ps by the layout estimate (commit 0fc8b5f).
-  The worst endpoints are in the allocator's predictor partial products, the
-  estimator's core pipeline and the estimate bank's rail power sum.
-  Endpoints move by up to 120 ps between runs of unchanged RTL. Two attempts
-  were made in the RTL: the Newton, leakage, predictor, share and capping
-  products split over more stages, then the capping loop's hybrid trim
-  product and the estimator's per-unit-frequency product split and the token
-  bucket returned to single adds. The best ideal-clock figure is the
-  -144.0 ps above.
+  271.2 ps on the RTL of 03b8e5a, and meets it by 2.7 ps by the layout
+  estimate. The best ideal-clock figure remains -144.0 ps, at 0fc8b5f.
+  Endpoints move by up to 120 ps between runs of unchanged RTL. A third
+  attempt restaged the estimator (carry-save products and sums with
+  carry-select adds, one shared divider), the allocator's predictor, Newton,
+  water, round, trim and fill stages, the token bucket, the capping multiply
+  and the telemetry cycle counters. Runs of parts of it moved the worst
+  endpoint between -164.3 ps and -294.0 ps, and the estimator's core
+  pipeline and bank sums and the predictor's partial products left the worst
+  list. The worst endpoints now are the demand pass's partial sums
+  (`u_share.u_demand.excess_part`, `total_part`), then the token bucket
+  (`tokens_q`), the telemetry rail snapshot and energy adds and the
+  sequencer's clock channel age counter; 3,223 endpoints are below +100 ps.
 - The layout flow lays out eight units, most at the small build's size,
   rather than the whole block, because the large build is about 1.9 million
   cells. The units hold the worst paths of the full synthesis, and
