@@ -305,9 +305,12 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   endpoint between -164.3 ps and -294.0 ps, and the estimator's core
   pipeline and bank sums and the predictor's partial products left the worst
   list. The worst endpoints now are the demand pass's partial sums
-  (`u_share.u_demand.excess_part`, `total_part`), then the token bucket
-  (`tokens_q`), the telemetry rail snapshot and energy adds and the
-  sequencer's clock channel age counter; 3,223 endpoints are below +100 ps.
+  (`u_share.u_demand.excess_part`, `total_part`). Of the 496 endpoints with
+  negative slack, most are the age counters of the new channel handshake
+  (124), the pricers' `s1_freq` (122), the token buckets (48), the gradient
+  scan keys (52), the telemetry cycle-counter snapshots and halves (49), the
+  demand sums (38) and the telemetry rail energy and snapshot (22); 3,223
+  endpoints are below +100 ps.
 - The layout flow lays out eight units, most at the small build's size,
   rather than the whole block, because the large build is about 1.9 million
   cells. The units hold the worst paths of the full synthesis, and
