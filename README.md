@@ -236,31 +236,31 @@ layout and gate-level figures from the commits named in their rows.
 | Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
-reports its cells. The table below comes from one such run on an earlier
-commit, before the allocator's race handling and the sequencer's reset
-changes; grouping worsens the ideal-clock timing, so a plain `make synth`
-stays flat and reports the total only.
+reports its cells. The table below comes from such a run on the RTL of
+03b8e5a, which gave the same total and the same worst slack as the plain
+`make synth` of that RTL.
 
 | Unit | Cells | Cells per core |
 |---|---|---|
-| Budget allocator | 871,757 | 13,621 |
-| Telemetry | 329,619 | 5,150 |
-| Power estimator | 158,323 | 2,474 |
-| Ramp limiter | 130,204 | 2,034 |
-| Sequencer | 72,921 | 1,139 |
-| Register block | 47,253 | 738 |
-| Rail model | 45,588 | 712 |
-| Capping loop | 25,122 | 393 |
-| Droop response | 21,133 | 330 |
-| Idle states | 19,512 | 305 |
-| Thermal manager | 16,104 | 252 |
-| Top-level glue | 27,824 | 435 |
+| Budget allocator | 928,275 | 14,504 |
+| Telemetry | 327,815 | 5,122 |
+| Power estimator | 225,819 | 3,528 |
+| Ramp limiter | 123,656 | 1,932 |
+| Sequencer | 77,791 | 1,215 |
+| Rail model | 45,776 | 715 |
+| Register block | 45,609 | 713 |
+| Capping loop | 32,560 | 509 |
+| Idle states | 22,755 | 356 |
+| Droop response | 18,930 | 296 |
+| Thermal manager | 15,767 | 246 |
+| Top-level glue | 31,964 | 499 |
 
 The allocator is half the design because each of its passes keeps a
-datapath for all 64 cores: the demand scan's 64 units (about 155,000 cells),
-the 24 pricers (143,000), the share step (111,000), the fill, trim and round
-passes (175,000), the inputs (59,000), the price registers (51,000) and the
-output guard (43,000). Telemetry's size is its 576 residency and
+datapath for all 64 cores. The breakdown of an earlier run gave the demand
+scan's 64 units about 155,000 cells, the 24 pricers 143,000, the share step
+111,000, the fill, trim and round passes 175,000, the inputs 59,000, the
+price registers 51,000 and the output guard 43,000. The estimator grew by
+about 67,000 cells with its carry-save rows. Telemetry's size is its 576 residency and
 throttle-reason counters with their snapshots (195,000).
 
 ## Release
