@@ -230,7 +230,7 @@ layout and gate-level figures from the commits named in their rows.
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass, 651 s of wall clock beside the simulations. `make formal-release` was not run whole on this revision. With the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015); eight telemetry rows were drawn (M050 to M057, five killed), and M018 and M028 left the table because the restaging removed their lines | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,506 s (58.4 minutes) on 8 cores with 25,844 s of processor time, in two lanes (lint 122 s and coverage 3,287 s; elab 6 s, formal 651 s, sim-checks 573 s and mutants 2,276 s), above the 30-minute aim; a synthesis and two short test runs shared the cores for part of it. Not measured pinned to 2 cores on this revision; estimated at 115 to 185 minutes from its parts (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -271.2 ps with ideal clocks and +2.7 ps by the layout estimate, 1,896,717 cells, 3,223 endpoints below +100 ps, on the RTL of 03b8e5a; worst endpoints the demand pass's partial sums (`u_share.u_demand.excess_part` and `total_part`, -271.2 to -266.2 ps). Earlier runs: -144.0 ps at 0fc8b5f, -208.8 ps at 4fabd58 | `make synth` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -271.2 ps with ideal clocks and +2.7 ps by the layout estimate, 1,896,717 cells, 3,223 endpoints below +100 ps, on the RTL of 03b8e5a, the same in a second run with `SYNTH_UNITS=1`; worst endpoints the demand pass's partial sums (`u_share.u_demand.excess_part` and `total_part`, -271.2 to -266.2 ps). Earlier runs: -144.0 ps at 0fc8b5f, -208.8 ps at 4fabd58 | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +39.9 ps (`predictor`), worst hold +2.3 ps (`trim`, BC), on commit 5507340, whose RTL is that of 0fc8b5f; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 2 to 10 s each, on the same run | `make equiv` |
 | Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
