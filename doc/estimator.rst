@@ -18,8 +18,8 @@ Per window, per core ``c`` on rail ``r = c / 8`` and event ``e``:
 
 - ``count[c][e]`` is the sum of the core's activity samples over the window
   (12 bits).
-- ``powered[c]`` is the number of cycles of the window in which the core was
-  powered (not power-gated), 0 to 256.
+- ``powered[c]`` is the number of cycles of the window in which
+  ``idle.powered[c]`` was high, 0 to 256.
 - ``vsum[r]`` is the sum of the rail's voltage in force over the window's
   256 cycles and ``v2sum[r]`` the sum of its squares. The voltage in force is
   the sequencer's modelled regulator output in rail codes, which ramps during

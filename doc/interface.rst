@@ -983,22 +983,22 @@ unmapped. Reads take 2 wait states.
 
 .. regmap-begin: per-core-unit-observation
 
-===================  =================  =======  ===========  ======  =====  ================================================
+===================  =================  =======  ===========  ======  =====  ================================================================================
 Offset               Register           Bits     Field        Access  Reset  Meaning
-===================  =================  =======  ===========  ======  =====  ================================================
+===================  =================  =======  ===========  ======  =====  ================================================================================
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [3:0]    CAP          RO      15     droop cap (droop_cap.cap)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [4]      STRETCH      RO      0      clock stretch (droop.stretch)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [5]      THROTTLE     RO      0      issue throttle (droop.throttle)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [6]      HOLD         RO      0      voltage decrease held (droop.hold)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [7]      ACTIVE       RO      0      droop response active (droop.active)
 ``0x4800 + 0x20 c``  ``CORE_DROOP[c]``  [15:8]   ESCALATIONS  RO      0      escalation steps, saturating (droop.escalations)
-``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [1:0]    STATE        RO      0      idle state, idle_state_e (idle.state)
+``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [1:0]    STATE        RO      0      idle state: 0 active, 1 clock gated, 2 power gated, 3 in transition (idle.state)
 ``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [4]      POWERED      RO      0      switch on and power good (idle.powered)
 ``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [5]      WAKING       RO      0      wake sequence or wake-level cap (idle.waking)
 ``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [8]      FAULT        RO      0      idle handshake fault (status.idle_fault)
 ``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [12]     RAMP_HOLD    RO      0      a ramp request of the core waits (ramp.hold)
 ``0x4804 + 0x20 c``  ``CORE_IDLE[c]``   [19:16]  CAP          RO      0      idle cap (idle_cap.cap)
-===================  =================  =======  ===========  ======  =====  ================================================
+===================  =================  =======  ===========  ======  =====  ================================================================================
 
 =================  =========  ======
 Register           Entries    Stride

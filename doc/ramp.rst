@@ -278,8 +278,8 @@ until the grant lengthens the bound by at most two cycles.
 Requests raised together
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-When all 24 requesters of a rail raise their requests in the same cycle a,
-every one of them has its grant pulse no later than cycle a + B, with
+When any number of the 24 requesters of a rail, up to all of them, raise
+their requests in the same cycle a, every one of them has its grant pulse no later than cycle a + B, with
 
 .. code-block:: none
 
@@ -291,7 +291,7 @@ earlier grants. B holds when the conditions of W hold and also:
 * no request of the rail was waiting in cycle a-1,
 * ``AGE`` is at least B, so no request of the burst ages,
 * if other requests of the rail are raised after cycle a, no requester of the
-  rail is granted twice before the last of the 24 grants.
+  rail is granted twice before the last grant of the burst.
 
 Register values
 ~~~~~~~~~~~~~~~

@@ -337,9 +337,11 @@ channel counts ``cfg.settle`` cycles, then the wait ends.
 
 For a distance of ``d`` regulator codes and a slew step ``s``, the narrowed
 bounds are seen ``ceil(d x 51200 / s) + settle + 5`` cycles after the
-acknowledge cycle. A regulator that
-slews at least ``s / 256`` rail codes per cycle from the moment it takes the
-command is therefore at ``N`` when the wait ends.
+acknowledge cycle. The distance is loaded 3 cycles after the acknowledge
+cycle, so ``opstate.vforce`` first moves in the 5th, and after a wait that
+sets ``known`` it leaves ``vhigh x 200`` one cycle after the bounds narrow. A
+regulator that slews at least ``s / 256`` rail codes per cycle from the moment
+it takes the command is therefore at ``N`` when the wait ends.
 
 ``opstate.vforce`` is the modelled output in rail codes, registered once.
 While ``known`` is set, it is ``N x 200`` with the remaining distance divided

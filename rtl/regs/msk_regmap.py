@@ -582,7 +582,9 @@ def describe():
                  "escalation steps, saturating (droop.escalations)"),
         ]),
         ("CORE_IDLE", 0x04, [
-            bits("STATE", 1, 0, "RO", 0, "idle state, idle_state_e (idle.state)"),
+            bits("STATE", 1, 0, "RO", 0,
+                 "idle state: 0 active, 1 clock gated, 2 power gated, "
+                 "3 in transition (idle.state)"),
             bits("POWERED", 4, 4, "RO", 0, "switch on and power good (idle.powered)"),
             bits("WAKING", 5, 5, "RO", 0,
                  "wake sequence or wake-level cap (idle.waking)"),
@@ -838,6 +840,10 @@ def c_text(groups):
         "#define MSK_LIMIT_RAIL 2u",
         "#define MSK_LIMIT_THERMAL 3u",
         "#define MSK_LIMIT_FLOOR 4u",
+        "#define MSK_IDLE_STATE_ACTIVE 0u",
+        "#define MSK_IDLE_STATE_CLOCK_GATED 1u",
+        "#define MSK_IDLE_STATE_POWER_GATED 2u",
+        "#define MSK_IDLE_STATE_TRANSITION 3u",
         "",
         "#endif /* MSK_PMU_REGS_H */",
     ]
