@@ -82,17 +82,23 @@ class ThermalModel:
                               critical=self.critical,
                               critical_set=self.critical_set)
 
-    def step(self, rst_n, temp_code, temp_valid, ext_hot_in, cfg):
+    def step(self, rst_n, temp_code, temp_valid, ext_hot_in, cfg, warm_rst=0):
         """Run one cycle and return the outputs seen in it.
 
         The inputs are those present during the cycle. Every output is a
         register or a function of registers, so the returned values are
         those before the edge that ends the cycle, and the state is then
-        advanced by that edge.
+        advanced by that edge. A reset cycle with warm_rst high (a reset of
+        the block alone) keeps a latched critical shutdown, and every cap
+        is then 0.
         """
         seen = self.outputs()
         if not rst_n:
+            critical = self.critical if warm_rst else 0
             self.reset()
+            self.critical = critical
+            if critical:
+                self.cap[:] = 0
             return seen
         temp_code = np.asarray(temp_code, dtype=np.int64)
         temp_valid = np.asarray(temp_valid, dtype=bool)

@@ -85,6 +85,32 @@ def test_critical():
     check("reset clears", not model.outputs().critical)
 
 
+def test_critical_warm_reset():
+    """A reset of the block alone keeps the shutdown, a power-on reset clears it."""
+    cfg = ThermalConfig(crit_limit=700)
+    low = replace(cfg, crit_limit=1023)
+    model = fresh()
+    run(model, cfg, 3, valid=np.ones(CORES), code=np.full(CORES, 800))
+    seen = [model.step(0, np.full(CORES, 1023), np.ones(CORES), 0, low,
+                       warm_rst=1) for _ in range(3)]
+    check("kept in every warm reset cycle",
+          all(out.critical and np.all(out.cap == 0) for out in seen))
+    seen = run(model, low, 3, valid=np.ones(CORES), code=np.zeros(CORES))
+    check("kept after the warm reset", all(out.critical for out in seen))
+    check("caps 0 after the warm reset",
+          all(np.all(out.cap == 0) for out in seen))
+    check("no critical_set after the warm reset",
+          not any(out.critical_set for out in seen))
+    seen = run(model, cfg, 3, valid=np.ones(CORES), code=np.full(CORES, 800))
+    check("no critical_set for a further critical sample",
+          not any(out.critical_set for out in seen))
+    model.step(0, np.zeros(CORES), np.zeros(CORES), 0, low, warm_rst=0)
+    check("power-on reset clears", not model.outputs().critical
+          and np.all(model.outputs().cap == 15))
+    model.step(0, np.full(CORES, 1023), np.ones(CORES), 0, low, warm_rst=1)
+    check("warm reset takes no sample", not model.outputs().critical)
+
+
 def test_ext_hot():
     """Rise at t+3, active through u+2+hold, low at u+3+hold."""
     hold = 5
@@ -105,6 +131,7 @@ def main():
     test_filter()
     test_trip_timing()
     test_critical()
+    test_critical_warm_reset()
     test_ext_hot()
     if failures:
         print(f"test_thermal_model: {len(failures)} checks FAILED")

@@ -56,6 +56,7 @@ module msk_idle_core_tb
   logic clock_fault = 1'b0;
   logic clock_fresh = 1'b0;
   logic sequencer_ready = 1'b1;
+  logic critical = 1'b0;
   timer_t timeout_limit = timer_t'(99);
   logic switch_seen = 1'b0;
   logic core_clk_en;
@@ -100,6 +101,9 @@ module msk_idle_core_tb
   logic req_before = 1'b0;
   logic fault_before = 1'b0;
   logic restore_before = 1'b0;
+  logic switch_before = 1'b0;
+  logic critical_before = 1'b0;
+  int unsigned crit_switch_closes = 0;
   level_t ceiling_sampled = '0;
 
   msk_idle_core u_dut (
@@ -123,7 +127,7 @@ module msk_idle_core_tb
       .clock_fault(clock_fault),
       .clock_fresh(clock_fresh),
       .sequencer_ready(sequencer_ready),
-      .critical(1'b0),
+      .critical(critical),
       .window_close(1'b0),
       .window_done(1'b0),
       .ramp_req(ramp_req),
@@ -211,6 +215,12 @@ module msk_idle_core_tb
     end else begin
       restore_owed = !pwr_good;
     end
+    if (pwr_sw_on && !switch_before && critical_before && (rst_n || warm_rst)) begin
+      crit_switch_closes++;
+      fail("power switch closed at the end of a cycle with critical high");
+    end
+    switch_before = pwr_sw_on;
+    critical_before = critical;
     clk_en_before = core_clk_en;
     iso_before = core_iso;
     req_before = ramp_req;
@@ -243,6 +253,7 @@ module msk_idle_core_tb
     clock_fault = 1'b0;
     clock_fresh = fresh;
     sequencer_ready = !fresh;
+    critical = 1'b0;
     ceiling = fresh ? LEVEL_W'(TOP_LEVEL) : level_t'(WAKE_LEVEL);
     idle_req   <= 1'b0;
     wake_event <= 1'b0;
@@ -437,6 +448,106 @@ module msk_idle_core_tb
     expect_request(TOP_LEVEL, "clock wake after the reset");
     expect_clock_after_grant("clock wake after the reset");
     if (fault) fail("idle fault in the clock wake after the reset");
+  endtask
+
+  // A power-gated core under a critical shutdown stays gated: no wake starts and the switch
+  // stays open, in every cycle of a reset of the block alone and after it
+  task automatic expect_gated_under_critical(int unsigned cycles, string what);
+    for (int unsigned i = 0; i < cycles; i++) begin
+      if (ramp_req) begin
+        fail($sformatf("%s: ramp request %0d cycles on", what, i));
+        return;
+      end
+      if (pwr_sw_on || !core_iso || core_clk_en) begin
+        fail($sformatf("%s: switch %0b, isolation %0b, clock %0b %0d cycles on", what, pwr_sw_on,
+                       core_iso, core_clk_en, i));
+        return;
+      end
+      if (rst_n && i > 1 && (state != IDLE_POWER_GATED || waking)) begin
+        fail($sformatf("%s: idle state %s, waking %0b %0d cycles on", what, state.name(), waking, i
+             ));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Reset of the block alone with the critical shutdown kept, loop left off
+  task automatic warm_reset_critical(int unsigned cycles, string what);
+    rst_n <= 1'b0;
+    warm_rst <= 1'b1;
+    sequencer_ready = 1'b0;
+    clock_fresh = 1'b1;
+    ceiling = LEVEL_W'(TOP_LEVEL);
+    tick();
+    expect_gated_under_critical(cycles - 1, {what, ", in the reset"});
+    rst_n <= 1'b1;
+    warm_rst <= 1'b0;
+    tick();
+  endtask
+
+  task automatic test_crit_wake();
+    $display("[%0t] remembered wake of a gated core through a reset of the block alone", $time);
+    start_up(1'b0);
+    power_gate();
+    critical = 1'b1;
+    tick();
+    pulse_wake();
+    expect_gated_under_critical(200, "wake event under critical");
+    warm_reset_critical(6, "remembered wake");
+    expect_gated_under_critical(300, "remembered wake after the reset");
+
+    $display("[%0t] critical rises while a power wake waits for its grant", $time);
+    start_up(1'b0);
+    power_gate();
+    grant_on = 1'b0;
+    pulse_wake();
+    expect_request(WAKE_LEVEL, "power wake before critical");
+    critical = 1'b1;
+    repeat (4) tick();
+    grant_on = 1'b1;
+    wait_port("ramp", 1'b0, 2 * GRANT_DELAY, "grant under critical");
+    expect_gated_under_critical(200, "power wake granted under critical");
+
+    $display("[%0t] reset of the block alone while a power wake waits under critical", $time);
+    start_up(1'b0);
+    power_gate();
+    grant_on = 1'b0;
+    pulse_wake();
+    expect_request(WAKE_LEVEL, "power wake before the reset");
+    critical = 1'b1;
+    repeat (2) tick();
+    grant_on = 1'b1;
+    rst_n <= 1'b0;
+    warm_rst <= 1'b1;
+    sequencer_ready = 1'b0;
+    clock_fresh = 1'b1;
+    ceiling = LEVEL_W'(TOP_LEVEL);
+    repeat (6) tick();
+    rst_n <= 1'b1;
+    warm_rst <= 1'b0;
+    tick();
+    expect_gated_under_critical(200, "power wake cut by the reset under critical");
+
+    $display("[%0t] clock-gated core, wake under critical through a reset of the block alone",
+             $time);
+    start_up(1'b0);
+    clock_gate();
+    idle_req <= 1'b0;
+    critical = 1'b1;
+    tick();
+    pulse_wake();
+    repeat (50) begin
+      if (ramp_req || core_clk_en) fail("clock wake started under critical");
+      tick();
+    end
+    warm_reset_fresh(6);
+    repeat (100) begin
+      if (ramp_req || core_clk_en) fail("clock wake started under critical after the reset");
+      tick();
+    end
+    if (crit_switch_closes != 0)
+      fail($sformatf("%0d switch closings under critical", crit_switch_closes));
   endtask
 
   // A sequencer that never lowers the ceiling ends the clock wait in the timeout fault
@@ -803,6 +914,7 @@ module msk_idle_core_tb
       "reset_wake": test_reset_wake();
       "clock_timeout": test_clock_timeout();
       "wait_timeouts": test_wait_timeouts();
+      "crit_wake": test_crit_wake();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (2) @(posedge clk);

@@ -47,6 +47,7 @@ module msk_idle_states_tb
   logic [NUM_CORES-1:0] ret_restore;
   logic [NUM_CORES-1:0] pwr_sw_on;
   hold_e hold = HOLD_NONE;
+  bit grant_on = 1'b1;
   int unsigned save_count = 0;
   int unsigned restore_count = 0;
   int unsigned power_count = 0;
@@ -143,10 +144,11 @@ module msk_idle_states_tb
       power_count <= 0;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (ramp.req[c] && !ramp.grant[c] && grant_count == GRANT_DELAY - 1) ramp.grant[c] <= 1'b1;
+      if (grant_on && ramp.req[c] && !ramp.grant[c] && grant_count == GRANT_DELAY - 1)
+        ramp.grant[c] <= 1'b1;
       else ramp.grant[c] <= 1'b0;
     end
-    if (ramp.req != '0 && ramp.grant == '0) grant_count <= grant_count + 1;
+    if (grant_on && ramp.req != '0 && ramp.grant == '0) grant_count <= grant_count + 1;
     else grant_count <= 0;
   end
 
@@ -164,6 +166,7 @@ module msk_idle_states_tb
     rst_n <= 1'b0;
     warm_rst <= 1'b0;
     hold = HOLD_NONE;
+    grant_on = 1'b1;
     pwr_good <= '1;
     ret_save_ack <= '0;
     ret_restore_ack <= '0;
@@ -276,11 +279,99 @@ module msk_idle_states_tb
     hold_case(HOLD_CLOCK, KIND_CLOCK);
   endtask
 
+  // Core 0 under a critical shutdown: no ramp request, switch open, power-gated
+  task automatic expect_gated(int unsigned cycles, string what);
+    for (int unsigned i = 0; i < cycles; i++) begin
+      if (ramp.req[0] || pwr_sw_on[0] || core_clk_en[0] || !core_iso[0]) begin
+        fail($sformatf("%s: ramp %0b, switch %0b, clock %0b, isolation %0b %0d cycles on", what,
+                       ramp.req[0], pwr_sw_on[0], core_clk_en[0], core_iso[0], i));
+        return;
+      end
+      if (rst_n && i > 1 && idle.state[0] != IDLE_POWER_GATED) begin
+        fail($sformatf("%s: idle state %s %0d cycles on", what, idle.state[0].name(), i));
+        return;
+      end
+      tick();
+    end
+  endtask
+
+  // Reset of the block alone, with critical kept high as the thermal manager keeps it
+  task automatic warm_reset(int unsigned cycles, string what);
+    rst_n <= 1'b0;
+    warm_rst <= 1'b1;
+    opstate.init_done = 1'b0;
+    opstate.clk_fresh = '1;
+    opstate.ceiling = {NUM_CORES{LEVEL_W'(TOP_LEVEL)}};
+    tick();
+    expect_gated(cycles - 1, {what, ", in the reset"});
+    rst_n <= 1'b1;
+    warm_rst <= 1'b0;
+    tick();
+  endtask
+
+  task automatic power_off();
+    idle_req[0] <= 1'b1;
+    wait_until("power off", GATE_CYCLES + 8 * DEVICE_DELAY + 20);
+    idle_req[0] <= 1'b0;
+    tick();
+  endtask
+
+  task automatic wait_request(string what);
+    int unsigned waited = 0;
+    while (!ramp.req[0] && waited < 10) begin
+      tick();
+      waited++;
+    end
+    if (!ramp.req[0]) fail({what, ": no ramp request"});
+  endtask
+
+  task automatic test_critical();
+    start_up();
+    $display("[%0t] remembered wake under critical through a reset of the block alone", $time);
+    power_off();
+    temp.critical = 1'b1;
+    tick();
+    pulse_wake();
+    expect_gated(100, "wake event under critical");
+    warm_reset(6, "remembered wake");
+    expect_gated(300, "remembered wake after the reset");
+
+    start_up();
+    $display("[%0t] critical rises while a power wake waits for its grant", $time);
+    power_off();
+    grant_on = 1'b0;
+    pulse_wake();
+    wait_request("power wake before critical");
+    temp.critical = 1'b1;
+    repeat (4) tick();
+    grant_on = 1'b1;
+    repeat (2 * GRANT_DELAY) tick();
+    expect_gated(200, "power wake granted under critical");
+
+    start_up();
+    $display("[%0t] reset of the block alone while a power wake waits under critical", $time);
+    power_off();
+    grant_on = 1'b0;
+    pulse_wake();
+    wait_request("power wake before the reset");
+    temp.critical = 1'b1;
+    tick();
+    grant_on = 1'b1;
+    rst_n <= 1'b0;
+    warm_rst <= 1'b1;
+    repeat (6) tick();
+    rst_n <= 1'b1;
+    warm_rst <= 1'b0;
+    tick();
+    expect_gated(200, "power wake cut by the reset under critical");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "waits";
     $display("[0] test %s", test_name);
     case (test_name)
       "waits": test_waits();
+      "critical": test_critical();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (2) @(posedge clk);

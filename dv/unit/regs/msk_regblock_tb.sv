@@ -34,6 +34,7 @@ module msk_regblock_tb
 
   logic clk;
   logic rst_n;
+  logic warm_rst;
   logic [15:0] paddr;
   logic psel;
   logic penable;
@@ -87,6 +88,7 @@ module msk_regblock_tb
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -1681,6 +1683,70 @@ module msk_regblock_tb
     check(rdata, 32'h0, "TABLE_CTRL after reset");
   endtask
 
+  // IRQ_STATUS.CRITICAL through resets (interface chapter, Status and interrupts)
+  // temp.critical stands for the thermal manager's latch: kept through a reset of the block
+  // alone, cleared at the first edge of a power-on reset.
+  task automatic reset_kind(input bit warm, input int cycles);
+    warm_rst = warm;
+    reset_dut(cycles);
+    warm_rst = 1'b0;
+  endtask
+
+  task automatic test_crit_reset();
+    logic [31:0] rdata;
+    $display("test: IRQ_STATUS.CRITICAL through resets of the block alone and power-on resets");
+    temp.critical = 1'b1;
+    status.critical_set = 1'b1;
+    @(negedge clk);
+    status.critical_set = 1'b0;
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h2, "IRQ_STATUS after critical_set");
+    write_reg(ADDR_IRQ_ENABLE, 32'h2);
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq low with CRITICAL set and enabled");
+
+    // The first read is set up in the first cycle after reset
+    reset_kind(1'b1, 6);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h2, "IRQ_STATUS after a reset of the block alone that kept the shutdown");
+    read_reg(ADDR_IRQ_ENABLE, rdata);
+    check(rdata, 32'h0, "IRQ_ENABLE after a reset of the block alone");
+    if (irq !== 1'b0) fail("irq high after a reset of the block alone with no enable");
+    write_reg(ADDR_IRQ_ENABLE, 32'h2);
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq low with the kept CRITICAL enabled");
+
+    // A clear holds while the shutdown stays, because critical_set does not pulse again
+    write_reg(ADDR_IRQ_STATUS, 32'h2);
+    repeat (8) @(negedge clk);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS cleared while the shutdown stays");
+    if (irq !== 1'b0) fail("irq high after CRITICAL was cleared");
+
+    // Every reset of the block alone loads the bit from the shutdown, a one-cycle reset too
+    reset_kind(1'b1, 1);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h2, "IRQ_STATUS after a one-cycle reset of the block alone");
+    temp.critical = 1'b0;
+    reset_kind(1'b1, 3);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after a reset of the block alone with no shutdown");
+
+    // A power-on reset clears it, although the latch still shows in its first cycle
+    temp.critical = 1'b1;
+    status.critical_set = 1'b1;
+    @(negedge clk);
+    status.critical_set = 1'b0;
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h2, "IRQ_STATUS after a second critical_set");
+    rst_n = 1'b0;
+    @(negedge clk);
+    temp.critical = 1'b0;
+    reset_kind(1'b0, 3);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    check(rdata, 32'h0, "IRQ_STATUS after a power-on reset");
+  endtask
+
   // Random traffic against the model
   task automatic test_random();
     int unsigned errors_seen;
@@ -1745,6 +1811,7 @@ module msk_regblock_tb
 
   initial begin
     rst_n = 1'b0;
+    warm_rst = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     paddr = '0;
@@ -1771,6 +1838,8 @@ module msk_regblock_tb
     reset_dut(4);
     if ($test$plusargs("table_banks")) begin
       test_table_banks();
+    end else if ($test$plusargs("crit_reset")) begin
+      test_crit_reset();
     end else begin
       test_reset_values();
       test_droop_cap_reset();

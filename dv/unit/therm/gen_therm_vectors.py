@@ -42,7 +42,8 @@ class Stimulus:
                                  hot_level=15, hot_hold=0)
         self.hot = 0
 
-    def cycle(self, rst_n=1, valid=None, code=None, delay=1, **fields):
+    def cycle(self, rst_n=1, valid=None, code=None, delay=1, warm_rst=0,
+              **fields):
         """Append one cycle; fields update the configuration from it on."""
         hot = fields.pop("ext_hot", None)
         if hot is not None:
@@ -54,7 +55,7 @@ class Stimulus:
             code = self.rng.integers(0, 1024, self.cores)
         self.rows.append((int(rst_n), np.asarray(valid, dtype=np.int64),
                           np.asarray(code, dtype=np.int64), self.hot,
-                          int(delay), self.cfg))
+                          int(delay), self.cfg, int(warm_rst)))
 
     def idle(self, count, **fields):
         """Cycles without samples."""
@@ -62,10 +63,16 @@ class Stimulus:
             self.cycle(**fields)
             fields = {}
 
-    def reset(self, count):
-        """Reset cycles with random traffic on the inputs."""
+    def reset(self, count, warm_rst=0, **fields):
+        """Reset cycles with random traffic on the inputs.
+
+        warm_rst high makes them a reset of the block alone. fields update
+        the configuration from the first of them on.
+        """
         for _ in range(count):
-            self.cycle(rst_n=0, valid=self.rng.integers(0, 2, self.cores))
+            self.cycle(rst_n=0, valid=self.rng.integers(0, 2, self.cores),
+                       warm_rst=warm_rst, **fields)
+            fields = {}
 
     def samples(self, count, low, high, chance=0.5, **fields):
         """Random samples between low and high on random cores."""
@@ -81,10 +88,10 @@ def expected(stim, late):
     model = ThermalModel(stim.cores)
     lines = []
     previous_hot = 0
-    for index, (rst_n, valid, code, hot, _, cfg) in enumerate(stim.rows):
+    for index, (rst_n, valid, code, hot, _, cfg, warm) in enumerate(stim.rows):
         hot_in = previous_hot if late else hot
         previous_hot = hot
-        out = model.step(rst_n, code, valid, hot_in, cfg)
+        out = model.step(rst_n, code, valid, hot_in, cfg, warm_rst=warm)
         lines.append(" ".join([
             "0" if index == 0 else "1",
             pack(out.temp, 10),
@@ -101,19 +108,19 @@ def write_case(stim, folder):
     """Write stim, exp and exp_late.
 
     stim has one line per cycle: rst_n valid temp_code ext_hot ext_delay
-    filt_shift trip_limit trip_level crit_limit hot_level hot_hold. exp and
-    exp_late have check temp trip cap trip_set ext_hot ext_hot_set critical
-    critical_set, exp_late with the hot input seen one cycle late.
+    filt_shift trip_limit trip_level crit_limit hot_level hot_hold warm_rst.
+    exp and exp_late have check temp trip cap trip_set ext_hot ext_hot_set
+    critical critical_set, exp_late with the hot input seen one cycle late.
     """
     folder.mkdir(parents=True, exist_ok=True)
     with open(folder / "stim", "w", encoding="ascii") as out:
-        for rst_n, valid, code, hot, delay, cfg in stim.rows:
+        for rst_n, valid, code, hot, delay, cfg, warm in stim.rows:
             out.write(" ".join([
                 f"{rst_n:x}", pack(valid, 1), pack(code, 10), f"{hot:x}",
                 f"{delay:x}", f"{cfg.filt_shift:x}",
                 f"{cfg.trip_limit:03x}", f"{cfg.trip_level:x}",
                 f"{cfg.crit_limit:03x}", f"{cfg.hot_level:x}",
-                f"{cfg.hot_hold:04x}",
+                f"{cfg.hot_hold:04x}", f"{warm:x}",
             ]) + "\n")
     for name, late in (("exp", False), ("exp_late", True)):
         with open(folder / name, "w", encoding="ascii") as out:
@@ -207,6 +214,62 @@ def case_critical(stim):
     stim.idle(6)
 
 
+def case_critical_warm(stim):
+    """Critical shutdown through resets of the block alone (thermal chapter, Reset)."""
+    cores = stim.cores
+    hot_core = cores // 2 + 1
+    hot_valid = np.eye(1, cores, hot_core).reshape(-1)
+    crit_code = np.full(cores, 0x280)
+    # Register reset values, which the fields take in every reset
+    reset_fields = {"filt_shift": 2, "trip_limit": 1023, "trip_level": 0,
+                    "crit_limit": 1023, "hot_level": 0, "hot_hold": 0}
+    stim.reset(RESET_CYCLES, **reset_fields)
+
+    # THERM_CRIT = 0x258 (110 C), one core reports 0x280 (120 C), then cooler
+    stim.samples(20, 100, 500, crit_limit=0x258, trip_limit=700,
+                 trip_level=4, hot_level=9)
+    stim.cycle(valid=hot_valid, code=crit_code)
+    stim.samples(40, 100, 500)
+
+    # Six cycles of a reset of the block alone with the hot core still
+    # sampled, then THERM_CRIT written again and the core reporting every
+    # 64 cycles: the shutdown stays, with no second critical_set
+    stim.reset(6, warm_rst=1, **reset_fields)
+    for index in range(4):
+        fields = {"crit_limit": 0x258} if index == 0 else {}
+        stim.cycle(valid=hot_valid, code=crit_code, **fields)
+        stim.samples(63, 100, 500, chance=0.2)
+
+    # The limit left at its reset value, a one-cycle reset of the block
+    # alone, cooler samples: still latched
+    stim.reset(1, warm_rst=1, **reset_fields)
+    stim.samples(30, 0, 600)
+
+    # A power-on reset clears it, also when warm_rst rises after its first
+    # cycle
+    stim.reset(1, warm_rst=0, **reset_fields)
+    stim.reset(2, warm_rst=1)
+    stim.samples(10, 100, 500)
+
+    # No sample is compared in a reset of the block alone: critical codes
+    # in every reset cycle, then the first critical sample after it
+    stim.cycle(crit_limit=0x258)
+    for _ in range(4):
+        stim.cycle(rst_n=0, warm_rst=1, valid=np.ones(cores), code=crit_code)
+    stim.samples(3, 100, 500)
+    stim.cycle(valid=hot_valid, code=crit_code)
+    stim.samples(10, 100, 500)
+
+    # A critical sample in the last cycle before a reset of the block alone
+    stim.reset(2, **reset_fields)
+    stim.samples(5, 100, 500, crit_limit=0x258)
+    stim.cycle(valid=hot_valid, code=crit_code)
+    stim.reset(3, warm_rst=1, **reset_fields)
+    stim.samples(10, 100, 500)
+    stim.reset(2, **reset_fields)
+    stim.samples(6, 100, 500)
+
+
 def case_hot(stim, delays=False):
     """External hot pulses, holds and re-rises during the hold."""
     stim.reset(RESET_CYCLES)
@@ -248,7 +311,11 @@ def case_hot_async(stim):
 
 
 def case_reset(stim):
-    """Reset in mid-traffic: samples, trips, holds and critical."""
+    """Reset in mid-traffic: samples, trips, holds and critical.
+
+    The resets alternate between power-on resets and resets of the block
+    alone.
+    """
     rng = stim.rng
     stim.reset(RESET_CYCLES)
     for round_index in range(8):
@@ -260,7 +327,7 @@ def case_reset(stim):
                      hot_hold=int(rng.integers(0, 40)),
                      filt_shift=int(rng.integers(0, 8)),
                      ext_hot=int(rng.integers(0, 2)))
-        stim.reset(int(rng.integers(1, 4)))
+        stim.reset(int(rng.integers(1, 4)), warm_rst=round_index % 2)
         stim.samples(3, 200, 900, ext_hot=0)
 
 
@@ -292,14 +359,16 @@ CASES = {
     "filter": case_filter,
     "trip": case_trip,
     "critical": case_critical,
+    "critical_warm": case_critical_warm,
     "hot": case_hot,
     "hot_async": case_hot_async,
     "reset": case_reset,
     "random_s1": case_random,
     "random_s2": case_random,
 }
-SEEDS = {"filter": 21, "trip": 22, "critical": 23, "hot": 24,
-         "hot_async": 25, "reset": 26, "random_s1": 301, "random_s2": 302}
+SEEDS = {"filter": 21, "trip": 22, "critical": 23, "critical_warm": 27,
+         "hot": 24, "hot_async": 25, "reset": 26, "random_s1": 301,
+         "random_s2": 302}
 
 
 def main():

@@ -9,6 +9,7 @@ module tb_therm #(
 
   logic clk;
   logic rst_n = 1'b0;
+  logic warm_rst = 1'b0;
   temp_t [NUM_CORES-1:0] temp_code;
   logic [NUM_CORES-1:0] temp_valid;
   logic ext_hot_async = 1'b0;
@@ -24,6 +25,7 @@ module tb_therm #(
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .temp_code(temp_code),
       .temp_valid(temp_valid),
       .ext_hot_async(ext_hot_async),
@@ -43,6 +45,7 @@ module tb_therm #(
 
   // Stimulus of one cycle
   logic stim_rst;
+  logic stim_warm;
   logic [NUM_CORES-1:0] stim_valid;
   logic [NUM_CORES*TEMP_W-1:0] stim_code;
   logic stim_hot;
@@ -202,7 +205,7 @@ module tb_therm #(
       #1;
       code = $fscanf(
           stim_fd,
-          "%h %h %h %h %h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h %h %h %h %h\n",
           stim_rst,
           stim_valid,
           stim_code,
@@ -213,14 +216,16 @@ module tb_therm #(
           stim_trip_level,
           stim_crit_limit,
           stim_hot_level,
-          stim_hot_hold
+          stim_hot_hold,
+          stim_warm
       );
-      if (code != 11) break;
+      if (code != 12) break;
       read_expect(exp_fd, ON_TIME);
       read_expect(late_fd, LATE);
 
       // Apply the cycle's inputs, the hot input at its own offset
       rst_n = stim_rst;
+      warm_rst = stim_warm;
       temp_valid = stim_valid;
       temp_code = stim_code;
       cfg_if.filt_shift = stim_shift;
