@@ -363,10 +363,16 @@ Thermal events
 --------------
 
 A critical shutdown (``temp.critical``) stops every wake from starting,
-including the turn-back of an entry. The wake events are kept, and because
-the critical shutdown is latched until reset, gated cores stay gated until
-then. Entries continue, and a wake already past its start runs to its end
-with the level capped at 0 by the thermal manager. A thermal trip or external
+including the turn-back of an entry and a wake remembered through a reset of
+the block alone. The wake events are kept, and because the thermal manager
+keeps the shutdown until a power-on reset, through every reset of the block
+alone, gated cores stay gated until then, in every cycle of such a reset and
+the first cycle after it included. No switch closes while it is high: a core
+in ``RAMP_POWER`` goes back to ``POWER_GATED`` with its wake remembered, at
+the edge that ends its grant cycle (the grant is used up), or, in the first
+cycle after a reset of the block alone, before it raises its request.
+Entries continue, and a wake whose switch is already on runs to its end with
+the level capped at 0 by the thermal manager. A thermal trip or external
 hot changes nothing in the unit. A core that is gated or in mid-transition
 when it trips continues its sequence, and its thermal cap lowers its ceiling
 through the sequencer, which can only let the clock come back sooner.
@@ -457,8 +463,13 @@ power good before restore, restore before isolation off and isolation off
 before clock on, isolation never drops while the domain owes a restore, the
 clock is never enabled above the charged level, the switch never closes and
 the clock is never enabled in a reset of the block alone, the switch never
-closes without a wake grant after reset, and the outputs follow ``pwr_good``
-during a power-on reset. The checker also tells each timed wait from the
+closes without a wake grant after reset, a switch that is open while
+``temp.critical`` is high stays open and raises no ramp request in the next
+cycle (a reset of the block alone included), and the outputs follow
+``pwr_good`` during a power-on reset. A second checker,
+``msk_idle_core_chk``, is bound to each core's state machine and asserts
+that no wake starts and no switch closes in a cycle with ``critical`` high.
+The first checker also tells each timed wait from the
 ports (isolated with no request, a retention request, the switch open with
 power good still high, the clock wait after a grant or a restore) and asserts
 that every one of them ends or faults within ``max(cfg.idle_timeout, 1)``
@@ -472,8 +483,8 @@ The resets of the block alone in the middle of an entry, in the middle of a
 wake and with cores clock-gated are tested by ``top_rv_reset_entry``,
 ``top_rv_reset_wake`` and ``top_rv_reset_clock_gated``, and the wake hold
 after a gate and wake between a window close and its estimate by
-``top_rv_wake_hold``. Critical shutdown while a core is gated and the
-``RAMP_HOLD`` bit of ``CORE_IDLE`` are not tested.
+``top_rv_wake_hold``. The ``RAMP_HOLD`` bit of ``CORE_IDLE`` is not tested
+at the top level.
 
 The unit tests in ``dv/unit/idle`` take their expected values from this
 chapter:
@@ -513,4 +524,10 @@ Test                       What it checks
 ``idle_states_waits``      the unit with its bound checker: a power cycle with every answer in
                            time, then each timed wait held back until its timeout, with the
                            checker's count reaching the limit in each
+``idle_crit_wake``         under ``critical``, a remembered wake of a power-gated core does not
+                           start, in a reset of the block alone and after it; a power wake
+                           granted under ``critical``, or cut by such a reset, goes back to
+                           ``POWER_GATED`` with the switch open; a clock-gated core's wake
+                           does not start
+``idle_states_critical``   the same power-gated cases on the unit with both bound checkers
 =========================  ===================================================================

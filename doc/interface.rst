@@ -114,7 +114,7 @@ Port                 Dir   Width                       Description
 ``vreg_req``         out   NUM_RAILS                   regulator request
 ``vreg_ack``         in    NUM_RAILS                   regulator acknowledge (command taken)
 ``ext_hot_async``    in    1                           external hot, asynchronous
-``crit_shutdown``    out   1                           critical shutdown, latched until reset
+``crit_shutdown``    out   1                           critical shutdown, latched until a power-on reset
 ===================  ====  ==========================  ================================================
 
 Reset
@@ -124,9 +124,9 @@ Reset
 ``clk`` outside the block. While it is low, no port completes a transfer:
 ``pready`` is low, every request output is low and every acknowledge input is
 ignored. Every reset leaves ``ret_save``, ``ret_restore`` and
-``clk_stretch`` low, the control loop disabled and ``crit_shutdown`` low, and
-returns every register to its reset value, those of the ramp limiter
-included. The ramp limiter's reset values are its slowest safe settings
+``clk_stretch`` low and the control loop disabled, and returns every
+register to its reset value, those of the ramp limiter included, with the
+one exception of ``IRQ_STATUS.CRITICAL`` below. The ramp limiter's reset values are its slowest safe settings
 (one ramp per rail, the longest hold, a step table rising to the largest
 step and a refill of 1),
 and every reset empties its token buckets. A power-on reset (``warm_rst`` low) leaves a powered core running
@@ -137,6 +137,18 @@ a core in the middle of its entry stays isolated. Such a reset also keeps
 each core's idle state, wake hold, remembered wake, armed idle request,
 charged level and fault, and each core's ``issue_throttle`` and droop cap. The rules for
 both kinds are given below.
+
+A critical shutdown is cleared only by a power-on reset, because the die
+temperature outlasts a reset of the block alone. ``crit_shutdown`` is low in
+every cycle of a power-on reset. A reset of the block alone keeps it:
+``crit_shutdown`` stays high in every cycle of such a reset and after it, no
+wake starts and no gated core's switch closes while it is high, the first
+cycle after the reset included, and every thermal cap is 0. The reset loads
+``IRQ_STATUS.CRITICAL`` with ``crit_shutdown``, so that software can see the
+kept shutdown, and ``status.critical_set`` does not pulse again for it.
+``IRQ_ENABLE`` resets to 0 as always, so ``irq`` rises only once software
+enables the bit. ``THERM_CRIT`` returns to 0x3FF, which the kept shutdown
+does not depend on.
 
 After reset every handshake channel waits until its acknowledge input has been
 seen low before it raises its first request. A regulator or clock-generator
@@ -390,7 +402,8 @@ which its source is high (a one-cycle pulse for ``trip_set``,
 ``critical_set``, ``ext_hot_set``, ``rm_overflow_set`` and ``droop_set``,
 every cycle of a floored level for ``pkg_floored``, ``rail_floored`` and
 ``thermal_floored``, and the completing cycle of a refused enable for
-``LOOP_REFUSED``), and is cleared only by a write of 1 or by reset. The summary bits of
+``LOOP_REFUSED``), and is cleared only by a write of 1 or by reset (a reset of the block
+alone loads ``CRITICAL`` instead, see `Reset`_). The summary bits of
 ``IRQ_STATUS`` marked RO are the OR of their detail registers and are cleared
 through those registers.
 
@@ -485,11 +498,11 @@ Interrupts and status
 
 .. regmap-begin: interrupts-and-status
 
-==================  ====================  ======  =============  ======  =====  =====================================================================
+==================  ====================  ======  =============  ======  =====  ========================================================================================================
 Offset              Register              Bits    Field          Access  Reset  Meaning
-==================  ====================  ======  =============  ======  =====  =====================================================================
+==================  ====================  ======  =============  ======  =====  ========================================================================================================
 ``0x0040``          ``IRQ_STATUS``        [0]     TRIP           RO      0      a TRIP bit is set
-``0x0040``          ``IRQ_STATUS``        [1]     CRITICAL       W1C     0      critical temperature seen (status.critical_set)
+``0x0040``          ``IRQ_STATUS``        [1]     CRITICAL       W1C     0      critical temperature seen (status.critical_set), loaded from crit_shutdown by a reset of the block alone
 ``0x0040``          ``IRQ_STATUS``        [2]     EXT_HOT        W1C     0      external hot seen (status.ext_hot_set)
 ``0x0040``          ``IRQ_STATUS``        [3]     PKG_FLOORED    W1C     0      package scope floored (budget.pkg_floored)
 ``0x0040``          ``IRQ_STATUS``        [4]     RAIL_FLOORED   RO      0      a RAIL_FLOORED bit is set
@@ -526,7 +539,7 @@ Offset              Register              Bits    Field          Access  Reset  
 ``0x0070``          ``RM_OVERFLOW``       [7:0]   RAIL           W1C     0      bit r: a rail model step of rail r saturated (status.rm_overflow_set)
 ``0x0078 + 0x4 w``  ``DROOP_STATUS[w]``   [31:0]  CORE           W1C     0      bit i: clock stretch of core 32w + i rose (status.droop_set)
 ``0x0090 + 0x4 w``  ``IDLE_FAULT[w]``     [31:0]  CORE           W1C     0      bit i: idle handshake timeout of core 32w + i (status.idle_fault)
-==================  ====================  ======  =============  ======  =====  =====================================================================
+==================  ====================  ======  =============  ======  =====  ========================================================================================================
 
 ====================  ==========================  ======
 Register              Entries                     Stride

@@ -21,10 +21,11 @@ Port               Dir   Width or modport             Description
 =================  ====  ===========================  ===========================================
 ``clk``            in    1                            clock
 ``rst_n``          in    1                            synchronous reset, active low
+``warm_rst``       in    1                            high in a reset of the block alone
 ``temp_code``      in    NUM_CORES x 10               raw sample per core (0.25 C, 0 is -40 C)
 ``temp_valid``     in    NUM_CORES                    sample strobe per core
 ``ext_hot_async``  in    1                            external hot, asynchronous
-``crit_shutdown``  out   1                            critical shutdown, latched until reset
+``crit_shutdown``  out   1                            critical shutdown, latched until a power-on reset
 ``cfg``            in    ``msk_cfg_if.therm``         configuration fields below
 ``temp``           out   ``msk_temp_if.thermal``      ``temp``, ``trip``, ``ext_hot``, ``critical``
 ``cap``            out   ``msk_cap_if.source``        ``cap`` per core
@@ -84,7 +85,7 @@ Each core's cap is the lowest level that applies to it:
 ``cap.cap[c]`` is a register. It is computed each cycle from the trip compare
 of that cycle, the external hot state of that cycle, ``crit_shutdown`` and the
 ``trip_level`` and ``hot_level`` fields of that cycle, and shows the result
-from the next cycle. After reset every cap reads 15.
+from the next cycle. `Reset`_ gives the caps after reset.
 
 Trip
 ----
@@ -112,12 +113,14 @@ Critical shutdown
 -----------------
 
 A raw sample with ``temp_valid[c]`` high and ``temp_code[c] >= crit_limit``
-in cycle t sets ``crit_shutdown`` from cycle t+1. It stays high until reset,
-and neither the filter nor a later cooler sample clears it. ``temp.critical``
+in cycle t sets ``crit_shutdown`` from cycle t+1. It stays high until a
+power-on reset (see `Reset`_), and neither the filter nor a later cooler
+sample clears it. ``temp.critical``
 is the same register. From cycle t+2 every core's cap is 0.
 
 ``status.critical_set`` is high for one cycle, cycle t+1, when
-``crit_shutdown`` rises. Further critical samples raise no further pulse.
+``crit_shutdown`` rises. Further critical samples raise no further pulse, nor
+does a reset of the block alone that keeps the shutdown.
 Samples are still filtered while the block is in critical shutdown, and the
 trip state keeps following the filtered temperature, but every cap stays 0.
 
@@ -150,9 +153,13 @@ Reset
 -----
 
 Reset clears every filter state and its first-sample flag, the trip states,
-the hold counter, the synchronizer, ``crit_shutdown`` and every status pulse,
-and sets every cap to 15. The first cycle after reset already compares and
-filters normally.
+the hold counter, the synchronizer and every status pulse, and takes no
+sample. A power-on reset (``warm_rst`` low) also clears ``crit_shutdown`` and
+sets every cap to 15. A reset of the block alone (``warm_rst`` high) keeps
+``crit_shutdown``, because the die temperature outlasts such a reset, and
+sets every cap to 0 while it is high and to 15 otherwise. The kept shutdown
+does not depend on ``crit_limit``, which the reset returns to 0x3FF. The
+first cycle after reset already compares and filters normally.
 
 Summary of timing
 -----------------
@@ -185,9 +192,11 @@ Test                     Stimulus
 ``therm_filter``         random samples at every shift, first samples and sparse strobes
 ``therm_trip``           trip entry and exit, level changes and limit writes at a crossing
 ``therm_critical``       the critical latch until reset, with cooler samples after it
+``therm_critical_warm``  the latch, its caps and ``critical_set`` through resets of the block
+                         alone, then cleared by a power-on reset
 ``therm_hot``            external hot pulses, holds and rises again during the hold
 ``therm_hot_async``      the hot input moved off the clock edge, one cycle late accepted
-``therm_reset``          reset in mid-traffic with samples, trips, holds and critical
+``therm_reset``          reset in mid-traffic with samples, trips, holds and critical, both kinds
 ``therm_random_s1``,     random traffic on every input, two seeds
 ``therm_random_s2``
 =======================  ===============================================================

@@ -59,18 +59,21 @@ Testlist                  Tests  Content                                        
                                  then ``dr01``, ``dr02``, ``bank``, ``gating``, ``reset``,       "Verification"
                                  ``corner``, ``random_s1`` and ``random_s2`` in both builds
 ``dv/unit/est_smoke``     2      the estimator smoke test in both builds                         *Power estimator*
-``dv/unit/idle``          1      ``idle_bad_state``, one core's idle state machine with its      *Idle states*, section
-                                 state register forced to the unused code                        "Verification"
+``dv/unit/idle``          9      seven cases of one core's idle state machine, among them        *Idle states*, section
+                                 ``idle_crit_wake``, then ``idle_states_waits`` and              "Verification"
+                                 ``idle_states_critical`` of the unit with its checkers
 ``dv/unit/rail``          18     ``rail_model_checks``, ``rail_vectors``, seven cases in both    *Rail model and ramp
                                  builds and ``rail_check`` per build                             limiter* below
 ``dv/unit/ramp``          13     ``ramp_model_checks``, five cases in both builds and            *Rail model and ramp
                                  ``ramp_check`` per build                                        limiter* below
-``dv/unit/regs``          6      ``regmap_in_step``, ``regmap_expect``, then ``regblock`` and    *Register block* below
-                                 ``regblock_table_banks`` in both builds
+``dv/unit/regs``          8      ``regmap_in_step``, ``regmap_expect``, then ``regblock``,       *Register block* below
+                                 ``regblock_table_banks`` and ``regblock_crit_reset`` in both
+                                 builds
 ``dv/unit/tel``           12     six cases in both builds                                        *Telemetry* below
-``dv/unit/therm``         18     ``therm_model_checks``, ``therm_vectors``, then ``filter``,     *Thermal manager*, section
-                                 ``trip``, ``critical``, ``hot``, ``hot_async``, ``reset``,      "Verification"
-                                 ``random_s1`` and ``random_s2`` in both builds
+``dv/unit/therm``         20     ``therm_model_checks``, ``therm_vectors``, then ``filter``,     *Thermal manager*, section
+                                 ``trip``, ``critical``, ``critical_warm``, ``hot``,             "Verification"
+                                 ``hot_async``, ``reset``, ``random_s1`` and ``random_s2`` in
+                                 both builds
 ``dv/model``              1      ``control_model_checks``, the unit checks of the control-path
                                  model
 ========================  =====  ==============================================================  ===========================
@@ -159,7 +162,10 @@ every table (coefficients, level frequencies, leakage grid and retention
 fraction), swap requests and window closes, some of them in the completing
 cycle of a write. After every step each active word on ``cfg`` must equal
 the active bank of the register model, and ``TABLE_CTRL`` is read every 500
-steps.
+steps. ``regblock_crit_reset_large`` and ``regblock_crit_reset_small`` check
+``IRQ_STATUS.CRITICAL`` and ``irq`` through resets of the block alone with and
+without a kept shutdown, a one-cycle one among them, and through a power-on
+reset, reading ``IRQ_STATUS`` from the first cycle after each.
 
 Running the tests
 -----------------

@@ -114,6 +114,7 @@ rtl/checkers/msk_cap_pi_chk.sv
 rtl/checkers/msk_rail_model_chk.sv
 rtl/checkers/msk_droop_response_chk.sv
 rtl/checkers/msk_idle_states_chk.sv
+rtl/checkers/msk_idle_core_chk.sv
 rtl/checkers/msk_ramp_limiter_chk.sv
 rtl/checkers/msk_telemetry_chk.sv
 

@@ -21,6 +21,7 @@ module msk_idle_states_chk
     input level_t [NUM_CORES-1:0] ramp_level,
     input level_t [NUM_CORES-1:0] ceiling,
     input logic [NUM_CORES-1:0] fault,
+    input logic critical,
     input timer_t timeout_limit
 );
 
@@ -261,6 +262,17 @@ module msk_idle_states_chk
         core_iso[c] == !pwr_good[c] && !ret_save[c] && !ret_restore[c] && !ramp_req[c])
     else $error("core %0d: outputs do not follow power good during a power-on reset", c);
 
+    // Critical shutdown, also in every cycle of a reset of the block alone and the first after it
+    switch_open_while_critical :
+    assert property (@(posedge clk) disable iff (!rst_n && !warm_rst)
+      critical && !pwr_sw_on[c] |=> !pwr_sw_on[c])
+    else $error("core %0d: power switch closed under a critical shutdown", c);
+
+    no_power_wake_while_critical :
+    assert property (@(posedge clk) disable iff (!rst_n && !warm_rst)
+      critical && !pwr_sw_on[c] && !ramp_req[c] |=> !ramp_req[c])
+    else $error("core %0d: power wake requested under a critical shutdown", c);
+
     warm_reset_holds :
     assert property (@(posedge clk) !rst_n && warm_rst && held_q |-> $stable(
         pwr_sw_on[c]
@@ -293,5 +305,6 @@ bind msk_idle_states msk_idle_states_chk #(
     .ramp_level(ramp.to_level),
     .ceiling(opstate.ceiling),
     .fault(status.idle_fault),
+    .critical(temp.critical),
     .timeout_limit(timeout_limit_q)
 );

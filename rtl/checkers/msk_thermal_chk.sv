@@ -7,6 +7,7 @@ module msk_thermal_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input temp_t [NUM_CORES-1:0] temp_code,
     input logic [NUM_CORES-1:0] temp_valid,
     input logic [NUM_CORES-1:0] sampled,
@@ -41,11 +42,11 @@ module msk_thermal_chk
     end
   end
 
-  // Keep last cycle's values
+  // Keep last cycle's values, the critical latch as the unit keeps it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trip_prev <= '0;
-      critical_prev <= 1'b0;
+      critical_prev <= warm_rst && critical;
       ext_hot_prev <= 1'b0;
     end else begin
       trip_prev <= trip;
@@ -62,6 +63,16 @@ module msk_thermal_chk
   // Critical shutdown and event pulses
   critical_latched :
   assert property (@(posedge clk) disable iff (!rst_n) critical |=> critical);
+
+  // Only a power-on reset clears the latch, and no reset cycle sets it
+  critical_kept_in_warm_reset :
+  assert property (@(posedge clk) !rst_n && warm_rst |=> critical == $past(critical));
+
+  critical_cleared_by_power_on_reset :
+  assert property (@(posedge clk) !rst_n && !warm_rst |=> !critical);
+
+  critical_set_low_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !critical_set);
 
   critical_set_on_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,6 +91,9 @@ module msk_thermal_chk
 
     cap_zero_when_critical :
     assert property (@(posedge clk) disable iff (!rst_n) critical |=> cap[c] == '0);
+
+    cap_zero_through_warm_reset :
+    assert property (@(posedge clk) !rst_n && warm_rst && critical |=> cap[c] == '0);
 
     cap_below_trip_level :
     assert property (@(posedge clk) disable iff (!rst_n) trip[c] |-> cap[c] <= trip_level_prev);
@@ -106,6 +120,7 @@ bind msk_thermal msk_thermal_chk #(
 ) u_thermal_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .warm_rst(warm_rst),
     .temp_code(temp_code),
     .temp_valid(temp_valid),
     .sampled(sampled_q),

@@ -89,6 +89,7 @@ module msk_idle_core
 
   logic wake_seen;
   logic wake_go;
+  logic crit_back;
   logic wake_pending_q;
   logic keeps_wake;
   logic resume_wake;
@@ -117,8 +118,11 @@ module msk_idle_core
   level_t cap_q;
 
   // Wake and timeout conditions
+  // A power wake under a critical shutdown goes back to POWER_GATED with its switch open, at its
+  // grant or, after a reset of the block alone, before it raises its request.
   assign wake_seen = wake_pending_q | wake_event;
   assign wake_go = wake_seen & ~critical;
+  assign crit_back = critical && (ramp_grant || !ramp_q);
   assign expired = count_q >= timeout_limit;
   assign dwell_done = count_q == DWELL_LAST;
 
@@ -174,7 +178,8 @@ module msk_idle_core
         if (wake_go && !fault_q) state_next = CORE_RAMP_POWER;
       end
       CORE_RAMP_POWER: begin
-        if (ramp_grant) state_next = CORE_SWITCH_ON;
+        if (crit_back) state_next = CORE_POWER_GATED;
+        else if (ramp_grant) state_next = CORE_SWITCH_ON;
       end
       CORE_SWITCH_ON: begin
         if (pwr_good && !ret_restore_ack) begin
@@ -252,8 +257,9 @@ module msk_idle_core
                                           CORE_FAULT_WAKE};
   end
 
-  // Restart a wake that a clock timeout or a corrupted state interrupted
-  assign resume_wake  = clock_timeout || (bad_state && wake_run_q);
+  // Restart a wake that a clock timeout, a corrupted state or a critical shutdown interrupted
+  assign resume_wake = clock_timeout || (bad_state && wake_run_q) ||
+      (state_q == CORE_RAMP_POWER && crit_back);
 
   // Charge a faulted, uninitialized or fresh clock channel at its ceiling
   assign charge_level = (clock_fault || !sequencer_ready || clock_fresh) ? ceiling : wake_level;

@@ -9,6 +9,7 @@ module msk_regblock
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     // APB4
     input logic [APB_ADDR_W-1:0] paddr,
@@ -193,6 +194,7 @@ module msk_regblock
   ) u_status (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .lookup_word(lookup_word),
       .lookup_hit(status_hit),
       .lookup_writable(status_writable),
@@ -204,6 +206,7 @@ module msk_regblock
       .window_close(est.window_close),
       .loop_refused(loop_refused),
       .pkg_power(est.pkg_power),
+      .critical(temp.critical),
       .status(status),
       .budget(budget),
       .irq(irq),

@@ -186,7 +186,9 @@ def describe():
     # Interrupts and status
     irq_bits = [
         ("TRIP", 0, "RO", "a TRIP bit is set"),
-        ("CRITICAL", 1, "W1C", "critical temperature seen (status.critical_set)"),
+        ("CRITICAL", 1, "W1C",
+         "critical temperature seen (status.critical_set), loaded from crit_shutdown "
+         "by a reset of the block alone"),
         ("EXT_HOT", 2, "W1C", "external hot seen (status.ext_hot_set)"),
         ("PKG_FLOORED", 3, "W1C", "package scope floored (budget.pkg_floored)"),
         ("RAIL_FLOORED", 4, "RO", "a RAIL_FLOORED bit is set"),

@@ -11,6 +11,7 @@ module msk_regs_status
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
 
     // Setup-cycle lookup
     input logic [WORD_W-1:0] lookup_word,
@@ -28,6 +29,7 @@ module msk_regs_status
     input logic window_close,
     input logic loop_refused,
     input pkg_power_t pkg_power,
+    input logic critical,
     msk_status_if.regs status,
     msk_budget_if.monitor budget,
 
@@ -274,9 +276,11 @@ module msk_regs_status
   assign idle_fault_clear = core_array(write_word, W_IDLE_FAULT);
 
   // Update sticky bits, a hardware set wins over a clear
+  // A reset of the block alone keeps the thermal manager's critical latch, and loads CRITICAL from
+  // it, because critical_set does not pulse again for that shutdown.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      critical_q <= 1'b0;
+      critical_q <= warm_rst && critical;
       ext_hot_q <= 1'b0;
       loop_refused_q <= 1'b0;
       pkg_floored_q <= 1'b0;

@@ -7,6 +7,7 @@ module msk_thermal
 ) (
     input logic clk,
     input logic rst_n,
+    input logic warm_rst,
     input temp_t [NUM_CORES-1:0] temp_code,
     input logic [NUM_CORES-1:0] temp_valid,
     input logic ext_hot_async,
@@ -32,6 +33,7 @@ module msk_thermal
   logic [NUM_CORES-1:0] crit_hit;
   logic crit_q;
   logic critical_set_q;
+  logic cold_reset;
 
   logic hot_sync;
   timer_t hold_q;
@@ -129,9 +131,15 @@ module msk_thermal
     end
   end
 
+  // Only a power-on reset clears the latch, because the die temperature outlasts a reset of the
+  // block alone. No reset cycle takes a sample.
+  assign cold_reset = !rst_n && !warm_rst;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (cold_reset) begin
       crit_q <= 1'b0;
+      critical_set_q <= 1'b0;
+    end else if (!rst_n) begin
       critical_set_q <= 1'b0;
     end else begin
       crit_q <= crit_q | (|crit_hit);
@@ -172,10 +180,10 @@ module msk_thermal
     end
   end
 
-  // Level caps
+  // Level caps, 0 through a reset of the block alone that keeps the shutdown
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cap_q <= {NUM_CORES{level_t'(TOP_LEVEL)}};
+      cap_q <= {NUM_CORES{(crit_q && !cold_reset) ? level_t'(0) : level_t'(TOP_LEVEL)}};
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         level_t trip_cap;

@@ -135,6 +135,7 @@ module msk_pmu
   ) u_regblock (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .paddr(paddr),
       .psel(psel),
       .penable(penable),
@@ -185,6 +186,7 @@ module msk_pmu
   ) u_thermal (
       .clk(clk),
       .rst_n(rst_n),
+      .warm_rst(warm_rst),
       .temp_code(temp_code),
       .temp_valid(temp_valid),
       .ext_hot_async(ext_hot_async),
@@ -347,16 +349,16 @@ module msk_pmu
       .read(telread)
   );
 
-  // Force ready, requests, stretch and shutdown low in the cycles that reset is sampled low
+  // Force ready, requests and stretch low in the cycles that reset is sampled low
   // The flops only clear at the first reset edge, and a transfer must not
   // complete at that edge.
   assign pready = unit_pready & rst_n;
   assign vreg_req = unit_vreg_req & {NUM_RAILS{rst_n}};
   assign clkgen_req = unit_clkgen_req & {NUM_CORES{rst_n}};
   assign clk_stretch = unit_clk_stretch & {NUM_CORES{rst_n}};
-  assign crit_shutdown = unit_crit_shutdown & rst_n;
 
-  // Keep throttle through a reset of the block alone
+  // Keep throttle and the critical shutdown through a reset of the block alone
   assign issue_throttle = unit_issue_throttle & {NUM_CORES{rst_n | warm_rst}};
+  assign crit_shutdown = unit_crit_shutdown & (rst_n | warm_rst);
 
 endmodule

@@ -10,4 +10,5 @@ rtl/if/msk_status_if.sv
 rtl/idle/msk_idle_core.sv
 rtl/idle/msk_idle_states.sv
 rtl/checkers/msk_idle_states_chk.sv
+rtl/checkers/msk_idle_core_chk.sv
 dv/unit/idle/msk_idle_states_tb.sv
