@@ -22,7 +22,7 @@ POLICY_NAMES = ["equal", "priority", "power", "gradient", "demand", "hybrid"]
 SPEND_PERCENT = 99
 
 # Event kinds, as the testbench reads them
-LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER = range(7)
+LOAD, COMMIT, GRANT, POLICY, CLASS, BUDGET, POWER, SET_CONFIG, SET_LEVELS = range(9)
 
 LOAD_FIELDS = [
     ("wake_activity", 0), ("min_activity", 0), ("freq", LEVELS),
@@ -37,6 +37,10 @@ LOAD_FIELDS = [
     ("pol_count", 0), ("pol_class", "C"), ("grant", 0),
     ("rail_budget", "R"), ("thermal_budget", "C"),
 ]
+
+# Fields of a configuration write and of a change of the committed levels
+CONFIG_FIELDS = ["wake_activity", "min_activity", "freq", "grid", "vmin"]
+LEVEL_FIELDS = ["committed", "ceiling", "core_fault", "rail_fault"]
 
 
 def unit_of(values):
@@ -217,6 +221,13 @@ class Script:
 
     def power(self, power):
         self.add(POWER, list(power))
+
+    def config(self, values):
+        self.add(SET_CONFIG, {name: copy.deepcopy(values[name])
+                          for name in CONFIG_FIELDS})
+
+    def levels(self, values):
+        self.add(SET_LEVELS, {name: list(values[name]) for name in LEVEL_FIELDS})
 
     def allocation_gap(self):
         """Cycles from a capping result until the allocator is idle."""
@@ -450,6 +461,8 @@ def simulate(script):
              inputs["thermal_budget"]) = payload
         elif kind == POWER:
             inputs["power"] = list(payload)
+        elif kind in (SET_CONFIG, SET_LEVELS):
+            inputs.update(copy.deepcopy(payload))
         if snapshots and snapshots[-1][0] == when:
             snapshots[-1] = (when, copy.deepcopy(inputs))
         else:
@@ -646,6 +659,12 @@ def write_test(script, out_dir, build):
             words += payload
         elif kind == BUDGET:
             words += [payload[0]] + payload[1] + payload[2]
+        elif kind == SET_CONFIG:
+            for name in CONFIG_FIELDS:
+                words += flatten(payload[name])
+        elif kind == SET_LEVELS:
+            for name in LEVEL_FIELDS:
+                words += flatten(payload[name])
         lines.append(" ".join(str(w) for w in words))
     with open(stem + "_stim.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -1272,6 +1291,148 @@ def reset_test(build, cores, rails, jobs, seed):
     return script
 
 
+def outcome(script):
+    """Every allocation's levels, budgets and reasons and every predictor
+    delta that the model gives a script."""
+    targets, preds, _, _ = simulate(script)
+    return ([(item["label"], item["result"]["level"],
+              item["result"]["budget"], item["result"]["reason"])
+             for item in targets], [item["delta"] for item in preds])
+
+
+def sampling_test(build, cores, rails, jobs, seed):
+    """Configuration writes around a commit and committed levels that change
+    as the predictor or the demand pass starts."""
+    rng = np.random.default_rng(seed)
+    script = Script("sampling", cores, rails, jobs)
+
+    # A capping result ahead of the commit latches the limits that the
+    # demand pass prices the committed levels within
+    commit_at = 4 + script.allocation_gap()
+    pred_first = commit_at + script.publish[1]
+    demand_first = commit_at + script.demand[0]
+    length = commit_at + script.settle + script.allocation_gap()
+
+    def place(target, steps):
+        """Add timed steps, each (cycle from the case's start, action)."""
+        start = target.now
+        for offset, action in sorted(steps, key=lambda step: step[0]):
+            target.now = start + offset
+            action(target)
+        target.now = start + max(length, max(step[0] for step in steps) + 1)
+
+    def case(label, steps, moved_step, moved_to):
+        """Add a case whose results must change when the timed step moves,
+        so that a job taking it in the wrong cycle cannot pass."""
+        probes = []
+        for when in (moved_step[0], moved_to):
+            probe = Script(label, cores, rails, jobs)
+            place(probe, steps + [(when, moved_step[1])])
+            probes.append(outcome(probe))
+        if probes[0] == probes[1]:
+            raise ValueError(f"{build} {label}: moving the write from cycle "
+                             f"{moved_step[0]} to {moved_to} changes nothing")
+        place(script, steps + [moved_step])
+        print(f"{build} {label}: write in cycle {moved_step[0]} of the case")
+
+    def window_inputs(policy):
+        inputs = base_inputs(rng, cores, rails)
+        inputs.update(
+            policy=policy, wake_activity=0x1000,
+            activity=[int(x) for x in rng.integers(60000, 140000, cores)],
+            gated=[int(c % 4 == 3) for c in range(cores)],
+            committed=[int(x) for x in rng.integers(5, 11, cores)])
+        inputs["power"] = [a * 8 for a in inputs["activity"]]
+
+        # Pin the estimate bank to the loaded tables, because a later table
+        # write must not move what the estimator measured
+        inputs["act_unit"] = unit_of(inputs)
+        inputs["favg"] = favg_of(inputs)
+        inputs["rail_scale"], inputs["rail_vavg"] = rail_window_of(inputs)
+        return inputs
+
+    def other_config(inputs):
+        changed = copy.deepcopy(inputs)
+        changed.update(
+            wake_activity=0x9000, min_activity=100000,
+            freq=[int(f * 0.8) for f in inputs["freq"]],
+            grid=[int(g * 1.3) for g in inputs["grid"]],
+            vmin=[v + 4 for v in inputs["vmin"]])
+        return changed
+
+    def load(values):
+        return lambda target: target.load(values)
+
+    def commit(target):
+        target.commit()
+
+    def grant(label):
+        return lambda target: target.grant(label)
+
+    def write(values):
+        return lambda target: target.config(values)
+
+    def change(values):
+        return lambda target: target.levels(values)
+
+    # A write from 4 cycles before the commit's window_done to 11 after it
+    for offset in range(-4, 12):
+        inputs = window_inputs(cm.POLICY_EQUAL)
+        at = commit_at + offset
+        case(f"config_{offset}",
+             [(0, load(inputs)), (2, grant(f"config_first_{offset}")),
+              (commit_at, commit),
+              (commit_at + script.settle, grant(f"config_{offset}"))],
+             (at, write(other_config(inputs))),
+             commit_at + 1 if offset <= 0 else commit_at - 1)
+
+    # A write while the commit work waits behind an allocation
+    for delay in (1, jobs.alloc // 2, jobs.alloc - 10):
+        inputs = window_inputs(cm.POLICY_EQUAL)
+        first = 4
+        held = first + 5
+        case(f"config_held_{delay}",
+             [(0, load(inputs)), (first, grant(f"config_held_first_{delay}")),
+              (held, commit),
+              (first + script.allocation_gap() + script.settle,
+               grant(f"config_held_{delay}"))],
+             (held + delay, write(other_config(inputs))), held - 1)
+
+    # Committed levels that change around the first cycle of the predictor
+    # and of the demand pass
+    def patterns(inputs):
+        down = copy.deepcopy(inputs)
+        down["committed"] = [4] * cores
+        lift = copy.deepcopy(inputs)
+        lift["committed"] = [12 if c % PER_RAIL == 3 else level
+                             for c, level in enumerate(inputs["committed"])]
+        fault = copy.deepcopy(inputs)
+        fault["core_fault"] = [int(c % PER_RAIL == 1) for c in range(cores)]
+        fault["ceiling"] = [13 if c % PER_RAIL == 1 else level
+                            for c, level in enumerate(inputs["ceiling"])]
+        return [("down", down), ("lift", lift), ("fault", fault)]
+
+    for job, first, policy in (("pred", pred_first, cm.POLICY_EQUAL),
+                               ("demand", demand_first, cm.POLICY_POWER)):
+        for offset in (-1, 0, 1):
+            inputs = window_inputs(policy)
+            inputs.update(committed=[8] * cores, ceiling=[8] * cores)
+
+            # Give Power a grant that raises the held levels, where the
+            # bank's present levels decide the result
+            if job == "demand":
+                inputs["grant"] = int(3.0 * cores * WATT)
+            for name, changed in patterns(inputs):
+                label = f"{job}_{name}_{offset}"
+                case(label,
+                     [(0, load(inputs)), (2, grant(f"{label}_first")),
+                      (commit_at, commit),
+                      (commit_at + script.settle, grant(label))],
+                     (first + offset, change(changed)),
+                     first + 1 if offset <= 0 else first)
+    return script
+
+
 def price_faults(result, inputs, cores, rails):
     """The allocation's price against the grant, the rail budgets and the
     thermal budgets, where the floors alone fit them."""
@@ -1383,7 +1544,8 @@ def main():
                        random_test(build, cores, rails, jobs, seed + 2, 40),
                        reset_test(build, cores, rails, jobs, seed + 3),
                        rotation_test(build, cores, rails, jobs, seed + 4),
-                       race_test(build, cores, rails, jobs, seed + 5)):
+                       race_test(build, cores, rails, jobs, seed + 5),
+                       sampling_test(build, cores, rails, jobs, seed + 6)):
             print(f"writing {build} {script.name}: {len(script.events)} "
                   f"events")
             targets = write_test(script, out_dir, build)

@@ -22,6 +22,8 @@ module msk_alloc_tb
   localparam int EVENT_CLASS = 4;
   localparam int EVENT_BUDGET = 5;
   localparam int EVENT_POWER = 6;
+  localparam int EVENT_CONFIG = 7;
+  localparam int EVENT_LEVELS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -137,6 +139,23 @@ module msk_alloc_tb
 
   task automatic read_power();
     for (int c = 0; c < NUM_CORES; c++) est.power[c] = power_t'(read_value(stim_fd));
+  endtask
+
+  // Write the fields that the commit work takes
+  task automatic read_config();
+    cfg.wake_activity = activity_t'(read_value(stim_fd));
+    cfg.min_activity  = activity_t'(read_value(stim_fd));
+    for (int l = 0; l < NUM_LEVELS; l++) cfg.level_freq[l] = freq_t'(read_value(stim_fd));
+    for (int i = 0; i < LEAK_ENTRIES; i++) cfg.leak_grid[i] = leak_t'(read_value(stim_fd));
+    for (int l = 0; l < NUM_LEVELS; l++) cfg.op_vmin[l] = vcode_t'(read_value(stim_fd));
+  endtask
+
+  // Change the committed levels, ceilings and faults
+  task automatic read_levels();
+    for (int c = 0; c < NUM_CORES; c++) opstate.committed[c] = level_t'(read_value(stim_fd));
+    for (int c = 0; c < NUM_CORES; c++) opstate.ceiling[c] = level_t'(read_value(stim_fd));
+    for (int c = 0; c < NUM_CORES; c++) opstate.core_fault[c] = 1'(read_value(stim_fd));
+    for (int r = 0; r < NUM_RAILS; r++) opstate.rail_fault[r] = 1'(read_value(stim_fd));
   endtask
 
   // Drive every input of one case, in the field order of the case writer
@@ -395,6 +414,8 @@ module msk_alloc_tb
         EVENT_CLASS:  read_classes();
         EVENT_BUDGET: read_budget();
         EVENT_POWER:  read_power();
+        EVENT_CONFIG: read_config();
+        EVENT_LEVELS: read_levels();
         default: begin
           $display("TEST FAILED: unknown event kind %0d", kind);
           $finish;
