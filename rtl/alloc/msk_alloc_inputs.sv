@@ -68,6 +68,25 @@ module msk_alloc_inputs
 
   vrail_t vrail_l[NUM_LEVELS];
 
+  // Take the commit's configuration in its window_done cycle
+  // The commit work can wait behind an allocation past a table swap or a
+  // register write, so it works only from these copies.
+  freq_t [NUM_LEVELS-1:0] commit_freq;
+  leak_t [LEAK_ENTRIES-1:0] commit_leak;
+  vcode_t [NUM_LEVELS-1:0] commit_vmin;
+  activity_t commit_wake;
+  activity_t commit_min;
+
+  always_ff @(posedge clk) begin
+    if (est.window_done) begin
+      commit_freq <= cfg.level_freq;
+      commit_leak <= cfg.leak_grid;
+      commit_vmin <= cfg.op_vmin;
+      commit_wake <= cfg.wake_activity;
+      commit_min  <= cfg.min_activity;
+    end
+  end
+
   // Take each core's activity per clock and its wake flag
   // Two stages are kept so that the commit work keeps its schedule.
   logic [1:0] prep_valid;
@@ -90,7 +109,7 @@ module msk_alloc_inputs
     for (int j = 0; j < PER_RAIL; j++) begin
       automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_group) * PER_RAIL + j);
       prep_unit[j]  <= est.act_unit[c];
-      prep_wake[j]  <= est.gated[c] || (est.activity[c] < cfg.min_activity);
+      prep_wake[j]  <= est.gated[c] || (est.activity[c] < commit_min);
       prep_unit2[j] <= prep_unit[j];
     end
     prep_wake2 <= prep_wake;
@@ -105,7 +124,7 @@ module msk_alloc_inputs
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_tag[1]) * PER_RAIL + j);
         wake_l[c]   <= prep_wake2[j];
-        act_unit[c] <= prep_wake2[j] ? cfg.wake_activity : prep_unit2[j];
+        act_unit[c] <= prep_wake2[j] ? commit_wake : prep_unit2[j];
       end
     end
   end
@@ -121,11 +140,11 @@ module msk_alloc_inputs
         voffset_l[k] <= '0;
       end
     end else if (prep_load) begin
-      freq_l <= cfg.level_freq;
-      leak_l <= cfg.leak_grid;
+      freq_l <= commit_freq;
+      leak_l <= commit_leak;
       for (int k = 0; k < NUM_LEVELS; k++) begin
         automatic vrail_t clipped;
-        vrail_l[k]  <= VRAIL_W'(cfg.op_vmin[k] * VRAIL_PER_VCODE);
+        vrail_l[k]  <= VRAIL_W'(commit_vmin[k] * VRAIL_PER_VCODE);
         vscale_l[k] <= SCALE_W'((2 * VRAIL_W)'(vrail_l[k] * vrail_l[k]) >> VRAIL_W);
         if (vrail_l[k] < VRAIL_W'(LEAK_VBASE)) clipped = VRAIL_W'(LEAK_VBASE);
         else if (vrail_l[k] > VRAIL_W'(LEAK_VTOP)) clipped = VRAIL_W'(LEAK_VTOP);
