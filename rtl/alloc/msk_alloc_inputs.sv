@@ -16,6 +16,7 @@ module msk_alloc_inputs
     input logic prep_first,
     input logic [GROUP_W-1:0] prep_group,
     input logic alloc_first,
+    input logic pred_first,
     input logic demand_first,
     msk_cfg_if.alloc cfg,
     msk_est_if.consumer est,
@@ -249,6 +250,41 @@ module msk_alloc_inputs
     end
   end
 
+  // Committed levels, a faulted core at its ceiling, and their rail maxima
+  level_t commit_now[NUM_CORES];
+  level_t kcommit_now[NUM_RAILS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      commit_now[c] = (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
+          opstate.ceiling[c] : opstate.committed[c];
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic reach_t reach = '0;
+      for (int j = 0; j < PER_RAIL; j++) reach = reach | reach_of(commit_now[r*PER_RAIL+j]);
+      kcommit_now[r] = top_of(reach);
+    end
+  end
+
+  // Take one set of committed levels as the predictor starts
+  // The first rail is issued in the same cycle and prices the set directly.
+  // Its rail maximum is a thermometer OR in front of the pricer's table
+  // reads, no deeper than the candidate add of the search passes.
+  level_t pred_commit[NUM_CORES];
+  level_t pred_kcommit[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    if (pred_first) begin
+      pred_commit  <= commit_now;
+      pred_kcommit <= kcommit_now;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) lvl_commit[c] = pred_first ? commit_now[c] : pred_commit[c];
+    for (int r = 0; r < NUM_RAILS; r++) kcommit[r] = pred_first ? kcommit_now[r] : pred_kcommit[r];
+  end
+
   // Take the classes and committed levels as the demand pass starts
   level_t demand_commit[NUM_CORES];
 
@@ -261,7 +297,7 @@ module msk_alloc_inputs
     end else if (demand_first) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         class_l[c] <= cfg.pol_class[c];
-        demand_commit[c] <= lvl_commit[c];
+        demand_commit[c] <= commit_now[c];
       end
     end
   end
@@ -292,23 +328,16 @@ module msk_alloc_inputs
     end
   end
 
-  // Follow the window and committed levels for the predictor
+  // Follow the window's levels for the predictor
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       lvl_window[c] <= est.level[c];
       freq_window[c] <= est.favg[c];
-      lvl_commit[c] <= (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
-          opstate.ceiling[c] : opstate.committed[c];
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic reach_t reach_window = '0;
-      automatic reach_t reach_commit = '0;
-      for (int j = 0; j < PER_RAIL; j++) begin
-        reach_window = reach_window | reach_of(lvl_window[r*PER_RAIL+j]);
-        reach_commit = reach_commit | reach_of(lvl_commit[r*PER_RAIL+j]);
-      end
+      for (int j = 0; j < PER_RAIL; j++) reach_window = reach_window | reach_of(lvl_window[r*PER_RAIL+j]);
       kwindow[r] <= top_of(reach_window);
-      kcommit[r] <= top_of(reach_commit);
     end
   end
 

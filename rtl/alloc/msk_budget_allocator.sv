@@ -166,12 +166,14 @@ module msk_budget_allocator
   logic prep_load;
   logic prep_first;
   logic alloc_first;
+  logic pred_first;
   logic demand_first;
   logic [GROUP_W-1:0] prep_group;
   assign prep_issue = (state == ST_PREP) && (step < STEP_W'(NUM_RAILS));
   assign prep_load = state == ST_PREP;
   assign prep_first = (state == ST_PREP) && (step == '0);
   assign alloc_first = state == ST_START;
+  assign pred_first = (state == ST_PRED) && (step == '0);
   assign demand_first = (state == ST_DEMAND) && (step == '0);
   assign prep_group = GROUP_W'(step);
 
@@ -186,6 +188,7 @@ module msk_budget_allocator
       .prep_first(prep_first),
       .prep_group(prep_group),
       .alloc_first(alloc_first),
+      .pred_first(pred_first),
       .demand_first(demand_first),
       .cfg(cfg),
       .est(est),
