@@ -34,7 +34,10 @@ module msk_budget_allocator_chk
     input power_t fill_price[NUM_CORES],
     input power_t price_up[NUM_CORES],
     input power_t price_volt[NUM_CORES],
-    input power_t final_price[NUM_CORES]
+    input power_t final_price[NUM_CORES],
+    input logic pred_issue,
+    input level_t lvl_commit[NUM_CORES],
+    input level_t kcommit[NUM_RAILS]
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -123,6 +126,33 @@ module msk_budget_allocator_chk
     end
   end
 
+  // Committed levels of the predictor, one set per run
+  // Consecutive issue cycles belong to one run, because a run that stops
+  // passes through idle before it starts again.
+  level_t commit_q[NUM_CORES];
+  logic pred_issue_q;
+  logic commit_held;
+  logic [NUM_RAILS-1:0] commit_top;
+
+  always_ff @(posedge clk) begin
+    commit_q <= lvl_commit;
+    pred_issue_q <= pred_issue;
+  end
+
+  always_comb begin
+    commit_held = 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (commit_q[c] != lvl_commit[c]) commit_held = 1'b0;
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic level_t top = '0;
+      for (int j = 0; j < PER_RAIL; j++) begin
+        if (lvl_commit[r*PER_RAIL+j] > top) top = lvl_commit[r*PER_RAIL+j];
+      end
+      commit_top[r] = kcommit[r] == top;
+    end
+  end
+
   // Latency from the capping result
   // Targets that come out in the cycle after a result are those of the
   // allocation before it, so that result is still waiting.
@@ -173,6 +203,12 @@ module msk_budget_allocator_chk
   a_restart :
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> !alloc_run);
 
+  a_pred_one_set :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_issue && pred_issue_q |-> commit_held);
+
+  a_pred_rail_top :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_issue |-> &commit_top);
+
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) waited <= MAX_LATENCY);
 
@@ -209,5 +245,8 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .fill_price(fill_price),
     .price_up(price_up),
     .price_volt(price_volt),
-    .final_price(final_price)
+    .final_price(final_price),
+    .pred_issue(pass_issue && pass_kind == PASS_PRED),
+    .lvl_commit(lvl_commit),
+    .kcommit(kcommit)
 );
