@@ -104,8 +104,12 @@ estimator*), so a core whose level changed in mid-window or over the close is
 priced at what the estimator measured per clock, and not at the frequency of
 its level in the closing cycle. ``wake_activity`` is given in the unit of
 ``a[c]``, and ``min_activity`` is compared with the raw activity term.
-``level_freq``, the leakage grid and the voltage tables are copied at the same
-time and used until the next commit.
+``wake_activity``, ``min_activity``, ``level_freq``, the leakage grid and
+``op_vmin`` are copied in the ``window_done`` cycle, and the commit work
+uses only these copies. The commit work can wait behind an allocation and
+start after a register write or a table swap, which then acts on the next
+commit. The tables that the commit work forms replace those in use as it
+runs and are used until the next commit work.
 Before the first commit every table is zero, and ``pw`` and ``pwp`` are zero.
 An allocation that starts before the first commit after reset gives every core
 its floor ``fl[c]`` with a budget of 0 and reason ``LIMIT_NONE``, and clears
@@ -839,7 +843,10 @@ average voltage from the estimate bank:
    rail_pred_delta[r] = sign(D[r]) * sat((|D[r]| * rail_recip[r]) >> 20, 27)     2^-16 A
 
 ``ti`` and ``tf`` are taken from the latched temperature as in *Price*.
-``pred_valid`` is a one-cycle strobe in the cycle the deltas change.
+The predictor takes ``lc`` in its first cycle and forms ``kc`` from that
+set, so every rail is priced at the levels of one cycle. A run that a
+capping result stops takes them again when it restarts. ``pred_valid`` is a
+one-cycle strobe in the cycle the deltas change.
 
 ``W`` is what the estimator measured for the window, in the price's
 arithmetic. ``a`` is the window's energy per clock, ``fw`` the window's
@@ -876,13 +883,14 @@ that arrived before it started, and the demand bank in force in the cycle of
 its ``budget.valid``.
 
 The demand pass starts only while the scan is not busy and no scan start is
-pending. It takes ``lc`` (as the predictor does, a faulted core at its
-ceiling) and ``pol_class`` in its first cycle, forms the levels and rail
-voltages of its five prices in the next three cycles, and issues every rail
-twice from its fifth cycle. The scan starts in the cycle after the pass's last cycle, when
-every price, ``pw``, ``pwp``, ``cl``, ``ua`` and ``da`` is final. The shadow
-bank is held while a capping result is pending, in the cycle of
-``budget.valid`` and while an allocation runs.
+pending. Like the predictor, it takes ``lc`` (a faulted core at its ceiling)
+in its first cycle and forms ``kc`` from that set. It takes ``pol_class`` in
+the same cycle, forms the levels and rail voltages of its five prices in the
+next three cycles, and issues every rail twice from its fifth cycle. The scan
+starts in the cycle after the pass's last cycle, when every price, ``pw``,
+``pwp``, ``cl``, ``ua`` and ``da`` is final. The shadow bank is held while a
+capping result is pending, in the cycle of ``budget.valid`` and while an
+allocation runs.
 
 Prices come from 24 price pipelines (three candidates for each of the eight
 cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
@@ -1122,6 +1130,12 @@ Test                                       Content
                                            the cycle in which its guard ends and in the next
                                            one, during a pending allocation, and with a commit
                                            0 to 7 cycles after it
+``alloc_sampling_large``, ``_small``       The commit work's configuration written from 4 cycles
+                                           before ``window_done`` to 11 cycles after it, and
+                                           while the commit work waits behind an allocation.
+                                           The committed levels, ceilings and faults changed
+                                           one cycle before, in and one cycle after the first
+                                           cycle of a predictor run and of a demand pass
 =========================================  ======================================================
 
 Each directed case runs two commits and two allocations, so that the second
@@ -1223,13 +1237,13 @@ allocations before the first commit advance it.
 
 The results of the last run of these tests are given below,
 summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``,
-``alloc_rotation`` and ``alloc_race`` of each build.
+``alloc_rotation``, ``alloc_race`` and ``alloc_sampling`` of each build.
 
 ==================================================  ===========  ===========
 Result                                              Large build  Small build
 ==================================================  ===========  ===========
-Allocations compared with the model                 1451         683
-Predictor updates compared with the model           324          325
+Allocations compared with the model                 1529         761
+Predictor updates compared with the model           365          366
 Values or cycles that differ from the model         0            0
 Longest latency of the other tests, every policy    182 cycles   134 cycles
 Longest latency in ``alloc_race``                   188 cycles   140 cycles
@@ -1238,21 +1252,25 @@ Longest latency in ``alloc_race``                   188 cycles   140 cycles
 The exhaustive check finds no ``y2`` above ``2^46 / m``. The largest ``y2``
 is 131,066, so it fits 17 bits, and ``y2`` is at most 6 codes below the bound.
 
-The tests hold the estimate bank, the operating state and the classes still
-while a job reads them, apart from the one class change during a demand pass,
-so a change of those inputs in the middle of the commit work or the predictor
-is not tested. Capping results come closer together than the capping loop
-sends them, and in ``alloc_race`` during an allocation. The race tests fail
-unless no ``target.valid`` follows an abandoned allocation and the
-allocation of the newer result matches, value for value and to the cycle,
-the model's allocation of that result alone.
+The tests hold the estimate bank and the classes still while a job reads them,
+apart from the one class change during a demand pass, so a change of those
+inputs in the middle of the commit work or the predictor is not tested.
+``alloc_sampling`` changes the configuration and the operating state around
+the cycles in which the jobs take them. Its case generator fails unless moving
+each change across that cycle changes the model's results. Capping results
+come closer together than the capping loop sends them, and in ``alloc_race``
+during an allocation. The race tests fail unless no ``target.valid`` follows
+an abandoned allocation and the allocation of the newer result matches, value
+for value and to the cycle, the model's allocation of that result alone.
 
 The bound checker asserts on every ``target.valid`` that the budgets fit the
 grant, every rail budget and every thermal budget, that every level lies
 between its effective floor and ceiling, and that the latency stays within 200
 cycles. After every kept trim it asserts that the prices fit the grant, the
 lifted rail's budget and the thermal budget of every core on that rail that is
-not thermally floored. It is bound in every unit test.
+not thermally floored. It also asserts that the predictor prices one set of
+committed levels through each run, and that every ``kc`` it prices is the
+maximum of ``lc`` over the rail. It is bound in every unit test.
 
 The budget rules are proved for the output guard with unconstrained proposed
 budgets and limits in ``dv/formal/alloc_budget.sby`` at the small build's sizes
