@@ -35,7 +35,8 @@ module msk_budget_allocator_chk
     input power_t price_up[NUM_CORES],
     input power_t price_volt[NUM_CORES],
     input power_t final_price[NUM_CORES],
-    input logic pred_issue,
+    input logic pass_issue,
+    input msk_alloc_pkg::pass_e pass_kind,
     input level_t lvl_commit[NUM_CORES],
     input level_t kcommit[NUM_RAILS]
 );
@@ -130,7 +131,10 @@ module msk_budget_allocator_chk
   // Consecutive issue cycles belong to one run, because a run that stops
   // passes through idle before it starts again.
   level_t commit_q[NUM_CORES];
+  logic pred_issue;
   logic pred_issue_q;
+
+  assign pred_issue = pass_issue && (pass_kind == msk_alloc_pkg::PASS_PRED);
   logic commit_held;
   logic [NUM_RAILS-1:0] commit_top;
 
@@ -246,7 +250,8 @@ bind msk_budget_allocator msk_budget_allocator_chk #(
     .price_up(price_up),
     .price_volt(price_volt),
     .final_price(final_price),
-    .pred_issue(pass_issue && pass_kind == PASS_PRED),
+    .pass_issue(pass_issue),
+    .pass_kind(pass_kind),
     .lvl_commit(lvl_commit),
     .kcommit(kcommit)
 );
