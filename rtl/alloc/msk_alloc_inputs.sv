@@ -16,6 +16,7 @@ module msk_alloc_inputs
     input logic prep_first,
     input logic [GROUP_W-1:0] prep_group,
     input logic alloc_first,
+    input logic pred_first,
     input logic demand_first,
     msk_cfg_if.alloc cfg,
     msk_est_if.consumer est,
@@ -68,6 +69,25 @@ module msk_alloc_inputs
 
   vrail_t vrail_l[NUM_LEVELS];
 
+  // Take the commit's configuration in its window_done cycle
+  // The commit work can wait behind an allocation past a table swap or a
+  // register write, so it works only from these copies.
+  freq_t [NUM_LEVELS-1:0] commit_freq;
+  leak_t [LEAK_ENTRIES-1:0] commit_leak;
+  vcode_t [NUM_LEVELS-1:0] commit_vmin;
+  activity_t commit_wake;
+  activity_t commit_min;
+
+  always_ff @(posedge clk) begin
+    if (est.window_done) begin
+      commit_freq <= cfg.level_freq;
+      commit_leak <= cfg.leak_grid;
+      commit_vmin <= cfg.op_vmin;
+      commit_wake <= cfg.wake_activity;
+      commit_min  <= cfg.min_activity;
+    end
+  end
+
   // Take each core's activity per clock and its wake flag
   // Two stages are kept so that the commit work keeps its schedule.
   logic [1:0] prep_valid;
@@ -90,7 +110,7 @@ module msk_alloc_inputs
     for (int j = 0; j < PER_RAIL; j++) begin
       automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_group) * PER_RAIL + j);
       prep_unit[j]  <= est.act_unit[c];
-      prep_wake[j]  <= est.gated[c] || (est.activity[c] < cfg.min_activity);
+      prep_wake[j]  <= est.gated[c] || (est.activity[c] < commit_min);
       prep_unit2[j] <= prep_unit[j];
     end
     prep_wake2 <= prep_wake;
@@ -105,7 +125,7 @@ module msk_alloc_inputs
       for (int j = 0; j < PER_RAIL; j++) begin
         automatic logic [CORE_W-1:0] c = CORE_W'(int'(prep_tag[1]) * PER_RAIL + j);
         wake_l[c]   <= prep_wake2[j];
-        act_unit[c] <= prep_wake2[j] ? cfg.wake_activity : prep_unit2[j];
+        act_unit[c] <= prep_wake2[j] ? commit_wake : prep_unit2[j];
       end
     end
   end
@@ -121,11 +141,11 @@ module msk_alloc_inputs
         voffset_l[k] <= '0;
       end
     end else if (prep_load) begin
-      freq_l <= cfg.level_freq;
-      leak_l <= cfg.leak_grid;
+      freq_l <= commit_freq;
+      leak_l <= commit_leak;
       for (int k = 0; k < NUM_LEVELS; k++) begin
         automatic vrail_t clipped;
-        vrail_l[k]  <= VRAIL_W'(cfg.op_vmin[k] * VRAIL_PER_VCODE);
+        vrail_l[k]  <= VRAIL_W'(commit_vmin[k] * VRAIL_PER_VCODE);
         vscale_l[k] <= SCALE_W'((2 * VRAIL_W)'(vrail_l[k] * vrail_l[k]) >> VRAIL_W);
         if (vrail_l[k] < VRAIL_W'(LEAK_VBASE)) clipped = VRAIL_W'(LEAK_VBASE);
         else if (vrail_l[k] > VRAIL_W'(LEAK_VTOP)) clipped = VRAIL_W'(LEAK_VTOP);
@@ -230,6 +250,41 @@ module msk_alloc_inputs
     end
   end
 
+  // Committed levels, a faulted core at its ceiling, and their rail maxima
+  level_t commit_now[NUM_CORES];
+  level_t kcommit_now[NUM_RAILS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      commit_now[c] = (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
+          opstate.ceiling[c] : opstate.committed[c];
+    end
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic reach_t reach = '0;
+      for (int j = 0; j < PER_RAIL; j++) reach = reach | reach_of(commit_now[r*PER_RAIL+j]);
+      kcommit_now[r] = top_of(reach);
+    end
+  end
+
+  // Take one set of committed levels as the predictor starts
+  // The first rail is issued in the same cycle and prices the set directly.
+  // Its rail maximum is a thermometer OR in front of the pricer's table
+  // reads, no deeper than the candidate add of the search passes.
+  level_t pred_commit[NUM_CORES];
+  level_t pred_kcommit[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    if (pred_first) begin
+      pred_commit  <= commit_now;
+      pred_kcommit <= kcommit_now;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) lvl_commit[c] = pred_first ? commit_now[c] : pred_commit[c];
+    for (int r = 0; r < NUM_RAILS; r++) kcommit[r] = pred_first ? kcommit_now[r] : pred_kcommit[r];
+  end
+
   // Take the classes and committed levels as the demand pass starts
   level_t demand_commit[NUM_CORES];
 
@@ -242,7 +297,7 @@ module msk_alloc_inputs
     end else if (demand_first) begin
       for (int c = 0; c < NUM_CORES; c++) begin
         class_l[c] <= cfg.pol_class[c];
-        demand_commit[c] <= lvl_commit[c];
+        demand_commit[c] <= commit_now[c];
       end
     end
   end
@@ -273,23 +328,16 @@ module msk_alloc_inputs
     end
   end
 
-  // Follow the window and committed levels for the predictor
+  // Follow the window's levels for the predictor
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       lvl_window[c] <= est.level[c];
       freq_window[c] <= est.favg[c];
-      lvl_commit[c] <= (opstate.core_fault[c] || opstate.rail_fault[c/PER_RAIL]) ?
-          opstate.ceiling[c] : opstate.committed[c];
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       automatic reach_t reach_window = '0;
-      automatic reach_t reach_commit = '0;
-      for (int j = 0; j < PER_RAIL; j++) begin
-        reach_window = reach_window | reach_of(lvl_window[r*PER_RAIL+j]);
-        reach_commit = reach_commit | reach_of(lvl_commit[r*PER_RAIL+j]);
-      end
+      for (int j = 0; j < PER_RAIL; j++) reach_window = reach_window | reach_of(lvl_window[r*PER_RAIL+j]);
       kwindow[r] <= top_of(reach_window);
-      kcommit[r] <= top_of(reach_commit);
     end
   end
 
