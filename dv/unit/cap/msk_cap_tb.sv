@@ -91,7 +91,7 @@ module msk_cap_tb
   int trims_checked = 0;
   int grants_checked = 0;
 
-  int branch_count[9];
+  int branch_count[11];
   int errors = 0;
   int periods_checked = 0;
   int ticks_seen = 0;
@@ -117,7 +117,7 @@ module msk_cap_tb
   // Evaluate every scope from the inputs of the start cycle
   function automatic void model_period(bit use_pred);
     for (int s = 0; s < NUM_SCOPES; s++) begin
-      longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, step, integ, sum;
+      longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, raw_step, step, integ, sum;
       bit thermal, saturated, floored, block_up, block_down;
       thermal = 0;
       if (s == 0) begin
@@ -162,6 +162,7 @@ module msk_cap_tb
       end
       if (p >= 64'sh4000_0000 || p < -64'sh4000_0000) branch_count[6]++;
       if (step >= 64'sh4000_0000 || step < -64'sh4000_0000) branch_count[7]++;
+      raw_step = step;
       integ = model_fresh ? top : model_integ[s];
       block_up = saturated || (!model_fresh && model_high[s]);
       block_down = floored || (!model_fresh && model_low[s]);
@@ -174,11 +175,20 @@ module msk_cap_tb
         branch_count[1]++;
       end
       ceiling = (saturated && priced < top) ? priced : top;
-      if (integ + step > top) branch_count[2]++;
-      if (integ + step < 0) branch_count[3]++;
-      if (integ + step > ceiling && ceiling < top) branch_count[8]++;
-      integ = clamp(integ + step, ceiling);
-      sum   = p + integ;
+      if (ki == 0) begin
+        if (integ != top) branch_count[9]++;
+        integ = top;
+      end else if (saturated && raw_step >= 0) begin
+        if (integ > ceiling && ceiling < top) branch_count[8]++;
+        if (integ < ceiling) branch_count[10]++;
+        integ = ceiling;
+      end else begin
+        if (integ + step > top) branch_count[2]++;
+        if (integ + step < 0) branch_count[3]++;
+        if (integ + step > ceiling && ceiling < top) branch_count[8]++;
+        integ = clamp(integ + step, ceiling);
+      end
+      sum = p + integ;
       if (sum > top) branch_count[4]++;
       if (sum < 0) branch_count[5]++;
       pend_integ[s] = integ;
@@ -442,14 +452,173 @@ module msk_cap_tb
            ));
     if (longint'(budget.rail_budget[0]) != 12 * WATT) fail("rail 0 budget not at its priced sum");
     if (longint'(budget.thermal_budget[0]) != 3 * WATT) fail("core 0 budget not at its price");
-    $display("windup priced: a higher priced sum does not lift the held integrator");
-    budget.pkg_priced = budget_t'(90 * WATT);
+    $display("windup priced: a higher priced sum lifts the held integrator to it");
+    priced = 90 * WATT;
+    budget.pkg_priced = budget_t'(priced);
     repeat (2) wait_valid();
-    if (longint'(budget.pkg_grant) != priced) fail("integrator rose while saturated");
+    if (longint'(budget.pkg_grant) != priced) fail("integrator did not follow the priced sum up");
     $display("windup priced: saturation ends, the integrator rises again");
     budget.pkg_saturated = 0;
     repeat (2) wait_valid();
     if (longint'(budget.pkg_grant) <= priced) fail("integrator did not rise after saturation");
+  endtask
+
+  // Scopes checked by name: the package, rail 0 and core 0
+  localparam int RAIL_SCOPE = 1;
+  localparam int CORE_SCOPE = 1 + NUM_RAILS;
+
+  function automatic longint scope_max(int s);
+    if (s == 0) return longint'(cfg.pkg_max);
+    if (s < 1 + NUM_RAILS) return longint'(cfg.rail_max);
+    return longint'(cfg.core_max);
+  endfunction
+
+  function automatic void check_scope(string what, int s, longint expected);
+    if (dut_out(s) != expected)
+      fail($sformatf("%s: scope %0d result %0d, expected %0d", what, s, dut_out(s), expected));
+  endfunction
+
+  function automatic void check_all_at_max(string what);
+    for (int s = 0; s < NUM_SCOPES; s++) check_scope(what, s, scope_max(s));
+  endfunction
+
+  task automatic set_saturated(bit flag);
+    budget.pkg_saturated = flag;
+    budget.rail_saturated = flag ? '1 : '0;
+    budget.thermal_saturated = flag ? '1 : '0;
+  endtask
+
+  task automatic set_priced(longint package_sum, longint rail_sum, longint core_sum);
+    budget.pkg_priced = budget_t'(package_sum);
+    for (int r = 0; r < NUM_RAILS; r++) budget.rail_priced[r] = budget_t'(rail_sum);
+    for (int c = 0; c < NUM_CORES; c++) budget.thermal_priced[c] = power_t'(core_sum);
+  endtask
+
+  task automatic test_zero_gain();
+    $display("zero gains: every scope saturated with a priced sum of 0");
+    cfg.kp_pkg = '0;
+    cfg.ki_pkg = '0;
+    cfg.kp_rail = '0;
+    cfg.ki_rail = '0;
+    cfg.kp_therm = '0;
+    cfg.ki_therm = '0;
+    set_saturated(1);
+    set_priced(0, 0, 0);
+    cfg.loop_en = 1;
+    repeat (3) wait_valid();
+    check_all_at_max("saturated at a priced sum of 0");
+
+    $display("zero gains: priced sums rise while saturated");
+    set_priced(60 * WATT, 12 * WATT, 3 * WATT);
+    repeat (2) wait_valid();
+    check_all_at_max("saturated at a raised priced sum");
+
+    $display("zero gains: saturation ends");
+    set_saturated(0);
+    repeat (2) wait_valid();
+    check_all_at_max("after saturation");
+
+    $display("zero gains: every limit below its measurement");
+    cfg.pkg_limit = budget_t'(10 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(WATT);
+    cfg.therm_limit = temp_t'(300);
+    repeat (2) wait_valid();
+    check_all_at_max("limits below the measurements");
+
+    $display("zero gains: every max lowered, then raised again");
+    cfg.pkg_max = budget_t'(50 * WATT);
+    cfg.rail_max = budget_t'(5 * WATT);
+    cfg.core_max = power_t'(WATT);
+    wait_valid();
+    check_all_at_max("max lowered");
+    cfg.pkg_max = budget_t'(200 * WATT);
+    cfg.rail_max = budget_t'(40 * WATT);
+    cfg.core_max = power_t'(8 * WATT);
+    wait_valid();
+    check_all_at_max("max raised");
+  endtask
+
+  // One period per wait: inputs change after a valid and are latched at the next start
+  task automatic test_windup_release();
+    longint pkg_step, rail_step, core_step;
+    longint pkg_priced, rail_priced, core_priced;
+    $display("windup release: kp = 0, saturated with a priced sum of 0");
+    cfg.kp_pkg = '0;
+    cfg.kp_rail = '0;
+    cfg.kp_therm = '0;
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400);
+    pkg_step = (longint'(cfg.ki_pkg) * (longint'(cfg.pkg_limit) - longint'(est.pkg_power))) >>> 8;
+    rail_step = (longint'(cfg.ki_rail) *
+                 (longint'(cfg.rail_limit[0]) - longint'(est.rail_current[0]))) >>> 8;
+    core_step = longint'(cfg.ki_therm) * (longint'(cfg.therm_limit) - 400) * 64;
+    pkg_priced = 30 * WATT;
+    rail_priced = 6 * WATT;
+    core_priced = 2 * WATT;
+    set_saturated(1);
+    set_priced(0, 0, 0);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    check_scope("saturated at 0", 0, 0);
+    check_scope("saturated at 0", RAIL_SCOPE, 0);
+    check_scope("saturated at 0", CORE_SCOPE, 0);
+
+    $display("windup release: saturated at low priced sums");
+    set_priced(pkg_priced, rail_priced, core_priced);
+    wait_valid();
+    check_scope("saturated at a low priced sum", 0, pkg_priced);
+    check_scope("saturated at a low priced sum", RAIL_SCOPE, rail_priced);
+    check_scope("saturated at a low priced sum", CORE_SCOPE, core_priced);
+
+    $display("windup release: saturation ends, each scope integrates up from its priced sum");
+    set_saturated(0);
+    for (int k = 1; k <= 2; k++) begin
+      wait_valid();
+      check_scope("released", 0, clamp(pkg_priced + k * pkg_step, scope_max(0)));
+      check_scope("released", RAIL_SCOPE, clamp(rail_priced + k * rail_step, scope_max(RAIL_SCOPE)));
+      check_scope("released", CORE_SCOPE, clamp(core_priced + k * core_step, scope_max(CORE_SCOPE)));
+    end
+  endtask
+
+  task automatic test_windup_follow();
+    longint pkg_prop, rail_prop, core_prop;
+    longint priced_list[3][3];
+    $display("windup follow: nonzero gains, saturated with a priced sum of 0");
+    cfg.kp_pkg = 16'd32;
+    cfg.ki_pkg = 16'd64;
+    cfg.kp_rail = 16'd64;
+    cfg.ki_rail = 16'd128;
+    cfg.kp_therm = 16'd64;
+    cfg.ki_therm = 16'd128;
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400);
+    pkg_prop = (longint'(cfg.kp_pkg) * (longint'(cfg.pkg_limit) - longint'(est.pkg_power))) >>> 8;
+    rail_prop = (longint'(cfg.kp_rail) *
+                 (longint'(cfg.rail_limit[0]) - longint'(est.rail_current[0]))) >>> 8;
+    core_prop = longint'(cfg.kp_therm) * (longint'(cfg.therm_limit) - 400) * 64;
+    set_saturated(1);
+    set_priced(0, 0, 0);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    check_scope("saturated at 0", 0, pkg_prop);
+    check_scope("saturated at 0", RAIL_SCOPE, rail_prop);
+    check_scope("saturated at 0", CORE_SCOPE, core_prop);
+
+    // Priced sums up, further up, then down, all while saturated
+    priced_list = '{
+        '{60 * WATT, 12 * WATT, 3 * WATT},
+        '{90 * WATT, 20 * WATT, 4 * WATT},
+        '{40 * WATT, 8 * WATT, WATT}
+    };
+    foreach (priced_list[k]) begin
+      $display("windup follow: priced sums %0d, %0d and %0d codes while saturated", priced_list[k][0],
+               priced_list[k][1], priced_list[k][2]);
+      set_priced(priced_list[k][0], priced_list[k][1], priced_list[k][2]);
+      wait_valid();
+      check_scope("following the priced sum", 0, clamp(pkg_prop + priced_list[k][0], scope_max(0)));
+      check_scope("following the priced sum", RAIL_SCOPE,
+                  clamp(rail_prop + priced_list[k][1], scope_max(RAIL_SCOPE)));
+      check_scope("following the priced sum", CORE_SCOPE,
+                  clamp(core_prop + priced_list[k][2], scope_max(CORE_SCOPE)));
+    end
   endtask
 
   task automatic test_windup_low();
@@ -658,8 +827,9 @@ module msk_cap_tb
         branch_count[5]);
     $display("random: terms beyond 2^30, proportional %0d, integral %0d", branch_count[6],
              branch_count[7]);
-    $display("random: integrator clamped to the priced sum %0d", branch_count[8]);
-    for (int b = 0; b < 9; b++) begin
+    $display("random: integrator clamped to the priced sum %0d, raised to it %0d, set to max with ki = 0 %0d",
+             branch_count[8], branch_count[10], branch_count[9]);
+    for (int b = 0; b < 11; b++) begin
       if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
     end
   endtask
@@ -833,6 +1003,9 @@ module msk_cap_tb
       "windup_high": test_windup_high();
       "windup_low": test_windup_low();
       "windup_priced": test_windup_priced();
+      "zero_gain": test_zero_gain();
+      "windup_release": test_windup_release();
+      "windup_follow": test_windup_follow();
       "pred": test_pred();
       "carry": test_carry();
       "random": test_random();
