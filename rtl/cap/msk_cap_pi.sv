@@ -96,6 +96,7 @@ module msk_cap_pi
   budget_t s2_integ_max;
   logic s2_block_up;
   logic s2_block_down;
+  logic s2_clamp;
 
   // Partial product registers
   parts_t s3_prop;
@@ -106,6 +107,7 @@ module msk_cap_pi
   budget_t s3_integ_max;
   logic s3_block_up;
   logic s3_block_down;
+  logic s3_clamp;
 
   // Pair sum registers
   logic [PAIR_W-2:0] s4_prop_low;
@@ -118,6 +120,7 @@ module msk_cap_pi
   budget_t s4_integ_max;
   logic s4_block_up;
   logic s4_block_down;
+  logic s4_clamp;
 
   // Scaled term registers
   scaled_t s5_prop;
@@ -127,6 +130,7 @@ module msk_cap_pi
   budget_t s5_integ_max;
   logic s5_block_up;
   logic s5_block_down;
+  logic s5_clamp;
 
   // Saturated term registers
   term_t s6_prop;
@@ -156,6 +160,7 @@ module msk_cap_pi
   scaled_t step_scaled;
   term_t prop_term;
   term_t step_term;
+  logic track_priced;
 
   // Multiply in quarters of the error, so that each product is short. The
   // top quarter carries the sign.
@@ -310,7 +315,8 @@ module msk_cap_pi
     s1_priced <= in_priced;
   end
 
-  // Stage 1: error, integrator ceiling
+  // Stage 1: error, integrator ceiling. A saturated scope's upward step is
+  // dropped here, because its integrator is set to the ceiling in stage 5.
   always_ff @(posedge clk) begin
     s2_err <= error(s1_limit, s1_meas, s1_delta);
     s2_integ_max <= (s1_clamp && (s1_priced < s1_max)) ? s1_priced : s1_max;
@@ -319,20 +325,23 @@ module msk_cap_pi
     s2_ki <= s1_ki;
     s2_max <= s1_max;
     s2_integ <= s1_integ;
-    s2_block_up <= s1_block_up;
+    s2_block_up <= s1_block_up || s1_clamp;
     s2_block_down <= s1_block_down;
+    s2_clamp <= s1_clamp;
   end
 
-  // Stage 2: error halves times gain halves
+  // Stage 2: error halves times gain halves. Without integral gain the
+  // integrator and its ceiling are the max, and the step is 0.
   always_ff @(posedge clk) begin
     s3_prop <= multiply(s2_err, s2_kp);
     s3_step <= multiply(s2_err, s2_ki);
     s3_thermal <= s2_thermal;
     s3_max <= s2_max;
-    s3_integ <= s2_integ;
-    s3_integ_max <= s2_integ_max;
+    s3_integ <= (s2_ki == '0) ? s2_max : s2_integ;
+    s3_integ_max <= (s2_ki == '0) ? s2_max : s2_integ_max;
     s3_block_up <= s2_block_up;
     s3_block_down <= s2_block_down;
+    s3_clamp <= s2_clamp;
   end
 
   // Stage 3: add the partial products of each error half
@@ -347,6 +356,7 @@ module msk_cap_pi
     s4_integ_max <= s3_integ_max;
     s4_block_up <= s3_block_up;
     s4_block_down <= s3_block_down;
+    s4_clamp <= s3_clamp;
   end
 
   // Stage 4: join the halves and scale to budget units
@@ -368,10 +378,13 @@ module msk_cap_pi
     s5_integ_max <= s4_integ_max;
     s5_block_up <= s4_block_up;
     s5_block_down <= s4_block_down;
+    s5_clamp <= s4_clamp;
   end
 
-  // Stage 5: saturate, drop a step toward further saturation
+  // Stage 5: saturate, drop a step toward further saturation, and start a
+  // saturated scope whose step is not negative from its priced sum
   assign prop_term = saturate(s5_prop);
+  assign track_priced = s5_clamp && !s5_step[SCALED_W-1];
 
   always_comb begin
     step_term = saturate(s5_step);
@@ -384,7 +397,7 @@ module msk_cap_pi
     s6_prop <= prop_term;
     s6_step <= step_term;
     s6_max <= s5_max;
-    s6_integ <= s5_integ;
+    s6_integ <= track_priced ? s5_integ_max : s5_integ;
     s6_integ_max <= s5_integ_max;
   end
 

@@ -28,25 +28,51 @@ module msk_cap_pi_chk
   typedef logic signed [WIDE_W-1:0] wide_t;
 
   wide_t error_wide;
+  wide_t step_wide;
+  wide_t kept_step;
   logic push_up;
   logic push_down;
   logic step_up;
   logic step_down;
-  wide_t step_wide;
+  logic hold_max;
+  logic track_priced;
   budget_t ceiling;
   budget_t start_value;
+  wide_t integrated;
+  budget_t expected;
 
-  // Direction of the slot's error and its clamped starting point
+  // Error, integral step and ceiling of the slot
   assign error_wide = in_thermal ? wide_t'(in_limit) - wide_t'(in_meas)
       : wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
-  assign push_up = (error_wide > 0) && !in_block_up;
-  assign push_down = (error_wide < 0) && !in_block_down;
-  assign ceiling = (in_clamp && (in_priced < in_max)) ? in_priced : in_max;
-  assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
-
-  // Slots whose integral step is at least one code
   assign step_wide = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6
       : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
+  assign hold_max = (in_ki == '0);
+  assign track_priced = in_clamp && (step_wide >= 0);
+  assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
+  assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
+
+  // Integrator of the slot by the anti-windup rule
+  assign kept_step = ((step_wide > 0) && in_block_up) || ((step_wide < 0) && in_block_down) ? '0
+      : step_wide;
+  assign integrated = wide_t'(in_integ) + kept_step;
+
+  always_comb begin
+    if (hold_max) expected = in_max;
+    else if (track_priced) expected = ceiling;
+    else if (integrated < 0) expected = '0;
+    else if (integrated > wide_t'(ceiling)) expected = ceiling;
+    else expected = budget_t'(integrated);
+  end
+
+  integ_follows_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    in_valid |-> ##INTEG_LAG integ_valid && integ_value == $past(
+      expected, INTEG_LAG
+  ));
+
+  // Slots that integrate toward the range
+  assign push_up = (error_wide > 0) && !in_block_up;
+  assign push_down = (error_wide < 0) && !in_block_down && !hold_max;
   assign step_up = push_up && (step_wide >= 1) && (in_integ < ceiling);
   assign step_down = push_down && (step_wide <= -1) && (in_integ != '0) && (in_integ <= ceiling);
 
@@ -73,18 +99,6 @@ module msk_cap_pi_chk
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     in_valid && step_down |-> ##INTEG_LAG integ_value < $past(
       in_integ, INTEG_LAG
-  ));
-
-  // A step up lands its whole integral step, or the maximum
-  wide_t full_up;
-
-  assign full_up = (wide_t'(in_integ) + step_wide > wide_t'(in_max)) ? wide_t'(in_max)
-      : wide_t'(in_integ) + step_wide;
-
-  integ_full_step_up :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    in_valid && step_up |-> ##INTEG_LAG wide_t'(integ_value) >= $past(
-      full_up, INTEG_LAG
   ));
 
   integ_within_max :
