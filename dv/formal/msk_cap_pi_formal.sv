@@ -89,13 +89,24 @@ module msk_cap_pi_formal
   // Error and integral step of the issued slot, computed wide
   wide_t   error_wide;
   wide_t   step_wide;
+  logic    hold_max;
+  logic    track_priced;
+  logic    held;
   budget_t ceiling;
 
   assign error_wide = wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
   assign step_wide  = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6 : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
 
+  // Classify the slot by the anti-windup rule. With a nonzero ki the step has
+  // the sign of the error, so the classes need no product.
+  assign hold_max = (in_ki == '0);
+  assign track_priced = !hold_max && in_clamp && (error_wide >= 0);
+  assign held = !hold_max && !track_priced &&
+      ((error_wide == 0) || ((error_wide > 0) && in_block_up) || ((error_wide < 0) && in_block_down));
+
   // Integrator range of the slot, lowered to the priced sum while clamped
-  assign ceiling = (in_clamp && (in_priced < in_max)) ? in_priced : in_max;
+  // unless ki is 0
+  assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
 
   // Shadow the slots through the pipeline
   logic [INTEG_LAG-1:0] shadow_valid;
@@ -104,6 +115,9 @@ module msk_cap_pi_formal
   logic [INTEG_LAG-1:0] shadow_progress_up;
   logic [INTEG_LAG-1:0] shadow_progress_down;
   logic [INTEG_LAG-1:0] shadow_floored;
+  logic [INTEG_LAG-1:0] shadow_hold_max;
+  logic [INTEG_LAG-1:0] shadow_track;
+  logic [INTEG_LAG-1:0] shadow_held;
   logic [INTEG_LAG-1:0][SCOPE_W-1:0] shadow_scope;
   budget_t [INTEG_LAG-1:0] shadow_integ;
   budget_t [INTEG_LAG-1:0] shadow_max;
@@ -115,10 +129,13 @@ module msk_cap_pi_formal
       shadow_valid <= {shadow_valid[INTEG_LAG-2:0], in_valid};
     end
     shadow_up <= {shadow_up[INTEG_LAG-2:0], (error_wide > 0) && !in_block_up};
-    shadow_down <= {shadow_down[INTEG_LAG-2:0], (error_wide < 0) && !in_block_down};
+    shadow_down <= {shadow_down[INTEG_LAG-2:0], (error_wide < 0) && !in_block_down && !hold_max};
     shadow_progress_up <= {shadow_progress_up[INTEG_LAG-2:0], step_wide >= 1};
     shadow_progress_down <= {shadow_progress_down[INTEG_LAG-2:0], step_wide <= -1};
     shadow_floored <= {shadow_floored[INTEG_LAG-2:0], in_block_down};
+    shadow_hold_max <= {shadow_hold_max[INTEG_LAG-2:0], hold_max};
+    shadow_track <= {shadow_track[INTEG_LAG-2:0], track_priced};
+    shadow_held <= {shadow_held[INTEG_LAG-2:0], held};
     shadow_scope <= {shadow_scope[INTEG_LAG-2:0], in_scope};
     shadow_integ <= {shadow_integ[INTEG_LAG-2:0], in_integ};
     shadow_max <= {shadow_max[INTEG_LAG-2:0], ceiling};
@@ -132,13 +149,19 @@ module msk_cap_pi_formal
   assign slot_max   = shadow_max[INTEG_LAG-1];
   assign slot_start = (slot_integ > slot_max) ? slot_max : slot_integ;
 
-  // Integration toward the range is never blocked, floored or not
+  // A slot without ki stays at max, a saturated slot whose step is not
+  // negative takes its ceiling, and a slot whose step is 0 or dropped keeps
+  // its clamped start. Integration toward the range is never blocked,
+  // floored or not.
   always_comb begin
     if (rst_n && !init_q) begin
       assert (integ_valid == shadow_valid[INTEG_LAG-1]);
       if (integ_valid) begin
         assert (integ_scope == shadow_scope[INTEG_LAG-1]);
         assert (integ_value <= slot_max);
+        if (shadow_hold_max[INTEG_LAG-1]) assert (integ_value == slot_max);
+        if (shadow_track[INTEG_LAG-1]) assert (integ_value == slot_max);
+        if (shadow_held[INTEG_LAG-1]) assert (integ_value == slot_start);
         if (shadow_up[INTEG_LAG-1]) begin
           assert (integ_value >= slot_start);
           if (shadow_progress_up[INTEG_LAG-1] && (slot_integ < slot_max)) begin
