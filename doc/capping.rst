@@ -230,9 +230,11 @@ gains. ``>>>`` is an arithmetic shift (floor).
               = 0     if step < 0 and block_down
               = step  otherwise
 
-   top[s] = min(priced[s], max)   if saturated[s]
+   top[s] = min(priced[s], max)   if saturated[s] and ki > 0
           = max                   otherwise
-   I[s]   = min(max(I[s] + step', 0), top[s])
+   I[s]   = max                                   if ki = 0
+          = top[s]                                if saturated[s] and step >= 0
+          = min(max(I[s] + step', 0), top[s])     otherwise
    u      = p + I[s]                                 with the new I[s]
    out[s] = min(max(u, 0), max)
    high[s] = (u >= max)
@@ -252,38 +254,61 @@ of 1.0 (256) thus gives 1 W per degree.
 Anti-windup
 -----------
 
-The integrator is held inside the output range, and an integration step is
+The integrator is held inside ``[0, top[s]]``, and an integration step is
 dropped only when it would push the scope further into saturation. Upward
 steps are dropped while the previous output was at max or while the
 allocator reports the scope saturated (nothing left to spend). Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
-the scope floored. A step toward the range is never dropped.
+the scope floored. A floored scope still integrates upward, and a scope at
+max still integrates downward.
 
-While the allocator reports a scope saturated, the integrator is also held at
-or below what the allocator priced for the scope in that allocation. That is
-the sum of the final prices for the package, the rail's sum for rail r and
-the core's final price for the thermal scope of core c. The allocator
-publishes these sums with its flags. An integrator above its priced sum is
-pulled down to it in one period, whatever the error. The clamp only lowers
-the integrator, so a step toward the range is still never dropped, and it
-does not apply to the output, so ``kp`` times the error can still raise the
-grant above the priced sum.
+While the allocator reports a scope saturated and its step is not negative,
+the integrator is set to what the allocator priced for the scope in that
+allocation, bounded by max. That is the sum of the final prices for the
+package, the rail's sum for rail r and the core's final price for the
+thermal scope of core c. The allocator publishes these sums with its flags.
+The integrator thus follows the priced sum within one period, down when the
+cores draw less than it holds and up when new tables or a raised ceiling
+raise the price. A negative step while saturated integrates down from the
+lower of the integrator and the priced sum, and a scope that leaves
+saturation integrates up from where it was left. The rule sets the
+integrator only, so ``kp`` times the error can still raise the output above
+the priced sum.
 
-The clamp matters most after the loop is enabled. Every integrator starts
-at its max (``CAP_PKG_MAX`` for the package) and comes down only by
-``(ki * e) >>> 8`` per period. While the cores sit at
-their ceilings the package is saturated, and without the clamp its
-integrator would merely stop there, far above what the cores can draw. A
-mass wake would then meet a grant well above the limit.
+A scope whose ``ki`` is 0 has no integral action. Its integrator is held at
+its max whatever the flags, and its output is ``p`` plus max, clamped. The
+priced sum then bounds neither, so give ``ki`` a nonzero value wherever a mass
+wake must meet a grant near what the cores drew.
 
-The tests ``cap_windup_priced_large`` and ``cap_windup_priced_small`` wind the
-package, rail 0 and core 0 up to max with every ``kp`` at 0, then raise their
-saturated flags with priced sums of 60 W, 12 W and 3 W. They fail unless
-each output falls to its priced sum within two periods, stays there when the
-priced sum rises while the flag is raised, and rises once the flag clears.
-Both fail on a copy of ``msk_cap_pi.sv`` without the clamp. ``cap_random_*``
-draws random priced sums and compares every scope with the testbench's own
-model of the step.
+The priced sum matters most after the loop is enabled. Every integrator
+starts at its max (``CAP_PKG_MAX`` for the package). While the cores sit at
+their ceilings the package is saturated, and its integrator goes to the
+priced sum in the first period instead of coming down by ``(ki * e) >>> 8``
+per period from far above what the cores can draw. A mass wake would
+otherwise meet a grant well above the limit.
+
+The tests of the rule, in both builds, are listed below. Their expected
+outputs are computed from the gains and errors by the formulas above.
+
+=========================  ==================================================================
+Test                       Sequence and check
+=========================  ==================================================================
+``cap_windup_priced_*``    Package, rail 0 and core 0 wound up to max with ``kp`` = 0, then
+                           saturated at 60 W, 12 W and 3 W. Each output falls to its priced
+                           sum, follows the package's sum up to 90 W and rises once the flag
+                           clears. Fails on a copy without the priced-sum bound.
+``cap_zero_gain_*``        Every gain 0 and every scope saturated at a priced sum of 0, then
+                           raised sums, released flags, limits below the measurements and a
+                           lowered and raised max. Every output stays at its max.
+``cap_windup_release_*``   ``kp`` = 0, saturated at 0, then at low priced sums, then
+                           released. The output is the priced sum, then rises from it by
+                           ``step`` per period.
+``cap_windup_follow_*``    Nonzero gains, saturated at 0, then at priced sums that rise,
+                           rise again and fall. The output is ``p`` plus each priced sum in
+                           the period it applies.
+``cap_random_*``           Random gains, flags and priced sums, every scope compared with the
+                           testbench's own model of the step in every period.
+=========================  ==================================================================
 
 The allocator reports a scope saturated when every core of it sits at its
 effective ceiling, which includes the thermal, droop and idle caps (see
@@ -305,8 +330,9 @@ The bound on leaving the floor follows from one controller step. For a scope
 whose error ``e`` is positive and which is not blocked upward, the new
 integrator is never below the old one (clamped to max), and it rises by at
 least one code whenever ``step >= 1`` and the old integrator is below max,
-whatever the floored flag says. The same holds downward for a negative error
-and a scope not blocked downward. With ``kp = 0`` and a package limit raised
+whatever the floored flag says. The same holds downward, with the old
+integrator clamped to ``top[s]``, for a negative error, a nonzero ``ki`` and a
+scope not blocked downward. With ``kp = 0`` and a package limit raised
 to ``L`` above a measurement ``M``, the grant therefore rises by at least
 ``(ki_pkg * (L - M)) >>> 8`` codes in every period until it reaches the
 measurement or max. From an integrator ``I0`` at the floor, the package leaves
@@ -318,12 +344,12 @@ left by an output at max before the cap was lowered.
 The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
 (``cap_recover`` in ``make formal``), with every operand free and thermal
 operands limited to temperature codes as the loop issues them. The proof
-fails on a copy with the blocking rule of the planted fault of the design
-review (a step dropped whenever the scope is saturated or floored). The
-clamp input and the priced sum are free too, and the range that the proof
-checks is ``[0, top[s]]``, so it also fails after 9 steps on a copy without
-the priced-sum clamp. The bound checker ``msk_cap_pi_chk`` asserts the same
-rules in every simulation.
+checks every new integrator against the rule of *PI arithmetic* and within
+``[0, top[s]]``. It fails on a copy with the blocking rule of the planted
+fault of the design review (a step dropped whenever the scope is saturated
+or floored), on a copy without the priced-sum bound and on a copy that only
+clamps a saturated integrator to its priced sum. The bound checker
+``msk_cap_pi_chk`` asserts the same rules in every simulation.
 
 The bound over several periods is proved for one controller by ``cap_floor``
 in ``make formal``. Its harness keeps the integrator and the ``high`` and
@@ -446,13 +472,15 @@ Register            ``KP``          ``KI``           Value written
 ``CAP_THERM_GAIN``  0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
 ==================  ==============  ===============  ========================
 
-The gains reset to 0, and with zero gains every integrator stays at its max,
-so the grant never leaves ``pkg_max``. Write the gains first, then the limits
+The gains reset to 0, and with zero gains every integrator stays at its max
+whatever the allocator's flags and priced sums, so the grant never leaves
+``pkg_max``. Write the gains first, then the limits
 (``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``, ``CAP_THERM_LIMIT``) and the
 output tops (``CAP_PKG_MAX``, ``CAP_RAIL_MAX``, ``CAP_CORE_MAX``), and set
 ``CTRL.LOOP_EN`` last. Set ``CAP_PKG_MAX`` close to the package's uncapped
-power. The first period after the enable starts every integrator at its max,
-and from there the integrator comes down by only ``(ki_pkg * e) >>> 8`` per
+power. The first period after the enable starts every integrator at its max.
+A saturated scope's integrator then goes to its priced sum (see
+*Anti-windup*), and any other comes down by only ``(ki_pkg * e) >>> 8`` per
 period, for example about 2.25 W per period with ``ki_pkg = 0.25`` and the
 package 9 W above its limit. A package limit below the sum of the floor
 prices floors the cores and raises ``pkg_floored`` whatever the gains, and
@@ -527,10 +555,12 @@ Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 =====  ===========================================================
 0      select the scope's latched operands, the set point for the package
 1      error, integrator ceiling of the scope
-2      sixteen partial products, error quarters times gain halves
+2      sixteen partial products, error quarters times gain halves,
+       integrator and ceiling set to max if ``ki`` is 0
 3      add the partial products of each error half
 4      join the halves, scale to budget units
-5      saturate p and step, drop a blocked step
+5      saturate p and step, drop a blocked step, start a saturated
+       scope with a step of at least 0 from its ceiling
 6      add the step to the integrator
 7      clamp the integrator
 8      write the integrator back, add the proportional term
