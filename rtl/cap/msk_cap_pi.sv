@@ -382,7 +382,7 @@ module msk_cap_pi
   end
 
   // Stage 5: saturate, drop a step toward further saturation, and start a
-  // saturated scope whose step is not negative from its priced sum
+  // saturated scope whose step is not negative from its ceiling
   assign prop_term = saturate(s5_prop);
   assign track_priced = s5_clamp && !s5_step[SCALED_W-1];
 
