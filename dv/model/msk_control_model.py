@@ -69,8 +69,10 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     ``scope`` is updated in place. ``core_scope`` selects the thermal
     scaling (products shifted left by 6) instead of the power and current
     scaling (products shifted right by 8). While ``saturated`` is set the
-    integrator is held at or below ``priced``, the allocator's priced sum
-    for the scope.
+    integrator's top is ``priced``, the allocator's priced sum for the
+    scope, bounded by ``top``. A scope with ``ki`` 0 holds its integrator at
+    ``top``, and a saturated scope whose step is not negative takes its
+    integrator from the priced sum, up or down.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -82,13 +84,21 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     # Drop a step only when it pushes further into saturation
     block_up = saturated or scope.high
     block_down = floored or scope.low
+    held = step
     if (step > 0 and block_up) or (step < 0 and block_down):
-        step = 0
+        held = 0
 
     ceiling = top
     if saturated and priced is not None:
         ceiling = min(top, priced)
-    scope.integrator = min(max(scope.integrator + step, 0), ceiling)
+
+    # Update the integrator
+    if ki == 0:
+        scope.integrator = top
+    elif saturated and step >= 0:
+        scope.integrator = ceiling
+    else:
+        scope.integrator = min(max(scope.integrator + held, 0), ceiling)
     total = proportional + scope.integrator
     scope.high = total >= top
     scope.low = total <= 0

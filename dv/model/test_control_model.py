@@ -469,6 +469,165 @@ def test_fault_trace():
           trace.fault("core", 8, 501) and trace.fault("core", 8, 900))
 
 
+def pi_case(integrator, error, kp=0, ki=0, top=LARGE, saturated=False,
+            floored=False, priced=None, core_scope=False, high=False):
+    """One controller step from a given integrator; (integrator, output)."""
+    scope = cm.PiScope(integrator=integrator, high=high)
+    out = cm.pi_step(scope, error, kp, ki, top, core_scope, saturated,
+                     floored, priced)
+    return scope.integrator, out
+
+
+def test_windup_rule():
+    """Each branch of the integrator update of the capping chapter."""
+    # No integral action: held at max, whatever the flags
+    check("ki 0, saturated at a priced sum of 0: integrator at max",
+          pi_case(0, 5000, saturated=True, priced=0) == (LARGE, LARGE))
+    check("ki 0, core scope, negative error: integrator at max",
+          pi_case(100, -40, kp=0x40, core_scope=True, top=0xFFFFFF)
+          == (0xFFFFFF, 0xFFFFFF - (40 * 0x40 << 6)))
+    check("ki 0, floored, below max: integrator back at max",
+          pi_case(3, -5000, floored=True, top=7000) == (7000, 7000))
+
+    # Saturated, step not negative: the priced sum, bounded by max
+    check("saturated, positive error: up to the priced sum",
+          pi_case(1000, 256, ki=0x40, saturated=True, priced=9000)[0]
+          == 9000)
+    check("saturated, positive error: down to the priced sum",
+          pi_case(50000, 256, ki=0x40, saturated=True, priced=9000)[0]
+          == 9000)
+    check("saturated, error 0: the priced sum",
+          pi_case(1000, 0, ki=0x40, saturated=True, priced=9000)[0] == 9000)
+    check("saturated, priced sum above max: max",
+          pi_case(10, 256, ki=0x40, top=7000, saturated=True,
+                  priced=9000)[0] == 7000)
+    check("saturated, step 0 from a small error: the priced sum",
+          pi_case(10, 1, ki=1, saturated=True, priced=900)[0] == 900)
+    check("saturated core scope, positive error: the priced sum",
+          pi_case(0, 8, ki=0x80, core_scope=True, top=0xFFFFFF,
+                  saturated=True, priced=0x2000)[0] == 0x2000)
+
+    # Saturated, downward step: integrates down, bounded by the priced sum
+    check("saturated, negative error: integrates down from below the sum",
+          pi_case(2000, -256, ki=0x40, saturated=True, priced=9000)[0]
+          == 2000 - 64)
+    check("saturated, negative error: clamped to the priced sum",
+          pi_case(50000, -256, ki=0x40, saturated=True, priced=9000)[0]
+          == 9000)
+    check("saturated and floored, negative error: step dropped",
+          pi_case(2000, -256, ki=0x40, saturated=True, floored=True,
+                  priced=9000)[0] == 2000)
+    check("saturated, negative error: never below 0",
+          pi_case(10, -256, ki=0x40, saturated=True, priced=9000)[0] == 0)
+
+    # Not saturated: the step of PI arithmetic, with its blocking flags
+    check("free scope, positive error: integrates up by ki * e",
+          pi_case(2000, 256, ki=0x40, priced=100)[0] == 2064)
+    check("free scope after a high output: upward step dropped",
+          pi_case(2000, 256, ki=0x40, high=True)[0] == 2000)
+    check("free scope, negative error: integrates down",
+          pi_case(2000, -256, ki=0x40)[0] == 1936)
+    check("free scope near max: clamped to max",
+          pi_case(6990, 2560, ki=0x40, top=7000)[0] == 7000)
+
+
+def windup_flags(pkg, rails, cores, priced_pkg, priced_rail, priced_core):
+    """Allocator flags with the saturated scopes and priced sums given."""
+    flags = cm.empty_flags(NUM_CORES, NUM_RAILS)
+    flags["pkg_saturated"] = pkg
+    flags["rail_saturated"] = [rails] * NUM_RAILS
+    flags["thermal_saturated"] = list(cores)
+    flags["pkg_priced"] = priced_pkg
+    flags["rail_priced"] = [priced_rail] * NUM_RAILS
+    flags["thermal_priced"] = list(priced_core)
+    return flags
+
+
+def test_windup_loop():
+    """The three top-level windup cases on the loop model."""
+    full = 0x3FFFFFFF
+    watts = 1 << 16
+    temps = [TEMP] * NUM_CORES
+
+    # Reset gains but the package's: every rail and thermal budget at max
+    cfg = cm.CappingConfig(pkg_limit=full, rail_limit=[0x7FFFFFF] * NUM_RAILS,
+                           therm_limit=0x3FF, kp_pkg=0x20, ki_pkg=0x40)
+    loop = cm.CappingLoop(NUM_CORES, NUM_RAILS)
+    at_max = True
+    grants = []
+    for period in range(12):
+        priced = 0 if period < 4 else 2 * watts
+        flags = windup_flags(period > 0, period > 0, [period > 0] * NUM_CORES,
+                             NUM_CORES * priced, 8 * priced,
+                             [priced] * NUM_CORES)
+        power = 0 if period < 5 else NUM_CORES * priced
+        grant, rails, cores = loop.period(cfg, power, [0] * NUM_RAILS, temps,
+                                          flags)
+        at_max &= rails == [cfg.rail_max] * NUM_RAILS
+        at_max &= cores == [cfg.core_max] * NUM_CORES
+        grants.append(grant)
+    check("reset gains: every rail and thermal budget at max in every "
+          "period", at_max)
+    expected = (0x20 * (full - NUM_CORES * 2 * watts) >> 8) \
+        + NUM_CORES * 2 * watts
+    check("reset gains: saturated package follows its priced sum",
+          grants[-1] == min(expected, full), f"grant {grants[-1]}")
+
+    # Thermal gains 0: a core at a ceiling of 2, then raised
+    cfg = cm.CappingConfig(pkg_limit=full, rail_limit=[0x7FFFFFF] * NUM_RAILS,
+                           therm_limit=0x3FF, kp_pkg=0x20, ki_pkg=0x40,
+                           pkg_max=40 * watts)
+    loop = cm.CappingLoop(NUM_CORES, NUM_RAILS)
+    budgets = []
+    for period in range(16):
+        raised = period >= 6
+        core_price = [2 * watts] * NUM_CORES
+        core_price[5] = 2 * watts if raised else watts // 2
+        flags = windup_flags(True, True, [True] * NUM_CORES, sum(core_price),
+                             8 * 2 * watts, core_price)
+        flags["thermal_saturated"][5] = period != 6
+        _, _, cores = loop.period(cfg, sum(core_price), [0] * NUM_RAILS,
+                                  temps, flags)
+        budgets.append(cores[5])
+    check("thermal gains 0: the raised core's thermal budget stays at max",
+          budgets == [cfg.core_max] * 16)
+
+    # Cap at 75 % of the uncapped power after the swap, delay 2 periods
+    uncapped = 30 * watts
+    cfg = cm.CappingConfig(pkg_limit=full, rail_limit=[0x7FFFFFF] * NUM_RAILS,
+                           therm_limit=0x3FF, kp_pkg=0x20, ki_pkg=0x40,
+                           pkg_max=40 * watts)
+    loop = cm.CappingLoop(NUM_CORES, NUM_RAILS)
+    for period in range(6):
+        priced = 0 if period < 3 else uncapped
+        flags = windup_flags(period > 0, False, [False] * NUM_CORES, priced,
+                             0, [0] * NUM_CORES)
+        loop.period(cfg, priced, [0] * NUM_RAILS, temps, flags)
+    check("uncapped and saturated: package integrator at the priced sum",
+          loop.package.integrator == uncapped)
+    cfg.pkg_limit = uncapped * 3 // 4
+    measured = [uncapped, uncapped]
+    first = None
+    for period in range(40):
+        flags = windup_flags(False, False, [False] * NUM_CORES, 0, 0,
+                             [0] * NUM_CORES)
+        grant, _, _ = loop.period(cfg, measured[-2], [0] * NUM_RAILS, temps,
+                                  flags)
+        if first is None:
+            first = grant
+        measured.append(min(grant, uncapped))
+    error = uncapped // 4
+    step = (0x40 * -error) >> 8
+    check("cap after the swap: first grant from the priced sum",
+          first == uncapped + step + ((0x20 * -error) >> 8),
+          f"grant {first / watts:.2f} W")
+    low = min(measured)
+    check("cap after the swap: power stays above 98 % of the cap",
+          low >= cfg.pkg_limit * 98 // 100, f"lowest {low / watts:.2f} W")
+    check("cap after the swap: power within 1 % of the cap after 40 periods",
+          abs(measured[-1] - cfg.pkg_limit) <= cfg.pkg_limit // 100)
+
+
 def main():
     """Run every check."""
     rng = np.random.default_rng(11)
@@ -481,6 +640,8 @@ def main():
     test_predictor()
     test_signed_guard()
     test_fault_trace()
+    test_windup_rule()
+    test_windup_loop()
     if failures:
         print(f"test_control_model: {len(failures)} checks FAILED")
         return 1
