@@ -310,6 +310,7 @@ task automatic test_trip_control();
 endtask
 
 `include "msk_tb_therm_cases.svh"
+`include "msk_tb_windup_cases.svh"
 
 // Run a test of this file by name
 task automatic run_control_test(string name, output bit known);
@@ -321,6 +322,6 @@ task automatic run_control_test(string name, output bit known);
     "fault_clk": test_fault_clk();
     "trip_control": test_trip_control();
     "hot_critical": test_hot_critical();
-    default: known = 1'b0;
+    default: run_windup_test(name, known);
   endcase
 endtask
