@@ -596,15 +596,23 @@ function automatic void trace_step();
   error = (longint'(trace_limit) - longint'(trace_trim)) - (longint'(trace_power) + trace_delta);
   proportional = (longint'(shadow_pkg_kp) * error) >>> 8;
   step = (longint'(shadow_pkg_ki) * error) >>> 8;
-  if ((step > 0 && (trace_saturated_in || trace_high)) ||
-      (step < 0 && (trace_floored_in || trace_low))) begin
-    step = 0;
-  end
   top = longint'(shadow_pkg_max);
   if (trace_saturated_in && longint'(trace_priced_in) < top) top = longint'(trace_priced_in);
-  trace_integrator = trace_integrator + step;
-  if (trace_integrator < 0) trace_integrator = 0;
-  if (trace_integrator > top) trace_integrator = top;
+
+  // Update the integrator
+  if (shadow_pkg_ki == 0) begin
+    trace_integrator = longint'(shadow_pkg_max);
+  end else if (trace_saturated_in && step >= 0) begin
+    trace_integrator = top;
+  end else begin
+    if ((step > 0 && (trace_saturated_in || trace_high)) ||
+        (step < 0 && (trace_floored_in || trace_low))) begin
+      step = 0;
+    end
+    trace_integrator = trace_integrator + step;
+    if (trace_integrator < 0) trace_integrator = 0;
+    if (trace_integrator > top) trace_integrator = top;
+  end
   total = proportional + trace_integrator;
   trace_high = total >= longint'(shadow_pkg_max);
   trace_low = total <= 0;
