@@ -18,6 +18,12 @@ ALLOC_LIMIT = 200
 # Share of the package cap that a held window's estimate is reported
 # against; the bound is the allocator chapter's (cm.price_bound)
 PRICE_MATCH_PERCENT = 2.0
+
+# The chapter's bound holds under a steady load. Skip a held window in which
+# some core's activity per clock is this far from that of the window its
+# allocation was priced on, because a load step came between them.
+LOAD_STEP_PERCENT = 5.0
+
 COMMIT_DELAY = {"large": 152, "small": 48}
 
 # Log lines of what the capping loop and the predictor work on
@@ -378,6 +384,7 @@ class Checker:
         self.level_cache = {}
         self.target_steps = []
         self.alloc_results = []
+        self.priced_windows = {}
         self.price_diffs = []
         self.stats = {"alloc": 0, "alloc_values": 0, "levels": 0,
                       "budgets": 0, "est_levels": 0, "alloc_skipped": 0,
@@ -395,7 +402,8 @@ class Checker:
                       "banks": 0, "alloc_levels_logged": 0,
                       "price_held": 0, "price_compared": 0,
                       "price_undecided": 0, "price_over": 0,
-                      "price_over_cap": 0, "fault_spans": 0,
+                      "price_over_cap": 0, "price_load_step": 0,
+                      "fault_spans": 0,
                       **{f"alloc_policy{p}": 0 for p in range(6)}}
         self.end = segment.end
         if self.end is None:
@@ -790,7 +798,8 @@ class Checker:
             if when is not None:
                 self.target_steps.append(
                     (when + 1, result["level"] if result else None))
-                self.alloc_results.append((when, result))
+                self.alloc_results.append(
+                    (when, result, self.priced_windows.get(period["V"])))
             if result is None:
                 known_flags = False
             else:
@@ -1253,6 +1262,7 @@ class Checker:
         start = self.timeline.allocs.get(valid, (None, None))[0]
         prep = None if start is None else self.timeline.prep_before(start)
         work = None if prep is None else self.commit_work(prep)
+        self.priced_windows[valid] = prep
         if start is None:
             unsure.append("no allocation in the allocator's timeline")
         elif prep is not None and work is None:
@@ -1348,11 +1358,11 @@ class Checker:
                 for r, cores in enumerate(members))
             if not table:
                 continue
-            index = bisect.bisect_left([when for when, _ in
+            index = bisect.bisect_left([when for when, _, _ in
                                         self.alloc_results], first) - 1
             if index < 0:
                 continue
-            when, result = self.alloc_results[index]
+            when, result, priced = self.alloc_results[index]
             if result is None:
                 self.stats["price_undecided"] += 1
                 continue
@@ -1360,6 +1370,9 @@ class Checker:
                 continue
             logged = self.seg.banks.get(commit)
             if logged is None:
+                continue
+            if self.load_step(priced, w):
+                self.stats["price_load_step"] += 1
                 continue
             self.stats["price_held"] += 1
             cap = self.regs.at(CAP_PKG_LIMIT, close) & 0x3FFFFFFF
@@ -1382,6 +1395,16 @@ class Checker:
                     f"{when}), difference {difference / 65536:.3f} W against "
                     f"a bound of {bound / 65536:.3f} W, {percent:.2f} % of "
                     f"the {cap / 65536:.2f} W cap")
+
+    def load_step(self, priced, w):
+        """Whether a core's activity per clock moved by more than
+        LOAD_STEP_PERCENT between committed windows priced and w."""
+        before = None if priced is None else self.commit_work(priced)
+        after = self.commit_work(w)
+        if before is None or after is None:
+            return False
+        return any(abs(now - then) * 100.0 > LOAD_STEP_PERCENT * max(then, 1)
+                   for now, then in zip(after["a"], before["a"]))
 
     def check_est_levels(self):
         """Levels and gating of the committed window read over APB."""
@@ -1453,17 +1476,19 @@ def main():
     parser.add_argument("--pricing", nargs="*", default=[],
                         help="tests whose held windows must match the price "
                              "of their allocation")
+    parser.add_argument("--prices-only", action="store_true",
+                        help="judge only the held windows' prices")
     args = parser.parse_args()
 
     build_dir = os.environ.get("MSK_BUILD_DIR")
     if not build_dir:
-        print("check_control: MSK_BUILD_DIR is not set")
+        print("check_control: FAIL MSK_BUILD_DIR is not set")
         return 1
     failed = False
     for test in args.tests:
         paths = sorted((Path(build_dir) / "top").glob(f"{test}_*.log"))
         if not paths:
-            print(f"check_control: no log of test {test}")
+            print(f"check_control: FAIL no log of test {test}")
             failed = True
             continue
         for path in paths:
@@ -1536,16 +1561,27 @@ def main():
                   f"{stats.get('price_over', 0)} above the allocator "
                   f"chapter's bound (2 % of the price and per-core codes), "
                   f"{stats.get('price_undecided', 0)} allocations not "
-                  f"decided by the model")
+                  f"decided by the model, "
+                  f"{stats.get('price_load_step', 0)} left out after a load "
+                  f"step")
+            if args.prices_only:
+                faults = []
+            if count == 0:
+                faults.append("no device events logged")
             if test in args.pricing:
                 faults += stats.get("price_faults", [])
                 if stats.get("price_compared", 0) == 0:
                     faults.append("no window held an allocation's levels")
+
+            # Print one marked line per fault, up to 20 a log
             for text in faults[:20]:
-                print(f"check_control: FAIL {text}")
-            if faults or count == 0:
+                print(f"check_control: FAIL {path.name}: {text}")
+            if len(faults) > 20:
+                print(f"check_control: FAIL {path.name}: {len(faults) - 20} "
+                      f"more faults not printed")
+            if faults:
                 failed = True
-            if test in args.compare:
+            if test in args.compare and not args.prices_only:
                 compared = stats.get("pkg_exact", 0)
                 if stats.get("alloc", 0) < 10 or compared < 10:
                     print(f"check_control: FAIL {path.name}: fewer than 10 "
