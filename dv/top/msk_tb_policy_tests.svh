@@ -841,6 +841,14 @@ function automatic void report_settling();
   $display("predictor: %0d periods after two periods of held levels, %0d with a delta, largest %.3f W",
            still_checked, still_faults, real'(still_worst) / 65536.0);
   if (price_windows == 0) report_error("no window held an allocation's levels to compare");
+  if (price_over > 3) begin
+    report_error($sformatf(
+                 "pricing: %0d windows above the bound, the first 3 printed, worst %.3f W (%.2f %% of the cap)",
+                 price_over,
+                 price_worst_watts,
+                 price_worst_percent
+                 ));
+  end
   if (trace_periods == 0) report_error("no period traced");
 endfunction
 

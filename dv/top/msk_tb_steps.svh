@@ -259,8 +259,12 @@ function automatic void measure_step(real cap_watts, real previous_watts,
       what, previous_watts, cap_watts, trimmed ? $sformatf(", set point %.2f W", target) : "",
       settled ? "settled" : "NOT settled", settle_periods, overshoot_percent, average,
       final_error_percent);
-  if (!settled || settle_periods > 40.0) begin
-    report_error($sformatf("settling: %s did not settle within 1 %% inside 40 periods", what));
+  if (!settled) begin
+    report_error($sformatf("settling: %s not within 1 %% after %0.0f periods, final error %.2f %%",
+                           what, settle_periods, final_error_percent));
+  end else if (settle_periods > 40.0) begin
+    report_error($sformatf("settling: %s settled in %0.0f periods, not inside 40", what,
+                           settle_periods));
   end
   if (overshoot_percent >= 3.0) begin
     report_error($sformatf(
