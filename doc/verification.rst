@@ -175,7 +175,8 @@ Command                              Simulator                                  
 
 Each run also writes ``results.json`` with the outcome of every test, and
 closes with a line of the form ``N passed, N failed``. A test listed in
-``dv/known_issues.txt`` that fails is counted as an expected failure.
+``dv/known_issues.txt`` that fails only by the misses of its entry is
+counted as an expected failure.
 
 You select tests with ``TEST_ARGS``. The Makefile hands ``TEST_ARGS`` to the
 shell without quotes, so give one ``-k`` for each pattern instead of an
@@ -264,9 +265,18 @@ The runner judges every test on its own log. A simulation passes when it
 exits with status 0, prints ``TEST PASSED`` and prints none of ``TEST
 FAILED``, ``%Error`` and ``%Fatal``. A ``py`` step passes when it exits with
 status 0 and prints no ``TEST FAILED``. A test whose model does not compile
-or that reaches the runner's wall-clock limit fails. A failing test that
-``dv/known_issues.txt`` lists, with its reason, is an expected failure. A
-listed test that passes fails the run, so the list must be kept up to date.
+or that reaches the runner's wall-clock limit fails.
+
+A failing test that ``dv/known_issues.txt`` lists is an expected failure
+only when it ran to its own verdict and every failure line it printed
+matches one of the misses that its entry names. Failure lines are the
+testbench's ``ERROR:`` lines and a ``py`` check's ``FAIL`` lines, and each
+miss is a regular expression of the whole line, figures included. A
+timeout, a crash, the watchdog, an assertion, any other failure line and a
+miss that no line matched fail the run, and the summary gives the lines that
+were not excused. A listed test that passes also fails the run, so the list
+must be kept up to date. When a figure moves, you run the test with
+``--misses`` and copy the lines that it prints into its entry.
 
 ==========================  ====================================================================
 Target                      Passes when

@@ -24,6 +24,15 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal")
 PASS_MARKER = "TEST PASSED"
+
+# Failure lines: a testbench check's "ERROR: " line and a script check's
+# "name: FAIL " line. A known issue can excuse these and nothing else.
+CHECK_FAILURE = re.compile(r"^(ERROR: |[\w.]+: FAIL\b)")
+SIMULATOR_FAILURE = re.compile(r"%Error|%Fatal")
+SCRIPT_CRASH = "Traceback (most recent call last)"
+TESTBENCH_VERDICT = re.compile(r"^TEST FAILED \((\d+) errors\)$")
+SCRIPT_VERDICT = re.compile(r"^[\w.]+: FAILED$")
+REGEX_SPECIALS = set("\\.^$*+?()[]{}|")
 VERILATOR_OPTIONS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
@@ -58,6 +67,9 @@ class Test:
     reason: str = ""
     seconds: float = 0.0
     cpu_seconds: float = 0.0
+    rc: int = 0
+    text: str = None
+    unexcused: list = field(default_factory=list)
 
     @property
     def seed(self):
@@ -180,20 +192,119 @@ def check_files(tests):
             test.error = test.error or f"missing file {needed}"
 
 
-def read_known_issues(path):
+@dataclass
+class KnownIssue:
+    name: str
+    reason: str
+    misses: list = field(default_factory=list)
+
+
+def parse_known_issues(text, origin="known issues"):
+    """Reads entries of a test name and reason, each with its miss lines."""
     issues, problems = {}, []
-    if not path.is_file():
-        return issues, problems
-    for number, raw in enumerate(path.read_text().splitlines(), start=1):
-        line = raw.split("#", 1)[0].strip()
-        if not line:
+    issue = None
+    for number, raw in enumerate(text.splitlines(), start=1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        where = f"{origin}:{number}"
+        if raw[0].isspace():
+            keyword, _, pattern = line.partition(":")
+            if issue is None or keyword != "miss" or not pattern.strip():
+                problems.append(f"{where}: not a miss line of an entry")
+                continue
+            try:
+                issue.misses.append(re.compile(pattern.strip()))
+            except re.error as error:
+                problems.append(f"{where}: bad pattern ({error})")
             continue
         parts = line.split(None, 1)
+        issue = None
         if len(parts) < 2:
-            problems.append(f"{relative(path)}:{number}: no reason given")
-            continue
-        issues[parts[0]] = parts[1]
+            problems.append(f"{where}: no reason given")
+        elif parts[0] in issues:
+            problems.append(f"{where}: second entry for {parts[0]}")
+        else:
+            issue = KnownIssue(parts[0], parts[1])
+            issues[parts[0]] = issue
+
+    # Cover points are judged by the coverage report, on their reason alone
+    for issue in issues.values():
+        if not issue.misses and not issue.name.startswith("cover."):
+            problems.append(f"{origin}: {issue.name} names no miss")
     return issues, problems
+
+
+def read_known_issues(path):
+    if not path.is_file():
+        return {}, []
+    return parse_known_issues(path.read_text(), relative(path))
+
+
+def miss_pattern(line):
+    """Escapes a failure line into a miss line that matches it alone."""
+    return "".join("\\" + c if c in REGEX_SPECIALS else c for c in line)
+
+
+def failure_lines(text):
+    return [line.strip() for line in (text or "").splitlines()
+            if CHECK_FAILURE.match(line.strip())]
+
+
+def unexcused(test, issue):
+    """Lists what of a failed test its known issue does not excuse.
+
+    The test must have run to its own verdict, and every failure line must
+    match one of the entry's misses. A miss that matches no line is stale.
+    """
+    if test.outcome != "fail":
+        return [f"{test.outcome}: {test.reason}"]
+    text = test.text or ""
+    lines = [line.strip() for line in text.splitlines()]
+    problems = [f"simulator: {line}" for line in lines
+                if SIMULATOR_FAILURE.search(line)]
+    if SCRIPT_CRASH in text:
+        problems.append("script crashed")
+    failures = failure_lines(text)
+    if test.kind == "sv":
+        verdicts = [TESTBENCH_VERDICT.match(line) for line in lines]
+        verdicts = [int(m.group(1)) for m in verdicts if m]
+        if test.rc != 0 or len(verdicts) != 1:
+            problems.append(f"no closing verdict (exit {test.rc})")
+        elif verdicts[0] != len(failures):
+            problems.append(f"{verdicts[0]} errors counted, "
+                            f"{len(failures)} printed")
+    elif test.rc != 1 or not any(SCRIPT_VERDICT.match(l) for l in lines):
+        problems.append(f"no closing verdict (exit {test.rc})")
+    if not failures:
+        problems.append("no failure line printed")
+    problems += [f"line not excused: {line}" for line in failures
+                 if not any(m.fullmatch(line) for m in issue.misses)]
+    problems += [f"named miss not seen: {m.pattern}" for m in issue.misses
+                 if not any(m.fullmatch(line) for line in failures)]
+    return problems
+
+
+def classify(test, issue):
+    """Sets the status of a run test, given its known issue or None."""
+    test.unexcused = []
+    if test.outcome == "pass":
+        test.status = "XPASS" if issue else "PASS"
+        if issue:
+            test.reason = "listed as a known issue but passed"
+    elif issue:
+        test.unexcused = unexcused(test, issue)
+        if test.unexcused:
+            test.status = "FAIL"
+            more = len(test.unexcused) - 1
+            test.reason = (f"{test.reason}; not excused by its known issue: "
+                           f"{test.unexcused[0]}"
+                           + (f" (and {more} more)" if more else ""))
+        else:
+            test.status = "XFAIL"
+            test.reason = f"{test.reason}; known issue: {issue.reason}"
+    else:
+        test.status = "FAIL"
 
 
 def kill_group(process):
@@ -561,7 +672,7 @@ class Runner:
         except Exception as error:  # a runner fault must still fail the test
             test.outcome, test.reason = "error", f"runner fault: {error!r}"
         test.seconds = time.monotonic() - start
-        self.classify(test)
+        classify(test, self.options.known_issues.get(test.name))
         with self.count_lock:
             self.finished += 1
             count = f"[{self.finished}/{self.total}]"
@@ -585,6 +696,7 @@ class Runner:
             rc, text, timed_out = run_command(
                 command, log_path, self.options.timeout, env, cpu=cpu)
             test.cpu_seconds = sum(cpu)
+            test.rc, test.text = rc, text
             self.judge(test, rc, None, timed_out)
             # A script that prints a failure fails even if it exits 0
             if test.outcome == "pass" and text is not None and "TEST FAILED" in text:
@@ -598,6 +710,7 @@ class Runner:
                 rc, text, timed_out = run_command(
                     command, log_path, self.options.timeout, env, cpu=cpu)
                 test.cpu_seconds = sum(cpu)
+                test.rc, test.text = rc, text
                 self.judge(test, rc, text, timed_out)
 
     def judge(self, test, rc, text, timed_out):
@@ -618,18 +731,6 @@ class Runner:
                 test.outcome = "pass"
         else:
             test.outcome = "pass"
-
-    def classify(self, test):
-        known = self.options.known_issues.get(test.name)
-        if test.outcome == "pass":
-            test.status = "XPASS" if known else "PASS"
-            if known:
-                test.reason = "listed as a known issue but passed"
-        elif known:
-            test.status = "XFAIL"
-            test.reason = f"{test.reason}; known issue: {known}"
-        else:
-            test.status = "FAIL"
 
     def expected(self, test):
         """Orders the tests, the longest in the last run first.
@@ -778,6 +879,9 @@ def parse_arguments():
                         default=ROOT / "dv" / "known_issues.txt")
     parser.add_argument("--no-known-issues", action="store_true",
                         help="judge every test on its own result")
+    parser.add_argument("--misses", action="store_true",
+                        help="print the failure lines of each failed test "
+                             "as miss lines of dv/known_issues.txt")
     return parser.parse_args()
 
 
@@ -837,6 +941,16 @@ def main():
     for test in tests:
         if test.status != "PASS":
             print(f"  {test.status:<6} {test.name}: {test.reason}")
+        for problem in test.unexcused[:10]:
+            print(f"           {problem}")
+    if options.misses:
+        print("\nFailure lines as known-issue miss lines")
+        for test in tests:
+            lines = failure_lines(test.text) if test.outcome == "fail" else []
+            if lines:
+                print(test.name)
+                for line in lines:
+                    print(f"  miss: {miss_pattern(line)}")
     if expected:
         print(f"{len(expected)} expected failures (known issues)")
     if not options.patterns:
