@@ -553,6 +553,7 @@ endtask
 
 `include "msk_tb_crit_reset_cases.svh"
 `include "msk_tb_restart_cases.svh"
+`include "msk_tb_crit_warm_cases.svh"
 
 // Run a test of this file, telling whether the name is one of them
 task automatic run_reset_test(string name, output bit known);
@@ -561,6 +562,8 @@ task automatic run_reset_test(string name, output bit known);
     "reset_traffic": test_reset_traffic();
     "reset_ramp": test_reset_ramp();
     "crit_reset": test_crit_reset();
+    "crit_warm_reset": test_crit_warm_reset();
+    "reset_first_read": test_reset_first_read();
     default: run_restart_test(name, known);
   endcase
 endtask
