@@ -19,30 +19,44 @@ localparam int unsigned CRIT_COLD_WATCH = 2000;
 bit crit_warm_reporting = 1'b0;
 longint unsigned crit_warm_reports = 0;
 
-// Per-cycle watch of the gated core
+// Per-cycle watch of the gated core, by kind: shutdown, switch, clock and CORE_IDLE
+localparam int unsigned CRIT_WARM_KINDS = 4;
+localparam int unsigned CRIT_WARM_SHOWN = 3;
 bit crit_warm_watch = 1'b0;
 bit crit_warm_expect_high = 1'b1;
 int unsigned crit_warm_errors = 0;
+int unsigned crit_warm_kind_errors[CRIT_WARM_KINDS];
+longint unsigned crit_warm_kind_first[CRIT_WARM_KINDS];
 longint unsigned crit_warm_checked = 0;
 longint unsigned crit_warm_checked_reset = 0;
 
-// Report the hot code for one cycle out of every CRIT_WARM_REPORT
-initial begin
-  forever begin
-    @(negedge clk);
-    #1;
-    if (crit_warm_reporting) begin
-      u_plant.held_code[CRIT_WARM_HOT] = CRIT_WARM_CODE;
-      u_plant.held[CRIT_WARM_HOT] = (crit_warm_reports % CRIT_WARM_REPORT) == 0;
-      crit_warm_reports++;
-    end
-  end
-end
-
-function automatic void crit_warm_error(string text);
+// Report one kind's first few differences, and count the rest
+function automatic void crit_warm_error(int unsigned kind, string text);
   crit_warm_errors++;
-  if (crit_warm_errors <= 12) begin
+  crit_warm_kind_errors[kind]++;
+  if (crit_warm_kind_errors[kind] == 1) crit_warm_kind_first[kind] = cycle;
+  if (crit_warm_kind_errors[kind] <= CRIT_WARM_SHOWN) begin
     report_error($sformatf("cycle %0d%s: %s", cycle, rst_n ? "" : " in reset", text));
+  end
+endfunction
+
+function automatic void crit_warm_clear();
+  crit_warm_errors = 0;
+  crit_warm_checked = 0;
+  crit_warm_checked_reset = 0;
+  foreach (crit_warm_kind_errors[k]) begin
+    crit_warm_kind_errors[k] = 0;
+    crit_warm_kind_first[k]  = 0;
+  end
+endfunction
+
+// Print the count and first cycle of every kind, failing on any
+function automatic void crit_warm_summary(string what);
+  string names[CRIT_WARM_KINDS] = '{"crit_shutdown", "pwr_sw_on", "core_clk_en", "CORE_IDLE"};
+  for (int k = 0; k < CRIT_WARM_KINDS; k++) begin
+    if (crit_warm_kind_errors[k] == 0) continue;
+    report_error($sformatf("%s: %s wrong in %0d checks, first in cycle %0d", what, names[k],
+                           crit_warm_kind_errors[k], crit_warm_kind_first[k]));
   end
 endfunction
 
@@ -50,15 +64,15 @@ endfunction
 always @(posedge clk) begin
   if (crit_warm_watch) begin
     if (crit_warm_expect_high && crit_shutdown !== 1'b1) begin
-      crit_warm_error($sformatf("crit_shutdown is %b, expected 1", crit_shutdown));
+      crit_warm_error(0, $sformatf("crit_shutdown is %b, expected 1", crit_shutdown));
     end
     if (pwr_sw_on[CRIT_WARM_GATED] !== 1'b0) begin
-      crit_warm_error($sformatf("pwr_sw_on[%0d] is %b with the shutdown latched",
-                                CRIT_WARM_GATED, pwr_sw_on[CRIT_WARM_GATED]));
+      crit_warm_error(1, $sformatf("pwr_sw_on[%0d] is %b, expected 0", CRIT_WARM_GATED,
+                                   pwr_sw_on[CRIT_WARM_GATED]));
     end
     if (core_clk_en[CRIT_WARM_GATED] !== 1'b0) begin
-      crit_warm_error($sformatf("core_clk_en[%0d] is %b with the shutdown latched",
-                                CRIT_WARM_GATED, core_clk_en[CRIT_WARM_GATED]));
+      crit_warm_error(2, $sformatf("core_clk_en[%0d] is %b, expected 0", CRIT_WARM_GATED,
+                                   core_clk_en[CRIT_WARM_GATED]));
     end
     crit_warm_checked++;
     if (!rst_n) crit_warm_checked_reset++;
@@ -70,9 +84,9 @@ task automatic check_gated_word(string what);
   logic [31:0] data;
   read_idle(CRIT_WARM_GATED, data);
   if (data[1:0] != IDLE_POWER_GATED || data[5] || data[4]) begin
-    report_error($sformatf("%s: CORE_IDLE[%0d] 0x%08h has state %0d powered %0d waking %0d, expected %0d 0 0",
-                           what, CRIT_WARM_GATED, data, data[1:0], data[4], data[5],
-                           IDLE_POWER_GATED));
+    crit_warm_error(3, $sformatf("%s: CORE_IDLE[%0d] 0x%08h has state %0d powered %0d waking %0d, expected %0d 0 0",
+                                 what, CRIT_WARM_GATED, data, data[1:0], data[4], data[5],
+                                 IDLE_POWER_GATED));
   end
 endtask
 
@@ -106,9 +120,7 @@ task automatic crit_warm_prepare(string what);
 
   // One wake event a cycle later, held back by the shutdown
   @(negedge clk);
-  crit_warm_errors = 0;
-  crit_warm_checked = 0;
-  crit_warm_checked_reset = 0;
+  crit_warm_clear();
   crit_warm_expect_high = 1'b1;
   crit_warm_watch = 1'b1;
   pulse_wake(one_core(CRIT_WARM_GATED), when);
@@ -130,6 +142,7 @@ task automatic crit_warm_case();
   after_warm_reset();
 
   // Software writes the limit and the ramp settings from the first cycle after reset
+  $display("tb: cycle %0d THERM_CRIT write set up", cycle);
   u_apb.write(REG_THERM_CRIT, 32'(CRIT_WARM_LIMIT));
   program_ramp(8, 0, 32'h7FF_FFFF, 32'hFF_FFFF, 0);
   u_apb.write(REG_RAMP_AGE, 32'(RAMP_AGE_RESET));
@@ -148,6 +161,7 @@ task automatic crit_warm_case();
   $display("tb: cycle %0d %0d cycles checked, %0d in reset, %0d differences, %0d hot reports",
            cycle, crit_warm_checked, crit_warm_checked_reset, crit_warm_errors,
            crit_warm_reports / CRIT_WARM_REPORT);
+  crit_warm_summary(what);
   if (crit_warm_checked_reset != CRIT_WARM_CYCLES) begin
     report_error($sformatf("%s: %0d reset cycles checked, expected %0d", what,
                            crit_warm_checked_reset, CRIT_WARM_CYCLES));
@@ -199,13 +213,14 @@ task automatic crit_cold_case();
   start = cycle;
   while (cycle - start < CRIT_COLD_WATCH) begin
     if (crit_shutdown !== 1'b0) begin
-      crit_warm_error($sformatf("crit_shutdown is %b after a power-on reset with the limit at 0x3FF",
-                                crit_shutdown));
+      crit_warm_error(0, $sformatf("crit_shutdown is %b after a power-on reset with the limit at 0x3FF",
+                                   crit_shutdown));
     end
     @(negedge clk);
   end
   crit_warm_watch = 1'b0;
   check_gated_word({what, ", no wake remembered"});
+  crit_warm_summary(what);
   $display("tb: cycle %0d core %0d stayed gated for %0d cycles after the reset, %0d differences",
            cycle, CRIT_WARM_GATED, cycle - release_cycle, crit_warm_errors);
 
