@@ -60,8 +60,15 @@ function automatic void crit_warm_summary(string what);
   end
 endfunction
 
-// Check the shutdown and the gated core in every cycle
+// Report the hot code in one cycle of every CRIT_WARM_REPORT, and check the
+// shutdown and the gated core in every cycle
+// The sensor is set at the rising edge, because the plant reads it at the falling one.
 always @(posedge clk) begin
+  if (crit_warm_reporting) begin
+    u_plant.held_code[CRIT_WARM_HOT] = CRIT_WARM_CODE;
+    u_plant.held[CRIT_WARM_HOT] = (crit_warm_reports % CRIT_WARM_REPORT) == 0;
+    crit_warm_reports++;
+  end
   if (crit_warm_watch) begin
     if (crit_warm_expect_high && crit_shutdown !== 1'b1) begin
       crit_warm_error(0, $sformatf("crit_shutdown is %b, expected 1", crit_shutdown));
