@@ -61,6 +61,8 @@ module msk_regblock_chk
   end
 
   // Track the cycle after reset and the access cycles of a transfer
+  // A transfer whose access phase falls in the first cycle after reset takes
+  // that cycle as its setup phase, so waits are counted only once armed_q is set.
   logic armed_q;
   logic [3:0] wait_q;
 
@@ -70,7 +72,7 @@ module msk_regblock_chk
       wait_q  <= '0;
     end else begin
       armed_q <= 1'b1;
-      if (psel && penable && !pready) begin
+      if (armed_q && psel && penable && !pready) begin
         wait_q <= wait_q + 4'd1;
       end else if (pready) begin
         wait_q <= '0;
