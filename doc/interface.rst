@@ -148,7 +148,10 @@ cycle after the reset included, and every thermal cap is 0. The reset loads
 kept shutdown, and ``status.critical_set`` does not pulse again for it.
 ``IRQ_ENABLE`` resets to 0 as always, so ``irq`` rises only once software
 enables the bit. ``THERM_CRIT`` returns to 0x3FF, which the kept shutdown
-does not depend on.
+does not depend on. After a power-on reset only a sample of code 0x3FF
+raises a critical shutdown until software writes ``THERM_CRIT``, so write it
+before any other register if the die can still be above its critical limit
+when the power-on reset ends.
 
 After reset every handshake channel waits until its acknowledge input has been
 seen low before it raises its first request. A regulator or clock-generator
