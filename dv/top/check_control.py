@@ -1001,13 +1001,12 @@ class Checker:
         """Deltas of the predictor run that started in cycle ``run``, and
         whether levels logged by the block were used.
 
-        Rail r is priced in cycle run + r, with each core's committed level
-        as the sequencer showed it one cycle before and the rail's highest
-        committed level as shown two cycles before. Window levels come from
-        the device trace and committed levels from the model's targets.
-        Where the trace is unsure at the window close, or a target is not
-        decided or a fault or ceiling changes near the run, the levels that
-        the block logged are priced instead.
+        Every rail is priced at the committed levels of the run's first
+        cycle, and its highest committed level is taken from that same set.
+        Window levels come from the device trace and committed levels from
+        the model's targets. Where the trace is unsure at the window close,
+        or a target is not decided or a fault or ceiling changes near the
+        run, the levels that the block logged are priced instead.
         """
         w = self.in_force(run - 1)
         if w < 0 or cycle >= self.end:
@@ -1031,34 +1030,14 @@ class Checker:
             if levels is None:
                 return None
 
-        # Committed levels, from the model where it decides them
-        near = self.opstate.changed_near(run, 4, self.rails + 1)
-        if near:
-            self.stats["pred_near_change"] += 1
-        committed = [0] * self.cores
-        rail_level = []
-        for r in range(self.rails):
-            members = range(r * cm.CORES_PER_RAIL,
-                            min((r + 1) * cm.CORES_PER_RAIL, self.cores))
-            pair = []
-            for when in (run + r - 1, run + r - 2):
-                model = None if near else self.priced_levels(when)
-                seen = self.logged_levels(when)
-                if model is not None and seen is not None and \
-                        any(model[c] != seen[c] for c in members):
-                    self.fail(f"cycle {when}: rail {r} committed levels "
-                              f"{[seen[c] for c in members]}, model "
-                              f"{[model[c] for c in members]}")
-                if model is None:
-                    model = seen
-                    logged = True
-                if model is None:
-                    return None
-                pair.append(model)
-            now, before = pair
-            for c in members:
-                committed[c] = now[c]
-            rail_level.append(max(before[c] for c in members))
+        # Committed levels of the first cycle, from the model where it decides them
+        committed, from_log = self.run_levels(run)
+        if committed is None:
+            return None
+        logged |= from_log
+        rail_level = [max(committed[r * cm.CORES_PER_RAIL:
+                                    (r + 1) * cm.CORES_PER_RAIL])
+                      for r in range(self.rails)]
 
         cfg = self.alloc_config(w, self.commits[w])
         gated = [p < em.WINDOW_CYCLES for p in self.committed[w]["powered"]]
@@ -1071,6 +1050,21 @@ class Checker:
                             [int(v) for v in estimate["rail_scale"]],
                             [int(v) for v in estimate["rail_vavg"]])
         return deltas, logged
+
+    def run_levels(self, run):
+        """(committed levels, whether logged by the block) that a predictor
+        run takes in its first cycle, or (None, True) where neither the
+        model nor the log gives them."""
+        near = self.opstate.changed_near(run, 4, 1)
+        if near:
+            self.stats["pred_near_change"] += 1
+        model = None if near else self.priced_levels(run)
+        seen = self.logged_levels(run)
+        if model is not None and seen is not None and model != seen:
+            self.fail(f"cycle {run}: committed levels {seen}, model {model}")
+        if model is None:
+            return seen, True
+        return model, False
 
     def logged_levels(self, cycle):
         """Priced level of every core in a cycle as the block logged it, or
