@@ -338,6 +338,7 @@ module msk_tb
   `include "msk_tb_policy_tests.svh"
   `include "msk_tb_reset_cases.svh"
   `include "msk_tb_pricing_cases.svh"
+  `include "msk_tb_sampling_cases.svh"
 
   // Run the test named on the command line
   // Each test has an initial block of its own, so that Verilator compiles
@@ -401,6 +402,7 @@ module msk_tb
   `MSK_TB_GROUP(run_policy_test)
   `MSK_TB_GROUP(run_reset_test)
   `MSK_TB_GROUP(run_pricing_test)
+  `MSK_TB_GROUP(run_sampling_test)
 
   `undef MSK_TB_TEST
   `undef MSK_TB_GROUP
@@ -409,7 +411,7 @@ module msk_tb
   initial begin
     wait (test_ready);
     if (!(test_name inside {"smoke", "random", "coef_swap", "latency", "budget_sum", "settle", "floor", "floor_kp0", "vreg_noack", "clk_late_ack", "reset_midseq", "cap_in_slew", "thermal_trip", "mixed_rail"})) begin
-      wait (unclaimed == 6);
+      wait (unclaimed == 7);
       report_error($sformatf("unknown test %s", test_name));
       finish_test();
     end
