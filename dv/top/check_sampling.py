@@ -23,6 +23,8 @@ OFFSETS = range(-3, 4)
 class LevelChecker(cc.Checker):
     """Control-path model with the committed levels taken from the bus."""
 
+    power = False
+
     def pinned_levels(self, cycle):
         """Committed level of every core in a cycle, from the software
         limits and the hot level as written, with external hot held."""
@@ -32,7 +34,21 @@ class LevelChecker(cc.Checker):
         return [min(floor[c], ceiling[c], hot) for c in range(self.cores)]
 
     def run_levels(self, run):
+        writes = self.hot_writes()
+        if self.power or not writes or \
+                run <= writes[0][0] + HOT_TO_COMMIT:
+            return super().run_levels(run)
         return self.pinned_levels(run), False
+
+    def thermal_caps(self, cycle):
+        """Caps of the trip rule, lowered to the hot level written on the
+        bus once external hot is held (from the first THERM_HOT write)."""
+        caps = super().thermal_caps(cycle)
+        writes = self.hot_writes()
+        if caps is None or not writes or cycle - 1 <= writes[0][0]:
+            return caps
+        hot = self.regs.at(cc.THERM_HOT, cycle - 1) & 0xF
+        return [min(cap, hot) for cap in caps]
 
     def hot_writes(self):
         """(completion cycle, level) of every THERM_HOT write."""
@@ -73,7 +89,21 @@ def check_log(path):
     faults = []
     segment = log.segments[-1]
     checker = LevelChecker(log, segment)
+
+    # Under Power the floor is 0, so the levels follow the model's targets
+    checker.power = path.name.startswith("power_")
     checker.check_banks()
+
+    # Model every period, the hot cap included
+    checker.fault_from = checker.end
+    checker.run()
+    print(f"check_sampling: {path.name}: {checker.stats['alloc']} allocations "
+          f"with {checker.stats['alloc_values']} values compared, "
+          f"{checker.stats['alloc_skipped']} read but not decided, "
+          f"{checker.stats['pkg_exact']} grant reads equal to the model",
+          flush=True)
+    if checker.stats["alloc"] < 10:
+        checker.fail("fewer than 10 allocations compared with the model")
     faults += checker.faults
     checker.faults = []
     lowered = check_requests(checker, faults)
@@ -85,7 +115,8 @@ def check_log(path):
     if not writes:
         return faults + ["no THERM_HOT write logged"]
     first = writes[0][0] + HOT_TO_COMMIT
-    changes = [cycle + HOT_TO_COMMIT for cycle, _ in writes[1:]]
+    changes = [cycle + HOT_TO_COMMIT for cycle, level in writes[1:]
+               if level < 15]
     covered = {offset: 0 for offset in OFFSETS}
     compared = 0
     for period in checker.valid:
@@ -130,6 +161,18 @@ def check_log(path):
                              if near else ""))
         faults += checker.faults
         checker.faults = []
+    # Under Power the change is aimed at the demand pass, whose bank the
+    # allocations compared above use
+    if checker.power:
+        covered = {offset: 0 for offset in OFFSETS}
+        for run, _, swap in checker.timeline.demands:
+            offset = min((change - run for change in changes), key=abs,
+                         default=None)
+            if offset in covered and swap is not None:
+                covered[offset] += 1
+                print(f"check_sampling: demand pass at {run}, levels change "
+                      f"at offset {offset:+d}, bank in force from {swap}",
+                      flush=True)
     missing = [offset for offset, count in covered.items() if count == 0]
     print(f"check_sampling: {path.name}: {compared} periods of predictor "
           f"terms compared, runs by offset of the level change "

@@ -6,6 +6,8 @@
 localparam int unsigned PRED_START = NUM_RAILS + 6;
 localparam int unsigned PRED_CYCLES = NUM_RAILS + 8 + $clog2(NUM_CORES) + 6;
 localparam int unsigned ALLOC_CYCLES = (NUM_CORES > 16) ? 170 : 128;
+localparam int unsigned DEMAND_CYCLES = 2 * NUM_RAILS + 12;
+localparam int unsigned SCAN_CYCLES = NUM_CORES + 3;
 
 // Cycles from a THERM_HOT write to the committed levels: the register acts
 // from the next cycle, the cap one cycle later and the sequencer three after
@@ -22,6 +24,9 @@ localparam int unsigned PINNED_LEVEL = 8;
 localparam int unsigned HOT_LEVEL = 4;
 localparam int LEVEL_FIRST_OFFSET = -3;
 localparam int LEVEL_LAST_OFFSET = 3;
+
+// Level words read in each period
+localparam int unsigned LEVEL_READS = (NUM_CORES > 32) ? 32 : NUM_CORES;
 
 // Completion cycle of the last write to the watched register
 logic [15:0] watched_addr = 16'hFFFF;
@@ -93,26 +98,31 @@ task automatic sample_period(longint unsigned k, longint unsigned write_at, logi
   u_apb.read_burst(addrs, words, sampled);
   $display("tb: period %0d grant 0x%08h package delta %0d", k, words[0], $signed(words[1]));
 
-  // Level words once the allocation is out
-  if (!written && write_at <= late + 2 * NUM_CORES + 8) begin
+  // Level words once the allocation is out, half of them per period in the
+  // large build. Each read of an observation register takes 2 wait states.
+  if (!written && write_at <= late + 4 * LEVEL_READS + 8) begin
     timed_write(write_at, addr, data, what);
     written = 1'b1;
   end
   wait_until(late);
-  addrs = new[NUM_CORES];
-  foreach (addrs[c]) addrs[c] = core_reg(c, CORE_LEVEL);
+  addrs = new[LEVEL_READS];
+  foreach (addrs[i]) addrs[i] = core_reg((k * LEVEL_READS + i) % NUM_CORES, CORE_LEVEL);
   u_apb.read_burst(addrs, words, sampled);
   if (!written) timed_write(write_at, addr, data, what);
   next_period = k + 1;
 endtask
 
 // Swap the estimation tables while an allocation holds back the commit work
-// of a window estimated with the other bank
+// of a window estimated with the other bank. The loop is enabled again at a
+// chosen cycle to place the capping result 57 to 65 cycles before that
+// window_done: from 57 on, the next commit's demand bank is not in force by
+// the next capping result, so the allocation after it uses the bank of the
+// held-back commit, and up to 65 the commit work starts after the next close.
 task automatic test_sample_swap();
-  longint unsigned k;
-  longint unsigned valid;
+  logic [31:0] ctrl;
+  longint unsigned enable_at;
   longint unsigned done;
-  longint unsigned swap_at;
+  longint unsigned valid;
   int unsigned landed;
 
   // Take away the swap bank's level frequencies
@@ -122,6 +132,7 @@ task automatic test_sample_swap();
   control_bring_up(1'b0);
   start_policy();
   set_pkg_cap(0.7 * full_watts);
+  ctrl = 32'(init_level << 8) | 32'(test_policy << CTRL_POLICY);
 
   // Put the bank without frequencies in force, the characterized one in the shadow bank
   program_bank(BANK_SWAP);
@@ -130,32 +141,30 @@ task automatic test_sample_swap();
   $display("tb: cycle %0d bank %0d in force, bank %0d in the shadow bank", cycle, active_bank_tag,
            shadow_bank_tag);
   resync_periods();
-  k = next_period;
-  repeat (6) begin
-    sample_period(k, 0, '0, '0, "settle");
-    k++;
-  end
+  repeat (4) sample_period(next_period, 0, '0, '0, "settle");
 
-  // Swap at the close that falls between window_done and the delayed commit work
   landed = 0;
-  repeat (48) begin
-    valid = result_cycle(k);
-    done = done_after(valid);
-    swap_at = 0;
-    if (done >= valid + 4 && done + (WINDOW_CYCLES - COMMIT_DELAY) + 6 < valid + ALLOC_CYCLES) begin
-      swap_at = done + 10;
-      landed++;
+  for (int round = 0; round < 2; round++) begin
+    for (int lead = 57; lead <= 65; lead++) begin
+      u_apb.write(REG_CTRL, ctrl);
+      done = done_after(cycle + WINDOW_CYCLES + 16);
+      valid = done - lead;
+      enable_at = valid - 2 - CAP_RESULT_DELAY;
+      timed_write(enable_at, REG_CTRL, ctrl | 32'h1, "enable");
       $display(
           "tb: cycle %0d capping result %0d, window_done %0d, swap at the close %0d, commit work at %0d",
           cycle, valid, done, done + WINDOW_CYCLES - COMMIT_DELAY, valid + ALLOC_CYCLES);
+      if (result_cycle(0) != valid) begin
+        report_error($sformatf("sample_swap: capping result at %0d, not %0d", result_cycle(0), valid));
+      end
+      sample_period(0, done + 10, REG_TABLE_CTRL, 32'h1, "swap");
+      landed++;
+      sample_period(1, 0, '0, '0, "after the swap");
+      sample_period(2, 0, '0, '0, "after the swap");
     end
-    sample_period(k, swap_at, REG_TABLE_CTRL, 32'h1, "swap");
-    k++;
   end
-  sample_period(k, 0, '0, '0, "last");
   $display("sample_swap: %0d swaps landed between a window_done and its delayed commit work",
            landed);
-  if (landed < 6) report_error($sformatf("sample_swap: only %0d swaps landed in the gap", landed));
 endtask
 
 // Write the wake activity at offsets around window_done, one offset per window
@@ -201,13 +210,21 @@ task automatic test_sample_levels();
   longint unsigned done;
   longint unsigned start;
   longint unsigned write_at;
+  longint unsigned finish;
   int offset;
 
   control_bring_up(1'b0);
+  start_policy();
 
-  // Pin every core at level 8 and hold the external hot input with no cap yet
+  // Pin every core at level 8 and hold the external hot input with no cap yet.
+  // Under Power the floor is 0 instead, because a pinned core's present level
+  // is clamped to its floor in the demand pass whatever it has committed.
   for (int w = 0; w < int'(NUM_CORES / 4); w++) begin
-    u_apb.write(REG_SEQ_SW_LIMIT + 16'(4 * w), {4{4'(PINNED_LEVEL), 4'(PINNED_LEVEL)}});
+    if (test_policy == POLICY_POWER) begin
+      u_apb.write(REG_SEQ_SW_LIMIT + 16'(4 * w), {4{4'(PINNED_LEVEL), 4'(0)}});
+    end else begin
+      u_apb.write(REG_SEQ_SW_LIMIT + 16'(4 * w), {4{4'(PINNED_LEVEL), 4'(PINNED_LEVEL)}});
+    end
   end
   u_apb.write(REG_THERM_HOT, 32'd15);
   ext_hot_async = 1'b1;
@@ -221,21 +238,26 @@ task automatic test_sample_levels();
 
   for (int round = 0; round < 2; round++) begin
     for (offset = LEVEL_FIRST_OFFSET; offset <= LEVEL_LAST_OFFSET; offset++) begin
-      // Find a period with the allocator idle at window_done and one predictor before the next start
+      // Find a period with the allocator idle at window_done and the run done before the next start.
+      // Under Power the change is aimed at the demand pass, which follows the predictor after one
+      // idle cycle, and its bank must be in force by the next capping result.
       forever begin
         valid = result_cycle(k);
         done = done_after(valid);
-        if (done >= valid + ALLOC_CYCLES + 12 &&
-            done + PRED_START + PRED_CYCLES + 4 < period_cycle(k + 1)) begin
-          break;
+        start = done + PRED_START;
+        finish = start + PRED_CYCLES + 4;
+        if (test_policy == POLICY_POWER) begin
+          start  = start + PRED_CYCLES + 1;
+          finish = start + DEMAND_CYCLES + SCAN_CYCLES + 4 + CAP_RESULT_DELAY;
         end
+        if (done >= valid + ALLOC_CYCLES + 12 && finish < period_cycle(k + 1)) break;
         sample_period(k, 0, '0, '0, "wait");
         k++;
       end
-      start = done + PRED_START;
-      write_at = longint'(start) + offset - HOT_TO_COMMIT;
-      $display("tb: cycle %0d predictor starts at %0d, levels fall at %0d (offset %0d)", cycle,
-               start, write_at + HOT_TO_COMMIT, offset);
+      write_at = longint'(start) + longint'(offset) - longint'(HOT_TO_COMMIT);
+      $display("tb: cycle %0d %s starts at %0d, levels fall at %0d (offset %0d)", cycle,
+               (test_policy == POLICY_POWER) ? "demand pass" : "predictor", start,
+               write_at + HOT_TO_COMMIT, offset);
       sample_period(k, write_at, REG_THERM_HOT, 32'(HOT_LEVEL), "hot level");
       k++;
 
