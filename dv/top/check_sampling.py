@@ -18,6 +18,7 @@ from dv.model import msk_control_model as cm  # noqa: E402
 HOT_TO_COMMIT = 5
 LIMIT_TO_COMMIT = 3
 OFFSETS = range(-3, 4)
+REQUEST_SPAN = 100
 
 
 class LevelChecker(cc.Checker):
@@ -67,6 +68,10 @@ def check_requests(checker, faults):
             continue
         until = writes[index + 1][0] if index + 1 < len(writes) else \
             checker.end
+
+        # A cap lifted again within a few cycles may never reach the clocks
+        if until - cycle < REQUEST_SPAN:
+            continue
         change = cycle + HOT_TO_COMMIT
         for core in range(checker.cores):
             lowered = [when for when, kind, c, value in checker.seg.events

@@ -73,7 +73,8 @@ endtask
 // Read the results of period k around an optional timed write: the grant and
 // predictor terms after the capping result, every level word after the allocation
 task automatic sample_period(longint unsigned k, longint unsigned write_at, logic [15:0] addr,
-                             logic [31:0] data, string what);
+                             logic [31:0] data, string what, longint unsigned second_at = 0,
+                             logic [31:0] second_data = '0);
   logic [15:0] addrs[];
   logic [31:0] words[];
   longint unsigned sampled[];
@@ -88,6 +89,7 @@ task automatic sample_period(longint unsigned k, longint unsigned write_at, logi
   // Grant and predictor terms
   if (!written && write_at <= early + 4 * (2 + NUM_RAILS) + 8) begin
     timed_write(write_at, addr, data, what);
+    if (second_at != 0) timed_write(second_at, addr, second_data, what);
     written = 1'b1;
   end
   wait_until(early);
@@ -102,13 +104,17 @@ task automatic sample_period(longint unsigned k, longint unsigned write_at, logi
   // large build. Each read of an observation register takes 2 wait states.
   if (!written && write_at <= late + 4 * LEVEL_READS + 8) begin
     timed_write(write_at, addr, data, what);
+    if (second_at != 0) timed_write(second_at, addr, second_data, what);
     written = 1'b1;
   end
   wait_until(late);
   addrs = new[LEVEL_READS];
   foreach (addrs[i]) addrs[i] = core_reg((k * LEVEL_READS + i) % NUM_CORES, CORE_LEVEL);
   u_apb.read_burst(addrs, words, sampled);
-  if (!written) timed_write(write_at, addr, data, what);
+  if (!written) begin
+    timed_write(write_at, addr, data, what);
+    if (second_at != 0) timed_write(second_at, addr, second_data, what);
+  end
   next_period = k + 1;
 endtask
 
@@ -132,6 +138,11 @@ task automatic test_sample_swap();
   control_bring_up(1'b0);
   start_policy();
   set_pkg_cap(0.7 * full_watts);
+
+  // Hold the grant below full power, because each enable starts the
+  // integrator from its maximum and an uncapped allocation sends every core
+  // to its ceiling whatever the demand bank
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(0.6 * full_watts));
   ctrl = 32'(init_level << 8) | 32'(test_policy << CTRL_POLICY);
 
   // Put the bank without frequencies in force, the characterized one in the shadow bank
@@ -239,6 +250,8 @@ task automatic test_sample_levels();
   for (int round = 0; round < 2; round++) begin
     for (offset = LEVEL_FIRST_OFFSET; offset <= LEVEL_LAST_OFFSET; offset++) begin
       // Find a period with the allocator idle at window_done and the run done before the next start.
+      // A capping result stops the predictor and demand pass of the commit before, which run
+      // again after the allocation, and a commit waits for a running demand pass.
       // Under Power the change is aimed at the demand pass, which follows the predictor after one
       // idle cycle, and its bank must be in force by the next capping result.
       forever begin
@@ -250,7 +263,10 @@ task automatic test_sample_levels();
           start  = start + PRED_CYCLES + 1;
           finish = start + DEMAND_CYCLES + SCAN_CYCLES + 4 + CAP_RESULT_DELAY;
         end
-        if (done >= valid + ALLOC_CYCLES + 12 && finish < period_cycle(k + 1)) break;
+        if (done >= valid + ALLOC_CYCLES + PRED_CYCLES + DEMAND_CYCLES + 12 &&
+            finish < period_cycle(k + 1)) begin
+          break;
+        end
         sample_period(k, 0, '0, '0, "wait");
         k++;
       end
@@ -258,7 +274,13 @@ task automatic test_sample_levels();
       $display("tb: cycle %0d %s starts at %0d, levels fall at %0d (offset %0d)", cycle,
                (test_policy == POLICY_POWER) ? "demand pass" : "predictor", start,
                write_at + HOT_TO_COMMIT, offset);
-      sample_period(k, write_at, REG_THERM_HOT, 32'(HOT_LEVEL), "hot level");
+      // Under Power lift the cap again once the pass has begun, so that the next
+      // allocation latches a ceiling above the levels its demand bank was priced at
+      if (test_policy == POLICY_POWER) begin
+        sample_period(k, write_at, REG_THERM_HOT, 32'(HOT_LEVEL), "hot level", start + 12, 32'd15);
+      end else begin
+        sample_period(k, write_at, REG_THERM_HOT, 32'(HOT_LEVEL), "hot level");
+      end
       k++;
 
       // Lift the cap again and let the levels and rails return
