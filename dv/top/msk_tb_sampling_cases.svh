@@ -135,7 +135,9 @@ task automatic test_sample_swap();
   for (int l = 0; l < NUM_LEVELS; l++) bank_freq[BANK_SWAP][l] = 0;
   log_bank(BANK_SWAP);
 
-  control_bring_up(1'b0);
+  // Give the cores different loads, because equal demands split the grant
+  // equally whatever the bank prices them at
+  control_bring_up(1'b1);
   start_policy();
   set_pkg_cap(0.7 * full_watts);
 
