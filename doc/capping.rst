@@ -230,9 +230,10 @@ gains. ``>>>`` is an arithmetic shift (floor).
               = 0     if step < 0 and block_down
               = step  otherwise
 
-   top[s] = min(priced[s], max)   if saturated[s] and ki > 0
-          = max                   otherwise
-   I[s]   = max                                   if ki = 0
+   top[s] = max                                   if kp = 0 and ki = 0
+          = min(priced[s], max)                   if saturated[s]
+          = max                                   otherwise
+   I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
           = min(max(I[s] + step', 0), top[s])     otherwise
    u      = p + I[s]                                 with the new I[s]
@@ -275,10 +276,11 @@ saturation integrates up from where it was left. The rule sets the
 integrator only, so ``kp`` times the error can still raise the output above
 the priced sum.
 
-A scope whose ``ki`` is 0 has no integral action. Its integrator is held at
-its max whatever the flags, and its output is ``p`` plus max, clamped. The
-priced sum then bounds neither, so give ``ki`` a nonzero value wherever a mass
-wake must meet a grant near what the cores drew.
+A scope whose ``ki`` is 0 follows the same rule with a step of 0. While it is
+saturated its integrator is set to the priced sum and its output is ``p`` plus
+that sum. Otherwise the integrator keeps its value, clamped to ``top[s]``.
+Only a scope with both gains 0 has no control at all, and its integrator is
+held at max whatever the flags.
 
 The priced sum matters most after the loop is enabled. Every integrator
 starts at its max (``CAP_PKG_MAX`` for the package). While the cores sit at
@@ -306,6 +308,9 @@ Test                       Sequence and check
 ``cap_windup_follow_*``    Nonzero gains, saturated at 0, then at priced sums that rise,
                            rise again and fall. The output is ``p`` plus each priced sum in
                            the period it applies.
+``cap_windup_kp_only_*``   Nonzero ``kp`` and ``ki`` = 0, saturated at low priced sums (12 W
+                           for the package), then released. The output is ``p`` plus the
+                           priced sum in both phases, never max.
 ``cap_random_*``           Random gains, flags and priced sums, every scope compared with the
                            testbench's own model of the step in every period.
 =========================  ==================================================================
@@ -472,7 +477,7 @@ Register            ``KP``          ``KI``           Value written
 ``CAP_THERM_GAIN``  0.25 (0x0040)   0.5 (0x0080)     ``0x0080_0040``
 ==================  ==============  ===============  ========================
 
-The gains reset to 0, and with zero gains every integrator stays at its max
+The gains reset to 0, and with both gains 0 every integrator stays at its max
 whatever the allocator's flags and priced sums, so the grant never leaves
 ``pkg_max``. Write the gains first, then the limits
 (``CAP_PKG_LIMIT``, ``CAP_RAIL_LIMIT[r]``, ``CAP_THERM_LIMIT``) and the
@@ -556,7 +561,7 @@ Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 0      select the scope's latched operands, the set point for the package
 1      error, integrator ceiling of the scope
 2      sixteen partial products, error quarters times gain halves,
-       integrator and ceiling set to max if ``ki`` is 0
+       integrator and ceiling set to max if ``kp`` and ``ki`` are 0
 3      add the partial products of each error half
 4      join the halves, scale to budget units
 5      saturate p and step, drop a blocked step, start a saturated

@@ -98,14 +98,15 @@ module msk_cap_pi_formal
   assign step_wide  = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6 : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
 
   // Classify the slot by the anti-windup rule. With a nonzero ki the step has
-  // the sign of the error, so the classes need no product.
-  assign hold_max = (in_ki == '0);
-  assign track_priced = !hold_max && in_clamp && (error_wide >= 0);
-  assign held = !hold_max && !track_priced &&
-      ((error_wide == 0) || ((error_wide > 0) && in_block_up) || ((error_wide < 0) && in_block_down));
+  // the sign of the error, and without ki it is 0, so the classes need no
+  // product.
+  assign hold_max = (in_kp == '0) && (in_ki == '0);
+  assign track_priced = !hold_max && in_clamp && ((in_ki == '0) || (error_wide >= 0));
+  assign held = !hold_max && !track_priced && ((in_ki == '0) || (error_wide == 0) ||
+      ((error_wide > 0) && in_block_up) || ((error_wide < 0) && in_block_down));
 
   // Integrator range of the slot, lowered to the priced sum while clamped
-  // unless ki is 0
+  // unless both gains are 0
   assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
 
   // Shadow the slots through the pipeline
@@ -129,7 +130,7 @@ module msk_cap_pi_formal
       shadow_valid <= {shadow_valid[INTEG_LAG-2:0], in_valid};
     end
     shadow_up <= {shadow_up[INTEG_LAG-2:0], (error_wide > 0) && !in_block_up};
-    shadow_down <= {shadow_down[INTEG_LAG-2:0], (error_wide < 0) && !in_block_down && !hold_max};
+    shadow_down <= {shadow_down[INTEG_LAG-2:0], (error_wide < 0) && !in_block_down && (in_ki != '0)};
     shadow_progress_up <= {shadow_progress_up[INTEG_LAG-2:0], step_wide >= 1};
     shadow_progress_down <= {shadow_progress_down[INTEG_LAG-2:0], step_wide <= -1};
     shadow_floored <= {shadow_floored[INTEG_LAG-2:0], in_block_down};
@@ -149,7 +150,7 @@ module msk_cap_pi_formal
   assign slot_max   = shadow_max[INTEG_LAG-1];
   assign slot_start = (slot_integ > slot_max) ? slot_max : slot_integ;
 
-  // A slot without ki stays at max, a saturated slot whose step is not
+  // A slot without gains stays at max, a saturated slot whose step is not
   // negative takes its ceiling, and a slot whose step is 0 or dropped keeps
   // its clamped start. Integration toward the range is never blocked,
   // floored or not.

@@ -70,8 +70,8 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     scaling (products shifted left by 6) instead of the power and current
     scaling (products shifted right by 8). While ``saturated`` is set the
     integrator's top is ``priced``, the allocator's priced sum for the
-    scope, bounded by ``top``. A scope with ``ki`` 0 holds its integrator at
-    ``top``, and a saturated scope whose step is not negative takes its
+    scope, bounded by ``top``. A scope with both gains 0 holds its integrator
+    at ``top``, and a saturated scope whose step is not negative takes its
     integrator from the priced sum, up or down.
     """
     if core_scope:
@@ -93,7 +93,7 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
         ceiling = min(top, priced)
 
     # Update the integrator
-    if ki == 0:
+    if ki == 0 and kp == 0:
         scope.integrator = top
     elif saturated and step >= 0:
         scope.integrator = ceiling

@@ -480,14 +480,26 @@ def pi_case(integrator, error, kp=0, ki=0, top=LARGE, saturated=False,
 
 def test_windup_rule():
     """Each branch of the integrator update of the capping chapter."""
-    # No integral action: held at max, whatever the flags
-    check("ki 0, saturated at a priced sum of 0: integrator at max",
+    # No control at all: held at max, whatever the flags
+    check("gains 0, saturated at a priced sum of 0: integrator at max",
           pi_case(0, 5000, saturated=True, priced=0) == (LARGE, LARGE))
-    check("ki 0, core scope, negative error: integrator at max",
-          pi_case(100, -40, kp=0x40, core_scope=True, top=0xFFFFFF)
-          == (0xFFFFFF, 0xFFFFFF - (40 * 0x40 << 6)))
-    check("ki 0, floored, below max: integrator back at max",
+    check("gains 0, floored, below max: integrator back at max",
           pi_case(3, -5000, floored=True, top=7000) == (7000, 7000))
+
+    # Proportional only: step 0, the usual rule
+    watts = 1 << 16
+    check("kp 0.125, ki 0, saturated at 12 W, error 88 W: priced plus p",
+          pi_case(200 * watts, 88 * watts, kp=0x20, top=200 * watts,
+                  saturated=True, priced=12 * watts)
+          == (12 * watts, 23 * watts))
+    check("kp only, saturated, negative error: the priced sum",
+          pi_case(50000, -256, kp=0x40, saturated=True, priced=9000)
+          == (9000, 9000 - 64))
+    check("kp only, core scope, negative error: integrator kept",
+          pi_case(100, -1, kp=0x01, core_scope=True, top=0xFFFFFF)
+          == (100, 100 - 64))
+    check("kp only, free scope above a lowered max: clamped to max",
+          pi_case(9000, 256, kp=0x40, top=7000) == (7000, 7000))
 
     # Saturated, step not negative: the priced sum, bounded by max
     check("saturated, positive error: up to the priced sum",

@@ -600,7 +600,7 @@ function automatic void trace_step();
   if (trace_saturated_in && longint'(trace_priced_in) < top) top = longint'(trace_priced_in);
 
   // Update the integrator
-  if (shadow_pkg_ki == 0) begin
+  if (shadow_pkg_kp == 0 && shadow_pkg_ki == 0) begin
     trace_integrator = longint'(shadow_pkg_max);
   end else if (trace_saturated_in && step >= 0) begin
     trace_integrator = top;

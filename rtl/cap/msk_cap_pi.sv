@@ -330,15 +330,16 @@ module msk_cap_pi
     s2_clamp <= s1_clamp;
   end
 
-  // Stage 2: error halves times gain halves. Without integral gain the
-  // integrator and its ceiling are the max, and the step is 0.
+  // Stage 2: error halves times gain halves. With both gains 0 the integrator
+  // and its ceiling are the max. With only ki 0 the step is 0 and the usual
+  // rule applies, so a saturated scope still takes its priced sum.
   always_ff @(posedge clk) begin
     s3_prop <= multiply(s2_err, s2_kp);
     s3_step <= multiply(s2_err, s2_ki);
     s3_thermal <= s2_thermal;
     s3_max <= s2_max;
-    s3_integ <= (s2_ki == '0) ? s2_max : s2_integ;
-    s3_integ_max <= (s2_ki == '0) ? s2_max : s2_integ_max;
+    s3_integ <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ;
+    s3_integ_max <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ_max;
     s3_block_up <= s2_block_up;
     s3_block_down <= s2_block_down;
     s3_clamp <= s2_clamp;

@@ -11,6 +11,7 @@ module msk_cap_pi_chk
     input budget_t in_limit,
     input budget_t in_meas,
     input logic signed [PKG_POWER_W:0] in_delta,
+    input gain_t in_kp,
     input gain_t in_ki,
     input budget_t in_max,
     input budget_t in_integ,
@@ -46,7 +47,7 @@ module msk_cap_pi_chk
       : wide_t'(in_limit) - wide_t'(in_meas) - wide_t'(in_delta);
   assign step_wide = in_thermal ? (error_wide * wide_t'(in_ki)) <<< 6
       : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
-  assign hold_max = (in_ki == '0);
+  assign hold_max = (in_kp == '0) && (in_ki == '0);
   assign track_priced = in_clamp && (step_wide >= 0);
   assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
   assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
@@ -70,9 +71,10 @@ module msk_cap_pi_chk
       expected, INTEG_LAG
   ));
 
-  // Slots that integrate toward the range
+  // Slots that integrate toward the range. Without ki a saturated slot may
+  // rise to its priced sum on a negative error, so only nonzero ki pushes down.
   assign push_up = (error_wide > 0) && !in_block_up;
-  assign push_down = (error_wide < 0) && !in_block_down && !hold_max;
+  assign push_down = (error_wide < 0) && !in_block_down && (in_ki != '0);
   assign step_up = push_up && (step_wide >= 1) && (in_integ < ceiling);
   assign step_down = push_down && (step_wide <= -1) && (in_integ != '0) && (in_integ <= ceiling);
 
@@ -118,6 +120,7 @@ bind msk_cap_pi msk_cap_pi_chk u_cap_pi_chk (
     .in_limit(in_limit),
     .in_meas(in_meas),
     .in_delta(in_delta),
+    .in_kp(in_kp),
     .in_ki(in_ki),
     .in_max(in_max),
     .in_integ(in_integ),

@@ -175,7 +175,7 @@ module msk_cap_tb
         branch_count[1]++;
       end
       ceiling = (saturated && priced < top) ? priced : top;
-      if (ki == 0) begin
+      if (kp == 0 && ki == 0) begin
         if (integ != top) branch_count[9]++;
         integ = top;
       end else if (saturated && raw_step >= 0) begin
@@ -621,6 +621,41 @@ module msk_cap_tb
     end
   endtask
 
+  task automatic test_windup_kp_only();
+    longint pkg_prop, rail_prop, core_prop;
+    longint pkg_priced, rail_priced, core_priced;
+    $display("kp only: ki = 0, saturated at low priced sums");
+    cfg.kp_pkg = 16'd32;
+    cfg.ki_pkg = '0;
+    cfg.kp_rail = 16'd64;
+    cfg.ki_rail = '0;
+    cfg.kp_therm = 16'd4;
+    cfg.ki_therm = '0;
+    est.pkg_power = pkg_power_t'(12 * WATT);
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400);
+    pkg_prop = (longint'(cfg.kp_pkg) * (longint'(cfg.pkg_limit) - longint'(est.pkg_power))) >>> 8;
+    rail_prop = (longint'(cfg.kp_rail) *
+                 (longint'(cfg.rail_limit[0]) - longint'(est.rail_current[0]))) >>> 8;
+    core_prop = longint'(cfg.kp_therm) * (longint'(cfg.therm_limit) - 400) * 64;
+    pkg_priced = 12 * WATT;
+    rail_priced = 6 * WATT;
+    core_priced = 2 * WATT;
+    set_saturated(1);
+    set_priced(pkg_priced, rail_priced, core_priced);
+    cfg.loop_en = 1;
+    repeat (2) wait_valid();
+    check_scope("kp only, saturated", 0, pkg_priced + pkg_prop);
+    check_scope("kp only, saturated", RAIL_SCOPE, rail_priced + rail_prop);
+    check_scope("kp only, saturated", CORE_SCOPE, core_priced + core_prop);
+
+    $display("kp only: saturation ends, each integrator stays at its priced sum");
+    set_saturated(0);
+    repeat (2) wait_valid();
+    check_scope("kp only, released", 0, pkg_priced + pkg_prop);
+    check_scope("kp only, released", RAIL_SCOPE, rail_priced + rail_prop);
+    check_scope("kp only, released", CORE_SCOPE, core_priced + core_prop);
+  endtask
+
   task automatic test_windup_low();
     longint held;
     int periods;
@@ -827,7 +862,7 @@ module msk_cap_tb
         branch_count[5]);
     $display("random: terms beyond 2^30, proportional %0d, integral %0d", branch_count[6],
              branch_count[7]);
-    $display("random: integrator clamped to the priced sum %0d, raised to it %0d, set to max with ki = 0 %0d",
+    $display("random: integrator clamped to the priced sum %0d, raised to it %0d, set to max with zero gains %0d",
              branch_count[8], branch_count[10], branch_count[9]);
     for (int b = 0; b < 11; b++) begin
       if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
@@ -1006,6 +1041,7 @@ module msk_cap_tb
       "zero_gain": test_zero_gain();
       "windup_release": test_windup_release();
       "windup_follow": test_windup_follow();
+      "windup_kp_only": test_windup_kp_only();
       "pred": test_pred();
       "carry": test_carry();
       "random": test_random();
