@@ -18,8 +18,8 @@ localparam int unsigned CRIT_RESET_LEAD = 24;
 // Cycles of modelled status kept for the reads
 localparam int unsigned CRIT_RESET_HISTORY = 256;
 
-// Model of crit_shutdown, external hot, their status bits and irq, from the thermal chapter and
-// the register map
+// Model of crit_shutdown, external hot, their status bits and irq, from the thermal chapter, the
+// reset rules and the register map
 bit crit_watch = 1'b0;
 bit crit_model_valid = 1'b0;
 bit crit_model;
@@ -65,11 +65,10 @@ always @(posedge clk) begin
   logic [1:0] clear;
   if (crit_watch) begin
     // Compare the values of this cycle
-    // The chapters do not say whether the first cycle of a reset may still show a latched
-    // crit_shutdown or irq. Both are expected low in every cycle with rst_n low, because the reset
-    // rules name crit_shutdown beside clk_stretch and irq is low during reset.
+    // A power-on reset shows crit_shutdown low from its first cycle on, and a reset of the block
+    // alone shows the kept value. irq is low in every reset cycle of either kind.
     if (crit_model_valid) begin
-      check_crit_port("crit_shutdown", crit_shutdown, crit_model && rst_n);
+      check_crit_port("crit_shutdown", crit_shutdown, crit_model && (rst_n || warm_rst));
       check_crit_port("irq", irq, irq_model && rst_n);
       crit_checked_cycles++;
       if (!rst_n) crit_checked_reset_cycles++;
@@ -105,14 +104,14 @@ always @(posedge clk) begin
 
     // Advance the model
     if (!rst_n) begin
-      crit_model = 1'b0;
+      if (!warm_rst) crit_model = 1'b0;
       crit_model_set = 1'b0;
       hot_sync_first = 1'b0;
       hot_sync_second = 1'b0;
       hot_count = '0;
       hot_model = 1'b0;
       hot_model_set = 1'b0;
-      status_model = '0;
+      status_model = {1'b0, crit_model && warm_rst};
       enable_model = '0;
       irq_model = 1'b0;
       crit_limit_model = 10'h3FF;
@@ -225,9 +224,10 @@ task automatic crit_reset_case(bit warm, bit latched, int unsigned first, string
   end
   for (int i = 0; i < int'(words.size()); i++) begin
     setup = sampled[i] - 1;
-    if (i > 0 && addrs[i] == REG_IRQ_STATUS) begin
+    if (addrs[i] == REG_IRQ_STATUS) begin
+      // Require the other bits at their reset value in the first read only
       expected = status_history[setup%CRIT_RESET_HISTORY];
-      if (words[i][2:1] != expected) begin
+      if (words[i][2:1] != expected || (i == 0 && (words[i] & ~32'h6) != '0)) begin
         report_error($sformatf(
                      "%s: IRQ_STATUS set up %0d cycles after reset reads 0x%08h, expected CRITICAL %b and EXT_HOT %b",
                      what,
@@ -250,7 +250,7 @@ task automatic crit_reset_case(bit warm, bit latched, int unsigned first, string
                            what, words[5]));
   end
 
-  // Check the reset cycles and the rise after them
+  // Check the reset cycles, and the rise after them unless the shutdown was kept
   $display(
       "tb: %0d reset cycles, critical sample in %0d, hot input in %0d, crit_shutdown high in %0d",
       reset_cycles_seen, reset_cycles_sampled, reset_cycles_hot, reset_cycles_crit_high);
@@ -262,12 +262,31 @@ task automatic crit_reset_case(bit warm, bit latched, int unsigned first, string
     report_error($sformatf("%s: first critical sample after reset in cycle %0d, reset ended at %0d",
                            what, first_hit_cycle, release_cycle));
   end
-  if (crit_rise_cycle != release_cycle + 1) begin
-    report_error($sformatf("%s: crit_shutdown rose in cycle %0d, expected %0d", what,
-                           crit_rise_cycle, release_cycle + 1));
+  if (warm && latched) begin
+    if (reset_cycles_crit_high != CRIT_RESET_CYCLES || crit_rise_cycle != release_cycle) begin
+      report_error($sformatf(
+                   "%s: crit_shutdown high in %0d of %0d reset cycles and from cycle %0d after, expected all and %0d",
+                   what,
+                   reset_cycles_crit_high,
+                   CRIT_RESET_CYCLES,
+                   crit_rise_cycle,
+                   release_cycle
+                   ));
+    end else begin
+      $display("tb: cycle %0d crit_shutdown kept high through the reset", cycle);
+    end
   end else begin
-    $display("tb: cycle %0d crit_shutdown rose in cycle %0d, 1 cycle after the first sample",
-             cycle, crit_rise_cycle);
+    if (reset_cycles_crit_high != 0) begin
+      report_error($sformatf("%s: crit_shutdown high in %0d reset cycles, expected none", what,
+                             reset_cycles_crit_high));
+    end
+    if (crit_rise_cycle != release_cycle + 1) begin
+      report_error($sformatf("%s: crit_shutdown rose in cycle %0d, expected %0d", what,
+                             crit_rise_cycle, release_cycle + 1));
+    end else begin
+      $display("tb: cycle %0d crit_shutdown rose in cycle %0d, 1 cycle after the first sample",
+               cycle, crit_rise_cycle);
+    end
   end
 
   // Enable both interrupts, then clear both bits while the conditions stay
@@ -284,7 +303,9 @@ task automatic crit_reset_case(bit warm, bit latched, int unsigned first, string
   ext_hot_async = 1'b0;
   hold_crit_sensor(1'b0);
   wait_cycles(2 * SENSOR_PERIOD);
-  if (!crit_shutdown) report_error($sformatf("%s: crit_shutdown fell without a reset", what));
+  if (!crit_shutdown) begin
+    report_error($sformatf("%s: crit_shutdown fell without a power-on reset", what));
+  end
   u_apb.read_check(REG_IRQ_STATUS, 32'h0, CRIT_RESET_IRQS,
                    "IRQ_STATUS after the conditions ended");
 endtask
@@ -295,8 +316,8 @@ task automatic test_crit_reset();
   set_equal_load(200);
   bring_up(6.0 * NUM_CORES);
   wait_periods(2);
-  crit_reset_case(1'b1, 1'b0, 0, "reset of the block alone, sample critical from its first cycle");
-  crit_reset_case(1'b1, 1'b1, 1, "reset of the block alone, shutdown latched before it");
+  crit_reset_case(1'b1, 1'b0, 1, "reset of the block alone, sample critical from its first cycle");
+  crit_reset_case(1'b1, 1'b1, 0, "reset of the block alone, shutdown latched before it");
   bring_up(6.0 * NUM_CORES);
   wait_periods(2);
   crit_reset_case(1'b0, 1'b0, 2, "power-on reset, sample critical from its first cycle");
