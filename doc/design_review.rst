@@ -1051,3 +1051,101 @@ cases below were found at the end of that work and are not yet fixed.
      - Not fixed.
      - none
      - not tested
+
+Review of the critical shutdown, anti-windup and allocator sampling changes
+---------------------------------------------------------------------------
+
+Five faults were found by simulation at the ports of ``msk_pmu``. For each,
+a test was written that fails on the RTL as it stood, and the RTL or the
+checker was then fixed. The rules that replace the old ones were then given,
+with the requirements and the chapters, to a reviewer who had no part in
+them, and the cases RV4-1 to RV4-8 are that review's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - CR-1
+     - ``THERM_CRIT`` 0x258, core h reports 0x280 and core g is power-gated with a remembered wake. A reset of the block alone cleared the latched shutdown and the top forced ``crit_shutdown`` low, so g started its wake in the first cycle after the reset and its switch closed once the ramp limiter's slot hold ended. ``THERM_CRIT`` back at 0x3FF never raised the shutdown again.
+     - high
+     - Fixed. Only a power-on reset clears the latch. A reset of the block alone keeps it, keeps ``crit_shutdown`` high and sets every thermal cap to 0. The interface and thermal chapters state the rule under *Reset*, and the idle chapter under *Thermal events*.
+     - ``therm_critical_warm_*``, ``therm_reset_*``, ``top_crit_warm_reset_*``, ``top_crit_reset_*`` and the thermal checker's ``critical_kept_in_warm_reset``
+     - passes; the unit and top-level tests fail on the RTL before the fix
+   * - CR-2
+     - A power wake waiting in ``RAMP_POWER`` when the shutdown rose, or one cut by a reset of the block alone under the shutdown, closed its switch at its ramp grant (also RV4-6).
+     - high
+     - Fixed. Under the shutdown such a core goes back to ``POWER_GATED`` with its wake remembered, at its grant or, after a reset of the block alone, before it raises its request again.
+     - ``idle_crit_wake``, ``idle_states_critical`` and the checkers ``no_switch_closing_while_critical`` and ``no_wake_start_while_critical``
+     - passes; both tests fail on the RTL before the fix
+   * - CR-3
+     - With the shutdown kept through a reset of the block alone, no ``critical_set`` pulse follows and the reset clears ``IRQ_STATUS.CRITICAL``, so software cannot see why no core wakes (also RV4-7).
+     - medium
+     - Fixed. A reset of the block alone loads ``IRQ_STATUS.CRITICAL`` from the kept shutdown. ``IRQ_ENABLE`` still resets to 0.
+     - ``regblock_crit_reset_*``, ``top_crit_reset_*``
+     - passes
+   * - AW-1
+     - The priced-sum clamp of the capping loop only ever lowered the integrator. With the reset gains and tables that priced every core at 0, every rail and thermal budget stayed at 0 for good. A core whose ceiling was held at 2 and then raised kept its thermal budget at the price of level 2. With package gains, the package integrator was held at 0 while saturated, so the first cap took the grant to 0 and package power to 5% of the cap.
+     - high
+     - Fixed. A saturated scope whose step is not negative takes its priced sum, bounded by max, as its integrator, so it follows the priced sum up as well as down. The capping chapter states one rule under *PI arithmetic*.
+     - ``cap_zero_gain_*``, ``cap_windup_release_*``, ``cap_windup_follow_*``, ``cap_windup_priced_*``, ``top_windup_*``, ``cap_recover`` and ``msk_cap_pi_chk``
+     - passes except ``top_windup_ceiling_raise_small`` (see the README's known issues); the unit and top-level tests fail on the RTL before the fix
+   * - RV4-1
+     - The first form of the new rule held the integrator at max whenever ``ki`` was 0. With ``kp`` 0.125 and ``ki`` 0, a package saturated at a priced sum of 12 W with 88 W of error got a grant of 200 W (its max) instead of 23 W, so a mass wake met the full max.
+     - medium
+     - Fixed. The integrator is held at max only when both gains are 0. With ``ki`` 0 alone the ordinary rule applies.
+     - ``cap_windup_kp_only_*``, model checks of ``pi_step``
+     - passes; fails on the first form of the rule
+   * - RV4-2
+     - A short droop cap on a core whose thermal integrator had settled at 3.0 W makes its thermal scope saturated at the capped price (0.8 W), so the integrator follows it down. Once the cap is released it climbs back only by ``ki`` times a small error, about 17 periods with the temperature one code below the limit.
+     - medium
+     - Not fixed. The clamp before the change did the same. Leaving droop-capped cores out of a thermal scope's saturation would avoid it.
+     - none
+     - not tested
+   * - RV4-3
+     - With ``kp`` 0, a saturated scope's grant is exactly its last priced sum, so a rise in activity in the next window lowers cores for one period although the limit leaves room.
+     - low
+     - Not fixed. The capping chapter recommends a nonzero ``kp``.
+     - none
+     - not tested
+   * - AS-1
+     - The allocator's commit work read ``level_freq``, the leakage grid, ``op_vmin``, ``min_activity`` and ``wake_activity`` while it ran, which can be after the next window close or a table swap, so a commit mixed the configuration of two windows.
+     - medium
+     - Fixed. The five fields are copied in the ``window_done`` cycle, and the commit work reads only the copies. The allocator chapter names them under *Grant-independent work*.
+     - ``alloc_sampling_*``, ``top_sample_swap_large``, ``top_sample_wake_activity_small``, ``top_sample_control``, ``top_sample_decided``
+     - passes; fails on the RTL before the fix
+   * - AS-2
+     - The predictor priced rail r at the committed levels of cycle P-1+r and its maximum ``kc`` at those of P-2+r, so rails of one run were priced at different levels and ``kc`` could be below ``lc``. The demand pass took the levels of the cycle before its first.
+     - medium
+     - Fixed. Each job takes one set of committed levels in its first cycle and forms ``kc`` from that set. The allocator chapter states it under *Predictor* and *Demand pass*.
+     - ``alloc_sampling_*``, ``top_sample_levels_*``, ``top_sample_levels_power_small``, ``top_sample_levels`` and the checker's ``a_pred_one_set`` and ``a_pred_rail_top``
+     - passes; fails on the RTL before the fix
+   * - RV4-4
+     - Commits run every 256 cycles whether or not the loop is enabled. If software writes the op-point table just after a ``window_done`` and enables the loop before the next, the first allocation uses a commit whose voltages were all 0, prices every core at leakage only and sends every core to its ceiling, and the next one floors them.
+     - medium
+     - Not fixed. Enable the loop at least one window after the last table write.
+     - none
+     - not tested
+   * - RV4-5
+     - The sampling rule first named "every field that the commit work reads", while the demand pass takes ``pol_class`` in its own first cycle, so the two texts gave two outcomes for a class written just after ``window_done``.
+     - low
+     - Fixed in the chapter, which names the five copied fields and keeps ``pol_class`` in the demand pass's first cycle.
+     - ``alloc_sampling_*``
+     - passes
+   * - RV4-8
+     - A power-on reset on a die still above its critical limit clears the shutdown while ``THERM_CRIT`` returns to 0x3FF, so wakes run until software writes it.
+     - low
+     - Stated. The interface chapter tells software to write ``THERM_CRIT`` first after such a reset.
+     - none
+     - not tested
+   * - RC-1
+     - A read whose setup phase is the last cycle of a reset and whose access phase is the first cycle after it is legal and ends after 5 wait states, but the register block checker counted that first cycle as a wait and failed ``a_bounded_wait``.
+     - medium
+     - Fixed in the checker, which counts waits from the cycle after the one the block treats as the setup phase. A copy with the bound lowered by one still fires on an ordinary telemetry read.
+     - ``top_reset_first_read_*`` in ``make test`` and ``make sim-checks``
+     - passes; fails with the checker before the fix

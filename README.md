@@ -62,8 +62,10 @@ Built and tested in both builds:
   empty and its slots held for the longest hold.
 - PI capping loops with anti-windup and a Smith predictor for package power,
   rail current and core temperature, run every 450 cycles on one pipeline.
-  While a scope has nothing left to spend, its integrator is held at or below
-  what the allocator priced for it. The predictor prices each window at its
+  While a scope has nothing left to spend and its error does not push it
+  down, its integrator is set to what the allocator priced for it, so it
+  follows that price down and up, and with both gains 0 it stays at its max.
+  The predictor prices each window at its
   own rail scale and average voltage, so its term is 0 once the levels hold.
   The capping chapter gives the loop's model and the recommended gains. The
   predictor terms of every result can be read back.
@@ -71,7 +73,9 @@ Built and tested in both builds:
   share, priority classes, power, gradient, demand-weighted, and a hybrid
   whose package set point the capping loop trims from the rail model's
   voltage margin below a signed guard. Demands, keys and ranks are computed
-  when the estimate bank commits, so an allocation ends within 188 cycles of
+  when the estimate bank commits, from the configuration of the commit's
+  `window_done` cycle, and each job takes the committed levels of its own
+  first cycle, so an allocation ends within 188 cycles of
   the capping result. A core held low by a thermal, droop or idle cap asks
   for no more than its capped ceiling. A search of each rail's voltage prices
   every core, floor cores included, at the voltage its rail will have, so the
@@ -101,7 +105,9 @@ Built and tested in both builds:
   charged at the ceiling and does not wait for the loop, and the unused
   state code returns to a state that keeps the wake and the restore.
 - Thermal manager with per-core filtering, trip, external hot input with hold
-  time, and latched critical shutdown.
+  time, and a latched critical shutdown that only a power-on reset clears:
+  a reset of the block alone keeps it, and no wake powers a gated core
+  under it.
 - Telemetry: 64-bit energy counters per core, per rail and for the package
   with a carried 16-bit fraction, residency and throttle-reason counters, all
   copied into a snapshot in one cycle.
