@@ -508,11 +508,13 @@ longint unsigned price_arm_cycle;
 bit window_armed;
 level_t [NUM_CORES-1:0] alloc_levels;
 longint unsigned alloc_priced;
+logic [NUM_RAILS-1:0] alloc_lowered;
 bit alloc_known;
 level_t [NUM_CORES-1:0] window_levels;
 vrail_t [NUM_RAILS-1:0] window_vforce;
 level_t [NUM_CORES-1:0] window_alloc_levels;
 longint unsigned window_alloc_priced;
+logic [NUM_RAILS-1:0] window_alloc_lowered;
 bit window_alloc_known;
 bit window_open;
 bit window_fresh;
@@ -523,6 +525,7 @@ int unsigned price_windows;
 int unsigned price_held;
 int unsigned price_over;
 int unsigned price_off_voltage;
+int unsigned price_trim_lowered;
 real price_worst_watts;
 real price_worst_percent;
 
@@ -552,6 +555,7 @@ initial begin
   price_held = 0;
   price_over = 0;
   price_off_voltage = 0;
+  price_trim_lowered = 0;
   price_worst_watts = 0.0;
   price_worst_percent = 0.0;
 end
@@ -663,6 +667,29 @@ function automatic void trace_print();
   trace_periods++;
 endfunction
 
+// Rails whose top level the allocation's trim pass lowered. Their cores keep
+// the price of the rail's old voltage while the sequencer lowers the rail,
+// so the allocator chapter puts their windows outside the price bound.
+function automatic logic [NUM_RAILS-1:0] trim_lowered_rails();
+  logic [NUM_RAILS-1:0] lowered;
+  level_t filled_top;
+  level_t final_top;
+  lowered = '0;
+  if (!u_dut.u_allocator.trim_keep) return lowered;
+  for (int r = 0; r < NUM_RAILS; r++) begin
+    filled_top = 0;
+    final_top = 0;
+    for (int c = 8 * r; c < 8 * r + 8 && c < core_count; c++) begin
+      if (u_dut.target.level[c] > final_top) final_top = u_dut.target.level[c];
+      if (u_dut.target.level[c] + level_t'(u_dut.u_allocator.trim_taken[c]) > filled_top) begin
+        filled_top = u_dut.target.level[c] + level_t'(u_dut.u_allocator.trim_taken[c]);
+      end
+    end
+    lowered[r] = filled_top > final_top;
+  end
+  return lowered;
+endfunction
+
 // Compare a window's estimate with the price of the allocation whose levels it held
 function automatic void price_compare(longint unsigned estimate, longint unsigned priced);
   real difference;
@@ -707,6 +734,7 @@ always @(posedge clk) begin
     still_check = 1'b0;
     price_armed = 1'b0;
     alloc_known = 1'b0;
+    alloc_lowered = '0;
     alloc_same_run = 0;
     window_open = 1'b0;
     window_fresh = 1'b0;
@@ -755,6 +783,7 @@ always @(posedge clk) begin
       if (cut_watch) check_cut_allocation();
       alloc_levels = u_dut.target.level;
       alloc_priced = u_dut.budget.pkg_priced;
+      alloc_lowered = trim_lowered_rails();
       alloc_known = price_armed && cycle >= price_arm_cycle + 3 * WINDOW_CYCLES;
       if (trace_pending && trace_watch) trace_print();
       trace_pending = 1'b0;
@@ -775,6 +804,7 @@ always @(posedge clk) begin
       window_vforce = u_dut.opstate.vforce;
       window_alloc_levels = alloc_levels;
       window_alloc_priced = alloc_priced;
+      window_alloc_lowered = alloc_lowered;
       window_alloc_known = alloc_known && alloc_priced != 0;
       window_armed = price_armed;
       window_held = rails_at_table_voltage();
@@ -788,11 +818,13 @@ always @(posedge clk) begin
         if (window_levels == window_alloc_levels && now_levels == window_levels &&
             u_dut.opstate.vforce == window_vforce) begin
           price_held++;
-          if (window_held) begin
+          if (!window_held) begin
+            price_off_voltage++;
+          end else if (window_alloc_lowered != '0) begin
+            price_trim_lowered++;
+          end else begin
             price_queued = 1'b1;
             price_queued_value = window_alloc_priced;
-          end else begin
-            price_off_voltage++;
           end
         end
       end
@@ -834,6 +866,7 @@ function automatic void watch_settling();
   price_held = 0;
   price_over = 0;
   price_off_voltage = 0;
+  price_trim_lowered = 0;
   price_worst_watts = 0.0;
   price_worst_percent = 0.0;
 endfunction
@@ -841,8 +874,9 @@ endfunction
 // Print the worst price difference and the controller comparison
 function automatic void report_settling();
   $display(
-      "pricing: %0d windows held an allocation's levels, %0d compared with its price (%0d with a rail off its table voltage), worst difference %.3f W (%.2f %% of the cap, bound %.1f %%), %0d above the bound",
-      price_held, price_windows, price_off_voltage, price_worst_watts, price_worst_percent,
+      "pricing: %0d windows held an allocation's levels, %0d compared with its price (%0d with a rail off its table voltage, %0d with a rail the trim pass lowered), worst difference %.3f W (%.2f %% of the cap, bound %.1f %%), %0d above the bound",
+      price_held, price_windows, price_off_voltage, price_trim_lowered, price_worst_watts,
+      price_worst_percent,
       PRICE_MATCH_PERCENT, price_over);
   $display("period: %0d periods traced, %0d grants off the testbench controller", trace_periods,
            trace_mismatches);
