@@ -238,11 +238,15 @@ task automatic test_windup_ceiling_raise();
   if (raise_cycle >= period_cycle(k) + CAP_RESULT_DELAY) begin
     report_error("the raise missed the capping result of the next period");
   end
+  // Another core can sit one level below its ceiling for one allocation after a
+  // temperature step, because its demand was priced at the previous latch (allocator
+  // chapter, demand pass), so only the raised core is held to 15 in every period and
+  // every core in the last one. check_control.py compares every allocation with the model.
   for (int p = 0; p < 4; p++) begin
     windup_period(k);
     for (int c = 0; c < core_count; c++) begin
       if (windup_level_period[c] >= longint'(WINDUP_RAISE_PERIOD) &&
-          windup_level[c][15:12] != 15) begin
+          (c == WINDUP_RAISED_CORE || p == 3) && windup_level[c][15:12] != 15) begin
         windup_fault($sformatf("period %0d: core %0d targets %0d, expected 15", k, c,
                                windup_level[c][15:12]));
       end
