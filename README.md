@@ -236,10 +236,10 @@ layout and gate-level figures from the commits named in their rows.
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass, 651 s of wall clock beside the simulations. `make formal-release` was not run whole on this revision. With the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015); eight telemetry rows were drawn (M050 to M057, five killed), and M018 and M028 left the table because the restaging removed their lines | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,506 s (58.4 minutes) on 8 cores with 25,844 s of processor time, in two lanes (lint 122 s and coverage 3,287 s; elab 6 s, formal 651 s, sim-checks 573 s and mutants 2,276 s), above the 30-minute aim; a synthesis and two short test runs shared the cores for part of it. Not measured pinned to 2 cores on this revision; estimated at 115 to 185 minutes from its parts (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -271.2 ps with ideal clocks and +2.7 ps by the layout estimate, 1,896,717 cells, 3,223 endpoints below +100 ps, on the RTL of 03b8e5a, the same in a second run with `SYNTH_UNITS=1`; worst endpoints the demand pass's partial sums (`u_share.u_demand.excess_part` and `total_part`, -271.2 to -266.2 ps). Earlier runs: -144.0 ps at 0fc8b5f, -208.8 ps at 4fabd58 | `make synth` |
-| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +39.9 ps (`predictor`), worst hold +2.3 ps (`trim`, BC), on commit 5507340, whose RTL is that of 0fc8b5f; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 2 to 10 s each, on the same run | `make equiv` |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 637,559 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 202 cycles out of reset, and every control output is known in the 64 cycles after a reset from unknown values, on commit 0fc8b5f | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -115.6 ps with ideal clocks and +16.1 ps by the layout estimate, 1,903,303 cells, 50 endpoints with negative slack and 1,095 below +100 ps, on the RTL of 9db98e2; worst endpoints the telemetry rail energy snapshot (`u_telemetry.u_energy.rail_snapshot`, -115.6 ps), the leakage interpolation's weighted sum (`u_estimator.u_leakage.j_weighted`, -100.3 ps) and the demand pass's partial sums (-89.6 ps). Earlier runs: -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
+| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +7.2 ps (`round`, BC), each laid out anew on the RTL of 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 42 s for the eight, on the same run | `make equiv` |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 653,953 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of 9db98e2 | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from such a run on the RTL of
@@ -301,22 +301,16 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
   overshoots the cap but is within 1% of it only after 49 periods on the large
   build, against 40 (`top_wake_all_large`). The small build meets the target.
 - `make synth` misses 450 MHz at the slow corner with ideal clocks by
-  271.2 ps on the RTL of 03b8e5a, and meets it by 2.7 ps by the layout
-  estimate. The best ideal-clock figure remains -144.0 ps, at 0fc8b5f.
-  Endpoints move by up to 120 ps between runs of unchanged RTL. A third
-  attempt restaged the estimator (carry-save products and sums with
-  carry-select adds, one shared divider), the allocator's predictor, Newton,
-  water, round, trim and fill stages, the token bucket, the capping multiply
-  and the telemetry cycle counters. Runs of parts of it moved the worst
-  endpoint between -164.3 ps and -294.0 ps, and the estimator's core
-  pipeline and bank sums and the predictor's partial products left the worst
-  list. The worst endpoints now are the demand pass's partial sums
-  (`u_share.u_demand.excess_part`, `total_part`). Of the 496 endpoints with
-  negative slack, most are the age counters of the new channel handshake
-  (124), the pricers' `s1_freq` (122), the token buckets (48), the gradient
-  scan keys (52), the telemetry cycle-counter snapshots and halves (49), the
-  demand sums (38) and the telemetry rail energy and snapshot (22); 3,223
-  endpoints are below +100 ps.
+  115.6 ps on the RTL of 9db98e2, and meets it by 16.1 ps by the layout
+  estimate. Endpoints move by up to 120 ps between runs of unchanged RTL,
+  and the RTL changes since 03b8e5a, none of them a restaging, took the
+  figure from -271.2 ps to -115.6 ps. Three attempts at the clock were
+  made before (the last restaged the estimator, the allocator's predictor,
+  Newton, water, round, trim and fill stages, the token bucket, the capping
+  multiply and the telemetry cycle counters). Of the 50 endpoints with
+  negative slack, 12 are the telemetry rail energy and its snapshot, 12 the
+  demand pass's partial sums, 11 the token buckets, 8 the leakage
+  interpolation and 7 the pricer lanes; 1,095 endpoints are below +100 ps.
 - The layout flow lays out eight units, most at the small build's size,
   rather than the whole block, because the large build is about 1.9 million
   cells. The units hold the worst paths of the full synthesis, and
