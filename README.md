@@ -276,30 +276,35 @@ This is not release 1.0. The timing of the full-size large build misses
 steps, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
-run of `.ci/run` on two cores is estimated over its limit, and the layout
-and gate-level figures above come from an earlier RTL.
+run of `.ci/run` on two cores is estimated over its limit, and the release
+proofs were not run on this RTL.
 
 ## Known issues
 
 Each line is a missed target, a test that fails or a weakness found by a
 review or a probe, with its reason. The review cases are described in
-`doc/design_review.rst`, and the tests that are expected to fail are listed,
-one a line with the figures of their miss, in `dv/known_issues.txt`.
+`doc/design_review.rst`. The tests that are expected to fail are listed in
+`dv/known_issues.txt`, each with the exact failure lines of its miss and
+their figures. A listed test that fails in any other way, prints a
+simulator or assertion error, hangs or times out fails the run
+(`runner_known_issues` checks that rule).
 
 ### Missed targets
 
 - Package settling misses the specification's 1% within 40 periods with under
-  3% overshoot on 43 of 72 steps: every policy misses on the small build, and
-  priority, power, gradient and hybrid on the large build (`top_settle_*`,
-  each miss with its figures in `dv/known_issues.txt`). Two reworks were made: prices at the window-average
-  frequency with the integrator held at the priced sum, then prices at each
-  rail's resulting voltage with floor cores included, the predictor priced at
-  each window's own rail scale, and the band of Power and Gradient. The gains
-  kp 0.125 and ki 0.25 are the capping chapter's recommended settings, and the
+  3% overshoot on 47 of 72 steps: every policy but priority misses on the
+  small build, and priority, power, gradient and hybrid on the large build
+  (`top_settle_*`, each miss with its figures in `dv/known_issues.txt`).
+  Equal share and demand-weighted on the large build, priority on the small
+  build and the hybrid policy with a negative guard on the large build meet
+  it on all six steps. Before the anti-windup rule that sets a saturated
+  scope's integrator to its priced sum, 43 steps missed. The gains kp 0.125
+  and ki 0.25 are the capping chapter's recommended settings, and the
   package gains still reset to 0.
 - With the loop on and every core woken at once, package power never
-  overshoots the cap but is within 1% of it only after 49 periods on the large
-  build, against 40 (`top_wake_all_large`). The small build meets the target.
+  overshoots the cap but on the large build ends 1.06% below it after 50
+  periods, against 1% within 40 (`top_wake_all_large`). The small build
+  meets the target.
 - `make synth` misses 450 MHz at the slow corner with ideal clocks by
   115.6 ps on the RTL of 9db98e2, and meets it by 16.1 ps by the layout
   estimate. Endpoints move by up to 120 ps between runs of unchanged RTL,
@@ -345,33 +350,28 @@ one a line with the figures of their miss, in `dv/known_issues.txt`.
 
 ### Tests that fail
 
-- `top_control_policies`: in `hybrid_settle_small` 9 of 247 windows that
-  held their allocation's levels, and in `hybrid_trim_small` 4 of 63, measure
-  up to 1.46 W (4.8% of the cap) below the allocation's price, against the
-  allocator chapter's bound of 2% of the price plus rounding codes. The trim
-  pass lifts one rail and lowers every core of another by one level, but
-  prices them at that rail's old voltage, which the sequencer then lowers.
-  The allocator chapter states this exception to its price bound; pricing
-  such a rail at its lowered voltage is not built.
-- `top_settle_hybrid_guard_small`: the set-point trim is 0 in every period
-  under load, as intended, but 5 of 6 steps miss the settling target.
+Each of these is listed in `dv/known_issues.txt` with its failure lines.
+
+- The ten `top_settle_*` tests and `top_wake_all_large` of the missed
+  targets above.
+- `top_control_hybrid_held`: nine windows of `hybrid_settle_small` that held
+  their allocation's levels measure 1.42 to 1.47 W below the allocation's
+  price, against the allocator chapter's bound of 2% of the price plus
+  rounding codes. The trim pass lifts one rail and lowers every core of
+  another by one level, but prices them at that rail's old voltage, which
+  the sequencer then lowers. The allocator chapter states this exception to
+  its price bound, and pricing such a rail at its lowered voltage is not
+  built. The in-test price check of the settling tests leaves such windows
+  out and counts them.
 - `top_wake_warm_loop_off_small` and `top_wake_warm_loop_off_large`: a wake
   cut by a reset of the block alone waits for a new ramp grant at the
   ceiling instead of enabling its clock at once (see the weaknesses below).
-
 - `top_restart_stuck_ack_large`: the restart guard behaves as specified,
   but the testbench's package-controller trace sees the grant at its maximum
   where it expects 0x1800000 in the first period after the cap is set, while
   the initialization still waits in the guard. The small build passes. The
   cause, in the trace or in the loop's handling of the saturated flag before
   the first allocation, was not traced.
-
-`top_settle_hybrid_guard_large`, which failed with one held window 2.02% of
-the cap below its price, passes in the `.ci/run` of this revision: every step
-settles, and the worst held window is 0.99% of the cap from its price. The
-trim pass still prices a rail it lowers at its old voltage, so the exception
-stays in the allocator chapter. Which of this revision's changes moved the
-window was not traced.
 
 ### Weaknesses found by review, not fixed
 
