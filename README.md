@@ -430,8 +430,26 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   leakage interpolation, and three carry-select adders (`msk_rail_add`,
   `msk_tel_add`, `msk_select_add`) that could be one module.
 
+- Found by a review of the anti-windup and sampling rules (RV4 in the design
+  review), not fixed: a short droop cap makes a core's thermal scope
+  saturated at the capped price, so its integrator follows that price down
+  and climbs back only by `ki` times the error (RV4-2); with `kp` 0 a
+  saturated scope's grant is exactly its last priced sum, so a rise in
+  activity lowers cores for one period (RV4-3); and a loop enabled in the
+  same window as the last op-point table write takes its first allocation
+  from a commit on the old table (RV4-4).
+- Equal share leaves a core one level below its ceiling for one allocation
+  after a one-code temperature step, however large the grant, because the
+  core's demand was priced at the previous latch's temperature and the
+  surplus goes to no core (`top_windup_ceiling_raise_small`; the control
+  model gives the same levels).
+
 ### Limits of the checks
 
+- The settling tests' in-test price check finds the rails that the trim
+  pass lowered from two allocator signals (`trim_keep`, `trim_taken`), not
+  from the ports; `check_control.py` compares every allocation's levels with
+  the control model.
 - The proof that no energy count is lost (`tel_energy`) is bounded at depth
   18, one window and its commit, with the scale narrowed to 1 bit and the
   counters to 24 bits. One attempt at the small build's own widths by
