@@ -205,18 +205,13 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
-one `.ci/run` on a clean clone of commit 03b8e5a with an empty HOME, on 8
-cores that also ran a synthesis and two short test runs for part of that
-time. That run ended with four failures, which later commits mend in the
-testbench, the control model and the known-issues list alone: the control
-model's fault trace now waits out an acknowledge in the restart guard
-(`top_control`), the testbench's voltage in force follows the settle count
-of the first slew wait (`top_estimates`), `top_settle_hybrid_guard_large`
-passed and left the list, and `top_restart_stuck_ack_large` joined it. The
-accuracy, latency and settling figures of the rows that name no commit were
-read from the `.ci/run` of commit a117d94 and were not read again for this
-revision. The synthesis figure comes from the RTL of 03b8e5a, and the
-layout and gate-level figures from the commits named in their rows.
+one `.ci/run` on a clean clone of commit 859cc67 with an empty HOME, on 8
+cores; later commits change the README alone. The settling and wake figures
+were read from the same run and from a run of the listed tests with
+`--misses` on the same RTL. The accuracy and latency figures of the rows
+that name no commit were read from the `.ci/run` of commit a117d94 and were
+not read again for this revision. The synthesis, layout and gate-level
+figures come from the RTL of 9db98e2, which is the RTL of 859cc67.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -229,13 +224,13 @@ layout and gate-level figures from the commits named in their rows.
 | Ramp grant of every request, starvation and withdrawal included | within the bound W the ramp chapter states | longest waits 349, 459, 970, 198 and 204 cycles against W of 587, 778, 2,137, 5,954 and 628 (`ramp_{reset,random,burst,starve,withdraw}_large`), and 326, 209, 633, 198 and 217 against 610, 380, 1,431, 5,954 and 634 (small); the bound checker asserts W on every grant; at most one grant per rail every 3 cycles | `make coverage` |
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,615 reads (large) and 18,149 (small), snapshots in every phase of a window | `make coverage` |
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
-| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, and by the hybrid policy with a negative guard on the large build; 43 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
-| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build, after 49 periods on the large build (final -0.72%) | `make coverage` (`top_wake_all_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,091 of 1,100) and 99.3% of branch points (1,068 of 1,076); small build 99.2% (1,091 of 1,100) and 99.4% (1,070 of 1,076), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 314 tests passed, 15 failed as listed known issues and 4 failed as described above | `make coverage` |
-| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 79 of 79 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass, 651 s of wall clock beside the simulations. `make formal-release` was not run whole on this revision. With the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
-| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015); eight telemetry rows were drawn (M050 to M057, five killed), and M018 and M028 left the table because the restaging removed their lines | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,506 s (58.4 minutes) on 8 cores with 25,844 s of processor time, in two lanes (lint 122 s and coverage 3,287 s; elab 6 s, formal 651 s, sim-checks 573 s and mutants 2,276 s), above the 30-minute aim; a synthesis and two short test runs shared the cores for part of it. Not measured pinned to 2 cores on this revision; estimated at 115 to 185 minutes from its parts (see Known issues) | `.ci/run` |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; 47 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build; on the large build 1.06% below the cap after 50 periods | `make coverage` (`top_wake_all_*`) |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,104 of 1,113) and 99.3% of branch points (1,080 of 1,088); small build 99.2% (1,104 of 1,113) and 99.4% (1,082 of 1,088), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 356 tests passed and 15 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
+| Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (32 s), `cap_history` (3 s), `cap_recover` (43 s) and `cap_floor` (242 s) pass. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 1,791 s (29.9 minutes) on 8 cores with 17,808 s of processor time, in two lanes (lint 51 s and coverage 1,740 s; elab 2 s, formal 242 s, sim-checks 233 s and mutants 1,233 s). Not measured pinned to 2 cores on this revision; from the processor time, about 150 minutes there (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -115.6 ps with ideal clocks and +16.1 ps by the layout estimate, 1,903,303 cells, 50 endpoints with negative slack and 1,095 below +100 ps, on the RTL of 9db98e2; worst endpoints the telemetry rail energy snapshot (`u_telemetry.u_energy.rail_snapshot`, -115.6 ps), the leakage interpolation's weighted sum (`u_estimator.u_leakage.j_weighted`, -100.3 ps) and the demand pass's partial sums (-89.6 ps). Earlier runs: -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +7.2 ps (`round`, BC), each laid out anew on the RTL of 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 42 s for the eight, on the same run | `make equiv` |
@@ -322,9 +317,10 @@ simulator or assertion error, hangs or times out fails the run
   `syn/layout/README.rst` says why they stand for the whole; the buffering
   of the nets whose fan-out grows with the core count is the part they do
   not show.
-- `.ci/run` pinned to two cores is estimated above the 90-minute aim, and
-  likely above the 120-minute limit, although the four long proofs now run in
-  `make formal-release` (see Build and test). The last full two-core run, on
+- `.ci/run` pinned to two cores is estimated above the 90-minute aim and
+  the 120-minute limit: the run of 859cc67 took 17,808 s of processor time on
+  8 cores, about 150 minutes on two if both stay busy, although the four
+  long proofs run in `make formal-release` (see Build and test). The last full two-core run, on
   a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
   0 to 5 busy, took over 2 hours in `make coverage`, and `make formal` failed
   after 9,152 s on `seq_safety`, which gave no verdict within 3,600 s. On 8
