@@ -316,8 +316,14 @@ Test                       Sequence and check
 =========================  ==================================================================
 
 The allocator reports a scope saturated when every core of it sits at its
-effective ceiling, which includes the thermal, droop and idle caps (see
-*Reasons and flags* in the chapter *Budget allocator*). A power-gated core
+effective ceiling, which includes the thermal, droop and idle caps, and
+under Power and Gradient also when the policy's moves are used up and the
+scope bound none of its cores (see *Shares* and *Reasons and flags* in the
+chapter *Budget allocator*). Those policies raise a core by at most one
+level in the shares and one in the fill pass, so while the cores climb
+after a mass wake the grant outruns what they can take. With the moves used
+up the integrator follows the priced sum, and the grant is that sum plus
+``p``, which shrinks as the power nears the cap. A power-gated core
 (idle cap 0) and a core held at the wake level count, but a core that is
 only priced at wake activity below its ceiling does not, because it can
 still take more. The proportional term still follows the error in saturated
@@ -493,10 +499,13 @@ the loop leaves the floor as *Recovery from the floor* states.
 
 The settling tests (``top_settle_*``) run with these gains and print the
 settling time, overshoot and final error of every step. The model holds only
-while the allocation prices close to the grant. A policy that moves a limited
-number of cores per period, or an allocation whose price jumps by more than
-1% of the cap between nearby grants, adds a rate limit or a limit cycle that
-the model does not cover, and a smaller ``ki`` then gives less overshoot.
+while the allocation prices close to the grant. Power and Gradient move a
+limited number of cores per period. While their moves are used up the scope
+is saturated and the loop is proportional only (see *Anti-windup*). Once the
+grant limits the moves the model applies again. An allocation whose price
+jumps by more than 1% of the cap between nearby grants adds a limit cycle
+that the model does not cover, and a smaller ``ki`` then gives less
+overshoot.
 
 Enable and start values
 -----------------------
