@@ -382,24 +382,6 @@ core held at level 0 of a rail costs nothing to test (``hh = 0``), and every
 exceeded package, rail or thermal budget ends the band, so that the cut or
 the clamp of the budget moves the cores.
 
-The moves of Power and Gradient are used up when the raise could have gone
-further but for the policy's own limits:
-
-.. code-block:: none
-
-   mu      = POLICY is 2 or 3  and  HH <= R  and  not band
-             and  uk[c] <= R - HH  for every core with ua[c] and np[c] <= N
-
-Gradient reads ``ng`` and ``gk`` for ``np`` and ``uk``. The raise order puts
-the cores that can be raised first, and ``uk`` grows along it, so ``mu``
-holds when the first core after the ``N`` raised ones would also have fit
-the remainder, or when every core that can be raised was raised by its one
-level. The grant did not stop the raise, and the allocation cannot spend
-more of it in this period. ``mu`` marks the package, and the rails and
-thermal scopes that did not bind a core, as saturated (see *Reasons and
-flags*), so that no integrator winds up while the cores climb one level at
-a time.
-
 Rail water level and core budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -690,8 +672,8 @@ Output                    Value
 ``rail_floored[r]``       ``F[r] > RB[r]``
 ``thermal_floored[c]``    ``fp[c] > TB[c]``
 ``pkg_saturated``         (every core has ``full``, or ``mu``) and ``sum of pf <= G``
-``rail_saturated[r]``     (every core of the rail has ``full``, or ``mu`` and no core of the
-                          rail has ``B[c]`` bound by the rail) and ``sum of pf over the rail <= RB[r]``
+``rail_saturated[r]``     every core of the rail has ``full``, or ``mu`` and ``B[c]`` not bound
+                          by the rail, and ``sum of pf over the rail <= RB[r]``
 ``thermal_saturated[c]``  (``full[c]``, or ``mu`` and ``B[c]`` not bound by ``TB[c]``) and
                           ``pf[c] <= TB[c]``
 ``pkg_priced``            ``sum of pf``
@@ -702,17 +684,23 @@ Output                    Value
 .. code-block:: none
 
    full[c] = level[c] == ce[c]
+   mu      = POLICY is 2 or 3  and  acc[c] for every core with ra[c]
 
 A saturated flag tells the capping loop that its scope has nothing left to
 spend. It stops the loop integrating upward, and it holds the scope's
 integrator at or below the matching priced sum (see *Anti-windup* in the
 chapter *Capping loop*). A scope has nothing left to spend when every core
 of it is at its effective ceiling, or when the moves of Power and Gradient
-are used up (``mu``, see *Shares*) and the scope bound none of its cores.
-The binding limit of ``B[c]`` is the one that ``reason[c]`` reports below
-the ceiling, ties going to the narrower scope. A rail or thermal scope that
-bound a core is still spending, because the policy's shares were not what
-held the core. A core at its effective ceiling cannot take more.
+are used up (``mu``) and the scope bound none of its cores below their
+ceilings. Those policies
+raise at most ``N`` cores by one level in the shares, and the fill round
+raises each core by at most one more. ``mu`` holds when the fill round took
+every raise that its rails let through, so the package remainder stopped no
+raise and no more of the grant could be spent in this period. The binding
+limit of ``B[c]`` is the one that ``reason[c]`` reports below the ceiling,
+ties going to the narrower scope. A rail or thermal scope that bound a core
+is still spending, because its own budget held that core. A core at its
+effective ceiling cannot take more.
 That includes a core held below its software ceiling by a thermal, droop or
 idle cap, a power-gated core (its idle cap is 0) and a core held at the wake
 level.

@@ -17,6 +17,7 @@ module msk_alloc_flags
     input power_t start_price[NUM_CORES],
     input power_t core_budget[NUM_CORES],
     input limit_e binding[NUM_CORES],
+    input logic moves_used,
     input level_t ceil_level[NUM_CORES],
     input level_t floor_level[NUM_CORES],
     input power_t thermal[NUM_CORES],
@@ -52,13 +53,18 @@ module msk_alloc_flags
   end
 
   // Give each core its reason. A core priced at wake activity is full only at
-  // its ceiling, because its raw activity falls with its level.
+  // its ceiling, because its raw activity falls with its level. Once the
+  // policy's moves are used up, a scope that bound no core is done as well.
   logic [NUM_CORES-1:0] full;
+  logic [NUM_CORES-1:0] rail_done;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      full[c] <= final_level[c] == ceil_level[c];
-      thermal_saturated[c] <= (final_level[c] == ceil_level[c]) && (final_price[c] <= thermal[c]);
+      automatic logic at_ceiling = final_level[c] == ceil_level[c];
+      full[c] <= at_ceiling;
+      rail_done[c] <= at_ceiling || (moves_used && binding[c] != LIMIT_RAIL);
+      thermal_saturated[c] <= (at_ceiling || (moves_used && binding[c] != LIMIT_THERMAL)) &&
+          (final_price[c] <= thermal[c]);
       if (final_level[c] == ceil_level[c]) begin
         final_reason[c] <= LIMIT_NONE;
       end else if (final_level[c] == floor_level[c] && final_price[c] > core_budget[c]) begin
@@ -72,11 +78,11 @@ module msk_alloc_flags
   // Check saturation against the final prices
   always_ff @(posedge clk) begin
     if (sat_capture) begin
-      pkg_saturated <= (&full) && (BUDGET_W'(final_total) <= grant);
+      pkg_saturated <= ((&full) || moves_used) && (BUDGET_W'(final_total) <= grant);
       pkg_priced <= final_total;
       rail_priced <= final_rail;
       for (int r = 0; r < NUM_RAILS; r++) begin
-        rail_saturated[r] <= (&full[r*PER_RAIL+:PER_RAIL]) &&
+        rail_saturated[r] <= (&rail_done[r*PER_RAIL+:PER_RAIL]) &&
             (BUDGET_W'(final_rail[r]) <= rail_budget[r]);
       end
     end

@@ -535,6 +535,19 @@ module msk_budget_allocator
       .lifted(fill_lifted)
   );
 
+  // Note whether Power and Gradient used up their moves, which is when the
+  // fill round took every raise that its rails let through
+  logic moves_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moves_used <= 1'b0;
+    end else if (fill_valid) begin
+      moves_used <= (policy_l inside {POLICY_POWER, POLICY_GRADIENT}) &&
+          !(|(fill_rail_accept & ~fill_accept));
+    end
+  end
+
   logic trim_total_take;
   logic trim_keep;
   logic [NUM_CORES-1:0] trim_star;
@@ -602,6 +615,7 @@ module msk_budget_allocator
       .price(price),
       .core_budget(core_budget),
       .binding(binding),
+      .moves_used(moves_used),
       .ceil_l(ceil_l),
       .floor_l(floor_l),
       .thermal_l(thermal_l),
