@@ -625,6 +625,25 @@ def from_present_levels(policy, count, bank, remainder):
     return held - saved <= remainder
 
 
+def moves_used(policy, count, bank, remainder, band):
+    """mu: the raise of Power or Gradient stopped at ``N`` or at the last
+    core that can be raised, not at the remainder. ``count`` is ``N``."""
+    if policy not in (POLICY_POWER, POLICY_GRADIENT) or band:
+        return False
+    held = bank["hold_total"]
+    if held > remainder:
+        return False
+    if policy == POLICY_POWER:
+        ranks, keys = bank["power_rank"], bank["power_key"]
+    else:
+        ranks, keys = bank["gradient_rank"], bank["gradient_key"]
+
+    # The first core past the count must fit as well as the raised ones
+    return all(keys[c] <= remainder - held
+               for c in range(len(ranks))
+               if bank["can_raise"][c] and ranks[c] <= count)
+
+
 def policy_shares(policy, count, bank, active, remainder, risen=None,
                   band=False):
     """sh[c] of every core under a policy. ``band`` holds every level under
@@ -912,6 +931,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
             "budget": [0] * num_cores,
             "reason": [LIMIT_NONE] * num_cores,
             **empty_flags(num_cores, num_rails),
+            "moves_used": False,
             "price": [0] * num_cores,
             "trim": None,
         }
@@ -943,6 +963,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         bank, remainder, rail_remainder, floor_price, thermal_budget)
     pkg_share = policy_shares(policy, count, bank, active, remainder, water,
                               band)
+    used = moves_used(policy, count, bank, remainder, band)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
         filled = water_fill(bank["demand"], bank["rail_key"], active,
@@ -1051,6 +1072,17 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     out_budget = [spend[c] if pkg_fits and rail_fits[rail[c]]
                   else min(spend[c], fallback[c]) for c in range(num_cores)]
 
+    # Binding limits, ties to the narrower scope
+    bound = []
+    for therm, rl, pkg in limits_of:
+        smallest = min(therm, rl, pkg)
+        if therm == smallest:
+            bound.append(LIMIT_THERMAL)
+        elif rl == smallest:
+            bound.append(LIMIT_RAIL)
+        else:
+            bound.append(LIMIT_PACKAGE)
+
     # Reasons and flags
     reason = []
     for c in range(num_cores):
@@ -1059,17 +1091,18 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         elif level[c] == floor[c] and final_price[c] > budget[c]:
             reason.append(LIMIT_FLOOR)
         else:
-            therm, rl, pkg = limits_of[c]
-            smallest = min(therm, rl, pkg)
-            if therm == smallest:
-                reason.append(LIMIT_THERMAL)
-            elif rl == smallest:
-                reason.append(LIMIT_RAIL)
-            else:
-                reason.append(LIMIT_PACKAGE)
+            reason.append(bound[c])
     # A core at its effective ceiling has nothing to spend. A core priced at
     # wake activity below its ceiling can still take more.
     at_top = [level[c] == ceiling[c] for c in range(num_cores)]
+
+    # With the moves used up, a scope has nothing left to spend unless it
+    # bound a core itself. The binding limit is taken before the reason is
+    # overridden at the ceiling or the floor.
+    rail_open = [used and all(bound[c] != LIMIT_RAIL for c in cores)
+                 for cores in members]
+    thermal_open = [used and bound[c] != LIMIT_THERMAL
+                    for c in range(num_cores)]
     return {
         "level": level,
         "budget": out_budget,
@@ -1079,13 +1112,14 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                          for r in range(num_rails)],
         "thermal_floored": [floor_price[c] > thermal_budget[c]
                             for c in range(num_cores)],
-        "pkg_saturated": all(at_top) and sum(final_price) <= grant,
-        "rail_saturated": [all(at_top[c] for c in cores)
+        "pkg_saturated": ((all(at_top) or used)
+                          and sum(final_price) <= grant),
+        "rail_saturated": [(all(at_top[c] for c in cores) or rail_open[r])
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]
                            for r, cores in enumerate(members)],
-        "thermal_saturated": [at_top[c] and final_price[c]
-                              <= thermal_budget[c]
+        "thermal_saturated": [(at_top[c] or thermal_open[c])
+                              and final_price[c] <= thermal_budget[c]
                               for c in range(num_cores)],
         "pkg_priced": sum(final_price),
         "rail_priced": [sum(final_price[c] for c in cores)
@@ -1096,6 +1130,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "rail_floor_price": rail_floor,
         "share": pkg_share,
         "band": band,
+        "moves_used": used,
+        "bound": bound,
         "own": own,
         "planned": planned,
         "rail_voltage": searched_rail,

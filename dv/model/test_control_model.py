@@ -50,12 +50,14 @@ def no_caps():
     return ([15] * NUM_CORES, [15] * NUM_CORES, [15] * NUM_CORES)
 
 
-def bank_for(cfg, activity, levels, classes=None, temp=None):
+def bank_for(cfg, activity, levels, classes=None, temp=None, power=None,
+             previous=None):
     """Demand bank of committed levels, priced with the allocation's limits."""
     temp = temp or [TEMP] * NUM_CORES
     limits = cm.core_limits(cfg, no_caps(), opstate(levels), NUM_CORES)
     entries = cm.demand_pass(cfg, activity, temp, limits, opstate(levels),
-                             [0] * NUM_CORES, [0] * NUM_CORES,
+                             power or [0] * NUM_CORES,
+                             previous or [0] * NUM_CORES,
                              classes or [0] * NUM_CORES)
     return cm.demand_scan(entries)
 
@@ -255,6 +257,180 @@ def test_band_rail_water():
               f"(levels {result['level'][:8]})")
         check(f"band rail water {name}: the price fits",
               not fits(result, inside, rails, [LARGE] * NUM_CORES))
+
+
+def raise_keys(bank, levels, power, gradient=None):
+    """Raise order and prefix keys by hand: raisable cores first (below
+    ceiling 15), then by gradient, power and index, summing the raise
+    costs along the order."""
+    ranked = sorted(range(NUM_CORES), key=lambda c: (
+        levels[c] >= 15, gradient[c] if gradient else 0, power[c], c))
+    keys = {}
+    running = 0
+    for c in ranked:
+        running += max(bank["raise"][c] - bank["hold"][c], 0)
+        keys[c] = running
+    return ranked, keys
+
+
+def cheapest_raise(bank, levels):
+    """mc by hand: the cheapest raise of a core below the top of its rail."""
+    tops = [max(levels[r * 8:r * 8 + 8]) for r in range(NUM_RAILS)]
+    return min(max(bank["raise"][c] - bank["hold"][c], 0)
+               for c in range(NUM_CORES) if levels[c] < tops[c // 8])
+
+
+def saturation(result):
+    """The saturated flags of one allocation."""
+    return (result["pkg_saturated"], result["rail_saturated"],
+            result["thermal_saturated"])
+
+
+def test_moves_used():
+    """mu of Power and Gradient, and the saturated flags it raises, against
+    values worked out from the raise order, the remainder and the band."""
+    cfg = config()
+    activity = [0x6000] * NUM_CORES
+    levels = [4, 5, 6, 7] * 4
+    power = [0] * NUM_CORES
+    bank = bank_for(cfg, activity, levels)
+    floors = floor_sum(cfg, activity)
+    held = sum(bank["hold"])
+    order, keys = raise_keys(bank, levels, power)
+    cheapest = cheapest_raise(bank, levels)
+    every = [True] * NUM_CORES
+    power_run = dict(policy=cm.POLICY_POWER, bank=bank)
+
+    # Check the setting: raises cost something and the first two leave the band
+    check("mu: every raise costs something",
+          all(keys[order[i]] < keys[order[i + 1]] for i in range(15)))
+    check("mu: two raises reach the cheapest raise",
+          keys[order[1]] >= cheapest,
+          f"({keys[order[1]]} against {cheapest} codes)")
+
+    # Count of 1 stops a second raise that fits
+    grant = floors + held + keys[order[1]]
+    result = run(cfg, activity, levels, grant, count=1, **power_run)
+    check("mu: count stops a raise that fits", result["moves_used"])
+    check("mu: one core raised", result["share"][order[0]]
+          == bank["raise"][order[0]] and all(
+              result["share"][c] == bank["hold"][c] for c in order[1:]))
+    check("mu: every scope saturated below the ceilings",
+          saturation(result) == (True, [True, True], every)
+          and max(result["level"]) < 15,
+          f"(levels {result['level']})")
+
+    # The same count with a second raise one code short of fitting
+    result = run(cfg, activity, levels, grant - 1, count=1, **power_run)
+    check("mu: clear when the core past the count does not fit",
+          not result["moves_used"] and not result["pkg_saturated"]
+          and result["share"][order[0]] == bank["raise"][order[0]])
+
+    # Every raisable core raised, with the count at the field's maximum
+    grant = floors + held + keys[order[-1]] + (1 << 16)
+    result = run(cfg, activity, levels, grant, count=63, **power_run)
+    check("mu: every raisable core raised", result["moves_used"]
+          and result["share"] == bank["raise"]
+          and saturation(result) == (True, [True, True], every))
+
+    # The remainder stops the fourth raise of a count of 4
+    grant = floors + held + keys[order[3]] - 1
+    result = run(cfg, activity, levels, grant, count=4, **power_run)
+    check("mu: the remainder stops a raise", not result["moves_used"]
+          and not result["band"] and saturation(result)
+          == (False, [False, False], [False] * NUM_CORES))
+
+    # Count of 0 with a first core that fits
+    grant = floors + held + keys[order[0]]
+    result = run(cfg, activity, levels, grant, count=0, **power_run)
+    check("mu: count 0 with a fitting first core", result["moves_used"]
+          and result["share"] == bank["hold"]
+          and result["pkg_saturated"])
+
+    # Held above the remainder: the cut and the fallback to equal share
+    saving = sum(bank["saving"][c] for c in range(NUM_CORES)
+                 if levels[c] == 7)
+    cut = floors + held - saving // 2
+    fallback = floors + held - saving - (1 << 16)
+    for name, grant in (("cut", cut), ("fallback", fallback)):
+        result = run(cfg, activity, levels, grant, count=4, **power_run)
+        check(f"mu: clear in the {name}", not result["moves_used"]
+              and not result["pkg_saturated"])
+
+    # Other policies with the grant that saturates Power
+    grant = floors + held + keys[order[1]]
+    for policy in (cm.POLICY_EQUAL, cm.POLICY_PRIORITY, cm.POLICY_DEMAND,
+                   cm.POLICY_HYBRID):
+        result = run(cfg, activity, levels, grant, count=1, policy=policy,
+                     bank=bank)
+        check(f"mu: clear under policy {policy}", not result["moves_used"]
+              and not result["pkg_saturated"]
+              and max(result["level"]) < 15)
+
+    # A core held at its ceiling ties its rail limit and so binds the rail
+    topped = list(levels)
+    topped[15] = 15
+    top_bank = bank_for(cfg, activity, topped)
+    top_order, top_keys = raise_keys(top_bank, topped, power)
+    grant = floors + sum(top_bank["hold"]) + top_keys[top_order[14]] + 1000
+    result = run(cfg, activity, topped, grant, count=15,
+                 policy=cm.POLICY_POWER, bank=top_bank)
+    check("mu: a core at its ceiling ties the rail",
+          result["moves_used"] and result["bound"][15] == cm.LIMIT_RAIL
+          and saturation(result) == (True, [True, False], every))
+
+    # Inside the band: a cheap raise that lifts its rail comes first
+    light = list(activity)
+    light[3] = 0x800
+    order_power = [1 + c for c in range(NUM_CORES)]
+    order_power[3] = 0
+    band_bank = bank_for(cfg, light, levels, power=order_power)
+    band_order, band_keys = raise_keys(band_bank, levels, order_power)
+    band_cheapest = cheapest_raise(band_bank, levels)
+    check("mu: the first raise is below the cheapest raise",
+          band_order[0] == 3 and band_keys[3] < band_cheapest,
+          f"({band_keys[3]} against {band_cheapest} codes)")
+    grant = floor_sum(cfg, light) + sum(band_bank["hold"]) + band_keys[3]
+    result = run(cfg, light, levels, grant, count=0,
+                 policy=cm.POLICY_POWER, bank=band_bank)
+    check("mu: clear inside the band", result["band"]
+          and not result["moves_used"] and not result["pkg_saturated"])
+
+    # Gradient ranks by the change of power, here falling with the index
+    previous = [100 * c for c in range(NUM_CORES)]
+    window = [50 * c for c in range(NUM_CORES)]
+    gradient = [w - p for w, p in zip(window, previous)]
+    slope_bank = bank_for(cfg, activity, levels, power=window,
+                          previous=previous)
+    slope_order, slope_keys = raise_keys(slope_bank, levels, window,
+                                         gradient)
+    check("gradient: the last core ranks first", slope_order[0] == 15)
+    for count, offset, expected in ((2, 0, True), (3, -1, False)):
+        grant = floors + held + slope_keys[slope_order[2]] + offset
+        result = run(cfg, activity, levels, grant, count=count,
+                     policy=cm.POLICY_GRADIENT, bank=slope_bank)
+        check(f"gradient: count {count}, mu {expected}",
+              result["moves_used"] == expected
+              and not result["band"]
+              and result["pkg_saturated"] == expected)
+
+    # A rail cut to its floor sum and a core cut below its held price bind
+    # their own scopes, which stay unsaturated under mu
+    pricer = cm.Pricer(cfg)
+    floor_price = [pricer.price(a, TEMP, 0, 0) for a in activity]
+    rails = [LARGE, sum(floor_price[8:])]
+    thermal = [LARGE] * NUM_CORES
+    thermal[2] = floor_price[2] + bank["hold"][2] - 1
+    grant = floors + held + keys[order[1]]
+    result = run(cfg, activity, levels, grant, rail_budget=rails,
+                 thermal=thermal, count=1, **power_run)
+    expected = list(every)
+    expected[2] = False
+    check("mu: rail and thermal bound cores",
+          result["moves_used"] and not any(result["rail_floored"])
+          and not any(result["thermal_floored"])
+          and saturation(result) == (True, [True, False], expected),
+          f"(bound {result['bound']})")
 
 
 def window_at(cfg, levels, activity):
@@ -648,6 +824,7 @@ def main():
     test_hot_core()
     test_band()
     test_band_rail_water()
+    test_moves_used()
     test_price_against_estimate(rng)
     test_predictor()
     test_signed_guard()

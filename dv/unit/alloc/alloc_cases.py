@@ -368,6 +368,20 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                    and bank["raise"][c] > bank["hold"][c]
                    for c in range(cores)):
                 tags.add("band_stops_raise" if result["band"] else "raised")
+
+            # Name what stopped the raise, from the ranks and keys alone
+            raisable = [c for c in range(cores) if bank["can_raise"][c]]
+            past = [c for c in raisable if ranks[c] == count]
+            short = any(keys[c] > remainder - held for c in raisable
+                        if ranks[c] < count)
+            if result["band"]:
+                tags.add("band_holds_raise")
+            elif short or (past and keys[past[0]] > remainder - held):
+                tags.add("remainder_stops_raise")
+            elif past:
+                tags.add("count_stops_raise")
+            else:
+                tags.add("all_raised")
         else:
             cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
                    for c in range(cores)]
@@ -381,6 +395,22 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
             tags.add("held_lowered")
         if result["level"] == present:
             tags.add("levels_held")
+    tags.add("moves_used" if result["moves_used"] else "not_moves_used")
+
+    # A scope that bound a core stays unsaturated while the others saturate
+    bound = result["bound"]
+    rail_bound = [any(bound[c] == cm.LIMIT_RAIL
+                      for c in range(r * PER_RAIL, (r + 1) * PER_RAIL))
+                  for r in range(cores // PER_RAIL)]
+    saturated = result["rail_saturated"]
+    if any(rail_bound) and any(saturated) and all(
+            saturated[r] != rail_bound[r] for r in range(len(saturated))):
+        tags.add("rail_bound_unsaturated")
+    hot = [bound[c] == cm.LIMIT_THERMAL for c in range(cores)]
+    saturated = result["thermal_saturated"]
+    if any(hot) and any(saturated) and all(
+            saturated[c] != hot[c] for c in range(cores)):
+        tags.add("thermal_bound_unsaturated")
     if policy == cm.POLICY_DEMAND:
         tags.add("r_below_h" if remainder < bank["demand_total"]
                  else "r_at_h")
@@ -1066,6 +1096,62 @@ def directed(build, cores, rails, jobs, seed):
         leading["thermal_budget"][c] = fp[c] // 3
     script.settled("trim_hot_first", leading,
                    ("trim", "trim_hot_rail", "trim_hot_first"))
+
+    # Power and Gradient woken at low levels under a large grant, where the
+    # count or the last raisable core ends the raise and every scope that
+    # bound no core saturates
+    woke = [int(x) for x in rng.integers(0, 4, cores)]
+    wide = dict(committed=woke, level=woke, sw_floor=[0] * cores,
+                grant=int(3.0 * cores * WATT),
+                thermal_budget=[POWER_MAX] * cores,
+                rail_budget=[(1 << 30) - 1] * rails)
+    used = ("count_stops_raise", "moves_used", "pkg_saturated",
+            "rail_saturated")
+    case("power_moves_used", used, policy=cm.POLICY_POWER, pol_count=1,
+         **wide)
+    step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
+    case("gradient_moves_used", used, policy=cm.POLICY_GRADIENT,
+         pol_count=1, power=step, **wide)
+
+    # The count at the field's maximum with the last core at its ceiling,
+    # so that every raisable core is raised in both builds
+    topped = list(woke)
+    topped[-1] = 3
+    case("power_all_raised",
+         ("all_raised", "moves_used", "pkg_saturated", "rail_saturated"),
+         policy=cm.POLICY_POWER, pol_count=63,
+         **dict(wide, committed=topped, level=topped,
+                sw_ceiling=[15] * (cores - 1) + [3]))
+
+    # A grant that stops the fourth raise of a count of 8
+    def fourth_raise(bank, floor_sum):
+        fourth = bank["power_rank"].index(3)
+        return (floor_sum + bank["hold_total"]
+                + bank["power_key"][fourth] - 1)
+    case("power_grant_limited",
+         ("remainder_stops_raise", "not_moves_used", "not_saturated",
+          "outside_band"),
+         policy=cm.POLICY_POWER, pol_count=8, plan_grant=fourth_raise,
+         **dict(wide, grant=0))
+
+    # Under mu, one rail held to half its held sum binds its cores, and one
+    # core held to half its held price binds itself
+    bound = base_inputs(rng, cores, rails)
+    bound.update(policy=cm.POLICY_POWER, pol_count=1, **wide)
+    bound["committed"] = list(bound["committed"])
+    bound["committed"][1] = 3
+    bank, floor_sum = plan(bound, cores)
+    fp = floor_prices(bound, cores)
+    low_rail = dict(bound, rail_budget=list(bound["rail_budget"]))
+    low_rail["rail_budget"][0] = (sum(fp[:PER_RAIL])
+                                  + bank["rail_hold"][0] // 2)
+    script.settled("rail_bound_moves_used", low_rail,
+                   ("moves_used", "pkg_saturated", "rail_bound_unsaturated"))
+    low_core = dict(bound, thermal_budget=list(bound["thermal_budget"]))
+    low_core["thermal_budget"][1] = fp[1] + bank["hold"][1] // 2
+    script.settled("thermal_bound_moves_used", low_core,
+                   ("moves_used", "pkg_saturated", "rail_saturated",
+                    "thermal_bound_unsaturated"))
     return script
 
 
