@@ -625,23 +625,13 @@ def from_present_levels(policy, count, bank, remainder):
     return held - saved <= remainder
 
 
-def moves_used(policy, count, bank, remainder, band):
-    """mu: the raise of Power or Gradient stopped at ``N`` or at the last
-    core that can be raised, not at the remainder. ``count`` is ``N``."""
-    if policy not in (POLICY_POWER, POLICY_GRADIENT) or band:
+def moves_used(policy, fill):
+    """mu: Power or Gradient, and the fill round took every raise that its
+    rails let through, so the package remainder stopped none."""
+    if policy not in (POLICY_POWER, POLICY_GRADIENT):
         return False
-    held = bank["hold_total"]
-    if held > remainder:
-        return False
-    if policy == POLICY_POWER:
-        ranks, keys = bank["power_rank"], bank["power_key"]
-    else:
-        ranks, keys = bank["gradient_rank"], bank["gradient_key"]
-
-    # The first core past the count must fit as well as the raised ones
-    return all(keys[c] <= remainder - held
-               for c in range(len(ranks))
-               if bank["can_raise"][c] and ranks[c] <= count)
+    return all(taken or not let
+               for taken, let in zip(fill["accepted"], fill["rail_ok"]))
 
 
 def policy_shares(policy, count, bank, active, remainder, risen=None,
@@ -963,7 +953,6 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         bank, remainder, rail_remainder, floor_price, thermal_budget)
     pkg_share = policy_shares(policy, count, bank, active, remainder, water,
                               band)
-    used = moves_used(policy, count, bank, remainder, band)
     rail_share = [0] * num_cores
     for r, cores in enumerate(members):
         filled = water_fill(bank["demand"], bank["rail_key"], active,
@@ -1096,12 +1085,13 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     # wake activity below its ceiling can still take more.
     at_top = [level[c] == ceiling[c] for c in range(num_cores)]
 
-    # With the moves used up, a scope has nothing left to spend unless it
-    # bound a core itself. The binding limit is taken before the reason is
-    # overridden at the ceiling or the floor.
-    rail_open = [used and all(bound[c] != LIMIT_RAIL for c in cores)
-                 for cores in members]
-    thermal_open = [used and bound[c] != LIMIT_THERMAL
+    # With the moves used up, a core that its scope did not bind has nothing
+    # left to spend in that scope. The binding limit is taken before the
+    # reason is overridden at the ceiling or the floor.
+    used = moves_used(policy, fill)
+    rail_done = [at_top[c] or (used and bound[c] != LIMIT_RAIL)
+                 for c in range(num_cores)]
+    thermal_done = [at_top[c] or (used and bound[c] != LIMIT_THERMAL)
                     for c in range(num_cores)]
     return {
         "level": level,
@@ -1114,11 +1104,11 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                             for c in range(num_cores)],
         "pkg_saturated": ((all(at_top) or used)
                           and sum(final_price) <= grant),
-        "rail_saturated": [(all(at_top[c] for c in cores) or rail_open[r])
+        "rail_saturated": [all(rail_done[c] for c in cores)
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]
                            for r, cores in enumerate(members)],
-        "thermal_saturated": [(at_top[c] or thermal_open[c])
+        "thermal_saturated": [thermal_done[c]
                               and final_price[c] <= thermal_budget[c]
                               for c in range(num_cores)],
         "pkg_priced": sum(final_price),
