@@ -672,10 +672,8 @@ Output                    Value
 ``rail_floored[r]``       ``F[r] > RB[r]``
 ``thermal_floored[c]``    ``fp[c] > TB[c]``
 ``pkg_saturated``         (every core has ``full``, or ``mu``) and ``sum of pf <= G``
-``rail_saturated[r]``     every core of the rail has ``full``, or ``mu`` and ``B[c]`` not bound
-                          by the rail, and ``sum of pf over the rail <= RB[r]``
-``thermal_saturated[c]``  (``full[c]``, or ``mu`` and ``B[c]`` not bound by ``TB[c]``) and
-                          ``pf[c] <= TB[c]``
+``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
 ``pkg_priced``            ``sum of pf``
 ``rail_priced[r]``        ``sum of pf over the rail``
 ``thermal_priced[c]``     ``pf[c]``
@@ -690,17 +688,16 @@ A saturated flag tells the capping loop that its scope has nothing left to
 spend. It stops the loop integrating upward, and it holds the scope's
 integrator at or below the matching priced sum (see *Anti-windup* in the
 chapter *Capping loop*). A scope has nothing left to spend when every core
-of it is at its effective ceiling, or when the moves of Power and Gradient
-are used up (``mu``) and the scope bound none of its cores below their
-ceilings. Those policies
-raise at most ``N`` cores by one level in the shares, and the fill round
-raises each core by at most one more. ``mu`` holds when the fill round took
-every raise that its rails let through, so the package remainder stopped no
-raise and no more of the grant could be spent in this period. The binding
-limit of ``B[c]`` is the one that ``reason[c]`` reports below the ceiling,
-ties going to the narrower scope. A rail or thermal scope that bound a core
-is still spending, because its own budget held that core. A core at its
-effective ceiling cannot take more.
+of it is at its effective ceiling. The package also has nothing left to
+spend when the moves of Power and Gradient are used up (``mu``). Those
+policies raise at most ``N`` cores by one level in the shares, and the fill
+round raises each core by at most one more. ``mu`` holds when the fill round
+took every raise that its rails let through, so the package remainder
+stopped no raise and no more of the grant could be spent in this period.
+``mu`` does not saturate a rail or thermal scope. Such a scope's integrator
+held at its priced sum gives a budget that refuses the next period's raises
+itself, and the loop would stall below the cap. A core at
+its effective ceiling cannot take more.
 That includes a core held below its software ceiling by a thermal, droop or
 idle cap, a power-gated core (its idle cap is 0) and a core held at the wake
 level.

@@ -317,13 +317,13 @@ Test                       Sequence and check
 
 The allocator reports a scope saturated when every core of it sits at its
 effective ceiling, which includes the thermal, droop and idle caps, and
-under Power and Gradient also when the policy's moves are used up and the
-scope bound none of its cores (see *Reasons and flags* in the chapter
-*Budget allocator*). Those policies raise a core by at most one level in
-the shares and one in the fill pass, so while the cores climb after a mass
-wake the grant outruns what they can take. With the moves used
-up the integrator follows the priced sum, and the grant is that sum plus
-``p``, which shrinks as the power nears the cap. A power-gated core
+under Power and Gradient the package also when the policy's moves are used
+up (see *Reasons and flags* in the chapter *Budget allocator*). Those
+policies raise a core by at most one level in the shares and one in the
+fill pass, so while the cores climb after a mass wake the grant outruns
+what they can take. With the moves used up the package integrator follows
+the priced sum, and the grant is that sum plus ``p``, which shrinks as the
+power nears the cap. A power-gated core
 (idle cap 0) and a core held at the wake level count, but a core that is
 only priced at wake activity below its ceiling does not, because it can
 still take more. The proportional term still follows the error in saturated

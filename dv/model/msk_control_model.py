@@ -1085,14 +1085,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     # wake activity below its ceiling can still take more.
     at_top = [level[c] == ceiling[c] for c in range(num_cores)]
 
-    # With the moves used up, a core that its scope did not bind has nothing
-    # left to spend in that scope. The binding limit is taken before the
-    # reason is overridden at the ceiling or the floor.
+    # With the moves used up the package has nothing left to spend
     used = moves_used(policy, fill)
-    rail_done = [at_top[c] or (used and bound[c] != LIMIT_RAIL)
-                 for c in range(num_cores)]
-    thermal_done = [at_top[c] or (used and bound[c] != LIMIT_THERMAL)
-                    for c in range(num_cores)]
     return {
         "level": level,
         "budget": out_budget,
@@ -1104,11 +1098,11 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                             for c in range(num_cores)],
         "pkg_saturated": ((all(at_top) or used)
                           and sum(final_price) <= grant),
-        "rail_saturated": [all(rail_done[c] for c in cores)
+        "rail_saturated": [all(at_top[c] for c in cores)
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]
                            for r, cores in enumerate(members)],
-        "thermal_saturated": [thermal_done[c]
+        "thermal_saturated": [at_top[c]
                               and final_price[c] <= thermal_budget[c]
                               for c in range(num_cores)],
         "pkg_priced": sum(final_price),

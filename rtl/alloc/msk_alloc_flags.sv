@@ -53,18 +53,14 @@ module msk_alloc_flags
   end
 
   // Give each core its reason. A core priced at wake activity is full only at
-  // its ceiling, because its raw activity falls with its level. Once the
-  // policy's moves are used up, a scope that bound no core is done as well.
+  // its ceiling, because its raw activity falls with its level.
   logic [NUM_CORES-1:0] full;
-  logic [NUM_CORES-1:0] rail_done;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       automatic logic at_ceiling = final_level[c] == ceil_level[c];
       full[c] <= at_ceiling;
-      rail_done[c] <= at_ceiling || (moves_used && binding[c] != LIMIT_RAIL);
-      thermal_saturated[c] <= (at_ceiling || (moves_used && binding[c] != LIMIT_THERMAL)) &&
-          (final_price[c] <= thermal[c]);
+      thermal_saturated[c] <= at_ceiling && (final_price[c] <= thermal[c]);
       if (final_level[c] == ceil_level[c]) begin
         final_reason[c] <= LIMIT_NONE;
       end else if (final_level[c] == floor_level[c] && final_price[c] > core_budget[c]) begin
@@ -75,14 +71,15 @@ module msk_alloc_flags
     end
   end
 
-  // Check saturation against the final prices
+  // Check saturation against the final prices. Once the moves of Power and
+  // Gradient are used up the package can spend no more in this period.
   always_ff @(posedge clk) begin
     if (sat_capture) begin
       pkg_saturated <= ((&full) || moves_used) && (BUDGET_W'(final_total) <= grant);
       pkg_priced <= final_total;
       rail_priced <= final_rail;
       for (int r = 0; r < NUM_RAILS; r++) begin
-        rail_saturated[r] <= (&rail_done[r*PER_RAIL+:PER_RAIL]) &&
+        rail_saturated[r] <= (&full[r*PER_RAIL+:PER_RAIL]) &&
             (BUDGET_W'(final_rail[r]) <= rail_budget[r]);
       end
     end
