@@ -301,7 +301,7 @@ task automatic check_no_device_faults();
 endtask
 
 // Program the registers of the test's policy and select it, with the loop running
-task automatic start_policy();
+task automatic start_policy(int unsigned count = NUM_CORES / 8);
   logic [31:0] ctrl;
   check_no_device_faults();
   case (test_policy)
@@ -313,8 +313,8 @@ task automatic start_policy();
                        "POL_CLASS of the last word");
     end
     POLICY_POWER, POLICY_GRADIENT: begin
-      u_apb.write(REG_POL_COUNT, NUM_CORES / 8);
-      u_apb.read_check(REG_POL_COUNT, NUM_CORES / 8, '1, "POL_COUNT");
+      u_apb.write(REG_POL_COUNT, count);
+      u_apb.read_check(REG_POL_COUNT, count, '1, "POL_COUNT");
     end
     POLICY_HYBRID: begin
       start_rail_model();
@@ -1094,12 +1094,122 @@ task automatic test_band_cut();
   report_settling();
 endtask
 
+// Mass wake with the loop on
+
+// Wake level of the mass wake and periods measured after it
+localparam int unsigned MASS_WAKE_LEVEL = 2;
+localparam int unsigned MASS_WAKE_PERIODS = 50;
+
+// Every core gated and woken in one cycle at 60 % of full power, under the
+// policy of +policy=N with +pol_count=N cores moved per period
+task automatic test_wake_policy();
+  logic [NUM_CORES-1:0] all_cores;
+  int unsigned count;
+  string load;
+  string label;
+  bit trimmed;
+  longint unsigned when;
+  longint unsigned wake;
+  real cap_watts;
+  real settled_watts;
+  real average;
+  real peak;
+  int unsigned peak_period;
+
+  count = 1;
+  void'($value$plusargs("pol_count=%d", count));
+  if (count == 0 || count > 63) report_error($sformatf("+pol_count=%0d does not fit POL_COUNT", count));
+  load = "equal";
+  void'($value$plusargs("load=%s", load));
+  if (load != "equal" && load != "unequal") report_error($sformatf("+load=%s is no load", load));
+  trimmed = test_policy == POLICY_HYBRID;
+  label = $sformatf("%s policy, pol_count %0d, %s load, mass wake", policy_name(test_policy), count,
+                    load);
+  all_cores = '1;
+
+  // Bring up with the ramp limiter at its fastest
+  if (load == "unequal") set_unequal_load();
+  else set_equal_load(200);
+  ramp_reset_values();
+  u_idle.init_done = 1'b0;
+  bring_up_observed(6.0 * NUM_CORES);
+  u_idle.grant_limit = ramp_bound();
+  u_idle.init_done = 1'b1;
+  $display("tb: ramp limiter %0d slots, hold %0d cycles, bucket 0x%0h, refill 0x%0h, grant bound %0d cycles",
+           ramp_max, ramp_time, ramp_size, ramp_rate, ramp_bound());
+
+  // Climb to full power under equal share with no package top, because Power
+  // and Gradient at a count of 1 would take hundreds of periods to get there
+  u_apb.write(REG_CAP_PKG_MAX, 32'h3FFF_FFFF);
+  u_apb.write(REG_CAP_PKG_GAIN, {16'(SETTLE_KI_PKG), 16'(SETTLE_KP_PKG)});
+  u_apb.write(REG_IDLE_TIMEOUT, 32'h1000);
+  u_apb.write(REG_IDLE_WAKE, MASS_WAKE_LEVEL);
+  wait_periods(12);
+
+  // Select the policy and measure full power
+  start_policy(count);
+  if (test_policy != POLICY_POWER && test_policy != POLICY_GRADIENT) begin
+    u_apb.write(REG_POL_COUNT, count);
+  end
+  resync_periods();
+  wait_periods(8);
+  full_watts = recent_watts(4);
+  $display("tb: cycle %0d uncapped package power %.2f W", cycle, full_watts);
+
+  // Cap at 60 % with the settling test's top and let the loop settle
+  u_apb.write(REG_CAP_PKG_MAX, watts_code(1.2 * full_watts));
+  cap_watts = 0.6 * full_watts;
+  trace_watch = 1'b1;
+  set_pkg_cap(cap_watts);
+  wait_periods(30);
+  settled_watts = recent_watts(4);
+  $display("tb: cycle %0d package power %.2f W before the gating, %.2f %% from the cap", cycle,
+           settled_watts, 100.0 * (settled_watts - cap_watts) / cap_watts);
+
+  // Gate every core, then wake all of them in one cycle
+  power_gate(all_cores);
+  $display("tb: cycle %0d every core power-gated", cycle);
+  wait_periods(3);
+  pulse_wake(all_cores, when);
+  wake = when + 1;
+  $display("tb: cycle %0d every core woken", when);
+  wait_idle_all(all_cores, msk_tb_idle_pkg::ST_ACTIVE, 4 * ramp_bound() + 100,
+                "mass wake with the loop on");
+  $display("tb: cycle %0d every core running", cycle);
+
+  // Print the plant power of each period after the wake
+  while (cycle < wake + MASS_WAKE_PERIODS * PERIOD_CYCLES) @(negedge clk);
+  peak = 0.0;
+  peak_period = 0;
+  for (int p = 0; p < int'(MASS_WAKE_PERIODS); p++) begin
+    average = average_power(wake + longint'(p) * PERIOD_CYCLES, PERIOD_CYCLES);
+    $display("wake_policy: period %0d after the wake, package power %.2f W, %.2f %% of the cap", p,
+             average, 100.0 * average / cap_watts);
+    if (average > peak) begin
+      peak = average;
+      peak_period = p;
+    end
+  end
+  $display("wake_policy: cap %.2f W, highest period average %.2f W in period %0d, %.2f %% above the cap",
+           cap_watts, peak, peak_period, 100.0 * (peak - cap_watts) / cap_watts);
+
+  // At most 3 % over the cap and within 1 % in 40 periods, from the wake
+  measure_step(cap_watts, 0.0, wake, MASS_WAKE_PERIODS, label, trimmed);
+  trace_watch = 1'b0;
+  $display("period: %0d periods traced, %0d grants off the testbench controller", trace_periods,
+           trace_mismatches);
+  $display("predictor: %0d periods after two periods of held levels, %0d with a delta, largest %.3f W",
+           still_checked, still_faults, real'(still_worst) / 65536.0);
+  if (trace_periods == 0) report_error("no period traced");
+endtask
+
 // Run a policy test by name
 task automatic run_policy_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "hybrid_trim": test_hybrid_trim();
     "band_cut": test_band_cut();
+    "wake_policy": test_wake_policy();
     "guard_settle": begin
       hybrid_negative = 1'b1;
       test_settle();

@@ -38,6 +38,7 @@ task automatic load_setup(string test_name);
   real exponent;
   real t0;
   real scale;
+  string log_name;
 
   if (!$value$plusargs("build_dir=%s", build_dir)) build_dir = "build/test";
 
@@ -127,13 +128,16 @@ task automatic load_setup(string test_name);
   end
 
   // Take the policy, and put its name in front of the log's unless it is
-  // equal share, so that the checks that find logs by test name keep them apart
+  // equal share, so that the checks that find logs by test name keep them apart.
+  // Runs of one test and policy that differ in other plusargs name their log
+  // with +log=NAME instead.
   if ($value$plusargs("policy=%d", test_policy)) begin
     if (test_policy > POLICY_HYBRID)
       report_error($sformatf("+policy=%0d is no policy", test_policy));
     $display("tb: policy %0d (%s)", test_policy, policy_name(test_policy));
   end
-  if (test_policy == POLICY_EQUAL) open_log(test_name);
+  if ($value$plusargs("log=%s", log_name)) open_log(log_name);
+  else if (test_policy == POLICY_EQUAL) open_log(test_name);
   else open_log({policy_name(test_policy), "_", test_name});
   for (int tag = 0; tag < 3; tag++) log_bank(tag);
 endtask
