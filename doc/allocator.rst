@@ -671,9 +671,10 @@ Output                    Value
 ``pkg_floored``           ``F > G``
 ``rail_floored[r]``       ``F[r] > RB[r]``
 ``thermal_floored[c]``    ``fp[c] > TB[c]``
-``pkg_saturated``         (every core has ``full``, or ``mu``) and ``sum of pf <= G``
+``pkg_saturated``         every core has ``full`` and ``sum of pf <= G``
 ``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
 ``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
+``pkg_moves_used``        ``mu``
 ``pkg_priced``            ``sum of pf``
 ``rail_priced[r]``        ``sum of pf over the rail``
 ``thermal_priced[c]``     ``pf[c]``
@@ -688,16 +689,8 @@ A saturated flag tells the capping loop that its scope has nothing left to
 spend. It stops the loop integrating upward, and it holds the scope's
 integrator at or below the matching priced sum (see *Anti-windup* in the
 chapter *Capping loop*). A scope has nothing left to spend when every core
-of it is at its effective ceiling. The package also has nothing left to
-spend when the moves of Power and Gradient are used up (``mu``). Those
-policies raise at most ``N`` cores by one level in the shares, and the fill
-round raises each core by at most one more. ``mu`` holds when the fill round
-took every raise that its rails let through, so the package remainder
-stopped no raise and no more of the grant could be spent in this period.
-``mu`` does not saturate a rail or thermal scope. Such a scope's integrator
-held at its priced sum gives a budget that refuses the next period's raises
-itself, and the loop would stall below the cap. A core at
-its effective ceiling cannot take more.
+of it is at its effective ceiling. A core at its effective ceiling cannot
+take more.
 That includes a core held below its software ceiling by a thermal, droop or
 idle cap, a power-gated core (its idle cap is 0) and a core held at the wake
 level.
@@ -710,6 +703,17 @@ full raised ``pkg_saturated`` far below the ceilings, and with ``kp_pkg = 0``
 and a limit between the power at level 0 and at level 1 the grant then
 settled just above the floor sum and never rose again, even for a limit of
 100 W.
+
+``pkg_moves_used`` tells the capping loop that Power or Gradient used up
+their moves. Those policies raise at most ``N`` cores by one level in the
+shares, and the fill round raises each core by at most one more. ``mu``
+holds when the fill round took every raise that its rails let through, so
+the package remainder stopped no raise in this allocation. The package
+integrator then takes no upward step, so that it does not wind up while
+the cores climb one level at a time after a mass wake. The flag is raised
+near the cap as well, when the only raises left need a rail lift that waits
+for other cores of the rail, which is why it holds the integrator instead
+of setting it to the priced sum.
 
 The floored flags are judged with every core of the scope at its floor and
 each rail at its floors' own voltage ``kf[r]``, never at the voltage that the

@@ -224,7 +224,7 @@ gains. ``>>>`` is an arithmetic shift (floor).
    package and rails:   p = (kp * e) >>> 8          step = (ki * e) >>> 8
    cores:               p = (kp * e) << 6           step = (ki * e) << 6
 
-   block_up   = saturated[s] or high[s]
+   block_up   = saturated[s] or moved[s] or high[s]
    block_down = floored[s]   or low[s]
    step'      = 0     if step > 0 and block_up
               = 0     if step < 0 and block_down
@@ -243,7 +243,8 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
 ``saturated[s]`` and ``floored[s]`` are the allocator's flags for the scope
 (``budget.pkg_saturated``, ``rail_saturated[r]``, ``thermal_saturated[c]``
-and the matching ``*_floored``), and ``priced[s]`` is what the same
+and the matching ``*_floored``). ``moved[s]`` is ``budget.pkg_moves_used``
+for the package and 0 for every rail and core. ``priced[s]`` is what the same
 allocation priced for the scope (``budget.pkg_priced``, ``rail_priced[r]``
 and ``thermal_priced[c]``), all as latched at the start.
 
@@ -257,8 +258,9 @@ Anti-windup
 
 The integrator is held inside ``[0, top[s]]``, and an integration step is
 dropped only when it would push the scope further into saturation. Upward
-steps are dropped while the previous output was at max or while the
-allocator reports the scope saturated (nothing left to spend). Downward steps
+steps are dropped while the previous output was at max, while the
+allocator reports the scope saturated (nothing left to spend) and, for the
+package, while it reports the moves of Power and Gradient used up. Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
 the scope floored. A floored scope still integrates upward, and a scope at
 max still integrates downward.
@@ -316,14 +318,17 @@ Test                       Sequence and check
 =========================  ==================================================================
 
 The allocator reports a scope saturated when every core of it sits at its
-effective ceiling, which includes the thermal, droop and idle caps, and
-under Power and Gradient the package also when the policy's moves are used
-up (see *Reasons and flags* in the chapter *Budget allocator*). Those
-policies raise a core by at most one level in the shares and one in the
-fill pass, so while the cores climb after a mass wake the grant outruns
-what they can take. With the moves used up the package integrator follows
-the priced sum, and the grant is that sum plus ``p``, which shrinks as the
-power nears the cap. A power-gated core
+effective ceiling, which includes the thermal, droop and idle caps (see
+*Reasons and flags* in the chapter *Budget allocator*). Power and Gradient
+raise a core by at most one level in the shares and one in the fill pass,
+so while the cores climb after a mass wake the grant outruns what they can
+take. The allocator then reports the package's moves used up
+(``pkg_moves_used``), and the package integrator keeps its value instead of
+stepping up. The grant is that value plus ``p``, which shrinks as the power
+nears the cap. The flag does not set the integrator to the priced sum,
+because it is also raised near the cap whenever the fill round took every
+raise that its rails let through, and a priced-sum clamp there held the
+package 1% to 3% below the cap. A power-gated core
 (idle cap 0) and a core held at the wake level count, but a core that is
 only priced at wake activity below its ceiling does not, because it can
 still take more. The proportional term still follows the error in saturated
@@ -500,8 +505,8 @@ the loop leaves the floor as *Recovery from the floor* states.
 The settling tests (``top_settle_*``) run with these gains and print the
 settling time, overshoot and final error of every step. The model holds only
 while the allocation prices close to the grant. Power and Gradient move a
-limited number of cores per period. While their moves are used up the scope
-is saturated and the loop is proportional only (see *Anti-windup*). Once the
+limited number of cores per period. While their moves are used up the
+integrator holds and the loop is proportional only (see *Anti-windup*). Once the
 grant limits the moves the model applies again. An allocation whose price
 jumps by more than 1% of the cap between nearby grants adds a limit cycle
 that the model does not cover, and a smaller ``ki`` then gives less

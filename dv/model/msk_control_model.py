@@ -63,7 +63,7 @@ class PiScope:
 
 
 def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
-            floored=False, priced=None):
+            floored=False, priced=None, moves=False):
     """Run one period of one controller and return its output.
 
     ``scope`` is updated in place. ``core_scope`` selects the thermal
@@ -72,7 +72,8 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     integrator's top is ``priced``, the allocator's priced sum for the
     scope, bounded by ``top``. A scope with both gains 0 holds its integrator
     at ``top``, and a saturated scope whose step is not negative takes its
-    integrator from the priced sum, up or down.
+    integrator from the priced sum, up or down. ``moves`` (the package's
+    used-up moves) drops upward steps only.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -82,7 +83,7 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
         step = (ki * error) >> 8
 
     # Drop a step only when it pushes further into saturation
-    block_up = saturated or scope.high
+    block_up = saturated or moves or scope.high
     block_down = floored or scope.low
     held = step
     if (step > 0 and block_up) or (step < 0 and block_down):
@@ -174,7 +175,8 @@ class CappingLoop:
         error = (cfg.pkg_limit - self.trim) - (pkg_power + pkg_delta)
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
                         cfg.pkg_max, False, flags["pkg_saturated"],
-                        flags["pkg_floored"], flags["pkg_priced"])
+                        flags["pkg_floored"], flags["pkg_priced"],
+                        flags["pkg_moves_used"])
         rails = []
         for rail in range(self.num_rails):
             error = cfg.rail_limit[rail] - (rail_current[rail]
@@ -204,6 +206,7 @@ def empty_flags(num_cores, num_rails):
         "pkg_saturated": False,
         "rail_saturated": [False] * num_rails,
         "thermal_saturated": [False] * num_cores,
+        "pkg_moves_used": False,
         "pkg_priced": 0,
         "rail_priced": [0] * num_rails,
         "thermal_priced": [0] * num_cores,
@@ -921,7 +924,6 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
             "budget": [0] * num_cores,
             "reason": [LIMIT_NONE] * num_cores,
             **empty_flags(num_cores, num_rails),
-            "moves_used": False,
             "price": [0] * num_cores,
             "trim": None,
         }
@@ -1085,7 +1087,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     # wake activity below its ceiling can still take more.
     at_top = [level[c] == ceiling[c] for c in range(num_cores)]
 
-    # With the moves used up the package has nothing left to spend
+    # Power and Gradient whose fill round took every raise
     used = moves_used(policy, fill)
     return {
         "level": level,
@@ -1096,8 +1098,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                          for r in range(num_rails)],
         "thermal_floored": [floor_price[c] > thermal_budget[c]
                             for c in range(num_cores)],
-        "pkg_saturated": ((all(at_top) or used)
-                          and sum(final_price) <= grant),
+        "pkg_saturated": all(at_top) and sum(final_price) <= grant,
+        "pkg_moves_used": used,
         "rail_saturated": [all(at_top[c] for c in cores)
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]
@@ -1114,7 +1116,6 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "rail_floor_price": rail_floor,
         "share": pkg_share,
         "band": band,
-        "moves_used": used,
         "bound": bound,
         "own": own,
         "planned": planned,

@@ -288,6 +288,7 @@ def flag_fields(words, num_cores, num_rails):
         "rail_floored": bits(words[7], num_rails),
         "thermal_saturated": bits(words[9], num_cores),
         "thermal_floored": bits(words[10], num_cores),
+        "pkg_moves_used": words[-2] == "moves" and words[-1] == "1",
     }
 
 
@@ -357,13 +358,13 @@ class ScopeChain:
         self.state = cm.PiScope(integrator=top)
 
     def step(self, error, saturated, floored, kp, ki, top, core_scope,
-             priced):
+             priced, moves=False):
         """Run one period; return the output, or None without a state."""
         if self.state is None or error is None:
             self.state = None
             return None
         return cm.pi_step(self.state, error, kp, ki, top, core_scope,
-                          saturated, floored, priced)
+                          saturated, floored, priced, moves)
 
 
 class Checker:
@@ -836,7 +837,7 @@ class Checker:
         grant = package.step(
             error, flags["pkg_saturated"], flags["pkg_floored"],
             gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
-            flags["pkg_priced"])
+            flags["pkg_priced"], flags["pkg_moves_used"])
 
         # Rail scopes
         rail_budget = []

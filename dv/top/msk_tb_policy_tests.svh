@@ -480,6 +480,7 @@ longint unsigned trace_power;
 longint unsigned trace_limit;
 longint unsigned trace_priced_in;
 bit trace_saturated_in;
+bit trace_moves_in;
 bit trace_floored_in;
 int unsigned trace_moving;
 longint signed trace_delta;
@@ -609,7 +610,7 @@ function automatic void trace_step();
   end else if (trace_saturated_in && step >= 0) begin
     trace_integrator = top;
   end else begin
-    if ((step > 0 && (trace_saturated_in || trace_high)) ||
+    if ((step > 0 && (trace_saturated_in || trace_moves_in || trace_high)) ||
         (step < 0 && (trace_floored_in || trace_low))) begin
       step = 0;
     end
@@ -658,12 +659,12 @@ endfunction
 // Print the period's line once its allocation is out
 function automatic void trace_print();
   $display(
-      "period: cycle %0d set point %.3f W grant %.3f W integrator %.3f W priced %.3f W measured %.3f W delta %.3f W saturated %0d floored %0d moving %0d",
+      "period: cycle %0d set point %.3f W grant %.3f W integrator %.3f W priced %.3f W measured %.3f W delta %.3f W saturated %0d moves used %0d floored %0d moving %0d",
       trace_start, real'(longint'(trace_limit) - longint'(trace_trim)) / 65536.0,
       real'(trace_grant) / 65536.0, real'(trace_integrator) / 65536.0,
       real'(u_dut.budget.pkg_priced) / 65536.0, real'(trace_power) / 65536.0,
-      real'(trace_delta) / 65536.0, u_dut.budget.pkg_saturated, u_dut.budget.pkg_floored,
-      trace_moving);
+      real'(trace_delta) / 65536.0, u_dut.budget.pkg_saturated, u_dut.budget.pkg_moves_used,
+      u_dut.budget.pkg_floored, trace_moving);
   trace_periods++;
 endfunction
 
@@ -752,6 +753,7 @@ always @(posedge clk) begin
       trace_limit = trace_pkg_limit;
       trace_priced_in = u_dut.budget.pkg_priced;
       trace_saturated_in = u_dut.budget.pkg_saturated;
+      trace_moves_in = u_dut.budget.pkg_moves_used;
       trace_floored_in = u_dut.budget.pkg_floored;
       trace_moving = moving_cores();
       if (!price_armed) begin

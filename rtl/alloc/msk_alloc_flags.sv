@@ -17,7 +17,6 @@ module msk_alloc_flags
     input power_t start_price[NUM_CORES],
     input power_t core_budget[NUM_CORES],
     input limit_e binding[NUM_CORES],
-    input logic moves_used,
     input level_t ceil_level[NUM_CORES],
     input level_t floor_level[NUM_CORES],
     input power_t thermal[NUM_CORES],
@@ -71,11 +70,10 @@ module msk_alloc_flags
     end
   end
 
-  // Check saturation against the final prices. Once the moves of Power and
-  // Gradient are used up the package can spend no more in this period.
+  // Check saturation against the final prices
   always_ff @(posedge clk) begin
     if (sat_capture) begin
-      pkg_saturated <= ((&full) || moves_used) && (BUDGET_W'(final_total) <= grant);
+      pkg_saturated <= (&full) && (BUDGET_W'(final_total) <= grant);
       pkg_priced <= final_total;
       rail_priced <= final_rail;
       for (int r = 0; r < NUM_RAILS; r++) begin

@@ -44,6 +44,7 @@ module msk_alloc_output
     output logic pkg_saturated,
     output logic [NUM_RAILS-1:0] rail_saturated,
     output logic [NUM_CORES-1:0] thermal_saturated,
+    output logic pkg_moves_used,
     output budget_t pkg_priced,
     output budget_t rail_priced[NUM_RAILS],
     output power_t thermal_priced[NUM_CORES]
@@ -68,7 +69,6 @@ module msk_alloc_output
       .start_price(price),
       .core_budget(core_budget),
       .binding(binding),
-      .moves_used(moves_used),
       .ceil_level(ceil_l),
       .floor_level(floor_l),
       .thermal(thermal_l),
@@ -128,6 +128,7 @@ module msk_alloc_output
       pkg_saturated <= 1'b0;
       rail_saturated <= '0;
       thermal_saturated <= '0;
+      pkg_moves_used <= 1'b0;
       pkg_priced <= '0;
       for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
       for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;
@@ -145,6 +146,7 @@ module msk_alloc_output
         pkg_saturated <= pkg_sat_n;
         rail_saturated <= rail_sat_n;
         thermal_saturated <= thermal_sat_n;
+        pkg_moves_used <= moves_used;
         pkg_priced <= BUDGET_W'(pkg_priced_n);
         for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= BUDGET_W'(rail_priced_n[r]);
         for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= final_price[c];
@@ -160,6 +162,7 @@ module msk_alloc_output
         pkg_saturated <= 1'b0;
         rail_saturated <= '0;
         thermal_saturated <= '0;
+        pkg_moves_used <= 1'b0;
         pkg_priced <= '0;
         for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
         for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;

@@ -637,6 +637,7 @@ module msk_budget_allocator
       .pkg_saturated(budget.pkg_saturated),
       .rail_saturated(budget.rail_saturated),
       .thermal_saturated(budget.thermal_saturated),
+      .pkg_moves_used(budget.pkg_moves_used),
       .pkg_priced(budget.pkg_priced),
       .rail_priced(budget.rail_priced),
       .thermal_priced(budget.thermal_priced)

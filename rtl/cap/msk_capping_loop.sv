@@ -58,6 +58,7 @@ module msk_capping_loop
   temp_t [NUM_CORES-1:0] snap_temp;
   logic snap_pkg_floored;
   logic snap_pkg_saturated;
+  logic snap_pkg_moves_used;
   logic [NUM_RAILS-1:0] snap_rail_floored;
   logic [NUM_RAILS-1:0] snap_rail_saturated;
   logic [NUM_CORES-1:0] snap_core_floored;
@@ -188,6 +189,7 @@ module msk_capping_loop
       snap_temp <= '0;
       snap_pkg_floored <= 1'b0;
       snap_pkg_saturated <= 1'b0;
+      snap_pkg_moves_used <= 1'b0;
       snap_rail_floored <= '0;
       snap_rail_saturated <= '0;
       snap_core_floored <= '0;
@@ -221,6 +223,7 @@ module msk_capping_loop
       snap_temp <= temp.temp;
       snap_pkg_floored <= budget.pkg_floored;
       snap_pkg_saturated <= budget.pkg_saturated;
+      snap_pkg_moves_used <= budget.pkg_moves_used;
       snap_rail_floored <= budget.rail_floored;
       snap_rail_saturated <= budget.rail_saturated;
       snap_core_floored <= budget.thermal_floored;
@@ -391,7 +394,7 @@ module msk_capping_loop
     op_kp = snap_kp_pkg;
     op_ki = snap_ki_pkg;
     op_max = snap_pkg_max;
-    op_block_up = snap_pkg_saturated;
+    op_block_up = snap_pkg_saturated || snap_pkg_moves_used;
     op_block_down = snap_pkg_floored;
     op_clamp = snap_pkg_saturated;
     op_priced = snap_pkg_priced;

@@ -19,6 +19,8 @@ interface msk_budget_if #(
   logic pkg_saturated;
   logic [NUM_RAILS-1:0] rail_saturated;
   logic [NUM_CORES-1:0] thermal_saturated;
+  // Power and Gradient spent every move they had, so the package holds its integrator
+  logic pkg_moves_used;
 
   // Priced sums of the allocation, for the integrator clamp
   budget_t pkg_priced;
@@ -48,6 +50,7 @@ interface msk_budget_if #(
       input pkg_saturated,
       input rail_saturated,
       input thermal_saturated,
+      input pkg_moves_used,
       input pkg_priced,
       input rail_priced,
       input thermal_priced,
@@ -70,6 +73,7 @@ interface msk_budget_if #(
       output pkg_saturated,
       output rail_saturated,
       output thermal_saturated,
+      output pkg_moves_used,
       output pkg_priced,
       output rail_priced,
       output thermal_priced,
@@ -89,6 +93,7 @@ interface msk_budget_if #(
       input pkg_saturated,
       input rail_saturated,
       input thermal_saturated,
+      input pkg_moves_used,
       input pkg_priced,
       input rail_priced,
       input thermal_priced,

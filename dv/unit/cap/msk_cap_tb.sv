@@ -118,8 +118,9 @@ module msk_cap_tb
   function automatic void model_period(bit use_pred);
     for (int s = 0; s < NUM_SCOPES; s++) begin
       longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, raw_step, step, integ, sum;
-      bit thermal, saturated, floored, block_up, block_down;
+      bit thermal, saturated, floored, moves, block_up, block_down;
       thermal = 0;
+      moves = 0;
       if (s == 0) begin
         limit = longint'(cfg.pkg_limit) - model_trim;
         meas = longint'(est.pkg_power);
@@ -128,6 +129,7 @@ module msk_cap_tb
         ki = longint'(cfg.ki_pkg);
         top = longint'(cfg.pkg_max);
         saturated = budget.pkg_saturated;
+        moves = budget.pkg_moves_used;
         floored = budget.pkg_floored;
         priced = longint'(budget.pkg_priced);
       end else if (s < 1 + NUM_RAILS) begin
@@ -164,7 +166,7 @@ module msk_cap_tb
       if (step >= 64'sh4000_0000 || step < -64'sh4000_0000) branch_count[7]++;
       raw_step = step;
       integ = model_fresh ? top : model_integ[s];
-      block_up = saturated || (!model_fresh && model_high[s]);
+      block_up = saturated || moves || (!model_fresh && model_high[s]);
       block_down = floored || (!model_fresh && model_low[s]);
       if (step > 0 && block_up) begin
         step = 0;
@@ -309,6 +311,7 @@ module msk_cap_tb
     for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400 + c);
     budget.pkg_floored = 0;
     budget.pkg_saturated = 0;
+    budget.pkg_moves_used = 0;
     budget.rail_floored = '0;
     budget.rail_saturated = '0;
     budget.thermal_floored = '0;
@@ -422,6 +425,53 @@ module msk_cap_tb
     wait_valid();
     if (longint'(budget.pkg_grant) >= held_grant)
       fail("integrator held a decrease while saturated");
+  endtask
+
+  // The moves flag stops upward steps of the package without the clamp
+  task automatic test_windup_moves();
+    longint held_grant;
+    longint rise_first;
+    longint step;
+    $display("windup moves: package wound down from max, limit above the measurement");
+    cfg.kp_pkg = 16'd0;
+    cfg.ki_pkg = 16'd64;
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    est.pkg_power = pkg_power_t'(80 * WATT);
+    cfg.loop_en = 1;
+    repeat (20) wait_valid();
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    budget.pkg_moves_used = 1;
+    budget.pkg_priced = budget_t'(5 * WATT);
+    wait_valid();
+    wait_valid();
+    held_grant = longint'(budget.pkg_grant);
+    if (held_grant >= 200 * WATT) fail("package grant at max before the moves hold");
+    if (held_grant <= 5 * WATT) fail("moves flag clamped the grant to the priced sum");
+    $display("windup moves: grant %.3f W held with the flag set, priced sum 5 W",
+             real'(held_grant) / WATT);
+    repeat (5) begin
+      wait_valid();
+      if (longint'(budget.pkg_grant) != held_grant)
+        fail($sformatf("grant %0d moved while the moves were used up, expected %0d",
+                       budget.pkg_grant, held_grant));
+    end
+    $display("windup moves: flag cleared, the grant rises by ki times the error");
+    budget.pkg_moves_used = 0;
+    step = (64 * (100 * WATT - 80 * WATT)) >>> 8;
+    wait_valid();
+    rise_first = longint'(budget.pkg_grant);
+    wait_valid();
+    if (!(rise_first inside {held_grant, held_grant + step}) ||
+        longint'(budget.pkg_grant) != rise_first + step)
+      fail($sformatf("grants %0d and %0d after the flag cleared, expected steps of %0d from %0d",
+                     rise_first, budget.pkg_grant, step, held_grant));
+    $display("windup moves: flag set with a measurement above the limit, the grant falls");
+    budget.pkg_moves_used = 1;
+    held_grant = longint'(budget.pkg_grant);
+    cfg.pkg_limit = budget_t'(60 * WATT);
+    wait_valid();
+    wait_valid();
+    if (longint'(budget.pkg_grant) >= held_grant) fail("moves flag held a decrease");
   endtask
 
   task automatic test_windup_priced();
@@ -818,6 +868,7 @@ module msk_cap_tb
     for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'($urandom);
     budget.pkg_floored   = $urandom_range(0, 3) == 0;
     budget.pkg_saturated = $urandom_range(0, 3) == 0;
+    budget.pkg_moves_used = $urandom_range(0, 3) == 0;
     for (int r = 0; r < NUM_RAILS; r++) begin
       budget.rail_floored[r] = $urandom_range(0, 3) == 0;
       budget.rail_saturated[r] = $urandom_range(0, 3) == 0;
@@ -1036,6 +1087,7 @@ module msk_cap_tb
       "period": test_period();
       "step": test_step();
       "windup_high": test_windup_high();
+      "windup_moves": test_windup_moves();
       "windup_low": test_windup_low();
       "windup_priced": test_windup_priced();
       "zero_gain": test_zero_gain();
