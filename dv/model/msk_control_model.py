@@ -817,7 +817,8 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
         rail_level[r] += lifted[r]
     return {
         "start": start, "up": up_price, "volt": volt_price,
-        "charge": charge, "payer": payer, "rail_ok": rail_ok,
+        "charge": charge, "payer": payer, "eligible": eligible,
+        "rail_ok": rail_ok,
         "accepted": accepted, "lifted": lifted, "price": new_price,
     }
 
@@ -1123,6 +1124,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
         "rail_extra": extra,
         "core_budget": budget,
         "searched": searched,
+        "fill_eligible": fill["eligible"],
+        "fill_rail_ok": fill["rail_ok"],
         "fill_accepted": fill["accepted"],
         "trim": candidate if kept else None,
     }

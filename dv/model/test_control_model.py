@@ -259,25 +259,22 @@ def test_band_rail_water():
               not fits(result, inside, rails, [LARGE] * NUM_CORES))
 
 
-def raise_keys(bank, levels, power, gradient=None):
-    """Raise order and prefix keys by hand: raisable cores first (below
-    ceiling 15), then by gradient, power and index, summing the raise
-    costs along the order."""
-    ranked = sorted(range(NUM_CORES), key=lambda c: (
-        levels[c] >= 15, gradient[c] if gradient else 0, power[c], c))
-    keys = {}
-    running = 0
-    for c in ranked:
-        running += max(bank["raise"][c] - bank["hold"][c], 0)
-        keys[c] = running
-    return ranked, keys
+def flat_price(core, level, rail_level):
+    """A price of 10 per level and 1 per rail voltage step."""
+    return 10 * level + rail_level
 
 
-def cheapest_raise(bank, levels):
-    """mc by hand: the cheapest raise of a core below the top of its rail."""
-    tops = [max(levels[r * 8:r * 8 + 8]) for r in range(NUM_RAILS)]
-    return min(max(bank["raise"][c] - bank["hold"][c], 0)
-               for c in range(NUM_CORES) if levels[c] < tops[c // 8])
+def fill_with(levels, rail_levels, grant, rail_budget, ceiling=None):
+    """Fill round at rotation 0 on copies of the levels."""
+    ceiling = ceiling or [15] * NUM_CORES
+    return cm.fill_round(list(levels), list(rail_levels), ceiling,
+                         [LARGE] * NUM_CORES, grant, rail_budget, flat_price,
+                         0)
+
+
+def moves_by_policy(fill):
+    """mu of the fill under every policy."""
+    return [cm.moves_used(policy, fill) for policy in range(6)]
 
 
 def saturation(result):
@@ -287,150 +284,156 @@ def saturation(result):
 
 
 def test_moves_used():
-    """mu of Power and Gradient, and the saturated flags it raises, against
-    values worked out from the raise order, the remainder and the band."""
-    cfg = config()
-    activity = [0x6000] * NUM_CORES
-    levels = [4, 5, 6, 7] * 4
-    power = [0] * NUM_CORES
-    bank = bank_for(cfg, activity, levels)
-    floors = floor_sum(cfg, activity)
-    held = sum(bank["hold"])
-    order, keys = raise_keys(bank, levels, power)
-    cheapest = cheapest_raise(bank, levels)
+    """mu on hand-built fill rounds, then the saturated flags it raises in
+    whole allocations."""
+    only_moves = [False, False, True, True, False, False]
     every = [True] * NUM_CORES
-    power_run = dict(policy=cm.POLICY_POWER, bank=bank)
+    none = [False] * NUM_CORES
 
-    # Check the setting: raises cost something and the first two leave the band
-    check("mu: every raise costs something",
-          all(keys[order[i]] < keys[order[i + 1]] for i in range(15)))
-    check("mu: two raises reach the cheapest raise",
-          keys[order[1]] >= cheapest,
-          f"({keys[order[1]]} against {cheapest} codes)")
+    # Raise cores at level 5 under rails at 8. Each costs 10 on a price of
+    # 58 and lifts no rail.
+    levels = [5] * NUM_CORES
+    rails = [8, 8]
+    held = 58 * NUM_CORES
+    rail_held = 58 * 8
+    fill = fill_with(levels, rails, held + 160, [LARGE, LARGE])
+    check("fill: every raise costs 10",
+          fill["charge"] == [10] * NUM_CORES and not any(fill["payer"]))
+    check("fill: every raise taken",
+          fill["rail_ok"] == every and fill["accepted"] == every)
+    check("fill: mu only under Power and Gradient",
+          moves_by_policy(fill) == only_moves)
 
-    # Count of 1 stops a second raise that fits
-    grant = floors + held + keys[order[1]]
-    result = run(cfg, activity, levels, grant, count=1, **power_run)
-    check("mu: count stops a raise that fits", result["moves_used"])
-    check("mu: one core raised", result["share"][order[0]]
-          == bank["raise"][order[0]] and all(
-              result["share"][c] == bank["hold"][c] for c in order[1:]))
-    check("mu: every scope saturated below the ceilings",
-          saturation(result) == (True, [True, True], every)
-          and max(result["level"]) < 15,
-          f"(levels {result['level']})")
+    # Leave the package one code short of the last raise
+    fill = fill_with(levels, rails, held + 159, [LARGE, LARGE])
+    check("fill: the package refuses the last raise",
+          fill["rail_ok"] == every
+          and fill["accepted"] == every[:15] + [False])
+    check("fill: a package refusal clears mu",
+          moves_by_policy(fill) == [False] * 6)
 
-    # The same count with a second raise one code short of fitting
-    result = run(cfg, activity, levels, grant - 1, count=1, **power_run)
-    check("mu: clear when the core past the count does not fit",
-          not result["moves_used"] and not result["pkg_saturated"]
-          and result["share"][order[0]] == bank["raise"][order[0]])
+    # Give rail 1 room for seven of its eight raises
+    short_rail = [LARGE, rail_held + 79]
+    fill = fill_with(levels, rails, held + 160, short_rail)
+    check("fill: rail 1 refuses core 15",
+          fill["rail_ok"] == every[:15] + [False]
+          and fill["accepted"] == fill["rail_ok"])
+    check("fill: a rail refusal keeps mu",
+          moves_by_policy(fill) == only_moves)
+    fill = fill_with(levels, rails, held + 149, short_rail)
+    check("fill: the package refuses core 14 past the rail's refusal",
+          fill["accepted"] == every[:14] + [False, False])
+    check("fill: a rail refusal does not hide a package refusal",
+          moves_by_policy(fill) == [False] * 6)
 
-    # Every raisable core raised, with the count at the field's maximum
-    grant = floors + held + keys[order[-1]] + (1 << 16)
-    result = run(cfg, activity, levels, grant, count=63, **power_run)
-    check("mu: every raisable core raised", result["moves_used"]
-          and result["share"] == bank["raise"]
-          and saturation(result) == (True, [True, True], every))
+    # Hold every core at its ceiling
+    fill = fill_with(levels, rails, held, [LARGE, LARGE], ceiling=levels)
+    check("fill: no eligible core",
+          not any(fill["eligible"]) and not any(fill["rail_ok"]))
+    check("fill: mu holds without a raise",
+          moves_by_policy(fill) == only_moves)
 
-    # The remainder stops the fourth raise of a count of 4
-    grant = floors + held + keys[order[3]] - 1
-    result = run(cfg, activity, levels, grant, count=4, **power_run)
-    check("mu: the remainder stops a raise", not result["moves_used"]
-          and not result["band"] and saturation(result)
-          == (False, [False, False], [False] * NUM_CORES))
+    # Lift rail 0 from level 8. Its payer is charged 11 + 8 - 1 = 18 and
+    # its other cores 99 - 89 = 10.
+    lifted = [8] * 8 + [5] * 8
+    held = 88 * 8 + 58 * 8
+    fill = fill_with(lifted, rails, held + 168, [LARGE, LARGE])
+    check("fill: the lift's charges",
+          fill["charge"] == [18] + [10] * 15
+          and fill["payer"] == [True] + [False] * 15)
+    check("fill: the lift and every raise taken",
+          fill["accepted"] == every and fill["lifted"] == [True, False]
+          and moves_by_policy(fill) == only_moves)
+    fill = fill_with(lifted, rails, held + 167, [LARGE, LARGE])
+    check("fill: the package refuses core 15 after the lift",
+          fill["accepted"] == every[:15] + [False]
+          and moves_by_policy(fill) == [False] * 6)
 
-    # Count of 0 with a first core that fits
-    grant = floors + held + keys[order[0]]
-    result = run(cfg, activity, levels, grant, count=0, **power_run)
-    check("mu: count 0 with a fitting first core", result["moves_used"]
-          and result["share"] == bank["hold"]
-          and result["pkg_saturated"])
+    # Leave rail 0 one code short of its payer
+    fill = fill_with(lifted, rails, held + 80, [88 * 8 + 17, LARGE])
+    check("fill: rail 0 refuses its payer and its other cores",
+          fill["rail_ok"] == none[:8] + every[8:]
+          and fill["accepted"] == fill["rail_ok"]
+          and fill["lifted"] == [False, False])
+    check("fill: mu with a whole rail refused",
+          moves_by_policy(fill) == only_moves)
 
-    # Held above the remainder: the cut and the fallback to equal share
-    saving = sum(bank["saving"][c] for c in range(NUM_CORES)
-                 if levels[c] == 7)
-    cut = floors + held - saving // 2
-    fallback = floors + held - saving - (1 << 16)
-    for name, grant in (("cut", cut), ("fallback", fallback)):
-        result = run(cfg, activity, levels, grant, count=4, **power_run)
-        check(f"mu: clear in the {name}", not result["moves_used"]
-              and not result["pkg_saturated"])
-
-    # Other policies with the grant that saturates Power
-    grant = floors + held + keys[order[1]]
-    for policy in (cm.POLICY_EQUAL, cm.POLICY_PRIORITY, cm.POLICY_DEMAND,
-                   cm.POLICY_HYBRID):
-        result = run(cfg, activity, levels, grant, count=1, policy=policy,
+    # Allocate on held levels 4 to 7 with rail 1 at its ceilings
+    cfg = config()
+    cfg.sw_ceiling = [15] * 8 + [4, 5, 6, 7] * 2
+    activity = [0x6000] * NUM_CORES
+    steps = [4, 5, 6, 7] * 4
+    bank = bank_for(cfg, activity, steps)
+    floors = floor_sum(cfg, activity)
+    ample = floors + bank["hold_total"] + 400000
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        result = run(cfg, activity, steps, ample, policy=policy, count=2,
                      bank=bank)
-        check(f"mu: clear under policy {policy}", not result["moves_used"]
-              and not result["pkg_saturated"]
-              and max(result["level"]) < 15)
+        accepted = result["fill_accepted"]
+        check(f"mu {policy}: the fill round took every raise",
+              any(accepted) and accepted == result["fill_rail_ok"])
+        check(f"mu {policy}: the package saturates below the ceilings",
+              result["moves_used"] and result["pkg_saturated"]
+              and max(result["level"][:8]) < 15,
+              f"(levels {result['level']})")
+        check(f"mu {policy}: only the rail at its ceilings saturates",
+              saturation(result)[1:] == ([False, True],
+                                         none[:8] + every[8:]))
 
-    # A core held at its ceiling ties its rail limit and so binds the rail
-    topped = list(levels)
-    topped[15] = 15
-    top_bank = bank_for(cfg, activity, topped)
-    top_order, top_keys = raise_keys(top_bank, topped, power)
-    grant = floors + sum(top_bank["hold"]) + top_keys[top_order[14]] + 1000
-    result = run(cfg, activity, topped, grant, count=15,
-                 policy=cm.POLICY_POWER, bank=top_bank)
-    check("mu: a core at its ceiling ties the rail",
-          result["moves_used"] and result["bound"][15] == cm.LIMIT_RAIL
-          and saturation(result) == (True, [True, False], every))
+    # Stop the fill round part way
+    short = floors + bank["hold_total"] + 100000
+    for policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        result = run(cfg, activity, steps, short, policy=policy, count=2,
+                     bank=bank)
+        refused = [ok and not taken for ok, taken
+                   in zip(result["fill_rail_ok"], result["fill_accepted"])]
+        check(f"mu {policy}: the package refuses a raise", any(refused))
+        check(f"mu {policy}: clear after a package refusal",
+              not result["moves_used"] and not result["pkg_saturated"])
 
-    # Inside the band: a cheap raise that lifts its rail comes first
-    light = list(activity)
-    light[3] = 0x800
-    order_power = [1 + c for c in range(NUM_CORES)]
-    order_power[3] = 0
-    band_bank = bank_for(cfg, light, levels, power=order_power)
-    band_order, band_keys = raise_keys(band_bank, levels, order_power)
-    band_cheapest = cheapest_raise(band_bank, levels)
-    check("mu: the first raise is below the cheapest raise",
-          band_order[0] == 3 and band_keys[3] < band_cheapest,
-          f"({band_keys[3]} against {band_cheapest} codes)")
-    grant = floor_sum(cfg, light) + sum(band_bank["hold"]) + band_keys[3]
-    result = run(cfg, light, levels, grant, count=0,
-                 policy=cm.POLICY_POWER, bank=band_bank)
-    check("mu: clear inside the band", result["band"]
-          and not result["moves_used"] and not result["pkg_saturated"])
-
-    # Gradient ranks by the change of power, here falling with the index
-    previous = [100 * c for c in range(NUM_CORES)]
-    window = [50 * c for c in range(NUM_CORES)]
-    gradient = [w - p for w, p in zip(window, previous)]
-    slope_bank = bank_for(cfg, activity, levels, power=window,
-                          previous=previous)
-    slope_order, slope_keys = raise_keys(slope_bank, levels, window,
-                                         gradient)
-    check("gradient: the last core ranks first", slope_order[0] == 15)
-    for count, offset, expected in ((2, 0, True), (3, -1, False)):
-        grant = floors + held + slope_keys[slope_order[2]] + offset
-        result = run(cfg, activity, levels, grant, count=count,
-                     policy=cm.POLICY_GRADIENT, bank=slope_bank)
-        check(f"gradient: count {count}, mu {expected}",
-              result["moves_used"] == expected
-              and not result["band"]
-              and result["pkg_saturated"] == expected)
-
-    # A rail cut to its floor sum and a core cut below its held price bind
-    # their own scopes, which stay unsaturated under mu
+    # Cut rail 0 below its held sum on equal levels. The fill round then
+    # takes every raise that the rails let through under every policy.
+    cfg = config()
+    flat = [6] * NUM_CORES
+    bank = bank_for(cfg, activity, flat)
+    floors = floor_sum(cfg, activity)
     pricer = cm.Pricer(cfg)
     floor_price = [pricer.price(a, TEMP, 0, 0) for a in activity]
-    rails = [LARGE, sum(floor_price[8:])]
-    thermal = [LARGE] * NUM_CORES
-    thermal[2] = floor_price[2] + bank["hold"][2] - 1
-    grant = floors + held + keys[order[1]]
-    result = run(cfg, activity, levels, grant, rail_budget=rails,
-                 thermal=thermal, count=1, **power_run)
-    expected = list(every)
-    expected[2] = False
-    check("mu: rail and thermal bound cores",
-          result["moves_used"] and not any(result["rail_floored"])
-          and not any(result["thermal_floored"])
-          and saturation(result) == (True, [True, False], expected),
-          f"(bound {result['bound']})")
+    cut = [sum(floor_price[:8]) + bank["rail_hold"][0] - 8000, LARGE]
+    grant = floors + bank["hold_total"] + 200000
+    for policy in range(6):
+        result = run(cfg, activity, flat, grant, rail_budget=cut,
+                     policy=policy, count=2, bank=bank)
+        eligible = result["fill_eligible"]
+        rail_ok = result["fill_rail_ok"]
+        check(f"rail cut {policy}: rail 0 refuses a raise",
+              any(e and not ok for e, ok in zip(eligible, rail_ok)))
+        check(f"rail cut {policy}: the package takes every other raise",
+              result["fill_accepted"] == rail_ok)
+        used = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+        check(f"rail cut {policy}: mu {used}",
+              result["moves_used"] == used
+              and saturation(result) == (used, [False, False], none),
+              f"(levels {result['level']})")
+
+    # Hold every thermal budget at the floor price, so no raise fits. The
+    # package saturates under mu only while the floors fit the grant.
+    cfg = config(0)
+    bank = bank_for(cfg, activity, flat)
+    for offset in (-1, 0):
+        for policy in range(6):
+            result = run(cfg, activity, flat, floors + offset,
+                         thermal=floor_price, policy=policy, count=2,
+                         bank=bank)
+            used = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+            check(f"no raise {policy}, grant {offset:+d}: setting",
+                  not any(result["fill_eligible"])
+                  and result["pkg_floored"] == (offset < 0)
+                  and max(result["level"]) == 0)
+            check(f"no raise {policy}, grant {offset:+d}: flags",
+                  result["moves_used"] == used
+                  and saturation(result) == (used and offset == 0,
+                                             [False, False], none))
 
 
 def window_at(cfg, levels, activity):

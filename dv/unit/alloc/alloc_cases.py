@@ -368,20 +368,6 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                    and bank["raise"][c] > bank["hold"][c]
                    for c in range(cores)):
                 tags.add("band_stops_raise" if result["band"] else "raised")
-
-            # Name what stopped the raise, from the ranks and keys alone
-            raisable = [c for c in range(cores) if bank["can_raise"][c]]
-            past = [c for c in raisable if ranks[c] == count]
-            short = any(keys[c] > remainder - held for c in raisable
-                        if ranks[c] < count)
-            if result["band"]:
-                tags.add("band_holds_raise")
-            elif short or (past and keys[past[0]] > remainder - held):
-                tags.add("remainder_stops_raise")
-            elif past:
-                tags.add("count_stops_raise")
-            else:
-                tags.add("all_raised")
         else:
             cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
                    for c in range(cores)]
@@ -397,20 +383,25 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
             tags.add("levels_held")
     tags.add("moves_used" if result["moves_used"] else "not_moves_used")
 
-    # A scope that bound a core stays unsaturated while the others saturate
-    bound = result["bound"]
-    rail_bound = [any(bound[c] == cm.LIMIT_RAIL
-                      for c in range(r * PER_RAIL, (r + 1) * PER_RAIL))
-                  for r in range(cores // PER_RAIL)]
-    saturated = result["rail_saturated"]
-    if any(rail_bound) and any(saturated) and all(
-            saturated[r] != rail_bound[r] for r in range(len(saturated))):
-        tags.add("rail_bound_unsaturated")
-    hot = [bound[c] == cm.LIMIT_THERMAL for c in range(cores)]
-    saturated = result["thermal_saturated"]
-    if any(hot) and any(saturated) and all(
-            saturated[c] != hot[c] for c in range(cores)):
-        tags.add("thermal_bound_unsaturated")
+    # Name the fill raises refused by a rail or by the package
+    eligible = result["fill_eligible"]
+    rail_ok = result["fill_rail_ok"]
+    accepted = result["fill_accepted"]
+    if any(e and not ok for e, ok in zip(eligible, rail_ok)):
+        tags.add("rail_refused")
+    if any(ok and not taken for ok, taken in zip(rail_ok, accepted)):
+        tags.add("package_refused")
+    elif any(rail_ok):
+        tags.add("fill_took_all")
+
+    # Mark a package saturated below the ceilings
+    if result["pkg_saturated"] and any(
+            limits.active[c] and result["level"][c] < limits.ceiling[c]
+            for c in range(cores)):
+        tags.add("saturated_below_ceiling")
+    if not any(result["rail_saturated"]):
+        tags.add("rails_unsaturated")
+
     if policy == cm.POLICY_DEMAND:
         tags.add("r_below_h" if remainder < bank["demand_total"]
                  else "r_at_h")
@@ -1097,61 +1088,47 @@ def directed(build, cores, rails, jobs, seed):
     script.settled("trim_hot_first", leading,
                    ("trim", "trim_hot_rail", "trim_hot_first"))
 
-    # Power and Gradient woken at low levels under a large grant, where the
-    # count or the last raisable core ends the raise and every scope that
-    # bound no core saturates
+    # Wake Power and Gradient at low levels under a large grant. The fill
+    # round takes every raise, and only the package saturates.
     woke = [int(x) for x in rng.integers(0, 4, cores)]
     wide = dict(committed=woke, level=woke, sw_floor=[0] * cores,
                 grant=int(3.0 * cores * WATT),
                 thermal_budget=[POWER_MAX] * cores,
                 rail_budget=[(1 << 30) - 1] * rails)
-    used = ("count_stops_raise", "moves_used", "pkg_saturated",
-            "rail_saturated")
+    used = ("fill_took_all", "moves_used", "pkg_saturated",
+            "saturated_below_ceiling", "rails_unsaturated")
     case("power_moves_used", used, policy=cm.POLICY_POWER, pol_count=1,
          **wide)
     step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
     case("gradient_moves_used", used, policy=cm.POLICY_GRADIENT,
          pol_count=1, power=step, **wide)
 
-    # The count at the field's maximum with the last core at its ceiling,
-    # so that every raisable core is raised in both builds
-    topped = list(woke)
-    topped[-1] = 3
-    case("power_all_raised",
-         ("all_raised", "moves_used", "pkg_saturated", "rail_saturated"),
-         policy=cm.POLICY_POWER, pol_count=63,
-         **dict(wide, committed=topped, level=topped,
-                sw_ceiling=[15] * (cores - 1) + [3]))
-
-    # A grant that stops the fourth raise of a count of 8
-    def fourth_raise(bank, floor_sum):
-        fourth = bank["power_rank"].index(3)
+    # Leave the fill round too little for all its raises
+    def short_fill(bank, floor_sum):
         return (floor_sum + bank["hold_total"]
-                + bank["power_key"][fourth] - 1)
-    case("power_grant_limited",
-         ("remainder_stops_raise", "not_moves_used", "not_saturated",
-          "outside_band"),
-         policy=cm.POLICY_POWER, pol_count=8, plan_grant=fourth_raise,
+                + 4 * bank["cheapest_raise"])
+    case("power_package_refused",
+         ("package_refused", "not_moves_used", "not_saturated"),
+         policy=cm.POLICY_POWER, pol_count=1, plan_grant=short_fill,
          **dict(wide, grant=0))
 
-    # Under mu, one rail held to half its held sum binds its cores, and one
-    # core held to half its held price binds itself
-    bound = base_inputs(rng, cores, rails)
-    bound.update(policy=cm.POLICY_POWER, pol_count=1, **wide)
-    bound["committed"] = list(bound["committed"])
-    bound["committed"][1] = 3
-    bank, floor_sum = plan(bound, cores)
-    fp = floor_prices(bound, cores)
-    low_rail = dict(bound, rail_budget=list(bound["rail_budget"]))
-    low_rail["rail_budget"][0] = (sum(fp[:PER_RAIL])
-                                  + bank["rail_hold"][0] // 2)
-    script.settled("rail_bound_moves_used", low_rail,
-                   ("moves_used", "pkg_saturated", "rail_bound_unsaturated"))
-    low_core = dict(bound, thermal_budget=list(bound["thermal_budget"]))
-    low_core["thermal_budget"][1] = fp[1] + bank["hold"][1] // 2
-    script.settled("thermal_bound_moves_used", low_core,
-                   ("moves_used", "pkg_saturated", "rail_saturated",
-                    "thermal_bound_unsaturated"))
+    # Cut rail 0 below its held sum on equal levels, so that it refuses a
+    # fill raise while the package takes every other one
+    flat = base_inputs(rng, cores, rails)
+    flat.update(policy=cm.POLICY_POWER, pol_count=2, level=[6] * cores,
+                committed=[6] * cores, grant=int(3.0 * cores * WATT),
+                thermal_budget=[POWER_MAX] * cores,
+                rail_budget=[(1 << 30) - 1] * rails)
+    bank, _ = plan(flat, cores)
+    fp = floor_prices(flat, cores)
+    flat["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                              - WATT // 4)
+    script.settled("power_rail_refused", flat,
+                   ("rail_refused", "fill_took_all", "moves_used",
+                    "pkg_saturated", "saturated_below_ceiling",
+                    "rails_unsaturated"))
+    script.settled("equal_fill_took_all", dict(flat, policy=cm.POLICY_EQUAL),
+                   ("fill_took_all", "not_moves_used", "not_saturated"))
     return script
 
 
