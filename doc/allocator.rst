@@ -708,12 +708,12 @@ settled just above the floor sum and never rose again, even for a limit of
 their moves. Those policies raise at most ``N`` cores by one level in the
 shares, and the fill round raises each core by at most one more. ``mu``
 holds when the fill round took every raise that its rails let through, so
-the package remainder stopped no raise in this allocation. The package
-integrator then takes no upward step, so that it does not wind up while
-the cores climb one level at a time after a mass wake. The flag is raised
-near the cap as well, when the only raises left need a rail lift that waits
-for other cores of the rail, which is why it holds the integrator instead
-of setting it to the priced sum.
+the package remainder stopped no raise in this allocation. While the
+package is more than an eighth below its set point, its integrator then
+rises no further than the set point, so that it does not wind up while the
+cores climb one level at a time after a mass wake. The flag is raised near the cap as well, when the only raises left
+need a rail lift that waits for other cores of the rail, which is why it
+bounds the integrator instead of setting it to the priced sum.
 
 The floored flags are judged with every core of the scope at its floor and
 each rail at its floors' own voltage ``kf[r]``, never at the voltage that the

@@ -224,7 +224,7 @@ gains. ``>>>`` is an arithmetic shift (floor).
    package and rails:   p = (kp * e) >>> 8          step = (ki * e) >>> 8
    cores:               p = (kp * e) << 6           step = (ki * e) << 6
 
-   block_up   = saturated[s] or moved[s] or high[s]
+   block_up   = saturated[s] or high[s]
    block_down = floored[s]   or low[s]
    step'      = 0     if step > 0 and block_up
               = 0     if step < 0 and block_down
@@ -232,6 +232,7 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
    top[s] = max                                   if kp = 0 and ki = 0
           = min(priced[s], max)                   if saturated[s]
+          = min(max(I[s], r[s]), max)             if moved[s] and e > r[s] >> 3
           = max                                   otherwise
    I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
@@ -244,7 +245,9 @@ gains. ``>>>`` is an arithmetic shift (floor).
 ``saturated[s]`` and ``floored[s]`` are the allocator's flags for the scope
 (``budget.pkg_saturated``, ``rail_saturated[r]``, ``thermal_saturated[c]``
 and the matching ``*_floored``). ``moved[s]`` is ``budget.pkg_moves_used``
-for the package and 0 for every rail and core. ``priced[s]`` is what the same
+for the package and 0 for every rail and core, and ``r[s]`` is the scope's
+set point (the package limit less the hybrid trim), with ``I[s]`` its
+integrator before the step. ``priced[s]`` is what the same
 allocation priced for the scope (``budget.pkg_priced``, ``rail_priced[r]``
 and ``thermal_priced[c]``), all as latched at the start.
 
@@ -258,9 +261,8 @@ Anti-windup
 
 The integrator is held inside ``[0, top[s]]``, and an integration step is
 dropped only when it would push the scope further into saturation. Upward
-steps are dropped while the previous output was at max, while the
-allocator reports the scope saturated (nothing left to spend) and, for the
-package, while it reports the moves of Power and Gradient used up. Downward steps
+steps are dropped while the previous output was at max or while the
+allocator reports the scope saturated (nothing left to spend). Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
 the scope floored. A floored scope still integrates upward, and a scope at
 max still integrates downward.
@@ -323,12 +325,19 @@ effective ceiling, which includes the thermal, droop and idle caps (see
 raise a core by at most one level in the shares and one in the fill pass,
 so while the cores climb after a mass wake the grant outruns what they can
 take. The allocator then reports the package's moves used up
-(``pkg_moves_used``), and the package integrator keeps its value instead of
-stepping up. The grant is that value plus ``p``, which shrinks as the power
-nears the cap. The flag does not set the integrator to the priced sum,
-because it is also raised near the cap whenever the fill round took every
-raise that its rails let through, and a priced-sum clamp there held the
-package 1% to 3% below the cap. A power-gated core
+(``pkg_moves_used``). While the error is above an eighth of the set point,
+the package integrator may then rise to the set point but no further. The
+grant stays at most the set point plus ``p``, so the cores climb as fast as
+their moves allow and the integrator holds no more than the cap when the
+power comes within an eighth of it. An integrator already above the set
+point is held there, never pulled down. The flag is also raised near the
+cap whenever the fill round took every raise that its rails let through,
+and Power then alternates between a cut and a raise, so within an eighth of
+the set point the integrator runs by the ordinary rule and makes up what
+the alternating allocation leaves unspent. A clamp to the priced sum there
+would stall the package below the cap, and a plain hold of the integrator
+would leave the climb to ``p`` alone, which is slow with the recommended
+``kp_pkg``. A power-gated core
 (idle cap 0) and a core held at the wake level count, but a core that is
 only priced at wake activity below its ceiling does not, because it can
 still take more. The proportional term still follows the error in saturated
@@ -506,7 +515,7 @@ The settling tests (``top_settle_*``) run with these gains and print the
 settling time, overshoot and final error of every step. The model holds only
 while the allocation prices close to the grant. Power and Gradient move a
 limited number of cores per period. While their moves are used up the
-integrator holds and the loop is proportional only (see *Anti-windup*). Once the
+integrator is bounded by the set point (see *Anti-windup*). Once the
 grant limits the moves the model applies again. An allocation whose price
 jumps by more than 1% of the cap between nearby grants adds a limit cycle
 that the model does not cover, and a smaller ``ki`` then gives less

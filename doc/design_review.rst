@@ -1149,3 +1149,75 @@ them, and the cases RV4-1 to RV4-8 are that review's.
      - Fixed in the checker, which counts waits from the cycle after the one the block treats as the setup phase. A copy with the bound lowered by one still fires on an ordinary telemetry read.
      - ``top_reset_first_read_*`` in ``make test`` and ``make sim-checks``
      - passes; fails with the checker before the fix
+
+Review of the rule for the moves of Power and Gradient
+------------------------------------------------------
+
+After a mass wake under Power or Gradient the package integrator wound up
+while the cores climbed one level per period, because no core reached its
+ceiling and ``pkg_saturated`` stayed low. ``top_wake_policy_*`` was written
+first and failed on the RTL as it stood (package power 44% to 59% above the
+cap). The first rule for the allocator's used-up moves was then given, with
+the requirements and the allocator and capping chapters, to a reviewer who
+had no part in it. MW-1 to MW-6 are that review's cases, checked on a closed
+loop of the reference model. MW-7 and MW-8 were found by the settling and
+mass-wake tests on the rules that followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - MW-1
+     - The first rule judged the moves used up on the share raise (the core after the ``N`` raised ones would also fit the remainder). With ``POL_COUNT`` 0 the share raises nothing, the fill round stops at a raise that does not fit, and the package was still flagged, so the small build stalled 6.2% below the cap.
+     - high
+     - Fixed. ``mu`` is judged on the fill round: it holds when the fill round took every raise that its rails let through.
+     - ``control_model_checks``, ``alloc_large``, ``alloc_small``
+     - passes
+   * - MW-2
+     - With every core of a rail on one level every raise lifts a rail, the band holds, and the first rule turned ``mu`` off while the fill round lifted every core one level per period. The integrator wound up to 27% above the cap in the model.
+     - high
+     - Fixed by the fill-round form, which does not look at the band.
+     - ``top_wake_policy_*``
+     - see the README
+   * - MW-3
+     - The first rule held the package saturated while the fill round, which ``N`` does not limit, spent the grant, so the loop ran on ``kp`` alone and settled in 41 periods against 15.
+     - high
+     - Fixed by the fill-round form.
+     - ``top_wake_policy_*``
+     - see the README
+   * - MW-4
+     - With ``POL_COUNT`` at ``NUM_CORES`` the cut branch lowers every core that can be cut, which drops the price by about 8%, and the next raise puts them back, a limit cycle of about 5% that is not caused by the rule.
+     - medium
+     - Not fixed. The cut would have to be bounded to what the remainder needs.
+     - ``top_wake_policy_power_max_*``, ``top_wake_policy_gradient_max_*``
+     - see the README
+   * - MW-5
+     - Saturating a rail or thermal scope under ``mu`` set its integrator to its priced sum, and the budget that gave refused the next period's raises itself, so the flag never cleared. A tie between the rail and package limits also counted an inactive core as rail-bound (not a fault, because an inactive core is at its ceiling).
+     - medium
+     - Fixed by leaving rails and thermal scopes out of ``mu``. Their integrators can still wind up during a climb if their own limit binds (not tested).
+     - ``control_model_checks``
+     - passes
+   * - MW-6
+     - The two chapters described the scopes that ``mu`` marks in different words, and "bound by" was not defined at the ceiling or the floor.
+     - low
+     - Fixed. The allocator chapter defines ``mu`` and ``pkg_moves_used`` once, and the capping chapter gives the integrator rule.
+     - none
+     - not tested
+   * - MW-7
+     - With ``mu`` saturating the package, its integrator went to the priced sum every few periods near the cap, whenever the only raises left needed a rail lift that waited for other cores. The settling tests of Power and Gradient ended 1.4% to 3.3% below the cap after 50 periods.
+     - high
+     - Fixed. ``mu`` is a flag of its own (``pkg_moves_used``) that bounds the package integrator at the set point and never pulls it down.
+     - ``top_settle_power_*``, ``top_settle_gradient_*``, ``cap_windup_moves_*``
+     - see the README
+   * - MW-8
+     - A plain hold of the integrator under ``mu`` removed the overshoot but left the climb to ``kp`` alone, and the large build was still 2.4% to 5.6% below the cap after 50 periods. A bound at the set point in every ``mu`` period then held Power on the small build 2.6% below the cap, because near the cap Power alternates between a cut and a raise and the integrator could not make up the difference.
+     - high
+     - Fixed. The bound applies only while the error is above an eighth of the set point.
+     - ``top_wake_policy_*``, ``cap_windup_moves_*``
+     - see the README

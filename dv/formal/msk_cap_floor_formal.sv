@@ -74,6 +74,7 @@ module msk_cap_floor_formal
       .in_block_down(block_down),
       .in_clamp(saturated),
       .in_priced(priced),
+      .in_moves(1'b0),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

@@ -21,7 +21,8 @@ module msk_cap_pi_formal
     input logic in_block_up,
     input logic in_block_down,
     input logic in_clamp,
-    input budget_t in_priced
+    input budget_t in_priced,
+    input logic in_moves
 );
 
   localparam int unsigned INTEG_LAG = 8;
@@ -58,6 +59,7 @@ module msk_cap_pi_formal
       .in_block_down(in_block_down),
       .in_clamp(in_clamp),
       .in_priced(in_priced),
+      .in_moves(in_moves),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),
@@ -106,8 +108,16 @@ module msk_cap_pi_formal
       ((error_wide > 0) && in_block_up) || ((error_wide < 0) && in_block_down));
 
   // Integrator range of the slot, lowered to the priced sum while clamped
-  // unless both gains are 0
-  assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
+  // and to the higher of the integrator and the set point while the moves
+  // are used up and the error is above an eighth of the set point, unless
+  // both gains are 0
+  always_comb begin
+    if (!hold_max && in_clamp && (in_priced < in_max)) ceiling = in_priced;
+    else if (!hold_max && !in_clamp && in_moves && (in_integ < in_max) && (in_limit < in_max) &&
+             (error_wide > (wide_t'(in_limit) >>> 3)))
+      ceiling = (in_integ > in_limit) ? in_integ : in_limit;
+    else ceiling = in_max;
+  end
 
   // Shadow the slots through the pipeline
   logic [INTEG_LAG-1:0] shadow_valid;

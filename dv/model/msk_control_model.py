@@ -63,7 +63,7 @@ class PiScope:
 
 
 def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
-            floored=False, priced=None, moves=False):
+            floored=False, priced=None, moves=False, setpoint=None):
     """Run one period of one controller and return its output.
 
     ``scope`` is updated in place. ``core_scope`` selects the thermal
@@ -72,8 +72,10 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     integrator's top is ``priced``, the allocator's priced sum for the
     scope, bounded by ``top``. A scope with both gains 0 holds its integrator
     at ``top``, and a saturated scope whose step is not negative takes its
-    integrator from the priced sum, up or down. ``moves`` (the package's
-    used-up moves) drops upward steps only.
+    integrator from the priced sum, up or down. While ``moves`` (the
+    package's used-up moves) is set, the scope is not saturated and the
+    error is above an eighth of ``setpoint``, the integrator may rise to
+    ``setpoint`` but no further, and is never pulled down to it.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -83,7 +85,7 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
         step = (ki * error) >> 8
 
     # Drop a step only when it pushes further into saturation
-    block_up = saturated or moves or scope.high
+    block_up = saturated or scope.high
     block_down = floored or scope.low
     held = step
     if (step > 0 and block_up) or (step < 0 and block_down):
@@ -92,6 +94,8 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     ceiling = top
     if saturated and priced is not None:
         ceiling = min(top, priced)
+    elif moves and setpoint is not None and error > setpoint >> 3:
+        ceiling = min(top, max(scope.integrator, setpoint))
 
     # Update the integrator
     if ki == 0 and kp == 0:
@@ -176,7 +180,7 @@ class CappingLoop:
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
                         cfg.pkg_max, False, flags["pkg_saturated"],
                         flags["pkg_floored"], flags["pkg_priced"],
-                        flags["pkg_moves_used"])
+                        flags["pkg_moves_used"], cfg.pkg_limit - self.trim)
         rails = []
         for rail in range(self.num_rails):
             error = cfg.rail_limit[rail] - (rail_current[rail]

@@ -284,8 +284,8 @@ def saturation(result):
 
 
 def test_moves_used():
-    """mu on hand-built fill rounds, then the saturated flags it raises in
-    whole allocations."""
+    """mu on hand-built fill rounds, then the moves flag and the saturated
+    flags, which mu leaves alone, in whole allocations."""
     only_moves = [False, False, True, True, False, False]
     every = [True] * NUM_CORES
     none = [False] * NUM_CORES
@@ -372,8 +372,8 @@ def test_moves_used():
         accepted = result["fill_accepted"]
         check(f"mu {policy}: the fill round took every raise",
               any(accepted) and accepted == result["fill_rail_ok"])
-        check(f"mu {policy}: the package saturates below the ceilings",
-              result["moves_used"] and result["pkg_saturated"]
+        check(f"mu {policy}: moves used, package not saturated below the ceilings",
+              result["pkg_moves_used"] and not result["pkg_saturated"]
               and max(result["level"][:8]) < 15,
               f"(levels {result['level']})")
         check(f"mu {policy}: only the rail at its ceilings saturates",
@@ -389,7 +389,7 @@ def test_moves_used():
                    in zip(result["fill_rail_ok"], result["fill_accepted"])]
         check(f"mu {policy}: the package refuses a raise", any(refused))
         check(f"mu {policy}: clear after a package refusal",
-              not result["moves_used"] and not result["pkg_saturated"])
+              not result["pkg_moves_used"] and not result["pkg_saturated"])
 
     # Cut rail 0 below its held sum on equal levels. The fill round then
     # takes every raise that the rails let through under every policy.
@@ -412,12 +412,12 @@ def test_moves_used():
               result["fill_accepted"] == rail_ok)
         used = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
         check(f"rail cut {policy}: mu {used}",
-              result["moves_used"] == used
-              and saturation(result) == (used, [False, False], none),
+              result["pkg_moves_used"] == used
+              and saturation(result) == (False, [False, False], none),
               f"(levels {result['level']})")
 
-    # Hold every thermal budget at the floor price, so no raise fits. The
-    # package saturates under mu only while the floors fit the grant.
+    # Hold every thermal budget at the floor price, so no raise fits. mu
+    # holds whatever the grant, and no scope saturates below the ceilings.
     cfg = config(0)
     bank = bank_for(cfg, activity, flat)
     for offset in (-1, 0):
@@ -431,9 +431,8 @@ def test_moves_used():
                   and result["pkg_floored"] == (offset < 0)
                   and max(result["level"]) == 0)
             check(f"no raise {policy}, grant {offset:+d}: flags",
-                  result["moves_used"] == used
-                  and saturation(result) == (used and offset == 0,
-                                             [False, False], none))
+                  result["pkg_moves_used"] == used
+                  and saturation(result) == (False, [False, False], none))
 
 
 def window_at(cfg, levels, activity):

@@ -358,13 +358,13 @@ class ScopeChain:
         self.state = cm.PiScope(integrator=top)
 
     def step(self, error, saturated, floored, kp, ki, top, core_scope,
-             priced, moves=False):
+             priced, moves=False, setpoint=None):
         """Run one period; return the output, or None without a state."""
         if self.state is None or error is None:
             self.state = None
             return None
         return cm.pi_step(self.state, error, kp, ki, top, core_scope,
-                          saturated, floored, priced, moves)
+                          saturated, floored, priced, moves, setpoint)
 
 
 class Checker:
@@ -837,7 +837,7 @@ class Checker:
         grant = package.step(
             error, flags["pkg_saturated"], flags["pkg_floored"],
             gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
-            flags["pkg_priced"], flags["pkg_moves_used"])
+            flags["pkg_priced"], flags["pkg_moves_used"], pkg_limit - trim)
 
         # Rail scopes
         rail_budget = []

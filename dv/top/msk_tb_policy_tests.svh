@@ -588,6 +588,7 @@ endfunction
 function automatic void trace_step();
   longint signed error;
   longint signed proportional;
+  longint signed setpoint;
   longint signed step;
   longint signed top;
   longint signed total;
@@ -602,7 +603,13 @@ function automatic void trace_step();
   proportional = (longint'(shadow_pkg_kp) * error) >>> 8;
   step = (longint'(shadow_pkg_ki) * error) >>> 8;
   top = longint'(shadow_pkg_max);
-  if (trace_saturated_in && longint'(trace_priced_in) < top) top = longint'(trace_priced_in);
+  if (trace_saturated_in && longint'(trace_priced_in) < top) begin
+    top = longint'(trace_priced_in);
+  end else if (trace_moves_in && error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3)) begin
+    setpoint = longint'(trace_limit) - longint'(trace_trim);
+    if (trace_integrator > setpoint) setpoint = trace_integrator;
+    if (setpoint < top) top = setpoint;
+  end
 
   // Update the integrator
   if (shadow_pkg_kp == 0 && shadow_pkg_ki == 0) begin
@@ -610,7 +617,7 @@ function automatic void trace_step();
   end else if (trace_saturated_in && step >= 0) begin
     trace_integrator = top;
   end else begin
-    if ((step > 0 && (trace_saturated_in || trace_moves_in || trace_high)) ||
+    if ((step > 0 && (trace_saturated_in || trace_high)) ||
         (step < 0 && (trace_floored_in || trace_low))) begin
       step = 0;
     end

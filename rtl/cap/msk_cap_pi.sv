@@ -23,6 +23,7 @@ module msk_cap_pi
     input logic in_block_down,
     input logic in_clamp,
     input budget_t in_priced,
+    input logic in_moves,
 
     output logic integ_valid,
     output logic [SCOPE_W-1:0] integ_scope,
@@ -85,6 +86,7 @@ module msk_cap_pi
   logic s1_block_down;
   logic s1_clamp;
   budget_t s1_priced;
+  logic s1_moves;
 
   // Error registers
   err_t s2_err;
@@ -94,6 +96,8 @@ module msk_cap_pi
   budget_t s2_max;
   budget_t s2_integ;
   budget_t s2_integ_max;
+  budget_t s2_limit;
+  logic s2_moves;
   logic s2_block_up;
   logic s2_block_down;
   logic s2_clamp;
@@ -313,6 +317,7 @@ module msk_cap_pi
     s1_block_down <= in_block_down;
     s1_clamp <= in_clamp;
     s1_priced <= in_priced;
+    s1_moves <= in_moves;
   end
 
   // Stage 1: error, integrator ceiling. A saturated scope's upward step is
@@ -320,6 +325,8 @@ module msk_cap_pi
   always_ff @(posedge clk) begin
     s2_err <= error(s1_limit, s1_meas, s1_delta);
     s2_integ_max <= (s1_clamp && (s1_priced < s1_max)) ? s1_priced : s1_max;
+    s2_limit <= s1_limit;
+    s2_moves <= s1_moves && !s1_clamp && (s1_integ < s1_max) && (s1_limit < s1_max);
     s2_thermal <= s1_thermal;
     s2_kp <= s1_kp;
     s2_ki <= s1_ki;
@@ -332,14 +339,20 @@ module msk_cap_pi
 
   // Stage 2: error halves times gain halves. With both gains 0 the integrator
   // and its ceiling are the max. With only ki 0 the step is 0 and the usual
-  // rule applies, so a saturated scope still takes its priced sum.
+  // rule applies, so a saturated scope still takes its priced sum. While the
+  // allocator's moves are used up and the error is above an eighth of the
+  // set point, the integrator may rise to the set point but no further, and
+  // it is never pulled down to it.
   always_ff @(posedge clk) begin
     s3_prop <= multiply(s2_err, s2_kp);
     s3_step <= multiply(s2_err, s2_ki);
     s3_thermal <= s2_thermal;
     s3_max <= s2_max;
     s3_integ <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ;
-    s3_integ_max <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ_max;
+    if ({s2_kp, s2_ki} == '0) s3_integ_max <= s2_max;
+    else if (s2_moves && (s2_err > err_t'({2'b00, s2_limit >> 3})))
+      s3_integ_max <= (s2_integ > s2_limit) ? s2_integ : s2_limit;
+    else s3_integ_max <= s2_integ_max;
     s3_block_up <= s2_block_up;
     s3_block_down <= s2_block_down;
     s3_clamp <= s2_clamp;

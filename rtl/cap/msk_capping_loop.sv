@@ -146,6 +146,7 @@ module msk_capping_loop
   logic op_block_down;
   logic op_clamp;
   budget_t op_priced;
+  logic op_moves;
 
   logic integ_valid;
   logic [SCOPE_W-1:0] integ_scope;
@@ -394,7 +395,8 @@ module msk_capping_loop
     op_kp = snap_kp_pkg;
     op_ki = snap_ki_pkg;
     op_max = snap_pkg_max;
-    op_block_up = snap_pkg_saturated || snap_pkg_moves_used;
+    op_block_up = snap_pkg_saturated;
+    op_moves = snap_pkg_moves_used;
     op_block_down = snap_pkg_floored;
     op_clamp = snap_pkg_saturated;
     op_priced = snap_pkg_priced;
@@ -409,6 +411,7 @@ module msk_capping_loop
       op_block_down = snap_rail_floored[rail_idx];
       op_clamp = snap_rail_saturated[rail_idx];
       op_priced = snap_rail_priced[rail_idx];
+      op_moves = 1'b0;
     end else if (is_core) begin
       op_thermal = 1'b1;
       op_limit = BUDGET_W'(snap_therm_limit);
@@ -421,6 +424,7 @@ module msk_capping_loop
       op_block_down = snap_core_floored[core_idx];
       op_clamp = snap_core_saturated[core_idx];
       op_priced = BUDGET_W'(snap_core_priced[core_idx]);
+      op_moves = 1'b0;
     end
 
     // Start the first period from max with no saturation history
@@ -454,6 +458,7 @@ module msk_capping_loop
       .in_block_down(op_block_down),
       .in_clamp(op_clamp),
       .in_priced(op_priced),
+      .in_moves(op_moves),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

@@ -19,6 +19,7 @@ module msk_cap_pi_chk
     input logic in_block_down,
     input logic in_clamp,
     input budget_t in_priced,
+    input logic in_moves,
     input logic integ_valid,
     input budget_t integ_value
 );
@@ -49,7 +50,13 @@ module msk_cap_pi_chk
       : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
   assign hold_max = (in_kp == '0) && (in_ki == '0);
   assign track_priced = in_clamp && (step_wide >= 0);
-  assign ceiling = (!hold_max && in_clamp && (in_priced < in_max)) ? in_priced : in_max;
+  always_comb begin
+    if (!hold_max && in_clamp && (in_priced < in_max)) ceiling = in_priced;
+    else if (!hold_max && !in_clamp && in_moves && (in_integ < in_max) && (in_limit < in_max) &&
+             (error_wide > (wide_t'(in_limit) >>> 3)))
+      ceiling = (in_integ > in_limit) ? in_integ : in_limit;
+    else ceiling = in_max;
+  end
   assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
 
   // Integrator of the slot by the anti-windup rule
@@ -128,6 +135,7 @@ bind msk_cap_pi msk_cap_pi_chk u_cap_pi_chk (
     .in_block_down(in_block_down),
     .in_clamp(in_clamp),
     .in_priced(in_priced),
+    .in_moves(in_moves),
     .integ_valid(integ_valid),
     .integ_value(integ_value)
 );

@@ -381,7 +381,7 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
             tags.add("held_lowered")
         if result["level"] == present:
             tags.add("levels_held")
-    tags.add("moves_used" if result["moves_used"] else "not_moves_used")
+    tags.add("moves_used" if result["pkg_moves_used"] else "not_moves_used")
 
     # Name the fill raises refused by a rail or by the package
     eligible = result["fill_eligible"]
@@ -394,11 +394,11 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
     elif any(rail_ok):
         tags.add("fill_took_all")
 
-    # Mark a package saturated below the ceilings
-    if result["pkg_saturated"] and any(
+    # Mark used-up moves below the ceilings
+    if result["pkg_moves_used"] and any(
             limits.active[c] and result["level"][c] < limits.ceiling[c]
             for c in range(cores)):
-        tags.add("saturated_below_ceiling")
+        tags.add("moves_below_ceiling")
     if not any(result["rail_saturated"]):
         tags.add("rails_unsaturated")
 
@@ -697,7 +697,8 @@ def write_test(script, out_dir, build):
                  item["latency"]]
         for name in ("level", "budget", "reason", "pkg_floored",
                      "rail_floored", "thermal_floored", "pkg_saturated",
-                     "rail_saturated", "thermal_saturated"):
+                     "rail_saturated", "thermal_saturated",
+                     "pkg_moves_used"):
             words += flatten(result[name])
         lines.append(" ".join(str(w) for w in words))
     with open(stem + "_targets.txt", "w") as handle:
@@ -1095,8 +1096,8 @@ def directed(build, cores, rails, jobs, seed):
                 grant=int(3.0 * cores * WATT),
                 thermal_budget=[POWER_MAX] * cores,
                 rail_budget=[(1 << 30) - 1] * rails)
-    used = ("fill_took_all", "moves_used", "pkg_saturated",
-            "saturated_below_ceiling", "rails_unsaturated")
+    used = ("fill_took_all", "moves_used", "not_saturated",
+            "moves_below_ceiling", "rails_unsaturated")
     case("power_moves_used", used, policy=cm.POLICY_POWER, pol_count=1,
          **wide)
     step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
@@ -1125,7 +1126,7 @@ def directed(build, cores, rails, jobs, seed):
                               - WATT // 4)
     script.settled("power_rail_refused", flat,
                    ("rail_refused", "fill_took_all", "moves_used",
-                    "pkg_saturated", "saturated_below_ceiling",
+                    "not_saturated", "moves_below_ceiling",
                     "rails_unsaturated"))
     script.settled("equal_fill_took_all", dict(flat, policy=cm.POLICY_EQUAL),
                    ("fill_took_all", "not_moves_used", "not_saturated"))

@@ -254,6 +254,7 @@ module msk_alloc_tb
       check("rail_saturated", r, budget.rail_saturated[r], read_value(target_fd));
     for (int c = 0; c < NUM_CORES; c++)
       check("thermal_saturated", c, budget.thermal_saturated[c], read_value(target_fd));
+    check("pkg_moves_used", 0, budget.pkg_moves_used, read_value(target_fd));
     check("targets_valid", index, status.targets_valid, 1);
     if (latency > int'(LATENCY_LIMIT)) begin
       errors++;

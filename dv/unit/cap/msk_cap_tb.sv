@@ -166,7 +166,7 @@ module msk_cap_tb
       if (step >= 64'sh4000_0000 || step < -64'sh4000_0000) branch_count[7]++;
       raw_step = step;
       integ = model_fresh ? top : model_integ[s];
-      block_up = saturated || moves || (!model_fresh && model_high[s]);
+      block_up = saturated || (!model_fresh && model_high[s]);
       block_down = floored || (!model_fresh && model_low[s]);
       if (step > 0 && block_up) begin
         step = 0;
@@ -177,6 +177,10 @@ module msk_cap_tb
         branch_count[1]++;
       end
       ceiling = (saturated && priced < top) ? priced : top;
+      if (!saturated && moves && e > (limit >>> 3)) begin
+        ceiling = integ > limit ? integ : limit;
+        if (ceiling > top) ceiling = top;
+      end
       if (kp == 0 && ki == 0) begin
         if (integ != top) branch_count[9]++;
         integ = top;
@@ -427,51 +431,47 @@ module msk_cap_tb
       fail("integrator held a decrease while saturated");
   endtask
 
-  // The moves flag stops upward steps of the package without the clamp
+  // The moves flag lets the package integrator rise to the set point only
   task automatic test_windup_moves();
-    longint held_grant;
-    longint rise_first;
-    longint step;
-    $display("windup moves: package wound down from max, limit above the measurement");
+    longint grant;
+    longint previous;
+    $display("windup moves: package wound down from max, kp = 0");
     cfg.kp_pkg = 16'd0;
     cfg.ki_pkg = 16'd64;
     cfg.pkg_limit = budget_t'(40 * WATT);
     est.pkg_power = pkg_power_t'(80 * WATT);
     cfg.loop_en = 1;
-    repeat (20) wait_valid();
+    repeat (8) wait_valid();
+    $display("windup moves: integrator above a set point of 100 W is held");
     cfg.pkg_limit = budget_t'(100 * WATT);
     budget.pkg_moves_used = 1;
     budget.pkg_priced = budget_t'(5 * WATT);
     wait_valid();
     wait_valid();
-    held_grant = longint'(budget.pkg_grant);
-    if (held_grant >= 200 * WATT) fail("package grant at max before the moves hold");
-    if (held_grant <= 5 * WATT) fail("moves flag clamped the grant to the priced sum");
-    $display("windup moves: grant %.3f W held with the flag set, priced sum 5 W",
-             real'(held_grant) / WATT);
-    repeat (5) begin
+    grant = longint'(budget.pkg_grant);
+    if (grant <= 100 * WATT || grant >= 200 * WATT)
+      fail($sformatf("grant %0d not between the set point and max", grant));
+    repeat (4) begin
       wait_valid();
-      if (longint'(budget.pkg_grant) != held_grant)
-        fail($sformatf("grant %0d moved while the moves were used up, expected %0d",
-                       budget.pkg_grant, held_grant));
+      if (longint'(budget.pkg_grant) != grant)
+        fail($sformatf("grant %0d moved above the set point, expected %0d", budget.pkg_grant, grant));
     end
-    $display("windup moves: flag cleared, the grant rises by ki times the error");
+    $display("windup moves: integrator falls below the set point with the flag set");
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    repeat (8) wait_valid();
+    if (longint'(budget.pkg_grant) >= 100 * WATT) fail("grant did not fall with the flag set");
+    $display("windup moves: integrator rises to the set point of 100 W and stops there");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    previous = longint'(budget.pkg_grant);
+    repeat (16) wait_valid();
+    if (longint'(budget.pkg_grant) != 100 * WATT)
+      fail($sformatf("grant %0d with the flag set, expected the set point %0d", budget.pkg_grant,
+                     100 * WATT));
+    if (previous >= 100 * WATT) fail("grant was not below the set point before the rise");
+    $display("windup moves: flag cleared, the integrator rises past the set point");
     budget.pkg_moves_used = 0;
-    step = (64 * (100 * WATT - 80 * WATT)) >>> 8;
-    wait_valid();
-    rise_first = longint'(budget.pkg_grant);
-    wait_valid();
-    if (!(rise_first inside {held_grant, held_grant + step}) ||
-        longint'(budget.pkg_grant) != rise_first + step)
-      fail($sformatf("grants %0d and %0d after the flag cleared, expected steps of %0d from %0d",
-                     rise_first, budget.pkg_grant, step, held_grant));
-    $display("windup moves: flag set with a measurement above the limit, the grant falls");
-    budget.pkg_moves_used = 1;
-    held_grant = longint'(budget.pkg_grant);
-    cfg.pkg_limit = budget_t'(60 * WATT);
-    wait_valid();
-    wait_valid();
-    if (longint'(budget.pkg_grant) >= held_grant) fail("moves flag held a decrease");
+    repeat (3) wait_valid();
+    if (longint'(budget.pkg_grant) <= 100 * WATT) fail("grant held at the set point after the flag cleared");
   endtask
 
   task automatic test_windup_priced();
