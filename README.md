@@ -210,8 +210,8 @@ cores; later commits change the README alone. The settling and wake figures
 were read from the same run and from a run of the listed tests with
 `--misses` on the same RTL. The accuracy and latency figures of the rows
 that name no commit were read from the `.ci/run` of commit a117d94 and were
-not read again for this revision. The synthesis, layout and gate-level
-figures come from the RTL of 9db98e2, which is the RTL of 859cc67.
+not read again for this revision. The synthesis, layout, equivalence and
+gate-level figures come from the RTL of cf227dc.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -224,17 +224,17 @@ figures come from the RTL of 9db98e2, which is the RTL of 859cc67.
 | Ramp grant of every request, starvation and withdrawal included | within the bound W the ramp chapter states | longest waits 349, 459, 970, 198 and 204 cycles against W of 587, 778, 2,137, 5,954 and 628 (`ramp_{reset,random,burst,starve,withdraw}_large`), and 326, 209, 633, 198 and 217 against 610, 380, 1,431, 5,954 and 634 (small); the bound checker asserts W on every grant; at most one grant per rail every 3 cycles | `make coverage` |
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,615 reads (large) and 18,149 (small), snapshots in every phase of a window | `make coverage` |
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
-| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; 47 of the 72 steps of the twelve policy tests miss, each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
-| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | never above the cap on either build; within 1% inside 40 periods on the small build; on the large build 1.06% below the cap after 50 periods | `make coverage` (`top_wake_all_*`) |
+| Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.21%, 2.21% below after 50 / 3.68% in 50; Gradient at 16 / 63 3.96%, 1.69% above after 50 / 3.18%, 0.13% above after 50 but not settled. Before the moves rule Power and Gradient peaked 44% to 59% above the cap | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,104 of 1,113) and 99.3% of branch points (1,080 of 1,088); small build 99.2% (1,104 of 1,113) and 99.4% (1,082 of 1,088), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 356 tests passed and 15 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (32 s), `cap_history` (3 s), `cap_recover` (43 s) and `cap_floor` (242 s) pass. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 1,791 s (29.9 minutes) on 8 cores with 17,808 s of processor time, in two lanes (lint 51 s and coverage 1,740 s; elab 2 s, formal 242 s, sim-checks 233 s and mutants 1,233 s). Not measured pinned to 2 cores on this revision; from the processor time, about 150 minutes there (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -115.6 ps with ideal clocks and +16.1 ps by the layout estimate, 1,903,303 cells, 50 endpoints with negative slack and 1,095 below +100 ps, on the RTL of 9db98e2; worst endpoints the telemetry rail energy snapshot (`u_telemetry.u_energy.rail_snapshot`, -115.6 ps), the leakage interpolation's weighted sum (`u_estimator.u_leakage.j_weighted`, -100.3 ps) and the demand pass's partial sums (-89.6 ps). Earlier runs: -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
-| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +7.2 ps (`round`, BC), each laid out anew on the RTL of 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, 42 s for the eight, on the same run | `make equiv` |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 653,953 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of 9db98e2 | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -339.8 ps with ideal clocks and -10.2 ps by the layout estimate, 1,903,567 cells, 235 endpoints with negative slack and 2,105 below +100 ps, on the RTL of cf227dc (two runs, the same figures); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -339.8 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis) and the telemetry rail energy snapshot (-179.7 ps), neither changed in RTL since 9db98e2. Earlier runs: -115.6 ps at 9db98e2, -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
+| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +6.6 ps (`capping`, BC), each laid out anew, `capping` on the RTL of cf227dc and the other seven on RTL unchanged since 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-capping`, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts | `make equiv` |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 653,005 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of cf227dc | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from such a run on the RTL of
@@ -267,8 +267,10 @@ throttle-reason counters with their snapshots (195,000).
 ## Release
 
 This is not release 1.0. The timing of the full-size large build misses
-450 MHz with ideal clocks, package settling misses its target on 43 of 72
-steps, a wake cut by a reset of the block alone waits for a ramp grant
+450 MHz with ideal clocks, package settling misses its target on the steps
+counted under Known issues, a mass wake misses it under Power and Gradient
+on the large build and at the largest move counts and under priority and
+hybrid on the small build, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
 run of `.ci/run` on two cores is estimated over its limit, and the release
@@ -287,30 +289,45 @@ simulator or assertion error, hangs or times out fails the run
 ### Missed targets
 
 - Package settling misses the specification's 1% within 40 periods with under
-  3% overshoot on 47 of 72 steps: every policy but priority misses on the
-  small build, and priority, power, gradient and hybrid on the large build
-  (`top_settle_*`, each miss with its figures in `dv/known_issues.txt`).
+  3% overshoot on 41 of the 72 steps of the twelve policy tests: every
+  policy but priority misses on the small build, and priority, power,
+  gradient and hybrid on the large build (`top_settle_*`, each miss with its
+  figures in `dv/known_issues.txt`). The hybrid policy with a negative guard
+  misses on 5 of its 6 steps on the small build, outside those twelve tests.
   Equal share and demand-weighted on the large build, priority on the small
   build and the hybrid policy with a negative guard on the large build meet
-  it on all six steps. Before the anti-windup rule that sets a saturated
-  scope's integrator to its priced sum, 43 steps missed. The gains kp 0.125
-  and ki 0.25 are the capping chapter's recommended settings, and the
-  package gains still reset to 0.
+  it on all six steps. The gains kp 0.125 and ki 0.25 are the capping
+  chapter's recommended settings, and the package gains still reset to 0.
+- After a mass wake from a cap at 60% of full power (`top_wake_policy_*`),
+  Power and Gradient no longer wind up (peaks of 44% to 59% above the cap
+  before the rule for used-up moves, 1.1% to 4.0% now), but eight runs miss
+  the target: Power and Gradient at `POL_COUNT` 1 on the large build (within
+  1% only after 50 periods, and Gradient 0.83% below after 50), both at 16
+  and 63, where the cut branch lowers every core that can be cut and the
+  next raise puts them back (a limit cycle, design review MW-4; up to 3.96%
+  above and 2.21% below the cap), and priority (5.75% above) and hybrid
+  (3.70% above its set point) on the small build, which the rule does not
+  touch. Three forms of the rule were tried (a saturated package clamped to
+  its priced sum, a hold of the integrator, and the bound at the set point
+  now built); the figures are of the last.
 - With the loop on and every core woken at once, package power never
   overshoots the cap but on the large build ends 1.06% below it after 50
   periods, against 1% within 40 (`top_wake_all_large`). The small build
   meets the target.
 - `make synth` misses 450 MHz at the slow corner with ideal clocks by
-  115.6 ps on the RTL of 9db98e2, and meets it by 16.1 ps by the layout
-  estimate. Endpoints move by up to 120 ps between runs of unchanged RTL,
-  and the RTL changes since 03b8e5a, none of them a restaging, took the
-  figure from -271.2 ps to -115.6 ps. Three attempts at the clock were
-  made before (the last restaged the estimator, the allocator's predictor,
-  Newton, water, round, trim and fill stages, the token bucket, the capping
-  multiply and the telemetry cycle counters). Of the 50 endpoints with
-  negative slack, 12 are the telemetry rail energy and its snapshot, 12 the
-  demand pass's partial sums, 11 the token buckets, 8 the leakage
-  interpolation and 7 the pricer lanes; 1,095 endpoints are below +100 ps.
+  339.8 ps on the RTL of cf227dc, and by 10.2 ps by the layout estimate
+  (two runs gave the same figures). The worst endpoints, the demand-weighted
+  share's partial sums and the telemetry rail energy, lie in RTL unchanged
+  since 9db98e2, which gave -115.6 ps and +16.1 ps, so the change comes from
+  synthesis of the whole block and not from a new path; the worst path is a
+  reciprocal register driving 15 to 40 loads unbuffered. The RTL changes
+  since 03b8e5a, none of them a restaging, had taken the figure from
+  -271.2 ps to -115.6 ps. Three attempts at the clock were made before (the
+  last restaged the estimator, the allocator's predictor, Newton, water,
+  round, trim and fill stages, the token bucket, the capping multiply and
+  the telemetry cycle counters). 235 endpoints have negative slack and
+  2,105 are below +100 ps. The laid-out `share_demand` unit meets the clock
+  by 92.8 ps.
 - The layout flow lays out eight units, most at the small build's size,
   rather than the whole block, because the large build is about 1.9 million
   cells. The units hold the worst paths of the full synthesis, and
@@ -348,8 +365,8 @@ simulator or assertion error, hangs or times out fails the run
 
 Each of these is listed in `dv/known_issues.txt` with its failure lines.
 
-- The ten `top_settle_*` tests and `top_wake_all_large` of the missed
-  targets above.
+- The ten `top_settle_*` tests, `top_wake_all_large` and the eight
+  `top_wake_policy_*` tests of the missed targets above.
 - `top_control_hybrid_held`: nine windows of `hybrid_settle_small` that held
   their allocation's levels measure 1.42 to 1.47 W below the allocation's
   price, against the allocator chapter's bound of 2% of the price plus
@@ -434,6 +451,12 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   activity lowers cores for one period (RV4-3); and a loop enabled in the
   same window as the last op-point table write takes its first allocation
   from a commit on the old table (RV4-4).
+- Found by a review of the rule for the moves of Power and Gradient (MW in
+  the design review), not fixed: with `POL_COUNT` at or near `NUM_CORES`
+  the cut branch lowers every core that can be cut and the next raise puts
+  them back, a limit cycle of a few percent (MW-4); and the rule covers the
+  package only, so a rail or thermal integrator whose own limit binds while
+  the cores climb after a mass wake can still wind up (MW-5, not tested).
 - Equal share leaves a core one level below its ceiling for one allocation
   after a one-code temperature step, however large the grant, because the
   core's demand was priced at the previous latch's temperature and the
