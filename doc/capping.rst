@@ -315,6 +315,10 @@ Test                       Sequence and check
 ``cap_windup_kp_only_*``   Nonzero ``kp`` and ``ki`` = 0, saturated at low priced sums (12 W
                            for the package), then released. The output is ``p`` plus the
                            priced sum in both phases, never max.
+``cap_windup_moves_*``     ``kp`` = 0 with the moves flag set: an integrator above the set point
+                           is held, one below it falls on a negative error and rises to the
+                           set point and no further, and it rises past it once the flag
+                           clears.
 ``cap_random_*``           Random gains, flags and priced sums, every scope compared with the
                            testbench's own model of the step in every period.
 =========================  ==================================================================
