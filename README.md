@@ -205,8 +205,8 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
-one `.ci/run` on a clean clone of commit 859cc67 with an empty HOME, on 8
-cores; later commits change the README alone. The settling and wake figures
+one `.ci/run` on a clean clone of commit 23e4bbd with an empty HOME, on 8
+cores; later commits change the README and the capping chapter alone. The settling and wake figures
 were read from the same run and from a run of the listed tests with
 `--misses` on the same RTL. The accuracy and latency figures of the rows
 that name no commit were read from the `.ci/run` of commit a117d94 and were
@@ -226,11 +226,11 @@ gate-level figures come from the RTL of cf227dc.
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.21%, 2.21% below after 50 / 3.68% in 50; Gradient at 16 / 63 3.96%, 1.69% above after 50 / 3.18%, 0.13% above after 50 but not settled. Before the moves rule Power and Gradient peaked 44% to 59% above the cap | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,104 of 1,113) and 99.3% of branch points (1,080 of 1,088); small build 99.2% (1,104 of 1,113) and 99.4% (1,082 of 1,088), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 356 tests passed and 15 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,109 of 1,118) and 99.3% of branch points (1,082 of 1,090); small build 99.2% (1,109 of 1,118) and 99.4% (1,084 of 1,090), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 366 tests passed and 23 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (32 s), `cap_history` (3 s), `cap_recover` (43 s) and `cap_floor` (242 s) pass. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (250 s), `cap_history` (12 s), `cap_recover` (314 s) and `cap_floor` (821 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 1,791 s (29.9 minutes) on 8 cores with 17,808 s of processor time, in two lanes (lint 51 s and coverage 1,740 s; elab 2 s, formal 242 s, sim-checks 233 s and mutants 1,233 s). Not measured pinned to 2 cores on this revision; from the processor time, about 150 minutes there (see Known issues) | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,897 s (48.3 minutes) on 8 cores with 27,792 s of processor time, in two lanes (lint 157 s and coverage 2,740 s; elab 9 s, formal 821 s, sim-checks 330 s and mutants 1,674 s), on a machine shared with other runs. Not measured pinned to 2 cores on this revision; from the processor time, about 230 minutes there (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -339.8 ps with ideal clocks and -10.2 ps by the layout estimate, 1,903,567 cells, 235 endpoints with negative slack and 2,105 below +100 ps, on the RTL of cf227dc (two runs, the same figures); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -339.8 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis) and the telemetry rail energy snapshot (-179.7 ps), neither changed in RTL since 9db98e2. Earlier runs: -115.6 ps at 9db98e2, -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +6.6 ps (`capping`, BC), each laid out anew, `capping` on the RTL of cf227dc and the other seven on RTL unchanged since 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-capping`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts | `make equiv` |
@@ -335,8 +335,8 @@ simulator or assertion error, hangs or times out fails the run
   of the nets whose fan-out grows with the core count is the part they do
   not show.
 - `.ci/run` pinned to two cores is estimated above the 90-minute aim and
-  the 120-minute limit: the run of 859cc67 took 17,808 s of processor time on
-  8 cores, about 150 minutes on two if both stay busy, although the four
+  the 120-minute limit: the run of 23e4bbd took 27,792 s of processor time on
+  8 cores shared with other runs, about 230 minutes on two if both stay busy, although the four
   long proofs run in `make formal-release` (see Build and test). The last full two-core run, on
   a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
   0 to 5 busy, took over 2 hours in `make coverage`, and `make formal` failed
