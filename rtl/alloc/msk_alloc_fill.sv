@@ -17,6 +17,7 @@ module msk_alloc_fill
     input logic signed [SLACK_W-1:0] in_pkg_slack,
     input logic [CORE_W-1:0] in_rot,
     output logic [NUM_CORES-1:0] rail_accept,
+    output logic [NUM_RAILS-1:0] rail_refused,
     output logic [NUM_CORES-1:0] accept
 );
 
@@ -107,12 +108,15 @@ module msk_alloc_fill
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
+      automatic logic refused = 1'b0;
       for (int i = 0; i < PER_RAIL; i++) begin
         automatic logic [LOCAL_W-1:0] j = rail_first(rot_q[LOCAL_W], RAIL_IDX_W'(r)) + LOCAL_W'(i);
         automatic logic fits;
         fits = $signed(rail_run[r][i]) <= rail_limit[r];
         rail_accept[r*PER_RAIL+int'(j)] <= rail_el[LOCAL_W][r][i] && fits;
+        refused = refused || (rail_el[LOCAL_W][r][i] && !fits);
       end
+      rail_refused[r] <= refused;
     end
   end
 

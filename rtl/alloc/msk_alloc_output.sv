@@ -22,6 +22,8 @@ module msk_alloc_output
     input power_t core_budget[NUM_CORES],
     input limit_e binding[NUM_CORES],
     input logic moves_used,
+    input logic [NUM_RAILS-1:0] rail_moves_in,
+    input logic [NUM_CORES-1:0] thermal_moves_in,
     input level_t ceil_l[NUM_CORES],
     input level_t floor_l[NUM_CORES],
     input power_t thermal_l[NUM_CORES],
@@ -45,6 +47,8 @@ module msk_alloc_output
     output logic [NUM_RAILS-1:0] rail_saturated,
     output logic [NUM_CORES-1:0] thermal_saturated,
     output logic pkg_moves_used,
+    output logic [NUM_RAILS-1:0] rail_moves_used,
+    output logic [NUM_CORES-1:0] thermal_moves_used,
     output budget_t pkg_priced,
     output budget_t rail_priced[NUM_RAILS],
     output power_t thermal_priced[NUM_CORES]
@@ -129,6 +133,8 @@ module msk_alloc_output
       rail_saturated <= '0;
       thermal_saturated <= '0;
       pkg_moves_used <= 1'b0;
+      rail_moves_used <= '0;
+      thermal_moves_used <= '0;
       pkg_priced <= '0;
       for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
       for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;
@@ -147,6 +153,8 @@ module msk_alloc_output
         rail_saturated <= rail_sat_n;
         thermal_saturated <= thermal_sat_n;
         pkg_moves_used <= moves_used;
+        rail_moves_used <= rail_moves_in;
+        thermal_moves_used <= thermal_moves_in;
         pkg_priced <= BUDGET_W'(pkg_priced_n);
         for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= BUDGET_W'(rail_priced_n[r]);
         for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= final_price[c];
@@ -163,6 +171,8 @@ module msk_alloc_output
         rail_saturated <= '0;
         thermal_saturated <= '0;
         pkg_moves_used <= 1'b0;
+        rail_moves_used <= '0;
+        thermal_moves_used <= '0;
         pkg_priced <= '0;
         for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= '0;
         for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= '0;

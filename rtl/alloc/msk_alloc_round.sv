@@ -30,6 +30,8 @@ module msk_alloc_round
     output power_t rise_volt[NUM_CORES],
     output logic [DELTA_W-1:0] delta[NUM_CORES],
     output logic [NUM_CORES-1:0] rail_accept,
+    output logic [NUM_RAILS-1:0] rail_refused,
+    output logic [NUM_CORES-1:0] heat_refused,
     output logic [NUM_CORES-1:0] accept,
     output logic [NUM_CORES-1:0] lift,
     output logic [NUM_CORES-1:0] payer,
@@ -42,6 +44,8 @@ module msk_alloc_round
   // Compare each core's candidates
   power_t rise_up[NUM_CORES];
   power_t rise_follow[NUM_CORES];
+  logic [NUM_CORES-1:0] below_ceiling;
+  logic [NUM_CORES-1:0] rise_fits;
   logic [NUM_CORES-1:0] can_raise;
   logic [NUM_CORES-1:0] volt_fits;
 
@@ -98,11 +102,14 @@ module msk_alloc_round
       rise_up[c] <= diff_up[c][POWER_W] ? '0 : diff_up[c][POWER_W-1:0];
       rise_volt[c] <= diff_volt[c][POWER_W] ? '0 : diff_volt[c][POWER_W-1:0];
       rise_follow[c] <= diff_follow[c][POWER_W] ? '0 : diff_follow[c][POWER_W-1:0];
-      can_raise[c] <= (level[c] < ceil_level[c]) && (price_up[c] <= thermal[c]);
+      below_ceiling[c] <= level[c] < ceil_level[c];
+      rise_fits[c] <= price_up[c] <= thermal[c];
       lift[c] <= level[c] >= rail_level[c/PER_RAIL];
       volt_fits[c] <= (price_volt[c] <= thermal[c]) || hot[c];
     end
   end
+
+  assign can_raise = below_ceiling & rise_fits;
 
   // Lift a rail only where no core can be raised below its voltage
   logic [NUM_RAILS-1:0] rail_free;
@@ -161,6 +168,7 @@ module msk_alloc_round
       for (int c = 0; c < NUM_CORES; c++) begin
         payer_cost[c] <= payer_cost_next[c];
       end
+      heat_refused <= below_ceiling & ~rise_fits;
     end
   end
 
@@ -219,6 +227,7 @@ module msk_alloc_round
       .in_pkg_slack(pkg_slack),
       .in_rot(rot),
       .rail_accept(rail_accept),
+      .rail_refused(rail_refused),
       .accept(accept)
   );
 

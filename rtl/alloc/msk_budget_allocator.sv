@@ -501,6 +501,8 @@ module msk_budget_allocator
 
   logic fill_capture;
   logic [NUM_CORES-1:0] fill_rail_accept;
+  logic [NUM_RAILS-1:0] fill_rail_refused;
+  logic [NUM_CORES-1:0] fill_heat_refused;
   logic [NUM_CORES-1:0] fill_payer;
   logic [NUM_RAILS-1:0] fill_lifted;
   logic [DELTA_W-1:0] fill_delta[NUM_CORES];
@@ -529,22 +531,31 @@ module msk_budget_allocator
       .rise_volt(rise_volt),
       .delta(fill_delta),
       .rail_accept(fill_rail_accept),
+      .rail_refused(fill_rail_refused),
+      .heat_refused(fill_heat_refused),
       .accept(fill_accept),
       .lift(fill_lift),
       .payer(fill_payer),
       .lifted(fill_lifted)
   );
 
-  // Note whether Power and Gradient used up their moves, which is when the
-  // fill round took every raise that its rails let through
+  // Note the scopes whose budget refused no raise of the fill round under
+  // Power and Gradient. Their cores are held back by the moves alone.
+  logic moves_policy;
   logic moves_used;
+  logic [NUM_RAILS-1:0] rail_moves_used;
+  logic [NUM_CORES-1:0] thermal_moves_used;
+  assign moves_policy = policy_l inside {POLICY_POWER, POLICY_GRADIENT};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       moves_used <= 1'b0;
+      rail_moves_used <= '0;
+      thermal_moves_used <= '0;
     end else if (fill_valid) begin
-      moves_used <= (policy_l inside {POLICY_POWER, POLICY_GRADIENT}) &&
-          !(|(fill_rail_accept & ~fill_accept));
+      moves_used <= moves_policy && !(|(fill_rail_accept & ~fill_accept));
+      rail_moves_used <= moves_policy ? ~fill_rail_refused : '0;
+      thermal_moves_used <= moves_policy ? ~fill_heat_refused : '0;
     end
   end
 
@@ -616,6 +627,8 @@ module msk_budget_allocator
       .core_budget(core_budget),
       .binding(binding),
       .moves_used(moves_used),
+      .rail_moves_in(rail_moves_used),
+      .thermal_moves_in(thermal_moves_used),
       .ceil_l(ceil_l),
       .floor_l(floor_l),
       .thermal_l(thermal_l),
@@ -638,6 +651,8 @@ module msk_budget_allocator
       .rail_saturated(budget.rail_saturated),
       .thermal_saturated(budget.thermal_saturated),
       .pkg_moves_used(budget.pkg_moves_used),
+      .rail_moves_used(budget.rail_moves_used),
+      .thermal_moves_used(budget.thermal_moves_used),
       .pkg_priced(budget.pkg_priced),
       .rail_priced(budget.rail_priced),
       .thermal_priced(budget.thermal_priced)

@@ -24,6 +24,7 @@ module msk_cap_pi
     input logic in_clamp,
     input budget_t in_priced,
     input logic in_moves,
+    input logic in_package,
 
     output logic integ_valid,
     output logic [SCOPE_W-1:0] integ_scope,
@@ -87,6 +88,7 @@ module msk_cap_pi
   logic s1_clamp;
   budget_t s1_priced;
   logic s1_moves;
+  logic s1_package;
 
   // Error registers
   err_t s2_err;
@@ -97,7 +99,7 @@ module msk_cap_pi
   budget_t s2_integ;
   budget_t s2_integ_max;
   budget_t s2_limit;
-  logic s2_moves;
+  logic s2_climb;
   logic s2_block_up;
   logic s2_block_down;
   logic s2_clamp;
@@ -318,15 +320,36 @@ module msk_cap_pi
     s1_clamp <= in_clamp;
     s1_priced <= in_priced;
     s1_moves <= in_moves;
+    s1_package <= in_package;
   end
 
   // Stage 1: error, integrator ceiling. A saturated scope's upward step is
   // dropped here, because its integrator is set to the ceiling in stage 5.
+  // While the scope's moves are used up, the ceiling is the higher of the
+  // integrator and the priced sum, so the integrator rises no further than
+  // what the cores were given and is never pulled down to it.
+  logic priced_below_max;
+  logic integ_below_max;
+  logic integ_below_priced;
+  budget_t ceiling;
+
+  always_comb begin
+    priced_below_max = s1_priced < s1_max;
+    integ_below_max = s1_integ < s1_max;
+    integ_below_priced = s1_integ < s1_priced;
+    ceiling = s1_max;
+    if (s1_clamp || (s1_moves && integ_below_priced)) begin
+      if (priced_below_max) ceiling = s1_priced;
+    end else if (s1_moves) begin
+      if (integ_below_max) ceiling = s1_integ;
+    end
+  end
+
   always_ff @(posedge clk) begin
     s2_err <= error(s1_limit, s1_meas, s1_delta);
-    s2_integ_max <= (s1_clamp && (s1_priced < s1_max)) ? s1_priced : s1_max;
+    s2_integ_max <= ceiling;
     s2_limit <= s1_limit;
-    s2_moves <= s1_moves && !s1_clamp && (s1_integ < s1_max) && (s1_limit < s1_max);
+    s2_climb <= s1_package && s1_moves && !s1_clamp && (s1_integ < s1_max) && (s1_limit < s1_max);
     s2_thermal <= s1_thermal;
     s2_kp <= s1_kp;
     s2_ki <= s1_ki;
@@ -340,9 +363,8 @@ module msk_cap_pi
   // Stage 2: error halves times gain halves. With both gains 0 the integrator
   // and its ceiling are the max. With only ki 0 the step is 0 and the usual
   // rule applies, so a saturated scope still takes its priced sum. While the
-  // allocator's moves are used up and the error is above an eighth of the
-  // set point, the integrator may rise to the set point but no further, and
-  // it is never pulled down to it.
+  // package climbs with its moves used up and the error is above an eighth
+  // of the set point, the integrator may rise to the set point.
   always_ff @(posedge clk) begin
     s3_prop <= multiply(s2_err, s2_kp);
     s3_step <= multiply(s2_err, s2_ki);
@@ -350,7 +372,7 @@ module msk_cap_pi
     s3_max <= s2_max;
     s3_integ <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ;
     if ({s2_kp, s2_ki} == '0) s3_integ_max <= s2_max;
-    else if (s2_moves && (s2_err > err_t'({2'b00, s2_limit >> 3})))
+    else if (s2_climb && (s2_err > err_t'({2'b00, s2_limit >> 3})))
       s3_integ_max <= (s2_integ > s2_limit) ? s2_integ : s2_limit;
     else s3_integ_max <= s2_integ_max;
     s3_block_up <= s2_block_up;

@@ -59,6 +59,8 @@ module msk_capping_loop
   logic snap_pkg_floored;
   logic snap_pkg_saturated;
   logic snap_pkg_moves_used;
+  logic [NUM_RAILS-1:0] snap_rail_moves_used;
+  logic [NUM_CORES-1:0] snap_core_moves_used;
   logic [NUM_RAILS-1:0] snap_rail_floored;
   logic [NUM_RAILS-1:0] snap_rail_saturated;
   logic [NUM_CORES-1:0] snap_core_floored;
@@ -191,6 +193,8 @@ module msk_capping_loop
       snap_pkg_floored <= 1'b0;
       snap_pkg_saturated <= 1'b0;
       snap_pkg_moves_used <= 1'b0;
+      snap_rail_moves_used <= '0;
+      snap_core_moves_used <= '0;
       snap_rail_floored <= '0;
       snap_rail_saturated <= '0;
       snap_core_floored <= '0;
@@ -225,6 +229,8 @@ module msk_capping_loop
       snap_pkg_floored <= budget.pkg_floored;
       snap_pkg_saturated <= budget.pkg_saturated;
       snap_pkg_moves_used <= budget.pkg_moves_used;
+      snap_rail_moves_used <= budget.rail_moves_used;
+      snap_core_moves_used <= budget.thermal_moves_used;
       snap_rail_floored <= budget.rail_floored;
       snap_rail_saturated <= budget.rail_saturated;
       snap_core_floored <= budget.thermal_floored;
@@ -411,7 +417,7 @@ module msk_capping_loop
       op_block_down = snap_rail_floored[rail_idx];
       op_clamp = snap_rail_saturated[rail_idx];
       op_priced = snap_rail_priced[rail_idx];
-      op_moves = 1'b0;
+      op_moves = snap_rail_moves_used[rail_idx];
     end else if (is_core) begin
       op_thermal = 1'b1;
       op_limit = BUDGET_W'(snap_therm_limit);
@@ -424,7 +430,7 @@ module msk_capping_loop
       op_block_down = snap_core_floored[core_idx];
       op_clamp = snap_core_saturated[core_idx];
       op_priced = BUDGET_W'(snap_core_priced[core_idx]);
-      op_moves = 1'b0;
+      op_moves = snap_core_moves_used[core_idx];
     end
 
     // Start the first period from max with no saturation history
@@ -459,6 +465,7 @@ module msk_capping_loop
       .in_clamp(op_clamp),
       .in_priced(op_priced),
       .in_moves(op_moves),
+      .in_package(!is_rail && !is_core),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

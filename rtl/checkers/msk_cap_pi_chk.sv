@@ -20,6 +20,7 @@ module msk_cap_pi_chk
     input logic in_clamp,
     input budget_t in_priced,
     input logic in_moves,
+    input logic in_package,
     input logic integ_valid,
     input budget_t integ_value
 );
@@ -51,11 +52,16 @@ module msk_cap_pi_chk
   assign hold_max = (in_kp == '0) && (in_ki == '0);
   assign track_priced = in_clamp && (step_wide >= 0);
   always_comb begin
-    if (!hold_max && in_clamp && (in_priced < in_max)) ceiling = in_priced;
-    else if (!hold_max && !in_clamp && in_moves && (in_integ < in_max) && (in_limit < in_max) &&
-             (error_wide > (wide_t'(in_limit) >>> 3)))
+    ceiling = in_max;
+    if (!hold_max && in_clamp) begin
+      if (in_priced < in_max) ceiling = in_priced;
+    end else if (!hold_max && in_moves && in_package && (in_integ < in_max) && (in_limit < in_max) &&
+                 (error_wide > (wide_t'(in_limit) >>> 3))) begin
       ceiling = (in_integ > in_limit) ? in_integ : in_limit;
-    else ceiling = in_max;
+    end else if (!hold_max && in_moves) begin
+      if (in_integ < in_priced) ceiling = (in_priced < in_max) ? in_priced : in_max;
+      else if (in_integ < in_max) ceiling = in_integ;
+    end
   end
   assign start_value = (in_integ > ceiling) ? ceiling : in_integ;
 
@@ -136,6 +142,7 @@ bind msk_cap_pi msk_cap_pi_chk u_cap_pi_chk (
     .in_clamp(in_clamp),
     .in_priced(in_priced),
     .in_moves(in_moves),
+    .in_package(in_package),
     .integ_valid(integ_valid),
     .integ_value(integ_value)
 );

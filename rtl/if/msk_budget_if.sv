@@ -19,8 +19,10 @@ interface msk_budget_if #(
   logic pkg_saturated;
   logic [NUM_RAILS-1:0] rail_saturated;
   logic [NUM_CORES-1:0] thermal_saturated;
-  // Power and Gradient spent every move they had, so the package holds its integrator
+  // Power and Gradient moved every core the scope's budget let through
   logic pkg_moves_used;
+  logic [NUM_RAILS-1:0] rail_moves_used;
+  logic [NUM_CORES-1:0] thermal_moves_used;
 
   // Priced sums of the allocation, for the integrator clamp
   budget_t pkg_priced;
@@ -51,6 +53,8 @@ interface msk_budget_if #(
       input rail_saturated,
       input thermal_saturated,
       input pkg_moves_used,
+      input rail_moves_used,
+      input thermal_moves_used,
       input pkg_priced,
       input rail_priced,
       input thermal_priced,
@@ -74,6 +78,8 @@ interface msk_budget_if #(
       output rail_saturated,
       output thermal_saturated,
       output pkg_moves_used,
+      output rail_moves_used,
+      output thermal_moves_used,
       output pkg_priced,
       output rail_priced,
       output thermal_priced,
@@ -94,6 +100,8 @@ interface msk_budget_if #(
       input rail_saturated,
       input thermal_saturated,
       input pkg_moves_used,
+      input rail_moves_used,
+      input thermal_moves_used,
       input pkg_priced,
       input rail_priced,
       input thermal_priced,

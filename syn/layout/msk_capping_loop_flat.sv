@@ -39,6 +39,8 @@ module msk_capping_loop_flat
     input logic [NUM_RAILS-1:0] budget_rail_saturated,
     input logic [NUM_CORES-1:0] budget_thermal_saturated,
     input logic budget_pkg_moves_used,
+    input logic [NUM_RAILS-1:0] budget_rail_moves_used,
+    input logic [NUM_CORES-1:0] budget_thermal_moves_used,
     input budget_t budget_pkg_priced,
     input budget_t [NUM_RAILS-1:0] budget_rail_priced,
     input power_t [NUM_CORES-1:0] budget_thermal_priced,
@@ -106,6 +108,8 @@ module msk_capping_loop_flat
   assign budget.rail_saturated = budget_rail_saturated;
   assign budget.thermal_saturated = budget_thermal_saturated;
   assign budget.pkg_moves_used = budget_pkg_moves_used;
+  assign budget.rail_moves_used = budget_rail_moves_used;
+  assign budget.thermal_moves_used = budget_thermal_moves_used;
   assign budget.pkg_priced = budget_pkg_priced;
   for (genvar index = 0; index < NUM_RAILS; index++) begin : g_budget_rail_priced
     assign budget.rail_priced[index] = budget_rail_priced[index];
