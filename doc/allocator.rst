@@ -41,7 +41,7 @@ Interface              Modport         Signals used
 ``msk_cfg_if``         ``alloc``       ``level_freq``, ``leak_grid``, ``op_vmin``, ``wake_activity``, ``min_activity``, ``sw_floor``, ``sw_ceiling``, ``policy``, ``pol_count``, ``pol_class``
 ``msk_est_if``         ``consumer``    ``window_done``, ``activity``, ``act_unit``, ``power``, ``level``, ``favg``, ``gated``, ``rail_scale``, ``rail_vavg``, ``rail_recip``
 ``msk_temp_if``        ``consumer``    ``temp``
-``msk_budget_if``      ``allocator``   capping result in, floored and saturated flags, priced sums and predictor out
+``msk_budget_if``      ``allocator``   capping result in, floored, saturated and moves flags, priced sums and predictor out
 ``msk_opstate_if``     ``consumer``    ``committed``, ``ceiling``, ``core_fault``, ``rail_fault``
 ``msk_cap_if`` (x3)    ``consumer``    thermal, droop and idle caps
 ``msk_target_if``      ``allocator``   ``valid``, ``level``, ``budget``, ``reason``
@@ -662,28 +662,32 @@ and with the shares above it never falls back unless a scope is floored.
 Reasons and flags
 ~~~~~~~~~~~~~~~~~
 
-========================  =========================================================
-Output                    Value
-========================  =========================================================
-``reason[c]``             ``LIMIT_NONE`` if ``level[c] == ce[c]``, else ``LIMIT_FLOOR``
-                          if ``level[c] == fl[c]`` and ``pf[c] > B[c]``, else the
-                          binding limit of ``B[c]``
-``pkg_floored``           ``F > G``
-``rail_floored[r]``       ``F[r] > RB[r]``
-``thermal_floored[c]``    ``fp[c] > TB[c]``
-``pkg_saturated``         every core has ``full`` and ``sum of pf <= G``
-``rail_saturated[r]``     every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
-``thermal_saturated[c]``  ``full[c]`` and ``pf[c] <= TB[c]``
-``pkg_moves_used``        ``mu``
-``pkg_priced``            ``sum of pf``
-``rail_priced[r]``        ``sum of pf over the rail``
-``thermal_priced[c]``     ``pf[c]``
-========================  =========================================================
+==========================  =========================================================
+Output                      Value
+==========================  =========================================================
+``reason[c]``               ``LIMIT_NONE`` if ``level[c] == ce[c]``, else ``LIMIT_FLOOR``
+                            if ``level[c] == fl[c]`` and ``pf[c] > B[c]``, else the
+                            binding limit of ``B[c]``
+``pkg_floored``             ``F > G``
+``rail_floored[r]``         ``F[r] > RB[r]``
+``thermal_floored[c]``      ``fp[c] > TB[c]``
+``pkg_saturated``           every core has ``full`` and ``sum of pf <= G``
+``rail_saturated[r]``       every core of the rail has ``full`` and ``sum of pf over the rail <= RB[r]``
+``thermal_saturated[c]``    ``full[c]`` and ``pf[c] <= TB[c]``
+``pkg_moves_used``          ``mu``
+``rail_moves_used[r]``      ``mr[r]``
+``thermal_moves_used[c]``   ``mt[c]``
+``pkg_priced``              ``sum of pf``
+``rail_priced[r]``          ``sum of pf over the rail``
+``thermal_priced[c]``       ``pf[c]``
+==========================  =========================================================
 
 .. code-block:: none
 
    full[c] = level[c] == ce[c]
    mu      = POLICY is 2 or 3  and  acc[c] for every core with ra[c]
+   mr[r]   = POLICY is 2 or 3  and  ra[c] for every core of the rail with el[c]
+   mt[c]   = POLICY is 2 or 3  and  not (L[c] < ce[c] and pu[c] > TB[c])
 
 A saturated flag tells the capping loop that its scope has nothing left to
 spend. It stops the loop integrating upward, and it holds the scope's
@@ -704,14 +708,17 @@ and a limit between the power at level 0 and at level 1 the grant then
 settled just above the floor sum and never rose again, even for a limit of
 100 W.
 
-``pkg_moves_used`` tells the capping loop that Power or Gradient used up
-their moves. Those policies raise at most ``N`` cores by one level in the
-shares, and the fill round raises each core by at most one more. ``mu``
-holds when the fill round took every raise that its rails let through, so
-the package remainder stopped no raise in this allocation. While the
-package is more than an eighth below its set point, its integrator then
-rises no further than the set point, so that it does not wind up while the
-cores climb one level at a time after a mass wake. The flag is raised near the cap as well, when the only raises left
+The moves flags tell the capping loop that Power or Gradient, not the
+scope's own budget, held the scope's cores back. Those policies raise at
+most ``N`` cores by one level in the shares, and the fill round raises each
+core by at most one more. ``mu`` holds when the package remainder refused no
+raise of the fill round, ``mr[r]`` when the rail's remainder refused none of
+its cores, and ``mt[c]`` when the core's thermal budget did not refuse its
+raise. ``L[c]`` and ``pu[c]`` are the levels and prices of the fill round.
+While a flag is set, the scope's integrator rises no further than the
+scope's priced sum (see *Anti-windup* in the chapter *Capping loop*), so
+that no budget winds up while the cores climb one level at a time after a
+mass wake. A flag is also raised near a limit when the only raises left
 need a rail lift that waits for other cores of the rail, which is why it
 bounds the integrator instead of setting it to the priced sum.
 

@@ -232,7 +232,9 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
    top[s] = max                                   if kp = 0 and ki = 0
           = min(priced[s], max)                   if saturated[s]
-          = min(max(I[s], r[s]), max)             if moved[s] and e > r[s] >> 3
+          = max(I[s], r)                          if s is the package, moved[s], I[s] < max,
+                                                     r < max and e > r >> 3
+          = min(max(I[s], priced[s]), max)        if moved[s]
           = max                                   otherwise
    I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
@@ -244,12 +246,14 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
 ``saturated[s]`` and ``floored[s]`` are the allocator's flags for the scope
 (``budget.pkg_saturated``, ``rail_saturated[r]``, ``thermal_saturated[c]``
-and the matching ``*_floored``). ``moved[s]`` is ``budget.pkg_moves_used``
-for the package and 0 for every rail and core, and ``r[s]`` is the scope's
-set point (the package limit less the hybrid trim), with ``I[s]`` its
-integrator before the step. ``priced[s]`` is what the same
-allocation priced for the scope (``budget.pkg_priced``, ``rail_priced[r]``
-and ``thermal_priced[c]``), all as latched at the start.
+and the matching ``*_floored``). ``moved[s]`` is the allocator's flag that the
+scope's own budget refused no raise under Power or Gradient
+(``budget.pkg_moves_used``, ``rail_moves_used[r]`` and
+``thermal_moves_used[c]``). ``priced[s]`` is what the same allocation priced
+for the scope (``budget.pkg_priced``, ``rail_priced[r]`` and
+``thermal_priced[c]``), all as latched at the start. ``r`` is the package set
+point (the package limit less the hybrid trim), and ``I[s]`` is the
+integrator before the step.
 
 The products are exact. The shift of 6 for cores follows from the units: an
 error of one code is 0.25 C, a gain code is 2^-8 W/C and a budget code is
@@ -325,27 +329,27 @@ Test                       Sequence and check
 
 The allocator reports a scope saturated when every core of it sits at its
 effective ceiling, which includes the thermal, droop and idle caps (see
-*Reasons and flags* in the chapter *Budget allocator*). Power and Gradient
-raise a core by at most one level in the shares and one in the fill pass,
-so while the cores climb after a mass wake the grant outruns what they can
-take. The allocator then reports the package's moves used up
-(``pkg_moves_used``). While the error is above an eighth of the set point,
-the package integrator may then rise to the set point but no further. The
-grant stays at most the set point plus ``p``, so the cores climb as fast as
-their moves allow and the integrator holds no more than the cap when the
-power comes within an eighth of it. An integrator already above the set
-point is held there, never pulled down. The flag is also raised near the
-cap whenever the fill round took every raise that its rails let through,
-and Power then alternates between a cut and a raise, so within an eighth of
-the set point the integrator runs by the ordinary rule and makes up what
-the alternating allocation leaves unspent. A clamp to the priced sum there
-would stall the package below the cap, and a plain hold of the integrator
-would leave the climb to ``p`` alone, which is slow with the recommended
-``kp_pkg``. A power-gated core
+*Reasons and flags* in the chapter *Budget allocator*). A power-gated core
 (idle cap 0) and a core held at the wake level count, but a core that is
 only priced at wake activity below its ceiling does not, because it can
 still take more. The proportional term still follows the error in saturated
 periods.
+
+Power and Gradient raise a core by at most one level in the shares and one
+in the fill pass, so while the cores climb after a mass wake no core is at
+its ceiling, and every budget outruns what the cores can take. The
+allocator then reports the scope's moves used up (``moved[s]``): the
+package, a rail or a core whose own budget refused no raise of the fill
+round. While the flag is set, the integrator may rise to the scope's priced
+sum and no further, and it is never pulled down to it. A budget thus stays
+at most the priced sum plus ``p`` while the moves hold the cores back, and
+the integrator runs by the ordinary rule in every period in which the
+budget itself refuses a raise, which is when it is the limit that binds. A
+downward step always applies. The package, whose set point is in the units
+of its budget, may instead rise to the set point while it is more than an
+eighth below it, so that the grant does not slow the climb. A rail limit is
+a current and a thermal limit a temperature, so their scopes take the
+priced sum alone.
 
 When a package limit below the sum of the floor powers is raised again, the
 first period after the raise integrates upward even with ``kp_pkg = 0``,
@@ -519,11 +523,10 @@ The settling tests (``top_settle_*``) run with these gains and print the
 settling time, overshoot and final error of every step. The model holds only
 while the allocation prices close to the grant. Power and Gradient move a
 limited number of cores per period. While their moves are used up the
-integrator is bounded by the set point (see *Anti-windup*). Once the
-grant limits the moves the model applies again. An allocation whose price
-jumps by more than 1% of the cap between nearby grants adds a limit cycle
-that the model does not cover, and a smaller ``ki`` then gives less
-overshoot.
+integrator is bounded as *Anti-windup* states, and once the grant limits the
+moves the model applies again. An allocation whose price jumps by more than
+1% of the cap between nearby grants adds a limit cycle that the model does
+not cover, and a smaller ``ki`` then gives less overshoot.
 
 Enable and start values
 -----------------------
@@ -588,7 +591,8 @@ Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 0      select the scope's latched operands, the set point for the package
 1      error, integrator ceiling of the scope
 2      sixteen partial products, error quarters times gain halves,
-       integrator and ceiling set to max if ``kp`` and ``ki`` are 0
+       integrator and ceiling set to max if ``kp`` and ``ki`` are 0,
+       the package's set-point ceiling
 3      add the partial products of each error half
 4      join the halves, scale to budget units
 5      saturate p and step, drop a blocked step, start a saturated

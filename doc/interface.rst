@@ -243,7 +243,7 @@ listed here because the unit chapters refer to them.
 Interface              Producer                    Contents
 =====================  ==========================  ==============================================
 ``msk_est_if``         estimator                   ``window_close``, ``window_done``, committed result bank
-``msk_budget_if``      capping loop, allocator     capping result, floored and saturated flags, predictor deltas and the deltas in use
+``msk_budget_if``      capping loop, allocator     capping result, floored, saturated and moves flags, priced sums, predictor deltas and the deltas in use
 ``msk_target_if``      allocator                   target level, budget and binding limit per core
 ``msk_cap_if``         thermal, droop, idle        a level cap per core (15 when inactive)
 ``msk_opstate_if``     sequencer                   level, ceiling, committed target, rail set point, floor, voltage in force, faults
