@@ -97,7 +97,8 @@ function automatic void log_alloc_flags();
                    u_dut.budget.pkg_priced);
   for (int r = 0; r < NUM_RAILS; r++) line = {line, $sformatf(" %0h", u_dut.budget.rail_priced[r])};
   for (int c = 0; c < core_count; c++) line = {line, $sformatf(" %0h", u_dut.budget.thermal_priced[c])};
-  line = {line, $sformatf(" moves %0d", u_dut.budget.pkg_moves_used)};
+  line = {line, $sformatf(" moves %0d %0h %0h", u_dut.budget.pkg_moves_used,
+                          u_dut.budget.rail_moves_used, u_dut.budget.thermal_moves_used)};
   $fdisplay(log_fd, "%s", line);
 endfunction
 
