@@ -54,6 +54,8 @@ module msk_alloc_output
     output power_t thermal_priced[NUM_CORES]
 );
 
+  localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
+
   power_t proposed[NUM_CORES];
   limit_e final_reason[NUM_CORES];
   logic pkg_sat_n;
@@ -153,8 +155,16 @@ module msk_alloc_output
         rail_saturated <= rail_sat_n;
         thermal_saturated <= thermal_sat_n;
         pkg_moves_used <= moves_used;
-        rail_moves_used <= rail_moves_in;
-        thermal_moves_used <= thermal_moves_in;
+        for (int r = 0; r < NUM_RAILS; r++) begin
+          automatic logic rail_bound = 1'b0;
+          for (int c = r * PER_RAIL; c < (r + 1) * PER_RAIL; c++) begin
+            rail_bound = rail_bound || (final_reason[c] == LIMIT_RAIL);
+          end
+          rail_moves_used[r] <= rail_moves_in[r] && !rail_bound;
+        end
+        for (int c = 0; c < NUM_CORES; c++) begin
+          thermal_moves_used[c] <= thermal_moves_in[c] && (final_reason[c] != LIMIT_THERMAL);
+        end
         pkg_priced <= BUDGET_W'(pkg_priced_n);
         for (int r = 0; r < NUM_RAILS; r++) rail_priced[r] <= BUDGET_W'(rail_priced_n[r]);
         for (int c = 0; c < NUM_CORES; c++) thermal_priced[c] <= final_price[c];

@@ -178,12 +178,15 @@ module msk_alloc_scan
   logic scan_cut;
   power_t scan_cost;
   power_t term_cost;
+  power_t scan_saving;
+  power_t term_saving;
   power_t scan_held;
   logic scan_level;
 
   always_ff @(posedge clk) begin
     scan_demand <= '0;
     scan_cost   <= '0;
+    scan_saving <= '0;
     scan_held   <= '0;
     scan_level  <= 1'b0;
     if (issuing) begin
@@ -197,8 +200,10 @@ module msk_alloc_scan
       scan_raise <= raise_copy[issue_core];
       scan_cut <= cut_copy[issue_core];
       scan_cost <= raise_cost[issue_core];
+      scan_saving <= saving[issue_core];
     end
     term_cost <= scan_cost;
+    term_saving <= scan_saving;
   end
 
   // Accumulate the keys and ranks of every core
@@ -207,6 +212,8 @@ module msk_alloc_scan
   logic [RAIL_KEY_W-1:0] rail_key[NUM_CORES];
   key_t power_key[NUM_CORES];
   key_t gradient_key[NUM_CORES];
+  key_t power_cut_key[NUM_CORES];
+  key_t gradient_cut_key[NUM_CORES];
   rank_t power_rank[NUM_CORES];
   rank_t power_cut_rank[NUM_CORES];
   rank_t gradient_rank[NUM_CORES];
@@ -235,11 +242,14 @@ module msk_alloc_scan
         .scan_cut(scan_cut),
         .term_valid(term_valid),
         .term_cost(term_cost),
+        .term_saving(term_saving),
         .equal_key(equal_key[c]),
         .priority_key(priority_key[c]),
         .rail_key(rail_key[c]),
         .power_key(power_key[c]),
         .gradient_key(gradient_key[c]),
+        .power_cut_key(power_cut_key[c]),
+        .gradient_cut_key(gradient_cut_key[c]),
         .power_rank(power_rank[c]),
         .power_cut_rank(power_cut_rank[c]),
         .gradient_rank(gradient_rank[c]),
@@ -323,6 +333,8 @@ module msk_alloc_scan
             rail_key: KEY_W'(rail_key[c]),
             power_key: power_key[c],
             gradient_key: gradient_key[c],
+            power_cut_key: power_cut_key[c],
+            gradient_cut_key: gradient_cut_key[c],
             power_rank: power_rank[c],
             power_cut_rank: power_cut_rank[c],
             gradient_rank: gradient_rank[c],

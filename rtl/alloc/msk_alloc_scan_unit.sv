@@ -30,12 +30,15 @@ module msk_alloc_scan_unit
 
     input logic   term_valid,
     input power_t term_cost,
+    input power_t term_saving,
 
     output key_t equal_key,
     output key_t priority_key,
     output logic [RAIL_KEY_W-1:0] rail_key,
     output key_t power_key,
     output key_t gradient_key,
+    output key_t power_cut_key,
+    output key_t gradient_cut_key,
     output rank_t power_rank,
     output rank_t power_cut_rank,
     output rank_t gradient_rank,
@@ -107,13 +110,18 @@ module msk_alloc_scan_unit
     gradient_cut_before <= comes_first(scan_cut, own_cut, gradient_below);
   end
 
-  // Select the power and gradient terms
+  // Select the power and gradient terms. The cut keys add the savings of the
+  // cores after this one in the cut order, which are cut before it.
   power_t power_term;
   power_t gradient_term;
+  power_t power_cut_term;
+  power_t gradient_cut_term;
 
   always_comb begin
     power_term = (power_raise_before || self) ? term_cost : '0;
     gradient_term = (gradient_raise_before || self) ? term_cost : '0;
+    power_cut_term = (power_cut_before || self) ? '0 : term_saving;
+    gradient_cut_term = (gradient_cut_before || self) ? '0 : term_saving;
   end
 
   // Accumulate the keys and ranks. Every key term is 0 outside a scan, so
@@ -125,12 +133,16 @@ module msk_alloc_scan_unit
       rail_key <= '0;
       power_key <= '0;
       gradient_key <= '0;
+      power_cut_key <= '0;
+      gradient_cut_key <= '0;
     end else begin
       equal_key <= equal_key + KEY_W'(lesser);
       priority_key <= priority_key + KEY_W'(priority_term);
       rail_key <= rail_key + RAIL_KEY_W'(rail_term);
       power_key <= power_key + KEY_W'(power_term);
       gradient_key <= gradient_key + KEY_W'(gradient_term);
+      power_cut_key <= power_cut_key + KEY_W'(power_cut_term);
+      gradient_cut_key <= gradient_cut_key + KEY_W'(gradient_cut_term);
     end
   end
 

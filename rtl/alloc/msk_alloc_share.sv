@@ -151,6 +151,7 @@ module msk_alloc_share
   key_t pkg_key[NUM_CORES];
   rank_t raise_rank[NUM_CORES];
   rank_t cut_rank[NUM_CORES];
+  key_t cut_key[NUM_CORES];
   key_t prefix[NUM_CORES];
 
   // Pick the keys of the latched policy
@@ -161,6 +162,7 @@ module msk_alloc_share
       pkg_key[c] = priority_policy ? bank[c].priority_key : bank[c].equal_key;
       raise_rank[c] = gradient_policy ? bank[c].gradient_rank : bank[c].power_rank;
       cut_rank[c] = gradient_policy ? bank[c].gradient_cut_rank : bank[c].power_cut_rank;
+      cut_key[c] = gradient_policy ? bank[c].gradient_cut_key : bank[c].power_cut_key;
       prefix[c] = gradient_policy ? bank[c].gradient_key : bank[c].power_key;
     end
   end
@@ -170,17 +172,29 @@ module msk_alloc_share
   logic [NUM_CORES-1:0] pkg_sat;
   logic [NUM_CORES-1:0] rail_sat;
   logic [NUM_CORES-1:0] raise_ranked;
-  logic [NUM_CORES-1:0] cut;
+  logic [NUM_CORES-1:0] cut_ranked;
   logic signed [ROOM_W-1:0] raise_room;
+  logic signed [ROOM_W-1:0] cut_need;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       pkg_sat[c] <= (pkg_key[c] <= remainder[KEY_W-1:0]) && !risen[c];
       rail_sat[c] <= (bank[c].rail_key <= rail_remainder[c/PER_RAIL][KEY_W-1:0]) && !risen[c];
       raise_ranked[c] <= bank[c].can_raise && (raise_rank[c] < count_q);
-      cut[c] <= bank[c].can_cut && ($signed({2'b0, cut_rank[c]}) >= cut_start);
+      cut_ranked[c] <= bank[c].can_cut && ($signed({2'b0, cut_rank[c]}) >= cut_start);
     end
     raise_room <= ROOM_W'(remainder) - $signed({2'b0, hold_q});
+    cut_need <= $signed({2'b0, hold_q}) - ROOM_W'(remainder);
+  end
+
+  // Cut the ranked cores from the top of the cut order until their savings
+  // cover the held prices' excess over the remainder
+  logic [NUM_CORES-1:0] cut;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      cut[c] <= cut_ranked[c] && ($signed({2'b0, cut_key[c]}) < cut_need);
+    end
   end
 
   logic room_short;

@@ -193,6 +193,8 @@ package msk_pkg;
     key_t rail_key;
     key_t power_key;
     key_t gradient_key;
+    key_t power_cut_key;
+    key_t gradient_cut_key;
     rank_t power_rank;
     rank_t power_cut_rank;
     rank_t gradient_rank;
