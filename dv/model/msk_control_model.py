@@ -72,10 +72,12 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     integrator's top is ``priced``, the allocator's priced sum for the
     scope, bounded by ``top``. A scope with both gains 0 holds its integrator
     at ``top``, and a saturated scope whose step is not negative takes its
-    integrator from the priced sum, up or down. While ``moves`` (the
-    package's used-up moves) is set, the scope is not saturated and the
-    error is above an eighth of ``setpoint``, the integrator may rise to
-    ``setpoint`` but no further, and is never pulled down to it.
+    integrator from the priced sum, up or down. While ``moves`` (the scope's
+    own moves-used flag) is set and the scope is not saturated, the
+    integrator may rise to ``priced`` but no further, and is never pulled
+    down to it. ``setpoint`` is given for the package alone. While the
+    package error is above an eighth of it, the package integrator may rise
+    to the set point instead.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -91,11 +93,18 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     if (step > 0 and block_up) or (step < 0 and block_down):
         held = 0
 
+    # Bound the integrator
+    integrator = scope.integrator
     ceiling = top
     if saturated and priced is not None:
         ceiling = min(top, priced)
-    elif moves and setpoint is not None and error > setpoint >> 3:
-        ceiling = min(top, max(scope.integrator, setpoint))
+    elif (moves and setpoint is not None and integrator < top
+          and setpoint < top and error > setpoint >> 3):
+        ceiling = max(integrator, setpoint)
+    elif moves:
+        if priced is None:
+            raise ValueError("a scope with its moves used needs its priced sum")
+        ceiling = min(max(integrator, priced), top)
 
     # Update the integrator
     if ki == 0 and kp == 0:
@@ -103,7 +112,7 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     elif saturated and step >= 0:
         scope.integrator = ceiling
     else:
-        scope.integrator = min(max(scope.integrator + held, 0), ceiling)
+        scope.integrator = min(max(integrator + held, 0), ceiling)
     total = proportional + scope.integrator
     scope.high = total >= top
     scope.low = total <= 0
@@ -189,7 +198,8 @@ class CappingLoop:
                                  cfg.ki_rail, cfg.rail_max, False,
                                  flags["rail_saturated"][rail],
                                  flags["rail_floored"][rail],
-                                 flags["rail_priced"][rail]))
+                                 flags["rail_priced"][rail],
+                                 flags["rail_moves_used"][rail]))
         cores = []
         for core in range(self.num_cores):
             error = cfg.therm_limit - temp[core]
@@ -197,7 +207,8 @@ class CappingLoop:
                                  cfg.ki_therm, cfg.core_max, True,
                                  flags["thermal_saturated"][core],
                                  flags["thermal_floored"][core],
-                                 flags["thermal_priced"][core]))
+                                 flags["thermal_priced"][core],
+                                 flags["thermal_moves_used"][core]))
         return grant, rails, cores
 
 
@@ -211,6 +222,8 @@ def empty_flags(num_cores, num_rails):
         "rail_saturated": [False] * num_rails,
         "thermal_saturated": [False] * num_cores,
         "pkg_moves_used": False,
+        "rail_moves_used": [False] * num_rails,
+        "thermal_moves_used": [False] * num_cores,
         "pkg_priced": 0,
         "rail_priced": [0] * num_rails,
         "thermal_priced": [0] * num_cores,
@@ -641,6 +654,27 @@ def moves_used(policy, fill):
                for taken, let in zip(fill["accepted"], fill["rail_ok"]))
 
 
+def rail_moves_used(policy, fill):
+    """mr[r]: Power or Gradient, and rail r let through every raise of the
+    fill round that it saw, so its own budget stopped none."""
+    members = rail_members(len(fill["eligible"]))
+    if policy not in (POLICY_POWER, POLICY_GRADIENT):
+        return [False] * len(members)
+    return [all(fill["rail_ok"][c] for c in cores if fill["eligible"][c])
+            for cores in members]
+
+
+def thermal_moves_used(policy, fill):
+    """mt[c]: Power or Gradient, and the core's thermal budget did not stop
+    its raise in the fill round."""
+    num_cores = len(fill["eligible"])
+    if policy not in (POLICY_POWER, POLICY_GRADIENT):
+        return [False] * num_cores
+    return [not (fill["before"][c] < fill["ceiling"][c]
+                 and fill["up"][c] > fill["thermal_budget"][c])
+            for c in range(num_cores)]
+
+
 def policy_shares(policy, count, bank, active, remainder, risen=None,
                   band=False):
     """sh[c] of every core under a policy. ``band`` holds every level under
@@ -752,6 +786,7 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
     num_cores = len(level)
     members = rail_members(num_cores)
     rail = [c // CORES_PER_RAIL for c in range(num_cores)]
+    before = list(level)
     start = [price(c, level[c], rail_level[rail[c]]) for c in range(num_cores)]
     up_price = []
     volt_price = []
@@ -827,6 +862,8 @@ def fill_round(level, rail_level, ceiling, thermal_budget, grant,
         "charge": charge, "payer": payer, "eligible": eligible,
         "rail_ok": rail_ok,
         "accepted": accepted, "lifted": lifted, "price": new_price,
+        "before": before, "ceiling": list(ceiling),
+        "thermal_budget": list(thermal_budget),
     }
 
 
@@ -1092,7 +1129,7 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
     # wake activity below its ceiling can still take more.
     at_top = [level[c] == ceiling[c] for c in range(num_cores)]
 
-    # Power and Gradient whose fill round took every raise
+    # Scopes whose budgets refused no raise under Power and Gradient
     used = moves_used(policy, fill)
     return {
         "level": level,
@@ -1105,6 +1142,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                             for c in range(num_cores)],
         "pkg_saturated": all(at_top) and sum(final_price) <= grant,
         "pkg_moves_used": used,
+        "rail_moves_used": rail_moves_used(policy, fill),
+        "thermal_moves_used": thermal_moves_used(policy, fill),
         "rail_saturated": [all(at_top[c] for c in cores)
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]

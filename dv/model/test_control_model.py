@@ -264,17 +264,42 @@ def flat_price(core, level, rail_level):
     return 10 * level + rail_level
 
 
-def fill_with(levels, rail_levels, grant, rail_budget, ceiling=None):
+def fill_with(levels, rail_levels, grant, rail_budget, ceiling=None,
+              thermal=None):
     """Fill round at rotation 0 on copies of the levels."""
     ceiling = ceiling or [15] * NUM_CORES
-    return cm.fill_round(list(levels), list(rail_levels), ceiling,
-                         [LARGE] * NUM_CORES, grant, rail_budget, flat_price,
-                         0)
+    thermal = thermal or [LARGE] * NUM_CORES
+    return cm.fill_round(list(levels), list(rail_levels), ceiling, thermal,
+                         grant, rail_budget, flat_price, 0)
 
 
 def moves_by_policy(fill):
     """mu of the fill under every policy."""
     return [cm.moves_used(policy, fill) for policy in range(6)]
+
+
+def scope_moves(fill, rails, cores):
+    """Whether mr and mt of the fill are the given lists under Power and
+    Gradient and all 0 under every other policy."""
+    for policy in range(6):
+        moved = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
+        want_rails = list(rails) if moved else [False] * NUM_RAILS
+        want_cores = list(cores) if moved else [False] * NUM_CORES
+        if cm.rail_moves_used(policy, fill) != want_rails:
+            return False
+        if cm.thermal_moves_used(policy, fill) != want_cores:
+            return False
+    return True
+
+
+def result_moves(result, policy, rails, cores):
+    """Whether an allocation's mr and mt are the given lists, or all 0
+    under a policy other than Power and Gradient."""
+    if policy not in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        rails = [False] * NUM_RAILS
+        cores = [False] * NUM_CORES
+    return (result["rail_moves_used"] == list(rails)
+            and result["thermal_moves_used"] == list(cores))
 
 
 def saturation(result):
@@ -303,6 +328,8 @@ def test_moves_used():
           fill["rail_ok"] == every and fill["accepted"] == every)
     check("fill: mu only under Power and Gradient",
           moves_by_policy(fill) == only_moves)
+    check("fill: mr and mt set only under Power and Gradient",
+          scope_moves(fill, [True, True], every))
 
     # Leave the package one code short of the last raise
     fill = fill_with(levels, rails, held + 159, [LARGE, LARGE])
@@ -311,6 +338,8 @@ def test_moves_used():
           and fill["accepted"] == every[:15] + [False])
     check("fill: a package refusal clears mu",
           moves_by_policy(fill) == [False] * 6)
+    check("fill: a package refusal keeps mr and mt",
+          scope_moves(fill, [True, True], every))
 
     # Give rail 1 room for seven of its eight raises
     short_rail = [LARGE, rail_held + 79]
@@ -320,11 +349,15 @@ def test_moves_used():
           and fill["accepted"] == fill["rail_ok"])
     check("fill: a rail refusal keeps mu",
           moves_by_policy(fill) == only_moves)
+    check("fill: the refusing rail clears its mr alone",
+          scope_moves(fill, [True, False], every))
     fill = fill_with(levels, rails, held + 149, short_rail)
     check("fill: the package refuses core 14 past the rail's refusal",
           fill["accepted"] == every[:14] + [False, False])
     check("fill: a rail refusal does not hide a package refusal",
           moves_by_policy(fill) == [False] * 6)
+    check("fill: mr of the refusing rail clear after a package refusal",
+          scope_moves(fill, [True, False], every))
 
     # Hold every core at its ceiling
     fill = fill_with(levels, rails, held, [LARGE, LARGE], ceiling=levels)
@@ -332,6 +365,39 @@ def test_moves_used():
           not any(fill["eligible"]) and not any(fill["rail_ok"]))
     check("fill: mu holds without a raise",
           moves_by_policy(fill) == only_moves)
+    check("fill: mr and mt hold at the ceilings",
+          scope_moves(fill, [True, True], every))
+
+    # Refuse core 3's raise by its thermal budget, one code below the
+    # raised price of 68. Core 4's budget equals that price and core 5,
+    # at its ceiling, has a budget below its present price.
+    thermal = [LARGE] * NUM_CORES
+    thermal[3] = 67
+    thermal[4] = 68
+    thermal[5] = 50
+    ceiling = [15] * NUM_CORES
+    ceiling[5] = 5
+    fill = fill_with(levels, rails, 58 * NUM_CORES + 160, [LARGE, LARGE],
+                     ceiling=ceiling, thermal=thermal)
+    check("fill: core 3 refused by its thermal budget, core 4 raised",
+          not fill["eligible"][3] and fill["accepted"][4]
+          and not fill["eligible"][5])
+    refused = every[:3] + [False] + every[4:]
+    check("fill: mt clear for the core that its thermal budget refused",
+          scope_moves(fill, [True, True], refused))
+    check("fill: a thermal refusal keeps mu",
+          moves_by_policy(fill) == only_moves)
+
+    # Hold core 3 at the top level and the others one below, with every
+    # thermal budget below the price at the top level
+    top = [14] * NUM_CORES
+    top[3] = 15
+    fill = fill_with(top, [15, 15], 0, [LARGE, LARGE],
+                     thermal=[160] * NUM_CORES)
+    check("fill: mt set only for the core at the top level",
+          not any(fill["eligible"])
+          and scope_moves(fill, [True, True], [c == 3 for c in
+                                               range(NUM_CORES)]))
 
     # Lift rail 0 from level 8. Its payer is charged 11 + 8 - 1 = 18 and
     # its other cores 99 - 89 = 10.
@@ -357,6 +423,8 @@ def test_moves_used():
           and fill["lifted"] == [False, False])
     check("fill: mu with a whole rail refused",
           moves_by_policy(fill) == only_moves)
+    check("fill: mr clear for the rail that refused its payer",
+          scope_moves(fill, [False, True], every))
 
     # Allocate on held levels 4 to 7 with rail 1 at its ceilings
     cfg = config()
@@ -379,6 +447,8 @@ def test_moves_used():
         check(f"mu {policy}: only the rail at its ceilings saturates",
               saturation(result)[1:] == ([False, True],
                                          none[:8] + every[8:]))
+        check(f"mu {policy}: mr and mt set on every scope",
+              result_moves(result, policy, [True, True], every))
 
     # Stop the fill round part way
     short = floors + bank["hold_total"] + 100000
@@ -390,6 +460,8 @@ def test_moves_used():
         check(f"mu {policy}: the package refuses a raise", any(refused))
         check(f"mu {policy}: clear after a package refusal",
               not result["pkg_moves_used"] and not result["pkg_saturated"])
+        check(f"mu {policy}: mr and mt kept after a package refusal",
+              result_moves(result, policy, [True, True], every))
 
     # Cut rail 0 below its held sum on equal levels. The fill round then
     # takes every raise that the rails let through under every policy.
@@ -415,6 +487,9 @@ def test_moves_used():
               result["pkg_moves_used"] == used
               and saturation(result) == (False, [False, False], none),
               f"(levels {result['level']})")
+        check(f"rail cut {policy}: mr clear for rail 0 alone",
+              result_moves(result, policy, [False, True], every),
+              f"(mr {result['rail_moves_used']})")
 
     # Hold every thermal budget at the floor price, so no raise fits. mu
     # holds whatever the grant, and no scope saturates below the ceilings.
@@ -433,6 +508,50 @@ def test_moves_used():
             check(f"no raise {policy}, grant {offset:+d}: flags",
                   result["pkg_moves_used"] == used
                   and saturation(result) == (False, [False, False], none))
+            check(f"no raise {policy}, grant {offset:+d}: mt clear on "
+                  f"every core, mr set on every rail",
+                  result_moves(result, policy, [True, True], none))
+
+    # Refuse the raises of rail 1's even cores by their thermal budgets,
+    # one code below the raised price, on an ample grant
+    cfg = config()
+    bank = bank_for(cfg, activity, flat)
+    ample = floors + bank["hold_total"] + 400000
+    pricer = cm.Pricer(cfg)
+    for policy in range(6):
+        result = run(cfg, activity, flat, ample, policy=policy, count=2,
+                     bank=bank)
+        levels = result["searched"]
+        rail_level = result["rail_voltage"]
+        thermal = [LARGE] * NUM_CORES
+        for c in range(8, NUM_CORES, 2):
+            k = rail_level[c // 8]
+            up = min(levels[c] + 1, 15)
+            thermal[c] = pricer.price(activity[c], TEMP, up, max(up, k)) - 1
+        result = run(cfg, activity, flat, ample, thermal=thermal,
+                     policy=policy, count=2, bank=bank)
+        hot = [c >= 8 and c % 2 == 0 for c in range(NUM_CORES)]
+        check(f"thermal refusal {policy}: the same search, the even cores "
+              f"of rail 1 not eligible",
+              result["searched"] == levels
+              and result["rail_voltage"] == rail_level
+              and not any(result["fill_eligible"][c] for c in range(NUM_CORES)
+                          if hot[c])
+              and any(result["fill_accepted"]))
+        check(f"thermal refusal {policy}: mt clear for the refused cores",
+              result_moves(result, policy, [True, True],
+                           [not h for h in hot]),
+              f"(mt {result['thermal_moves_used']})")
+
+    # Publish every flag as 0 on zero tables
+    result = cm.allocate(cfg, activity, [TEMP] * NUM_CORES, no_caps(),
+                         opstate(flat), ample, [LARGE] * NUM_RAILS,
+                         [LARGE] * NUM_CORES, 0, bank=bank,
+                         policy=cm.POLICY_POWER, committed=False)
+    check("zero tables: mu, mr and mt clear",
+          not result["pkg_moves_used"]
+          and result["rail_moves_used"] == [False] * NUM_RAILS
+          and result["thermal_moves_used"] == none)
 
 
 def window_at(cfg, levels, activity):
@@ -648,11 +767,12 @@ def test_fault_trace():
 
 
 def pi_case(integrator, error, kp=0, ki=0, top=LARGE, saturated=False,
-            floored=False, priced=None, core_scope=False, high=False):
+            floored=False, priced=None, core_scope=False, high=False,
+            moves=False, setpoint=None):
     """One controller step from a given integrator; (integrator, output)."""
     scope = cm.PiScope(integrator=integrator, high=high)
     out = cm.pi_step(scope, error, kp, ki, top, core_scope, saturated,
-                     floored, priced)
+                     floored, priced, moves, setpoint)
     return scope.integrator, out
 
 
@@ -719,6 +839,120 @@ def test_windup_rule():
           pi_case(2000, -256, ki=0x40)[0] == 1936)
     check("free scope near max: clamped to max",
           pi_case(6990, 2560, ki=0x40, top=7000)[0] == 7000)
+
+
+def test_moves_rule():
+    """The integrator bound of a scope whose moves are used up."""
+    # Rail with its moves used: up to the priced sum, never pulled down
+    rail = dict(ki=0x40, moves=True)
+    check("moved rail below its priced sum, positive step: integrates up",
+          pi_case(2000, 256, priced=9000, **rail)[0] == 2064)
+    check("moved rail below its priced sum, positive step: stops at the sum",
+          pi_case(2000, 256, priced=2030, **rail)[0] == 2030)
+    check("moved rail below its priced sum, negative step: integrates down",
+          pi_case(2000, -256, priced=9000, **rail)[0] == 1936)
+    check("moved rail above its priced sum, positive step: held",
+          pi_case(5000, 256, priced=2000, **rail) == (5000, 5000))
+    check("moved rail above its priced sum, negative step: integrates down",
+          pi_case(5000, -256, priced=2000, **rail)[0] == 4936)
+    check("moved rail above its priced sum by less than the step: held",
+          pi_case(5000, -256, priced=4990, **rail)[0] == 4936
+          and pi_case(4990, 256, priced=4980, **rail)[0] == 4990)
+    check("moved rail, priced sum above max: bounded by max",
+          pi_case(6990, 2560, top=7000, priced=9000, **rail)[0] == 7000)
+    check("moved rail above a lowered max: back at max",
+          pi_case(9000, -256, top=7000, priced=100, **rail)[0] == 7000
+          and pi_case(9000, 256, top=7000, priced=100, **rail)[0] == 7000)
+    check("moved rail with a large error: no set-point branch",
+          pi_case(2000, 80000, priced=3000, **rail)[0] == 3000)
+    check("moved rail, floored, negative step: step dropped",
+          pi_case(5000, -256, floored=True, priced=2000, **rail)[0] == 5000)
+    check("moved and saturated rail: the priced sum",
+          pi_case(5000, 256, saturated=True, priced=2000, **rail)[0] == 2000)
+    check("moved rail with both gains 0: max",
+          pi_case(5000, 256, priced=2000, moves=True) == (LARGE, LARGE))
+    check("rail without moves above its priced sum: integrates up",
+          pi_case(5000, 256, ki=0x40, priced=2000)[0] == 5064)
+
+    # Core with its moves used, thermal scaling: ki * e << 6
+    core = dict(ki=0x01, moves=True, core_scope=True, top=0xFFFFFF)
+    check("moved core below its priced sum: integrates up",
+          pi_case(0x1000, 4, priced=0x2000, **core)[0] == 0x1100)
+    check("moved core below its priced sum: stops at the sum",
+          pi_case(0x1000, 8, priced=0x1080, **core)[0] == 0x1080)
+    check("moved core above its priced sum, positive step: held",
+          pi_case(0x3000, 8, priced=0x2000, **core)[0] == 0x3000)
+    check("moved core above its priced sum, negative step: integrates down",
+          pi_case(0x3000, -8, priced=0x2000, **core)[0] == 0x2E00)
+
+    # Package within an eighth of its set point: the priced-sum bound
+    setpoint = 80000
+    pkg = dict(ki=0x40, moves=True, setpoint=setpoint)
+    check("package within an eighth, below its priced sum: up to the sum",
+          pi_case(2000, setpoint >> 3, priced=3000, **pkg)[0] == 3000)
+    check("package within an eighth, below its priced sum: integrates up",
+          pi_case(2000, setpoint >> 3, priced=9000, **pkg)[0] == 4500)
+    check("package within an eighth, above its priced sum: held",
+          pi_case(50000, setpoint >> 3, priced=3000, **pkg)[0] == 50000)
+    check("package within an eighth, negative step: integrates down",
+          pi_case(50000, -2560, priced=3000, **pkg)[0] == 49360)
+
+    # Package above an eighth: the set point, never pulled down to it
+    above = (setpoint >> 3) + 1
+    check("package above an eighth: rises past its priced sum",
+          pi_case(2000, above, priced=3000, **pkg)[0] == 4500)
+    check("package above an eighth: stops at the set point",
+          pi_case(79000, above, priced=3000, **pkg)[0] == setpoint)
+    check("package above an eighth, above its set point: held",
+          pi_case(90000, above, priced=3000, **pkg)[0] == 90000)
+    check("package above an eighth, set point at max: the priced sum",
+          pi_case(2000, above, priced=3000, top=setpoint, **pkg)[0] == 3000)
+    check("package above an eighth, integrator at max: max",
+          pi_case(200000, above, priced=3000, top=200000, **pkg)[0]
+          == 200000)
+    check("package above an eighth, saturated: the priced sum",
+          pi_case(2000, above, saturated=True, priced=3000, **pkg)[0]
+          == 3000)
+    check("package without moves above an eighth: ordinary step",
+          pi_case(79000, above, ki=0x40, priced=3000,
+                  setpoint=setpoint)[0] == 81500)
+
+
+def test_moves_loop():
+    """Each scope of the loop model takes its own moves flag."""
+    watts = 1 << 16
+    cfg = cm.CappingConfig(pkg_limit=40 * watts,
+                           rail_limit=[20 * watts] * NUM_RAILS,
+                           therm_limit=0x300, kp_pkg=0, ki_pkg=0x40,
+                           kp_rail=0, ki_rail=0x40, kp_therm=0, ki_therm=0x01,
+                           pkg_max=60 * watts, rail_max=30 * watts,
+                           core_max=0x80000)
+    loop = cm.CappingLoop(NUM_CORES, NUM_RAILS)
+    temps = [0x200] * NUM_CORES
+    flags = cm.empty_flags(NUM_CORES, NUM_RAILS)
+    loop.period(cfg, 0, [0] * NUM_RAILS, temps, flags)
+    loop.package = cm.PiScope(integrator=10 * watts)
+    loop.rails = [cm.PiScope(integrator=10 * watts)
+                  for _ in range(NUM_RAILS)]
+    loop.cores = [cm.PiScope(integrator=0x10000) for _ in range(NUM_CORES)]
+    flags["pkg_moves_used"] = True
+    flags["rail_moves_used"] = [True, False]
+    flags["thermal_moves_used"] = [c % 2 == 0 for c in range(NUM_CORES)]
+    flags["pkg_priced"] = 12 * watts
+    flags["rail_priced"] = [10 * watts + 100] * NUM_RAILS
+    flags["thermal_priced"] = [0x10000 + 0x100] * NUM_CORES
+    loop.period(cfg, 36 * watts, [19 * watts] * NUM_RAILS, temps, flags)
+    rail_step = (0x40 * watts) >> 8
+    core_step = (0x01 * 0x100) << 6
+    check("loop: the package within an eighth stops at its priced sum",
+          loop.package.integrator == 11 * watts)
+    check("loop: the moved rail stops at its priced sum, the other rises",
+          [scope.integrator for scope in loop.rails]
+          == [10 * watts + 100, 10 * watts + rail_step])
+    check("loop: the moved cores stop at their priced sums, the others rise",
+          [scope.integrator for scope in loop.cores]
+          == [0x10100 if c % 2 == 0 else 0x10000 + core_step
+              for c in range(NUM_CORES)])
 
 
 def windup_flags(pkg, rails, cores, priced_pkg, priced_rail, priced_core):
@@ -832,6 +1066,8 @@ def main():
     test_signed_guard()
     test_fault_trace()
     test_windup_rule()
+    test_moves_rule()
+    test_moves_loop()
     test_windup_loop()
     if failures:
         print(f"test_control_model: {len(failures)} checks FAILED")
