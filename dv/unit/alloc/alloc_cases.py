@@ -394,6 +394,15 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
     elif any(rail_ok):
         tags.add("fill_took_all")
 
+    # Name the rail and thermal moves flags of Power and Gradient
+    if policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+        for scope in ("rail", "thermal"):
+            flags = result[scope + "_moves_used"]
+            if any(flags):
+                tags.add(scope + "_moves_used")
+            if not all(flags):
+                tags.add(scope + "_moves_refused")
+
     # Mark used-up moves below the ceilings
     if result["pkg_moves_used"] and any(
             limits.active[c] and result["level"][c] < limits.ceiling[c]
@@ -448,6 +457,32 @@ def floor_prices(inputs, cores):
     return [pricer.price(terms[c], inputs["temp"][c], limits.floor[c],
                          limits.rail_floor[c // PER_RAIL])
             for c in range(cores)]
+
+
+def fill_raise(inputs, cores, rot, power=None):
+    """Raised price of every core in the fill round of a settled case's
+    checked allocation, with ``power`` the window powers of its second
+    commit."""
+    if power is None:
+        bank, _ = plan(inputs, cores)
+    else:
+        bank, _ = plan(dict(inputs, power=power), cores, inputs["power"])
+    cfg = config_of(inputs)
+    terms, wake = cm.commit_terms(cfg, inputs["activity"], unit_of(inputs),
+                                  inputs["gated"])
+    result = cm.allocate(
+        cfg, terms, inputs["temp"], caps_of(inputs), opstate_of(inputs),
+        inputs["grant"], inputs["rail_budget"], inputs["thermal_budget"],
+        rot, bank=bank, policy=inputs["policy"], count=inputs["pol_count"],
+        wake=wake)
+    pricer = cm.Pricer(cfg)
+    raised = []
+    for c in range(cores):
+        k = result["rail_voltage"][c // PER_RAIL]
+        up = min(result["searched"][c] + 1, cm.TOP_LEVEL)
+        raised.append(pricer.price(terms[c], inputs["temp"][c], up,
+                                   max(up, k)))
+    return raised
 
 
 def cut_saving(bank, cores, count, gradient=False):
@@ -698,7 +733,8 @@ def write_test(script, out_dir, build):
         for name in ("level", "budget", "reason", "pkg_floored",
                      "rail_floored", "thermal_floored", "pkg_saturated",
                      "rail_saturated", "thermal_saturated",
-                     "pkg_moves_used"):
+                     "pkg_moves_used", "rail_moves_used",
+                     "thermal_moves_used"):
             words += flatten(result[name])
         lines.append(" ".join(str(w) for w in words))
     with open(stem + "_targets.txt", "w") as handle:
@@ -1097,7 +1133,8 @@ def directed(build, cores, rails, jobs, seed):
                 thermal_budget=[POWER_MAX] * cores,
                 rail_budget=[(1 << 30) - 1] * rails)
     used = ("fill_took_all", "moves_used", "not_saturated",
-            "moves_below_ceiling", "rails_unsaturated")
+            "moves_below_ceiling", "rails_unsaturated", "rail_moves_used",
+            "thermal_moves_used")
     case("power_moves_used", used, policy=cm.POLICY_POWER, pol_count=1,
          **wide)
     step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
@@ -1109,7 +1146,8 @@ def directed(build, cores, rails, jobs, seed):
         return (floor_sum + bank["hold_total"]
                 + 4 * bank["cheapest_raise"])
     case("power_package_refused",
-         ("package_refused", "not_moves_used", "not_saturated"),
+         ("package_refused", "not_moves_used", "not_saturated",
+          "rail_moves_used", "thermal_moves_used"),
          policy=cm.POLICY_POWER, pol_count=1, plan_grant=short_fill,
          **dict(wide, grant=0))
 
@@ -1124,12 +1162,32 @@ def directed(build, cores, rails, jobs, seed):
     fp = floor_prices(flat, cores)
     flat["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
                               - WATT // 4)
-    script.settled("power_rail_refused", flat,
-                   ("rail_refused", "fill_took_all", "moves_used",
-                    "not_saturated", "moves_below_ceiling",
-                    "rails_unsaturated"))
+    refused = ("rail_refused", "fill_took_all", "moves_used",
+               "not_saturated", "moves_below_ceiling", "rails_unsaturated",
+               "rail_moves_refused", "rail_moves_used", "thermal_moves_used")
+    script.settled("power_rail_refused", flat, refused)
+    script.settled("gradient_rail_refused",
+                   dict(flat, policy=cm.POLICY_GRADIENT), refused)
     script.settled("equal_fill_took_all", dict(flat, policy=cm.POLICY_EQUAL),
                    ("fill_took_all", "not_moves_used", "not_saturated"))
+
+    # Set the thermal budgets of cores 1 and 2 of every rail one code below
+    # their raised prices in the fill round, so that those budgets alone
+    # refuse their raises
+    hot = [c % PER_RAIL in (1, 2) for c in range(cores)]
+    held = ("fill_took_all", "moves_used", "thermal_moves_refused",
+            "thermal_moves_used", "rail_moves_used")
+    for label, policy, power in (("power_thermal_refused", cm.POLICY_POWER,
+                                  None),
+                                 ("gradient_thermal_refused",
+                                  cm.POLICY_GRADIENT, step)):
+        inputs = base_inputs(rng, cores, rails)
+        inputs.update(wide, policy=policy, pol_count=1)
+        number = len(script.labels) + 1
+        raised = fill_raise(inputs, cores, cm.rotation(number, cores), power)
+        inputs["thermal_budget"] = [raised[c] - 1 if hot[c] else POWER_MAX
+                                    for c in range(cores)]
+        script.settled(label, inputs, held, power)
     return script
 
 

@@ -255,6 +255,10 @@ module msk_alloc_tb
     for (int c = 0; c < NUM_CORES; c++)
       check("thermal_saturated", c, budget.thermal_saturated[c], read_value(target_fd));
     check("pkg_moves_used", 0, budget.pkg_moves_used, read_value(target_fd));
+    for (int r = 0; r < NUM_RAILS; r++)
+      check("rail_moves_used", r, budget.rail_moves_used[r], read_value(target_fd));
+    for (int c = 0; c < NUM_CORES; c++)
+      check("thermal_moves_used", c, budget.thermal_moves_used[c], read_value(target_fd));
     check("targets_valid", index, status.targets_valid, 1);
     if (latency > int'(LATENCY_LIMIT)) begin
       errors++;
