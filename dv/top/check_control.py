@@ -3,6 +3,7 @@
 
 import argparse
 import bisect
+import copy
 import os
 import sys
 from pathlib import Path
@@ -359,10 +360,24 @@ class ScopeChain:
 
     def step(self, error, saturated, floored, kp, ki, top, core_scope,
              priced, moves=False, setpoint=None):
-        """Run one period; return the output, or None without a state."""
+        """Run one period; return the output, or None without a state.
+        With ``moves`` None the flag is not known, and the period is
+        decided only where both of its values give the same step."""
         if self.state is None or error is None:
             self.state = None
             return None
+        if moves is None:
+            results = []
+            for value in (False, True):
+                state = copy.copy(self.state)
+                out = cm.pi_step(state, error, kp, ki, top, core_scope,
+                                 saturated, floored, priced, value, setpoint)
+                results.append((state, out))
+            if results[0] != results[1]:
+                self.state = None
+                return None
+            self.state, out = results[0]
+            return out
         return cm.pi_step(self.state, error, kp, ki, top, core_scope,
                           saturated, floored, priced, moves, setpoint)
 
@@ -399,6 +414,7 @@ class Checker:
                       "result_therm": 0, "result_fail": 0,
                       "pkg_exact": 0, "rail_exact": 0, "therm_exact": 0,
                       "read_fail": 0, "scope_unknown": 0,
+                      "moves_unknown": 0,
                       "periods_unmodelled": 0, "trim_hybrid": 0,
                       "banks": 0, "alloc_levels_logged": 0,
                       "price_held": 0, "price_compared": 0,
@@ -766,6 +782,7 @@ class Checker:
         therms = [ScopeChain() for _ in range(self.cores)]
         flags = cm.empty_flags(self.cores, self.rails)
         known_flags = True
+        flag_policy = cm.POLICY_EQUAL
         number = 0
         self.target_steps = []
         self.alloc_results = []
@@ -791,9 +808,11 @@ class Checker:
                 for chain in therms:
                     chain.start(self.regs.at(CAP_CORE_MAX, start) & 0xFFFFFF)
             grant, rail_budget, thermal = self.capping(
-                period, package, rails, therms, flags, known_flags, seen)
+                period, package, rails, therms, flags, known_flags,
+                flag_policy, seen)
             result = self.allocation(period, grant, rail_budget, thermal,
                                      number)
+            flag_policy = self.regs.at(CTRL, period["V"]) >> 4 & 0x7
             number += 1
             when = self.target_valid.get(period["V"])
             if when is not None:
@@ -809,10 +828,11 @@ class Checker:
         return self.faults
 
     def capping(self, period, package, rails, therms, model_flags,
-                known_flags, seen):
+                known_flags, flag_policy, seen):
         """Run every scope of one period on what the loop latched at its
         start, compare the results logged and read; return the values the
-        allocator sees (None where unknown)."""
+        allocator sees (None where unknown). ``flag_policy`` is the policy
+        of the allocation whose flags the period latched."""
         start = period["T"]
         regs = self.regs
         pkg_limit = regs.at(CAP_PKG_LIMIT, start) & 0x3FFFFFFF
@@ -832,6 +852,21 @@ class Checker:
             return None, [None] * self.rails, [None] * self.cores
         pkg_power, rail_current, deltas, flags, trim = inputs
 
+        # Take the rail and thermal moves flags, which the log leaves out,
+        # from the model's allocation. They are 0 under a policy other than
+        # Power and Gradient, and unknown after an allocation that the model
+        # did not decide.
+        if known_flags:
+            rail_moves = model_flags["rail_moves_used"]
+            core_moves = model_flags["thermal_moves_used"]
+        elif flag_policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
+            rail_moves = [None] * self.rails
+            core_moves = [None] * self.cores
+            self.stats["moves_unknown"] += 1
+        else:
+            rail_moves = [False] * self.rails
+            core_moves = [False] * self.cores
+
         # Package scope
         error = (pkg_limit - trim) - (pkg_power + deltas[0])
         grant = package.step(
@@ -847,7 +882,7 @@ class Checker:
                 limit - (rail_current[r] + deltas[1][r]),
                 flags["rail_saturated"][r], flags["rail_floored"][r],
                 gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False,
-                flags["rail_priced"][r]))
+                flags["rail_priced"][r], rail_moves[r]))
 
         # Thermal scopes on the filtered temperatures
         temps = self.seg.temps.get(start)
@@ -858,7 +893,7 @@ class Checker:
                 error, flags["thermal_saturated"][c],
                 flags["thermal_floored"][c], gains[2] & 0xFFFF,
                 gains[2] >> 16, core_max, True,
-                flags["thermal_priced"][c]))
+                flags["thermal_priced"][c], core_moves[c]))
 
         self.compare_results(period, grant, rail_budget, thermal, seen)
         logged = self.seg.results.get(period["V"])
@@ -1541,7 +1576,9 @@ def main():
                   f"{stats.get('read_fail', 0)} different; allocator flags "
                   f"equal to the model's in {stats.get('flags_model', 0)} "
                   f"periods, taken as logged in "
-                  f"{stats.get('flags_logged', 0)}; hybrid trims "
+                  f"{stats.get('flags_logged', 0)}, rail and thermal moves "
+                  f"flags unknown in {stats.get('moves_unknown', 0)}; "
+                  f"hybrid trims "
                   f"{stats.get('trim_hybrid', 0)}; {len(faults)} faults")
             worst = stats.get("price_worst")
             worst_text = "none" if worst is None else \
