@@ -1237,6 +1237,24 @@ whose rail order starts with such a core. The trim assertion exempts a
 floored core whatever its level, so a design that raised it would pass that
 assertion, and the case catches it by its levels instead.
 
+The moves cases run Power and Gradient and fail unless the model raises or
+clears the moves flags that they are written for. ``power_moves_used`` and
+``gradient_moves_used`` wake the cores at low levels under a large grant, so
+that the fill round takes every raise. They need ``pkg_moves_used`` raised,
+and the flag of some rail and of some core raised as well.
+``power_package_refused`` leaves the fill round too little for its raises.
+It needs ``pkg_moves_used`` clear while a rail flag and a core flag stay
+raised. ``power_rail_refused`` and ``gradient_rail_refused`` cut rail 0 a
+quarter of a watt below its held sum, so that rail 0 refuses a raise while
+the package takes every other one. They need ``pkg_moves_used`` raised and
+``rail_moves_used`` clear on one rail and raised on another.
+``power_thermal_refused`` and ``gradient_thermal_refused`` set the thermal
+budgets of cores 1 and 2 of every rail one code below the prices of their
+raises in the fill round, as the model gives them. They need
+``thermal_moves_used`` clear on some cores and raised on others, with
+``pkg_moves_used`` and a rail flag raised. ``equal_fill_took_all`` runs the
+rail cut under equal share and needs ``pkg_moves_used`` clear.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model
@@ -1257,8 +1275,8 @@ summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``,
 ==================================================  ===========  ===========
 Result                                              Large build  Small build
 ==================================================  ===========  ===========
-Allocations compared with the model                 1529         761
-Predictor updates compared with the model           365          366
+Allocations compared with the model                 1545         777
+Predictor updates compared with the model           381          382
 Values or cycles that differ from the model         0            0
 Longest latency of the other tests, every policy    182 cycles   134 cycles
 Longest latency in ``alloc_race``                   188 cycles   140 cycles
