@@ -481,6 +481,7 @@ def demand_scan(entries):
     ua = [e["can_raise"] for e in entries]
     da = [e["can_cut"] for e in entries]
     cost = [e["cost"] for e in entries]
+    saving = [e["saving"] for e in entries]
     rail = [c // CORES_PER_RAIL for c in range(num_cores)]
 
     # Water keys
@@ -513,6 +514,15 @@ def demand_scan(entries):
             keys[c] = running
         return keys
 
+    # Savings of the cores after each core in a cut order
+    def suffix(ranks):
+        keys = [0] * num_cores
+        running = 0
+        for c in sorted(range(num_cores), key=lambda j: -ranks[j]):
+            keys[c] = running
+            running += saving[c]
+        return keys
+
     # Held rail sums and the cheapest raise that lifts no rail
     num_rails = (num_cores + CORES_PER_RAIL - 1) // CORES_PER_RAIL
     rail_hold = [sum(entries[c]["hold"] for c in range(num_cores)
@@ -540,6 +550,8 @@ def demand_scan(entries):
         "power_cut_rank": power_cut_rank,
         "gradient_rank": gradient_rank,
         "gradient_cut_rank": gradient_cut_rank,
+        "power_cut_key": suffix(power_cut_rank),
+        "gradient_cut_key": suffix(gradient_cut_rank),
         "demand_total": demand_total,
         "hold_total": sum(e["hold"] for e in entries),
         "rail_hold": rail_hold,
@@ -564,6 +576,7 @@ def empty_bank(num_cores):
         "rail_key": zeros, "power_key": zeros, "gradient_key": zeros,
         "power_rank": zeros, "power_cut_rank": zeros,
         "gradient_rank": zeros, "gradient_cut_rank": zeros,
+        "power_cut_key": zeros, "gradient_cut_key": zeros,
         "demand_total": 0, "hold_total": 0,
         "rail_hold": [0] * ((num_cores + CORES_PER_RAIL - 1)
                             // CORES_PER_RAIL),
@@ -637,12 +650,23 @@ def from_present_levels(policy, count, bank, remainder):
     held = bank["hold_total"]
     if held <= remainder:
         return True
-    num_cores = len(bank["hold"])
-    cut_rank = bank["power_cut_rank"] if policy == POLICY_POWER \
-        else bank["gradient_cut_rank"]
-    saved = sum(bank["saving"][c] for c in range(num_cores)
-                if bank["can_cut"][c] and cut_rank[c] >= num_cores - count)
+    cut = cut_cores(policy, count, bank, remainder)
+    saved = sum(bank["saving"][c] for c in range(len(cut)) if cut[c])
     return held - saved <= remainder
+
+
+def cut_cores(policy, count, bank, remainder):
+    """Cores that Power or Gradient cuts: the ``count`` last in the cut
+    order, taken from the top until their savings cover the excess of the
+    held prices over the remainder."""
+    num_cores = len(bank["hold"])
+    if policy == POLICY_POWER:
+        cut_rank, cut_key = bank["power_cut_rank"], bank["power_cut_key"]
+    else:
+        cut_rank, cut_key = bank["gradient_cut_rank"], bank["gradient_cut_key"]
+    excess = bank["hold_total"] - remainder
+    return [bank["can_cut"][c] and cut_rank[c] >= num_cores - count
+            and cut_key[c] < excess for c in range(num_cores)]
 
 
 def moves_used(policy, fill):
@@ -654,24 +678,27 @@ def moves_used(policy, fill):
                for taken, let in zip(fill["accepted"], fill["rail_ok"]))
 
 
-def rail_moves_used(policy, fill):
-    """mr[r]: Power or Gradient, and rail r let through every raise of the
-    fill round that it saw, so its own budget stopped none."""
+def rail_moves_used(policy, fill, reason):
+    """mr[r]: Power or Gradient, rail r let through every raise of the fill
+    round that it saw, and it is the binding limit of none of its cores, so
+    its own budget held no core back."""
     members = rail_members(len(fill["eligible"]))
     if policy not in (POLICY_POWER, POLICY_GRADIENT):
         return [False] * len(members)
     return [all(fill["rail_ok"][c] for c in cores if fill["eligible"][c])
+            and all(reason[c] != LIMIT_RAIL for c in cores)
             for cores in members]
 
 
-def thermal_moves_used(policy, fill):
-    """mt[c]: Power or Gradient, and the core's thermal budget did not stop
-    its raise in the fill round."""
+def thermal_moves_used(policy, fill, reason):
+    """mt[c]: Power or Gradient, the core's thermal budget did not stop its
+    raise in the fill round, and it is not the core's binding limit."""
     num_cores = len(fill["eligible"])
     if policy not in (POLICY_POWER, POLICY_GRADIENT):
         return [False] * num_cores
     return [not (fill["before"][c] < fill["ceiling"][c]
                  and fill["up"][c] > fill["thermal_budget"][c])
+            and reason[c] != LIMIT_THERMAL
             for c in range(num_cores)]
 
 
@@ -718,11 +745,9 @@ def policy_shares(policy, count, bank, active, remainder, risen=None,
     elif policy in (POLICY_POWER, POLICY_GRADIENT):
         if policy == POLICY_POWER:
             raise_rank = bank["power_rank"]
-            cut_rank = bank["power_cut_rank"]
             keys = bank["power_key"]
         else:
             raise_rank = bank["gradient_rank"]
-            cut_rank = bank["gradient_cut_rank"]
             keys = bank["gradient_key"]
         held = bank["hold_total"]
         hh = bank["hold"]
@@ -733,8 +758,7 @@ def policy_shares(policy, count, bank, active, remainder, risen=None,
                       and keys[c] <= remainder - held and not band)
                 shares[c] = bank["raise"][c] if up else hh[c]
         else:
-            cut = [bank["can_cut"][c] and cut_rank[c] >= num_cores - count
-                   for c in range(num_cores)]
+            cut = cut_cores(policy, count, bank, remainder)
             saved = sum(bank["saving"][c] for c in range(num_cores)
                         if cut[c])
             if held - saved <= remainder:
@@ -1142,8 +1166,8 @@ def allocate(cfg, activity, temp, caps, opstate, grant, rail_budget,
                             for c in range(num_cores)],
         "pkg_saturated": all(at_top) and sum(final_price) <= grant,
         "pkg_moves_used": used,
-        "rail_moves_used": rail_moves_used(policy, fill),
-        "thermal_moves_used": thermal_moves_used(policy, fill),
+        "rail_moves_used": rail_moves_used(policy, fill, reason),
+        "thermal_moves_used": thermal_moves_used(policy, fill, reason),
         "rail_saturated": [all(at_top[c] for c in cores)
                            and sum(final_price[c] for c in cores)
                            <= rail_budget[r]

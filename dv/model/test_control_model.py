@@ -278,16 +278,18 @@ def moves_by_policy(fill):
     return [cm.moves_used(policy, fill) for policy in range(6)]
 
 
-def scope_moves(fill, rails, cores):
+def scope_moves(fill, rails, cores, reason=None):
     """Whether mr and mt of the fill are the given lists under Power and
-    Gradient and all 0 under every other policy."""
+    Gradient and all 0 under every other policy, with every core bound by
+    the package unless ``reason`` is given."""
+    reason = reason or [cm.LIMIT_PACKAGE] * NUM_CORES
     for policy in range(6):
         moved = policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT)
         want_rails = list(rails) if moved else [False] * NUM_RAILS
         want_cores = list(cores) if moved else [False] * NUM_CORES
-        if cm.rail_moves_used(policy, fill) != want_rails:
+        if cm.rail_moves_used(policy, fill, reason) != want_rails:
             return False
-        if cm.thermal_moves_used(policy, fill) != want_cores:
+        if cm.thermal_moves_used(policy, fill, reason) != want_cores:
             return False
     return True
 
@@ -330,6 +332,14 @@ def test_moves_used():
           moves_by_policy(fill) == only_moves)
     check("fill: mr and mt set only under Power and Gradient",
           scope_moves(fill, [True, True], every))
+    bound = [cm.LIMIT_PACKAGE] * NUM_CORES
+    bound[9] = cm.LIMIT_RAIL
+    bound[2] = cm.LIMIT_THERMAL
+    bound[4] = cm.LIMIT_NONE
+    check("fill: a core bound by its rail clears mr, one bound by its "
+          "thermal budget clears mt",
+          scope_moves(fill, [True, False], [c != 2 for c in range(NUM_CORES)],
+                      bound))
 
     # Leave the package one code short of the last raise
     fill = fill_with(levels, rails, held + 159, [LARGE, LARGE])

@@ -3,7 +3,6 @@
 
 import argparse
 import bisect
-import copy
 import os
 import sys
 from pathlib import Path
@@ -289,7 +288,9 @@ def flag_fields(words, num_cores, num_rails):
         "rail_floored": bits(words[7], num_rails),
         "thermal_saturated": bits(words[9], num_cores),
         "thermal_floored": bits(words[10], num_cores),
-        "pkg_moves_used": words[-2] == "moves" and words[-1] == "1",
+        "pkg_moves_used": words[-4] == "moves" and words[-3] == "1",
+        "rail_moves_used": bits(words[-2], num_rails),
+        "thermal_moves_used": bits(words[-1], num_cores),
     }
 
 
@@ -360,24 +361,10 @@ class ScopeChain:
 
     def step(self, error, saturated, floored, kp, ki, top, core_scope,
              priced, moves=False, setpoint=None):
-        """Run one period; return the output, or None without a state.
-        With ``moves`` None the flag is not known, and the period is
-        decided only where both of its values give the same step."""
+        """Run one period; return the output, or None without a state."""
         if self.state is None or error is None:
             self.state = None
             return None
-        if moves is None:
-            results = []
-            for value in (False, True):
-                state = copy.copy(self.state)
-                out = cm.pi_step(state, error, kp, ki, top, core_scope,
-                                 saturated, floored, priced, value, setpoint)
-                results.append((state, out))
-            if results[0] != results[1]:
-                self.state = None
-                return None
-            self.state, out = results[0]
-            return out
         return cm.pi_step(self.state, error, kp, ki, top, core_scope,
                           saturated, floored, priced, moves, setpoint)
 
@@ -414,7 +401,6 @@ class Checker:
                       "result_therm": 0, "result_fail": 0,
                       "pkg_exact": 0, "rail_exact": 0, "therm_exact": 0,
                       "read_fail": 0, "scope_unknown": 0,
-                      "moves_unknown": 0,
                       "periods_unmodelled": 0, "trim_hybrid": 0,
                       "banks": 0, "alloc_levels_logged": 0,
                       "price_held": 0, "price_compared": 0,
@@ -782,7 +768,6 @@ class Checker:
         therms = [ScopeChain() for _ in range(self.cores)]
         flags = cm.empty_flags(self.cores, self.rails)
         known_flags = True
-        flag_policy = cm.POLICY_EQUAL
         number = 0
         self.target_steps = []
         self.alloc_results = []
@@ -808,11 +793,9 @@ class Checker:
                 for chain in therms:
                     chain.start(self.regs.at(CAP_CORE_MAX, start) & 0xFFFFFF)
             grant, rail_budget, thermal = self.capping(
-                period, package, rails, therms, flags, known_flags,
-                flag_policy, seen)
+                period, package, rails, therms, flags, known_flags, seen)
             result = self.allocation(period, grant, rail_budget, thermal,
                                      number)
-            flag_policy = self.regs.at(CTRL, period["V"]) >> 4 & 0x7
             number += 1
             when = self.target_valid.get(period["V"])
             if when is not None:
@@ -828,11 +811,10 @@ class Checker:
         return self.faults
 
     def capping(self, period, package, rails, therms, model_flags,
-                known_flags, flag_policy, seen):
+                known_flags, seen):
         """Run every scope of one period on what the loop latched at its
         start, compare the results logged and read; return the values the
-        allocator sees (None where unknown). ``flag_policy`` is the policy
-        of the allocation whose flags the period latched."""
+        allocator sees (None where unknown)."""
         start = period["T"]
         regs = self.regs
         pkg_limit = regs.at(CAP_PKG_LIMIT, start) & 0x3FFFFFFF
@@ -852,20 +834,8 @@ class Checker:
             return None, [None] * self.rails, [None] * self.cores
         pkg_power, rail_current, deltas, flags, trim = inputs
 
-        # Take the rail and thermal moves flags, which the log leaves out,
-        # from the model's allocation. They are 0 under a policy other than
-        # Power and Gradient, and unknown after an allocation that the model
-        # did not decide.
-        if known_flags:
-            rail_moves = model_flags["rail_moves_used"]
-            core_moves = model_flags["thermal_moves_used"]
-        elif flag_policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
-            rail_moves = [None] * self.rails
-            core_moves = [None] * self.cores
-            self.stats["moves_unknown"] += 1
-        else:
-            rail_moves = [False] * self.rails
-            core_moves = [False] * self.cores
+        rail_moves = flags["rail_moves_used"]
+        core_moves = flags["thermal_moves_used"]
 
         # Package scope
         error = (pkg_limit - trim) - (pkg_power + deltas[0])
@@ -1576,9 +1546,7 @@ def main():
                   f"{stats.get('read_fail', 0)} different; allocator flags "
                   f"equal to the model's in {stats.get('flags_model', 0)} "
                   f"periods, taken as logged in "
-                  f"{stats.get('flags_logged', 0)}, rail and thermal moves "
-                  f"flags unknown in {stats.get('moves_unknown', 0)}; "
-                  f"hybrid trims "
+                  f"{stats.get('flags_logged', 0)}; hybrid trims "
                   f"{stats.get('trim_hybrid', 0)}; {len(faults)} faults")
             worst = stats.get("price_worst")
             worst_text = "none" if worst is None else \

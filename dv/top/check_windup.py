@@ -108,18 +108,6 @@ def check_log(path):
         if policy == cm.POLICY_HYBRID:
             faults.append(f"period at {start}: hybrid policy not modelled")
             break
-
-        # Take the rail and thermal moves flags, which the log leaves out,
-        # as 0. Only Power and Gradient raise them.
-        earlier = [v for v in valids if v < start]
-        latched = regs.at(cc.CTRL, earlier[-1]) >> 4 & 0x7 if earlier \
-            else policy
-        if {policy, latched} & {cm.POLICY_POWER, cm.POLICY_GRADIENT}:
-            faults.append(f"period at {start}: rail and thermal moves flags "
-                          "not logged")
-            break
-        flags = dict(flags, rail_moves_used=[False] * log.num_rails,
-                     thermal_moves_used=[False] * log.num_cores)
         pkg_power, rail_current = seg.latches[start][:2]
         expected = loop.period(cfg, pkg_power, rail_current, temps, flags,
                                used[0], used[1], policy)
