@@ -256,6 +256,8 @@ Cores that can be cut come last in a cut order, highest power last.
    nh[c]      = count of j before c in the gradient cut order
    uk[c]      = sum of cu[j] over j = c or before c in the power raise order
    gk[c]      = sum of cu[j] over j = c or before c in the gradient raise order
+   vq[c]      = sum of sv[j] over j after c in the power cut order
+   vh[c]      = sum of sv[j] over j after c in the gradient cut order
    H          = sum of h,   HH = sum of hh
    HR[r]      = sum of hh over the rail's cores                             held rail sum
    nl[c]      = ua[c] and J(bu[c]) = J(b[c])                                raise lifts no rail
@@ -352,7 +354,7 @@ Demand-weighted scales every demand by one ratio. With ``recip(H) = (y, n)``:
    sh[c]   = (h[c] * rho) >> 16
 
 Power and Gradient hold the present levels and move at most ``N`` cores. Power
-uses ``np``, ``nq`` and ``uk``, Gradient uses ``ng``, ``nh`` and ``gk`` in
+uses ``np``, ``nq``, ``uk`` and ``vq``, Gradient uses ``ng``, ``nh``, ``gk`` and ``vh`` in
 their place. Both move no core while every budget holds at the present levels
 and the unspent grant is below the cheapest raise that lifts no rail:
 
@@ -365,14 +367,20 @@ and the unspent grant is below the cheapest raise that lifts no rail:
              ru[c]  = ua[c]  and  np[c] < N  and  uk[c] <= R - HH  and  not band
              sh[c]  = hu[c] if ru[c], else hh[c]
    cut:    if HH > R
-             cut[c] = da[c]  and  nq[c] >= NUM_CORES - N
+             cut[c] = da[c]  and  nq[c] >= NUM_CORES - N  and  vq[c] < HH - R
              TS     = sum of sv[c] over cut cores
              sh[c]  = hh[c] - sv[c] if cut[c], else hh[c]         if HH - TS <= R
              sh[c]  = the equal share above                        otherwise
 
 The raised cores are the first ones in the order whose raises still fit, so
-``N`` is an upper bound. A cut that still leaves the held cores above the
-remainder falls back to equal share for that period.
+``N`` is an upper bound. The cut takes the cores from the top of the cut
+order, highest power first, only until their savings cover the excess of
+the held prices over the remainder, so ``N`` is an upper bound there too.
+Cutting all ``N`` at once turned an excess of a few tenths of a watt into a
+cut of every core by one level when ``N`` is near ``NUM_CORES``, and the
+next raise put them back, a limit cycle of 5% to 15% of the package. A cut
+that still leaves the held cores above the remainder falls back to equal
+share for that period.
 
 Inside the band every share is ``hh[c]``, and the fill and trim passes still
 run on the levels that it gives. A band of one level step would be wider than
@@ -687,7 +695,9 @@ Output                      Value
    full[c] = level[c] == ce[c]
    mu      = POLICY is 2 or 3  and  acc[c] for every core with ra[c]
    mr[r]   = POLICY is 2 or 3  and  ra[c] for every core of the rail with el[c]
+             and  reason[c] is not LIMIT_RAIL for every core of the rail
    mt[c]   = POLICY is 2 or 3  and  not (L[c] < ce[c] and pu[c] > TB[c])
+             and  reason[c] is not LIMIT_THERMAL
 
 A saturated flag tells the capping loop that its scope has nothing left to
 spend. It stops the loop integrating upward, and it holds the scope's
@@ -713,8 +723,14 @@ scope's own budget, held the scope's cores back. Those policies raise at
 most ``N`` cores by one level in the shares, and the fill round raises each
 core by at most one more. ``mu`` holds when the package remainder refused no
 raise of the fill round, ``mr[r]`` when the rail's remainder refused none of
-its cores, and ``mt[c]`` when the core's thermal budget did not refuse its
-raise. ``L[c]`` and ``pu[c]`` are the levels and prices of the fill round.
+its cores and bound none of their budgets, and ``mt[c]`` when the core's
+thermal budget neither refused its raise nor bound its budget. ``L[c]`` and
+``pu[c]`` are the levels and prices of the fill round. A rail's budget also
+binds through its water level, which can hold a busy core below its present
+level while every raise of the fill round fits, so the binding limit counts
+as well. The package's share under these policies is the price of the
+present levels, so its binding limit says nothing, and ``mu`` reads the fill
+round alone.
 While a flag is set, the scope's integrator rises no further than the
 scope's priced sum (see *Anti-windup* in the chapter *Capping loop*), so
 that no budget winds up while the cores climb one level at a time after a

@@ -344,12 +344,20 @@ round. While the flag is set, the integrator may rise to the scope's priced
 sum and no further, and it is never pulled down to it. A budget thus stays
 at most the priced sum plus ``p`` while the moves hold the cores back, and
 the integrator runs by the ordinary rule in every period in which the
-budget itself refuses a raise, which is when it is the limit that binds. A
-downward step always applies. The package, whose set point is in the units
-of its budget, may instead rise to the set point while it is more than an
-eighth below it, so that the grant does not slow the climb. A rail limit is
-a current and a thermal limit a temperature, so their scopes take the
-priced sum alone.
+budget itself refuses a raise or binds a core, which is when it is the
+limit that holds the cores back. The flag never bounds a downward step. The
+package, whose set point is in the units of its budget, may instead rise to
+the set point while it is more than an eighth below it, so that the grant
+does not slow the climb. The grant is then at most the set point plus
+``(kp * e) >>> 8``, 1.6% above the set point at an error of an eighth with
+the recommended ``kp_pkg``. A rail limit is a current and a thermal limit a
+temperature, so their scopes take the priced sum alone. The flags are those
+of the allocation before the start, so after ``POLICY`` changes they act
+for one period under the new policy.
+
+The rule bounds an integrator only while it climbs. One that a scope
+carried up to its max while another limit bound, or that started at max
+after the enable, stays there until its own error turns negative.
 
 When a package limit below the sum of the floor powers is raised again, the
 first period after the raise integrates upward even with ``kp_pkg = 0``,
