@@ -91,7 +91,7 @@ module msk_cap_tb
   int trims_checked = 0;
   int grants_checked = 0;
 
-  int branch_count[11];
+  int branch_count[14];
   int errors = 0;
   int periods_checked = 0;
   int ticks_seen = 0;
@@ -118,7 +118,7 @@ module msk_cap_tb
   function automatic void model_period(bit use_pred);
     for (int s = 0; s < NUM_SCOPES; s++) begin
       longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, raw_step, step, integ, sum;
-      bit thermal, saturated, floored, moves, block_up, block_down;
+      bit thermal, saturated, floored, moves, climb, block_up, block_down;
       thermal = 0;
       moves = 0;
       if (s == 0) begin
@@ -140,6 +140,7 @@ module msk_cap_tb
         ki = longint'(cfg.ki_rail);
         top = longint'(cfg.rail_max);
         saturated = budget.rail_saturated[s-1];
+        moves = budget.rail_moves_used[s-1];
         floored = budget.rail_floored[s-1];
         priced = longint'(budget.rail_priced[s-1]);
       end else begin
@@ -151,6 +152,7 @@ module msk_cap_tb
         ki = longint'(cfg.ki_therm);
         top = longint'(cfg.core_max);
         saturated = budget.thermal_saturated[s-1-NUM_RAILS];
+        moves = budget.thermal_moves_used[s-1-NUM_RAILS];
         floored = budget.thermal_floored[s-1-NUM_RAILS];
         priced = longint'(budget.thermal_priced[s-1-NUM_RAILS]);
       end
@@ -177,8 +179,11 @@ module msk_cap_tb
         branch_count[1]++;
       end
       ceiling = (saturated && priced < top) ? priced : top;
-      if (!saturated && moves && e > (limit >>> 3)) begin
-        ceiling = integ > limit ? integ : limit;
+      climb = 0;
+      if (!saturated && moves) begin
+        climb = s == 0 && integ < top && limit < top && e > (limit >>> 3);
+        if (climb) ceiling = integ > limit ? integ : limit;
+        else ceiling = integ > priced ? integ : priced;
         if (ceiling > top) ceiling = top;
       end
       if (kp == 0 && ki == 0) begin
@@ -191,7 +196,12 @@ module msk_cap_tb
       end else begin
         if (integ + step > top) branch_count[2]++;
         if (integ + step < 0) branch_count[3]++;
-        if (integ + step > ceiling && ceiling < top) branch_count[8]++;
+        if (integ + step > ceiling && ceiling < top) begin
+          if (saturated) branch_count[8]++;
+          else if (climb) branch_count[11]++;
+          else if (s == 0) branch_count[13]++;
+          else branch_count[12]++;
+        end
         integ = clamp(integ + step, ceiling);
       end
       sum = p + integ;
@@ -316,6 +326,8 @@ module msk_cap_tb
     budget.pkg_floored = 0;
     budget.pkg_saturated = 0;
     budget.pkg_moves_used = 0;
+    budget.rail_moves_used = '0;
+    budget.thermal_moves_used = '0;
     budget.rail_floored = '0;
     budget.rail_saturated = '0;
     budget.thermal_floored = '0;
@@ -429,49 +441,6 @@ module msk_cap_tb
     wait_valid();
     if (longint'(budget.pkg_grant) >= held_grant)
       fail("integrator held a decrease while saturated");
-  endtask
-
-  // The moves flag lets the package integrator rise to the set point only
-  task automatic test_windup_moves();
-    longint grant;
-    longint previous;
-    $display("windup moves: package wound down from max, kp = 0");
-    cfg.kp_pkg = 16'd0;
-    cfg.ki_pkg = 16'd64;
-    cfg.pkg_limit = budget_t'(40 * WATT);
-    est.pkg_power = pkg_power_t'(80 * WATT);
-    cfg.loop_en = 1;
-    repeat (8) wait_valid();
-    $display("windup moves: integrator above a set point of 100 W is held");
-    cfg.pkg_limit = budget_t'(100 * WATT);
-    budget.pkg_moves_used = 1;
-    budget.pkg_priced = budget_t'(5 * WATT);
-    wait_valid();
-    wait_valid();
-    grant = longint'(budget.pkg_grant);
-    if (grant <= 100 * WATT || grant >= 200 * WATT)
-      fail($sformatf("grant %0d not between the set point and max", grant));
-    repeat (4) begin
-      wait_valid();
-      if (longint'(budget.pkg_grant) != grant)
-        fail($sformatf("grant %0d moved above the set point, expected %0d", budget.pkg_grant, grant));
-    end
-    $display("windup moves: integrator falls below the set point with the flag set");
-    cfg.pkg_limit = budget_t'(40 * WATT);
-    repeat (8) wait_valid();
-    if (longint'(budget.pkg_grant) >= 100 * WATT) fail("grant did not fall with the flag set");
-    $display("windup moves: integrator rises to the set point of 100 W and stops there");
-    cfg.pkg_limit = budget_t'(100 * WATT);
-    previous = longint'(budget.pkg_grant);
-    repeat (16) wait_valid();
-    if (longint'(budget.pkg_grant) != 100 * WATT)
-      fail($sformatf("grant %0d with the flag set, expected the set point %0d", budget.pkg_grant,
-                     100 * WATT));
-    if (previous >= 100 * WATT) fail("grant was not below the set point before the rise");
-    $display("windup moves: flag cleared, the integrator rises past the set point");
-    budget.pkg_moves_used = 0;
-    repeat (3) wait_valid();
-    if (longint'(budget.pkg_grant) <= 100 * WATT) fail("grant held at the set point after the flag cleared");
   endtask
 
   task automatic test_windup_priced();
@@ -706,6 +675,126 @@ module msk_cap_tb
     check_scope("kp only, released", CORE_SCOPE, core_priced + core_prop);
   endtask
 
+  // Integrators bounded by the moves flags
+  task automatic test_windup_moves();
+    longint grant;
+    longint previous;
+    $display("windup moves: package wound down from max, kp = 0");
+    cfg.kp_pkg = 16'd0;
+    cfg.ki_pkg = 16'd64;
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    est.pkg_power = pkg_power_t'(80 * WATT);
+    cfg.loop_en = 1;
+    repeat (8) wait_valid();
+    $display("windup moves: integrator above a set point of 100 W is held");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    budget.pkg_moves_used = 1;
+    budget.pkg_priced = budget_t'(5 * WATT);
+    wait_valid();
+    wait_valid();
+    grant = longint'(budget.pkg_grant);
+    if (grant <= 100 * WATT || grant >= 200 * WATT)
+      fail($sformatf("grant %0d not between the set point and max", grant));
+    repeat (4) begin
+      wait_valid();
+      if (longint'(budget.pkg_grant) != grant)
+        fail($sformatf("grant %0d moved above the set point, expected %0d", budget.pkg_grant, grant));
+    end
+    $display("windup moves: integrator falls below the set point with the flag set");
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    repeat (8) wait_valid();
+    if (longint'(budget.pkg_grant) >= 100 * WATT) fail("grant did not fall with the flag set");
+    $display("windup moves: integrator rises to the set point of 100 W and stops there");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    previous = longint'(budget.pkg_grant);
+    repeat (16) wait_valid();
+    if (longint'(budget.pkg_grant) != 100 * WATT)
+      fail($sformatf("grant %0d with the flag set, expected the set point %0d", budget.pkg_grant,
+                     100 * WATT));
+    if (previous >= 100 * WATT) fail("grant was not below the set point before the rise");
+    $display("windup moves: flag cleared, the integrator rises past the set point");
+    budget.pkg_moves_used = 0;
+    repeat (3) wait_valid();
+    if (longint'(budget.pkg_grant) <= 100 * WATT) fail("grant held at the set point after the flag cleared");
+
+    $display("windup moves: restart, every scope wound down from max with kp = 0");
+    cfg.loop_en = 0;
+    budget.pkg_moves_used = 0;
+    cfg.kp_rail = '0;
+    cfg.ki_rail = 16'd64;
+    cfg.kp_therm = '0;
+    cfg.ki_therm = 16'd16;
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    est.pkg_power = pkg_power_t'(80 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      cfg.rail_limit[r] = rail_current_t'(5 * WATT);
+      est.rail_current[r] = rail_current_t'(15 * WATT);
+    end
+    cfg.therm_limit = temp_t'(368);
+    for (int c = 0; c < NUM_CORES; c++) temp.temp[c] = temp_t'(400);
+    set_priced(110 * WATT, 12 * WATT, 3 * WATT / 2);
+    wait_cycles(3);
+    cfg.loop_en = 1;
+    repeat (8) wait_valid();
+    check_scope("wound down", 0, 120 * WATT);
+    check_scope("wound down", RAIL_SCOPE, 20 * WATT);
+    check_scope("wound down", CORE_SCOPE, 4 * WATT);
+
+    // Package, rail 0 and core 0 flagged, rail 1 and core 1 as references
+    budget.pkg_moves_used = 1;
+    budget.rail_moves_used[0] = 1;
+    budget.thermal_moves_used[0] = 1;
+
+    $display("windup moves: positive errors, integrators above their priced sums are held");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    est.pkg_power = pkg_power_t'(95 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
+    cfg.therm_limit = temp_t'(416);
+    for (int k = 1; k <= 4; k++) begin
+      wait_valid();
+      check_scope("held within an eighth of the set point", 0, 120 * WATT);
+      check_scope("held above the priced sum", RAIL_SCOPE, 20 * WATT);
+      check_scope("held above the priced sum", CORE_SCOPE, 4 * WATT);
+      check_scope("rail without the flag", RAIL_SCOPE + 1, 20 * WATT + k * 5 * WATT / 4);
+      check_scope("core without the flag", CORE_SCOPE + 1, 4 * WATT + k * WATT / 4);
+    end
+
+    $display("windup moves: negative errors integrate down past the priced sums");
+    cfg.pkg_limit = budget_t'(85 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(5 * WATT);
+    cfg.therm_limit = temp_t'(368);
+    for (int k = 1; k <= 6; k++) begin
+      wait_valid();
+      check_scope("falling with the flag set", 0, 120 * WATT - k * 5 * WATT / 2);
+      check_scope("falling with the flag set", RAIL_SCOPE, 20 * WATT - k * 5 * WATT / 2);
+      check_scope("falling with the flag set", CORE_SCOPE, 4 * WATT - k * WATT / 2);
+    end
+
+    $display("windup moves: positive errors, integrators rise to their priced sums and stop");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
+    cfg.therm_limit = temp_t'(416);
+    for (int k = 1; k <= 8; k++) begin
+      wait_valid();
+      check_scope("rising to the priced sum", 0, clamp(105 * WATT + k * 5 * WATT / 4, 110 * WATT));
+      check_scope("rising to the priced sum", RAIL_SCOPE, clamp(5 * WATT + k * 5 * WATT / 4, 12 * WATT));
+      check_scope("rising to the priced sum", CORE_SCOPE, clamp(WATT + k * WATT / 4, 3 * WATT / 2));
+      check_scope("rail without the flag", RAIL_SCOPE + 1, 10 * WATT + k * 5 * WATT / 4);
+      check_scope("core without the flag", CORE_SCOPE + 1, 2 * WATT + k * WATT / 4);
+    end
+
+    $display("windup moves: flags cleared, the integrators rise past their priced sums");
+    budget.pkg_moves_used = 0;
+    budget.rail_moves_used = '0;
+    budget.thermal_moves_used = '0;
+    for (int k = 1; k <= 3; k++) begin
+      wait_valid();
+      check_scope("released", 0, 110 * WATT + k * 5 * WATT / 4);
+      check_scope("released", RAIL_SCOPE, 12 * WATT + k * 5 * WATT / 4);
+      check_scope("released", CORE_SCOPE, 3 * WATT / 2 + k * WATT / 4);
+    end
+  endtask
+
   task automatic test_windup_low();
     longint held;
     int periods;
@@ -872,11 +961,13 @@ module msk_cap_tb
     for (int r = 0; r < NUM_RAILS; r++) begin
       budget.rail_floored[r] = $urandom_range(0, 3) == 0;
       budget.rail_saturated[r] = $urandom_range(0, 3) == 0;
+      budget.rail_moves_used[r] = $urandom_range(0, 3) == 0;
       budget.rail_pred_delta[r] = 28'($urandom);
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       budget.thermal_floored[c]   = $urandom_range(0, 3) == 0;
       budget.thermal_saturated[c] = $urandom_range(0, 3) == 0;
+      budget.thermal_moves_used[c] = $urandom_range(0, 3) == 0;
     end
     budget.pkg_priced = one_in(3) ? budget_t'($urandom) :
         budget_t'($urandom_range(0, 32'(300 * WATT)));
@@ -884,6 +975,25 @@ module msk_cap_tb
     for (int c = 0; c < NUM_CORES; c++) budget.thermal_priced[c] = power_t'($urandom);
     budget.pkg_pred_delta = 31'($urandom);
     budget.pred_valid = $urandom_range(0, 30) == 0;
+
+    // Put the package's set point and priced sum a little above its
+    // integrator, measure it up to a quarter below the set point, on both
+    // sides of the eighth where the moves bound changes, and flag its moves.
+    // A small kp and no max keep the output off its clamps, so that one step
+    // can reach either bound.
+    if (one_in(2)) begin
+      longint base;
+      base = model_integ[0];
+      cfg.pkg_limit = budget_t'(base + $urandom_range(0, 32'((base >> 2) + WATT)));
+      budget.pkg_priced = budget_t'(base + $urandom_range(0, 32'((base >> 2) + WATT)));
+      est.pkg_power = pkg_power_t'(cfg.pkg_limit - $urandom_range(0, 32'(cfg.pkg_limit >> 2)));
+      budget.pkg_pred_delta = '0;
+      budget.pkg_saturated = 0;
+      budget.pkg_moves_used = 1;
+      cfg.pkg_max = '1;
+      cfg.kp_pkg = gain_t'($urandom_range(0, 64));
+      cfg.ki_pkg = gain_t'($urandom_range(0, 1024));
+    end
 
     // Every policy but the hybrid one keeps the package limit
     cfg.policy = policy_e'($urandom_range(0, 4));
@@ -893,8 +1003,8 @@ module msk_cap_tb
   endtask
 
   task automatic test_random();
-    $display("random: 160 rounds of random inputs, gains and enables");
-    for (int k = 0; k < 160; k++) begin
+    $display("random: 320 rounds of random inputs, gains and enables");
+    for (int k = 0; k < 320; k++) begin
       int gap;
       gap = $urandom_range(1, PERIOD - 1);
       randomize_inputs();
@@ -903,7 +1013,7 @@ module msk_cap_tb
       if ($urandom_range(0, 9) == 0) cfg.loop_en = !cfg.loop_en;
       else cfg.loop_en = 1;
       wait_cycles(gap);
-      if (k % 40 == 39) $display("random: %0d of 160, %0d periods checked", k + 1, periods_checked);
+      if (k % 80 == 79) $display("random: %0d of 320, %0d periods checked", k + 1, periods_checked);
     end
     cfg.loop_en = 1;
     repeat (2) wait_valid();
@@ -915,7 +1025,9 @@ module msk_cap_tb
              branch_count[7]);
     $display("random: integrator clamped to the priced sum %0d, raised to it %0d, set to max with zero gains %0d",
              branch_count[8], branch_count[10], branch_count[9]);
-    for (int b = 0; b < 11; b++) begin
+    $display("random: moves bounds reached, package at the set point %0d, package within an eighth %0d, rails and cores %0d",
+             branch_count[11], branch_count[13], branch_count[12]);
+    for (int b = 0; b < 14; b++) begin
       if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
     end
   endtask
