@@ -19,6 +19,7 @@ module msk_cap_floor_formal
     input budget_t in_max,
     input logic saturated,
     input logic floored,
+    input logic package_scope,
     input budget_t priced
 );
 
@@ -75,6 +76,7 @@ module msk_cap_floor_formal
       .in_clamp(saturated),
       .in_priced(priced),
       .in_moves(1'b0),
+      .in_package(package_scope),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),

@@ -28,6 +28,8 @@ module msk_cap_history_formal
     input logic [NUM_RAILS-1:0] rail_saturated,
     input logic [NUM_CORES-1:0] thermal_saturated,
     input logic pkg_moves_used,
+    input logic [NUM_RAILS-1:0] rail_moves_used,
+    input logic [NUM_CORES-1:0] thermal_moves_used,
     input budget_t pkg_priced,
     input budget_t [NUM_RAILS-1:0] rail_priced,
     input power_t [NUM_CORES-1:0] thermal_priced,
@@ -94,6 +96,8 @@ module msk_cap_history_formal
   assign budget.rail_saturated = rail_saturated;
   assign budget.thermal_saturated = thermal_saturated;
   assign budget.pkg_moves_used = pkg_moves_used;
+  assign budget.rail_moves_used = rail_moves_used;
+  assign budget.thermal_moves_used = thermal_moves_used;
   assign budget.pkg_priced = pkg_priced;
   assign budget.pred_valid = pred_valid;
   assign budget.pkg_pred_delta = pkg_pred_delta;

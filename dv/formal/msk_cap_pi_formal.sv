@@ -22,7 +22,8 @@ module msk_cap_pi_formal
     input logic in_block_down,
     input logic in_clamp,
     input budget_t in_priced,
-    input logic in_moves
+    input logic in_moves,
+    input logic in_package
 );
 
   localparam int unsigned INTEG_LAG = 8;
@@ -60,6 +61,7 @@ module msk_cap_pi_formal
       .in_clamp(in_clamp),
       .in_priced(in_priced),
       .in_moves(in_moves),
+      .in_package(in_package),
       .integ_valid(integ_valid),
       .integ_scope(integ_scope),
       .integ_value(integ_value),
@@ -107,16 +109,22 @@ module msk_cap_pi_formal
   assign held = !hold_max && !track_priced && ((in_ki == '0) || (error_wide == 0) ||
       ((error_wide > 0) && in_block_up) || ((error_wide < 0) && in_block_down));
 
-  // Integrator range of the slot, lowered to the priced sum while clamped
-  // and to the higher of the integrator and the set point while the moves
-  // are used up and the error is above an eighth of the set point, unless
-  // both gains are 0
+  // Integrator range of the slot, unless both gains are 0. A clamped slot
+  // is bounded by its priced sum. While the moves are used up, the package
+  // more than an eighth below its set point is bounded by the higher of its
+  // integrator and the set point, and every other slot by the higher of its
+  // integrator and its priced sum.
   always_comb begin
-    if (!hold_max && in_clamp && (in_priced < in_max)) ceiling = in_priced;
-    else if (!hold_max && !in_clamp && in_moves && (in_integ < in_max) && (in_limit < in_max) &&
-             (error_wide > (wide_t'(in_limit) >>> 3)))
+    ceiling = in_max;
+    if (!hold_max && in_clamp) begin
+      if (in_priced < in_max) ceiling = in_priced;
+    end else if (!hold_max && in_moves && in_package && (in_integ < in_max) && (in_limit < in_max) &&
+                 (error_wide > (wide_t'(in_limit) >>> 3))) begin
       ceiling = (in_integ > in_limit) ? in_integ : in_limit;
-    else ceiling = in_max;
+    end else if (!hold_max && in_moves) begin
+      ceiling = (in_integ > in_priced) ? in_integ : in_priced;
+      if (ceiling > in_max) ceiling = in_max;
+    end
   end
 
   // Shadow the slots through the pipeline
@@ -129,6 +137,7 @@ module msk_cap_pi_formal
   logic [INTEG_LAG-1:0] shadow_hold_max;
   logic [INTEG_LAG-1:0] shadow_track;
   logic [INTEG_LAG-1:0] shadow_held;
+  logic [INTEG_LAG-1:0] shadow_bounded;
   logic [INTEG_LAG-1:0][SCOPE_W-1:0] shadow_scope;
   budget_t [INTEG_LAG-1:0] shadow_integ;
   budget_t [INTEG_LAG-1:0] shadow_max;
@@ -147,6 +156,8 @@ module msk_cap_pi_formal
     shadow_hold_max <= {shadow_hold_max[INTEG_LAG-2:0], hold_max};
     shadow_track <= {shadow_track[INTEG_LAG-2:0], track_priced};
     shadow_held <= {shadow_held[INTEG_LAG-2:0], held};
+    shadow_bounded <= {shadow_bounded[INTEG_LAG-2:0],
+                       !hold_max && !in_clamp && in_moves && !in_package && (in_priced < in_max)};
     shadow_scope <= {shadow_scope[INTEG_LAG-2:0], in_scope};
     shadow_integ <= {shadow_integ[INTEG_LAG-2:0], in_integ};
     shadow_max <= {shadow_max[INTEG_LAG-2:0], ceiling};
@@ -189,11 +200,14 @@ module msk_cap_pi_formal
     end
   end
 
-  // Reach a floored slot that still integrates upward
+  // Reach a floored slot that still integrates upward, and a rail or core
+  // slot whose rise stops at its priced sum
   always_comb begin
     if (rst_n && !init_q) begin
       cover (integ_valid && shadow_floored[INTEG_LAG-1] && shadow_up[INTEG_LAG-1] &&
              (integ_value > slot_integ));
+      cover (integ_valid && shadow_bounded[INTEG_LAG-1] && shadow_up[INTEG_LAG-1] &&
+             (integ_value > slot_integ) && (integ_value == slot_max));
     end
   end
 
