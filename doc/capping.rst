@@ -315,10 +315,17 @@ Test                       Sequence and check
 ``cap_windup_kp_only_*``   Nonzero ``kp`` and ``ki`` = 0, saturated at low priced sums (12 W
                            for the package), then released. The output is ``p`` plus the
                            priced sum in both phases, never max.
-``cap_windup_moves_*``     ``kp`` = 0 with the moves flag set: an integrator above the set point
-                           is held, one below it falls on a negative error and rises to the
-                           set point and no further, and it rises past it once the flag
-                           clears.
+``cap_windup_moves_*``     ``kp`` = 0 and the package's moves flag set more than an eighth
+                           below the set point. An integrator above the set point is held,
+                           one below it falls on a negative error and rises to the set point
+                           and no further, and it rises past it once the flag clears. After
+                           a restart the package within an eighth of its set point, rail 0
+                           and core 0 run with their flags set. Each integrator above its
+                           priced sum is held, falls past it on a negative error, rises to it
+                           and no further, and rises past it once the flag clears. Rail 1
+                           and core 1 without the flag integrate as usual. Fails on a copy
+                           without the rail and core bound and on one whose package runs
+                           the ordinary rule within an eighth of its set point.
 ``cap_random_*``           Random gains, flags and priced sums, every scope compared with the
                            testbench's own model of the step in every period.
 =========================  ==================================================================
@@ -372,13 +379,17 @@ left by an output at max before the cap was lowered.
 
 The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
 (``cap_recover`` in ``make formal``), with every operand free and thermal
-operands limited to temperature codes as the loop issues them. The proof
-checks every new integrator against the rule of *PI arithmetic* and within
-``[0, top[s]]``. It fails on a copy with the blocking rule of the planted
-fault of the design review (a step dropped whenever the scope is saturated
-or floored), on a copy without the priced-sum bound and on a copy that only
-clamps a saturated integrator to its priced sum. The bound checker
-``msk_cap_pi_chk`` asserts the same rules in every simulation.
+operands limited to temperature codes as the loop issues them. The moves
+flag and ``in_package`` are free as well, so the moves bound is proved for
+the package, the rails and the cores. The proof checks every new integrator
+against the rule of *PI arithmetic* and within ``[0, top[s]]``. It fails
+on a copy with the blocking rule of the planted fault of the design review
+(a step dropped whenever the scope is saturated or floored), on a copy
+without the priced-sum bound, on a copy that only clamps a saturated
+integrator to its priced sum, on a copy without the moves bound of rails
+and cores and on a copy whose package runs the ordinary rule within an
+eighth of its set point. The bound checker ``msk_cap_pi_chk`` asserts the
+same rules in every simulation.
 
 The bound over several periods is proved for one controller by ``cap_floor``
 in ``make formal``. Its harness keeps the integrator and the ``high`` and
