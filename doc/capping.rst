@@ -377,8 +377,9 @@ Recovery from the floor
 The bound on leaving the floor follows from one controller step. For a scope
 whose error ``e`` is positive and which is not blocked upward, the new
 integrator is never below the old one (clamped to max), and it rises by at
-least one code whenever ``step >= 1`` and the old integrator is below max,
-whatever the floored flag says. The same holds downward, with the old
+least one code whenever ``step >= 1`` and the old integrator is below
+``top[s]``, whatever the floored flag says. ``top[s]`` is max unless the scope
+is saturated or its moves are used up. The same holds downward, with the old
 integrator clamped to ``top[s]``, for a negative error, a nonzero ``ki`` and a
 scope not blocked downward. With ``kp = 0`` and a package limit raised
 to ``L`` above a measurement ``M``, the grant therefore rises by at least
