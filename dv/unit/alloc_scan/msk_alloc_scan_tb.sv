@@ -221,9 +221,11 @@ module msk_alloc_scan_tb #(
   task automatic compare_bank();
     demand_entry_t want;
     demand_entry_t seen;
+    int reported;
     for (int c = 0; c < NUM_CORES; c++) begin
       want = exp_bank[c*ENTRY_W+:ENTRY_W];
       seen = bank[c];
+      reported = errors;
       if (bank_ceiling[c] !== level_t'(want.class_id))
         fail($sformatf("core %0d ceiling %0h, expected %0h", c, bank_ceiling[c], want.class_id));
       if (seen !== want) begin
@@ -251,6 +253,17 @@ module msk_alloc_scan_tb #(
         if (seen.gradient_key !== want.gradient_key)
           fail($sformatf(
                "core %0d gradient key %0h, expected %0h", c, seen.gradient_key, want.gradient_key));
+        if (seen.power_cut_key !== want.power_cut_key)
+          fail($sformatf(
+               "core %0d power cut key %0h, expected %0h", c, seen.power_cut_key, want.power_cut_key
+               ));
+        if (seen.gradient_cut_key !== want.gradient_cut_key)
+          fail($sformatf(
+               "core %0d gradient cut key %0h, expected %0h",
+               c,
+               seen.gradient_cut_key,
+               want.gradient_cut_key
+               ));
         if (seen.power_rank !== want.power_rank)
           fail($sformatf(
                "core %0d power rank %0d, expected %0d", c, seen.power_rank, want.power_rank));
@@ -281,6 +294,9 @@ module msk_alloc_scan_tb #(
           fail($sformatf(
                "core %0d gradient rank %0d, expected %0d", c, seen.gradient_rank, want.gradient_rank
                ));
+
+        // Report an entry that differs in a field not named above
+        if (errors == reported) fail($sformatf("core %0d entry %0h, expected %0h", c, seen, want));
       end
     end
     if (demand_total !== exp_demand_total)

@@ -23,7 +23,8 @@ ENTRY_FIELDS = (
     ("demand", POWER_W), ("hold", POWER_W), ("raise", POWER_W),
     ("saving", POWER_W), ("class_id", CLASS_W), ("equal_key", KEY_W),
     ("priority_key", KEY_W), ("rail_key", KEY_W), ("power_key", KEY_W),
-    ("gradient_key", KEY_W), ("power_rank", RANK_W),
+    ("gradient_key", KEY_W), ("power_cut_key", KEY_W),
+    ("gradient_cut_key", KEY_W), ("power_rank", RANK_W),
     ("power_cut_rank", RANK_W), ("gradient_rank", RANK_W),
     ("gradient_cut_rank", RANK_W), ("can_raise", 1), ("can_cut", 1))
 ENTRY_W = sum(width for _, width in ENTRY_FIELDS)
@@ -89,6 +90,8 @@ def demand_bank(inputs, cores, rails):
         rail = c // per_rail
         before = {name: [key[j] < key[c] for j in range(cores)]
                   for name, key in orders.items()}
+        after = {name: [key[j] > key[c] for j in range(cores)]
+                 for name, key in orders.items()}
         entry = {
             "demand": h[c], "hold": hh[c], "raise": hu[c], "saving": sv[c],
             "class_id": cl[c],
@@ -105,6 +108,10 @@ def demand_bank(inputs, cores, rails):
                              if j == c or before["power_raise"][j]),
             "gradient_key": sum(cu[j] for j in range(cores)
                                 if j == c or before["gradient_raise"][j]),
+            "power_cut_key": sum(sv[j] for j in range(cores)
+                                 if after["power_cut"][j]),
+            "gradient_cut_key": sum(sv[j] for j in range(cores)
+                                    if after["gradient_cut"][j]),
             "can_raise": ua[c], "can_cut": da[c],
         }
         entries.append(entry)
@@ -238,7 +245,8 @@ class Sequence:
         self.swapped = False
         self.goals = {"swap_at_length": 0, "swap_held": 0, "start_after_swap": 0,
                       "reset_mid_scan": 0, "reset_when_done": 0,
-                      "hold_at_start": 0, "scans": 0}
+                      "hold_at_start": 0, "scans": 0,
+                      "cut_keys_differ": 0, "wide_cut_key": 0}
 
     @property
     def busy(self):
@@ -282,6 +290,14 @@ class Sequence:
             self.goals["scans"] += 1
             self.goals["hold_at_start"] += hold
             self.goals["start_after_swap"] += swapped
+
+            # Count scans whose cut orders part, and cut keys past a price
+            entries = self.shadow["entries"]
+            self.goals["cut_keys_differ"] += any(
+                e["power_cut_key"] != e["gradient_cut_key"] for e in entries)
+            self.goals["wide_cut_key"] += any(
+                max(e["power_cut_key"], e["gradient_cut_key"]) > POWER_MAX
+                for e in entries)
         elif self.step == self.scan_len and not hold:
             self.step = 0
             self.set_bank(self.shadow)
