@@ -83,9 +83,14 @@ class Bank:
             return [sum(cu[j] for j in range(cores) if order[j] <= order[c])
                     for c in range(cores)]
 
+        def suffix(order):
+            return [sum(self.sv[j] for j in range(cores) if order[j] > order[c])
+                    for c in range(cores)]
+
         self.np, self.nq = rank(power_raise), rank(power_cut)
         self.ng, self.nh = rank(gradient_raise), rank(gradient_cut)
         self.uk, self.gk = prefix(power_raise), prefix(gradient_raise)
+        self.vq, self.vh = suffix(power_cut), suffix(gradient_cut)
         self.total = sum(h)
         self.hold_total = sum(hh)
         self.y, self.n = demand_recip(self.total)
@@ -94,6 +99,21 @@ class Bank:
         if cheap is not None:
             self.mc = cheap
         self.hr = [sum(hh[r * per_rail:(r + 1) * per_rail]) for r in range(rails)]
+
+
+def cut_cores(case, cores):
+    """Ranked cores of a Power or Gradient cut, and the cores it cuts: those
+    whose cut key is below the held prices' excess over the remainder."""
+    bank, policy = case["bank"], case["policy"]
+    if policy == POWER:
+        cut_rank, cut_key = bank.nq, bank.vq
+    else:
+        cut_rank, cut_key = bank.nh, bank.vh
+    count = min(case["count"], cores)
+    excess = bank.hold_total - case["R"]
+    ranked = [bank.da[c] and cut_rank[c] >= cores - count for c in range(cores)]
+    cut = [ranked[c] and cut_key[c] < excess for c in range(cores)]
+    return ranked, cut, cut_key
 
 
 def water_shares(case, key):
@@ -110,6 +130,7 @@ def shares(case, cores, stats):
     bank, act, policy, rem = case["bank"], case["act"], case["policy"], case["R"]
     h = bank.h
     case["held_band"] = False
+    case["cut_edge"] = []
 
     def equal():
         satd, served = water_shares(case, bank.ek)
@@ -144,9 +165,9 @@ def shares(case, cores, stats):
         share = [(h[c] * rho) >> 16 for c in range(cores)]
     else:
         if policy == POWER:
-            raise_rank, cut_rank, prefix = bank.np, bank.nq, bank.uk
+            raise_rank, prefix = bank.np, bank.uk
         else:
-            raise_rank, cut_rank, prefix = bank.ng, bank.nh, bank.gk
+            raise_rank, prefix = bank.ng, bank.gk
         count = min(case["count"], cores)
         per_rail = cores // len(case["Q"])
         gap = bank.hold_total <= rem and rem - bank.hold_total < bank.mc
@@ -171,10 +192,21 @@ def shares(case, cores, stats):
                       ("some" if any(raise_) else "no"))
             share = [bank.hu[c] if raise_[c] else bank.hh[c] for c in range(cores)]
         else:
-            cut = [bank.da[c] and cut_rank[c] >= cores - count for c in range(cores)]
+            ranked, cut, cut_key = cut_cores(case, cores)
             saving = sum(bank.sv[c] for c in range(cores) if cut[c])
+            excess = bank.hold_total - rem
             if bank.hold_total - saving <= rem:
+                # Note the ranked cores whose keys sit at the edge of the cut
+                case["cut_edge"] = [
+                    (c, cut_key[c] - excess) for c in range(cores)
+                    if ranked[c] and bank.sv[c] and -1 <= cut_key[c] - excess <= 0]
                 stats.add("power/gradient: cut")
+                if any(cut) and cut != ranked:
+                    stats.add("power/gradient: cut of fewer cores than ranked")
+                if cut == ranked and sum(ranked) > 1:
+                    stats.add("power/gradient: cut of every ranked core")
+                if bank.hold_total - saving == rem:
+                    stats.add("power/gradient: cut covers the excess exactly")
                 share = [bank.hh[c] - bank.sv[c] if cut[c] else bank.hh[c]
                          for c in range(cores)]
             else:
@@ -252,6 +284,10 @@ def expected(case, cores, rails, stats):
             budget.append(lp)
             binding.append(LIMIT_PACKAGE)
         stats.add(f"binding {['', 'package', 'rail', 'thermal'][binding[-1]]}")
+        for core, offset in case["cut_edge"]:
+            if core == c and binding[-1] == LIMIT_PACKAGE and not pkg_floored:
+                stats.add("power/gradient: cut key one code below the excess, core cut"
+                          if offset else "power/gradient: cut key at the excess, core kept")
         if tb[c] in (lp, lr) and binding[-1] == LIMIT_THERMAL:
             stats.add("binding tie won by thermal")
         if lr == lp and binding[-1] == LIMIT_RAIL:
@@ -336,13 +372,18 @@ def make_case(rng, cores, rails, policy, shape):
     elif pick < 0.12:
         grant = rng.randrange(0, BUDGET_MAX + 1)
     elif policy in (POWER, GRADIENT) and pick < 0.8:
-        cut_rank = bank.nq if policy == POWER else bank.nh
-        saving = sum(bank.sv[c] for c in range(cores)
-                     if bank.da[c] and cut_rank[c] >= cores - min(count, cores))
+        # Take the excess at a ranked core's cut key, one code above it, or
+        # anywhere up to and past the savings of every ranked core
+        ranked, _, cut_key = cut_cores(dict(policy=policy, count=count, bank=bank, R=0),
+                                       cores)
+        saving = sum(bank.sv[c] for c in range(cores) if ranked[c])
+        keys = [cut_key[c] for c in range(cores) if ranked[c]] or [0]
         spot = rng.choice([bank.hold_total + rng.randrange(0, (bank.total >> 2) + 1),
                            bank.hold_total - rng.randrange(0, saving + 1),
                            bank.hold_total - saving - rng.randrange(1, 1 << 20),
-                           bank.hold_total - saving])
+                           bank.hold_total - saving,
+                           bank.hold_total - rng.choice(keys),
+                           bank.hold_total - rng.choice(keys) - 1])
         grant = floor_total + spot
     else:
         grant = floor_total + (bank.total * rng.randrange(0, 1300)) // 1000
@@ -420,6 +461,40 @@ def zero_case(cores, rails, policy, grant):
             "Q": [BUDGET_MAX - 1000 * (cores // rails)] * rails}
 
 
+def cut_case(rng, cores, rails, policy, count, edge):
+    """Power or Gradient cut with open rail and thermal budgets, so that the
+    package share binds every core. The excess of the held prices over the
+    remainder is the second ranked core's cut key ("kept"), one code above
+    it ("cut"), inside the ranked savings ("partial"), all of them ("all"),
+    or one code more ("fallback")."""
+    per_rail = cores // rails
+    h = [rng.randrange(1 << 18, 1 << 20) for _ in range(cores)]
+    hh = [rng.randrange(v // 2, v) for v in h]
+    hu = [min(POWER_MAX, v + rng.randrange(1, 1 << 16)) for v in hh]
+    hd = [v - rng.randrange(1, v // 4) for v in hh]
+    pw = [rng.randrange(0, 1 << 24) for _ in range(cores)]
+    gr = [pw[c] - rng.randrange(0, 1 << 24) for c in range(cores)]
+    every = [True] * cores
+    bank = Bank(cores, rails, h, hh, hu, hd, [0] * cores, pw, gr, every, every)
+    fp = [rng.randrange(1 << 12, 1 << 16) for _ in range(cores)]
+
+    # Order the ranked cores from the top of the cut order down
+    ranked, _, cut_key = cut_cores(dict(policy=policy, count=count, bank=bank, R=0), cores)
+    order = sorted((c for c in range(cores) if ranked[c]), key=lambda c: cut_key[c])
+    total = sum(bank.sv[c] for c in order)
+    excess = {"kept": cut_key[order[1]], "cut": cut_key[order[1]] + 1,
+              "partial": cut_key[order[len(order) // 2]] + 1,
+              "all": total, "fallback": total + 1}[edge]
+
+    floor_total = sum(fp)
+    floor_rail = [sum(fp[r * per_rail:(r + 1) * per_rail]) for r in range(rails)]
+    grant = floor_total + bank.hold_total - excess
+    return {"policy": policy, "count": count, "bank": bank, "act": every, "fp": fp,
+            "tb": [POWER_MAX] * cores, "F": floor_total, "FR": floor_rail, "G": grant,
+            "RB": [BUDGET_MAX] * rails, "R": grant - floor_total,
+            "Q": [BUDGET_MAX - floor_rail[r] for r in range(rails)]}
+
+
 def present_shares(case, cores):
     """Whether Power and Gradient take their shares from the present levels:
     the raise, the band and the cut, not the fallback to equal share."""
@@ -428,10 +503,8 @@ def present_shares(case, cores):
         return False
     if bank.hold_total <= rem:
         return True
-    cut_rank = bank.nq if policy == POWER else bank.nh
-    count = min(case["count"], cores)
-    saving = sum(bank.sv[c] for c in range(cores)
-                 if bank.da[c] and cut_rank[c] >= cores - count)
+    _, cut, _ = cut_cores(case, cores)
+    saving = sum(bank.sv[c] for c in range(cores) if cut[c])
     return bank.hold_total - saving <= rem
 
 
@@ -445,7 +518,8 @@ def write_case(out, case, cores, rails, stats):
     for c in range(cores):
         fields = [int(case["act"][c]), case["fp"][c], case["tb"][c], bank.h[c], bank.hh[c],
                   bank.hu[c], bank.sv[c], bank.cl[c], bank.ek[c], bank.qk[c], bank.rk[c],
-                  bank.uk[c], bank.gk[c], bank.np[c], bank.nq[c], bank.ng[c], bank.nh[c],
+                  bank.uk[c], bank.gk[c], bank.vq[c], bank.vh[c], bank.np[c], bank.nq[c],
+                  bank.ng[c], bank.nh[c],
                   int(bank.ua[c]), int(bank.da[c]), budget[c], binding[c],
                   int(thermal_floored[c])]
         out.write(" ".join(f"{value:x}" for value in fields) + "\n")
@@ -460,6 +534,11 @@ REQUIRED = [
     "demand: remainder below the total demand", "demand: remainder covers the total demand",
     "power/gradient: raise of some cores", "power/gradient: raise of no cores",
     "power/gradient: cut", "power/gradient: cut falls back to equal share",
+    "power/gradient: cut of fewer cores than ranked",
+    "power/gradient: cut of every ranked core",
+    "power/gradient: cut covers the excess exactly",
+    "power/gradient: cut key at the excess, core kept",
+    "power/gradient: cut key one code below the excess, core cut",
     "power/gradient: band holds", "power/gradient: band stops a raise",
     "power/gradient: band ended by a rail",
     "power/gradient: band ended by a thermal budget",
@@ -482,6 +561,12 @@ def build_vectors(name, folder):
     for policy in range(6):
         cases.append(zero_case(cores, rails, policy, 1000 * cores + 12345))
         cases.append(zero_case(cores, rails, policy, 1000 * cores - 1))
+
+    # Directed cuts of Power and Gradient, with the excess at the edges of the cut
+    for policy in (POWER, GRADIENT):
+        for count in (3, cores // 2):
+            for edge in ("kept", "cut", "partial", "all", "fallback"):
+                cases.append(cut_case(rng, cores, rails, policy, count, edge))
 
     # Random cases over every policy and demand shape
     shapes = ["spread", "small", "ties", "sparse", "max", "zero"]

@@ -10,8 +10,9 @@ module msk_alloc_share_tb #(
   localparam int unsigned CORE_W = $clog2(NUM_CORES);
   localparam int unsigned RAIL_SUM_W = POWER_W + LOCAL_W;
   localparam int unsigned PKG_SUM_W = POWER_W + CORE_W;
-  localparam int unsigned CORE_FIELDS = 22;
+  localparam int unsigned CORE_FIELDS = 24;
   localparam int unsigned MAX_REPORTS = 20;
+  localparam int unsigned ENTRY_WORDS = ($bits(demand_entry_t) + 31) / 32;
   localparam int unsigned MAX_CYCLES = 400000;
 
   // Cycles from capture to out_valid, as the allocator chapter states them
@@ -177,15 +178,17 @@ module msk_alloc_share_tb #(
       item.bank[c].rail_key = KEY_W'(field[10]);
       item.bank[c].power_key = KEY_W'(field[11]);
       item.bank[c].gradient_key = KEY_W'(field[12]);
-      item.bank[c].power_rank = RANK_W'(field[13]);
-      item.bank[c].power_cut_rank = RANK_W'(field[14]);
-      item.bank[c].gradient_rank = RANK_W'(field[15]);
-      item.bank[c].gradient_cut_rank = RANK_W'(field[16]);
-      item.bank[c].can_raise = 1'(field[17]);
-      item.bank[c].can_cut = 1'(field[18]);
-      item.budget[c] = POWER_W'(field[19]);
-      item.binding[c] = limit_e'(field[20]);
-      item.thermal_floored[c] = 1'(field[21]);
+      item.bank[c].power_cut_key = KEY_W'(field[13]);
+      item.bank[c].gradient_cut_key = KEY_W'(field[14]);
+      item.bank[c].power_rank = RANK_W'(field[15]);
+      item.bank[c].power_cut_rank = RANK_W'(field[16]);
+      item.bank[c].gradient_rank = RANK_W'(field[17]);
+      item.bank[c].gradient_cut_rank = RANK_W'(field[18]);
+      item.bank[c].can_raise = 1'(field[19]);
+      item.bank[c].can_cut = 1'(field[20]);
+      item.budget[c] = POWER_W'(field[21]);
+      item.binding[c] = limit_e'(field[22]);
+      item.thermal_floored[c] = 1'(field[23]);
     end
     for (int r = 0; r < NUM_RAILS; r++) begin
       item.rail_budget[r]  = BUDGET_W'(read_hex("a rail line"));
@@ -242,19 +245,9 @@ module msk_alloc_share_tb #(
     demand_recip = DEMAND_RECIP_W'($urandom());
     demand_shift = DEMAND_SHIFT_W'($urandom());
     for (int c = 0; c < NUM_CORES; c++) begin
-      bank[c] = $bits(
-          demand_entry_t
-      )'({
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom(),
-        $urandom()
-      });
+      logic [ENTRY_WORDS*32-1:0] noise;
+      for (int w = 0; w < ENTRY_WORDS; w++) noise[w*32+:32] = $urandom();
+      bank[c] = demand_entry_t'(noise[$bits(demand_entry_t)-1:0]);
     end
   endtask
 
