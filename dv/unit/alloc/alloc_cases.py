@@ -353,11 +353,9 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
     if policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
         if policy == cm.POLICY_POWER:
             ranks = bank["power_rank"]
-            cut_ranks = bank["power_cut_rank"]
             keys = bank["power_key"]
         else:
             ranks = bank["gradient_rank"]
-            cut_ranks = bank["gradient_cut_rank"]
             keys = bank["gradient_key"]
         held = bank["hold_total"]
         tags.add("band" if result["band"] else "outside_band")
@@ -369,12 +367,20 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                    for c in range(cores)):
                 tags.add("band_stops_raise" if result["band"] else "raised")
         else:
-            cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
-                   for c in range(cores)]
-            saved = sum(bank["saving"][c] for c in range(cores) if cut[c])
+            ranked = set(cut_order(bank, cores, count,
+                                   policy == cm.POLICY_GRADIENT))
+            cut = {c for c, taken in enumerate(
+                cm.cut_cores(policy, count, bank, remainder)) if taken}
+            saved = sum(bank["saving"][c] for c in cut)
             tags.add("cut" if held - saved <= remainder else "fallback")
-            if all(cut[c] or not bank["can_cut"][c] for c in range(cores)):
-                tags.add("all_cut")
+
+            # Name a cut that stops inside the ranked cores and one that
+            # needs every ranked core
+            if held - saved <= remainder and cut:
+                if cut < ranked:
+                    tags.add("partial_cut")
+                elif cut == ranked and len(ranked) > 1:
+                    tags.add("all_cut")
         present = [min(max(inputs["committed"][c], limits.floor[c]),
                        limits.ceiling[c]) for c in range(cores)]
         if any(result["level"][c] < present[c] for c in range(cores)):
@@ -485,12 +491,13 @@ def fill_raise(inputs, cores, rot, power=None):
     return raised
 
 
-def cut_saving(bank, cores, count, gradient=False):
-    """Saving of the cores a cut takes."""
+def cut_order(bank, cores, count, gradient=False):
+    """Cores that a cut of ``count`` ranks, from the top of the cut order
+    down, which is the order in which the cut takes them."""
     ranks = bank["gradient_cut_rank" if gradient else "power_cut_rank"]
-    return sum(bank["saving"][c] for c in range(cores)
-               if bank["can_cut"][c] and ranks[c] >= cores - min(count,
-                                                                 cores))
+    ranked = [c for c in range(cores)
+              if bank["can_cut"][c] and ranks[c] >= cores - min(count, cores)]
+    return sorted(ranked, key=lambda c: -ranks[c])
 
 
 def simulate(script):
@@ -656,6 +663,22 @@ def simulate(script):
             if (alternative["level"], alternative["budget"]) != (
                     result["level"], result["budget"]):
                 tags.add("rotation_matters")
+
+        # The cut's stop matters where a cut of every ranked core, which
+        # cut keys of 0 give, changes the result
+        if prep is not None and "cut_stops" in script.needs[valid]:
+            whole = dict(bank, power_cut_key=[0] * cores,
+                         gradient_cut_key=[0] * cores)
+            alternative = cm.allocate(
+                cfg, terms, values["temp"], caps_of(values),
+                opstate_of(values), values["grant"], values["rail_budget"],
+                values["thermal_budget"], cm.rotation(number, cores),
+                bank=whole, policy=policy, count=count, wake=wake)
+            if (alternative["level"], alternative["budget"],
+                    alternative["reason"]) != (result["level"],
+                                               result["budget"],
+                                               result["reason"]):
+                tags.add("cut_stops")
         if targets and (targets[-1]["result"]["level"],
                         targets[-1]["result"]["budget"]) != (
                             result["level"], result["budget"]):
@@ -846,24 +869,39 @@ def directed(build, cores, rails, jobs, seed):
          grant=int(3.0 * cores * WATT), **held)
     case("power_count0", ("raise",), policy=cm.POLICY_POWER, pol_count=0,
          grant=int(3.0 * cores * WATT), **held)
+
+    # Set the excess of the held prices over the remainder one code above
+    # the savings of the first half of the ranked cores, so that the cut
+    # stops in the middle of them
     def cut_grant(count, gradient=False):
         def grant(bank, floor_sum):
-            saved = cut_saving(bank, cores, count, gradient)
-            return floor_sum + bank["hold_total"] - saved // 2
+            order = cut_order(bank, cores, count, gradient)
+            half = order[:len(order) // 2]
+            excess = sum(bank["saving"][c] for c in half) + 1
+            return floor_sum + bank["hold_total"] - excess
+        return grant
+
+    # Leave the last ranked core half of its saving to cover, so that the
+    # cut needs every ranked core
+    def all_cut_grant(count):
+        def grant(bank, floor_sum):
+            order = cut_order(bank, cores, count)
+            saved = sum(bank["saving"][c] for c in order)
+            excess = saved - bank["saving"][order[-1]] // 2
+            return floor_sum + bank["hold_total"] - excess
         return grant
 
     def fallback_grant(bank, floor_sum):
-        saved = cut_saving(bank, cores, 1)
+        saved = sum(bank["saving"][c] for c in cut_order(bank, cores, 1))
         return floor_sum + bank["hold_total"] - saved - WATT // 4
 
-    case("power_cut", ("cut",), policy=cm.POLICY_POWER, pol_count=cores // 2,
+    case("power_cut", ("cut", "partial_cut", "cut_stops"),
+         policy=cm.POLICY_POWER, pol_count=cores // 2,
          plan_grant=cut_grant(cores // 2), committed=[10] * cores)
     case("power_fallback", ("fallback",), policy=cm.POLICY_POWER,
          pol_count=1, plan_grant=fallback_grant, committed=[12] * cores)
-    case("power_count_large",
-         ("cut", "all_cut") if cores < 63 else ("cut",),
-         policy=cm.POLICY_POWER, pol_count=63, plan_grant=cut_grant(63),
-         committed=[11] * cores)
+    case("power_count_large", ("cut", "all_cut"), policy=cm.POLICY_POWER,
+         pol_count=63, plan_grant=all_cut_grant(63), committed=[11] * cores)
     gated = [1 if c % 4 == 0 else 0 for c in range(cores)]
     case("power_gated_cores", ("raised",), policy=cm.POLICY_POWER,
          pol_count=8, gated=gated, grant=int(3.0 * cores * WATT), **held)
@@ -875,7 +913,8 @@ def directed(build, cores, rails, jobs, seed):
     step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
     case("gradient_raise", ("raised",), policy=cm.POLICY_GRADIENT,
          pol_count=6, grant=int(3.0 * cores * WATT), power=step, **held)
-    case("gradient_cut", ("cut",), policy=cm.POLICY_GRADIENT,
+    case("gradient_cut", ("cut", "partial_cut", "cut_stops"),
+         policy=cm.POLICY_GRADIENT,
          pol_count=cores // 2, plan_grant=cut_grant(cores // 2, True),
          committed=[10] * cores, power=list(reversed(step)))
 
