@@ -271,8 +271,9 @@ def opstate_of(inputs):
                                          "rail_fault")}
 
 
-def branches(result, bank, inputs, policy, count, cores, rot=0):
-    """Tags naming the branches an allocation took in the model."""
+def branches(result, bank, inputs, policy, count, cores, cfg, terms, rot=0):
+    """Tags naming the branches an allocation took in the model, with
+    ``cfg`` and ``terms`` the tables and activity terms it priced with."""
     tags = set()
     remainder = inputs["grant"] - sum(result["floor_price"])
     count = min(count, cores)
@@ -408,6 +409,27 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                 tags.add(scope + "_moves_used")
             if not all(flags):
                 tags.add(scope + "_moves_refused")
+
+        # Name a rail that let the package take every raise of its cores in
+        # the fill round while its budget bound one of them
+        reason = result["reason"]
+        for r in range(cores // PER_RAIL):
+            members = range(r * PER_RAIL, (r + 1) * PER_RAIL)
+            raised = [c for c in members if eligible[c]]
+            if raised and all(accepted[c] for c in raised) and any(
+                    reason[c] == cm.LIMIT_RAIL for c in members):
+                tags.add("rail_moves_bound")
+
+        # Name a core whose thermal budget let its fill raise through and
+        # bound its budget
+        pricer = cm.Pricer(cfg)
+        for c in range(cores):
+            k = result["rail_voltage"][c // PER_RAIL]
+            up = min(result["searched"][c] + 1, cm.TOP_LEVEL)
+            price = pricer.price(terms[c], inputs["temp"][c], up, max(up, k))
+            if reason[c] == cm.LIMIT_THERMAL and \
+                    price <= inputs["thermal_budget"][c]:
+                tags.add("thermal_moves_bound")
 
     # Mark used-up moves below the ceilings
     if result["pkg_moves_used"] and any(
@@ -627,8 +649,8 @@ def simulate(script):
             values["grant"], values["rail_budget"], values["thermal_budget"],
             cm.rotation(number, cores), bank=bank, policy=policy, count=count,
             wake=wake, committed=prep is not None)
-        tags = (branches(result, bank, values, policy, count, cores,
-                         cm.rotation(number, cores))
+        tags = (branches(result, bank, values, policy, count, cores, cfg,
+                         terms, cm.rotation(number, cores))
                 if prep is not None else {"before_commit"})
 
         # The bank in force matters where the next or last bank changes it
@@ -1227,6 +1249,35 @@ def directed(build, cores, rails, jobs, seed):
         inputs["thermal_budget"] = [raised[c] - 1 if hot[c] else POWER_MAX
                                     for c in range(cores)]
         script.settled(label, inputs, held, power)
+
+    # Hold core 0 at level 12 over cores at levels 4 to 7 and leave rail 0
+    # 1/64 W above its held sum under a large grant. Rail 0's water level
+    # then binds core 0 below its held level while the fill round takes
+    # every raise.
+    bound = base_inputs(rng, cores, rails)
+    uneven = [int(x) for x in rng.integers(4, 8, cores)]
+    uneven[0] = 12
+    bound.update(policy=cm.POLICY_POWER, pol_count=2, committed=uneven,
+                 ceiling=[15] * cores, grant=int(3.0 * cores * WATT),
+                 thermal_budget=[POWER_MAX] * cores,
+                 rail_budget=[(1 << 30) - 1] * rails)
+    bank, _ = plan(bound, cores)
+    fp = floor_prices(bound, cores)
+    bound["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                               + WATT // 64)
+    script.settled("power_rail_bound", bound,
+                   ("rail_moves_bound", "rail_moves_refused",
+                    "rail_moves_used", "fill_took_all", "moves_used"))
+
+    # Give the other cores of rail 0 thermal budgets at their held prices.
+    # With core 0 held down, rail 0 runs at a lower voltage, so their raises
+    # in the fill round fit the budgets that bind them.
+    hot = dict(bound, thermal_budget=[
+        fp[c] + bank["hold"][c] if 0 < c < PER_RAIL else POWER_MAX
+        for c in range(cores)])
+    script.settled("power_thermal_bound", hot,
+                   ("thermal_moves_bound", "thermal_moves_refused",
+                    "thermal_moves_used", "rail_moves_used", "moves_used"))
     return script
 
 
