@@ -1185,13 +1185,42 @@ ceilings, a grant, a rail budget and a thermal budget below the floors, core
 and rail faults, and the faulted rail under the power policy. Priority runs
 with three classes, where one class is served, one runs out and one gets
 nothing, and with a single class. Power runs a raise with a count of 8, a
-count of 0, a cut, a cut that falls back to equal share, a count of 63, gated
-cores and a rail with one core held at level 12 and seven at level 5. Gradient
-runs a raise and a cut after a change of the window powers. Demand-weighted
-runs with the remainder below and above the demand sum, and Hybrid as equal
-share. The policy is changed between allocations, in the cycle of
-``budget.valid`` and while an allocation is in flight, and the classes are
-changed before a demand pass and during one.
+count of 0, a cut, a cut that falls back to equal share, a cut with a count
+of 63, gated cores and a rail with one core held at level 12 and seven at
+level 5. Gradient runs a raise and a cut after a change of the window powers.
+Demand-weighted runs with the remainder below and above the demand sum, and
+Hybrid as equal share. The policy is changed between allocations, in the
+cycle of ``budget.valid`` and while an allocation is in flight, and the
+classes are changed before a demand pass and during one.
+
+The cut cases plan the grant from the model's bank. ``power_cut`` and
+``gradient_cut`` rank half the cores and put the excess ``HH - R`` one code
+above the savings of the first half of the ranked cores, so that the cut
+stops one core past the middle of them. They fail unless fewer cores are cut
+than ranked and the cut fits, and unless the same allocation with every
+``vq`` and ``vh`` set to 0, which cuts every ranked core, gives other levels,
+budgets or reasons. ``power_count_large`` leaves the last ranked core half
+of its saving to cover, so that the excess needs every ranked core, and
+fails unless all of them are cut. ``power_fallback`` ranks one core and puts
+the excess a quarter of a watt above its saving, so that the cut falls back
+to equal share.
+
+The demand scan and the share step have unit tests of their own in
+``dv/unit/alloc_scan`` and ``dv/unit/alloc_share``. Their vector generators
+model the keys and the shares without the reference model.
+``alloc_scan_large`` and ``alloc_scan_small`` compare every field of the
+bank in every cycle in which a bank is in force, ``vq`` and ``vh`` among
+them. The generator fails unless some scan gives ``vq`` and ``vh`` that
+differ and some cut key above ``2^24 - 1``. ``alloc_share_large`` and
+``alloc_share_small`` compare every budget, binding limit and flag over 732
+and 932 cases. Besides random banks, they cut under Power and Gradient with
+3 and ``NUM_CORES / 2`` ranked cores and open rail and thermal budgets. The
+excess is put at the second ranked core's cut key, where the top core's
+saving covers it exactly and the second core must be kept, one code above
+that key, where the second core must be cut, inside the ranked savings, at
+all of them, and one code past them, where the cut falls back to equal
+share. The generator fails unless a kept and a cut core at these edges are
+bound by the package, so that their budgets show the cut.
 
 The cases for review cases RD-1 and RD-2 cap four class-0 cores at level 3
 with a thermal cap under Priority and equal share, with a grant of 2 W per
@@ -1278,6 +1307,19 @@ raises in the fill round, as the model gives them. They need
 ``pkg_moves_used`` and a rail flag raised. ``equal_fill_took_all`` runs the
 rail cut under equal share and needs ``pkg_moves_used`` clear.
 
+Two moves cases reach the binding-limit clause of ``mr`` and ``mt``.
+``power_rail_bound`` holds core 0 at level 12 over cores at levels 4 to 7
+under a large grant and gives rail 0 a budget 1/64 W above its held sum.
+Rail 0's water level then binds core 0 below its held level while the rail
+and the package take every raise of its cores in the fill round. The case
+needs such a rail, with its flag clear and another rail's flag raised, and
+``pkg_moves_used`` raised. ``power_thermal_bound`` adds thermal budgets at
+the held prices of the other cores of rail 0. With core 0 held down the rail
+runs at a lower voltage, so their raises in the fill round fit the thermal
+budgets that bind them. The case needs such a core, with its flag clear and
+other cores' flags raised. A design that read the fill round alone would
+raise those flags, and the comparison with the model fails it.
+
 The case for review case RE-1 gives the even cores a window that closed at
 level 12 after 224 cycles at level 4, with ``Favg`` and ``act_unit`` of that
 window, and commits level 4. Its predictor deltas are compared with the model
@@ -1298,8 +1340,8 @@ summed over ``alloc``, ``alloc_overlap``, ``alloc_random``, ``alloc_reset``,
 ==================================================  ===========  ===========
 Result                                              Large build  Small build
 ==================================================  ===========  ===========
-Allocations compared with the model                 1545         777
-Predictor updates compared with the model           381          382
+Allocations compared with the model                 1549         781
+Predictor updates compared with the model           385          386
 Values or cycles that differ from the model         0            0
 Longest latency of the other tests, every policy    182 cycles   134 cycles
 Longest latency in ``alloc_race``                   188 cycles   140 cycles
