@@ -271,8 +271,9 @@ def opstate_of(inputs):
                                          "rail_fault")}
 
 
-def branches(result, bank, inputs, policy, count, cores, rot=0):
-    """Tags naming the branches an allocation took in the model."""
+def branches(result, bank, inputs, policy, count, cores, cfg, terms, rot=0):
+    """Tags naming the branches an allocation took in the model, with
+    ``cfg`` and ``terms`` the tables and activity terms it priced with."""
     tags = set()
     remainder = inputs["grant"] - sum(result["floor_price"])
     count = min(count, cores)
@@ -353,11 +354,9 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
     if policy in (cm.POLICY_POWER, cm.POLICY_GRADIENT):
         if policy == cm.POLICY_POWER:
             ranks = bank["power_rank"]
-            cut_ranks = bank["power_cut_rank"]
             keys = bank["power_key"]
         else:
             ranks = bank["gradient_rank"]
-            cut_ranks = bank["gradient_cut_rank"]
             keys = bank["gradient_key"]
         held = bank["hold_total"]
         tags.add("band" if result["band"] else "outside_band")
@@ -369,12 +368,20 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                    for c in range(cores)):
                 tags.add("band_stops_raise" if result["band"] else "raised")
         else:
-            cut = [bank["can_cut"][c] and cut_ranks[c] >= cores - count
-                   for c in range(cores)]
-            saved = sum(bank["saving"][c] for c in range(cores) if cut[c])
+            ranked = set(cut_order(bank, cores, count,
+                                   policy == cm.POLICY_GRADIENT))
+            cut = {c for c, taken in enumerate(
+                cm.cut_cores(policy, count, bank, remainder)) if taken}
+            saved = sum(bank["saving"][c] for c in cut)
             tags.add("cut" if held - saved <= remainder else "fallback")
-            if all(cut[c] or not bank["can_cut"][c] for c in range(cores)):
-                tags.add("all_cut")
+
+            # Name a cut that stops inside the ranked cores and one that
+            # needs every ranked core
+            if held - saved <= remainder and cut:
+                if cut < ranked:
+                    tags.add("partial_cut")
+                elif cut == ranked and len(ranked) > 1:
+                    tags.add("all_cut")
         present = [min(max(inputs["committed"][c], limits.floor[c]),
                        limits.ceiling[c]) for c in range(cores)]
         if any(result["level"][c] < present[c] for c in range(cores)):
@@ -402,6 +409,27 @@ def branches(result, bank, inputs, policy, count, cores, rot=0):
                 tags.add(scope + "_moves_used")
             if not all(flags):
                 tags.add(scope + "_moves_refused")
+
+        # Name a rail that let the package take every raise of its cores in
+        # the fill round while its budget bound one of them
+        reason = result["reason"]
+        for r in range(cores // PER_RAIL):
+            members = range(r * PER_RAIL, (r + 1) * PER_RAIL)
+            raised = [c for c in members if eligible[c]]
+            if raised and all(accepted[c] for c in raised) and any(
+                    reason[c] == cm.LIMIT_RAIL for c in members):
+                tags.add("rail_moves_bound")
+
+        # Name a core whose thermal budget let its fill raise through and
+        # bound its budget
+        pricer = cm.Pricer(cfg)
+        for c in range(cores):
+            k = result["rail_voltage"][c // PER_RAIL]
+            up = min(result["searched"][c] + 1, cm.TOP_LEVEL)
+            price = pricer.price(terms[c], inputs["temp"][c], up, max(up, k))
+            if reason[c] == cm.LIMIT_THERMAL and \
+                    price <= inputs["thermal_budget"][c]:
+                tags.add("thermal_moves_bound")
 
     # Mark used-up moves below the ceilings
     if result["pkg_moves_used"] and any(
@@ -485,12 +513,13 @@ def fill_raise(inputs, cores, rot, power=None):
     return raised
 
 
-def cut_saving(bank, cores, count, gradient=False):
-    """Saving of the cores a cut takes."""
+def cut_order(bank, cores, count, gradient=False):
+    """Cores that a cut of ``count`` ranks, from the top of the cut order
+    down, which is the order in which the cut takes them."""
     ranks = bank["gradient_cut_rank" if gradient else "power_cut_rank"]
-    return sum(bank["saving"][c] for c in range(cores)
-               if bank["can_cut"][c] and ranks[c] >= cores - min(count,
-                                                                 cores))
+    ranked = [c for c in range(cores)
+              if bank["can_cut"][c] and ranks[c] >= cores - min(count, cores)]
+    return sorted(ranked, key=lambda c: -ranks[c])
 
 
 def simulate(script):
@@ -620,8 +649,8 @@ def simulate(script):
             values["grant"], values["rail_budget"], values["thermal_budget"],
             cm.rotation(number, cores), bank=bank, policy=policy, count=count,
             wake=wake, committed=prep is not None)
-        tags = (branches(result, bank, values, policy, count, cores,
-                         cm.rotation(number, cores))
+        tags = (branches(result, bank, values, policy, count, cores, cfg,
+                         terms, cm.rotation(number, cores))
                 if prep is not None else {"before_commit"})
 
         # The bank in force matters where the next or last bank changes it
@@ -656,6 +685,22 @@ def simulate(script):
             if (alternative["level"], alternative["budget"]) != (
                     result["level"], result["budget"]):
                 tags.add("rotation_matters")
+
+        # The cut's stop matters where a cut of every ranked core, which
+        # cut keys of 0 give, changes the result
+        if prep is not None and "cut_stops" in script.needs[valid]:
+            whole = dict(bank, power_cut_key=[0] * cores,
+                         gradient_cut_key=[0] * cores)
+            alternative = cm.allocate(
+                cfg, terms, values["temp"], caps_of(values),
+                opstate_of(values), values["grant"], values["rail_budget"],
+                values["thermal_budget"], cm.rotation(number, cores),
+                bank=whole, policy=policy, count=count, wake=wake)
+            if (alternative["level"], alternative["budget"],
+                    alternative["reason"]) != (result["level"],
+                                               result["budget"],
+                                               result["reason"]):
+                tags.add("cut_stops")
         if targets and (targets[-1]["result"]["level"],
                         targets[-1]["result"]["budget"]) != (
                             result["level"], result["budget"]):
@@ -846,24 +891,39 @@ def directed(build, cores, rails, jobs, seed):
          grant=int(3.0 * cores * WATT), **held)
     case("power_count0", ("raise",), policy=cm.POLICY_POWER, pol_count=0,
          grant=int(3.0 * cores * WATT), **held)
+
+    # Set the excess of the held prices over the remainder one code above
+    # the savings of the first half of the ranked cores, so that the cut
+    # stops in the middle of them
     def cut_grant(count, gradient=False):
         def grant(bank, floor_sum):
-            saved = cut_saving(bank, cores, count, gradient)
-            return floor_sum + bank["hold_total"] - saved // 2
+            order = cut_order(bank, cores, count, gradient)
+            half = order[:len(order) // 2]
+            excess = sum(bank["saving"][c] for c in half) + 1
+            return floor_sum + bank["hold_total"] - excess
+        return grant
+
+    # Leave the last ranked core half of its saving to cover, so that the
+    # cut needs every ranked core
+    def all_cut_grant(count):
+        def grant(bank, floor_sum):
+            order = cut_order(bank, cores, count)
+            saved = sum(bank["saving"][c] for c in order)
+            excess = saved - bank["saving"][order[-1]] // 2
+            return floor_sum + bank["hold_total"] - excess
         return grant
 
     def fallback_grant(bank, floor_sum):
-        saved = cut_saving(bank, cores, 1)
+        saved = sum(bank["saving"][c] for c in cut_order(bank, cores, 1))
         return floor_sum + bank["hold_total"] - saved - WATT // 4
 
-    case("power_cut", ("cut",), policy=cm.POLICY_POWER, pol_count=cores // 2,
+    case("power_cut", ("cut", "partial_cut", "cut_stops"),
+         policy=cm.POLICY_POWER, pol_count=cores // 2,
          plan_grant=cut_grant(cores // 2), committed=[10] * cores)
     case("power_fallback", ("fallback",), policy=cm.POLICY_POWER,
          pol_count=1, plan_grant=fallback_grant, committed=[12] * cores)
-    case("power_count_large",
-         ("cut", "all_cut") if cores < 63 else ("cut",),
-         policy=cm.POLICY_POWER, pol_count=63, plan_grant=cut_grant(63),
-         committed=[11] * cores)
+    case("power_count_large", ("cut", "all_cut"), policy=cm.POLICY_POWER,
+         pol_count=63, plan_grant=all_cut_grant(63), committed=[11] * cores)
     gated = [1 if c % 4 == 0 else 0 for c in range(cores)]
     case("power_gated_cores", ("raised",), policy=cm.POLICY_POWER,
          pol_count=8, gated=gated, grant=int(3.0 * cores * WATT), **held)
@@ -875,7 +935,8 @@ def directed(build, cores, rails, jobs, seed):
     step = [int(x) for x in rng.integers(0, 1 << 20, cores)]
     case("gradient_raise", ("raised",), policy=cm.POLICY_GRADIENT,
          pol_count=6, grant=int(3.0 * cores * WATT), power=step, **held)
-    case("gradient_cut", ("cut",), policy=cm.POLICY_GRADIENT,
+    case("gradient_cut", ("cut", "partial_cut", "cut_stops"),
+         policy=cm.POLICY_GRADIENT,
          pol_count=cores // 2, plan_grant=cut_grant(cores // 2, True),
          committed=[10] * cores, power=list(reversed(step)))
 
@@ -1188,6 +1249,35 @@ def directed(build, cores, rails, jobs, seed):
         inputs["thermal_budget"] = [raised[c] - 1 if hot[c] else POWER_MAX
                                     for c in range(cores)]
         script.settled(label, inputs, held, power)
+
+    # Hold core 0 at level 12 over cores at levels 4 to 7 and leave rail 0
+    # 1/64 W above its held sum under a large grant. Rail 0's water level
+    # then binds core 0 below its held level while the fill round takes
+    # every raise.
+    bound = base_inputs(rng, cores, rails)
+    uneven = [int(x) for x in rng.integers(4, 8, cores)]
+    uneven[0] = 12
+    bound.update(policy=cm.POLICY_POWER, pol_count=2, committed=uneven,
+                 ceiling=[15] * cores, grant=int(3.0 * cores * WATT),
+                 thermal_budget=[POWER_MAX] * cores,
+                 rail_budget=[(1 << 30) - 1] * rails)
+    bank, _ = plan(bound, cores)
+    fp = floor_prices(bound, cores)
+    bound["rail_budget"][0] = (sum(fp[:PER_RAIL]) + bank["rail_hold"][0]
+                               + WATT // 64)
+    script.settled("power_rail_bound", bound,
+                   ("rail_moves_bound", "rail_moves_refused",
+                    "rail_moves_used", "fill_took_all", "moves_used"))
+
+    # Give the other cores of rail 0 thermal budgets at their held prices.
+    # With core 0 held down, rail 0 runs at a lower voltage, so their raises
+    # in the fill round fit the budgets that bind them.
+    hot = dict(bound, thermal_budget=[
+        fp[c] + bank["hold"][c] if 0 < c < PER_RAIL else POWER_MAX
+        for c in range(cores)])
+    script.settled("power_thermal_bound", hot,
+                   ("thermal_moves_bound", "thermal_moves_refused",
+                    "thermal_moves_used", "rail_moves_used", "moves_used"))
     return script
 
 
