@@ -336,6 +336,7 @@ module msk_tb
   `include "msk_tb_idle_tests.svh"
   `include "msk_tb_control_tests.svh"
   `include "msk_tb_policy_tests.svh"
+  `include "msk_tb_wake_tests.svh"
   `include "msk_tb_reset_cases.svh"
   `include "msk_tb_pricing_cases.svh"
   `include "msk_tb_sampling_cases.svh"
@@ -400,6 +401,7 @@ module msk_tb
   `MSK_TB_GROUP(run_idle_test)
   `MSK_TB_GROUP(run_control_test)
   `MSK_TB_GROUP(run_policy_test)
+  `MSK_TB_GROUP(run_wake_test)
   `MSK_TB_GROUP(run_reset_test)
   `MSK_TB_GROUP(run_pricing_test)
   `MSK_TB_GROUP(run_sampling_test)
@@ -411,7 +413,7 @@ module msk_tb
   initial begin
     wait (test_ready);
     if (!(test_name inside {"smoke", "random", "coef_swap", "latency", "budget_sum", "settle", "floor", "floor_kp0", "vreg_noack", "clk_late_ack", "reset_midseq", "cap_in_slew", "thermal_trip", "mixed_rail"})) begin
-      wait (unclaimed == 7);
+      wait (unclaimed == 8);
       report_error($sformatf("unknown test %s", test_name));
       finish_test();
     end
