@@ -234,7 +234,7 @@ gains. ``>>>`` is an arithmetic shift (floor).
           = min(priced[s], max)                   if saturated[s]
           = max(I[s], r)                          if s is the package, moved[s], I[s] < max,
                                                      r < max and e > r >> 3
-          = min(max(I[s], priced[s]), max)        if moved[s]
+          = min(max(I[s], priced[s]), max)        if s is a rail or a core and moved[s]
           = max                                   otherwise
    I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
@@ -347,20 +347,30 @@ in the fill pass, so while the cores climb after a mass wake no core is at
 its ceiling, and every budget outruns what the cores can take. The
 allocator then reports the scope's moves used up (``moved[s]``): the
 package, a rail or a core whose own budget refused no raise of the fill
-round. While the flag is set, the integrator may rise to the scope's priced
-sum and no further, and it is never pulled down to it. A budget thus stays
-at most the priced sum plus ``p`` while the moves hold the cores back, and
-the integrator runs by the ordinary rule in every period in which the
-budget itself refuses a raise or binds a core, which is when it is the
-limit that holds the cores back. The flag never bounds a downward step. The
-package, whose set point is in the units of its budget, may instead rise to
-the set point while it is more than an eighth below it, so that the grant
-does not slow the climb. The grant is then at most the set point plus
+round. While the flag of a rail or a core is set, its integrator may rise
+to the scope's priced sum and no further, and it is never pulled down to
+it. The budget thus stays at most the priced sum plus ``p`` while the moves
+hold the cores back, and the integrator runs by the ordinary rule in every
+period in which the budget itself refuses a raise or binds a core, which is
+when it is the limit that holds the cores back. The flag never bounds a
+downward step. A rail limit is a current and a thermal limit a
+temperature, so these scopes have no set point in the units of their
+budgets, and the priced sum is the only bound that they can take.
+
+The package's set point is in the units of its budget. While the package's
+flag is set and the package is more than an eighth below its set point, its
+integrator may rise to the set point and no further, so that the grant does
+not slow the climb. The grant is then at most the set point plus
 ``(kp * e) >>> 8``, 1.6% above the set point at an error of an eighth with
-the recommended ``kp_pkg``. A rail limit is a current and a thermal limit a
-temperature, so their scopes take the priced sum alone. The flags are those
-of the allocation before the start, so after ``POLICY`` changes they act
-for one period under the new policy.
+the recommended ``kp_pkg``. Within that eighth the package runs by the
+ordinary rule, because near the cap the flag is also raised when the only
+raise left is a rail lift that waits for other cores, and Power then
+alternates between a cut and a raise. A bound at the priced sum there held
+the package 4.2% below the cap on the small build, and once the cut takes
+only as many cores as the excess needs (see *Shares* in the chapter *Budget
+allocator*), the ordinary rule leaves no overshoot above 1.8% after a mass
+wake. The flags are those of the allocation before the start, so after
+``POLICY`` changes they act for one period under the new policy.
 
 The rule bounds an integrator only while it climbs. One that a scope
 carried up to its max while another limit bound, or that started at max

@@ -112,8 +112,8 @@ module msk_cap_pi_formal
   // Integrator range of the slot, unless both gains are 0. A clamped slot
   // is bounded by its priced sum. While the moves are used up, the package
   // more than an eighth below its set point is bounded by the higher of its
-  // integrator and the set point, and every other slot by the higher of its
-  // integrator and its priced sum.
+  // integrator and the set point, and a rail or core slot by the higher of
+  // its integrator and its priced sum.
   always_comb begin
     ceiling = in_max;
     if (!hold_max && in_clamp) begin
@@ -121,7 +121,7 @@ module msk_cap_pi_formal
     end else if (!hold_max && in_moves && in_package && (in_integ < in_max) && (in_limit < in_max) &&
                  (error_wide > (wide_t'(in_limit) >>> 3))) begin
       ceiling = (in_integ > in_limit) ? in_integ : in_limit;
-    end else if (!hold_max && in_moves) begin
+    end else if (!hold_max && in_moves && !in_package) begin
       ceiling = (in_integ > in_priced) ? in_integ : in_priced;
       if (ceiling > in_max) ceiling = in_max;
     end

@@ -73,11 +73,12 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     scope, bounded by ``top``. A scope with both gains 0 holds its integrator
     at ``top``, and a saturated scope whose step is not negative takes its
     integrator from the priced sum, up or down. While ``moves`` (the scope's
-    own moves-used flag) is set and the scope is not saturated, the
-    integrator may rise to ``priced`` but no further, and is never pulled
-    down to it. ``setpoint`` is given for the package alone. While the
-    package error is above an eighth of it, the package integrator may rise
-    to the set point instead.
+    own moves-used flag) is set and the scope is not saturated, a rail or
+    core integrator may rise to ``priced`` but no further, and is never
+    pulled down to it. ``setpoint`` is given for the package alone. While
+    the package error is above an eighth of it, the package integrator may
+    rise to the set point and no further, and within that eighth it runs by
+    the ordinary rule.
     """
     if core_scope:
         proportional = (kp * error) << 6
@@ -101,7 +102,7 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
     elif (moves and setpoint is not None and integrator < top
           and setpoint < top and error > setpoint >> 3):
         ceiling = max(integrator, setpoint)
-    elif moves:
+    elif moves and setpoint is None:
         if priced is None:
             raise ValueError("a scope with its moves used needs its priced sum")
         ceiling = min(max(integrator, priced), top)

@@ -895,15 +895,15 @@ def test_moves_rule():
     check("moved core above its priced sum, negative step: integrates down",
           pi_case(0x3000, -8, priced=0x2000, **core)[0] == 0x2E00)
 
-    # Package within an eighth of its set point: the priced-sum bound
+    # Package within an eighth of its set point: the ordinary rule
     setpoint = 80000
     pkg = dict(ki=0x40, moves=True, setpoint=setpoint)
-    check("package within an eighth, below its priced sum: up to the sum",
-          pi_case(2000, setpoint >> 3, priced=3000, **pkg)[0] == 3000)
+    check("package within an eighth, below its priced sum: ordinary step",
+          pi_case(2000, setpoint >> 3, priced=3000, **pkg)[0] == 4500)
     check("package within an eighth, below its priced sum: integrates up",
           pi_case(2000, setpoint >> 3, priced=9000, **pkg)[0] == 4500)
-    check("package within an eighth, above its priced sum: held",
-          pi_case(50000, setpoint >> 3, priced=3000, **pkg)[0] == 50000)
+    check("package within an eighth, above its priced sum: ordinary step",
+          pi_case(50000, setpoint >> 3, priced=3000, **pkg)[0] == 52500)
     check("package within an eighth, negative step: integrates down",
           pi_case(50000, -2560, priced=3000, **pkg)[0] == 49360)
 
@@ -915,8 +915,8 @@ def test_moves_rule():
           pi_case(79000, above, priced=3000, **pkg)[0] == setpoint)
     check("package above an eighth, above its set point: held",
           pi_case(90000, above, priced=3000, **pkg)[0] == 90000)
-    check("package above an eighth, set point at max: the priced sum",
-          pi_case(2000, above, priced=3000, top=setpoint, **pkg)[0] == 3000)
+    check("package above an eighth, set point at max: ordinary step",
+          pi_case(2000, above, priced=3000, top=setpoint, **pkg)[0] == 4500)
     check("package above an eighth, integrator at max: max",
           pi_case(200000, above, priced=3000, top=200000, **pkg)[0]
           == 200000)

@@ -588,7 +588,7 @@ endfunction
 function automatic void trace_step();
   longint signed error;
   longint signed proportional;
-  longint signed ceiling;
+  longint signed setpoint;
   longint signed step;
   longint signed top;
   longint signed total;
@@ -605,15 +605,10 @@ function automatic void trace_step();
   top = longint'(shadow_pkg_max);
   if (trace_saturated_in && longint'(trace_priced_in) < top) begin
     top = longint'(trace_priced_in);
-  end else if (!trace_saturated_in && trace_moves_in) begin
-    if (error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3) && trace_integrator < top &&
-        longint'(trace_limit) - longint'(trace_trim) < top) begin
-      ceiling = longint'(trace_limit) - longint'(trace_trim);
-    end else begin
-      ceiling = longint'(trace_priced_in);
-    end
-    if (trace_integrator > ceiling) ceiling = trace_integrator;
-    if (ceiling < top) top = ceiling;
+  end else if (trace_moves_in && error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3)) begin
+    setpoint = longint'(trace_limit) - longint'(trace_trim);
+    if (trace_integrator > setpoint) setpoint = trace_integrator;
+    if (setpoint < top) top = setpoint;
   end
 
   // Update the integrator

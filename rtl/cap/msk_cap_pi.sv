@@ -325,9 +325,9 @@ module msk_cap_pi
 
   // Stage 1: error, integrator ceiling. A saturated scope's upward step is
   // dropped here, because its integrator is set to the ceiling in stage 5.
-  // While the scope's moves are used up, the ceiling is the higher of the
-  // integrator and the priced sum, so the integrator rises no further than
-  // what the cores were given and is never pulled down to it.
+  // While a rail's or core's moves are used up, the ceiling is the higher of
+  // the integrator and the priced sum, so the integrator rises no further
+  // than what the cores were given and is never pulled down to it.
   logic priced_below_max;
   logic integ_below_max;
   logic integ_below_priced;
@@ -338,9 +338,9 @@ module msk_cap_pi
     integ_below_max = s1_integ < s1_max;
     integ_below_priced = s1_integ < s1_priced;
     ceiling = s1_max;
-    if (s1_clamp || (s1_moves && integ_below_priced)) begin
+    if (s1_clamp || (s1_moves && !s1_package && integ_below_priced)) begin
       if (priced_below_max) ceiling = s1_priced;
-    end else if (s1_moves) begin
+    end else if (s1_moves && !s1_package) begin
       if (integ_below_max) ceiling = s1_integ;
     end
   end

@@ -58,7 +58,7 @@ module msk_cap_pi_chk
     end else if (!hold_max && in_moves && in_package && (in_integ < in_max) && (in_limit < in_max) &&
                  (error_wide > (wide_t'(in_limit) >>> 3))) begin
       ceiling = (in_integ > in_limit) ? in_integ : in_limit;
-    end else if (!hold_max && in_moves) begin
+    end else if (!hold_max && in_moves && !in_package) begin
       if (in_integ < in_priced) ceiling = (in_priced < in_max) ? in_priced : in_max;
       else if (in_integ < in_max) ceiling = in_integ;
     end

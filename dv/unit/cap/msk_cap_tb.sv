@@ -183,8 +183,9 @@ module msk_cap_tb
       if (!saturated && moves) begin
         climb = s == 0 && integ < top && limit < top && e > (limit >>> 3);
         if (climb) ceiling = integ > limit ? integ : limit;
-        else ceiling = integ > priced ? integ : priced;
+        else if (s != 0) ceiling = integ > priced ? integ : priced;
         if (ceiling > top) ceiling = top;
+        if (s == 0 && !climb && kp + ki != 0 && integ + step > priced && step > 0) branch_count[13]++;
       end
       if (kp == 0 && ki == 0) begin
         if (integ != top) branch_count[9]++;
@@ -199,7 +200,6 @@ module msk_cap_tb
         if (integ + step > ceiling && ceiling < top) begin
           if (saturated) branch_count[8]++;
           else if (climb) branch_count[11]++;
-          else if (s == 0) branch_count[13]++;
           else branch_count[12]++;
         end
         integ = clamp(integ + step, ceiling);
@@ -745,14 +745,14 @@ module msk_cap_tb
     budget.rail_moves_used[0] = 1;
     budget.thermal_moves_used[0] = 1;
 
-    $display("windup moves: positive errors, integrators above their priced sums are held");
+    $display("windup moves: positive errors, rail and core above their priced sums are held, the package within an eighth of its set point integrates");
     cfg.pkg_limit = budget_t'(100 * WATT);
     est.pkg_power = pkg_power_t'(95 * WATT);
     for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
     cfg.therm_limit = temp_t'(416);
     for (int k = 1; k <= 4; k++) begin
       wait_valid();
-      check_scope("held within an eighth of the set point", 0, 120 * WATT);
+      check_scope("ordinary rule within an eighth of the set point", 0, 120 * WATT + k * 5 * WATT / 4);
       check_scope("held above the priced sum", RAIL_SCOPE, 20 * WATT);
       check_scope("held above the priced sum", CORE_SCOPE, 4 * WATT);
       check_scope("rail without the flag", RAIL_SCOPE + 1, 20 * WATT + k * 5 * WATT / 4);
@@ -765,18 +765,18 @@ module msk_cap_tb
     cfg.therm_limit = temp_t'(368);
     for (int k = 1; k <= 6; k++) begin
       wait_valid();
-      check_scope("falling with the flag set", 0, 120 * WATT - k * 5 * WATT / 2);
+      check_scope("falling with the flag set", 0, 125 * WATT - k * 5 * WATT / 2);
       check_scope("falling with the flag set", RAIL_SCOPE, 20 * WATT - k * 5 * WATT / 2);
       check_scope("falling with the flag set", CORE_SCOPE, 4 * WATT - k * WATT / 2);
     end
 
-    $display("windup moves: positive errors, integrators rise to their priced sums and stop");
+    $display("windup moves: positive errors, rail and core rise to their priced sums and stop, the package rises past its own");
     cfg.pkg_limit = budget_t'(100 * WATT);
     for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
     cfg.therm_limit = temp_t'(416);
     for (int k = 1; k <= 8; k++) begin
       wait_valid();
-      check_scope("rising to the priced sum", 0, clamp(105 * WATT + k * 5 * WATT / 4, 110 * WATT));
+      check_scope("ordinary rule within an eighth of the set point", 0, 110 * WATT + k * 5 * WATT / 4);
       check_scope("rising to the priced sum", RAIL_SCOPE, clamp(5 * WATT + k * 5 * WATT / 4, 12 * WATT));
       check_scope("rising to the priced sum", CORE_SCOPE, clamp(WATT + k * WATT / 4, 3 * WATT / 2));
       check_scope("rail without the flag", RAIL_SCOPE + 1, 10 * WATT + k * 5 * WATT / 4);
@@ -789,7 +789,7 @@ module msk_cap_tb
     budget.thermal_moves_used = '0;
     for (int k = 1; k <= 3; k++) begin
       wait_valid();
-      check_scope("released", 0, 110 * WATT + k * 5 * WATT / 4);
+      check_scope("released", 0, 120 * WATT + k * 5 * WATT / 4);
       check_scope("released", RAIL_SCOPE, 12 * WATT + k * 5 * WATT / 4);
       check_scope("released", CORE_SCOPE, 3 * WATT / 2 + k * WATT / 4);
     end
