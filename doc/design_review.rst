@@ -1194,13 +1194,13 @@ mass-wake tests on the rules that followed.
    * - MW-4
      - With ``POL_COUNT`` at ``NUM_CORES`` the cut branch lowers every core that can be cut, which drops the price by about 8%, and the next raise puts them back, a limit cycle of about 5% that is not caused by the rule.
      - medium
-     - Not fixed. The cut would have to be bounded to what the remainder needs.
-     - ``top_wake_policy_power_max_*``, ``top_wake_policy_gradient_max_*``
+     - Fixed by the cut that stops once its savings cover the excess (MS-8).
+     - ``top_wake_policy_power_max_*``, ``top_wake_policy_gradient_max_*``, ``alloc_share_*``, ``alloc_cases``
      - see the README
    * - MW-5
      - Saturating a rail or thermal scope under ``mu`` set its integrator to its priced sum, and the budget that gave refused the next period's raises itself, so the flag never cleared. A tie between the rail and package limits also counted an inactive core as rail-bound (not a fault, because an inactive core is at its ceiling).
      - medium
-     - Fixed by leaving rails and thermal scopes out of ``mu``. Their integrators can still wind up during a climb if their own limit binds (not tested).
+     - Fixed by leaving rails and thermal scopes out of ``mu``. They take flags of their own since (MS-1).
      - ``control_model_checks``
      - passes
    * - MW-6
@@ -1221,3 +1221,82 @@ mass-wake tests on the rules that followed.
      - Fixed. The bound applies only while the error is above an eighth of the set point.
      - ``top_wake_policy_*``, ``cap_windup_moves_*``
      - see the README
+
+Review of the moves bound of every scope
+----------------------------------------
+
+After a mass wake under Power and Gradient the rail integrators still wound
+up, because a rail is saturated only with every core at its ceiling, and
+``top_wake_rail_*`` was written first: on the RTL before the change, rail
+current peaked 31% to 63% above its limit in seven of its eight Power and
+Gradient runs. The rule of moves flags for every scope, bounded at the
+priced sum, was then given with the requirements and the capping and
+allocator chapters to a reviewer who had no part in it. MS-1 to MS-7 are
+that review's cases, worked by hand and by a small script of the loop, and
+MS-8 and MS-9 were found by the mass-wake and settling tests on the rules
+that followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - MS-1
+     - With the package's flag alone, a rail whose cores climb one level a period is never saturated, and its integrator kept stepping up: the rail budget reached several times what the rail draws at its limit.
+     - high
+     - Fixed. Each rail and core has a moves flag of its own (``rail_moves_used``, ``thermal_moves_used``), and while it is set the integrator rises no further than the scope's priced sum.
+     - ``top_wake_rail_*``, ``cap_windup_moves_*``, ``cap_random_*``, ``cap_recover``
+     - see the README
+   * - MS-2
+     - A rail's budget also binds through its water level: a busy core is held below its present level while every raise of the fill round fits, so the flag stayed set and the rail stalled below its limit with a positive error.
+     - high
+     - Fixed. A rail's flag is clear while one of its cores has ``LIMIT_RAIL`` as its reason, and a core's while its reason is ``LIMIT_THERMAL``.
+     - ``alloc_cases`` (``power_rail_bound``, ``power_thermal_bound``), ``control_model_checks``
+     - passes
+   * - MS-3
+     - Bounding the package at its priced sum within an eighth of its set point stalls it: near the cap the flag is raised in the low phase of Power's cut and raise alternation, so the integrator only falls.
+     - high
+     - Fixed. Within the eighth the package runs by the ordinary rule. The priced-sum bound there held ``top_wake_policy_power_small`` 4.19% below the cap after 50 periods.
+     - ``top_wake_policy_power_small``, ``cap_windup_moves_*``
+     - passes
+   * - MS-4
+     - The capping testbench, the reference model, the offline control check and the capping proof still had the package-only rule, and ``cap_random_*`` failed on the new flags left at random values.
+     - high
+     - Fixed. Each of them carries the rule, and the allocator testbench compares the new flags.
+     - ``cap_*``, ``alloc_*``, ``control_model_checks``, ``cap_recover``, ``top_control_*``
+     - passes
+   * - MS-5
+     - The bound never lowers an integrator that is already high: one that started at max after the enable, or that climbed to max while another limit bound, stays there while its flag is set and its error is positive, and a later climb then meets that budget.
+     - medium
+     - Not fixed. The capping chapter states it. A mass wake from a settled loop starts from the priced sums, because every gated core is at its ceiling.
+     - none
+     - not tested
+   * - MS-6
+     - A rail lift costs about a tenth of a rail's power on the small build, so a rail limit between two allocations is held by an alternation up to about 4% above the limit, with or without windup.
+     - medium
+     - Not fixed. It is a resolution of the allocation, not of the rule. Equal share shows it too.
+     - ``top_wake_rail_equal_small``, ``top_wake_rail_gradient_small``, ``top_wake_rail_power_max_small``
+     - listed in the README
+   * - MS-7
+     - Wording: "a downward step always applies" did not hold for a floored scope; the flags of one allocation act for one period after a policy change; the set-point branch lets the grant reach the set point plus ``p``.
+     - low
+     - Fixed in the capping chapter.
+     - none
+     - not tested
+   * - MS-8
+     - With ``POL_COUNT`` near ``NUM_CORES`` the cut lowered every ranked core at once, which turned an excess of a few tenths of a watt into a cut of 5% to 15% of the package, and the next raise put them back (MW-4).
+     - high
+     - Fixed. The cut takes the ranked cores from the top of the cut order only until their savings cover the excess.
+     - ``top_wake_policy_*_max_*``, ``alloc_share_*``, ``alloc_cases`` (``cut_stops``, ``partial_cut``, ``all_cut``)
+     - see the README
+   * - MS-9
+     - The cut is registered one stage later than before, from free-running registers that hold while the bank and the latched inputs hold.
+     - low
+     - Checked. The cut's sum settles a cycle before the share stage reads it, and the unit and allocator tests hold the inputs as the allocator does.
+     - ``alloc_share_*``, ``alloc_race_*``
+     - passes
