@@ -225,7 +225,8 @@ gate-level figures come from the RTL of cf227dc.
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,615 reads (large) and 18,149 (small), snapshots in every phase of a window | `make coverage` |
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
-| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.21%, 2.21% below after 50 / 3.68% in 50; Gradient at 16 / 63 3.96%, 1.69% above after 50 / 3.18%, 0.13% above after 50 but not settled. Before the moves rule Power and Gradient peaked 44% to 59% above the cap | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
+| Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | worst rail's peak above its limit, small / large build (`top_wake_rail_*`): Power at `POL_COUNT` 1 0.99% / 1.49%; Power at 16 / 63 4.12% / 1.76%; Gradient at 1 4.40% / 2.01%; Gradient at 16 / 63 1.02% / 1.59%; equal share 3.41% / 1.97%. The three small-build misses are one rail lift, about a tenth of a rail's power, across the limit (design review MS-6) | `make coverage` (`top_wake_rail_*`) |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,109 of 1,118) and 99.3% of branch points (1,082 of 1,090); small build 99.2% (1,109 of 1,118) and 99.4% (1,084 of 1,090), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 366 tests passed and 23 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (250 s), `cap_history` (12 s), `cap_recover` (314 s) and `cap_floor` (821 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
@@ -269,8 +270,8 @@ throttle-reason counters with their snapshots (195,000).
 This is not release 1.0. The timing of the full-size large build misses
 450 MHz with ideal clocks, package settling misses its target on the steps
 counted under Known issues, a mass wake misses it under Power and Gradient
-on the large build and at the largest move counts and under priority and
-hybrid on the small build, a wake cut by a reset of the block alone waits for a ramp grant
+on the large build and under priority and hybrid on the small build, three
+rail runs of the small build peak above 3% after a mass wake, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
 run of `.ci/run` on two cores is estimated over its limit, and the release
@@ -289,7 +290,7 @@ simulator or assertion error, hangs or times out fails the run
 ### Missed targets
 
 - Package settling misses the specification's 1% within 40 periods with under
-  3% overshoot on 41 of the 72 steps of the twelve policy tests: every
+  3% overshoot on 43 of the 72 steps of the twelve policy tests: every
   policy but priority misses on the small build, and priority, power,
   gradient and hybrid on the large build (`top_settle_*`, each miss with its
   figures in `dv/known_issues.txt`). The hybrid policy with a negative guard
@@ -299,17 +300,20 @@ simulator or assertion error, hangs or times out fails the run
   it on all six steps. The gains kp 0.125 and ki 0.25 are the capping
   chapter's recommended settings, and the package gains still reset to 0.
 - After a mass wake from a cap at 60% of full power (`top_wake_policy_*`),
-  Power and Gradient no longer wind up (peaks of 44% to 59% above the cap
-  before the rule for used-up moves, 1.1% to 4.0% now), but eight runs miss
-  the target: Power and Gradient at `POL_COUNT` 1 on the large build (within
-  1% only after 50 periods, and Gradient 0.83% below after 50), both at 16
-  and 63, where the cut branch lowers every core that can be cut and the
-  next raise puts them back (a limit cycle, design review MW-4; up to 3.96%
-  above and 2.21% below the cap), and priority (5.75% above) and hybrid
-  (3.70% above its set point) on the small build, which the rule does not
-  touch. Three forms of the rule were tried (a saturated package clamped to
-  its priced sum, a hold of the integrator, and the bound at the set point
-  now built); the figures are of the last.
+  Power and Gradient peak at most 1.79% above the cap, but four runs miss
+  the 40 periods: Power at `POL_COUNT` 1 and 63 and Gradient at 63 on the
+  large build come within 1% after 47 to 50 periods, and Gradient at 1 on
+  the large build is 0.83% below after 50. Priority (5.75% above) and hybrid
+  (3.70% above its set point) on the small build miss as well: their
+  allocation leaves up to 2.5 W of the grant unspent in one period and
+  spends it in the next, a limit cycle of the allocation's price, not a
+  windup (the moves flags do not apply to them).
+- After a mass wake with each rail limit at 60% of its current
+  (`top_wake_rail_*`), three runs of the small build peak 3.41% to 4.40%
+  above the rail limit, equal share among them: one rail lift costs about a
+  tenth of a rail's power, and the allocation alternates across the limit
+  (design review MS-6). The 1% band is printed but not checked for a rail,
+  for the same reason.
 - With the loop on and every core woken at once, package power never
   overshoots the cap but on the large build ends 1.06% below it after 50
   periods, against 1% within 40 (`top_wake_all_large`). The small build
@@ -451,12 +455,11 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   activity lowers cores for one period (RV4-3); and a loop enabled in the
   same window as the last op-point table write takes its first allocation
   from a commit on the old table (RV4-4).
-- Found by a review of the rule for the moves of Power and Gradient (MW in
-  the design review), not fixed: with `POL_COUNT` at or near `NUM_CORES`
-  the cut branch lowers every core that can be cut and the next raise puts
-  them back, a limit cycle of a few percent (MW-4); and the rule covers the
-  package only, so a rail or thermal integrator whose own limit binds while
-  the cores climb after a mass wake can still wind up (MW-5, not tested).
+- Found by a review of the moves bound of every scope (MS in the design
+  review), not fixed: the bound never lowers an integrator that is already
+  high, such as one at max from the enable or one that climbed while another
+  limit bound, so a later climb can still meet that budget (MS-5, not
+  tested).
 - Equal share leaves a core one level below its ceiling for one allocation
   after a one-code temperature step, however large the grant, because the
   core's demand was priced at the previous latch's temperature and the
@@ -464,6 +467,14 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   model gives the same levels).
 
 ### Limits of the checks
+
+- No top-level test holds a core's temperature at its limit through a mass
+  wake. The plant's thermal time constant is about 67 periods, so a core
+  reaches its ceiling long before its temperature reaches the limit, and 3%
+  of the limit's rise above ambient is below one 0.25 C sensor step. The
+  thermal moves flag is covered by `cap_windup_moves_*`, `cap_random_*`,
+  `cap_recover` and the allocator cases `power_thermal_refused`,
+  `gradient_thermal_refused` and `power_thermal_bound`.
 
 - The settling tests' in-test price check finds the rails that the trim
   pass lowered from two allocator signals (`trim_keep`, `trim_taken`), not
