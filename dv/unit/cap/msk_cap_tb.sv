@@ -307,9 +307,7 @@ module msk_cap_tb
     rail.droop = '0;
     rail.margin = '0;
     rail.apply_pending = 1'b0;
-    cfg.pkg_limit = budget_t'(100 * WATT);
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
-    cfg.therm_limit = temp_t'(460);
+    set_limits(100, 20, 460);
     cfg.kp_pkg = 16'd128;
     cfg.ki_pkg = 16'd64;
     cfg.kp_rail = 16'd128;
@@ -399,9 +397,7 @@ module msk_cap_tb
     run_plant(40);
     check_near("package power at 100 W", longint'(est.pkg_power), 100 * WATT, WATT);
     $display("step: package limit 60 W, rail and thermal limits lowered");
-    cfg.pkg_limit = budget_t'(60 * WATT);
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(12 * WATT);
-    cfg.therm_limit = temp_t'(380);
+    set_limits(60, 12, 380);
     run_plant(40);
     check_near("package power at 60 W", longint'(est.pkg_power), 60 * WATT, 3 * WATT / 5);
     $display("step: package limit 120 W");
@@ -675,6 +671,13 @@ module msk_cap_tb
     check_scope("kp only, released", CORE_SCOPE, core_priced + core_prop);
   endtask
 
+  // Set the package limit and every rail limit in watts and amps, and the thermal limit in codes
+  task automatic set_limits(longint package_watts, longint rail_amps, int therm_code);
+    cfg.pkg_limit = budget_t'(package_watts * WATT);
+    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(rail_amps * WATT);
+    cfg.therm_limit = temp_t'(therm_code);
+  endtask
+
   // Integrators bounded by the moves flags
   task automatic test_windup_moves();
     longint grant;
@@ -746,10 +749,8 @@ module msk_cap_tb
     budget.thermal_moves_used[0] = 1;
 
     $display("windup moves: positive errors, rail and core above their priced sums are held, the package within an eighth of its set point integrates");
-    cfg.pkg_limit = budget_t'(100 * WATT);
     est.pkg_power = pkg_power_t'(95 * WATT);
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
-    cfg.therm_limit = temp_t'(416);
+    set_limits(100, 20, 416);
     for (int k = 1; k <= 4; k++) begin
       wait_valid();
       check_scope("ordinary rule within an eighth of the set point", 0, 120 * WATT + k * 5 * WATT / 4);
@@ -760,9 +761,7 @@ module msk_cap_tb
     end
 
     $display("windup moves: negative errors integrate down past the priced sums");
-    cfg.pkg_limit = budget_t'(85 * WATT);
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(5 * WATT);
-    cfg.therm_limit = temp_t'(368);
+    set_limits(85, 5, 368);
     for (int k = 1; k <= 6; k++) begin
       wait_valid();
       check_scope("falling with the flag set", 0, 125 * WATT - k * 5 * WATT / 2);
@@ -771,9 +770,7 @@ module msk_cap_tb
     end
 
     $display("windup moves: positive errors, rail and core rise to their priced sums and stop, the package rises past its own");
-    cfg.pkg_limit = budget_t'(100 * WATT);
-    for (int r = 0; r < NUM_RAILS; r++) cfg.rail_limit[r] = rail_current_t'(20 * WATT);
-    cfg.therm_limit = temp_t'(416);
+    set_limits(100, 20, 416);
     for (int k = 1; k <= 8; k++) begin
       wait_valid();
       check_scope("ordinary rule within an eighth of the set point", 0, 110 * WATT + k * 5 * WATT / 4);
