@@ -232,8 +232,8 @@ gate-level figures come from the RTL of cf227dc.
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (250 s), `cap_history` (12 s), `cap_recover` (314 s) and `cap_floor` (821 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,897 s (48.3 minutes) on 8 cores with 27,792 s of processor time, in two lanes (lint 157 s and coverage 2,740 s; elab 9 s, formal 821 s, sim-checks 330 s and mutants 1,674 s), on a machine shared with other runs. Not measured pinned to 2 cores on this revision; from the processor time, about 230 minutes there (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -339.8 ps with ideal clocks and -10.2 ps by the layout estimate, 1,903,567 cells, 235 endpoints with negative slack and 2,105 below +100 ps, on the RTL of cf227dc (two runs, the same figures); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -339.8 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis) and the telemetry rail energy snapshot (-179.7 ps), neither changed in RTL since 9db98e2. Earlier runs: -115.6 ps at 9db98e2, -271.2 ps at 03b8e5a, -144.0 ps at 0fc8b5f | `make synth` |
-| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +13.6 ps (`round`), worst hold +6.6 ps (`capping`, BC), each laid out anew, `capping` on the RTL of cf227dc and the other seven on RTL unchanged since 9db98e2; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-capping`, `make pnr-report` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -120.0 ps with ideal clocks and -2.3 ps by the layout estimate, 1,942,414 cells, 64 endpoints with negative slack and 1,169 below +100 ps, on the RTL of 6b2b078 (one run); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -120.0 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis), the ramp limiter's token count (-97.9 ps) and the telemetry rail energy snapshot (-68.2 ps). Earlier runs: -339.8 ps and -10.2 ps at cf227dc, -115.6 ps and +16.1 ps at 9db98e2, -271.2 ps at 03b8e5a | `make synth` |
+| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +22.3 ps (`round`), worst hold +4.4 ps (`round`, BC), each laid out anew on the RTL of 6b2b078; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts | `make equiv` |
 | Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 653,005 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of cf227dc | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
@@ -319,19 +319,22 @@ simulator or assertion error, hangs or times out fails the run
   periods, against 1% within 40 (`top_wake_all_large`). The small build
   meets the target.
 - `make synth` misses 450 MHz at the slow corner with ideal clocks by
-  339.8 ps on the RTL of cf227dc, and by 10.2 ps by the layout estimate
-  (two runs gave the same figures). The worst endpoints, the demand-weighted
-  share's partial sums and the telemetry rail energy, lie in RTL unchanged
-  since 9db98e2, which gave -115.6 ps and +16.1 ps, so the change comes from
-  synthesis of the whole block and not from a new path; the worst path is a
-  reciprocal register driving 15 to 40 loads unbuffered. The RTL changes
-  since 03b8e5a, none of them a restaging, had taken the figure from
-  -271.2 ps to -115.6 ps. Three attempts at the clock were made before (the
-  last restaged the estimator, the allocator's predictor, Newton, water,
-  round, trim and fill stages, the token bucket, the capping multiply and
-  the telemetry cycle counters). 235 endpoints have negative slack and
-  2,105 are below +100 ps. The laid-out `share_demand` unit meets the clock
-  by 92.8 ps.
+  120.0 ps on the RTL of 6b2b078, and by 2.3 ps by the layout estimate, so
+  it is 4.4 ps and 18.4 ps short of the -115.6 ps and +16.1 ps of 9db98e2,
+  though better than the -339.8 ps and -10.2 ps of cf227dc. The worst
+  endpoints, the demand-weighted share's partial sums, lie in RTL unchanged
+  since 9db98e2; the worst path is a reciprocal register driving 15 to 40
+  loads unbuffered, and synthesis of the whole block moves its slack from
+  run to run of changed RTL elsewhere. A restaging of that path (a copy of
+  the reciprocal per part multiplier) and of the token bucket, the
+  telemetry energy add and several allocator stages reached -24.6 ps with
+  ideal clocks in one run and +12.0 ps by the layout estimate in another,
+  but no run met both figures, and it is not part of this RTL. Three
+  attempts at the clock were made before (the last restaged the estimator,
+  the allocator's predictor, Newton, water, round, trim and fill stages,
+  the token bucket, the capping multiply and the telemetry cycle counters).
+  64 endpoints have negative slack and 1,169 are below +100 ps. The laid-out
+  `share_demand` unit meets the clock by 92.8 ps.
 - The layout flow lays out eight units, most at the small build's size,
   rather than the whole block, because the large build is about 1.9 million
   cells. The units hold the worst paths of the full synthesis, and
