@@ -205,13 +205,13 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
-one `.ci/run` on a clean clone of commit 23e4bbd with an empty HOME, on 8
-cores; later commits change the README and the capping chapter alone. The settling and wake figures
+one `.ci/run` on a clean clone of commit 6b2b078 with an empty HOME, on 8
+cores; later commits change the README and the layout notes alone. The settling and wake figures
 were read from the same run and from a run of the listed tests with
 `--misses` on the same RTL. The accuracy and latency figures of the rows
 that name no commit were read from the `.ci/run` of commit a117d94 and were
 not read again for this revision. The synthesis, layout, equivalence and
-gate-level figures come from the RTL of cf227dc.
+gate-level figures come from the RTL of 6b2b078.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -227,15 +227,15 @@ gate-level figures come from the RTL of cf227dc.
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
 | Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | worst rail's peak above its limit, small / large build (`top_wake_rail_*`): Power at `POL_COUNT` 1 0.99% / 1.49%; Power at 16 / 63 4.12% / 1.76%; Gradient at 1 4.40% / 2.01%; Gradient at 16 / 63 1.02% / 1.59%; equal share 3.41% / 1.97%. The three small-build misses are one rail lift, about a tenth of a rail's power, across the limit (design review MS-6) | `make coverage` (`top_wake_rail_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,109 of 1,118) and 99.3% of branch points (1,082 of 1,090); small build 99.2% (1,109 of 1,118) and 99.4% (1,084 of 1,090), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 366 tests passed and 23 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,116 of 1,125) and 99.3% of branch points (1,096 of 1,104); small build 99.2% (1,116 of 1,125) and 99.5% (1,098 of 1,104), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (250 s), `cap_history` (12 s), `cap_recover` (314 s) and `cap_floor` (821 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (67 s), `cap_history` (2 s), `cap_recover` (99 s) and `cap_floor` (664 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,897 s (48.3 minutes) on 8 cores with 27,792 s of processor time, in two lanes (lint 157 s and coverage 2,740 s; elab 9 s, formal 821 s, sim-checks 330 s and mutants 1,674 s), on a machine shared with other runs. Not measured pinned to 2 cores on this revision; from the processor time, about 230 minutes there (see Known issues) | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,060 s (34.3 minutes) on 8 cores with 12,023 s of processor time, in two lanes (lint 38 s and coverage 1,818 s; elab 2 s, formal 664 s, sim-checks 176 s and mutants 1,218 s), on a machine shared with other runs. Not measured pinned to 2 cores on this revision; from the processor time, about 100 minutes there (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -120.0 ps with ideal clocks and -2.3 ps by the layout estimate, 1,942,414 cells, 64 endpoints with negative slack and 1,169 below +100 ps, on the RTL of 6b2b078 (one run); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -120.0 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis), the ramp limiter's token count (-97.9 ps) and the telemetry rail energy snapshot (-68.2 ps). Earlier runs: -339.8 ps and -10.2 ps at cf227dc, -115.6 ps and +16.1 ps at 9db98e2, -271.2 ps at 03b8e5a | `make synth` |
 | Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +22.3 ps (`round`), worst hold +4.4 ps (`round`, BC), each laid out anew on the RTL of 6b2b078; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts | `make equiv` |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 653,005 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of cf227dc | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
+| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts of 6b2b078 | `make equiv` |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 661,655 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of 6b2b078 | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from such a run on the RTL of
@@ -274,7 +274,7 @@ on the large build and under priority and hybrid on the small build, three
 rail runs of the small build peak above 3% after a mass wake, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
-run of `.ci/run` on two cores is estimated over its limit, and the release
+run of `.ci/run` on two cores is estimated over its 90-minute aim, and the release
 proofs were not run on this RTL.
 
 ## Known issues
@@ -341,9 +341,9 @@ simulator or assertion error, hangs or times out fails the run
   `syn/layout/README.rst` says why they stand for the whole; the buffering
   of the nets whose fan-out grows with the core count is the part they do
   not show.
-- `.ci/run` pinned to two cores is estimated above the 90-minute aim and
-  the 120-minute limit: the run of 23e4bbd took 27,792 s of processor time on
-  8 cores shared with other runs, about 230 minutes on two if both stay busy, although the four
+- `.ci/run` pinned to two cores is estimated above the 90-minute aim,
+  though below the 120-minute limit: the run of 6b2b078 took 12,023 s of processor time on
+  8 cores shared with other runs, about 100 minutes on two if both stay busy, although the four
   long proofs run in `make formal-release` (see Build and test). The last full two-core run, on
   a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
   0 to 5 busy, took over 2 hours in `make coverage`, and `make formal` failed
