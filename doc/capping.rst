@@ -366,10 +366,10 @@ the recommended ``kp_pkg``. Within that eighth the package runs by the
 ordinary rule, because near the cap the flag is also raised when the only
 raise left is a rail lift that waits for other cores, and Power then
 alternates between a cut and a raise. A bound at the priced sum there held
-the package 4.2% below the cap on the small build, and once the cut takes
-only as many cores as the excess needs (see *Shares* in the chapter *Budget
-allocator*), the ordinary rule leaves no overshoot above 1.8% after a mass
-wake. The flags are those of the allocation before the start, so after
+the package 4.2% below the cap on the small build (``top_wake_policy_power_small``
+in ``make test``), and once the cut takes only as many cores as the excess
+needs (see *Shares* in the chapter *Budget allocator*), the ordinary rule
+leaves no overshoot above 1.8% after a mass wake (``top_wake_policy_*``). The flags are those of the allocation before the start, so after
 ``POLICY`` changes they act for one period under the new policy.
 
 The rule bounds an integrator only while it climbs. One that a scope
