@@ -87,20 +87,44 @@ module msk_alloc_share
   logic [NUM_CORES-1:0] risen;
   power_t floor_q[NUM_CORES];
   power_t thermal_q[NUM_CORES];
-  logic signed [REM_W-1:0] pkg_difference;
+  logic [REM_W-1:0] pkg_difference;
+  logic [REM_W-1:0] rail_difference[NUM_RAILS];
+  // verilator lint_off UNUSEDSIGNAL
+  logic pkg_carry_out;
+  logic [NUM_RAILS-1:0] rail_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [REM_W-1:0] remainder;
-  key_t excess;
   logic signed [REM_W-1:0] rail_remainder[NUM_RAILS];
   budget_t pkg_slice;
   budget_t rail_slice[NUM_RAILS];
-  key_t total_q;
   key_t hold_q;
-  logic [DEMAND_RECIP_W-1:0] recip_q;
-  logic [DEMAND_SHIFT_W-1:0] shift_q;
   logic [NUM_CORES-1:0] thermal_over;
   logic signed [CUT_W-1:0] cut_start;
 
-  assign pkg_difference = $signed({1'b0, grant}) - $signed({1'b0, BUDGET_W'(floor_total)});
+  // Subtract the floor sums from the grant and the rail budgets
+  msk_select_add #(
+      .WIDTH(REM_W),
+      .SEGMENTS(2)
+  ) u_pkg_difference (
+      .left({1'b0, grant}),
+      .right(~{1'b0, BUDGET_W'(floor_total)}),
+      .carry_in(1'b1),
+      .sum(pkg_difference),
+      .carry_out(pkg_carry_out)
+  );
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_difference
+    msk_select_add #(
+        .WIDTH(REM_W),
+        .SEGMENTS(3)
+    ) u_difference (
+        .left({1'b0, rail_budget[r]}),
+        .right(~{1'b0, BUDGET_W'(floor_rail[r])}),
+        .carry_in(1'b1),
+        .sum(rail_difference[r]),
+        .carry_out(rail_carry_out[r])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (capture) begin
@@ -110,14 +134,9 @@ module msk_alloc_share
             (policy inside {POLICY_EQUAL, POLICY_HYBRID});
       end
       remainder <= pkg_difference;
-      excess <= pkg_difference[REM_W-1] ? '0 : pkg_difference[KEY_W-1:0];
       pkg_slice <= grant >> CORE_W;
       for (int r = 0; r < NUM_RAILS; r++) begin
-        rail_remainder[r] <= $signed(
-            {1'b0, rail_budget[r]}
-        ) - $signed(
-            {1'b0, BUDGET_W'(floor_rail[r])}
-        );
+        rail_remainder[r] <= rail_difference[r];
         rail_slice[r] <= rail_budget[r] >> LOCAL_W;
       end
       for (int c = 0; c < NUM_CORES; c++) begin
@@ -125,10 +144,7 @@ module msk_alloc_share
         thermal_q[c] <= thermal[c];
         thermal_over[c] <= floor_price[c] > thermal[c];
       end
-      total_q <= demand_total;
       hold_q <= hold_total;
-      recip_q <= demand_recip;
-      shift_q <= demand_shift;
       cut_start <= $signed(CUT_W'(NUM_CORES)) - $signed({2'b0, count});
     end
   end
@@ -173,8 +189,36 @@ module msk_alloc_share
   logic [NUM_CORES-1:0] rail_sat;
   logic [NUM_CORES-1:0] raise_ranked;
   logic [NUM_CORES-1:0] cut_ranked;
+  logic [ROOM_W-1:0] raise_difference;
+  logic [ROOM_W-1:0] cut_difference;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] room_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [ROOM_W-1:0] raise_room;
   logic signed [ROOM_W-1:0] cut_need;
+
+  // Subtract the held prices and the remainder both ways
+  msk_select_add #(
+      .WIDTH(ROOM_W),
+      .SEGMENTS(2)
+  ) u_raise_difference (
+      .left(ROOM_W'(remainder)),
+      .right(~{2'b0, hold_q}),
+      .carry_in(1'b1),
+      .sum(raise_difference),
+      .carry_out(room_carry_out[0])
+  );
+
+  msk_select_add #(
+      .WIDTH(ROOM_W),
+      .SEGMENTS(2)
+  ) u_cut_difference (
+      .left({2'b0, hold_q}),
+      .right(~ROOM_W'(remainder)),
+      .carry_in(1'b1),
+      .sum(cut_difference),
+      .carry_out(room_carry_out[1])
+  );
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -183,8 +227,8 @@ module msk_alloc_share
       raise_ranked[c] <= bank[c].can_raise && (raise_rank[c] < count_q);
       cut_ranked[c] <= bank[c].can_cut && ($signed({2'b0, cut_rank[c]}) >= cut_start);
     end
-    raise_room <= ROOM_W'(remainder) - $signed({2'b0, hold_q});
-    cut_need <= $signed({2'b0, hold_q}) - ROOM_W'(remainder);
+    raise_room <= raise_difference;
+    cut_need   <= cut_difference;
   end
 
   // Cut the ranked cores from the top of the cut order until their savings
@@ -206,14 +250,14 @@ module msk_alloc_share
 
   // Check the held levels against every rail and thermal budget
   logic [NUM_RAILS-1:0] rail_holds;
-  logic [POWER_W:0] held_price[NUM_CORES];
+  logic [POWER_W:0] thermal_room[NUM_CORES];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_holds[r] <= $signed(REM_W'(rail_hold[r])) <= rail_remainder[r];
     end
     for (int c = 0; c < NUM_CORES; c++) begin
-      held_price[c] <= {1'b0, floor_q[c]} + {1'b0, bank[c].hold};
+      thermal_room[c] <= {1'b0, thermal_q[c]} - {1'b0, floor_q[c]};
     end
   end
 
@@ -224,10 +268,11 @@ module msk_alloc_share
   logic band;
 
   always_ff @(posedge clk) begin
-    gap_inside <= !room_short && (raise_room < $signed(ROOM_W'(cheap_raise)));
+    gap_inside   <= !room_short && (raise_room < $signed(ROOM_W'(cheap_raise)));
     rails_inside <= &rail_holds;
     for (int c = 0; c < NUM_CORES; c++) begin
-      core_inside[c] <= (bank[c].hold == '0) || (held_price[c] <= {1'b0, thermal_q[c]});
+      core_inside[c] <= (bank[c].hold == '0) ||
+          (!thermal_room[c][POWER_W] && (bank[c].hold <= thermal_room[c][POWER_W-1:0]));
     end
     band <= gap_inside && rails_inside && (&core_inside);
   end
@@ -443,11 +488,11 @@ module msk_alloc_share
   ) u_demand (
       .clk(clk),
       .rst_n(rst_n),
-      .start(stage_valid[1]),
-      .excess(excess),
-      .demand_total(total_q),
-      .demand_recip(recip_q),
-      .demand_shift(shift_q),
+      .capture(capture),
+      .remainder(pkg_difference),
+      .demand_total(demand_total),
+      .demand_recip(demand_recip),
+      .demand_shift(demand_shift),
       .demand(demand),
       .floor_price(floor_q),
       .limit(demand_limit)
@@ -481,7 +526,9 @@ module msk_alloc_share
       automatic power_t filled = (risen[c] || BUDGET_W'(need) > water_level) ? water_top : need;
       automatic logic rail_cut = risen[c] || BUDGET_W'(need) > rail_water;
       automatic power_t rail_filled = rail_cut ? rail_top : need;
-      automatic logic hold_above = (rail_sat[c] || !rail_cut) ? bank[c].hold > need :
+      automatic
+      logic
+      hold_above = (rail_sat[c] || !rail_cut) ? bank[c].hold > need :
           BUDGET_W'(bank[c].hold) > rail_water;
       automatic power_t water_share = pkg_sat[c] ? need : filled;
       automatic power_t value;

@@ -8,8 +8,8 @@ module msk_alloc_share_demand
 ) (
     input logic clk,
     input logic rst_n,
-    input logic start,
-    input key_t excess,
+    input logic capture,
+    input logic [KEY_W:0] remainder,
     input key_t demand_total,
     input logic [DEMAND_RECIP_W-1:0] demand_recip,
     input logic [DEMAND_SHIFT_W-1:0] demand_shift,
@@ -19,125 +19,132 @@ module msk_alloc_share_demand
 );
 
   localparam int unsigned LANES = NUM_CORES / STEPS;
-  localparam int unsigned PARTS = 3;
+  localparam int unsigned OPERANDS = 2;
+  localparam int unsigned ROW_GROUPS = 2;
+  localparam int unsigned ROW_GROUP_W = (DEMAND_RECIP_W + ROW_GROUPS - 1) / ROW_GROUPS;
+  localparam int unsigned KEY_SLICES = 3;
+  localparam int unsigned KEY_SLICE_W = (KEY_W + KEY_SLICES - 1) / KEY_SLICES;
+  localparam int unsigned KEY_PRODUCT_W = KEY_W + DEMAND_RECIP_W;
   localparam int unsigned RHO_W = DEMAND_RECIP_W;
   localparam int unsigned RHO_FRAC = 16;
-  localparam int unsigned FACTOR_PARTS = 2;
-  localparam int unsigned KEY_SLICE_W = (KEY_W + PARTS - 1) / PARTS;
-  localparam int unsigned RECIP_SLICE_W = (DEMAND_RECIP_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
-  localparam int unsigned KEY_PART_W = KEY_SLICE_W + RECIP_SLICE_W;
-  localparam int unsigned KEY_PRODUCT_W = KEY_W + DEMAND_RECIP_W;
-  localparam int unsigned KEY_ROWS = PARTS * FACTOR_PARTS;
-  localparam int unsigned SHARE_SLICE_W = (POWER_W + PARTS - 1) / PARTS;
-  localparam int unsigned RHO_SLICE_W = (RHO_W + FACTOR_PARTS - 1) / FACTOR_PARTS;
-  localparam int unsigned SHARE_PART_W = SHARE_SLICE_W + RHO_SLICE_W;
   localparam int unsigned SHARE_PRODUCT_W = POWER_W + RHO_W;
-  localparam int unsigned LIMIT_ROWS = PARTS * FACTOR_PARTS + 1;
-  localparam int unsigned PHASES = STEPS + 3;
+  localparam int unsigned LIMIT_ROWS = RHO_W + 1;
+  localparam int unsigned PHASES = STEPS + 4;
 
-  // Step the phases after the start
+  // Step the phases after the capture
   logic [PHASES:1] phase;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase <= '0;
     end else begin
-      phase <= {phase[PHASES-1:1], start};
+      phase <= {phase[PHASES-1:1], capture};
     end
   end
 
-  // Multiply both the remainder and the total demand by the reciprocal, in
-  // parts of both operands
-  logic [RECIP_SLICE_W-1:0] recip_slice[FACTOR_PARTS];
-  logic [KEY_PART_W-1:0] excess_part[PARTS][FACTOR_PARTS];
-  logic [KEY_PART_W-1:0] total_part[PARTS][FACTOR_PARTS];
+  // Latch the remainder and the total demand as the two operands (0 and 1),
+  // and the reciprocal. Each group of product rows reads its own copy of an
+  // operand, and each slice of an operand its own copy of the reciprocal, so
+  // that no register bit drives more than about ten loads. The copies are
+  // kept apart, because synthesis joins equal registers. A negative remainder
+  // clears the scaled product, not the copies, to keep its sign off them.
+  (* keep *) key_t operand[OPERANDS][ROW_GROUPS];
+  (* keep *) logic [DEMAND_RECIP_W-1:0] recip[OPERANDS][KEY_SLICES];
+  logic [DEMAND_SHIFT_W-1:0] shift_q;
+  logic [1:0] negative;
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      for (int g = 0; g < ROW_GROUPS; g++) begin
+        operand[0][g] <= remainder[KEY_W-1:0];
+        operand[1][g] <= demand_total;
+      end
+      negative[0] <= remainder[KEY_W];
+      for (int o = 0; o < OPERANDS; o++) begin
+        for (int s = 0; s < KEY_SLICES; s++) recip[o][s] <= demand_recip;
+      end
+      shift_q <= demand_shift;
+    end
+  end
+
+  // Multiply both operands by the reciprocal, one row for each reciprocal
+  // bit, and reduce the rows to two
+  logic [KEY_PRODUCT_W-1:0] product_sum[OPERANDS];
+  logic [KEY_PRODUCT_W-1:0] product_carry[OPERANDS];
   logic excess_smaller;
 
-  always_comb begin
-    for (int j = 0; j < FACTOR_PARTS; j++) begin
-      recip_slice[j] = RECIP_SLICE_W'(demand_recip >> (j * RECIP_SLICE_W));
+  for (genvar o = 0; o < OPERANDS; o++) begin : g_operand
+    logic [DEMAND_RECIP_W-1:0][KEY_PRODUCT_W-1:0] row;
+    logic [KEY_PRODUCT_W-1:0] row_sum;
+    logic [KEY_PRODUCT_W-1:0] row_carry;
+
+    for (genvar b = 0; b < DEMAND_RECIP_W; b++) begin : g_row
+      logic [KEY_W-1:0] masked;
+
+      for (genvar k = 0; k < KEY_W; k++) begin : g_bit
+        assign masked[k] = operand[o][b/ROW_GROUP_W][k] & recip[o][k/KEY_SLICE_W][b];
+      end
+
+      assign row[b] = KEY_PRODUCT_W'(masked) << b;
+    end
+
+    msk_csa_tree #(
+        .ROWS (DEMAND_RECIP_W),
+        .WIDTH(KEY_PRODUCT_W)
+    ) u_csa (
+        .rows (row),
+        .sum  (row_sum),
+        .carry(row_carry)
+    );
+
+    always_ff @(posedge clk) begin
+      product_sum[o]   <= row_sum;
+      product_carry[o] <= row_carry;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < PARTS; i++) begin
-      for (int j = 0; j < FACTOR_PARTS; j++) begin
-        excess_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(excess >> (i * KEY_SLICE_W))) *
-            KEY_PART_W'(recip_slice[j]);
-        total_part[i][j] <= KEY_PART_W'(KEY_SLICE_W'(demand_total >> (i * KEY_SLICE_W))) *
-            KEY_PART_W'(recip_slice[j]);
-      end
-    end
-    excess_smaller <= excess < demand_total;
+    excess_smaller <= operand[0][0] < operand[1][0];
+    negative[1] <= negative[0];
   end
 
-  // Add up both products and keep the smaller one
-  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] excess_row;
-  logic [KEY_ROWS-1:0][KEY_PRODUCT_W-1:0] total_row;
-  logic [KEY_PRODUCT_W-1:0] excess_sum;
-  logic [KEY_PRODUCT_W-1:0] excess_carry;
-  logic [KEY_PRODUCT_W-1:0] total_sum;
-  logic [KEY_PRODUCT_W-1:0] total_carry;
-  logic [KEY_PRODUCT_W-1:0] excess_scaled;
-  logic [KEY_PRODUCT_W-1:0] total_scaled;
-  logic [KEY_PRODUCT_W-1:0] scaled;
-
-  always_comb begin
-    for (int i = 0; i < PARTS; i++) begin
-      for (int j = 0; j < FACTOR_PARTS; j++) begin
-        automatic int unsigned place = i * KEY_SLICE_W + j * RECIP_SLICE_W;
-        excess_row[i*FACTOR_PARTS+j] = KEY_PRODUCT_W'(excess_part[i][j]) << place;
-        total_row[i*FACTOR_PARTS+j]  = KEY_PRODUCT_W'(total_part[i][j]) << place;
-      end
-    end
-  end
-
-  msk_csa_tree #(
-      .ROWS (KEY_ROWS),
-      .WIDTH(KEY_PRODUCT_W)
-  ) u_excess_csa (
-      .rows (excess_row),
-      .sum  (excess_sum),
-      .carry(excess_carry)
-  );
-
-  msk_csa_tree #(
-      .ROWS (KEY_ROWS),
-      .WIDTH(KEY_PRODUCT_W)
-  ) u_total_csa (
-      .rows (total_row),
-      .sum  (total_sum),
-      .carry(total_carry)
-  );
-
-  // Add each pair in two halves side by side and pick the upper half by the
-  // lower carry, because the synthesized adders ripple and a ripple over all
-  // 47 bits misses the cycle at the slow corner
+  // Keep the smaller product, or 0 for a negative remainder, and add its
+  // lower half. The upper half is added
+  // in the next stage, with the shift, because the synthesized adders ripple
+  // and the whole sum misses the cycle at the slow corner.
   localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
+  localparam int unsigned HIGH_W = KEY_PRODUCT_W - LOW_W;
 
-  function automatic logic [KEY_PRODUCT_W-1:0] split_add(logic [KEY_PRODUCT_W-1:0] left,
-                                                         logic [KEY_PRODUCT_W-1:0] right);
-    logic [LOW_W:0] low;
-    logic [KEY_PRODUCT_W-LOW_W-1:0] high_zero;
-    logic [KEY_PRODUCT_W-LOW_W-1:0] high_one;
-    low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
-    high_zero = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W];
-    high_one = left[KEY_PRODUCT_W-1:LOW_W] + right[KEY_PRODUCT_W-1:LOW_W] + 1'b1;
-    return {low[LOW_W] ? high_one : high_zero, low[LOW_W-1:0]};
-  endfunction
+  logic [KEY_PRODUCT_W-1:0] smaller_sum;
+  logic [KEY_PRODUCT_W-1:0] smaller_carry;
+  logic [LOW_W:0] scaled_low;
+  logic [HIGH_W-1:0] high_sum;
+  logic [HIGH_W-1:0] high_carry;
 
-  assign excess_scaled = split_add(excess_sum, excess_carry);
-  assign total_scaled  = split_add(total_sum, total_carry);
-
-  always_ff @(posedge clk) begin
-    scaled <= excess_smaller ? excess_scaled : total_scaled;
+  always_comb begin
+    if (negative[1]) begin
+      smaller_sum   = '0;
+      smaller_carry = '0;
+    end else begin
+      smaller_sum   = excess_smaller ? product_sum[0] : product_sum[1];
+      smaller_carry = excess_smaller ? product_carry[0] : product_carry[1];
+    end
   end
 
-  // Scale to rho
-  logic [RHO_W-1:0] rho;
+  always_ff @(posedge clk) begin
+    scaled_low <= {1'b0, smaller_sum[LOW_W-1:0]} + {1'b0, smaller_carry[LOW_W-1:0]};
+    high_sum   <= smaller_sum[KEY_PRODUCT_W-1:LOW_W];
+    high_carry <= smaller_carry[KEY_PRODUCT_W-1:LOW_W];
+  end
+
+  // Add the upper half and scale to rho, one copy for each lane
+  logic [KEY_PRODUCT_W-1:0] scaled;
+  (* keep *) logic [RHO_W-1:0] rho[LANES];
+
+  assign scaled = {high_sum + high_carry + HIGH_W'(scaled_low[LOW_W]), scaled_low[LOW_W-1:0]};
 
   always_ff @(posedge clk) begin
-    rho <= RHO_W'(scaled >> (int'(demand_shift) + 1));
+    for (int k = 0; k < LANES; k++) rho[k] <= RHO_W'(scaled >> (int'(shift_q) + 1));
   end
 
   // Select one block of demands per step
@@ -147,36 +154,17 @@ module msk_alloc_share_demand
     for (int k = 0; k < LANES; k++) begin
       automatic power_t value = '0;
       for (int i = 0; i < STEPS; i++) begin
-        if (phase[i+2]) value = value | demand[i*LANES+k];
+        if (phase[i+3]) value = value | demand[i*LANES+k];
       end
       lane_value[k] <= value;
     end
   end
 
-  // Multiply the block by rho in parts of both operands
-  logic [RHO_SLICE_W-1:0] rho_slice[FACTOR_PARTS];
-  logic [SHARE_PART_W-1:0] lane_part[LANES][PARTS][FACTOR_PARTS];
-
-  always_comb begin
-    for (int j = 0; j < FACTOR_PARTS; j++) rho_slice[j] = RHO_SLICE_W'(rho >> (j * RHO_SLICE_W));
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < LANES; k++) begin
-      for (int i = 0; i < PARTS; i++) begin
-        for (int j = 0; j < FACTOR_PARTS; j++) begin
-          lane_part[k][i][j] <= SHARE_PART_W'(SHARE_SLICE_W'(lane_value[k] >> (i * SHARE_SLICE_W))) *
-              SHARE_PART_W'(rho_slice[j]);
-        end
-      end
-    end
-  end
-
-  // Add the parts to the block's floor prices, dropping rho's fraction
-  logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] lane_row[LANES];
+  // Multiply the block by rho, one row for each bit of rho, add the block's
+  // floor prices above rho's fraction and reduce the rows to two
+  power_t lane_floor[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_sum[LANES];
   logic [SHARE_PRODUCT_W-1:0] lane_carry[LANES];
-  power_t lane_floor[LANES];
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -188,31 +176,55 @@ module msk_alloc_share_demand
   end
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
-    for (genvar i = 0; i < PARTS; i++) begin : g_part
-      for (genvar j = 0; j < FACTOR_PARTS; j++) begin : g_factor
-        assign lane_row[k][i*FACTOR_PARTS+j] = SHARE_PRODUCT_W'(lane_part[k][i][j]) <<
-            (i * SHARE_SLICE_W + j * RHO_SLICE_W);
-      end
+    logic [LIMIT_ROWS-1:0][SHARE_PRODUCT_W-1:0] row;
+    logic [SHARE_PRODUCT_W-1:0] row_sum;
+    logic [SHARE_PRODUCT_W-1:0] row_carry;
+
+    for (genvar b = 0; b < RHO_W; b++) begin : g_row
+      assign row[b] = SHARE_PRODUCT_W'(lane_value[k] & {POWER_W{rho[k][b]}}) << b;
     end
-    assign lane_row[k][LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
+
+    assign row[LIMIT_ROWS-1] = SHARE_PRODUCT_W'(lane_floor[k]) << RHO_FRAC;
 
     msk_csa_tree #(
         .ROWS (LIMIT_ROWS),
         .WIDTH(SHARE_PRODUCT_W)
     ) u_csa (
-        .rows (lane_row[k]),
-        .sum  (lane_sum[k]),
-        .carry(lane_carry[k])
+        .rows (row),
+        .sum  (row_sum),
+        .carry(row_carry)
+    );
+
+    always_ff @(posedge clk) begin
+      lane_sum[k]   <= row_sum;
+      lane_carry[k] <= row_carry;
+    end
+  end
+
+  // Add the rows, drop rho's fraction and write the block's limits
+  logic [SHARE_PRODUCT_W-1:0] lane_total[LANES];
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LANES-1:0] lane_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane_add
+    msk_select_add #(
+        .WIDTH(SHARE_PRODUCT_W),
+        .SEGMENTS(2)
+    ) u_add (
+        .left(lane_sum[k]),
+        .right(lane_carry[k]),
+        .carry_in(1'b0),
+        .sum(lane_total[k]),
+        .carry_out(lane_carry_out[k])
     );
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < STEPS; i++) begin
-      if (phase[i+4]) begin
+      if (phase[i+5]) begin
         for (int k = 0; k < LANES; k++) begin
-          automatic
-          logic [POWER_W:0]
-          total = (POWER_W + 1)'((lane_sum[k] + lane_carry[k]) >> RHO_FRAC);
+          automatic logic [POWER_W:0] total = (POWER_W + 1)'(lane_total[k] >> RHO_FRAC);
           limit[i*LANES+k] <= total[POWER_W] ? '1 : total[POWER_W-1:0];
         end
       end

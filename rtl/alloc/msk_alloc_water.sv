@@ -40,12 +40,24 @@ module msk_alloc_water #(
   // register bit drives more than about ten loads. The copies are kept apart,
   // because synthesis joins equal registers. A negative excess is cleared
   // in the level, not here, to keep its sign off the copies.
-  logic signed [REM_W:0] difference;
+  logic [REM_W:0] difference;
   (* keep *) logic [VALUE_W-1:0] excess[RECIP_PARTS];
   (* keep *) logic [RECIP_W-1:0] recip[PARTS];
   logic [1:0] negative;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [1:0] carry_out;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign difference = $signed({remainder[REM_W-1], remainder}) - $signed({1'b0, (REM_W)'(served)});
+  msk_select_add #(
+      .WIDTH(REM_W + 1),
+      .SEGMENTS(3)
+  ) u_difference (
+      .left({remainder[REM_W-1], remainder}),
+      .right(~{1'b0, (REM_W)'(served)}),
+      .carry_in(1'b1),
+      .sum(difference),
+      .carry_out(carry_out[0])
+  );
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < RECIP_PARTS; j++) begin
@@ -83,12 +95,27 @@ module msk_alloc_water #(
   // Add the rows and drop the reciprocal's fraction
   logic [PRODUCT_W-1:0] product_sum;
   logic [PRODUCT_W-1:0] product_carry;
+  logic [PRODUCT_W-1:0] product;
 
   always_ff @(posedge clk) begin
-    product_sum <= row_sum;
+    product_sum   <= row_sum;
     product_carry <= row_carry;
-    negative[1] <= negative[0];
-    level <= negative[1] ? '0 : VALUE_W'((product_sum + product_carry) >> RECIP_SHIFT);
+    negative[1]   <= negative[0];
+  end
+
+  msk_select_add #(
+      .WIDTH(PRODUCT_W),
+      .SEGMENTS(2)
+  ) u_product (
+      .left(product_sum),
+      .right(product_carry),
+      .carry_in(1'b0),
+      .sum(product),
+      .carry_out(carry_out[1])
+  );
+
+  always_ff @(posedge clk) begin
+    level <= negative[1] ? '0 : VALUE_W'(product >> RECIP_SHIFT);
   end
 
 endmodule
