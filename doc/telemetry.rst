@@ -81,13 +81,15 @@ integer part cannot hold yet.
 
 Each lane splits the 24-bit power into two 12-bit parts and the 32-bit scale
 into four 8-bit parts, and forms eight partial products of 12 x 8 bits in one
-stage. The products
-are never added to each other on their own. They enter two carry-save trees
-as rows at their weights:
+stage. Each product is left as a sum and a carry row from a carry-save tree of
+its eight partial rows. The two rows add up to the product exactly, because
+every row is non-negative and the product fits in 20 bits. The products are
+never resolved on their own. Their sixteen rows enter two carry-save trees at
+their weights:
 
-- the core tree adds the eight products to the core's counter and leaves a sum
+- the core tree adds the product rows to the core's counter and leaves a sum
   and a carry row, which a two-stage adder turns into the core's new count;
-- the rail tree adds the eight products to the rail's running increment, which
+- the rail tree adds the product rows to the rail's running increment, which
   it keeps as a sum and a carry row, so the running increment needs no carry
   propagation from one core to the next.
 
@@ -100,13 +102,15 @@ Adder timing
 ~~~~~~~~~~~~
 
 The synthesized adders ripple, so no add of two operands in the unit ripples
-over more than 16 bits in one cycle. The residency and throttle-reason
+over more than 20 bits in one cycle. The residency and throttle-reason
 counters are exempt, because each half of a counter only increments, and an
 incrementer's carry into a bit is the AND of the bits below it, which
-synthesis builds as a tree. Each 80-bit add is split into two 40-bit halves in
-consecutive cycles, with the carry out of the low half registered between
-them. Each 40-bit half is a carry-select adder of 16-bit segments, in which
-the carry out of one segment picks the precomputed sum of the next.
+synthesis builds as a tree. Each 80-bit add takes two cycles over four
+20-bit segments. In the first cycle the lowest segment is added, and every
+other segment is added once for a carry in of 0 and once for a carry in of 1.
+All of these sums are registered with their carries out. In the second cycle
+the carry out of each segment picks the registered sum of the next, so that
+cycle holds three selects and no add.
 
 These adds compute the new counts beside the counters, and a counter is only
 ever written with a fully resolved value. No carry is in flight in a counter
@@ -134,14 +138,14 @@ Cycle                   Work
 ======================  ==============================================================
 W                       ``window_done``, scale copied at the end
 W+1+k, k = 0 to 7       lane selects the power of core 8r+k
-W+2+k                   eight partial products
+W+2+k                   eight partial products, each as a sum and a carry row
 W+3+k                   core tree and rail tree, both registered
-W+4+k                   low half of the core's new count
-W+5+k                   high half, the new count is held for the commit
+W+4+k                   segment sums of the core's new count
+W+5+k                   segment selects, the new count is held for the commit
 W+11                    rail and package trees
-W+12                    low halves of the rail and package counts
-W+13                    high halves, and every counter takes its new count at the end
-                        of this cycle (the commit)
+W+12                    segment sums of the rail and package counts
+W+13                    segment selects, and every counter takes its new count at the
+                        end of this cycle (the commit)
 ======================  ==============================================================
 
 The energy counters change only at the end of cycle W+13, and all of them
@@ -332,9 +336,11 @@ counter first wraps 2^24 cycles after reset, and no full-width test takes a
 snapshot on that edge, so ``tel_halves_narrow`` runs the small build with
 16-bit cycle counters and takes a snapshot on the edge of every low-half
 wrap, or in the cycle before or after it, up to past the counters' own wrap.
-Synthesis of the large build (``make synth``) finds the energy lanes'
-product registers among the paths that miss the clock with ideal clocks, by
-up to 154 ps. Coverage was not measured.
+Synthesis of the energy counters alone (``msk_tel_energy``) at the large
+build's size meets the clock with ideal clocks with 549 ps to spare on the
+present sources. The synthesis of the whole design and the layouts were not
+run again after the lanes and adders took their present form. Coverage was
+not measured.
 
 Only the 64-bit integer part of each energy counter is snapshotted and read.
 The 80-bit values of a rail and of its cores agree to the bit, but with a

@@ -221,7 +221,7 @@ module msk_tel_energy_formal
       for (int k = 0; k < PER_RAIL; k++) begin
         if (s == k + 4) gathered = prefix[r][k+1];
       end
-      for (int i = 0; i < PRODUCTS; i++) begin
+      for (int i = 0; i < 2 * PRODUCTS; i++) begin
         products = products + u_dut.u_energy.g_lane[r].u_lane.product_rows[i];
       end
 

@@ -57,41 +57,65 @@ module msk_tel_lane
   end
 
   // Multiply parts of power and scale
+  // Each product is left as a sum and a carry row, which add up to it
+  // exactly because it fits in PRODUCT_W bits, so no adder runs in this stage.
   logic [POWER_PARTS*POWER_PART_W-1:0] power_wide;
   logic [SCALE_PARTS*SCALE_PART_W-1:0] scale_wide;
-  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_q;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_sum;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_carry;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_sum_q;
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_carry_q;
   logic multiply_valid_q;
   logic [SLOT_W-1:0] multiply_slot_q;
 
   assign power_wide = (POWER_PARTS * POWER_PART_W)'(power_q);
   assign scale_wide = (SCALE_PARTS * SCALE_PART_W)'(scale);
 
+  for (genvar i = 0; i < POWER_PARTS; i++) begin : g_power_part
+    for (genvar j = 0; j < SCALE_PARTS; j++) begin : g_scale_part
+      logic [SCALE_PART_W-1:0][PRODUCT_W-1:0] partial;
+
+      for (genvar k = 0; k < SCALE_PART_W; k++) begin : g_partial
+        assign partial[k] = PRODUCT_W'(power_wide[i*POWER_PART_W+:POWER_PART_W] &
+            {POWER_PART_W{scale_wide[j*SCALE_PART_W+k]}}) << k;
+      end
+
+      msk_csa_tree #(
+          .ROWS (SCALE_PART_W),
+          .WIDTH(PRODUCT_W)
+      ) u_product_csa (
+          .rows (partial),
+          .sum  (product_sum[i*SCALE_PARTS+j]),
+          .carry(product_carry[i*SCALE_PARTS+j])
+      );
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      product_q <= '0;
+      product_sum_q <= '0;
+      product_carry_q <= '0;
       multiply_valid_q <= 1'b0;
       multiply_slot_q <= '0;
     end else begin
       multiply_valid_q <= select_valid_q;
       if (select_valid_q) begin
-        for (int i = 0; i < POWER_PARTS; i++) begin
-          for (int j = 0; j < SCALE_PARTS; j++) begin
-            product_q[i*SCALE_PARTS+j] <= power_wide[i*POWER_PART_W+:POWER_PART_W] *
-                scale_wide[j*SCALE_PART_W+:SCALE_PART_W];
-          end
-        end
+        product_sum_q   <= product_sum;
+        product_carry_q <= product_carry;
         multiply_slot_q <= select_slot_q;
       end
     end
   end
 
-  // Line the products up at their weights
-  logic [PRODUCTS-1:0][COUNTER_W-1:0] product_rows;
+  // Line the product rows up at their weights
+  logic [2*PRODUCTS-1:0][COUNTER_W-1:0] product_rows;
 
   always_comb begin
     for (int i = 0; i < POWER_PARTS; i++) begin
       for (int j = 0; j < SCALE_PARTS; j++) begin
-        product_rows[i*SCALE_PARTS+j] = COUNTER_W'(product_q[i*SCALE_PARTS+j]) <<
+        product_rows[i*SCALE_PARTS+j] = COUNTER_W'(product_sum_q[i*SCALE_PARTS+j]) <<
+            (POWER_PART_W * i + SCALE_PART_W * j);
+        product_rows[PRODUCTS+i*SCALE_PARTS+j] = COUNTER_W'(product_carry_q[i*SCALE_PARTS+j]) <<
             (POWER_PART_W * i + SCALE_PART_W * j);
       end
     end
@@ -106,7 +130,7 @@ module msk_tel_lane
   logic [SLOT_W-1:0] compress_slot_q;
 
   msk_csa_tree #(
-      .ROWS (PRODUCTS + 1),
+      .ROWS (2 * PRODUCTS + 1),
       .WIDTH(COUNTER_W)
   ) u_core_csa (
       .rows ({product_rows, energy[multiply_slot_q]}),
@@ -144,7 +168,7 @@ module msk_tel_lane
   assign rail_carry_before = first ? '0 : rail_carry_q;
 
   msk_csa_tree #(
-      .ROWS (PRODUCTS + 2),
+      .ROWS (2 * PRODUCTS + 2),
       .WIDTH(COUNTER_W)
   ) u_rail_csa (
       .rows ({product_rows, rail_sum_before, rail_carry_before}),
