@@ -290,12 +290,31 @@ Leakage
 The leakage of every core is computed in a ten-stage pipeline that takes one
 core per cycle, starting when ``Vavg`` is valid. It takes the cores in the
 order in which the lanes finish them, so each core's leakage is stored before
-the core pipeline reads it. The stages are: clamp of ``Vavg`` and selection of
-``T`` and the powered count, cell index, the four corner reads together with
-``(256 - powered) * ret_frac``, the voltage differences and ``w``, the two
-voltage products, the voltage interpolation, the temperature difference, the
-temperature product, the temperature interpolation and ``Lvt * w``. Each
-multiply has its own stage, and every signed product fits in 18 x 18 bits.
+the core pipeline reads it. The stages are listed below.
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+1      clamp ``Vavg``, select ``T`` and the powered count
+2      cell index
+3      the four corner reads and ``(256 - powered) * ret_frac``
+4      the voltage differences and ``w``
+5      the partial products of both voltage products with their corner values,
+       reduced to a sum and a carry row for ``La`` and for ``Lb``
+6      add the rows of ``La`` and of ``Lb`` and shift by 12
+7      the temperature difference
+8      the temperature product
+9      the partial products of ``La * w`` and ``((Lb - La) * tf >>> 7) * w``,
+       reduced to one sum and one carry row
+10     add the rows, which gives ``Lvt * w``
+=====  ==========================================================================
+
+The sum of stage 9 equals ``Lvt * w`` because ``Lvt`` is ``La`` plus the
+shifted temperature product and lies in 0 to 2^16 - 1, so the temperature
+interpolation needs no add of its own. The rows of stages 5 and 9 are kept
+modulo 2^31 and 2^25, which hold every signed total of the voltage
+interpolation and every ``Lvt * w``. Every signed product fits in 18 x 18
+bits.
 
 Reciprocal
 ----------

@@ -29,9 +29,6 @@ module msk_est_leakage
   localparam int unsigned GRID_IDX_W = $clog2(LEAK_ENTRIES);
   localparam int unsigned GRID_SLOTS = 1 << GRID_IDX_W;
   localparam int unsigned DIFF_W = LEAK_W + 1;
-  localparam int unsigned VF_LOW_W = LEAK_VFRAC_W / 2;
-  localparam int unsigned VF_HIGH_W = LEAK_VFRAC_W - VF_LOW_W;
-  localparam int unsigned VPART_W = DIFF_W + VF_HIGH_W + 1;
   localparam int unsigned VSUM_W = DIFF_W + LEAK_VFRAC_W + 2;
   localparam int unsigned TPROD_W = DIFF_W + LEAK_TFRAC_W + 1;
   localparam int unsigned RETAINED_W = POWERED_W + RET_FRAC_W;
@@ -78,12 +75,10 @@ module msk_est_leakage
   logic [LEAK_TFRAC_W-1:0] d_tf;
   logic [POWERED_W-1:0] d_weight;
 
-  logic signed [DIFF_W-1:0] e_l00;
-  logic signed [DIFF_W-1:0] e_l01;
-  logic signed [VPART_W-1:0] e_m0_low;
-  logic signed [VPART_W-1:0] e_m0_high;
-  logic signed [VPART_W-1:0] e_m1_low;
-  logic signed [VPART_W-1:0] e_m1_high;
+  logic [VSUM_W-1:0] e_la_sum;
+  logic [VSUM_W-1:0] e_la_carry;
+  logic [VSUM_W-1:0] e_lb_sum;
+  logic [VSUM_W-1:0] e_lb_carry;
   logic [LEAK_TFRAC_W-1:0] e_tf;
   logic [POWERED_W-1:0] e_weight;
 
@@ -101,8 +96,8 @@ module msk_est_leakage
   logic signed [TPROD_W-1:0] h_mt;
   logic [POWERED_W-1:0] h_weight;
 
-  leak_t i_lvt;
-  logic [POWERED_W-1:0] i_weight;
+  logic [WEIGHTED_W-1:0] i_sum;
+  logic [WEIGHTED_W-1:0] i_carry;
 
   logic [WEIGHTED_W-1:0] j_weighted;
 
@@ -191,31 +186,62 @@ module msk_est_leakage
     d_weight <= c_powered + c_retained;
   end
 
-  // Scale by the halves of the voltage fraction
+  // Scale by the voltage fraction, with the corner value above the fraction
+  // bits. Each interpolation is left as a sum and a carry row modulo
+  // 2^VSUM_W, which holds every signed total, so this stage has no adder.
+  logic [LEAK_VFRAC_W:0][VSUM_W-1:0] la_rows;
+  logic [LEAK_VFRAC_W:0][VSUM_W-1:0] lb_rows;
+  logic [VSUM_W-1:0] la_sum;
+  logic [VSUM_W-1:0] la_carry;
+  logic [VSUM_W-1:0] lb_sum;
+  logic [VSUM_W-1:0] lb_carry;
+
+  assign la_rows[LEAK_VFRAC_W] = VSUM_W'(d_l00) << LEAK_VFRAC_W;
+  assign lb_rows[LEAK_VFRAC_W] = VSUM_W'(d_l01) << LEAK_VFRAC_W;
+
+  for (genvar k = 0; k < LEAK_VFRAC_W; k++) begin : g_vrow
+    assign la_rows[k] = (VSUM_W'(d_dv0) & {VSUM_W{d_vf[0][k]}}) << k;
+    assign lb_rows[k] = (VSUM_W'(d_dv1) & {VSUM_W{d_vf[1][k]}}) << k;
+  end
+
+  msk_csa_tree #(
+      .ROWS (LEAK_VFRAC_W + 1),
+      .WIDTH(VSUM_W)
+  ) u_la_csa (
+      .rows (la_rows),
+      .sum  (la_sum),
+      .carry(la_carry)
+  );
+
+  msk_csa_tree #(
+      .ROWS (LEAK_VFRAC_W + 1),
+      .WIDTH(VSUM_W)
+  ) u_lb_csa (
+      .rows (lb_rows),
+      .sum  (lb_sum),
+      .carry(lb_carry)
+  );
+
   always_ff @(posedge clk) begin
-    e_l00 <= d_l00;
-    e_l01 <= d_l01;
-    e_m0_low <= d_dv0 * $signed({1'b0, d_vf[0][VF_LOW_W-1:0]});
-    e_m0_high <= d_dv0 * $signed({1'b0, d_vf[0][LEAK_VFRAC_W-1:VF_LOW_W]});
-    e_m1_low <= d_dv1 * $signed({1'b0, d_vf[1][VF_LOW_W-1:0]});
-    e_m1_high <= d_dv1 * $signed({1'b0, d_vf[1][LEAK_VFRAC_W-1:VF_LOW_W]});
+    e_la_sum <= la_sum;
+    e_la_carry <= la_carry;
+    e_lb_sum <= lb_sum;
+    e_lb_carry <= lb_carry;
     e_tf <= d_tf;
     e_weight <= d_weight;
   end
 
-  // Interpolate along voltage. The corner value goes in above the fraction
-  // bits, so the three rows need one add and the shift drops only fraction.
-  function automatic logic signed [DIFF_W-1:0] interpolate(logic signed [DIFF_W-1:0] base,
-                                                           logic signed [VPART_W-1:0] low,
-                                                           logic signed [VPART_W-1:0] high);
+  // Interpolate along voltage
+  function automatic logic signed [DIFF_W-1:0] interpolate(logic [VSUM_W-1:0] sum_row,
+                                                           logic [VSUM_W-1:0] carry_row);
     logic signed [VSUM_W-1:0] total;
-    total = (VSUM_W'(base) <<< LEAK_VFRAC_W) + (VSUM_W'(high) <<< VF_LOW_W) + VSUM_W'(low);
+    total = sum_row + carry_row;
     return DIFF_W'(total >>> LEAK_VFRAC_W);
   endfunction
 
   always_ff @(posedge clk) begin
-    f_la <= interpolate(e_l00, e_m0_low, e_m0_high);
-    f_lb <= interpolate(e_l01, e_m1_low, e_m1_high);
+    f_la <= interpolate(e_la_sum, e_la_carry);
+    f_lb <= interpolate(e_lb_sum, e_lb_carry);
     f_tf <= e_tf;
     f_weight <= e_weight;
   end
@@ -235,15 +261,40 @@ module msk_est_leakage
     h_weight <= g_weight;
   end
 
-  // Interpolate along temperature
-  always_ff @(posedge clk) begin
-    i_lvt <= leak_t'(h_la + DIFF_W'(h_mt >>> LEAK_TFRAC_W));
-    i_weight <= h_weight;
+  // Interpolate along temperature and weight by the powered share
+  // Lvt * w is taken as La * w + (Mt >>> 7) * w, with the rows of both
+  // products reduced to a sum and a carry row modulo 2^WEIGHTED_W. Lvt lies
+  // in 0 to 2^16 - 1, so the total is exact and no adder runs before the
+  // multiply.
+  logic signed [DIFF_W-1:0] temp_step;
+  logic [2*POWERED_W-1:0][WEIGHTED_W-1:0] weight_rows;
+  logic [WEIGHTED_W-1:0] weight_sum;
+  logic [WEIGHTED_W-1:0] weight_carry;
+
+  assign temp_step = DIFF_W'(h_mt >>> LEAK_TFRAC_W);
+
+  for (genvar k = 0; k < POWERED_W; k++) begin : g_wrow
+    assign weight_rows[k] = (WEIGHTED_W'(h_la) & {WEIGHTED_W{h_weight[k]}}) << k;
+    assign weight_rows[POWERED_W+k] = (WEIGHTED_W'(temp_step) & {WEIGHTED_W{h_weight[k]}}) << k;
   end
 
-  // Weight by the powered share of the window
+  msk_csa_tree #(
+      .ROWS (2 * POWERED_W),
+      .WIDTH(WEIGHTED_W)
+  ) u_weight_csa (
+      .rows (weight_rows),
+      .sum  (weight_sum),
+      .carry(weight_carry)
+  );
+
   always_ff @(posedge clk) begin
-    j_weighted <= WEIGHTED_W'(i_lvt) * WEIGHTED_W'(i_weight);
+    i_sum   <= weight_sum;
+    i_carry <= weight_carry;
+  end
+
+  // Resolve the weighted leakage
+  always_ff @(posedge clk) begin
+    j_weighted <= i_sum + i_carry;
   end
 
   assign leak = POWER_W'(j_weighted >> LEAK_SHIFT);
