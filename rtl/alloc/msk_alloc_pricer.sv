@@ -61,15 +61,16 @@ module msk_alloc_pricer
   temp_t s1_temp;
   logic [LEAK_VFRAC_W+2:0] s1_voffset;
 
-  // Stage 2: frequency-scale partial products, leakage reads
-  localparam int unsigned SCALE_HALF_W = SCALE_W / 2;
+  // Stage 2: frequency-scale product in carry-save form, leakage reads
+  localparam int unsigned FS_PRODUCT_W = FREQ_W + SCALE_W;
+  localparam int unsigned FS_SEGMENTS = 4;
   activity_t s2_activity;
-  logic [FREQ_W+SCALE_HALF_W-1:0] s2_fs_high, s2_fs_low;
+  logic [FS_PRODUCT_W-1:0] s2_fs_sum, s2_fs_carry;
   logic [LEAK_VFRAC_W-1:0] s2_vfrac;
   logic [LEAK_TFRAC_W-1:0] s2_tfrac;
   leak_t s2_l00, s2_l01, s2_l10, s2_l11;
 
-  // Stage 3: frequency-scale sum, voltage differences
+  // Stage 3: frequency-scale product, voltage differences
   activity_t s3_activity;
   logic [FS_W-1:0] s3_fs;
   logic signed [LEAK_W:0] s3_d0, s3_d1;
@@ -97,6 +98,58 @@ module msk_alloc_pricer
   logic signed [WEIGHT_HIGH_W-1:0] s6_wa_high, s6_wb_high;
   logic [WEIGHT_LOW_W-1:0] s6_wa_mid, s6_wa_low, s6_wb_mid, s6_wb_low;
   leak_t s7_lvt;
+
+  // Multiply the frequency by the scale in carry-save form, and add the two
+  // rows by segments in the next stage, because a plain product ends in one
+  // long ripple adder. The bits below the scale's fraction and the carry out
+  // are dropped.
+  logic [FS_PRODUCT_W-1:0] fs_sum, fs_carry;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [FS_PRODUCT_W-1:0] fs_product;
+  logic fs_carry_out;
+  // verilator lint_on UNUSEDSIGNAL
+
+  msk_csa_multiply #(
+      .LEFT_W(FREQ_W),
+      .RIGHT_W(SCALE_W),
+      .PRODUCT_W(FS_PRODUCT_W)
+  ) u_fs_multiply (
+      .left (s1_freq),
+      .right(s1_scale),
+      .sum  (fs_sum),
+      .carry(fs_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(FS_PRODUCT_W),
+      .SEGMENTS(FS_SEGMENTS)
+  ) u_fs_add (
+      .left(s2_fs_sum),
+      .right(s2_fs_carry),
+      .carry_in(1'b0),
+      .sum(fs_product),
+      .carry_out(fs_carry_out)
+  );
+
+  // Multiply each part of the activity by each part of the frequency-scale
+  // product in carry-save form
+  logic [DYN_PART_W-1:0] dyn_sum  [ACT_PARTS][FS_PARTS];
+  logic [DYN_PART_W-1:0] dyn_carry[ACT_PARTS][FS_PARTS];
+
+  for (genvar i = 0; i < ACT_PARTS; i++) begin : g_act_part
+    for (genvar j = 0; j < FS_PARTS; j++) begin : g_fs_part
+      msk_csa_multiply #(
+          .LEFT_W(FS_PART_W),
+          .RIGHT_W(ACT_PART_W),
+          .PRODUCT_W(DYN_PART_W)
+      ) u_dyn_multiply (
+          .left (s3_fs[j*FS_PART_W+:FS_PART_W]),
+          .right(s3_activity[i*ACT_PART_W+:ACT_PART_W]),
+          .sum  (dyn_sum[i][j]),
+          .carry(dyn_carry[i][j])
+      );
+    end
+  end
 
   // Table indices, kept narrow so that no read can pass the end
   localparam int unsigned GRID_INDEX_W = $clog2(LEAK_ENTRIES);
@@ -143,8 +196,8 @@ module msk_alloc_pricer
     s1_voffset <= in_use_freq ? in_voffset : voffset[in_vlevel];
 
     s2_activity <= s1_activity;
-    s2_fs_high <= s1_freq * s1_scale[SCALE_W-1:SCALE_HALF_W];
-    s2_fs_low <= s1_freq * s1_scale[SCALE_HALF_W-1:0];
+    s2_fs_sum <= fs_sum;
+    s2_fs_carry <= fs_carry;
     s2_vfrac <= voff[LEAK_VFRAC_W-1:0];
     s2_tfrac <= s1_temp[LEAK_TFRAC_W-1:0];
     s2_l00 <= grid[row0];
@@ -153,8 +206,7 @@ module msk_alloc_pricer
     s2_l11 <= grid[row1+1'b1];
 
     s3_activity <= s2_activity;
-    s3_fs <= FS_W'(((FREQ_W + SCALE_W)'(s2_fs_high) << SCALE_HALF_W) + (FREQ_W + SCALE_W)'(s2_fs_low) >>
-                   SCALE_FRAC);
+    s3_fs <= fs_product[FS_PRODUCT_W-1:SCALE_FRAC];
     s3_d0 <= $signed({1'b0, s2_l10}) - $signed({1'b0, s2_l00});
     s3_d1 <= $signed({1'b0, s2_l11}) - $signed({1'b0, s2_l01});
     for (int k = 0; k < CORNERS; k++) s3_vfrac[k] <= s2_vfrac;
@@ -164,7 +216,7 @@ module msk_alloc_pricer
 
     for (int i = 0; i < ACT_PARTS; i++) begin
       for (int j = 0; j < FS_PARTS; j++) begin
-        s4_dyn_part[i][j] <= s3_activity[i*ACT_PART_W+:ACT_PART_W] * s3_fs[j*FS_PART_W+:FS_PART_W];
+        s4_dyn_part[i][j] <= dyn_sum[i][j] + dyn_carry[i][j];
       end
     end
     s4_m0_high_high <= voltage_high(
