@@ -124,6 +124,65 @@ module msk_alloc_scan_unit
     gradient_cut_term = (gradient_cut_before || self) ? '0 : term_saving;
   end
 
+  // Add the selected terms to their keys by segments, because the selects
+  // leave too little of the cycle for an add that ripples through every bit
+  localparam int unsigned KEY_SEGMENTS = 2;
+
+  key_t power_key_next;
+  key_t gradient_key_next;
+  key_t power_cut_key_next;
+  key_t gradient_cut_key_next;
+  // verilator lint_off UNUSEDSIGNAL
+  logic power_key_carry;
+  logic gradient_key_carry;
+  logic power_cut_key_carry;
+  logic gradient_cut_key_carry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_power_add (
+      .left(power_key),
+      .right(KEY_W'(power_term)),
+      .carry_in(1'b0),
+      .sum(power_key_next),
+      .carry_out(power_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_gradient_add (
+      .left(gradient_key),
+      .right(KEY_W'(gradient_term)),
+      .carry_in(1'b0),
+      .sum(gradient_key_next),
+      .carry_out(gradient_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_power_cut_add (
+      .left(power_cut_key),
+      .right(KEY_W'(power_cut_term)),
+      .carry_in(1'b0),
+      .sum(power_cut_key_next),
+      .carry_out(power_cut_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_gradient_cut_add (
+      .left(gradient_cut_key),
+      .right(KEY_W'(gradient_cut_term)),
+      .carry_in(1'b0),
+      .sum(gradient_cut_key_next),
+      .carry_out(gradient_cut_key_carry)
+  );
+
   // Accumulate the keys and ranks. Every key term is 0 outside a scan, so
   // only the ranks wait for a valid term.
   always_ff @(posedge clk) begin
@@ -139,10 +198,10 @@ module msk_alloc_scan_unit
       equal_key <= equal_key + KEY_W'(lesser);
       priority_key <= priority_key + KEY_W'(priority_term);
       rail_key <= rail_key + RAIL_KEY_W'(rail_term);
-      power_key <= power_key + KEY_W'(power_term);
-      gradient_key <= gradient_key + KEY_W'(gradient_term);
-      power_cut_key <= power_cut_key + KEY_W'(power_cut_term);
-      gradient_cut_key <= gradient_cut_key + KEY_W'(gradient_cut_term);
+      power_key <= power_key_next;
+      gradient_key <= gradient_key_next;
+      power_cut_key <= power_cut_key_next;
+      gradient_cut_key <= gradient_cut_key_next;
     end
   end
 
