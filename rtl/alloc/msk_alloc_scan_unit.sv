@@ -75,11 +75,28 @@ module msk_alloc_scan_unit
     return (scan_bit == own_bit) ? key_before : (own_bit && !scan_bit);
   endfunction
 
+  // Compare the order keys by parts, so that no compare ripples through a
+  // whole key
+  localparam int unsigned COMPARE_PART_W = 8;
+  localparam int unsigned COMPARE_PARTS = (GRADIENT_ORDER_W + COMPARE_PART_W - 1) / COMPARE_PART_W;
+
+  typedef logic [COMPARE_PARTS*COMPARE_PART_W-1:0] compare_t;
+
+  function automatic logic below(compare_t left, compare_t right);
+    logic result = 1'b0;
+    for (int part = 0; part < COMPARE_PARTS; part++) begin
+      automatic logic [COMPARE_PART_W-1:0] left_part = left[part*COMPARE_PART_W+:COMPARE_PART_W];
+      automatic logic [COMPARE_PART_W-1:0] right_part = right[part*COMPARE_PART_W+:COMPARE_PART_W];
+      result = (left_part < right_part) || (left_part == right_part && result);
+    end
+    return result;
+  endfunction
+
   logic power_below;
   logic gradient_below;
 
-  assign power_below = scan_power_order < own_power_order;
-  assign gradient_below = scan_gradient_order < own_gradient_order;
+  assign power_below = below(compare_t'(scan_power_order), compare_t'(own_power_order));
+  assign gradient_below = below(compare_t'(scan_gradient_order), compare_t'(own_gradient_order));
 
   // Compare the scanned core with this one, and select the priority and rail
   // terms here, so that the key adds take them straight from registers
