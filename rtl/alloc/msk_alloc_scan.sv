@@ -53,7 +53,6 @@ module msk_alloc_scan
   localparam logic [CORE_W-1:0] LAST_CORE = CORE_W'(NUM_CORES - 1);
 
   typedef logic [GRADIENT_W-1:0] gradient_t;
-  typedef logic [POWER_W:0] difference_t;
 
   if (NUM_CORES > (1 << RANK_W) || TREE_W > KEY_W) begin : g_bad_size
     $error("core count does not fit the rank and key widths");
@@ -99,13 +98,24 @@ module msk_alloc_scan
     end
   end
 
-  // Clamp a price difference at zero
-  function automatic difference_t difference(power_t minuend, power_t subtrahend);
-    return {1'b0, minuend} - {1'b0, subtrahend};
+  // Compare two prices by parts, so that a clamp need not wait for the
+  // borrow out of a subtraction, which ripples through every bit
+  localparam int unsigned COMPARE_PARTS = 4;
+  localparam int unsigned COMPARE_PART_W = POWER_W / COMPARE_PARTS;
+
+  function automatic logic below(power_t left, power_t right);
+    logic result = 1'b0;
+    for (int part = 0; part < COMPARE_PARTS; part++) begin
+      automatic logic [COMPARE_PART_W-1:0] left_part = left[part*COMPARE_PART_W+:COMPARE_PART_W];
+      automatic logic [COMPARE_PART_W-1:0] right_part = right[part*COMPARE_PART_W+:COMPARE_PART_W];
+      result = (left_part < right_part) || (left_part == right_part && result);
+    end
+    return result;
   endfunction
 
-  function automatic power_t positive(difference_t value);
-    return value[POWER_W] ? '0 : value[POWER_W-1:0];
+  // Clamp a price difference at zero
+  function automatic power_t positive(power_t minuend, power_t subtrahend);
+    return below(minuend, subtrahend) ? '0 : minuend - subtrahend;
   endfunction
 
   // Take the per-core values in the start cycle
@@ -132,30 +142,28 @@ module msk_alloc_scan
       cut_copy   <= can_cut;
       level_copy <= can_raise & ~raise_lifts;
       for (int c = 0; c < NUM_CORES; c++) begin
-        automatic difference_t hold_over = difference(hold_price[c], floor_price[c]);
-        automatic difference_t raise_over = difference(raise_price[c], floor_price[c]);
-        automatic difference_t cut_over = difference(cut_price[c], floor_price[c]);
-        automatic difference_t raise_gap = difference(raise_price[c], hold_price[c]);
-        automatic difference_t cut_gap = difference(hold_price[c], cut_price[c]);
+        automatic logic hold_under = below(hold_price[c], floor_price[c]);
+        automatic logic raise_under = below(raise_price[c], floor_price[c]);
+        automatic logic cut_under = below(cut_price[c], floor_price[c]);
 
-        demand[c] <= positive(difference(demand_price[c], floor_price[c]));
-        hold_step[c] <= positive(hold_over);
-        raise_step[c] <= positive(raise_over);
+        demand[c] <= positive(demand_price[c], floor_price[c]);
+        hold_step[c] <= positive(hold_price[c], floor_price[c]);
+        raise_step[c] <= positive(raise_price[c], floor_price[c]);
 
-        if (hold_over[POWER_W]) begin
+        if (hold_under) begin
           saving[c] <= '0;
-        end else if (cut_over[POWER_W]) begin
-          saving[c] <= hold_over[POWER_W-1:0];
+        end else if (cut_under) begin
+          saving[c] <= hold_price[c] - floor_price[c];
         end else begin
-          saving[c] <= positive(cut_gap);
+          saving[c] <= positive(hold_price[c], cut_price[c]);
         end
 
-        if (raise_over[POWER_W]) begin
+        if (raise_under) begin
           raise_cost[c] <= '0;
-        end else if (hold_over[POWER_W]) begin
-          raise_cost[c] <= raise_over[POWER_W-1:0];
+        end else if (hold_under) begin
+          raise_cost[c] <= raise_price[c] - floor_price[c];
         end else begin
-          raise_cost[c] <= positive(raise_gap);
+          raise_cost[c] <= positive(raise_price[c], hold_price[c]);
         end
 
         class_copy[c] <= class_id[c];
@@ -168,42 +176,59 @@ module msk_alloc_scan
 
   // Broadcast one core per cycle to every unit. The demand and the cost fall
   // to 0 between scans, so that the units add them without an enable, whose
-  // select would reach every key bit of the bank.
-  logic [CORE_W-1:0] scan_core;
-  power_t scan_demand;
-  class_t scan_class;
-  power_t scan_power;
-  gradient_t scan_gradient;
-  logic scan_raise;
-  logic scan_cut;
+  // select would reach every key bit of the bank. Each group of units takes
+  // its own copy of the broadcast, so that no register drives the whole bank,
+  // and the copies are kept apart because synthesis joins equal registers.
+  localparam int unsigned GROUP_UNITS = 8;
+  localparam int unsigned COPIES = (NUM_CORES + GROUP_UNITS - 1) / GROUP_UNITS;
+
+  (* keep *) logic [CORE_W-1:0] scan_core[COPIES];
+  (* keep *) power_t scan_demand[COPIES];
+  (* keep *) class_t scan_class[COPIES];
+  (* keep *) power_t scan_power[COPIES];
+  (* keep *) gradient_t scan_gradient[COPIES];
+  (* keep *) logic scan_raise[COPIES];
+  (* keep *) logic scan_cut[COPIES];
+  (* keep *) power_t term_cost[COPIES];
+  (* keep *) power_t term_saving[COPIES];
   power_t scan_cost;
-  power_t term_cost;
   power_t scan_saving;
-  power_t term_saving;
   power_t scan_held;
+  logic [NUM_RAILS-1:0] scan_rail;
   logic scan_level;
 
   always_ff @(posedge clk) begin
-    scan_demand <= '0;
     scan_cost   <= '0;
     scan_saving <= '0;
     scan_held   <= '0;
+    scan_rail   <= '0;
     scan_level  <= 1'b0;
     if (issuing) begin
-      scan_held <= hold_step[issue_core];
-      scan_level <= level_copy[issue_core];
-      scan_core <= issue_core;
-      scan_demand <= demand[issue_core];
-      scan_class <= class_copy[issue_core];
-      scan_power <= power_copy[issue_core];
-      scan_gradient <= gradient[issue_core];
-      scan_raise <= raise_copy[issue_core];
-      scan_cut <= cut_copy[issue_core];
-      scan_cost <= raise_cost[issue_core];
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        scan_rail[r] <= issue_core[CORE_W-1:LOCAL_W] == (CORE_W - LOCAL_W)'(r);
+      end
+      scan_held   <= hold_step[issue_core];
+      scan_level  <= level_copy[issue_core];
+      scan_cost   <= raise_cost[issue_core];
       scan_saving <= saving[issue_core];
     end
-    term_cost <= scan_cost;
-    term_saving <= scan_saving;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      scan_demand[copy] <= '0;
+      if (issuing) begin
+        scan_core[copy] <= issue_core;
+        scan_demand[copy] <= demand[issue_core];
+        scan_class[copy] <= class_copy[issue_core];
+        scan_power[copy] <= power_copy[issue_core];
+        scan_gradient[copy] <= gradient[issue_core];
+        scan_raise[copy] <= raise_copy[issue_core];
+        scan_cut[copy] <= cut_copy[issue_core];
+      end
+      term_cost[copy]   <= scan_cost;
+      term_saving[copy] <= scan_saving;
+    end
   end
 
   // Accumulate the keys and ranks of every core
@@ -233,16 +258,16 @@ module msk_alloc_scan
         .own_gradient(gradient[c]),
         .own_raise(raise_copy[c]),
         .own_cut(cut_copy[c]),
-        .scan_core(scan_core),
-        .scan_demand(scan_demand),
-        .scan_class(scan_class),
-        .scan_power(scan_power),
-        .scan_gradient(scan_gradient),
-        .scan_raise(scan_raise),
-        .scan_cut(scan_cut),
+        .scan_core(scan_core[c/GROUP_UNITS]),
+        .scan_demand(scan_demand[c/GROUP_UNITS]),
+        .scan_class(scan_class[c/GROUP_UNITS]),
+        .scan_power(scan_power[c/GROUP_UNITS]),
+        .scan_gradient(scan_gradient[c/GROUP_UNITS]),
+        .scan_raise(scan_raise[c/GROUP_UNITS]),
+        .scan_cut(scan_cut[c/GROUP_UNITS]),
         .term_valid(term_valid),
-        .term_cost(term_cost),
-        .term_saving(term_saving),
+        .term_cost(term_cost[c/GROUP_UNITS]),
+        .term_saving(term_saving[c/GROUP_UNITS]),
         .equal_key(equal_key[c]),
         .priority_key(priority_key[c]),
         .rail_key(rail_key[c]),
@@ -269,7 +294,7 @@ module msk_alloc_scan
     end else begin
       if (scan_level && scan_cost < cheap_acc) cheap_acc <= scan_cost;
       for (int r = 0; r < NUM_RAILS; r++) begin
-        if (scan_core[CORE_W-1:LOCAL_W] == (CORE_W - LOCAL_W)'(r)) begin
+        if (scan_rail[r]) begin
           rail_hold_acc[r] <= rail_hold_acc[r] + RAIL_KEY_W'(scan_held);
         end
       end
