@@ -75,11 +75,28 @@ module msk_alloc_scan_unit
     return (scan_bit == own_bit) ? key_before : (own_bit && !scan_bit);
   endfunction
 
+  // Compare the order keys by parts, so that no compare ripples through a
+  // whole key
+  localparam int unsigned COMPARE_PART_W = 8;
+  localparam int unsigned COMPARE_PARTS = (GRADIENT_ORDER_W + COMPARE_PART_W - 1) / COMPARE_PART_W;
+
+  typedef logic [COMPARE_PARTS*COMPARE_PART_W-1:0] compare_t;
+
+  function automatic logic below(compare_t left, compare_t right);
+    logic result = 1'b0;
+    for (int part = 0; part < COMPARE_PARTS; part++) begin
+      automatic logic [COMPARE_PART_W-1:0] left_part = left[part*COMPARE_PART_W+:COMPARE_PART_W];
+      automatic logic [COMPARE_PART_W-1:0] right_part = right[part*COMPARE_PART_W+:COMPARE_PART_W];
+      result = (left_part < right_part) || (left_part == right_part && result);
+    end
+    return result;
+  endfunction
+
   logic power_below;
   logic gradient_below;
 
-  assign power_below = scan_power_order < own_power_order;
-  assign gradient_below = scan_gradient_order < own_gradient_order;
+  assign power_below = below(compare_t'(scan_power_order), compare_t'(own_power_order));
+  assign gradient_below = below(compare_t'(scan_gradient_order), compare_t'(own_gradient_order));
 
   // Compare the scanned core with this one, and select the priority and rail
   // terms here, so that the key adds take them straight from registers
@@ -124,6 +141,65 @@ module msk_alloc_scan_unit
     gradient_cut_term = (gradient_cut_before || self) ? '0 : term_saving;
   end
 
+  // Add the selected terms to their keys by segments, because the selects
+  // leave too little of the cycle for an add that ripples through every bit
+  localparam int unsigned KEY_SEGMENTS = 2;
+
+  key_t power_key_next;
+  key_t gradient_key_next;
+  key_t power_cut_key_next;
+  key_t gradient_cut_key_next;
+  // verilator lint_off UNUSEDSIGNAL
+  logic power_key_carry;
+  logic gradient_key_carry;
+  logic power_cut_key_carry;
+  logic gradient_cut_key_carry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_power_add (
+      .left(power_key),
+      .right(KEY_W'(power_term)),
+      .carry_in(1'b0),
+      .sum(power_key_next),
+      .carry_out(power_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_gradient_add (
+      .left(gradient_key),
+      .right(KEY_W'(gradient_term)),
+      .carry_in(1'b0),
+      .sum(gradient_key_next),
+      .carry_out(gradient_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_power_cut_add (
+      .left(power_cut_key),
+      .right(KEY_W'(power_cut_term)),
+      .carry_in(1'b0),
+      .sum(power_cut_key_next),
+      .carry_out(power_cut_key_carry)
+  );
+
+  msk_select_add #(
+      .WIDTH(KEY_W),
+      .SEGMENTS(KEY_SEGMENTS)
+  ) u_gradient_cut_add (
+      .left(gradient_cut_key),
+      .right(KEY_W'(gradient_cut_term)),
+      .carry_in(1'b0),
+      .sum(gradient_cut_key_next),
+      .carry_out(gradient_cut_key_carry)
+  );
+
   // Accumulate the keys and ranks. Every key term is 0 outside a scan, so
   // only the ranks wait for a valid term.
   always_ff @(posedge clk) begin
@@ -139,10 +215,10 @@ module msk_alloc_scan_unit
       equal_key <= equal_key + KEY_W'(lesser);
       priority_key <= priority_key + KEY_W'(priority_term);
       rail_key <= rail_key + RAIL_KEY_W'(rail_term);
-      power_key <= power_key + KEY_W'(power_term);
-      gradient_key <= gradient_key + KEY_W'(gradient_term);
-      power_cut_key <= power_cut_key + KEY_W'(power_cut_term);
-      gradient_cut_key <= gradient_cut_key + KEY_W'(gradient_cut_term);
+      power_key <= power_key_next;
+      gradient_key <= gradient_key_next;
+      power_cut_key <= power_cut_key_next;
+      gradient_cut_key <= gradient_cut_key_next;
     end
   end
 
