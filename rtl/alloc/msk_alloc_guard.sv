@@ -73,8 +73,13 @@ module msk_alloc_guard
     end
   end
 
+  // The checks take the rail sums aligned with the package sum
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RAIL_SUM_W-1:0] rail_lead[NUM_RAILS];
+  // verilator lint_on UNUSEDSIGNAL
+
   // Sum the clamped budgets
-  logic [RAIL_SUM_W-1:0] rail_sum[NUM_RAILS];
+  logic [RAIL_SUM_W-1:0] rail_sum [NUM_RAILS];
   logic [ PKG_SUM_W-1:0] pkg_sum;
 
   msk_alloc_railsum #(
@@ -85,6 +90,7 @@ module msk_alloc_guard
       .clk(clk),
       .in_value(clamped[0]),
       .rail_sum(rail_sum),
+      .rail_lead(rail_lead),
       .total(pkg_sum)
   );
 

@@ -12,6 +12,7 @@ module msk_alloc_railsum #(
     input logic clk,
     input logic [IN_W-1:0] in_value[NUM_CORES],
     output logic [RAIL_SUM_W-1:0] rail_sum[NUM_RAILS],
+    output logic [RAIL_SUM_W-1:0] rail_lead[NUM_RAILS],
     output logic [PKG_SUM_W-1:0] total
 );
 
@@ -54,5 +55,18 @@ module msk_alloc_railsum #(
 
   assign rail_sum = rail_delay[PKG_LEVELS];
   assign total = node[LEVELS][0];
+
+  // Give the rail sums one cycle ahead as well, so that a user can register
+  // them next to its own logic. A single rail has no alignment register, so
+  // its lead is the last adder level before its register.
+  if (PKG_LEVELS > 0) begin : g_lead_delay
+    assign rail_lead = rail_delay[PKG_LEVELS-1];
+  end else begin : g_lead_adder
+    always_comb begin
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        rail_lead[r] = RAIL_SUM_W'(node[RAIL_LEVELS-1][2*r] + node[RAIL_LEVELS-1][2*r+1]);
+      end
+    end
+  end
 
 endmodule

@@ -25,7 +25,7 @@ module msk_alloc_round
     input budget_t rail_budget[NUM_RAILS],
     input logic [PKG_SUM_W-1:0] price_total,
     input logic [RAIL_SUM_W-1:0] price_rail[NUM_RAILS],
-    input logic [RAIL_SUM_W-1:0] step_rail[NUM_RAILS],
+    input logic [RAIL_SUM_W-1:0] step_lead[NUM_RAILS],
     input logic [CORE_W-1:0] rot,
     output power_t rise_volt[NUM_CORES],
     output logic [DELTA_W-1:0] delta[NUM_CORES],
@@ -122,9 +122,20 @@ module msk_alloc_round
     end
   end
 
+  // Register the rail steps, which arrive one cycle ahead of the other sums,
+  // and net each core's two rises, so that a payer's cost is one add of two
+  // local registers when the trees settle.
+  logic [RAIL_SUM_W-1:0] step_rail[NUM_RAILS];
+  logic [DELTA_W-1:0] rise_net[NUM_CORES];
+
+  always_ff @(posedge clk) begin
+    step_rail <= step_lead;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      rise_net[c] <= DELTA_W'(rise_up[c]) - DELTA_W'(rise_volt[c]);
+    end
+  end
+
   // Take the slack and the payers' costs once the trees settle
-  // A payer's cost adds the rail's voltage step to its own rise here, so that
-  // the delta stage below only selects.
   logic signed [SLACK_W-1:0] rail_slack[NUM_RAILS];
   logic signed [SLACK_W-1:0] pkg_slack;
   logic [DELTA_W-1:0] payer_cost[NUM_CORES];
@@ -136,24 +147,13 @@ module msk_alloc_round
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_cost
-    logic [DELTA_W-1:0] rise;
-    logic [DELTA_W-1:0] step;
-    logic [DELTA_W-1:0] volt_inv;
-    logic [DELTA_W-2:0] majority;
-
-    // Reduce rise_up + step - rise_volt to two rows
-    assign rise = DELTA_W'(rise_up[c]);
-    assign step = DELTA_W'(step_rail[c/PER_RAIL]);
-    assign volt_inv = ~DELTA_W'(rise_volt[c]);
-    assign majority = (DELTA_W - 1)'((rise & step) | (rise & volt_inv) | (step & volt_inv));
-
     msk_select_add #(
         .WIDTH(DELTA_W),
         .SEGMENTS(2)
     ) u_add (
-        .left(rise ^ step ^ volt_inv),
-        .right({majority, 1'b0}),
-        .carry_in(1'b1),
+        .left(rise_net[c]),
+        .right(DELTA_W'(step_rail[c/PER_RAIL])),
+        .carry_in(1'b0),
         .sum(payer_cost_next[c]),
         .carry_out(payer_cost_carry[c])
     );

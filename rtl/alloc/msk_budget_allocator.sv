@@ -357,6 +357,11 @@ module msk_budget_allocator
     end
   end
 
+  // Only the commit tree reads its rail sums a cycle early
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RAIL_SUM_W-1:0] sum_rail_lead[NUM_RAILS];
+  // verilator lint_on UNUSEDSIGNAL
+
   msk_alloc_railsum #(
       .NUM_CORES(NUM_CORES),
       .NUM_RAILS(NUM_RAILS),
@@ -365,18 +370,28 @@ module msk_budget_allocator
       .clk(clk),
       .in_value(sum_in),
       .rail_sum(sum_rail),
+      .rail_lead(sum_rail_lead),
       .total(sum_total)
   );
 
   // The commit tree sums the voltage steps during the fill round
   logic [RAIL_SUM_W-1:0] commit_rail[NUM_RAILS];
+  logic [RAIL_SUM_W-1:0] commit_lead[NUM_RAILS];
   logic [PKG_SUM_W-1:0] commit_total;
+  logic [NUM_RAILS-1:0] commit_fill;
   power_t commit_in[NUM_CORES];
   power_t rise_volt[NUM_CORES];
 
+  // Switch the commit tree over from a register, one copy per rail, a cycle
+  // into the fill pass. The round's voltage steps are valid only from the
+  // pass's second cycle, which is the first whose sum the round takes.
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) commit_fill[r] <= state == ST_FILL;
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      commit_in[c] = (state == ST_FILL) ? rise_volt[c] : pred_commit[c];
+      commit_in[c] = commit_fill[c/PER_RAIL] ? rise_volt[c] : pred_commit[c];
     end
   end
 
@@ -388,6 +403,7 @@ module msk_budget_allocator
       .clk(clk),
       .in_value(commit_in),
       .rail_sum(commit_rail),
+      .rail_lead(commit_lead),
       .total(commit_total)
   );
 
@@ -526,7 +542,7 @@ module msk_budget_allocator
       .rail_budget(rail_budget_l),
       .price_total(sum_total),
       .price_rail(sum_rail),
-      .step_rail(commit_rail),
+      .step_lead(commit_lead),
       .rot(rot),
       .rise_volt(rise_volt),
       .delta(fill_delta),
