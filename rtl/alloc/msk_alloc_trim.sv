@@ -148,15 +148,12 @@ module msk_alloc_trim
     end
   end
 
-  // Package excess of the lift over the grant
+  // Package excess of the lift over the grant. The lift's charge is known
+  // several cycles before the package total, so its difference from the
+  // grant is taken first and the total then needs one add of two registers.
   logic [PKG_SUM_W-1:0] total_q;
+  logic [EXCESS_W-1:0] charge_over;
   logic signed [EXCESS_W-1:0] excess;
-
-  // Reduce total + star_delta - grant to two rows, then one carry-select add
-  logic [EXCESS_W-1:0] excess_total;
-  logic [EXCESS_W-1:0] excess_delta;
-  logic [EXCESS_W-1:0] excess_grant;
-  logic [EXCESS_W-2:0] excess_majority;
   logic [EXCESS_W-1:0] excess_next;
 
   // The carry out of the modulo sum is dropped
@@ -164,25 +161,20 @@ module msk_alloc_trim
   logic excess_carry;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign excess_total = {2'b00, total_q};
-  assign excess_delta = EXCESS_W'(star_delta);
-  assign excess_grant = ~EXCESS_W'(grant);
-  assign excess_majority = (EXCESS_W - 1)'((excess_total & excess_delta) |
-      (excess_total & excess_grant) | (excess_delta & excess_grant));
-
   msk_select_add #(
       .WIDTH(EXCESS_W),
       .SEGMENTS(2)
   ) u_excess_add (
-      .left(excess_total ^ excess_delta ^ excess_grant),
-      .right({excess_majority, 1'b0}),
-      .carry_in(1'b1),
+      .left({2'b00, total_q}),
+      .right(charge_over),
+      .carry_in(1'b0),
       .sum(excess_next),
       .carry_out(excess_carry)
   );
 
   always_ff @(posedge clk) begin
     if (total_take) total_q <= price_total;
+    charge_over <= EXCESS_W'(star_delta) - EXCESS_W'(grant);
     excess <= $signed(excess_next);
   end
 
