@@ -35,19 +35,62 @@ module msk_alloc_flags
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
 
-  function automatic power_t sat_power(logic [BUDGET_W:0] value);
-    return (value > (BUDGET_W + 1)'({POWER_W{1'b1}})) ? {POWER_W{1'b1}} : value[POWER_W-1:0];
-  endfunction
-
-  // Raise each budget by its price rise since the fill round, then clip to the price
-  power_t rise  [NUM_CORES];
+  // Raise each budget by its price rise since the fill round, then clip to
+  // the price. Each step is one carry-select add whose top bit picks the
+  // result, so no compare runs beside the add.
+  power_t rise[NUM_CORES];
   power_t raised[NUM_CORES];
+  logic [POWER_W:0] change[NUM_CORES];
+  logic [POWER_W:0] raise_sum[NUM_CORES];
+  logic [POWER_W:0] over[NUM_CORES];
 
+  // The carries out of the modulo sums are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [2:0] sum_carry[NUM_CORES];
+  // verilator lint_on UNUSEDSIGNAL
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_budget
+    msk_select_add #(
+        .WIDTH(POWER_W + 1),
+        .SEGMENTS(2)
+    ) u_change (
+        .left({1'b0, final_price[c]}),
+        .right({1'b1, ~start_price[c]}),
+        .carry_in(1'b1),
+        .sum(change[c]),
+        .carry_out(sum_carry[c][0])
+    );
+
+    msk_select_add #(
+        .WIDTH(POWER_W + 1),
+        .SEGMENTS(2)
+    ) u_raise (
+        .left({1'b0, core_budget[c]}),
+        .right({1'b0, rise[c]}),
+        .carry_in(1'b0),
+        .sum(raise_sum[c]),
+        .carry_out(sum_carry[c][1])
+    );
+
+    msk_select_add #(
+        .WIDTH(POWER_W + 1),
+        .SEGMENTS(2)
+    ) u_over (
+        .left({1'b0, final_price[c]}),
+        .right({1'b1, ~raised[c]}),
+        .carry_in(1'b1),
+        .sum(over[c]),
+        .carry_out(sum_carry[c][2])
+    );
+  end
+
+  // A negative change is no rise, a sum past the 24 bits saturates, and a
+  // negative excess of the price over the raised budget takes the price
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      rise[c] <= (final_price[c] > start_price[c]) ? final_price[c] - start_price[c] : '0;
-      raised[c] <= sat_power((BUDGET_W + 1)'(core_budget[c]) + (BUDGET_W + 1)'(rise[c]));
-      proposed[c] <= (final_price[c] < raised[c]) ? final_price[c] : raised[c];
+      rise[c] <= change[c][POWER_W] ? '0 : change[c][POWER_W-1:0];
+      raised[c] <= raise_sum[c][POWER_W] ? '1 : raise_sum[c][POWER_W-1:0];
+      proposed[c] <= over[c][POWER_W] ? final_price[c] : raised[c];
     end
   end
 
