@@ -45,7 +45,6 @@ module msk_opp_sequencer
   level_t [NUM_CORES-1:0] committed;
   level_t [NUM_CORES-1:0] init_capped;
   level_t [NUM_CORES-1:0] cap_level;
-  level_t [NUM_CORES-1:0] fast_cap;
 
   // Clock channel state
   logic [NUM_CORES-1:0] clk_issue;
@@ -117,10 +116,6 @@ module msk_opp_sequencer
         cap_level[core] <= cap_all[core];
       end
     end
-
-    // Droop and thermal caps of the present cycle, for frequency increases
-    assign fast_cap[core] = (droop_cap.cap[core] < thermal_cap.cap[core]) ? droop_cap.cap[core]
-        : thermal_cap.cap[core];
   end
 
   // Mark clock channels that have not raised a request since reset
@@ -190,7 +185,8 @@ module msk_opp_sequencer
         .cap_level(cap_level[BASE+:RAIL_CORES]),
         .op_vmin(cfg.op_vmin),
         .committed(committed[BASE+:RAIL_CORES]),
-        .fast_cap(fast_cap[BASE+:RAIL_CORES]),
+        .droop_cap(droop_cap.cap[BASE+:RAIL_CORES]),
+        .thermal_cap(thermal_cap.cap[BASE+:RAIL_CORES]),
         .droop_hold(droop_hold[BASE+:RAIL_CORES]),
         .ramp_req(ramp.req[BASE+:RAIL_CORES]),
         .ramp_from(ramp.from_level[BASE+:RAIL_CORES]),

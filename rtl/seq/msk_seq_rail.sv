@@ -16,7 +16,8 @@ module msk_seq_rail
     input level_t [RAIL_CORES-1:0] committed,
     input level_t [RAIL_CORES-1:0] init_capped,
     input level_t [RAIL_CORES-1:0] cap_level,
-    input level_t [RAIL_CORES-1:0] fast_cap,
+    input level_t [RAIL_CORES-1:0] droop_cap,
+    input level_t [RAIL_CORES-1:0] thermal_cap,
     input logic   [RAIL_CORES-1:0] droop_hold,
 
     // Ramp limiter
@@ -74,6 +75,9 @@ module msk_seq_rail
   level_t [RAIL_CORES-1:0] plan;
   logic [RAIL_CORES-1:0] ramp_pend;
 
+  // Levels whose table voltage the rail floor covers
+  logic [NUM_LEVELS-1:0] level_safe;
+
   // Per-core terms
   level_t [RAIL_CORES-1:0] goal;
   logic [RAIL_CORES-1:0] floor_ok_goal;
@@ -88,7 +92,7 @@ module msk_seq_rail
   logic [RAIL_CORES-1:0] init_lower;
   logic [RAIL_CORES-1:0] init_zero;
   level_t [RAIL_CORES-1:0] init_goal;
-  level_t [RAIL_CORES-1:0] zero_cap;
+  level_t [RAIL_CORES-1:0] fast_cap;
 
   // Registered rail terms
   vcode_t [RAIL_CORES-1:0] need_up;
@@ -108,47 +112,84 @@ module msk_seq_rail
   assign hold_done = (hold == '0);
   assign running = (mode == MODE_RUN);
 
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+    assign level_safe[level] = (op_vmin[level] <= vfloor);
+  end
+
   // Per-core goals, floor checks and issue decisions
+  // The goal, grant level and their maxima with the ceiling would be chains of compares. Each is
+  // picked instead by compares of the registered levels made side by side, and the floor is
+  // compared once per table level, so the issue decision is a few gates deep.
   for (genvar core = 0; core < RAIL_CORES; core++) begin : g_core
+    logic   plan_low;
+    logic   ramp_low;
+    logic   goal_above;
+    logic   grant_above;
     level_t goal_top;
     level_t grant_top;
+    logic   goal_rises;
+    logic   grant_rises;
+    logic   droop_low;
+    logic   droop_below;
+    logic   thermal_below;
+    logic   grant_under;
+    logic   init_under;
 
-    assign goal[core] = (plan[core] < committed[core]) ? plan[core] : committed[core];
-    assign grant_level[core] = (ramp_to[core] < goal[core]) ? ramp_to[core] : goal[core];
-    assign goal_top = (goal[core] > ceiling[core]) ? goal[core] : ceiling[core];
-    assign grant_top = (grant_level[core] > ceiling[core]) ? grant_level[core] : ceiling[core];
-    assign floor_ok_goal[core] = (op_vmin[goal_top] <= vfloor);
-    assign floor_ok_grant[core] = (op_vmin[grant_top] <= vfloor);
+    // Pick the goal and the grant level
+    assign plan_low = (plan[core] < committed[core]);
+    assign goal[core] = plan_low ? plan[core] : committed[core];
+    assign ramp_low = plan_low ? (ramp_to[core] < plan[core]) : (ramp_to[core] < committed[core]);
+    assign grant_level[core] = ramp_low ? ramp_to[core] : goal[core];
+
+    // Compare both with the ceiling and the last request
+    assign goal_above = plan_low ? (plan[core] > ceiling[core]) : (committed[core] > ceiling[core]);
+    assign grant_above = ramp_low ? (ramp_to[core] > ceiling[core]) : goal_above;
+    assign goal_rises = plan_low ? (plan[core] > last_req[core])
+        : (committed[core] > last_req[core]);
+    assign grant_rises = ramp_low ? (ramp_to[core] > last_req[core]) : goal_rises;
+
+    // Check the floor at the higher of each level and the ceiling
+    assign goal_top = goal_above ? goal[core] : ceiling[core];
+    assign grant_top = grant_above ? grant_level[core] : ceiling[core];
+    assign floor_ok_goal[core] = level_safe[goal_top];
+    assign floor_ok_grant[core] = level_safe[grant_top];
 
     // The caps of this cycle, which committed shows three cycles later
-    assign cap_allows[core] = (fast_cap[core] > last_req[core]);
-    assign grant_capped[core] = (grant_level[core] < fast_cap[core]) ? grant_level[core]
-        : fast_cap[core];
+    // Each cap is compared on its own, so that the lower of the two is not in the path.
+    assign droop_low = (droop_cap[core] < thermal_cap[core]);
+    assign fast_cap[core] = droop_low ? droop_cap[core] : thermal_cap[core];
+    assign cap_allows[core] = (droop_cap[core] > last_req[core])
+        && (thermal_cap[core] > last_req[core]);
+    assign droop_below = (droop_cap[core] < last_req[core]);
+    assign thermal_below = (thermal_cap[core] < last_req[core]);
+    assign grant_under = (grant_level[core] < droop_cap[core])
+        && (grant_level[core] < thermal_cap[core]);
+    assign grant_capped[core] = grant_under ? grant_level[core] : fast_cap[core];
 
     assign raise[core] = running && (phase == PH_FREQ_UP) && hold_done && !ramp_pend[core]
         && clk_ready[core] && !core_fault[core] && !rail_fault
-        && (goal[core] > last_req[core]) && cap_allows[core] && floor_ok_goal[core];
+        && goal_rises && cap_allows[core] && floor_ok_goal[core];
 
     // The floor is checked on the uncapped level, which covers the capped one
     assign grant_issue[core] = running && (phase == PH_FREQ_UP) && ramp_pend[core] && ramp_grant[core] && clk_ready[core]
-        && !core_fault[core] && !rail_fault && (grant_level[core] > last_req[core])
+        && !core_fault[core] && !rail_fault && grant_rises
         && cap_allows[core] && floor_ok_grant[core];
 
     assign lower[core] = running && clk_ready[core] && (committed[core] < last_req[core]);
 
     // Initial level under the caps of this cycle, lowered again if a cap falls
-    assign init_goal[core] = (init_capped[core] < fast_cap[core]) ? init_capped[core]
-        : fast_cap[core];
+    assign init_under = (init_capped[core] < droop_cap[core])
+        && (init_capped[core] < thermal_cap[core]);
+    assign init_goal[core] = init_under ? init_capped[core] : fast_cap[core];
     assign init_issue[core] = (mode == MODE_INIT_CLOCK) && !init_sent[core] && clk_ready[core];
 
     // The level is unknown during the voltage step, so a core that may run above its caps goes
     // to level 0, which is safe at any voltage. The first sequence raises it through the ramp
     // limiter, so the clock step does not raise such cores together.
-    assign zero_cap[core] = (cap_level[core] < fast_cap[core]) ? cap_level[core] : fast_cap[core];
     assign init_zero[core] = (mode == MODE_INIT_VOLT) && clk_ready[core]
-        && (zero_cap[core] < last_req[core]);
+        && ((cap_level[core] < last_req[core]) || droop_below || thermal_below);
     assign init_lower[core] = (mode == MODE_INIT_CLOCK) && init_sent[core] && clk_ready[core]
-        && (init_goal[core] < last_req[core]);
+        && ((init_capped[core] < last_req[core]) || droop_below || thermal_below);
 
     assign clk_issue[core] = lower[core] | grant_issue[core] | init_issue[core] | init_lower[core]
         | init_zero[core];
@@ -192,7 +233,7 @@ module msk_seq_rail
         down_done[core] <= !clk_req[core] && ((last_req[core] <= plan[core])
             || (last_req[core] <= committed[core]) || core_fault[core]);
         up_done[core] <= !ramp_pend[core] && !clk_req[core]
-            && ((goal[core] <= last_req[core]) || core_fault[core] || rail_fault
+            && (!goal_rises || core_fault[core] || rail_fault
             || !floor_ok_goal[core]);
       end
     end
