@@ -81,16 +81,17 @@ module msk_seq_handshake
       requested <= 1'b0;
     end else begin
       case (hs_state)
+        // Both ways out of idle start the count at 1, and idle does not read it, so it is
+        // loaded in every idle cycle. This keeps the late issue out of the counter's enable.
         HS_IDLE: begin
+          age <= timer_t'(1);
           if (start) begin
             hs_state <= HS_REQ;
-            age <= timer_t'(1);
             req <= 1'b1;
             requested <= 1'b1;
           end else if (ack && fault_clr) begin
             // Restart the return-phase timeout, so an acknowledge still high faults again
             hs_state <= HS_RETURN;
-            age <= timer_t'(1);
           end
         end
 
