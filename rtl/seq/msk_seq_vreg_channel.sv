@@ -64,8 +64,11 @@ module msk_seq_vreg_channel
   logic model_up;
   logic [REM_W-1:0] rem;
 
-  logic [REM_W-1:0] step;
-  logic [REM_W:0] rem_diff;
+  slew_t step;
+  logic [SLEW_W:0] rem_low_diff;
+  logic [REM_W-SLEW_W-1:0] rem_high_less;
+  logic rem_high_zero;
+  logic [REM_W-1:0] rem_next;
 
   msk_seq_handshake u_handshake (
       .clk(clk),
@@ -92,8 +95,24 @@ module msk_seq_vreg_channel
   assign distance_next = pend_up ? (pend_target - pend_start) : (pend_start - pend_target);
 
   // Treat a zero slew step as the smallest step so the wait stays bounded
-  assign step = (slew_step == '0) ? REM_W'(1) : REM_W'(slew_step);
-  assign rem_diff = {1'b0, rem} - {1'b0, step};
+  assign step = (slew_step == '0) ? SLEW_W'(1) : slew_step;
+
+  // Subtract the step from the low bits only, and let their borrow pick the upper bits or the
+  // upper bits less one, both taken from the register. A borrow out of a zero upper part
+  // clamps the remainder at 0.
+  assign rem_low_diff = {1'b0, rem[SLEW_W-1:0]} - {1'b0, step};
+  assign rem_high_less = rem[REM_W-1:SLEW_W] - 1'b1;
+  assign rem_high_zero = (rem[REM_W-1:SLEW_W] == '0);
+
+  always_comb begin
+    if (!rem_low_diff[SLEW_W]) begin
+      rem_next = {rem[REM_W-1:SLEW_W], rem_low_diff[SLEW_W-1:0]};
+    end else if (rem_high_zero) begin
+      rem_next = '0;
+    end else begin
+      rem_next = {rem_high_less, rem_low_diff[SLEW_W-1:0]};
+    end
+  end
 
   // Bounds
   // vhigh resets to the top code, because the regulator may hold any code until the first
@@ -168,7 +187,7 @@ module msk_seq_vreg_channel
         end
 
         WAIT_SLEW: begin
-          rem <= rem_diff[REM_W] ? '0 : rem_diff[REM_W-1:0];
+          rem <= rem_next;
           if (rem == '0) begin
             settle_count <= '0;
             wait_state   <= WAIT_SETTLE;
