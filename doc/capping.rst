@@ -175,11 +175,11 @@ does for a dip to 240.
 The trim has a short pipeline of its own after the start: one level of the
 minimum over the rails per cycle (3 levels in the large build, 1 in the
 small), the shortfall, the product, and the clamp. The product takes two
-cycles. In the first, the 16-bit gain is multiplied by the low 9 bits and by
-the high 8 bits of the 17-bit shortfall. In the second, the two parts are
-added at their weights. The clamp subtracts the shifted product from the
-limit and selects on the borrow, so it gives the trim and the set point in
-the same cycle.
+cycles. In the first, the partial products of the 16-bit gain and the 17-bit
+shortfall are reduced by full adders to a sum and a carry word. In the
+second, the two words are added by a carry-select adder of three segments.
+The clamp subtracts the shifted product from the limit and selects on the
+borrow, so it gives the trim and the set point in the same cycle.
 
 ===============================================  ======================================
 Step                                             Cycle

@@ -32,9 +32,7 @@ module msk_capping_loop
   localparam int unsigned DIFF_W = VDIFF_W + 1;
   localparam int unsigned SHORTFALL_W = VDIFF_W;
   localparam int unsigned PRODUCT_W = GAIN_W + SHORTFALL_W;
-  localparam int unsigned PART_SPLIT = 9;
-  localparam int unsigned PART_LOW_W = GAIN_W + PART_SPLIT;
-  localparam int unsigned PART_HIGH_W = GAIN_W + SHORTFALL_W - PART_SPLIT;
+  localparam int unsigned PRODUCT_SEGMENTS = 3;
   localparam int unsigned TRIM_SHIFT = 8;
   localparam int unsigned KEPT_W = BUDGET_W - TRIM_SHIFT;
   localparam int unsigned ROOM_W = KEPT_W + 1;
@@ -91,9 +89,17 @@ module msk_capping_loop
   margin_t smallest;
   logic signed [DIFF_W-1:0] shortfall_diff;
   logic [SHORTFALL_W-1:0] shortfall_q;
-  logic [PART_LOW_W-1:0] part_low_q;
-  logic [PART_HIGH_W-1:0] part_high_q;
+  logic [PRODUCT_W-1:0] product_sum;
+  logic [PRODUCT_W-1:0] product_carry;
+  logic [PRODUCT_W-1:0] product_sum_q;
+  logic [PRODUCT_W-1:0] product_carry_q;
+  logic [PRODUCT_W-1:0] product_full;
   logic [PRODUCT_W-1:0] product_q;
+
+  // The product fits its width, so the carry out is always 0
+  // verilator lint_off UNUSEDSIGNAL
+  logic product_full_carry;
+  // verilator lint_on UNUSEDSIGNAL
   logic [TRIM_DELAY-1:0] trim_due_q;
   logic trim_over;
   logic [ROOM_W-1:0] trim_room;
@@ -310,15 +316,37 @@ module msk_capping_loop
     end
   end
 
-  // Multiply the gain by each part of the shortfall
+  // Multiply the gain by the shortfall, leaving the product in carry-save form
+  msk_csa_multiply #(
+      .LEFT_W(GAIN_W),
+      .RIGHT_W(SHORTFALL_W),
+      .PRODUCT_W(PRODUCT_W)
+  ) u_trim_multiply (
+      .left (snap_trim_gain),
+      .right(shortfall_q),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
+
   always_ff @(posedge clk) begin
-    part_low_q  <= PART_LOW_W'(snap_trim_gain) * PART_LOW_W'(shortfall_q[PART_SPLIT-1:0]);
-    part_high_q <= PART_HIGH_W'(snap_trim_gain) * PART_HIGH_W'(shortfall_q[SHORTFALL_W-1:PART_SPLIT]);
+    product_sum_q   <= product_sum;
+    product_carry_q <= product_carry;
   end
 
-  // Join the parts into the trim before the clamp
+  // Add the sum and carry into the trim before the clamp
+  msk_select_add #(
+      .WIDTH(PRODUCT_W),
+      .SEGMENTS(PRODUCT_SEGMENTS)
+  ) u_trim_add (
+      .left(product_sum_q),
+      .right(product_carry_q),
+      .carry_in(1'b0),
+      .sum(product_full),
+      .carry_out(product_full_carry)
+  );
+
   always_ff @(posedge clk) begin
-    product_q <= {part_high_q, PART_SPLIT'(0)} + PRODUCT_W'(part_low_q);
+    product_q <= product_full;
   end
 
   // Subtract by halves, the lower borrow picking the upper difference,
