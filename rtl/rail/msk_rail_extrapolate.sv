@@ -33,6 +33,7 @@ module msk_rail_extrapolate
   localparam int unsigned DROOP_ROWS = 7;
   localparam int unsigned MARGIN_ROWS = 9;
   localparam int unsigned CODE_SHIFT = RM_VGUARD;
+  localparam int unsigned FINAL_SEGMENT_W = 11;
 
   // 200 rail codes per regulator code, as three shifted copies
   localparam int unsigned VMIN_SHIFT_0 = CODE_SHIFT + 7;
@@ -279,7 +280,8 @@ module msk_rail_extrapolate
 
   // Stage 9: final adds
   msk_rail_add #(
-      .WIDTH(EXT_W)
+      .WIDTH(EXT_W),
+      .SEGMENT_W(FINAL_SEGMENT_W)
   ) u_droop_add (
       .left(s9_droop_sum),
       .right(s9_droop_carry),
@@ -289,7 +291,8 @@ module msk_rail_extrapolate
   );
 
   msk_rail_add #(
-      .WIDTH(EXT_W)
+      .WIDTH(EXT_W),
+      .SEGMENT_W(FINAL_SEGMENT_W)
   ) u_margin_add (
       .left(s9_margin_sum),
       .right(s9_margin_carry),
