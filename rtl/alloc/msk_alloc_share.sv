@@ -90,7 +90,6 @@ module msk_alloc_share
   logic [REM_W-1:0] pkg_difference;
   logic [REM_W-1:0] rail_difference[NUM_RAILS];
   // verilator lint_off UNUSEDSIGNAL
-  logic pkg_carry_out;
   logic [NUM_RAILS-1:0] rail_carry_out;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [REM_W-1:0] remainder;
@@ -101,18 +100,29 @@ module msk_alloc_share
   logic [NUM_CORES-1:0] thermal_over;
   logic signed [CUT_W-1:0] cut_start;
 
-  // Subtract the floor sums from the grant and the rail budgets
-  msk_select_add #(
-      .WIDTH(REM_W),
-      .SEGMENTS(2)
-  ) u_pkg_difference (
-      .left({1'b0, grant}),
-      .right(~{1'b0, BUDGET_W'(floor_total)}),
-      .carry_in(1'b1),
-      .sum(pkg_difference),
-      .carry_out(pkg_carry_out)
-  );
+  // Subtract the floor sum from the grant in two halves side by side, and
+  // pick the upper half by the lower half's carry. Both upper halves are kept,
+  // because synthesis otherwise turns the pick back into a carry chain.
+  localparam int unsigned REM_LOW_W = REM_W / 2;
 
+  logic [REM_W-1:0] grant_wide;
+  logic [REM_W-1:0] floor_inverted;
+  logic [REM_LOW_W:0] pkg_low;
+  (* keep *) logic [REM_W-REM_LOW_W-1:0] pkg_high_plain;
+  (* keep *) logic [REM_W-REM_LOW_W-1:0] pkg_high_raised;
+
+  assign grant_wide = {1'b0, grant};
+  assign floor_inverted = ~{1'b0, BUDGET_W'(floor_total)};
+  assign pkg_low = {1'b0, grant_wide[REM_LOW_W-1:0]} + {1'b0, floor_inverted[REM_LOW_W-1:0]} +
+      (REM_LOW_W + 1)'(1);
+  assign pkg_high_plain = grant_wide[REM_W-1:REM_LOW_W] + floor_inverted[REM_W-1:REM_LOW_W];
+  assign pkg_high_raised = grant_wide[REM_W-1:REM_LOW_W] + floor_inverted[REM_W-1:REM_LOW_W] +
+      (REM_W - REM_LOW_W)'(1);
+  assign pkg_difference = {
+    pkg_low[REM_LOW_W] ? pkg_high_raised : pkg_high_plain, pkg_low[REM_LOW_W-1:0]
+  };
+
+  // Subtract the floor sums from the rail budgets
   for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_difference
     msk_select_add #(
         .WIDTH(REM_W),
@@ -502,6 +512,27 @@ module msk_alloc_share
   // Shares
   // ---------------------------------------------------------------------------
 
+  // Take every core's held price less its saving in two halves side by side,
+  // kept apart as in the package difference
+  localparam int unsigned CUT_LOW_W = POWER_W / 2;
+
+  power_t cut_share[NUM_CORES];
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_cut_share
+    power_t saving_inverted;
+    logic [CUT_LOW_W:0] low;
+    (* keep *) logic [POWER_W-CUT_LOW_W-1:0] high_plain;
+    (* keep *) logic [POWER_W-CUT_LOW_W-1:0] high_raised;
+
+    assign saving_inverted = ~bank[c].saving;
+    assign low = {1'b0, bank[c].hold[CUT_LOW_W-1:0]} + {1'b0, saving_inverted[CUT_LOW_W-1:0]} +
+        (CUT_LOW_W + 1)'(1);
+    assign high_plain = bank[c].hold[POWER_W-1:CUT_LOW_W] + saving_inverted[POWER_W-1:CUT_LOW_W];
+    assign high_raised = bank[c].hold[POWER_W-1:CUT_LOW_W] + saving_inverted[POWER_W-1:CUT_LOW_W] +
+        (POWER_W - CUT_LOW_W)'(1);
+    assign cut_share[c] = {low[CUT_LOW_W] ? high_raised : high_plain, low[CUT_LOW_W-1:0]};
+  end
+
   // Select the share of the latched policy. An inactive core keeps its package
   // share, because its rail share of 0 already holds its budget at its floor price.
   power_t share[NUM_CORES];
@@ -536,7 +567,7 @@ module msk_alloc_share
         POLICY_PRIORITY: value = pkg_sat[c] ? need : (water_core[c] ? filled : '0);
         POLICY_POWER, POLICY_GRADIENT: begin
           if (!room_short) value = (raise_fit[c] && !band) ? bank[c].raise : bank[c].hold;
-          else if (cut_fits) value = cut[c] ? bank[c].hold - bank[c].saving : bank[c].hold;
+          else if (cut_fits) value = cut[c] ? cut_share[c] : bank[c].hold;
           else value = water_share;
         end
         default: value = water_share;
