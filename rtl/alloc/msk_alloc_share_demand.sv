@@ -109,9 +109,9 @@ module msk_alloc_share_demand
   end
 
   // Keep the smaller product, or 0 for a negative remainder, and add its
-  // lower half. The upper half is added
-  // in the next stage, with the shift, because the synthesized adders ripple
-  // and the whole sum misses the cycle at the slow corner.
+  // lower half. The upper half is added in the next stage, with the shift,
+  // because the synthesized adders ripple and the whole sum misses the cycle
+  // at the slow corner.
   localparam int unsigned LOW_W = KEY_PRODUCT_W / 2;
   localparam int unsigned HIGH_W = KEY_PRODUCT_W - LOW_W;
 
