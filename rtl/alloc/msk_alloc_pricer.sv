@@ -54,14 +54,17 @@ module msk_alloc_pricer
   logic [LATENCY-1:0] valid_q;
   logic [TAG_W-1:0] tag_q[LATENCY];
 
-  // Stage 1: operands and frequency and scale reads
+  // Stage 1: operands and table indices
   activity_t s1_activity;
-  freq_t s1_freq;
-  scale_t s1_scale;
+  level_t s1_level;
+  level_t s1_vlevel;
+  logic s1_use_freq;
+  freq_t s1_in_freq;
+  scale_t s1_in_scale;
+  logic [LEAK_VFRAC_W+2:0] s1_in_voffset;
   temp_t s1_temp;
-  logic [LEAK_VFRAC_W+2:0] s1_voffset;
 
-  // Stage 2: frequency-scale product in carry-save form, leakage reads
+  // Stage 2: table reads, carry-save frequency-scale product, leakage reads
   localparam int unsigned FS_PRODUCT_W = FREQ_W + SCALE_W;
   localparam int unsigned FS_SEGMENTS = 4;
   activity_t s2_activity;
@@ -99,6 +102,20 @@ module msk_alloc_pricer
   logic [WEIGHT_LOW_W-1:0] s6_wa_mid, s6_wa_low, s6_wb_mid, s6_wb_low;
   leak_t s7_lvt;
 
+  // Read the frequency, scale and voltage tables one cycle after the issue,
+  // so that no table read follows the lanes' level selects. The tables must
+  // therefore hold for a cycle after the issue, as the leakage grid already
+  // must. Take the window's own scale and voltage with its average frequency.
+  freq_t freq;
+  scale_t scale;
+  logic [LEAK_VFRAC_W+2:0] voff;
+
+  always_comb begin
+    freq  = s1_use_freq ? s1_in_freq : level_freq[s1_level];
+    scale = s1_use_freq ? s1_in_scale : vscale[s1_vlevel];
+    voff  = s1_use_freq ? s1_in_voffset : voffset[s1_vlevel];
+  end
+
   // Multiply the frequency by the scale in carry-save form, and add the two
   // rows by segments in the next stage, because a plain product ends in one
   // long ripple adder. The bits below the scale's fraction and the carry out
@@ -114,8 +131,8 @@ module msk_alloc_pricer
       .RIGHT_W(SCALE_W),
       .PRODUCT_W(FS_PRODUCT_W)
   ) u_fs_multiply (
-      .left (s1_freq),
-      .right(s1_scale),
+      .left (freq),
+      .right(scale),
       .sum  (fs_sum),
       .carry(fs_carry)
   );
@@ -156,12 +173,10 @@ module msk_alloc_pricer
   localparam int unsigned GRID_SLOTS = 1 << GRID_INDEX_W;
 
   logic [2:0] vi, ti;
-  logic [LEAK_VFRAC_W+2:0] voff;
   logic [GRID_INDEX_W-1:0] row0, row1;
   leak_t [GRID_SLOTS-1:0] grid;
 
   always_comb begin
-    voff = s1_voffset;
     vi = voff[LEAK_VFRAC_W+2:LEAK_VFRAC_W];
     ti = s1_temp[TEMP_W-1:LEAK_TFRAC_W];
     row0 = GRID_INDEX_W'(vi) * GRID_INDEX_W'(LEAK_POINTS) + GRID_INDEX_W'(ti);
@@ -189,11 +204,13 @@ module msk_alloc_pricer
   // Datapath
   always_ff @(posedge clk) begin
     s1_activity <= in_activity;
-    s1_freq <= in_use_freq ? in_freq : level_freq[in_level];
-    // Take the window's own scale and voltage with its average frequency
-    s1_scale <= in_use_freq ? in_scale : vscale[in_vlevel];
+    s1_level <= in_level;
+    s1_vlevel <= in_vlevel;
+    s1_use_freq <= in_use_freq;
+    s1_in_freq <= in_freq;
+    s1_in_scale <= in_scale;
+    s1_in_voffset <= in_voffset;
     s1_temp <= in_temp;
-    s1_voffset <= in_use_freq ? in_voffset : voffset[in_vlevel];
 
     s2_activity <= s1_activity;
     s2_fs_sum <= fs_sum;
