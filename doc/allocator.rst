@@ -940,7 +940,11 @@ the round lifted its ``pl`` is the price one voltage level up, which is its
 ``pm`` from before the round. The sums over cores are pipelined adder trees
 with one adder level per cycle, and the fill and trim passes use pipelined
 prefix sums, so no cycle holds more than one carry-propagate add, one multiply
-or one compare-select. The rail voltage search adds the eight prices of each
+or one compare-select. The fill round registers the rail sums of ``dv`` one
+cycle before they align with the package total, and ``du[c] - dv[c]`` of every
+core, so a payer's charge is one add of two registers. The trim pass forms
+``d[c*] - G`` while its prefix sums run, so ``X`` is one add once the package
+sum arrives. The rail voltage search adds the eight prices of each
 candidate on a three-level adder tree behind the pricers and compares the sum
 with ``BR[r] + A[r]`` in the next cycle. Each rail is issued twice per step,
 at ``a`` and in the next cycle at the level ``pick`` falls back to, and the
