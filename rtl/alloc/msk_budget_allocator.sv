@@ -386,7 +386,11 @@ module msk_budget_allocator
   // into the fill pass. The round's voltage steps are valid only from the
   // pass's second cycle, which is the first whose sum the round takes.
   always_ff @(posedge clk) begin
-    for (int r = 0; r < NUM_RAILS; r++) commit_fill[r] <= state == ST_FILL;
+    if (!rst_n) begin
+      commit_fill <= '0;
+    end else begin
+      commit_fill <= {NUM_RAILS{state == ST_FILL}};
+    end
   end
 
   always_comb begin
