@@ -115,6 +115,12 @@ if {$reset_port ne ""} {
 read_sdc $sdc_file
 
 # Build
+# Synthesis sizes the logic against its estimate of the layout, which counts
+# the buffers that layout will add on nets of high fan-out but leaves them out
+# of the netlist, so the netlist timed with ideal clocks can come out slower
+# than the estimate. Aiming at 93% of the period leaves room for those nets.
+# The constraints and every check below still use the full period.
+set_layout_estimate -figures {aim 0.93}
 puts "synth: synthesizing $top on $threads threads"
 synthesize {*}$synth_options
 write_netlist -flat $out_dir/$top.v
