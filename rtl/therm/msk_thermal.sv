@@ -19,7 +19,6 @@ module msk_thermal
 );
 
   localparam int unsigned FILT_W = TEMP_W + TEMP_FILT_FRAC;
-  localparam int unsigned HALF_W = FILT_W / 2;
 
   logic [NUM_CORES-1:0][FILT_W-1:0] filt_q;
   logic [NUM_CORES-1:0][FILT_W-1:0] filt_next;
@@ -43,18 +42,33 @@ module msk_thermal
 
   level_t [NUM_CORES-1:0] cap_q;
 
-  // The synthesized adders ripple, and the shift in front leaves too little
-  // of the cycle for an 18-bit ripple. Add the halves side by side and pick
-  // the upper half by the lower carry.
-  function automatic logic [FILT_W-1:0] split_add(logic [FILT_W-1:0] left, logic [FILT_W-1:0] right,
-                                                  logic carry_in);
-    logic [HALF_W:0] low;
-    logic [FILT_W-HALF_W-1:0] high_no_carry;
-    logic [FILT_W-HALF_W-1:0] high_carry;
-    low = {1'b0, left[HALF_W-1:0]} + {1'b0, right[HALF_W-1:0]} + (HALF_W + 1)'(carry_in);
-    high_no_carry = left[FILT_W-1:HALF_W] + right[FILT_W-1:HALF_W];
-    high_carry = left[FILT_W-1:HALF_W] + right[FILT_W-1:HALF_W] + 1'b1;
-    return {low[HALF_W] ? high_carry : high_no_carry, low[HALF_W-1:0]};
+  // Parallel-prefix adder, written out in gates, because the synthesized
+  // adders ripple and the shift in front leaves too little of the cycle for
+  // an 18-bit ripple
+  function automatic logic [FILT_W-1:0] prefix_add(input logic [FILT_W-1:0] left,
+                                                   input logic [FILT_W-1:0] right,
+                                                   input logic carry_in);
+    logic [FILT_W-1:0] half_sum;
+    logic [FILT_W-1:0] generate_bits;
+    logic [FILT_W-1:0] propagate_bits;
+    half_sum = left ^ right;
+    generate_bits = left & right;
+    propagate_bits = half_sum;
+
+    // Take the carry in as a generate of bit 0
+    generate_bits[0] = generate_bits[0] || (propagate_bits[0] && carry_in);
+
+    // Combine spans of 1, 2, 4, 8 and 16 bits, upper bits first
+    for (int unsigned span = 1; span < FILT_W; span *= 2) begin
+      for (int unsigned index = FILT_W - 1; index >= span; index--) begin
+        generate_bits[index] = generate_bits[index] ||
+            (propagate_bits[index] && generate_bits[index-span]);
+        propagate_bits[index] = propagate_bits[index] && propagate_bits[index-span];
+      end
+    end
+
+    // Sum bit i takes the carry out of bits i-1 down to 0
+    return half_sum ^ {generate_bits[FILT_W-2:0], carry_in};
   endfunction
 
   // Filter update
@@ -82,7 +96,7 @@ module msk_thermal
       if (!sampled_q[c]) begin
         filt_next[c] = target;
       end else begin
-        filt_next[c] = split_add(row_sum, {majority, 1'b0}, !round_up);
+        filt_next[c] = prefix_add(row_sum, {majority, 1'b0}, !round_up);
       end
     end
   end
