@@ -72,8 +72,10 @@ module msk_regs_apb
   logic [APB_DATA_W-1:0] mask_q;
 
   logic capture;
+  logic aligned;
   logic access_error;
   logic obs_read;
+  logic [APB_DATA_W-1:0] read_data;
 
   // Expand strobes
   always_comb begin
@@ -87,9 +89,16 @@ module msk_regs_apb
 
   // Decide the response in the setup cycle
   assign capture = psel && (state_q == APB_IDLE);
-  assign access_error = (paddr[1:0] != 2'b00) || !lookup_hit ||
+  assign aligned = paddr[1:0] == 2'b00;
+  assign access_error = !aligned || !lookup_hit ||
       (pwrite && (!lookup_writable || !pprot[0] || lookup_refused));
-  assign obs_read = !access_error && !pwrite && lookup_slow;
+
+  // Every slow source hits, so a slow read is never refused
+  assign obs_read = aligned && !pwrite && lookup_slow;
+
+  // Take the read data past the hit check, because the lookup returns zero
+  // wherever no register hits. The late hit then sets PSLVERR only.
+  assign read_data = (pwrite || !aligned) ? '0 : lookup_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,9 +127,9 @@ module msk_regs_apb
               state_q <= APB_RESP;
               ready_q <= 1'b1;
               error_q <= access_error;
-              rdata_q <= (pwrite || access_error) ? '0 : lookup_rdata;
+              rdata_q <= read_data;
               commit_q <= pwrite && !access_error;
-              loop_refused_q <= pwrite && pprot[0] && (paddr[1:0] == 2'b00) && lookup_loop_refused;
+              loop_refused_q <= pwrite && pprot[0] && aligned && lookup_loop_refused;
             end
           end
         end

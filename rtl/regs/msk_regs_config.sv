@@ -226,52 +226,51 @@ module msk_regs_config
 
   // Read a register image by word address. The images come in as an argument
   // so that a continuous assignment of the result follows every register.
+  // Every word is decoded on its own and the hits are ORed, because the
+  // decodes never overlap and a priority chain is too slow for the port.
   function automatic logic [APB_DATA_W:0] image(input logic [WORD_W-1:0] word,
                                                 input images_t state);
     logic [RAIL_INDEX_W-1:0] rail;
     logic [LIMIT_INDEX_W-1:0] limit;
     logic [CLASS_INDEX_W-1:0] class_word;
     level_t level;
+    logic [APB_DATA_W:0] result;
     rail = word[RAIL_INDEX_W-1:0];
     limit = word[LIMIT_INDEX_W-1:0];
     class_word = word[CLASS_INDEX_W-1:0];
     level = word[LEVEL_W-1:0];
-    case (word)
-      W_CTRL: return {1'b1, state.ctrl};
-      W_STATUS: return {1'b1, state.status};
-      W_THERM_FILTER: return {1'b1, state.therm_filter};
-      W_THERM_TRIP: return {1'b1, state.therm_trip};
-      W_THERM_CRIT: return {1'b1, state.therm_crit};
-      W_THERM_HOT: return {1'b1, state.therm_hot};
-      W_CAP_PKG_LIMIT: return {1'b1, state.cap_pkg_limit};
-      W_CAP_THERM_LIMIT: return {1'b1, state.cap_therm_limit};
-      W_CAP_PKG_GAIN: return {1'b1, state.cap_pkg_gain};
-      W_CAP_RAIL_GAIN: return {1'b1, state.cap_rail_gain};
-      W_CAP_THERM_GAIN: return {1'b1, state.cap_therm_gain};
-      W_CAP_PKG_MAX: return {1'b1, state.cap_pkg_max};
-      W_CAP_RAIL_MAX: return {1'b1, state.cap_rail_max};
-      W_CAP_CORE_MAX: return {1'b1, state.cap_core_max};
-      W_ALLOC_WAKE: return {1'b1, state.alloc_wake};
-      W_ALLOC_MIN: return {1'b1, state.alloc_min};
-      W_SEQ_SLEW: return {1'b1, state.seq_slew};
-      W_SEQ_SETTLE: return {1'b1, state.seq_settle};
-      W_SEQ_VREG_TIMEOUT: return {1'b1, state.seq_vreg_timeout};
-      W_SEQ_CLK_TIMEOUT: return {1'b1, state.seq_clk_timeout};
-      W_POL_COUNT: return {1'b1, state.pol_count};
-      W_POL_HYBRID: return {1'b1, state.pol_hybrid};
-      default: begin
-        if (rail_array(word)) begin
-          return {1'b1, state.rail_limit[rail]};
-        end else if (limit_array(word)) begin
-          return {1'b1, state.sw_limit[limit]};
-        end else if (op_array(word)) begin
-          return {1'b1, state.op_point[level]};
-        end else if (class_array(word)) begin
-          return {1'b1, state.pol_class[class_word]};
-        end
-        return '0;
-      end
-    endcase
+    result = '0;
+
+    // Single words
+    if (word == W_CTRL) result |= {1'b1, state.ctrl};
+    if (word == W_STATUS) result |= {1'b1, state.status};
+    if (word == W_THERM_FILTER) result |= {1'b1, state.therm_filter};
+    if (word == W_THERM_TRIP) result |= {1'b1, state.therm_trip};
+    if (word == W_THERM_CRIT) result |= {1'b1, state.therm_crit};
+    if (word == W_THERM_HOT) result |= {1'b1, state.therm_hot};
+    if (word == W_CAP_PKG_LIMIT) result |= {1'b1, state.cap_pkg_limit};
+    if (word == W_CAP_THERM_LIMIT) result |= {1'b1, state.cap_therm_limit};
+    if (word == W_CAP_PKG_GAIN) result |= {1'b1, state.cap_pkg_gain};
+    if (word == W_CAP_RAIL_GAIN) result |= {1'b1, state.cap_rail_gain};
+    if (word == W_CAP_THERM_GAIN) result |= {1'b1, state.cap_therm_gain};
+    if (word == W_CAP_PKG_MAX) result |= {1'b1, state.cap_pkg_max};
+    if (word == W_CAP_RAIL_MAX) result |= {1'b1, state.cap_rail_max};
+    if (word == W_CAP_CORE_MAX) result |= {1'b1, state.cap_core_max};
+    if (word == W_ALLOC_WAKE) result |= {1'b1, state.alloc_wake};
+    if (word == W_ALLOC_MIN) result |= {1'b1, state.alloc_min};
+    if (word == W_SEQ_SLEW) result |= {1'b1, state.seq_slew};
+    if (word == W_SEQ_SETTLE) result |= {1'b1, state.seq_settle};
+    if (word == W_SEQ_VREG_TIMEOUT) result |= {1'b1, state.seq_vreg_timeout};
+    if (word == W_SEQ_CLK_TIMEOUT) result |= {1'b1, state.seq_clk_timeout};
+    if (word == W_POL_COUNT) result |= {1'b1, state.pol_count};
+    if (word == W_POL_HYBRID) result |= {1'b1, state.pol_hybrid};
+
+    // Arrays
+    if (rail_array(word)) result |= {1'b1, state.rail_limit[rail]};
+    if (limit_array(word)) result |= {1'b1, state.sw_limit[limit]};
+    if (op_array(word)) result |= {1'b1, state.op_point[level]};
+    if (class_array(word)) result |= {1'b1, state.pol_class[class_word]};
+    return result;
   endfunction
 
   assign {lookup_hit, lookup_rdata} = image(lookup_word, images);

@@ -169,73 +169,110 @@ module msk_regs_status
   assign build_image  = {8'(NUM_LEVELS), 8'(NUM_EVENTS), 8'(NUM_RAILS), 8'(NUM_CORES)};
 
   // Read in the setup cycle
+  // Every word is decoded on its own and the hits are ORed, because the
+  // decodes never overlap and a priority chain is too slow for the port.
   always_comb begin
-    lookup_hit = 1'b1;
-    lookup_writable = 1'b1;
+    lookup_hit = 1'b0;
+    lookup_writable = 1'b0;
     lookup_rdata = '0;
-    case (lookup_word)
-      W_ID: begin
-        lookup_rdata = {ID_MAGIC, ID_VERSION};
-        lookup_writable = 1'b0;
-      end
-      W_BUILD: begin
-        lookup_rdata = build_image;
-        lookup_writable = 1'b0;
-      end
-      W_WINDOW_COUNT: begin
-        lookup_rdata = window_count_q;
-        lookup_writable = 1'b0;
-      end
-      W_PERIOD_COUNT: begin
-        lookup_rdata = period_count_q;
-        lookup_writable = 1'b0;
-      end
-      W_PKG_POWER: begin
-        lookup_rdata = APB_DATA_W'(pkg_power);
-        lookup_writable = 1'b0;
-      end
-      W_PKG_GRANT: begin
-        lookup_rdata = APB_DATA_W'(budget.pkg_grant);
-        lookup_writable = 1'b0;
-      end
-      W_CAP_PKG_DELTA: begin
-        lookup_rdata = APB_DATA_W'(pkg_delta_q);
-        lookup_writable = 1'b0;
-      end
-      W_CAP_PKG_TRIM: begin
-        lookup_rdata = APB_DATA_W'(budget.pkg_trim);
-        lookup_writable = 1'b0;
-      end
-      W_IRQ_STATUS:   lookup_rdata = APB_DATA_W'(irq_status);
-      W_IRQ_ENABLE:   lookup_rdata = APB_DATA_W'(irq_enable_q);
-      W_RAIL_FLOORED: lookup_rdata = APB_DATA_W'(rail_floored_q);
-      W_RM_OVERFLOW:  lookup_rdata = APB_DATA_W'(rm_overflow_q);
-      W_VREG_FAULT: begin
-        lookup_rdata[NUM_RAILS-1:0] = status.vreg_timeout;
-        lookup_rdata[STRAY_LSB+:NUM_RAILS] = status.vreg_stray;
-      end
-      default: begin
-        if (core_array(lookup_word, W_TRIP)) begin
-          lookup_rdata = trip_words[{lookup_index, 5'd0}+:32];
-        end else if (core_array(lookup_word, W_THERM_FLOORED)) begin
-          lookup_rdata = therm_floored_words[{lookup_index, 5'd0}+:32];
-        end else if (core_array(lookup_word, W_CLK_TIMEOUT)) begin
-          lookup_rdata = clk_timeout_words[{lookup_index, 5'd0}+:32];
-        end else if (core_array(lookup_word, W_CLK_STRAY)) begin
-          lookup_rdata = clk_stray_words[{lookup_index, 5'd0}+:32];
-        end else if (core_array(lookup_word, W_DROOP_STATUS)) begin
-          lookup_rdata = droop_words[{lookup_index, 5'd0}+:32];
-        end else if (core_array(lookup_word, W_IDLE_FAULT)) begin
-          lookup_rdata = idle_fault_words[{lookup_index, 5'd0}+:32];
-        end else if (rail_array(lookup_word)) begin
-          lookup_rdata = APB_DATA_W'(rail_delta_q[lookup_rail]);
-          lookup_writable = 1'b0;
-        end else begin
-          lookup_hit = 1'b0;
-          lookup_writable = 1'b0;
-        end
-      end
-    endcase
+
+    // Read-only words
+    if (lookup_word == W_ID) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= {ID_MAGIC, ID_VERSION};
+    end
+    if (lookup_word == W_BUILD) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= build_image;
+    end
+    if (lookup_word == W_WINDOW_COUNT) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= window_count_q;
+    end
+    if (lookup_word == W_PERIOD_COUNT) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= period_count_q;
+    end
+    if (lookup_word == W_PKG_POWER) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(pkg_power);
+    end
+    if (lookup_word == W_PKG_GRANT) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(budget.pkg_grant);
+    end
+    if (lookup_word == W_CAP_PKG_DELTA) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(pkg_delta_q);
+    end
+    if (lookup_word == W_CAP_PKG_TRIM) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(budget.pkg_trim);
+    end
+    if (rail_array(lookup_word)) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(rail_delta_q[lookup_rail]);
+    end
+
+    // Writable words
+    if (lookup_word == W_IRQ_STATUS) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= APB_DATA_W'(irq_status);
+    end
+    if (lookup_word == W_IRQ_ENABLE) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= APB_DATA_W'(irq_enable_q);
+    end
+    if (lookup_word == W_RAIL_FLOORED) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= APB_DATA_W'(rail_floored_q);
+    end
+    if (lookup_word == W_RM_OVERFLOW) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= APB_DATA_W'(rm_overflow_q);
+    end
+    if (lookup_word == W_VREG_FAULT) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata[NUM_RAILS-1:0] |= status.vreg_timeout;
+      lookup_rdata[STRAY_LSB+:NUM_RAILS] |= status.vreg_stray;
+    end
+
+    // Per-core words
+    if (core_array(lookup_word, W_TRIP)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= trip_words[{lookup_index, 5'd0}+:32];
+    end
+    if (core_array(lookup_word, W_THERM_FLOORED)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= therm_floored_words[{lookup_index, 5'd0}+:32];
+    end
+    if (core_array(lookup_word, W_CLK_TIMEOUT)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= clk_timeout_words[{lookup_index, 5'd0}+:32];
+    end
+    if (core_array(lookup_word, W_CLK_STRAY)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= clk_stray_words[{lookup_index, 5'd0}+:32];
+    end
+    if (core_array(lookup_word, W_DROOP_STATUS)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= droop_words[{lookup_index, 5'd0}+:32];
+    end
+    if (core_array(lookup_word, W_IDLE_FAULT)) begin
+      lookup_hit = 1'b1;
+      lookup_writable = 1'b1;
+      lookup_rdata |= idle_fault_words[{lookup_index, 5'd0}+:32];
+    end
   end
 
   // Bits written with 1, padding bits of the small build stay unused

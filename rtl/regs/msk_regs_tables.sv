@@ -91,22 +91,31 @@ module msk_regs_tables
     leak_view[LEAK_ENTRIES-1:0] = leak_q[shadow];
   end
 
+  // Decode every table on its own and OR the hits, because the decodes never
+  // overlap and a priority chain is too slow for the port
   always_comb begin
-    lookup_hit   = 1'b1;
+    lookup_hit   = 1'b0;
     lookup_rdata = '0;
     if (lookup_word == W_TABLE_CTRL) begin
-      lookup_rdata[SWAP_PENDING_LSB]   = pending_q;
-      lookup_rdata[SWAP_PENDING_LSB+1] = active_q;
-    end else if (lookup_word == W_EST_RET_FRAC) begin
-      lookup_rdata = APB_DATA_W'(ret_frac_q[shadow]);
-    end else if (coef_array(lookup_word)) begin
-      lookup_rdata = APB_DATA_W'(coef_view[lookup_event]);
-    end else if (freq_array(lookup_word)) begin
-      lookup_rdata = APB_DATA_W'(freq_q[shadow][lookup_level]);
-    end else if (leak_array(lookup_word)) begin
-      lookup_rdata = APB_DATA_W'(leak_view[leak_index(lookup_word)]);
-    end else begin
-      lookup_hit = 1'b0;
+      lookup_hit = 1'b1;
+      lookup_rdata[SWAP_PENDING_LSB] |= pending_q;
+      lookup_rdata[SWAP_PENDING_LSB+1] |= active_q;
+    end
+    if (lookup_word == W_EST_RET_FRAC) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(ret_frac_q[shadow]);
+    end
+    if (coef_array(lookup_word)) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(coef_view[lookup_event]);
+    end
+    if (freq_array(lookup_word)) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(freq_q[shadow][lookup_level]);
+    end
+    if (leak_array(lookup_word)) begin
+      lookup_hit = 1'b1;
+      lookup_rdata |= APB_DATA_W'(leak_view[leak_index(lookup_word)]);
     end
   end
 

@@ -145,39 +145,40 @@ module msk_regs_units
   // verilator lint_on UNUSEDSIGNAL
 
   // Read a register image by word address, with a hit bit on top
+  // Every word is decoded on its own and the hits are ORed, because the
+  // decodes never overlap and a priority chain is too slow for the port.
   function automatic logic [APB_DATA_W:0] image(input logic [WORD_W-1:0] word,
                                                 input images_t state);
     logic [RAIL_INDEX_W-1:0] rail;
     logic [TERM_INDEX_W-1:0] term;
     level_t level;
+    logic [APB_DATA_W:0] result;
     rail  = word[TERM_INDEX_W+:RAIL_INDEX_W];
     term  = word[TERM_INDEX_W-1:0];
     level = word[LEVEL_W-1:0];
-    case (word)
-      W_RM_HORIZON: return {1'b1, state.rm_horizon};
-      W_RM_CTRL: return {1'b1, state.rm_ctrl};
-      W_DROOP_STRETCH: return {1'b1, state.droop_stretch};
-      W_DROOP_THROTTLE: return {1'b1, state.droop_throttle};
-      W_DROOP_PERSIST: return {1'b1, state.droop_persist};
-      W_DROOP_RELEASE: return {1'b1, state.droop_release};
-      W_RAMP_CONCURRENT: return {1'b1, state.ramp_concurrent};
-      W_RAMP_BUCKET: return {1'b1, state.ramp_bucket};
-      W_RAMP_REFILL: return {1'b1, state.ramp_refill};
-      W_RAMP_TIME: return {1'b1, state.ramp_time};
-      W_RAMP_AGE: return {1'b1, state.ramp_age};
-      W_IDLE_TIMEOUT: return {1'b1, state.idle_timeout};
-      W_IDLE_WAKE: return {1'b1, state.idle_wake};
-      W_TEL_CTRL: return {1'b1, APB_DATA_W'(0)};
-      W_TEL_SCALE: return {1'b1, state.tel_scale};
-      default: begin
-        if (coef_array(word)) begin
-          return {1'b1, state.rm_coef[rail][term]};
-        end else if (step_array(word)) begin
-          return {1'b1, state.ramp_step[level]};
-        end
-        return '0;
-      end
-    endcase
+    result = '0;
+
+    // Single words
+    if (word == W_RM_HORIZON) result |= {1'b1, state.rm_horizon};
+    if (word == W_RM_CTRL) result |= {1'b1, state.rm_ctrl};
+    if (word == W_DROOP_STRETCH) result |= {1'b1, state.droop_stretch};
+    if (word == W_DROOP_THROTTLE) result |= {1'b1, state.droop_throttle};
+    if (word == W_DROOP_PERSIST) result |= {1'b1, state.droop_persist};
+    if (word == W_DROOP_RELEASE) result |= {1'b1, state.droop_release};
+    if (word == W_RAMP_CONCURRENT) result |= {1'b1, state.ramp_concurrent};
+    if (word == W_RAMP_BUCKET) result |= {1'b1, state.ramp_bucket};
+    if (word == W_RAMP_REFILL) result |= {1'b1, state.ramp_refill};
+    if (word == W_RAMP_TIME) result |= {1'b1, state.ramp_time};
+    if (word == W_RAMP_AGE) result |= {1'b1, state.ramp_age};
+    if (word == W_IDLE_TIMEOUT) result |= {1'b1, state.idle_timeout};
+    if (word == W_IDLE_WAKE) result |= {1'b1, state.idle_wake};
+    if (word == W_TEL_CTRL) result |= {1'b1, APB_DATA_W'(0)};
+    if (word == W_TEL_SCALE) result |= {1'b1, state.tel_scale};
+
+    // Arrays
+    if (coef_array(word)) result |= {1'b1, state.rm_coef[rail][term]};
+    if (step_array(word)) result |= {1'b1, state.ramp_step[level]};
+    return result;
   endfunction
 
   assign {lookup_hit, lookup_rdata} = image(lookup_word, images);
