@@ -159,11 +159,46 @@ module msk_alloc_round
     );
   end
 
+  // Subtract the settled sums from the budgets in carry-select form, because
+  // the sums arrive over long wires from the shared tree
+  logic [SLACK_W-1:0] pkg_slack_next;
+  logic [SLACK_W-1:0] rail_slack_next[NUM_RAILS];
+
+  // The carries out of the modulo differences are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic pkg_slack_carry;
+  logic [NUM_RAILS-1:0] rail_slack_carry;
+  // verilator lint_on UNUSEDSIGNAL
+
+  msk_select_add #(
+      .WIDTH(SLACK_W),
+      .SEGMENTS(3)
+  ) u_pkg_slack (
+      .left({1'b0, grant}),
+      .right(~SLACK_W'(price_total)),
+      .carry_in(1'b1),
+      .sum(pkg_slack_next),
+      .carry_out(pkg_slack_carry)
+  );
+
+  for (genvar r = 0; r < NUM_RAILS; r++) begin : g_rail_slack
+    msk_select_add #(
+        .WIDTH(SLACK_W),
+        .SEGMENTS(3)
+    ) u_add (
+        .left({1'b0, rail_budget[r]}),
+        .right(~SLACK_W'(price_rail[r])),
+        .carry_in(1'b1),
+        .sum(rail_slack_next[r]),
+        .carry_out(rail_slack_carry[r])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (capture) begin
-      pkg_slack <= $signed({1'b0, grant}) - $signed(SLACK_W'(price_total));
+      pkg_slack <= $signed(pkg_slack_next);
       for (int r = 0; r < NUM_RAILS; r++) begin
-        rail_slack[r] <= $signed({1'b0, rail_budget[r]}) - $signed(SLACK_W'(price_rail[r]));
+        rail_slack[r] <= $signed(rail_slack_next[r]);
       end
       for (int c = 0; c < NUM_CORES; c++) begin
         payer_cost[c] <= payer_cost_next[c];
