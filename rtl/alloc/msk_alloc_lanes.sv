@@ -14,6 +14,8 @@ module msk_alloc_lanes
     input logic pass_issue,
     input pass_e pass_kind,
     input logic [GROUP_W-1:0] pass_group,
+    input pass_e pass_kind_next,
+    input logic [GROUP_W-1:0] pass_group_next,
     input logic search_start,
     input logic volt_plan,
     input logic level_clip,
@@ -101,6 +103,22 @@ module msk_alloc_lanes
   power_t price_out[PER_RAIL][PRICERS];
 
   for (genvar j = 0; j < PER_RAIL; j++) begin : g_lane
+    // Keep a copy of the pass kind and rail in every lane, taken a cycle ahead,
+    // so that each lane's operand selects start from its own registers. They
+    // are kept apart because synthesis joins equal registers.
+    (* keep *) pass_e lane_kind;
+    (* keep *) logic [GROUP_W-1:0] lane_group;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_kind  <= PASS_FLOOR;
+        lane_group <= '0;
+      end else begin
+        lane_kind  <= pass_kind_next;
+        lane_group <= pass_group_next;
+      end
+    end
+
     for (genvar k = 0; k < PRICERS; k++) begin : g_pricer
       level_t in_level;
       level_t in_vlevel;
@@ -110,29 +128,29 @@ module msk_alloc_lanes
       logic [GROUP_W-1:0] rail;
 
       always_comb begin
-        core = CORE_W'(int'(pass_group) * PER_RAIL + j);
-        rail = pass_group;
+        core = CORE_W'(int'(lane_group) * PER_RAIL + j);
+        rail = lane_group;
         in_level = '0;
         in_vlevel = '0;
         in_freq = '0;
         in_use_freq = 1'b0;
-        unique case (pass_kind)
+        unique case (lane_kind)
           PASS_FLOOR: begin
             in_level  = floor_l[core];
             in_vlevel = kfloor[rail];
           end
           PASS_OWN_COARSE, PASS_OWN_FINE: begin
-            in_level  = clip_level(candidate(lo[core], pass_kind, k));
+            in_level  = clip_level(candidate(lo[core], lane_kind, k));
             in_vlevel = max_level(in_level, present_shares ? kown[rail] : kfloor[rail]);
           end
           // Price every core of the rail at a candidate rail voltage
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
-            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_vlevel = clip_level(candidate(krail[rail], lane_kind, k));
             in_level  = min_level(lo[core], in_vlevel);
           end
           // Price the same cores one level down, where their floor allows
           PASS_RAIL_COARSE_LOW, PASS_RAIL_FINE_LOW: begin
-            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_vlevel = clip_level(candidate(krail[rail], lane_kind, k));
             in_level  = min_level(lo[core], in_vlevel);
             if (in_level > floor_l[core]) in_level = in_level - 1'b1;
           end
@@ -378,6 +396,24 @@ module msk_alloc_lanes
     end
   end
 
+  // Decode the rail of each fit a cycle ahead, one bit per rail, and check
+  // every rail's candidates against its plan, so that the rail search's
+  // selects and write enables start from registers
+  logic [NUM_RAILS-1:0] fit_rail;
+  logic [PRICERS-1:0] rail_in_plan[NUM_RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NUM_RAILS; r++) fit_rail[r] <= (fit_group[LOCAL_W-1] == GROUP_W'(r));
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAILS; r++) begin
+      for (int k = 0; k < PRICERS; k++) begin
+        rail_in_plan[r][k] = candidate(krail[r], fit_kind[LOCAL_W], k) <= (LEVEL_W + 1)'(kplan[r]);
+      end
+    end
+  end
+
   // Plan each rail's voltage from its floor and the own levels of its cores
   // that set it, and start the rail search at the floor. A core priced at
   // wake activity can afford a high level at its own voltage, so it sets the
@@ -399,22 +435,41 @@ module msk_alloc_lanes
       end
       budget_all <= budget_total;
     end else if (fit_valid[LOCAL_W]) begin
-      automatic logic [GROUP_W-1:0] r = fit_group[LOCAL_W];
-      automatic level_t next = krail[r];
+      automatic level_t volt = '0;
+      automatic logic [PRICERS-1:0] in_plan = '0;
+      automatic logic [SPARE_W-1:0] allowed = '0;
+      automatic level_t next;
       automatic logic taken = 1'b0;
       automatic logic [1:0] best = 2'd0;
+
+      // Select the fitted rail's voltage, plan checks and allowance
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (fit_rail[r]) begin
+          volt = volt | krail[r];
+          in_plan = in_plan | rail_in_plan[r];
+          allowed = allowed | rail_allowed[r];
+        end
+      end
+
+      // Take the highest candidate that fits
+      next = volt;
       for (int k = 0; k < PRICERS; k++) begin
-        automatic logic [LEVEL_W:0] cand = candidate(krail[r], fit_kind[LOCAL_W], k);
-        if (cand <= (LEVEL_W + 1)'(kplan[r]) && fit_cool[LOCAL_W][k][0] &&
-            SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r]) begin
-          next = cand[LEVEL_W-1:0];
+        if (in_plan[k] && fit_cool[LOCAL_W][k][0] &&
+            SPARE_W'(fit_sum[LOCAL_W][k][0]) <= allowed) begin
+          next = level_t'(candidate(volt, fit_kind[LOCAL_W], k));
           taken = 1'b1;
           best = 2'(k);
         end
       end
-      krail[r] <= next;
-      if (taken) begin
-        for (int j = 0; j < PER_RAIL; j++) rail_pick[r*PER_RAIL+j] <= fit_level[LOCAL_W][best][j];
+
+      // Write the rail's voltage and its cores' levels
+      for (int r = 0; r < NUM_RAILS; r++) begin
+        if (fit_rail[r]) begin
+          krail[r] <= next;
+          if (taken) begin
+            for (int j = 0; j < PER_RAIL; j++) rail_pick[r*PER_RAIL+j] <= fit_level[LOCAL_W][best][j];
+          end
+        end
       end
     end
   end

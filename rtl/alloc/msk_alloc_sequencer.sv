@@ -26,7 +26,9 @@ module msk_alloc_sequencer
     output logic [CORE_W-1:0] rot,
     output logic pass_issue,
     output pass_e pass_kind,
-    output logic [GROUP_W-1:0] pass_group
+    output logic [GROUP_W-1:0] pass_group,
+    output pass_e pass_kind_next,
+    output logic [GROUP_W-1:0] pass_group_next
 );
 
   localparam int unsigned PER_RAIL = NUM_CORES / NUM_RAILS;
@@ -189,47 +191,78 @@ module msk_alloc_sequencer
   end
 
   // Price passes: one rail's cores per cycle
-  always_comb begin
+  typedef struct packed {
+    logic issue;
+    pass_e kind;
+    logic [GROUP_W-1:0] group;
+  } pass_plan_t;
+
+  function automatic pass_plan_t plan_pass(state_e at_state, logic [STEP_W-1:0] at_step);
+    automatic pass_plan_t plan;
     automatic logic issuing = 1'b1;
     automatic logic twice = 1'b0;
     automatic logic [STEP_W-1:0] first = '0;
     automatic logic [STEP_W-1:0] count = STEP_W'(NUM_RAILS);
-    pass_kind = PASS_FLOOR;
-    unique case (state)
-      ST_PRED: pass_kind = PASS_PRED;
-      ST_FLOOR: pass_kind = PASS_FLOOR;
-      ST_OWN_COARSE: pass_kind = PASS_OWN_COARSE;
-      ST_OWN_FINE: pass_kind = PASS_OWN_FINE;
+    plan.kind = PASS_FLOOR;
+    unique case (at_state)
+      ST_PRED: plan.kind = PASS_PRED;
+      ST_FLOOR: plan.kind = PASS_FLOOR;
+      ST_OWN_COARSE: plan.kind = PASS_OWN_COARSE;
+      ST_OWN_FINE: plan.kind = PASS_OWN_FINE;
       // Issue every rail twice, at its candidate levels and one level down
       ST_RAIL_COARSE: begin
-        pass_kind = step[0] ? PASS_RAIL_COARSE_LOW : PASS_RAIL_COARSE;
+        plan.kind = at_step[0] ? PASS_RAIL_COARSE_LOW : PASS_RAIL_COARSE;
         twice = 1'b1;
         count = STEP_W'(2 * NUM_RAILS);
       end
       ST_RAIL_FINE: begin
-        pass_kind = step[0] ? PASS_RAIL_FINE_LOW : PASS_RAIL_FINE;
+        plan.kind = at_step[0] ? PASS_RAIL_FINE_LOW : PASS_RAIL_FINE;
         twice = 1'b1;
         count = STEP_W'(2 * NUM_RAILS);
       end
       // Price the trim candidates right behind the fill candidates
       ST_FINAL: begin
-        pass_kind = (step < STEP_W'(NUM_RAILS)) ? PASS_FINAL : PASS_TRIM;
+        plan.kind = (at_step < STEP_W'(NUM_RAILS)) ? PASS_FINAL : PASS_TRIM;
         count = STEP_W'(2 * NUM_RAILS);
       end
       // Two sweeps after the lead cycles that form the levels
       ST_DEMAND: begin
-        pass_kind = (step < STEP_W'(DEMAND_LEAD + NUM_RAILS)) ? PASS_DEMAND_FIRST :
+        plan.kind = (at_step < STEP_W'(DEMAND_LEAD + NUM_RAILS)) ? PASS_DEMAND_FIRST :
             PASS_DEMAND_SECOND;
         first = STEP_W'(DEMAND_LEAD);
         count = STEP_W'(2 * NUM_RAILS);
       end
       default: issuing = 1'b0;
     endcase
-    pass_issue = 1'b0;
-    if (issuing && step >= first && step < first + count) begin
-      pass_issue = 1'b1;
+    plan.issue = 1'b0;
+    if (issuing && at_step >= first && at_step < first + count) begin
+      plan.issue = 1'b1;
     end
-    pass_group = (NUM_RAILS == 1) ? '0 : twice ? GROUP_W'(step >> 1) : GROUP_W'(step - first);
+    plan.group = (NUM_RAILS == 1) ? '0 : twice ? GROUP_W'(at_step >> 1) :
+        GROUP_W'(at_step - first);
+    return plan;
+  endfunction
+
+  // Plan each pass a cycle ahead from the next state and step, and hold it in
+  // registers, so that the lanes' operand selects start from registers
+  logic [STEP_W-1:0] step_next;
+  pass_plan_t pass_next;
+
+  assign step_next = (state == ST_IDLE || state_next != state) ? '0 : step + 1'b1;
+  assign pass_next = plan_pass(state_next, step_next);
+  assign pass_kind_next = pass_next.kind;
+  assign pass_group_next = pass_next.group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_issue <= 1'b0;
+      pass_kind  <= PASS_FLOOR;
+      pass_group <= '0;
+    end else begin
+      pass_issue <= pass_next.issue;
+      pass_kind  <= pass_next.kind;
+      pass_group <= pass_next.group;
+    end
   end
 
 endmodule

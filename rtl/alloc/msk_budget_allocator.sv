@@ -134,6 +134,8 @@ module msk_budget_allocator
   logic pass_issue;
   pass_e pass_kind;
   logic [GROUP_W-1:0] pass_group;
+  pass_e pass_kind_next;
+  logic [GROUP_W-1:0] pass_group_next;
 
   msk_alloc_sequencer #(
       .NUM_CORES(NUM_CORES),
@@ -155,7 +157,9 @@ module msk_budget_allocator
       .rot(rot),
       .pass_issue(pass_issue),
       .pass_kind(pass_kind),
-      .pass_group(pass_group)
+      .pass_group(pass_group),
+      .pass_kind_next(pass_kind_next),
+      .pass_group_next(pass_group_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -272,6 +276,8 @@ module msk_budget_allocator
       .pass_issue(pass_issue),
       .pass_kind(pass_kind),
       .pass_group(pass_group),
+      .pass_kind_next(pass_kind_next),
+      .pass_group_next(pass_group_next),
       .search_start(search_start),
       .volt_plan(volt_plan),
       .level_clip(level_clip),
