@@ -932,7 +932,9 @@ allocation runs.
 
 Prices come from 24 price pipelines (three candidates for each of the eight
 cores of one rail) with a latency of 8 cycles. Each pass over the cores issues
-one rail per cycle. The trim prices are taken at the levels and rail voltages
+one rail per cycle. The kind and rail of each issue are planned a cycle ahead,
+and every lane holds its own copy of them, so the level selects in front of
+the pipelines start from registers. The trim prices are taken at the levels and rail voltages
 before the fill round and are issued right behind the fill prices, so the trim
 pricing costs no cycle. They are the prices the trim pass needs, because a
 core that can be lowered was not raised by the fill round, and on a rail that
