@@ -397,10 +397,11 @@ module msk_alloc_lanes
   end
 
   // Decode the rail of each fit a cycle ahead, one bit per rail, and check
-  // every rail's candidates against its plan, so that the rail search's
-  // selects and write enables start from registers
+  // the candidates against every rail's plan and allowance, so that the rail
+  // search's selects and write enables start from registers
   logic [NUM_RAILS-1:0] fit_rail;
   logic [PRICERS-1:0] rail_in_plan[NUM_RAILS];
+  logic [PRICERS-1:0] rail_in_allowance[NUM_RAILS];
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) fit_rail[r] <= (fit_group[LOCAL_W-1] == GROUP_W'(r));
@@ -410,6 +411,7 @@ module msk_alloc_lanes
     for (int r = 0; r < NUM_RAILS; r++) begin
       for (int k = 0; k < PRICERS; k++) begin
         rail_in_plan[r][k] = candidate(krail[r], fit_kind[LOCAL_W], k) <= (LEVEL_W + 1)'(kplan[r]);
+        rail_in_allowance[r][k] = SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r];
       end
     end
   end
@@ -437,25 +439,24 @@ module msk_alloc_lanes
     end else if (fit_valid[LOCAL_W]) begin
       automatic level_t volt = '0;
       automatic logic [PRICERS-1:0] in_plan = '0;
-      automatic logic [SPARE_W-1:0] allowed = '0;
+      automatic logic [PRICERS-1:0] in_allowance = '0;
       automatic level_t next;
       automatic logic taken = 1'b0;
       automatic logic [1:0] best = 2'd0;
 
-      // Select the fitted rail's voltage, plan checks and allowance
+      // Select the fitted rail's voltage and checks
       for (int r = 0; r < NUM_RAILS; r++) begin
         if (fit_rail[r]) begin
           volt = volt | krail[r];
           in_plan = in_plan | rail_in_plan[r];
-          allowed = allowed | rail_allowed[r];
+          in_allowance = in_allowance | rail_in_allowance[r];
         end
       end
 
       // Take the highest candidate that fits
       next = volt;
       for (int k = 0; k < PRICERS; k++) begin
-        if (in_plan[k] && fit_cool[LOCAL_W][k][0] &&
-            SPARE_W'(fit_sum[LOCAL_W][k][0]) <= allowed) begin
+        if (in_plan[k] && fit_cool[LOCAL_W][k][0] && in_allowance[k]) begin
           next = level_t'(candidate(volt, fit_kind[LOCAL_W], k));
           taken = 1'b1;
           best = 2'(k);
