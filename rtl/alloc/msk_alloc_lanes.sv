@@ -396,26 +396,6 @@ module msk_alloc_lanes
     end
   end
 
-  // Decode the rail of each fit a cycle ahead, one bit per rail, and check
-  // the candidates against every rail's plan and allowance, so that the rail
-  // search's selects and write enables start from registers
-  logic [NUM_RAILS-1:0] fit_rail;
-  logic [PRICERS-1:0] rail_in_plan[NUM_RAILS];
-  logic [PRICERS-1:0] rail_in_allowance[NUM_RAILS];
-
-  always_ff @(posedge clk) begin
-    for (int r = 0; r < NUM_RAILS; r++) fit_rail[r] <= (fit_group[LOCAL_W-1] == GROUP_W'(r));
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_RAILS; r++) begin
-      for (int k = 0; k < PRICERS; k++) begin
-        rail_in_plan[r][k] = candidate(krail[r], fit_kind[LOCAL_W], k) <= (LEVEL_W + 1)'(kplan[r]);
-        rail_in_allowance[r][k] = SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r];
-      end
-    end
-  end
-
   // Plan each rail's voltage from its floor and the own levels of its cores
   // that set it, and start the rail search at the floor. A core priced at
   // wake activity can afford a high level at its own voltage, so it sets the
@@ -437,40 +417,22 @@ module msk_alloc_lanes
       end
       budget_all <= budget_total;
     end else if (fit_valid[LOCAL_W]) begin
-      automatic level_t volt = '0;
-      automatic logic [PRICERS-1:0] in_plan = '0;
-      automatic logic [PRICERS-1:0] in_allowance = '0;
-      automatic level_t next;
+      automatic logic [GROUP_W-1:0] r = fit_group[LOCAL_W];
+      automatic level_t next = krail[r];
       automatic logic taken = 1'b0;
       automatic logic [1:0] best = 2'd0;
-
-      // Select the fitted rail's voltage and checks
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        if (fit_rail[r]) begin
-          volt = volt | krail[r];
-          in_plan = in_plan | rail_in_plan[r];
-          in_allowance = in_allowance | rail_in_allowance[r];
-        end
-      end
-
-      // Take the highest candidate that fits
-      next = volt;
       for (int k = 0; k < PRICERS; k++) begin
-        if (in_plan[k] && fit_cool[LOCAL_W][k][0] && in_allowance[k]) begin
-          next = level_t'(candidate(volt, fit_kind[LOCAL_W], k));
+        automatic logic [LEVEL_W:0] cand = candidate(krail[r], fit_kind[LOCAL_W], k);
+        if (cand <= (LEVEL_W + 1)'(kplan[r]) && fit_cool[LOCAL_W][k][0] &&
+            SPARE_W'(fit_sum[LOCAL_W][k][0]) <= rail_allowed[r]) begin
+          next = cand[LEVEL_W-1:0];
           taken = 1'b1;
           best = 2'(k);
         end
       end
-
-      // Write the rail's voltage and its cores' levels
-      for (int r = 0; r < NUM_RAILS; r++) begin
-        if (fit_rail[r]) begin
-          krail[r] <= next;
-          if (taken) begin
-            for (int j = 0; j < PER_RAIL; j++) rail_pick[r*PER_RAIL+j] <= fit_level[LOCAL_W][best][j];
-          end
-        end
+      krail[r] <= next;
+      if (taken) begin
+        for (int j = 0; j < PER_RAIL; j++) rail_pick[r*PER_RAIL+j] <= fit_level[LOCAL_W][best][j];
       end
     end
   end
