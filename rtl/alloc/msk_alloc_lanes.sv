@@ -14,6 +14,8 @@ module msk_alloc_lanes
     input logic pass_issue,
     input pass_e pass_kind,
     input logic [GROUP_W-1:0] pass_group,
+    input pass_e pass_kind_next,
+    input logic [GROUP_W-1:0] pass_group_next,
     input logic search_start,
     input logic volt_plan,
     input logic level_clip,
@@ -101,6 +103,22 @@ module msk_alloc_lanes
   power_t price_out[PER_RAIL][PRICERS];
 
   for (genvar j = 0; j < PER_RAIL; j++) begin : g_lane
+    // Keep a copy of the pass kind and rail in every lane, taken a cycle ahead,
+    // so that each lane's operand selects start from its own registers. They
+    // are kept apart because synthesis joins equal registers.
+    (* keep *) pass_e lane_kind;
+    (* keep *) logic [GROUP_W-1:0] lane_group;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lane_kind  <= PASS_FLOOR;
+        lane_group <= '0;
+      end else begin
+        lane_kind  <= pass_kind_next;
+        lane_group <= pass_group_next;
+      end
+    end
+
     for (genvar k = 0; k < PRICERS; k++) begin : g_pricer
       level_t in_level;
       level_t in_vlevel;
@@ -110,29 +128,29 @@ module msk_alloc_lanes
       logic [GROUP_W-1:0] rail;
 
       always_comb begin
-        core = CORE_W'(int'(pass_group) * PER_RAIL + j);
-        rail = pass_group;
+        core = CORE_W'(int'(lane_group) * PER_RAIL + j);
+        rail = lane_group;
         in_level = '0;
         in_vlevel = '0;
         in_freq = '0;
         in_use_freq = 1'b0;
-        unique case (pass_kind)
+        unique case (lane_kind)
           PASS_FLOOR: begin
             in_level  = floor_l[core];
             in_vlevel = kfloor[rail];
           end
           PASS_OWN_COARSE, PASS_OWN_FINE: begin
-            in_level  = clip_level(candidate(lo[core], pass_kind, k));
+            in_level  = clip_level(candidate(lo[core], lane_kind, k));
             in_vlevel = max_level(in_level, present_shares ? kown[rail] : kfloor[rail]);
           end
           // Price every core of the rail at a candidate rail voltage
           PASS_RAIL_COARSE, PASS_RAIL_FINE: begin
-            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_vlevel = clip_level(candidate(krail[rail], lane_kind, k));
             in_level  = min_level(lo[core], in_vlevel);
           end
           // Price the same cores one level down, where their floor allows
           PASS_RAIL_COARSE_LOW, PASS_RAIL_FINE_LOW: begin
-            in_vlevel = clip_level(candidate(krail[rail], pass_kind, k));
+            in_vlevel = clip_level(candidate(krail[rail], lane_kind, k));
             in_level  = min_level(lo[core], in_vlevel);
             if (in_level > floor_l[core]) in_level = in_level - 1'b1;
           end
