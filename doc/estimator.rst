@@ -302,8 +302,9 @@ Stage  Work
 5      the partial products of both voltage products with their corner values,
        reduced to a sum and a carry row for ``La`` and for ``Lb``
 6      add the rows of ``La`` and of ``Lb`` and shift by 12
-7      the temperature difference
-8      the temperature product
+7      the temperature difference ``Lb - La`` and the partial products of
+       ``(Lb - La) * tf``, reduced to a sum and a carry row
+8      add the rows, which gives the temperature product
 9      the partial products of ``La * w`` and ``((Lb - La) * tf >>> 7) * w``,
        reduced to one sum and one carry row
 10     add the rows, which gives ``Lvt * w``
@@ -311,9 +312,9 @@ Stage  Work
 
 The sum of stage 9 equals ``Lvt * w`` because ``Lvt`` is ``La`` plus the
 shifted temperature product and lies in 0 to 2^16 - 1, so the temperature
-interpolation needs no add of its own. The rows of stages 5 and 9 are kept
-modulo 2^31 and 2^25, which hold every signed total of the voltage
-interpolation and every ``Lvt * w``. Every signed product fits in 18 x 18
+interpolation needs no add of its own. The rows of stages 5, 7 and 9 are kept
+modulo 2^31, 2^25 and 2^25, which hold every signed total of the voltage
+interpolation, every temperature product and every ``Lvt * w``. Every signed product fits in 18 x 18
 bits.
 
 Reciprocal

@@ -88,8 +88,8 @@ module msk_est_leakage
   logic [POWERED_W-1:0] f_weight;
 
   logic signed [DIFF_W-1:0] g_la;
-  logic signed [DIFF_W-1:0] g_dt;
-  logic [LEAK_TFRAC_W-1:0] g_tf;
+  logic [TPROD_W-1:0] g_mt_sum;
+  logic [TPROD_W-1:0] g_mt_carry;
   logic [POWERED_W-1:0] g_weight;
 
   logic signed [DIFF_W-1:0] h_la;
@@ -246,18 +246,40 @@ module msk_est_leakage
     f_weight <= e_weight;
   end
 
-  // Difference along temperature
+  // Difference along temperature, scaled by the temperature fraction
+  // The product (Lb - La) * tf is left as a sum and a carry row modulo
+  // 2^TPROD_W, which holds every signed product, so that the difference and
+  // the partial products share this stage and the next one holds only the
+  // add. The difference is sign-extended, so the rows of the unsigned
+  // multiply give the signed product's bits.
+  logic signed [DIFF_W-1:0] f_dt;
+  logic [TPROD_W-1:0] f_mt_sum;
+  logic [TPROD_W-1:0] f_mt_carry;
+
+  assign f_dt = f_lb - f_la;
+
+  msk_csa_multiply #(
+      .LEFT_W(TPROD_W),
+      .RIGHT_W(LEAK_TFRAC_W),
+      .PRODUCT_W(TPROD_W)
+  ) u_temp_multiply (
+      .left (TPROD_W'(f_dt)),
+      .right(f_tf),
+      .sum  (f_mt_sum),
+      .carry(f_mt_carry)
+  );
+
   always_ff @(posedge clk) begin
     g_la <= f_la;
-    g_dt <= f_lb - f_la;
-    g_tf <= f_tf;
+    g_mt_sum <= f_mt_sum;
+    g_mt_carry <= f_mt_carry;
     g_weight <= f_weight;
   end
 
-  // Scale by the temperature fraction
+  // Resolve the temperature product
   always_ff @(posedge clk) begin
     h_la <= g_la;
-    h_mt <= TPROD_W'(g_dt) * TPROD_W'($signed({1'b0, g_tf}));
+    h_mt <= g_mt_sum + g_mt_carry;
     h_weight <= g_weight;
   end
 

@@ -11,6 +11,7 @@ rtl/if/msk_status_if.sv
 rtl/if/msk_target_if.sv
 rtl/if/msk_temp_if.sv
 rtl/common/msk_csa_tree.sv
+rtl/common/msk_csa_multiply.sv
 rtl/est/msk_est_split_add.sv
 rtl/est/msk_est_bank.sv
 rtl/est/msk_est_core_pipe.sv
