@@ -1,4 +1,5 @@
 rtl/common/msk_csa_tree.sv
+rtl/common/msk_csa_multiply.sv
 rtl/est/msk_est_split_add.sv
 rtl/est/msk_est_window.sv
 rtl/est/msk_est_vsum.sv
