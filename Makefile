@@ -117,25 +117,41 @@ synth:
 
 # Layout
 # Each unit is synthesized alone and laid out by the stock flow, one after
-# another, and syn/layout/figures.py then judges every run.
+# another, and syn/layout/figures.py then judges every run. A unit that fails
+# in any step fails make pnr, after the others have run.
+LAYOUT_INPUTS := syn/layout/config.mk $(SDC) $(wildcard syn/layout/*.tcl)
+unit_file_list = { $(foreach parameter,$($(1)_PARAMETERS),echo -G$(parameter);) \
+	grep -v '^rtl/checkers/' rtl/$(TOP).f; \
+	$(foreach source,$($(1)_SOURCES),echo $(source);) \
+	$(if $($(1)_WRAPS),echo syn/layout/$($(1)_WRAPS)_flat.sv;) }
+wrapper_arguments = --module $($(1)_WRAPS) --parameters $($(1)_PARAMETERS) \
+	--output syn/layout/$($(1)_WRAPS)_flat.sv
+figures = $(PYTHON) syn/layout/figures.py --layout-dir $(LAYOUT_DIR) --inputs $(LAYOUT_INPUTS)
+
 pnr:
-	@for unit in $(LAYOUT_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || echo "pnr: $$unit FAILED"; \
-	done
-	@$(MAKE) --no-print-directory pnr-report
+	@start=$$(date +%s); failed=""; \
+	for unit in $(LAYOUT_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || { echo "pnr: $$unit FAILED"; failed="$$failed $$unit"; }; \
+	done; \
+	echo "pnr: $(words $(LAYOUT_UNITS)) units in $$(( $$(date +%s) - start )) s"; \
+	status=0; $(MAKE) --no-print-directory pnr-report || status=1; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED in a step for$$failed"; exit 1; fi; \
+	exit $$status
 
 pnr-report:
-	$(PYTHON) syn/layout/figures.py --layout-dir $(LAYOUT_DIR) $(LAYOUT_UNITS)
+	@$(foreach unit,$(LAYOUT_UNITS),if [ -d $(LAYOUT_DIR)/$(unit) ]; then \
+	  $(call unit_file_list,$(unit)) > $(LAYOUT_DIR)/$(unit)/current.f; fi;)
+	$(figures) -- $(LAYOUT_UNITS)
 
 pnr-%:
 	@$(call require_tools,$(PNR_TOOLS))
 	@test -n "$($*_TOP)" || { echo "pnr: no unit $* in syn/layout/units.mk"; exit 1; }
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the flow"; exit 1; }
+	@$(if $($*_WRAPS),$(PYTHON) syn/layout/flat_wrapper.py $(call wrapper_arguments,$*) --check)
 	@rm -rf $(LAYOUT_DIR)/$*
 	@mkdir -p $(LAYOUT_DIR)/$*/synth
-	@{ $(foreach parameter,$($*_PARAMETERS),echo -G$(parameter);) \
-	   grep -v '^rtl/checkers/' rtl/$(TOP).f; \
-	   $(foreach source,$($*_SOURCES),echo $(source);) } > $(LAYOUT_DIR)/$*/unit.f
+	@$(call unit_file_list,$*) > $(LAYOUT_DIR)/$*/unit.f
+	@$(figures) --stamp $*
 	@echo "pnr: $* ($($*_TOP) $($*_PARAMETERS)), synthesis"
 	@$(call unit_synth_command,$($*_TOP),$(LAYOUT_DIR)/$*/unit.f,$(SDC),$(LAYOUT_DIR)/$*/synth) \
 	  > $(LAYOUT_DIR)/$*/synth/synth.log 2>&1 || { tail -20 $(LAYOUT_DIR)/$*/synth/synth.log; exit 1; }

@@ -21,13 +21,22 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.1
 
+# Pins
+# The floorplan stage does not see the placer's layers, so they are passed
+# to syn/layout/floorplan.tcl again, which sizes the core for the pins.
+export IO_PLACER_H = M4
+export IO_PLACER_V = M5
+export PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+
 # Timing repair
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
-# The reset is timed from the repair after placement on, and the figures of
-# the finished unit are written for syn/layout/figures.py.
+# The core is sized for the pins before the floorplan, the reset is timed
+# from the repair after placement on, and the figures of the finished unit
+# are written for syn/layout/figures.py.
+export PRE_FLOORPLAN_TCL = $(LAYOUT_HOME)/floorplan.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl

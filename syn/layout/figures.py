@@ -2,6 +2,7 @@
 """Layout figures of every unit run by make pnr"""
 
 import argparse
+import hashlib
 import re
 import sys
 from pathlib import Path
@@ -54,15 +55,51 @@ def count_drc(path):
     return count
 
 
+def digest(file_list, inputs):
+    # Hash the file list, every source it names and the shared layout inputs
+    sha = hashlib.sha256(file_list.read_bytes())
+    sources = [word for line in file_list.read_text().splitlines()
+               for word in line.split("//")[0].split() if not word.startswith(("-", "+"))]
+    for path in sources + [str(p) for p in inputs]:
+        sha.update(path.encode() + b"\0" + Path(path).read_bytes())
+    return sha.hexdigest()
+
+
+def check_fresh(unit_dir, inputs):
+    # The run must come from today's file list, sources and layout inputs
+    stamp = unit_dir / "inputs.sha256"
+    current = unit_dir / "current.f"
+    if not stamp.is_file():
+        raise ReportError(f"no input stamp {stamp}")
+    if not current.is_file():
+        raise ReportError(f"no current file list {current}")
+    if current.read_text() != (unit_dir / "unit.f").read_text():
+        raise ReportError("stale report, the unit's sources or parameters changed since its run")
+    if stamp.read_text().strip() != digest(current, inputs):
+        raise ReportError("stale report, a source or layout input changed since its run")
+    return stamp.stat().st_mtime
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--layout-dir", type=Path, required=True)
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--inputs", nargs="+", type=Path, default=[],
+                        help="layout inputs shared by every unit, such as the config and the SDC")
+    parser.add_argument("--stamp", metavar="UNIT",
+                        help="record the inputs of a run that is about to start, instead of reporting")
+    parser.add_argument("units", nargs="*")
     args = parser.parse_args()
 
+    if args.stamp:
+        unit_dir = args.layout_dir / args.stamp
+        (unit_dir / "inputs.sha256").write_text(digest(unit_dir / "unit.f", args.inputs) + "\n")
+        return
+    if not args.units:
+        parser.error("no units")
+
     failed = []
-    header = f"{'unit':<12} {'nets':>7} {'routed':>7} {'DRC':>5}"
+    header = f"{'unit':<15} {'nets':>7} {'routed':>7} {'DRC':>5}"
     for corner in args.corners:
         header += f" {corner + ' setup':>10} {corner + ' hold':>9}"
     header += f" {'area um2':>10} {'cells':>7}  verdict"
@@ -70,13 +107,17 @@ def main():
     for unit in args.units:
         reports = args.layout_dir / unit / "flow" / "reports" / PLATFORM / unit / VARIANT
         try:
+            started = check_fresh(args.layout_dir / unit, args.inputs)
             figures = read_figures(reports / "figures.txt")
             drc = count_drc(reports / "5_route_drc.rpt")
+            for report in (reports / "figures.txt", reports / "5_route_drc.rpt"):
+                if report.stat().st_mtime < started:
+                    raise ReportError(f"stale report {report}, older than the run")
             missing = [c for c in args.corners if c not in figures["corners"]]
             if missing:
                 raise ReportError(f"{reports / 'figures.txt'}: no figures for corner {' '.join(missing)}")
         except ReportError as error:
-            print(f"{unit:<12} FAILED, {error}")
+            print(f"{unit:<15} FAILED, {error}")
             failed.append(unit)
             continue
 
@@ -86,7 +127,7 @@ def main():
             misses.append(f"{figures['nets'] - figures['routed']} nets unrouted")
         if drc:
             misses.append(f"{drc} DRC violations")
-        line = f"{unit:<12} {figures['nets']:>7} {figures['routed']:>7} {drc:>5}"
+        line = f"{unit:<15} {figures['nets']:>7} {figures['routed']:>7} {drc:>5}"
         for corner in args.corners:
             setup, hold = figures["corners"][corner]
             line += f" {setup:>10.1f} {hold:>9.1f}"
