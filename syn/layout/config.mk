@@ -34,9 +34,11 @@ export HOLD_SLACK_MARGIN = 10
 
 # Hooks
 # The core is sized for the pins before the floorplan, the reset is timed
-# from the repair after placement on, and the figures of the finished unit
-# are written for syn/layout/figures.py.
+# from the repair after placement on, hold is repaired to the end after clock
+# tree synthesis, and the figures of the finished unit are written for
+# syn/layout/figures.py.
 export PRE_FLOORPLAN_TCL = $(LAYOUT_HOME)/floorplan.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LAYOUT_HOME)/time_reset.tcl
 export PRE_CTS_TCL = $(LAYOUT_HOME)/time_reset.tcl
+export POST_CTS_TCL = $(LAYOUT_HOME)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/figures.tcl
