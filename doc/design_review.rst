@@ -1300,3 +1300,144 @@ that followed.
      - Checked. The cut's sum settles a cycle before the share stage reads it, and the unit and allocator tests hold the inputs as the allocator does.
      - ``alloc_share_*``, ``alloc_race_*``
      - passes
+
+Review of the restaged stages
+-----------------------------
+
+The ramp limiter's token bucket, the allocator's pricers, pass planning,
+commit tree and output flags, the register block's read lookup, the thermal
+filter and the estimator's leakage pipeline were restaged to meet the clock
+in the full-size synthesis, each meant to keep every output at the block's
+ports on the same cycle with the same value. The changes rest on the
+assumptions below, which were given with the requirements and the changed
+chapters to a reviewer who had no part in them, to break with concrete
+cases. The reviewer read the RTL of the changed units to find each
+assumption's exact condition and ran the cases with monitors, bound into the
+changed units, that compare each restaged stage with the logic it replaced,
+in unit and top-level tests of the small build (RS-1 to RS-14) and in
+exhaustive or lockstep runs of the arithmetic (RS-15 to RS-17). The monitors
+and those runs are not kept in the repository. Large-build top-level tests
+were not run with the monitors, and the cases marked "reasoning" were not
+driven on their exact cycle. Separately, the top-level tests of the small
+build and six of the large build were run with the RTL from before the
+restaging bound beside the design, every output compared on every cycle: no
+output differed in any of the 94 tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RS-1
+     - The bucket's charge reads the refill of the cycle before, not the token count; the two differ only if the cycle before a charge also charged.
+     - high
+     - Cannot occur: a grant clears the rail's eligible and pick registers, so the next grant comes 3 cycles later at the earliest. The bound checker asserts the spacing and the token count against its own model on every cycle.
+     - ``ramp_*``, monitors in ``ramp_*_small`` and ``ramp_random_large``: no back-to-back charge
+     - passes
+   * - RS-2
+     - A grant in the first cycle after a reset, or after a reset of the block alone.
+     - medium
+     - Cannot occur: both bucket registers reset with ``rst_n``, a grant is gated by it, and the pick pipeline is empty for two cycles after it.
+     - monitors in ``ramp_reset_small`` and in a mass wake cut by a reset of the block alone
+     - passes
+   * - RS-3
+     - The winner withdraws its request in the grant cycle.
+     - low
+     - Handled: no charge follows, and the cycle before the next grant did not charge.
+     - monitors in ``ramp_withdraw_small``
+     - passes
+   * - RS-4
+     - The bucket full, or its size lowered below the tokens.
+     - low
+     - Handled: without a charge both registers load the same refill.
+     - monitors in ``ramp_burst_small``, ``ramp_random_small``
+     - passes
+   * - RS-5
+     - A write of the size or the rate in the cycle before a charge.
+     - low
+     - Handled by the same reason as RS-4 (reasoning; the write was not placed on that cycle).
+     - none
+     - not tested
+   * - RS-6
+     - The pricer reads its frequency, scale and voltage tables a cycle after the issue, so a table that changes in that cycle would price with new values.
+     - high
+     - Cannot occur: the pricers read the allocator's table copies, which load only on entry to the preparation state, at least two cycles after the last issue; register writes and coefficient swaps reach only the copies taken at the window's end.
+     - monitors in a coefficient swap, random traffic, a reset mid-sequence and ``alloc_*_small``: 0 differences in 98,880 reads
+     - passes
+   * - RS-7
+     - An abandoned allocation or a reset mid-pass before a table load.
+     - medium
+     - Handled: an abandon waits out the drain before the next preparation.
+     - monitors in ``alloc_race_small`` (19 abandoned passes), ``alloc_reset_small``
+     - passes
+   * - RS-8
+     - The pass kind, rail and issue flag are planned a cycle ahead from the next state and step; a plan or a lane's copy that differs from the old decode would price the wrong pass.
+     - high
+     - Handled: the plan equals the old decode on every cycle after reset, and every lane's copy equals the sequencer's.
+     - monitors in ``alloc_*_small`` and small-build top-level tests
+     - passes
+   * - RS-9
+     - The read data are loaded gated only by the write and the alignment, relying on every fast lookup giving 0 when nothing hits: an unmapped or reserved word would otherwise return data.
+     - high
+     - Handled: every aligned miss gives 0 and every error response returns 0, on a sweep of the address space in both builds.
+     - monitors in ``regblock_small`` (15,902 misses) and ``regblock_large`` (14,236)
+     - passes
+   * - RS-10
+     - A slow read decided without a hit.
+     - low
+     - Cannot occur: the slow decode is an OR of hits.
+     - monitors in ``regblock_*``
+     - passes
+   * - RS-11
+     - Two lookups hitting one address, whose data would OR together.
+     - medium
+     - Cannot occur: no overlap over the full address sweep.
+     - monitors in ``regblock_*``
+     - passes
+   * - RS-12
+     - A read whose setup cycle is the last cycle of reset.
+     - low
+     - Handled as the interface chapter states.
+     - ``top_reset_first_read_small``, ``regblock_crit_reset_small``
+     - passes
+   * - RS-13
+     - The commit tree's input select is a register, so the tree's sum differs from the old one in the first cycle of the fill pass and the first cycle after it.
+     - medium
+     - Handled: the round and the predictor never read those sums; at every read the sums are equal.
+     - monitors in small-build top-level tests (101 round and 182 predictor reads in one)
+     - passes
+   * - RS-14
+     - A fill pass of one cycle, back-to-back fill passes, an abandon in the first fill cycle.
+     - low
+     - Cannot occur for the first two: the fill length is a constant and a final pass always comes before it. An abandon in the first fill cycle was not driven.
+     - none
+     - not tested
+   * - RS-15
+     - The thermal filter's add written as a parallel-prefix adder.
+     - medium
+     - Handled: proved equal to a plain add for every 18-bit operand pair and carry.
+     - a SAT proof of the adder
+     - passes
+   * - RS-16
+     - The leakage's temperature product kept as two rows modulo 2^25.
+     - medium
+     - Handled: equal to the signed product for every 17-bit difference and 7-bit fraction (16,777,216 cases).
+     - exhaustive run
+     - passes
+   * - RS-17
+     - The whole leakage unit at grid edges, extreme differences, maximum fraction, retention and powered counts.
+     - medium
+     - Handled: equal to the unit before the restaging on 320,000 outputs (16 cores, 2 rails) and 1,280,000 (64 cores, 8 rails); a planted fault gave 148,279 mismatches.
+     - lockstep run
+     - passes
+   * - RS-18
+     - The output flags' saturation of the raise is a carry-select add whose top bit picks the result; no test reaches the saturation, and a wrong saturation passed every test.
+     - medium
+     - Not fixed: no test drives it. The values were checked by reading the arithmetic against the old form.
+     - none
+     - listed in the README
