@@ -1438,6 +1438,6 @@ output differed in any of the 94 tests.
    * - RS-18
      - The output flags' saturation of the raise is a carry-select add whose top bit picks the result; no test reaches the saturation, and a wrong saturation passed every test.
      - medium
-     - Not fixed: no test drives it. The values were checked by reading the arithmetic against the old form.
+     - Not fixed: no test drives it, and no proof of the new form against the old was run; it rests on the arithmetic as written.
      - none
      - listed in the README
