@@ -205,13 +205,16 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
-one `.ci/run` on a clean clone of commit 6b2b078 with an empty HOME, on 8
-cores; later commits change the README and the layout notes alone. The settling and wake figures
-were read from the same run and from a run of the listed tests with
-`--misses` on the same RTL. The accuracy and latency figures of the rows
-that name no commit were read from the `.ci/run` of commit a117d94 and were
-not read again for this revision. The synthesis, layout, equivalence and
-gate-level figures come from the RTL of 6b2b078.
+one `.ci/run` on a clean clone of commit a6e3151 with an empty HOME, on 8
+cores shared with layout runs; later commits change the documentation alone.
+The settling and wake figures were read from the `.ci/run` of 6b2b078 and a
+run of the listed tests with `--misses` on that RTL; the same tests fail in
+the same listed form on a6e3151, and the top-level tests of the small build
+and six of the large build give the same outputs on every cycle as that RTL.
+The accuracy and latency figures of the rows that name no commit were read
+from the `.ci/run` of commit a117d94 and were not read again for this
+revision. The synthesis, layout, equivalence and gate-level figures come from
+the RTL of a6e3151 (the same RTL as b5e2862).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -227,15 +230,15 @@ gate-level figures come from the RTL of 6b2b078.
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
 | Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | worst rail's peak above its limit, small / large build (`top_wake_rail_*`): Power at `POL_COUNT` 1 0.99% / 1.49%; Power at 16 / 63 4.12% / 1.76%; Gradient at 1 4.40% / 2.01%; Gradient at 16 / 63 1.02% / 1.59%; equal share 3.41% / 1.97%. The three small-build misses are one rail lift, about a tenth of a rail's power, across the limit (design review MS-6) | `make coverage` (`top_wake_rail_*`) |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.2% of line points (1,116 of 1,125) and 99.3% of branch points (1,096 of 1,104); small build 99.2% (1,116 of 1,125) and 99.5% (1,098 of 1,104), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,103 of 1,111) and 99.3% of branch points (1,164 of 1,172); small build 99.3% (1,103 of 1,111) and 99.5% (1,166 of 1,172), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (67 s), `cap_history` (2 s), `cap_recover` (99 s) and `cap_floor` (664 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,060 s (34.3 minutes) on 8 cores with 12,023 s of processor time, in two lanes (lint 38 s and coverage 1,818 s; elab 2 s, formal 664 s, sim-checks 176 s and mutants 1,218 s), on a machine shared with other runs. Not measured pinned to 2 cores on this revision; from the processor time, about 100 minutes there (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | worst slack -120.0 ps with ideal clocks and -2.3 ps by the layout estimate, 1,942,414 cells, 64 endpoints with negative slack and 1,169 below +100 ps, on the RTL of 6b2b078 (one run); worst endpoints the demand-weighted share's partial sums (`u_allocator.u_share.u_demand.total_part`, -120.0 ps, from a reciprocal register with a fan-out of 15 to 40 unbuffered in synthesis), the ramp limiter's token count (-97.9 ps) and the telemetry rail energy snapshot (-68.2 ps). Earlier runs: -339.8 ps and -10.2 ps at cf227dc, -115.6 ps and +16.1 ps at 9db98e2, -271.2 ps at 03b8e5a | `make synth` |
-| Layout of the eight layout units at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | all eight units (`newton`, `ramp_rail`, `capping`, `share_demand`, `core_pipe`, `predictor`, `round`, `trim`) met: every net routed, 0 DRC violations, worst WC setup +22.3 ps (`round`), worst hold +4.4 ps (`round`, BC), each laid out anew on the RTL of 6b2b078; figures per unit in `syn/layout/README.rst` | `make pnr`, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | all eight routed units equivalent to their RTL, on the same layouts of 6b2b078 | `make equiv` |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 661,655 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of 6b2b078 | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,086 s (51.4 minutes) on 8 cores with 20,383 s of processor time, in two lanes (lint 122 s and coverage 2,631 s; elab 5 s, formal 1,211 s, sim-checks 364 s and mutants 1,506 s), on a6e3151, while two or three unit layouts of 4 threads each ran beside it; the run of 6b2b078 on a less loaded machine took 2,060 s with 12,023 s of processor time. Not measured pinned to 2 cores on this revision (see Known issues) | `.ci/run` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | met: worst slack +29.4 ps with ideal clocks (the estimator lanes' activity products) and +6.0 ps by the layout estimate, which synthesis counts against the 93% of the period that it aims at (`tools/README.rst`), 1,997,934 cells, no endpoint with negative slack and 47 below +100 ps, on the RTL of b5e2862 (one run). Earlier runs: -120.0 ps and -2.3 ps at 6b2b078, -339.8 ps and -10.2 ps at cf227dc | `make synth` |
+| Layout of every block, whole or unit by unit (22 units), at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 21 of 22 units met: every net routed, 0 DRC violations in all 22; `scan` (the allocator's demand scan, 16 cores) misses setup at WC by 27.7 ps on a path from its input port; worst hold +6.7 ps (`round`, BC); on the RTL of a6e3151, figures per unit in `syn/layout/README.rst` | `make pnr-<unit>` of every unit, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | all 22 routed units equivalent to their RTL, on the same layouts | `make equiv` (in four calls that named the units) |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 684,297 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of b5e2862. That synthesis, which is not timed against a target, reported -0.5 ps with ideal clocks and +12.6 ps by the layout estimate | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from such a run on the RTL of
@@ -267,8 +270,8 @@ throttle-reason counters with their snapshots (195,000).
 
 ## Release
 
-This is not release 1.0. The timing of the full-size large build misses
-450 MHz with ideal clocks, package settling misses its target on the steps
+This is not release 1.0. The layout of the allocator's demand scan misses
+setup by 27.7 ps, package settling misses its target on the steps
 counted under Known issues, a mass wake misses it under Power and Gradient
 on the large build and under priority and hybrid on the small build, three
 rail runs of the small build peak above 3% after a mass wake, a wake cut by a reset of the block alone waits for a ramp grant
@@ -318,31 +321,28 @@ simulator or assertion error, hangs or times out fails the run
   overshoots the cap but on the large build ends 1.06% below it after 50
   periods, against 1% within 40 (`top_wake_all_large`). The small build
   meets the target.
-- `make synth` misses 450 MHz at the slow corner with ideal clocks by
-  120.0 ps on the RTL of 6b2b078, and by 2.3 ps by the layout estimate, so
-  it is 4.4 ps and 18.4 ps short of the -115.6 ps and +16.1 ps of 9db98e2,
-  though better than the -339.8 ps and -10.2 ps of cf227dc. The worst
-  endpoints, the demand-weighted share's partial sums, lie in RTL unchanged
-  since 9db98e2; the worst path is a reciprocal register driving 15 to 40
-  loads unbuffered, and synthesis of the whole block moves its slack from
-  run to run of changed RTL elsewhere. A restaging of that path (a copy of
-  the reciprocal per part multiplier) and of the token bucket, the
-  telemetry energy add and several allocator stages reached -24.6 ps with
-  ideal clocks in one run and +12.0 ps by the layout estimate in another,
-  but no run met both figures, and it is not part of this RTL. Three
-  attempts at the clock were made before (the last restaged the estimator,
-  the allocator's predictor, Newton, water, round, trim and fill stages,
-  the token bucket, the capping multiply and the telemetry cycle counters).
-  64 endpoints have negative slack and 1,169 are below +100 ps. The laid-out
-  `share_demand` unit meets the clock by 92.8 ps.
-- The layout flow lays out eight units, most at the small build's size,
-  rather than the whole block, because the large build is about 1.9 million
-  cells. The units hold the worst paths of the full synthesis, and
-  `syn/layout/README.rst` says why they stand for the whole; the buffering
-  of the nets whose fan-out grows with the core count is the part they do
-  not show.
+- `make pnr` fails: the allocator's demand scan (`scan`, 16 cores) misses
+  setup at the slow corner by 27.7 ps after layout, on a path from its
+  input `hold_price` (660 ps after the clock edge by the SDC) through a
+  ripple add to `hold_step`. In the block that input is a register of the
+  price lanes, and `make synth` meets the path at full size. The other 21
+  units meet every figure. The miss is in the RTL of a6e3151 and was laid out
+  once; a fix would register the scan's hold price or split that add.
+- The layout covers every block, but not the glue logic of the allocator's
+  own module (the sum trees' input select and its commit registers) or of
+  the top module, and the telemetry block only at one rail
+  (`syn/layout/README.rst`). The allocator's units see the SDC's port delays
+  on inputs that come from logic of another unit inside the block.
+- `make synth` meets 450 MHz with ideal clocks by 29.4 ps and by the layout
+  estimate by 6.0 ps, against the synthesis aim of 93% of the period. Both
+  margins are small, and synthesis of the whole block moves single paths by
+  tens of picoseconds, up to about 180 ps, from one RTL change elsewhere to
+  the next; a changed RTL can miss again.
+- The small build's synthesis in `make gate-netlist`, which is not judged
+  by its slack, reports -0.5 ps with ideal clocks.
 - `.ci/run` pinned to two cores is estimated above the 90-minute aim,
-  though below the 120-minute limit: the run of 6b2b078 took 12,023 s of processor time on
+  though below the 120-minute limit. The run of a6e3151 took 20,383 s of processor time
+  beside layout runs that kept the machine oversubscribed, which may inflate that figure; the run of 6b2b078 took 12,023 s of processor time on
   8 cores shared with other runs, about 100 minutes on two if both stay busy, although the four
   long proofs run in `make formal-release` (see Build and test). The last full two-core run, on
   a clean clone of e291227 with `taskset -c 6,7` while other jobs kept cores
@@ -444,11 +444,13 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   core in the trim pass would pass the check (the allocator case
   `trim_hot_first` catches it by the levels), and the check runs only on
   trims that lower every other core.
-- Found by probes of the RTL, not fixed: chained compare-selects in the
-  sequencer's grant path, whose restaging needs a form that keeps the grant
-  cycle's caps (the sequencer chapter), the three-operand 31-bit add of the
-  leakage interpolation, and three carry-select adders (`msk_rail_add`,
-  `msk_tel_add`, `msk_select_add`) that could be one module.
+- Found by probes of the RTL, not fixed: three carry-select adders
+  (`msk_rail_add`, `msk_tel_add`, `msk_select_add`) that could be one
+  module; the parallel-prefix adder written twice, as a function of the ramp
+  limiter's bucket and of the thermal filter; and the compare by parts
+  written twice, in the demand scan and its units. Synthesis rebuilt plain
+  adds and the carry-select form as ripple chains where its estimate of the
+  layout left time, which is why the prefix form is written out as logic.
 
 - Found by a review of the anti-windup and sampling rules (RV4 in the design
   review), not fixed: a short droop cap makes a core's thermal scope
@@ -470,6 +472,16 @@ Each of these is listed in `dv/known_issues.txt` with its failure lines.
   model gives the same levels).
 
 ### Limits of the checks
+
+- No test reaches the saturation of the raise in the allocator's output
+  flags, which is now a carry-select add whose top bit picks the result: a
+  wrong saturation passed every test (design review RS-18). No proof of the
+  new form against the old was run.
+- The restaged units were compared with the RTL from before the restaging
+  at the top-level ports in the small build's top-level tests and six of the
+  large build's (94 tests, no output differing on any cycle); the other
+  large-build top-level tests were run against the reference model only
+  (design review, "Review of the restaged stages").
 
 - No top-level test holds a core's temperature at its limit through a mass
   wake. The plant's thermal time constant is about 67 periods, so a core
