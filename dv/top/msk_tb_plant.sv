@@ -47,6 +47,10 @@ module msk_tb_plant
   logic [NUM_CORES-1:0] held;
   int unsigned held_code[NUM_CORES];
 
+  // Die temperatures pinned at a value, so that a held sensor reads the truth
+  logic [NUM_CORES-1:0] pinned;
+  real pinned_c[NUM_CORES];
+
   initial begin
     leak_p0_watts = 0.35;
     leak_v0_volts = 0.8;
@@ -55,6 +59,7 @@ module msk_tb_plant
     leak_t_scale_c = 45.0;
     sensors_on = 1'b1;
     held = '0;
+    pinned = '0;
     package_power = 0.0;
     temp_code = '0;
     temp_valid = '0;
@@ -64,6 +69,7 @@ module msk_tb_plant
       core_celsius[c] = AMBIENT_C;
       sensor_offset_c[c] = 0.0;
       held_code[c] = 0;
+      pinned_c[c] = AMBIENT_C;
     end
   end
 
@@ -92,8 +98,12 @@ module msk_tb_plant
       end
       core_power[c] = dynamic * scale + (powered[c] ? leakage(volts, core_celsius[c]) : 0.0);
       total += core_power[c];
-      core_celsius[c] += (AMBIENT_C + THERMAL_RES_C_PER_W * core_power[c] - core_celsius[c]) /
-          THERMAL_TAU_CYCLES;
+      if (pinned[c]) begin
+        core_celsius[c] = pinned_c[c];
+      end else begin
+        core_celsius[c] += (AMBIENT_C + THERMAL_RES_C_PER_W * core_power[c] - core_celsius[c]) /
+            THERMAL_TAU_CYCLES;
+      end
     end
     package_power = total;
   end

@@ -606,7 +606,8 @@ function automatic void trace_step();
   if (trace_saturated_in && longint'(trace_priced_in) < top) begin
     top = longint'(trace_priced_in);
   end else if (trace_moves_in && error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3)) begin
-    setpoint = longint'(trace_limit) - longint'(trace_trim);
+    // The integrator may rise to the set point less the proportional term
+    setpoint = longint'(trace_limit) - longint'(trace_trim) - proportional;
     if (trace_integrator > setpoint) setpoint = trace_integrator;
     if (setpoint < top) top = setpoint;
   end

@@ -33,6 +33,7 @@ int unsigned rail_trace_cycles;
 rail_current_t rail_trace_current[NUM_RAILS];
 longint signed rail_trace_delta[NUM_RAILS];
 budget_t rail_trace_budget[NUM_RAILS];
+budget_t rail_trace_integ[NUM_RAILS];
 int unsigned rail_trace_lines;
 
 initial begin
@@ -77,11 +78,12 @@ function automatic void rail_trace_print();
   for (int r = 0; r < NUM_RAILS; r++) begin
     plant = (rail_trace_cycles == 0) ? 0.0 : rail_trace_sum[r] / real'(rail_trace_cycles);
     $display(
-        "rail_period: cycle %0d period %0d rail %0d limit %.3f A plant %.3f A estimate %.3f A delta %.3f A budget %.3f W priced %.3f W saturated %0d floored %0d moves used %0d",
+        "rail_period: cycle %0d period %0d rail %0d limit %.3f A plant %.3f A estimate %.3f A delta %.3f A budget %.3f W integrator %.3f W priced %.3f W saturated %0d floored %0d moves used %0d package moves used %0d",
         rail_trace_start, period, r, real'(wake_rail_limit[r]) / 65536.0, plant,
         real'(rail_trace_current[r]) / 65536.0, real'(rail_trace_delta[r]) / 65536.0,
-        real'(rail_trace_budget[r]) / 65536.0, real'(u_dut.budget.rail_priced[r]) / 65536.0,
-        u_dut.budget.rail_saturated[r], u_dut.budget.rail_floored[r], u_dut.budget.pkg_moves_used);
+        real'(rail_trace_budget[r]) / 65536.0, real'(rail_trace_integ[r]) / 65536.0,
+        real'(u_dut.budget.rail_priced[r]) / 65536.0, u_dut.budget.rail_saturated[r],
+        u_dut.budget.rail_floored[r], u_dut.budget.rail_moves_used[r], u_dut.budget.pkg_moves_used);
   end
   rail_trace_lines++;
 endfunction
@@ -123,6 +125,7 @@ always @(posedge clk) begin
     for (int r = 0; r < NUM_RAILS; r++) begin
       rail_trace_delta[r]  = longint'(u_dut.budget.rail_used_delta[r]);
       rail_trace_budget[r] = u_dut.budget.rail_budget[r];
+      rail_trace_integ[r]  = u_dut.u_capping.integ_q[1+r];
     end
     rail_trace_result = 1'b1;
   end
@@ -142,13 +145,53 @@ function automatic void wake_options(output int unsigned count, output string lo
   if (count == 0 || count > 63) report_error($sformatf("+pol_count=%0d does not fit POL_COUNT", count));
   load = "equal";
   void'($value$plusargs("load=%s", load));
-  if (load != "equal" && load != "unequal") report_error($sformatf("+load=%s is no load", load));
+  if (load != "equal" && load != "unequal" && load != "quarters") begin
+    report_error($sformatf("+load=%s is no load", load));
+  end
+endfunction
+
+// Activity of the quarters load: in each group of four cores 1.0, 0.6, 0.3
+// and 0.1 of one base rate
+localparam int unsigned QUARTERS_BASE_Q8 = 240;
+
+function automatic void set_quarters_load();
+  int unsigned share[4] = '{10, 6, 3, 1};
+  for (int c = 0; c < core_count; c++) begin
+    u_cores.set_load(c, QUARTERS_BASE_Q8 * share[c % 4] / 10, 0, 0);
+    u_cores.quiet_q8[c] = u_cores.busy_q8[c];
+  end
+endfunction
+
+// With +climb=policy the test's policy runs from the enable on. With
+// +temp=N every die is pinned at the temperature of code N and every sensor
+// reads N. Otherwise the cores climb under equal share
+// first and the plant's temperatures are read
+bit wake_policy_climb;
+
+function automatic void wake_climb_options();
+  string climb;
+  int unsigned code;
+  climb = "equal";
+  void'($value$plusargs("climb=%s", climb));
+  if (climb != "equal" && climb != "policy") report_error($sformatf("+climb=%s is no climb", climb));
+  wake_policy_climb = climb == "policy";
+  if ($value$plusargs("temp=%d", code)) begin
+    if (code > 1023) report_error($sformatf("+temp=%0d is no temperature code", code));
+    for (int c = 0; c < core_count; c++) begin
+      u_plant.held_code[c] = code;
+      u_plant.held[c] = 1'b1;
+      u_plant.pinned_c[c] = real'(code) / 4.0 - 40.0;
+      u_plant.pinned[c] = 1'b1;
+    end
+  end
 endfunction
 
 // Bring the block up with the ramp limiter at its fastest, climb to full
 // power under equal share, then select the test's policy
 task automatic wake_bring_up(int unsigned count, string load);
+  wake_climb_options();
   if (load == "unequal") set_unequal_load();
+  else if (load == "quarters") set_quarters_load();
   else set_equal_load(200);
   ramp_reset_values();
   u_idle.init_done = 1'b0;
@@ -170,8 +213,9 @@ task automatic wake_bring_up(int unsigned count, string load);
            WAKE_PKG_GAIN, WAKE_SCOPE_GAIN, MASS_WAKE_LEVEL);
 
   // Climb under equal share, because Power and Gradient at a count of 1
-  // would take hundreds of periods to get there
-  wait_periods(12);
+  // would take hundreds of periods to get there, unless the test's policy
+  // runs from the start
+  if (!wake_policy_climb) wait_periods(12);
   start_policy(count);
   if (test_policy != POLICY_POWER && test_policy != POLICY_GRADIENT) begin
     u_apb.write(REG_POL_COUNT, count);
@@ -213,14 +257,22 @@ task automatic test_wake_rail();
   real over;
   int unsigned peak_period;
   int settled_at;
+  int unsigned limit_windows;
+  int unsigned settle_periods;
 
   wake_options(count, load);
   $display("tb: wake_rail under the %s policy, pol_count %0d, %s load", policy_name(test_policy),
            count, load);
   wake_bring_up(count, load);
 
-  // Hold the load until power is steady, then limit every rail to 60 % of its current
-  wait_windows(20);
+  // Hold the load until power is steady (+limit_windows=N windows), then
+  // limit every rail to 60 % of its current
+  limit_windows = 24;
+  void'($value$plusargs("limit_windows=%d", limit_windows));
+  if (limit_windows < 4) report_error($sformatf("+limit_windows=%0d is below 4", limit_windows));
+  settle_periods = 30;
+  void'($value$plusargs("settle_periods=%d", settle_periods));
+  wait_windows(limit_windows - 4);
   clear_rail_span();
   wait_windows(4);
   $display("tb: cycle %0d steady package power %.2f W", cycle, recent_watts(4));
@@ -235,10 +287,10 @@ task automatic test_wake_rail();
 
   // Let the rail loops settle
   clear_rail_span();
-  wait_periods(30);
+  wait_periods(settle_periods);
   for (int r = 0; r < NUM_RAILS; r++) begin
-    $display("tb: cycle %0d rail %0d plant %.3f A over the last 30 periods against its %.3f A limit",
-             cycle, r, rail_span_sum[r] / real'(rail_span_cycles),
+    $display("tb: cycle %0d rail %0d plant %.3f A over the last %0d periods against its %.3f A limit",
+             cycle, r, rail_span_sum[r] / real'(rail_span_cycles), settle_periods,
              real'(wake_rail_limit[r]) / 65536.0);
   end
 
