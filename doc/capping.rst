@@ -232,10 +232,12 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
    top[s] = max                                   if kp = 0 and ki = 0
           = min(priced[s], max)                   if saturated[s]
-          = max(I[s], r)                          if s is the package, moved[s], I[s] < max,
-                                                     r < max and e > r >> 3
+          = max(I[s], r - p)                      if s is the package, moved[s], I[s] < max,
+                                                     r < max and e > r >> 3  (I[s] if r - p < 0)
+          = max                                   if s is the package otherwise
           = min(max(I[s], priced[s]), max)        if s is a rail or a core and moved[s]
-          = max                                   otherwise
+          = min(max(I[s], priced[s] + (priced[s] >> 3)), max)
+                                                  if s is a rail or a core otherwise
    I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
           = min(max(I[s] + step', 0), top[s])     otherwise
@@ -349,30 +351,38 @@ allocator then reports the scope's moves used up (``moved[s]``): the
 package, a rail or a core whose own budget refused no raise of the fill
 round. While the flag of a rail or a core is set, its integrator may rise
 to the scope's priced sum and no further, and it is never pulled down to
-it. The budget thus stays at most the priced sum plus ``p`` while the moves
-hold the cores back, and the integrator runs by the ordinary rule in every
-period in which the budget itself refuses a raise or binds a core, which is
-when it is the limit that holds the cores back. The flag never bounds a
-downward step. A rail limit is a current and a thermal limit a
+it. The flag never bounds a downward step.
+
+A rail or a core whose flag is clear, under every policy, may rise to its
+priced sum plus an eighth of it, and is never pulled down to that bound.
+The flag is clear when the budget refused a raise or bound a core, and
+also in the allocations right after a mass wake, where a rail's budget is
+still the priced sum of its gated cores and its water level binds a busy
+core. The error of such a period lags the climbing cores or carries the
+price drop of one allocation that gave up a rail lift, and the ordinary
+step ``(ki * e) >>> 8`` then took the integrator several watts above what
+the cores could take, where the moves bound held it until the cores had
+climbed back to it. An eighth is above the price of one rail lift, about a
+tenth of a rail, so the bound lets the allocation take the next lift that
+the limit allows. A rail limit is a current and a thermal limit a
 temperature, so these scopes have no set point in the units of their
 budgets, and the priced sum is the only bound that they can take.
 
 The package's set point is in the units of its budget. While the package's
 flag is set and the package is more than an eighth below its set point, its
-integrator may rise to the set point and no further, so that the grant does
-not slow the climb. The grant is then at most the set point plus
-``(kp * e) >>> 8``, 1.6% above the set point at an error of an eighth with
-the recommended ``kp_pkg``. Within that eighth the package runs by the
-ordinary rule, because near the cap the flag is also raised when the only
-raise left is a rail lift that waits for other cores, and Power then
-alternates between a cut and a raise. A bound at the priced sum there held
-the package 4.2% below the cap on the small build (``top_wake_policy_power_small``
-in ``make test``), and once the cut takes only as many cores as the excess
-needs (see *Shares* in the chapter *Budget allocator*), the ordinary rule
-leaves no overshoot above 1.8% after a mass wake (``top_wake_policy_*``). The flags are those of the allocation before the start, so after
-``POLICY`` changes they act for one period under the new policy.
+integrator may rise to the set point less the proportional term
+``p = (kp * e) >>> 8`` and no further, so that the grant is at most the set
+point and does not slow the climb either. Within that eighth the package
+runs by the ordinary rule, because near the cap the flag is also raised
+when the only raise left is a rail lift that waits for other cores, and
+Power then alternates between a cut and a raise (design review MS-3). The
+package has no bound at its priced sum, because one rail lift is about
+3.5% of the package on the small build and a bound below that would hold
+the package below the cap. The flags are those of the allocation before
+the start, so after ``POLICY`` changes they act for one period under the
+new policy.
 
-The rule bounds an integrator only while it climbs. One that a scope
+The bounds hold an integrator only while it climbs. One that a scope
 carried up to its max while another limit bound, or that started at max
 after the enable, stays there until its own error turns negative.
 
