@@ -338,9 +338,11 @@ snapshot on that edge, so ``tel_halves_narrow`` runs the small build with
 wrap, or in the cycle before or after it, up to past the counters' own wrap.
 Synthesis of the energy counters alone (``msk_tel_energy``) at the large
 build's size meets the clock with ideal clocks with 549 ps to spare on the
-present sources. The synthesis of the whole design and the layouts were not
-run again after the lanes and adders took their present form. Coverage was
-not measured.
+present sources. The synthesis of the whole design (``make synth``) and the
+layout of the telemetry block at one rail (``make pnr-telemetry``) ran on the
+present lanes and adders; the README gives their figures. ``make coverage``
+counts the unit's lines and branches with the rest of the RTL and prints
+them for its folder.
 
 Only the 64-bit integer part of each energy counter is snapshotted and read.
 The 80-bit values of a rail and of its cores agree to the bit, but with a

@@ -232,7 +232,7 @@ the RTL of a6e3151 (the same RTL as b5e2862).
 | Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | worst rail's peak above its limit, small / large build (`top_wake_rail_*`): Power at `POL_COUNT` 1 0.99% / 1.49%; Power at 16 / 63 4.12% / 1.76%; Gradient at 1 4.40% / 2.01%; Gradient at 16 / 63 1.02% / 1.59%; equal share 3.41% / 1.97%. The three small-build misses are one rail lift, about a tenth of a rail's power, across the limit (design review MS-6) | `make coverage` (`top_wake_rail_*`) |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,103 of 1,111) and 99.3% of branch points (1,164 of 1,172); small build 99.3% (1,103 of 1,111) and 99.5% (1,166 of 1,172), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget` (67 s), `cap_history` (2 s), `cap_recover` (99 s) and `cap_floor` (664 s) pass, wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass in the `.ci/run` of a6e3151, whose formal lane took 1,211 s with the four proofs side by side; the times of each proof were read from the `.ci/run` of 6b2b078, where they took 67 s, 2 s, 99 s and 664 s of wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,086 s (51.4 minutes) on 8 cores with 20,383 s of processor time, in two lanes (lint 122 s and coverage 2,631 s; elab 5 s, formal 1,211 s, sim-checks 364 s and mutants 1,506 s), on a6e3151, while two or three unit layouts of 4 threads each ran beside it; the run of 6b2b078 on a less loaded machine took 2,060 s with 12,023 s of processor time. Not measured pinned to 2 cores on this revision (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | met: worst slack +29.4 ps with ideal clocks (the estimator lanes' activity products) and +6.0 ps by the layout estimate, which synthesis counts against the 93% of the period that it aims at (`tools/README.rst`), 1,997,934 cells, no endpoint with negative slack and 47 below +100 ps, on the RTL of b5e2862 (one run). Earlier runs: -120.0 ps and -2.3 ps at 6b2b078, -339.8 ps and -10.2 ps at cf227dc | `make synth` |
