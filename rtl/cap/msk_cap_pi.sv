@@ -374,11 +374,11 @@ module msk_cap_pi
 
   // Stage 2: error halves times gain halves. With both gains 0 the integrator
   // and its ceiling are the max. With only ki 0 the step is 0 and the usual
-  // rule applies, so a saturated scope still takes its priced sum. While the
-  // package climbs with its moves used up and the error is above an eighth
-  // of the set point, the integrator may rise to the set point. A rail or
+  // rule applies, so a saturated scope still takes its priced sum. A rail or
   // core whose moves are not used up may rise to its priced sum plus an
-  // eighth of it, and is never pulled down to that.
+  // eighth of it, and is never pulled down to that. The package climbs with
+  // its moves used up while the error is above an eighth of the set point;
+  // its ceiling waits for the proportional term (stage 6).
   logic lead_over_integ;
   logic lead_over_ceiling;
   logic integ_over_ceiling;
