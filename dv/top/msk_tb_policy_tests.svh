@@ -605,9 +605,11 @@ function automatic void trace_step();
   top = longint'(shadow_pkg_max);
   if (trace_saturated_in && longint'(trace_priced_in) < top) begin
     top = longint'(trace_priced_in);
-  end else if (trace_moves_in && error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3)) begin
-    // The integrator may rise to the set point less the proportional term
-    setpoint = longint'(trace_limit) - longint'(trace_trim) - proportional;
+  end else if (trace_moves_in && error > ((longint'(trace_limit) - longint'(trace_trim)) >>> 3) &&
+               trace_integrator < top &&
+               longint'(trace_limit) - longint'(trace_trim) < top &&
+               !(shadow_pkg_kp == 0 && shadow_pkg_ki == 0)) begin
+    setpoint = longint'(trace_limit) - longint'(trace_trim);
     if (trace_integrator > setpoint) setpoint = trace_integrator;
     if (setpoint < top) top = setpoint;
   end

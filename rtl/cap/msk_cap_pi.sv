@@ -113,8 +113,6 @@ module msk_cap_pi
   budget_t s3_max;
   budget_t s3_integ;
   budget_t s3_integ_max;
-  logic s3_climb;
-  budget_t s3_limit;
   logic s3_block_up;
   logic s3_block_down;
   logic s3_clamp;
@@ -128,8 +126,6 @@ module msk_cap_pi
   budget_t s4_max;
   budget_t s4_integ;
   budget_t s4_integ_max;
-  logic s4_climb;
-  budget_t s4_limit;
   logic s4_block_up;
   logic s4_block_down;
   logic s4_clamp;
@@ -140,8 +136,6 @@ module msk_cap_pi
   budget_t s5_max;
   budget_t s5_integ;
   budget_t s5_integ_max;
-  logic s5_climb;
-  budget_t s5_limit;
   logic s5_block_up;
   logic s5_block_down;
   logic s5_clamp;
@@ -152,8 +146,6 @@ module msk_cap_pi
   budget_t s6_max;
   budget_t s6_integ;
   budget_t s6_integ_max;
-  logic s6_climb;
-  sum_t s6_climb_top;
 
   // Integrator sum registers
   sum_t s7_sum;
@@ -360,7 +352,7 @@ module msk_cap_pi
     s2_integ_max <= ceiling;
     s2_limit <= s1_limit;
     s2_climb <= s1_package && s1_moves && !s1_clamp && (s1_integ < s1_max) && (s1_limit < s1_max);
-    s2_lead <= !s1_package && !s1_clamp && !s1_moves;
+    s2_lead <= !s1_package && !s1_thermal && !s1_clamp && !s1_moves && (s1_kp != '0);
     s2_lead_top <= {1'b0, s1_priced} + (BUDGET_W + 1)'(s1_priced >> 3);
     s2_thermal <= s1_thermal;
     s2_kp <= s1_kp;
@@ -374,11 +366,11 @@ module msk_cap_pi
 
   // Stage 2: error halves times gain halves. With both gains 0 the integrator
   // and its ceiling are the max. With only ki 0 the step is 0 and the usual
-  // rule applies, so a saturated scope still takes its priced sum. A rail or
-  // core whose moves are not used up may rise to its priced sum plus an
-  // eighth of it, and is never pulled down to that. The package climbs with
-  // its moves used up while the error is above an eighth of the set point;
-  // its ceiling waits for the proportional term (stage 6).
+  // rule applies, so a saturated scope still takes its priced sum. While the
+  // package climbs with its moves used up and the error is above an eighth
+  // of the set point, the integrator may rise to the set point. A rail with
+  // a proportional gain and its moves not used up may rise to its priced sum
+  // plus an eighth of it, and is never pulled down to that.
   logic lead_over_integ;
   logic lead_over_ceiling;
   logic integ_over_ceiling;
@@ -394,12 +386,12 @@ module msk_cap_pi
     s3_max <= s2_max;
     s3_integ <= ({s2_kp, s2_ki} == '0) ? s2_max : s2_integ;
     if ({s2_kp, s2_ki} == '0) s3_integ_max <= s2_max;
+    else if (s2_climb && (s2_err > err_t'({2'b00, s2_limit >> 3})))
+      s3_integ_max <= (s2_integ > s2_limit) ? s2_integ : s2_limit;
     else if (s2_lead && lead_over_integ)
       s3_integ_max <= lead_over_ceiling ? s2_integ_max : budget_t'(s2_lead_top);
     else if (s2_lead) s3_integ_max <= integ_over_ceiling ? s2_integ_max : s2_integ;
     else s3_integ_max <= s2_integ_max;
-    s3_climb <= ({s2_kp, s2_ki} != '0) && s2_climb && (s2_err > err_t'({2'b00, s2_limit >> 3}));
-    s3_limit <= s2_limit;
     s3_block_up <= s2_block_up;
     s3_block_down <= s2_block_down;
     s3_clamp <= s2_clamp;
@@ -415,8 +407,6 @@ module msk_cap_pi
     s4_max <= s3_max;
     s4_integ <= s3_integ;
     s4_integ_max <= s3_integ_max;
-    s4_climb <= s3_climb;
-    s4_limit <= s3_limit;
     s4_block_up <= s3_block_up;
     s4_block_down <= s3_block_down;
     s4_clamp <= s3_clamp;
@@ -439,8 +429,6 @@ module msk_cap_pi
     s5_max <= s4_max;
     s5_integ <= s4_integ;
     s5_integ_max <= s4_integ_max;
-    s5_climb <= s4_climb;
-    s5_limit <= s4_limit;
     s5_block_up <= s4_block_up;
     s5_block_down <= s4_block_down;
     s5_clamp <= s4_clamp;
@@ -464,25 +452,14 @@ module msk_cap_pi
     s6_max <= s5_max;
     s6_integ <= track_priced ? s5_integ_max : s5_integ;
     s6_integ_max <= s5_integ_max;
-    s6_climb <= s5_climb;
-    s6_climb_top <= split_add(sum_t'({1'b0, s5_limit}), ~sum_t'(prop_term), 1'b1);
   end
 
-  // Stage 6: integrate. While the package climbs, its ceiling is the higher
-  // of the integrator and the set point less the proportional term, so that
-  // the grant stays at the set point.
-  logic climb_over_integ;
-  logic climb_negative;
-
-  assign climb_negative = s6_climb_top[SUM_W-1];
-  assign climb_over_integ = s6_climb_top > sum_t'({1'b0, s6_integ});
-
+  // Stage 6: integrate
   always_ff @(posedge clk) begin
     s7_sum <= split_add(sum_t'({1'b0, s6_integ}), sum_t'(s6_step), 1'b0);
     s7_prop <= s6_prop;
     s7_max <= s6_max;
-    if (s6_climb) s7_integ_max <= (!climb_negative && climb_over_integ) ? budget_t'(s6_climb_top) : s6_integ;
-    else s7_integ_max <= s6_integ_max;
+    s7_integ_max <= s6_integ_max;
   end
 
   // Stage 7: clamp the integrator. While the scope is saturated its ceiling is

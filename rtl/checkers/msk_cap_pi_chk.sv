@@ -41,7 +41,6 @@ module msk_cap_pi_chk
   logic track_priced;
   budget_t ceiling;
   wide_t lead_top;
-  wide_t climb_top;
   budget_t start_value;
   wide_t integrated;
   budget_t expected;
@@ -53,19 +52,20 @@ module msk_cap_pi_chk
       : (error_wide * wide_t'(in_ki)) >>> GAIN_FRAC;
   assign hold_max = (in_kp == '0) && (in_ki == '0);
   assign track_priced = in_clamp && (step_wide >= 0);
+  // A rail with a proportional gain and its moves not used up rises no
+  // further than its priced sum plus an eighth
   assign lead_top = wide_t'(in_priced) + wide_t'(in_priced >> 3);
-  assign climb_top = wide_t'(in_limit) - ((error_wide * wide_t'(in_kp)) >>> GAIN_FRAC);
   always_comb begin
     ceiling = in_max;
     if (!hold_max && in_clamp) begin
       if (in_priced < in_max) ceiling = in_priced;
     end else if (!hold_max && in_moves && in_package && (in_integ < in_max) && (in_limit < in_max) &&
                  (error_wide > (wide_t'(in_limit) >>> 3))) begin
-      ceiling = (wide_t'(in_integ) > climb_top) ? in_integ : budget_t'(climb_top);
+      ceiling = (in_integ > in_limit) ? in_integ : in_limit;
     end else if (!hold_max && in_moves && !in_package) begin
       if (in_integ < in_priced) ceiling = (in_priced < in_max) ? in_priced : in_max;
       else if (in_integ < in_max) ceiling = in_integ;
-    end else if (!hold_max && !in_package) begin
+    end else if (!hold_max && !in_package && !in_thermal && (in_kp != '0)) begin
       if (in_integ < lead_top) ceiling = (lead_top < wide_t'(in_max)) ? budget_t'(lead_top) : in_max;
       else if (in_integ < in_max) ceiling = in_integ;
     end
