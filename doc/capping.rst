@@ -232,12 +232,12 @@ gains. ``>>>`` is an arithmetic shift (floor).
 
    top[s] = max                                   if kp = 0 and ki = 0
           = min(priced[s], max)                   if saturated[s]
-          = max(I[s], r - p)                      if s is the package, moved[s], I[s] < max,
-                                                     r < max and e > r >> 3  (I[s] if r - p < 0)
-          = max                                   if s is the package otherwise
+          = max(I[s], r)                          if s is the package, moved[s], I[s] < max,
+                                                     r < max and e > r >> 3
           = min(max(I[s], priced[s]), max)        if s is a rail or a core and moved[s]
           = min(max(I[s], priced[s] + (priced[s] >> 3)), max)
-                                                  if s is a rail or a core otherwise
+                                                  if s is a rail and kp != 0
+          = max                                   otherwise
    I[s]   = max                                   if kp = 0 and ki = 0
           = top[s]                                if saturated[s] and step >= 0
           = min(max(I[s] + step', 0), top[s])     otherwise
@@ -265,8 +265,9 @@ of 1.0 (256) thus gives 1 W per degree.
 Anti-windup
 -----------
 
-The integrator is held inside ``[0, top[s]]``, and an integration step is
-dropped only when it would push the scope further into saturation. Upward
+The integrator is held inside ``[0, top[s]]``, whose bounds this section
+explains, and an integration step is dropped only when it would push the
+scope further into saturation. Upward
 steps are dropped while the previous output was at max or while the
 allocator reports the scope saturated (nothing left to spend). Downward steps
 are dropped while the previous output was at 0 or while the allocator reports
@@ -353,34 +354,43 @@ round. While the flag of a rail or a core is set, its integrator may rise
 to the scope's priced sum and no further, and it is never pulled down to
 it. The flag never bounds a downward step.
 
-A rail or a core whose flag is clear, under every policy, may rise to its
-priced sum plus an eighth of it, and is never pulled down to that bound.
-The flag is clear when the budget refused a raise or bound a core, and
-also in the allocations right after a mass wake, where a rail's budget is
-still the priced sum of its gated cores and its water level binds a busy
-core. The error of such a period lags the climbing cores or carries the
-price drop of one allocation that gave up a rail lift, and the ordinary
-step ``(ki * e) >>> 8`` then took the integrator several watts above what
-the cores could take, where the moves bound held it until the cores had
-climbed back to it. An eighth is above the price of one rail lift, about a
-tenth of a rail, so the bound lets the allocation take the next lift that
-the limit allows. A rail limit is a current and a thermal limit a
-temperature, so these scopes have no set point in the units of their
-budgets, and the priced sum is the only bound that they can take.
+A rail with a nonzero ``kp`` whose flag is clear, under every policy, may
+rise to its priced sum plus an eighth of it, and is never pulled down to
+that bound. The flag is clear when the rail's budget refused a raise or
+bound a core, which also happens in the allocations right after a mass
+wake, where the budget is still the priced sum of the gated cores and the
+water level binds a busy core. The error of such a period lags the
+climbing cores or carries the price drop of one allocation that gave up a
+rail lift, and without the bound the step ``(ki * e) >>> 8`` took the
+integrator several watts above what the cores could take, where the moves
+bound then held it until the cores had climbed back to it. The bound
+leaves the lift to the proportional term: the budget is at most the
+priced sum plus an eighth plus ``p``, and a lift that fits under the limit
+leaves an error that pays for the part of it above an eighth when
+``kp / V`` is at least that part's share of the lift (``V`` the rail
+voltage). A lift that costs more than that waits, and the rail rests below
+its limit by up to one lift. A rail limit is a current, so a rail has no
+set point in the units of its budget, and the priced sum is the only bound
+that it can take.
+
+The bound is left out where it would stall a scope. With ``kp = 0`` the
+budget is the integrator alone, and a rail whose next lift costs more than
+an eighth of its price (12% to 20% on the testbench's table) would stay
+below it for good, also with its limit at the top. A core's own raise that
+lifts its rail costs 21% to 69% of its price, so a thermal scope would
+stall the same way. These scopes run by the moves bound and the ordinary
+rule alone (design review RV5).
 
 The package's set point is in the units of its budget. While the package's
 flag is set and the package is more than an eighth below its set point, its
-integrator may rise to the set point less the proportional term
-``p = (kp * e) >>> 8`` and no further, so that the grant is at most the set
-point and does not slow the climb either. Within that eighth the package
-runs by the ordinary rule, because near the cap the flag is also raised
-when the only raise left is a rail lift that waits for other cores, and
-Power then alternates between a cut and a raise (design review MS-3). The
-package has no bound at its priced sum, because one rail lift is about
-3.5% of the package on the small build and a bound below that would hold
-the package below the cap. The flags are those of the allocation before
-the start, so after ``POLICY`` changes they act for one period under the
-new policy.
+integrator may rise to the set point and no further, so that the grant does
+not slow the climb. The grant is then at most the set point plus
+``(kp * e) >>> 8``. Within that eighth the package runs by the ordinary
+rule, because near the cap the flag is also raised when the only raise
+left is a rail lift that waits for other cores, and Power then alternates
+between a cut and a raise (design review MS-3). The flags are those of the
+allocation before the start, so after ``POLICY`` changes they act for one
+period under the new policy.
 
 The bounds hold an integrator only while it climbs. One that a scope
 carried up to its max while another limit bound, or that started at max
@@ -399,7 +409,7 @@ whose error ``e`` is positive and which is not blocked upward, the new
 integrator is never below the old one (clamped to max), and it rises by at
 least one code whenever ``step >= 1`` and the old integrator is below
 ``top[s]``, whatever the floored flag says. ``top[s]`` is max unless the scope
-is saturated or its moves are used up. The same holds downward, with the old
+is saturated, its moves are used up or it is a rail with ``kp != 0``. The same holds downward, with the old
 integrator clamped to ``top[s]``, for a negative error, a nonzero ``ki`` and a
 scope not blocked downward. With ``kp = 0`` and a package limit raised
 to ``L`` above a measurement ``M``, the grant therefore rises by at least
