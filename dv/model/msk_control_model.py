@@ -62,25 +62,25 @@ class PiScope:
     low: bool = False
 
 
-def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
-            floored=False, priced=None, moves=False, setpoint=None):
+SCOPE_PACKAGE = "package"
+SCOPE_RAIL = "rail"
+SCOPE_CORE = "core"
+
+
+def pi_step(scope, error, kp, ki, top, kind, saturated=False, floored=False,
+            priced=None, moves=False, setpoint=None):
     """Run one period of one controller and return its output.
 
-    ``scope`` is updated in place. ``core_scope`` selects the thermal
-    scaling (products shifted left by 6) instead of the power and current
-    scaling (products shifted right by 8). While ``saturated`` is set the
-    integrator's top is ``priced``, the allocator's priced sum for the
-    scope, bounded by ``top``. A scope with both gains 0 holds its integrator
-    at ``top``, and a saturated scope whose step is not negative takes its
-    integrator from the priced sum, up or down. While ``moves`` (the scope's
-    own moves-used flag) is set and the scope is not saturated, a rail or
-    core integrator may rise to ``priced`` but no further, and is never
-    pulled down to it. ``setpoint`` is given for the package alone. While
-    the package error is above an eighth of it, the package integrator may
-    rise to the set point and no further, and within that eighth it runs by
-    the ordinary rule.
+    ``scope`` is updated in place. ``kind`` is SCOPE_PACKAGE, SCOPE_RAIL or
+    SCOPE_CORE, and the last takes the thermal scaling. ``priced`` is the
+    allocator's priced sum for the scope, which a saturated scope, a rail
+    or core with its moves used and a rail with a nonzero kp need.
+    ``setpoint`` is the package set point, which the package needs while
+    its moves are used.
     """
-    if core_scope:
+    if kind not in (SCOPE_PACKAGE, SCOPE_RAIL, SCOPE_CORE):
+        raise ValueError(f"unknown scope kind {kind!r}")
+    if kind == SCOPE_CORE:
         proportional = (kp * error) << 6
         step = (ki * error) << 6
     else:
@@ -96,19 +96,30 @@ def pi_step(scope, error, kp, ki, top, core_scope, saturated=False,
 
     # Bound the integrator
     integrator = scope.integrator
-    ceiling = top
-    if saturated and priced is not None:
-        ceiling = min(top, priced)
-    elif (moves and setpoint is not None and integrator < top
-          and setpoint < top and error > setpoint >> 3):
-        ceiling = max(integrator, setpoint)
-    elif moves and setpoint is None:
-        if priced is None:
-            raise ValueError("a scope with its moves used needs its priced sum")
+    no_control = kp == 0 and ki == 0
+    lead = kind == SCOPE_RAIL and kp != 0
+    if not no_control and priced is None and (
+            saturated or lead or (moves and kind != SCOPE_PACKAGE)):
+        raise ValueError(f"a {kind} scope needs its priced sum")
+    if no_control:
+        ceiling = top
+    elif saturated:
+        ceiling = min(priced, top)
+    elif kind == SCOPE_PACKAGE:
+        if moves and setpoint is None:
+            raise ValueError("a package with its moves used needs its set point")
+        climb = (moves and integrator < top and setpoint < top
+                 and error > setpoint >> 3)
+        ceiling = max(integrator, setpoint) if climb else top
+    elif moves:
         ceiling = min(max(integrator, priced), top)
+    elif lead:
+        ceiling = min(max(integrator, priced + (priced >> 3)), top)
+    else:
+        ceiling = top
 
     # Update the integrator
-    if ki == 0 and kp == 0:
+    if no_control:
         scope.integrator = top
     elif saturated and step >= 0:
         scope.integrator = ceiling
@@ -188,7 +199,7 @@ class CappingLoop:
 
         error = (cfg.pkg_limit - self.trim) - (pkg_power + pkg_delta)
         grant = pi_step(self.package, error, cfg.kp_pkg, cfg.ki_pkg,
-                        cfg.pkg_max, False, flags["pkg_saturated"],
+                        cfg.pkg_max, SCOPE_PACKAGE, flags["pkg_saturated"],
                         flags["pkg_floored"], flags["pkg_priced"],
                         flags["pkg_moves_used"], cfg.pkg_limit - self.trim)
         rails = []
@@ -196,7 +207,7 @@ class CappingLoop:
             error = cfg.rail_limit[rail] - (rail_current[rail]
                                             + rail_delta[rail])
             rails.append(pi_step(self.rails[rail], error, cfg.kp_rail,
-                                 cfg.ki_rail, cfg.rail_max, False,
+                                 cfg.ki_rail, cfg.rail_max, SCOPE_RAIL,
                                  flags["rail_saturated"][rail],
                                  flags["rail_floored"][rail],
                                  flags["rail_priced"][rail],
@@ -205,7 +216,7 @@ class CappingLoop:
         for core in range(self.num_cores):
             error = cfg.therm_limit - temp[core]
             cores.append(pi_step(self.cores[core], error, cfg.kp_therm,
-                                 cfg.ki_therm, cfg.core_max, True,
+                                 cfg.ki_therm, cfg.core_max, SCOPE_CORE,
                                  flags["thermal_saturated"][core],
                                  flags["thermal_floored"][core],
                                  flags["thermal_priced"][core],

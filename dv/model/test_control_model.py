@@ -777,13 +777,22 @@ def test_fault_trace():
 
 
 def pi_case(integrator, error, kp=0, ki=0, top=LARGE, saturated=False,
-            floored=False, priced=None, core_scope=False, high=False,
+            floored=False, priced=None, kind=cm.SCOPE_PACKAGE, high=False,
             moves=False, setpoint=None):
     """One controller step from a given integrator; (integrator, output)."""
     scope = cm.PiScope(integrator=integrator, high=high)
-    out = cm.pi_step(scope, error, kp, ki, top, core_scope, saturated,
-                     floored, priced, moves, setpoint)
+    out = cm.pi_step(scope, error, kp, ki, top, kind, saturated, floored,
+                     priced, moves, setpoint)
     return scope.integrator, out
+
+
+def raises(**case):
+    """True when a controller step refuses its arguments."""
+    try:
+        pi_case(0, 256, ki=0x40, **case)
+    except ValueError:
+        return True
+    return False
 
 
 def test_windup_rule():
@@ -793,6 +802,9 @@ def test_windup_rule():
           pi_case(0, 5000, saturated=True, priced=0) == (LARGE, LARGE))
     check("gains 0, floored, below max: integrator back at max",
           pi_case(3, -5000, floored=True, top=7000) == (7000, 7000))
+    check("gains 0, rail below its priced sum: integrator at max",
+          pi_case(3, 5000, top=7000, priced=0, kind=cm.SCOPE_RAIL)
+          == (7000, 7000))
 
     # Proportional only: step 0, the usual rule
     watts = 1 << 16
@@ -804,8 +816,8 @@ def test_windup_rule():
           pi_case(50000, -256, kp=0x40, saturated=True, priced=9000)
           == (9000, 9000 - 64))
     check("kp only, core scope, negative error: integrator kept",
-          pi_case(100, -1, kp=0x01, core_scope=True, top=0xFFFFFF)
-          == (100, 100 - 64))
+          pi_case(100, -1, kp=0x01, kind=cm.SCOPE_CORE, top=0xFFFFFF,
+                  priced=0) == (100, 100 - 64))
     check("kp only, free scope above a lowered max: clamped to max",
           pi_case(9000, 256, kp=0x40, top=7000) == (7000, 7000))
 
@@ -824,8 +836,12 @@ def test_windup_rule():
     check("saturated, step 0 from a small error: the priced sum",
           pi_case(10, 1, ki=1, saturated=True, priced=900)[0] == 900)
     check("saturated core scope, positive error: the priced sum",
-          pi_case(0, 8, ki=0x80, core_scope=True, top=0xFFFFFF,
+          pi_case(0, 8, ki=0x80, kind=cm.SCOPE_CORE, top=0xFFFFFF,
                   saturated=True, priced=0x2000)[0] == 0x2000)
+    check("saturated rail, positive error: the priced sum, not an eighth "
+          "above it",
+          pi_case(1000, 256, ki=0x40, kind=cm.SCOPE_RAIL, saturated=True,
+                  priced=8000)[0] == 8000)
 
     # Saturated, downward step: integrates down, bounded by the priced sum
     check("saturated, negative error: integrates down from below the sum",
@@ -841,20 +857,87 @@ def test_windup_rule():
           pi_case(10, -256, ki=0x40, saturated=True, priced=9000)[0] == 0)
 
     # Not saturated: the step of PI arithmetic, with its blocking flags
-    check("free scope, positive error: integrates up by ki * e",
+    check("free package, positive error: integrates up by ki * e",
           pi_case(2000, 256, ki=0x40, priced=100)[0] == 2064)
-    check("free scope after a high output: upward step dropped",
+    check("free package after a high output: upward step dropped",
           pi_case(2000, 256, ki=0x40, high=True)[0] == 2000)
-    check("free scope, negative error: integrates down",
+    check("free package, negative error: integrates down",
           pi_case(2000, -256, ki=0x40)[0] == 1936)
-    check("free scope near max: clamped to max",
+    check("free package near max: clamped to max",
           pi_case(6990, 2560, ki=0x40, top=7000)[0] == 7000)
+
+    # Missing inputs are refused
+    check("rail with kp without its priced sum: refused",
+          raises(kp=0x10, kind=cm.SCOPE_RAIL))
+    check("moved core without its priced sum: refused",
+          raises(kind=cm.SCOPE_CORE, moves=True))
+    check("rail and core with kp 0 and no flag need no priced sum",
+          not raises(kind=cm.SCOPE_RAIL)
+          and not raises(kp=0x10, kind=cm.SCOPE_CORE))
+    check("saturated package without its priced sum: refused",
+          raises(saturated=True))
+    check("moved package without its set point: refused",
+          raises(moves=True, priced=0))
+    check("scope kind given as a flag: refused", raises(kind=True))
+
+
+def test_eighth_rule():
+    """The bound of a rail with a nonzero kp whose moves flag is clear."""
+    rail = dict(kp=0x10, ki=0x40, kind=cm.SCOPE_RAIL)
+    check("rail below an eighth over its priced sum: ordinary step",
+          pi_case(2000, 256, priced=2000, **rail)[0] == 2064)
+    check("rail stepping past an eighth over its priced sum: stops there",
+          pi_case(2200, 256, priced=2000, **rail)[0] == 2250)
+    check("rail at an eighth over its priced sum: held, output p above",
+          pi_case(2250, 256, priced=2000, **rail) == (2250, 2266))
+    check("rail above an eighth over its priced sum: held",
+          pi_case(5000, 256, priced=2000, **rail) == (5000, 5016))
+    check("rail above an eighth over its priced sum: falls on a negative "
+          "error",
+          pi_case(5000, -256, priced=2000, **rail)[0] == 4936)
+    check("rail just above the bound: falls past it",
+          pi_case(2260, -256, priced=2000, **rail)[0] == 2196)
+    check("rail above the bound, floored: held on a negative error",
+          pi_case(5000, -256, floored=True, priced=2000, **rail)[0] == 5000)
+    check("rail bound rounds the eighth down",
+          pi_case(0, 2560, priced=15, **rail)[0] == 16
+          and pi_case(0, 2560, priced=7, **rail)[0] == 7)
+    check("rail with a priced sum of 0: never rises",
+          pi_case(100, 256, priced=0, **rail)[0] == 100
+          and pi_case(0, 256, priced=0, **rail)[0] == 0)
+    check("rail bound above max: max",
+          pi_case(6990, 2560, top=7000, priced=9000, **rail)[0] == 7000)
+    check("rail above a lowered max: back at max",
+          pi_case(9000, 256, top=7000, priced=100, **rail)[0] == 7000
+          and pi_case(9000, -256, top=7000, priced=100, **rail)[0] == 7000)
+    check("rail, kp only, above the bound: integrator kept",
+          pi_case(5000, 256, kp=0x40, kind=cm.SCOPE_RAIL, priced=2000)
+          == (5000, 5064))
+    check("rail with a large error: no set-point branch",
+          pi_case(2000, 80000, priced=3000, setpoint=1000, **rail)[0]
+          == 3375)
+
+    # Scopes left out of the bound
+    check("rail with kp 0 without the flag: rises past the bound",
+          pi_case(2200, 256, ki=0x40, kind=cm.SCOPE_RAIL, priced=2000)[0]
+          == 2264
+          and pi_case(5000, 256, ki=0x40, kind=cm.SCOPE_RAIL,
+                      priced=0)[0] == 5064)
+    core = dict(kp=0x01, ki=0x01, kind=cm.SCOPE_CORE, top=0xFFFFFF)
+    check("core with kp without the flag: rises past an eighth over its "
+          "priced sum",
+          pi_case(0x1000, 16, priced=0x1000, **core)[0] == 0x1400)
+    check("core with kp above its priced sum without the flag: rises",
+          pi_case(0x3000, 8, priced=0x2000, **core)[0] == 0x3200)
+    check("package without moves above its priced sum: ordinary step",
+          pi_case(5000, 256, kp=0x10, ki=0x40, priced=2000,
+                  setpoint=80000)[0] == 5064)
 
 
 def test_moves_rule():
     """The integrator bound of a scope whose moves are used up."""
     # Rail with its moves used: up to the priced sum, never pulled down
-    rail = dict(ki=0x40, moves=True)
+    rail = dict(ki=0x40, moves=True, kind=cm.SCOPE_RAIL)
     check("moved rail below its priced sum, positive step: integrates up",
           pi_case(2000, 256, priced=9000, **rail)[0] == 2064)
     check("moved rail below its priced sum, positive step: stops at the sum",
@@ -880,12 +963,16 @@ def test_moves_rule():
     check("moved and saturated rail: the priced sum",
           pi_case(5000, 256, saturated=True, priced=2000, **rail)[0] == 2000)
     check("moved rail with both gains 0: max",
-          pi_case(5000, 256, priced=2000, moves=True) == (LARGE, LARGE))
-    check("rail without moves above its priced sum: integrates up",
-          pi_case(5000, 256, ki=0x40, priced=2000)[0] == 5064)
+          pi_case(5000, 256, priced=2000, moves=True, kind=cm.SCOPE_RAIL)
+          == (LARGE, LARGE))
+    check("moved rail stops at its priced sum, a clear one with kp an "
+          "eighth above",
+          pi_case(2000, 2560, priced=2000, **rail)[0] == 2000
+          and pi_case(2000, 2560, kp=0x10, ki=0x40, kind=cm.SCOPE_RAIL,
+                      priced=2000)[0] == 2250)
 
     # Core with its moves used, thermal scaling: ki * e << 6
-    core = dict(ki=0x01, moves=True, core_scope=True, top=0xFFFFFF)
+    core = dict(ki=0x01, moves=True, kind=cm.SCOPE_CORE, top=0xFFFFFF)
     check("moved core below its priced sum: integrates up",
           pi_case(0x1000, 4, priced=0x2000, **core)[0] == 0x1100)
     check("moved core below its priced sum: stops at the sum",
@@ -907,7 +994,7 @@ def test_moves_rule():
     check("package within an eighth, negative step: integrates down",
           pi_case(50000, -2560, priced=3000, **pkg)[0] == 49360)
 
-    # Package above an eighth: the set point, never pulled down to it
+    # Package above an eighth, kp 0: the set point, never pulled down to it
     above = (setpoint >> 3) + 1
     check("package above an eighth: rises past its priced sum",
           pi_case(2000, above, priced=3000, **pkg)[0] == 4500)
@@ -926,6 +1013,23 @@ def test_moves_rule():
     check("package without moves above an eighth: ordinary step",
           pi_case(79000, above, ki=0x40, priced=3000,
                   setpoint=setpoint)[0] == 81500)
+
+    # Package above an eighth, kp 0.125: the integrator at the set point
+    pkg["kp"] = 0x20
+    proportional = (0x20 * above) >> 8
+    check("package climb with kp: the integrator stops at the set point, "
+          "the grant p above it",
+          pi_case(79000, above, priced=3000, **pkg)
+          == (setpoint, setpoint + proportional))
+    check("package climb with kp: below the set point, ordinary step",
+          pi_case(70000, above, priced=3000, **pkg)[0] == 72500)
+    check("package climb with kp, above the set point: held",
+          pi_case(90000, above, priced=3000, **pkg)
+          == (90000, 90000 + proportional))
+    check("package climb with p above the set point: integrator at the "
+          "set point",
+          pi_case(300, 50000, kp=0x100, ki=0x40, moves=True, priced=0,
+                  setpoint=800) == (800, 50800))
 
 
 def test_moves_loop():
@@ -954,7 +1058,7 @@ def test_moves_loop():
     loop.period(cfg, 36 * watts, [19 * watts] * NUM_RAILS, temps, flags)
     rail_step = (0x40 * watts) >> 8
     core_step = (0x01 * 0x100) << 6
-    check("loop: the package within an eighth stops at its priced sum",
+    check("loop: the package within an eighth takes the ordinary step",
           loop.package.integrator == 11 * watts)
     check("loop: the moved rail stops at its priced sum, the other rises",
           [scope.integrator for scope in loop.rails]
@@ -963,6 +1067,33 @@ def test_moves_loop():
           [scope.integrator for scope in loop.cores]
           == [0x10100 if c % 2 == 0 else 0x10000 + core_step
               for c in range(NUM_CORES)])
+
+    # Rails with kp 0.0625 and their flags clear
+    cfg.kp_rail = 0x10
+    loop.rails = [cm.PiScope(integrator=10 * watts)
+                  for _ in range(NUM_RAILS)]
+    flags["rail_moves_used"] = [False, False]
+    flags["rail_priced"] = [10 * watts, 9 * watts]
+    loop.period(cfg, 36 * watts, [19 * watts] * NUM_RAILS, temps, flags)
+    check("loop: a rail with kp rises below an eighth over its priced sum "
+          "and stops there above it",
+          [scope.integrator for scope in loop.rails]
+          == [10 * watts + rail_step, 9 * watts + (9 * watts >> 3)])
+
+    # Package more than an eighth below its hybrid set point, kp 0.125
+    cfg.kp_pkg = 0x20
+    cfg.hybrid_gain = 64
+    loop.package = cm.PiScope(integrator=36 * watts)
+    trim = cm.hybrid_trim(cfg.pkg_limit, cfg.hybrid_gain, [-2, 0], 0)
+    setpoint = cfg.pkg_limit - trim
+    error = setpoint - 20 * watts
+    grant, _, _ = loop.period(cfg, 20 * watts, [19 * watts] * NUM_RAILS,
+                              temps, flags, policy=cm.POLICY_HYBRID,
+                              margins=[-2, 0])
+    check("loop: the climbing package stops at its trimmed set point",
+          trim == 2 * 64 << 8 and loop.package.integrator == setpoint
+          and grant == setpoint + ((0x20 * error) >> 8),
+          f"grant {grant}, set point {setpoint}")
 
 
 def windup_flags(pkg, rails, cores, priced_pkg, priced_rail, priced_core):
@@ -1076,6 +1207,7 @@ def main():
     test_signed_guard()
     test_fault_trace()
     test_windup_rule()
+    test_eighth_rule()
     test_moves_rule()
     test_moves_loop()
     test_windup_loop()

@@ -359,13 +359,13 @@ class ScopeChain:
     def start(self, top):
         self.state = cm.PiScope(integrator=top)
 
-    def step(self, error, saturated, floored, kp, ki, top, core_scope,
+    def step(self, error, saturated, floored, kp, ki, top, kind,
              priced, moves=False, setpoint=None):
         """Run one period; return the output, or None without a state."""
         if self.state is None or error is None:
             self.state = None
             return None
-        return cm.pi_step(self.state, error, kp, ki, top, core_scope,
+        return cm.pi_step(self.state, error, kp, ki, top, kind,
                           saturated, floored, priced, moves, setpoint)
 
 
@@ -841,7 +841,7 @@ class Checker:
         error = (pkg_limit - trim) - (pkg_power + deltas[0])
         grant = package.step(
             error, flags["pkg_saturated"], flags["pkg_floored"],
-            gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, False,
+            gains[0] & 0xFFFF, gains[0] >> 16, pkg_max, cm.SCOPE_PACKAGE,
             flags["pkg_priced"], flags["pkg_moves_used"], pkg_limit - trim)
 
         # Rail scopes
@@ -851,7 +851,7 @@ class Checker:
             rail_budget.append(rails[r].step(
                 limit - (rail_current[r] + deltas[1][r]),
                 flags["rail_saturated"][r], flags["rail_floored"][r],
-                gains[1] & 0xFFFF, gains[1] >> 16, rail_max, False,
+                gains[1] & 0xFFFF, gains[1] >> 16, rail_max, cm.SCOPE_RAIL,
                 flags["rail_priced"][r], rail_moves[r]))
 
         # Thermal scopes on the filtered temperatures
@@ -862,7 +862,7 @@ class Checker:
             thermal.append(therms[c].step(
                 error, flags["thermal_saturated"][c],
                 flags["thermal_floored"][c], gains[2] & 0xFFFF,
-                gains[2] >> 16, core_max, True,
+                gains[2] >> 16, core_max, cm.SCOPE_CORE,
                 flags["thermal_priced"][c], core_moves[c]))
 
         self.compare_results(period, grant, rail_budget, thermal, seen)

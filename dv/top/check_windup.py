@@ -66,8 +66,8 @@ def step_low(package, measured, ceiling, cfg):
         saturated = measured >= ceiling
         for n in range(STEP_PERIODS):
             grant = cm.pi_step(scope, cfg.pkg_limit - power[n], cfg.kp_pkg,
-                               cfg.ki_pkg, cfg.pkg_max, False, saturated,
-                               False, ceiling)
+                               cfg.ki_pkg, cfg.pkg_max, cm.SCOPE_PACKAGE,
+                               saturated, False, ceiling)
             saturated = grant >= ceiling
             power.append(min(grant, ceiling))
         low = min(power)
