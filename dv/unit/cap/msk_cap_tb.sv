@@ -14,6 +14,7 @@ module msk_cap_tb
   localparam int PERIOD = 450;
   localparam longint WATT = 65536;
   localparam int MAX_CYCLES = 400_000;
+  localparam int RANDOM_ROUNDS = 640;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -91,7 +92,7 @@ module msk_cap_tb
   int trims_checked = 0;
   int grants_checked = 0;
 
-  int branch_count[14];
+  int branch_count[18];
   int errors = 0;
   int periods_checked = 0;
   int ticks_seen = 0;
@@ -117,7 +118,7 @@ module msk_cap_tb
   // Evaluate every scope from the inputs of the start cycle
   function automatic void model_period(bit use_pred);
     for (int s = 0; s < NUM_SCOPES; s++) begin
-      longint limit, meas, delta, kp, ki, top, priced, ceiling, e, p, raw_step, step, integ, sum;
+      longint limit, meas, delta, kp, ki, top, priced, bound, ceiling, e, p, raw_step, step, integ, sum;
       bit thermal, saturated, floored, moves, climb, block_up, block_down;
       thermal = 0;
       moves = 0;
@@ -178,14 +179,24 @@ module msk_cap_tb
         step = 0;
         branch_count[1]++;
       end
-      ceiling = (saturated && priced < top) ? priced : top;
+      // Ceiling of the integrator
+      ceiling = top;
       climb = 0;
-      if (!saturated && moves) begin
-        climb = s == 0 && integ < top && limit < top && e > (limit >>> 3);
+      bound = 0;
+      if (saturated) begin
+        if (priced < top) ceiling = priced;
+      end else if (s == 0) begin
+        climb = moves && integ < top && limit < top && e > (limit >>> 3);
         if (climb) ceiling = integ > limit ? integ : limit;
-        else if (s != 0) ceiling = integ > priced ? integ : priced;
+        if (moves && !climb && kp + ki != 0 && integ + step > priced && step > 0) branch_count[13]++;
+      end else if (moves || (s < 1 + NUM_RAILS && kp != 0)) begin
+        bound = moves ? priced : priced + (priced >>> 3);
+        ceiling = integ > bound ? integ : bound;
         if (ceiling > top) ceiling = top;
-        if (s == 0 && !climb && kp + ki != 0 && integ + step > priced && step > 0) branch_count[13]++;
+        if (!moves && integ > bound && integ < top && step > 0) branch_count[15]++;
+      end else if (s != 0 && kp + ki != 0 && integ <= priced + (priced >>> 3) &&
+                   integ + step > priced + (priced >>> 3) && integ + step < top) begin
+        branch_count[17]++;
       end
       if (kp == 0 && ki == 0) begin
         if (integ != top) branch_count[9]++;
@@ -199,8 +210,10 @@ module msk_cap_tb
         if (integ + step < 0) branch_count[3]++;
         if (integ + step > ceiling && ceiling < top) begin
           if (saturated) branch_count[8]++;
+          else if (climb && p > 0) branch_count[16]++;
           else if (climb) branch_count[11]++;
-          else branch_count[12]++;
+          else if (moves) branch_count[12]++;
+          else branch_count[14]++;
         end
         integ = clamp(integ + step, ceiling);
       end
@@ -715,7 +728,29 @@ module msk_cap_tb
       fail($sformatf("grant %0d with the flag set, expected the set point %0d", budget.pkg_grant,
                      100 * WATT));
     if (previous >= 100 * WATT) fail("grant was not below the set point before the rise");
-    $display("windup moves: flag cleared, the integrator rises past the set point");
+
+    // An error of 20 W gives p = 2.5 W and a step of 5 W
+    $display("windup moves: kp = 0.125, the integrator at the set point is held");
+    cfg.kp_pkg = 16'd32;
+    for (int k = 1; k <= 3; k++) begin
+      wait_valid();
+      check_scope("held at the set point", 0, 100 * WATT + 5 * WATT / 2);
+    end
+    $display("windup moves: kp = 0.125, the integrator falls on a negative error");
+    cfg.pkg_limit = budget_t'(40 * WATT);
+    for (int k = 1; k <= 3; k++) begin
+      wait_valid();
+      check_scope("falling with the flag set", 0, 95 * WATT - k * 10 * WATT);
+    end
+    $display("windup moves: kp = 0.125, the integrator rises to the set point and the grant to p above it");
+    cfg.pkg_limit = budget_t'(100 * WATT);
+    for (int k = 1; k <= 8; k++) begin
+      wait_valid();
+      check_scope("climbing with kp", 0, clamp(70 * WATT + k * 5 * WATT, 100 * WATT) + 5 * WATT / 2);
+    end
+
+    $display("windup moves: kp = 0, flag cleared, the integrator rises past the set point");
+    cfg.kp_pkg = 16'd0;
     budget.pkg_moves_used = 0;
     repeat (3) wait_valid();
     if (longint'(budget.pkg_grant) <= 100 * WATT) fail("grant held at the set point after the flag cleared");
@@ -748,6 +783,7 @@ module msk_cap_tb
     budget.rail_moves_used[0] = 1;
     budget.thermal_moves_used[0] = 1;
 
+    // Rail 1 and core 1 keep their flags clear and, with kp = 0, run by the ordinary rule
     $display("windup moves: positive errors, rail and core above their priced sums are held, the package within an eighth of its set point integrates");
     est.pkg_power = pkg_power_t'(95 * WATT);
     set_limits(100, 20, 416);
@@ -767,6 +803,8 @@ module msk_cap_tb
       check_scope("falling with the flag set", 0, 125 * WATT - k * 5 * WATT / 2);
       check_scope("falling with the flag set", RAIL_SCOPE, 20 * WATT - k * 5 * WATT / 2);
       check_scope("falling with the flag set", CORE_SCOPE, 4 * WATT - k * WATT / 2);
+      check_scope("rail without the flag falling", RAIL_SCOPE + 1, 25 * WATT - k * 5 * WATT / 2);
+      check_scope("core without the flag falling", CORE_SCOPE + 1, 5 * WATT - k * WATT / 2);
     end
 
     $display("windup moves: positive errors, rail and core rise to their priced sums and stop, the package rises past its own");
@@ -789,6 +827,44 @@ module msk_cap_tb
       check_scope("released", 0, 120 * WATT + k * 5 * WATT / 4);
       check_scope("released", RAIL_SCOPE, 12 * WATT + k * 5 * WATT / 4);
       check_scope("released", CORE_SCOPE, 3 * WATT / 2 + k * WATT / 4);
+    end
+
+    // Rails with kp = 0.125 are bounded 1.5 W above their 12 W priced sum, cores with kp are not
+    $display("windup moves: restart with kp = 0.125 on the rails and kp = 0.0625 on the cores, flags clear");
+    cfg.loop_en = 0;
+    cfg.kp_rail = 16'd32;
+    cfg.kp_therm = 16'd16;
+    est.pkg_power = pkg_power_t'(80 * WATT);
+    set_limits(40, 5, 368);
+    wait_cycles(3);
+    cfg.loop_en = 1;
+    repeat (8) wait_valid();
+    check_scope("wound down", RAIL_SCOPE, 20 * WATT - 5 * WATT / 4);
+    check_scope("wound down", CORE_SCOPE, 4 * WATT - WATT / 2);
+
+    $display("windup moves: positive errors, rails above their bound are held, cores rise");
+    set_limits(100, 20, 416);
+    for (int k = 1; k <= 3; k++) begin
+      wait_valid();
+      check_scope("rail with kp held above its bound", RAIL_SCOPE, 20 * WATT + 5 * WATT / 8);
+      check_scope("core with kp rising", CORE_SCOPE, 4 * WATT + k * WATT / 4 + WATT / 4);
+    end
+
+    $display("windup moves: negative errors, rails fall past their bound");
+    set_limits(40, 5, 368);
+    for (int k = 1; k <= 6; k++) begin
+      wait_valid();
+      check_scope("rail with kp falling", RAIL_SCOPE, 20 * WATT - k * 5 * WATT / 2 - 5 * WATT / 4);
+      check_scope("core with kp falling", CORE_SCOPE, 19 * WATT / 4 - k * WATT / 2 - WATT / 2);
+    end
+
+    $display("windup moves: positive errors, rails rise to an eighth above their priced sums and stop, cores rise past it");
+    set_limits(100, 20, 416);
+    for (int k = 1; k <= 8; k++) begin
+      wait_valid();
+      check_scope("rail with kp rising to its bound", RAIL_SCOPE,
+                  clamp(5 * WATT + k * 5 * WATT / 4, 27 * WATT / 2) + 5 * WATT / 8);
+      check_scope("core with kp rising past its priced sum", CORE_SCOPE, 7 * WATT / 4 + k * WATT / 4 + WATT / 4);
     end
   endtask
 
@@ -906,6 +982,9 @@ module msk_cap_tb
     cfg.kp_therm = 16'd1024;
     cfg.ki_therm = 16'd4;
     cfg.therm_limit = temp_t'(512);
+
+    // Price every scope at full scale, so that the rails reach max
+    set_priced('1, '1, '1);
     cfg.loop_en = 1;
     foreach (errors_list[k]) begin
       longint e;
@@ -942,7 +1021,7 @@ module msk_cap_tb
     cfg.therm_limit = temp_t'($urandom);
     cfg.kp_pkg = one_in(4) ? '0 : gain_t'($urandom);
     cfg.ki_pkg = one_in(3) ? '0 : gain_t'($urandom);
-    cfg.kp_rail = one_in(4) ? gain_t'($urandom) : gain_t'($urandom_range(0, 1024));
+    cfg.kp_rail = one_in(5) ? '0 : one_in(4) ? gain_t'($urandom) : gain_t'($urandom_range(1, 1024));
     cfg.ki_rail = one_in(3) ? '0 : gain_t'($urandom_range(0, 256));
     cfg.kp_therm = gain_t'($urandom);
     cfg.ki_therm = gain_t'($urandom_range(0, 512));
@@ -976,8 +1055,8 @@ module msk_cap_tb
     // Put the package's set point and priced sum a little above its
     // integrator, measure it up to a quarter below the set point, on both
     // sides of the eighth where the moves bound changes, and flag its moves.
-    // A small kp and no max keep the output off its clamps, so that one step
-    // can reach either bound.
+    // A small kp and no max keep the output off its clamps, and without kp a
+    // ki of 2 or more, so that one step can reach either bound.
     if (one_in(2)) begin
       longint base;
       base = model_integ[0];
@@ -988,8 +1067,17 @@ module msk_cap_tb
       budget.pkg_saturated = 0;
       budget.pkg_moves_used = 1;
       cfg.pkg_max = '1;
-      cfg.kp_pkg = gain_t'($urandom_range(0, 64));
-      cfg.ki_pkg = gain_t'($urandom_range(0, 1024));
+      cfg.kp_pkg = one_in(2) ? '0 : gain_t'($urandom_range(1, 64));
+      cfg.ki_pkg = gain_t'($urandom_range(cfg.kp_pkg == '0 ? 512 : 0, 1024));
+    end
+
+    // Price rails and cores so that an eighth above the priced sum falls
+    // between three and five quarters of the integrator
+    if (one_in(2)) begin
+      for (int r = 0; r < NUM_RAILS; r++)
+        budget.rail_priced[r] = budget_t'(model_integ[1+r] * $urandom_range(6, 10) / 9);
+      for (int c = 0; c < NUM_CORES; c++)
+        budget.thermal_priced[c] = power_t'(model_integ[1+NUM_RAILS+c] * $urandom_range(6, 10) / 9);
     end
 
     // Every policy but the hybrid one keeps the package limit
@@ -1000,8 +1088,8 @@ module msk_cap_tb
   endtask
 
   task automatic test_random();
-    $display("random: 320 rounds of random inputs, gains and enables");
-    for (int k = 0; k < 320; k++) begin
+    $display("random: %0d rounds of random inputs, gains and enables", RANDOM_ROUNDS);
+    for (int k = 0; k < RANDOM_ROUNDS; k++) begin
       int gap;
       gap = $urandom_range(1, PERIOD - 1);
       randomize_inputs();
@@ -1010,7 +1098,8 @@ module msk_cap_tb
       if ($urandom_range(0, 9) == 0) cfg.loop_en = !cfg.loop_en;
       else cfg.loop_en = 1;
       wait_cycles(gap);
-      if (k % 80 == 79) $display("random: %0d of 320, %0d periods checked", k + 1, periods_checked);
+      if (k % 160 == 159)
+        $display("random: %0d of %0d, %0d periods checked", k + 1, RANDOM_ROUNDS, periods_checked);
     end
     cfg.loop_en = 1;
     repeat (2) wait_valid();
@@ -1022,9 +1111,13 @@ module msk_cap_tb
              branch_count[7]);
     $display("random: integrator clamped to the priced sum %0d, raised to it %0d, set to max with zero gains %0d",
              branch_count[8], branch_count[10], branch_count[9]);
-    $display("random: moves bounds reached, package at the set point %0d, package within an eighth %0d, rails and cores %0d",
-             branch_count[11], branch_count[13], branch_count[12]);
-    for (int b = 0; b < 14; b++) begin
+    $display("random: package climb stopped at the set point with kp 0 %0d, with kp %0d, within an eighth past its priced sum %0d",
+             branch_count[11], branch_count[16], branch_count[13]);
+    $display("random: rails and cores stopped at the priced sum with moves %0d, rails with kp an eighth above it without %0d, held above it %0d",
+             branch_count[12], branch_count[14], branch_count[15]);
+    $display("random: rails with kp 0 and cores past an eighth above the priced sum without moves %0d",
+             branch_count[17]);
+    for (int b = 0; b < 18; b++) begin
       if (branch_count[b] == 0) fail($sformatf("model branch %0d never exercised", b));
     end
   endtask
