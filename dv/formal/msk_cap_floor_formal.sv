@@ -150,6 +150,9 @@ module msk_cap_floor_formal
       assume (in_ki >= gain_t'(KI_MIN));
       assume (!saturated);
       assume (in_max > budget_t'(FLOOR));
+      // The allocator prices at least the floors, and a rail with a
+      // proportional gain rises no further than its priced sum plus an eighth
+      assume (priced >= budget_t'(FLOOR));
     end
   end
 

@@ -113,7 +113,13 @@ module msk_cap_pi_formal
   // is bounded by its priced sum. While the moves are used up, the package
   // more than an eighth below its set point is bounded by the higher of its
   // integrator and the set point, and a rail or core slot by the higher of
-  // its integrator and its priced sum.
+  // its integrator and its priced sum. Otherwise a rail slot with a
+  // proportional gain is bounded by the higher of its integrator and its
+  // priced sum plus an eighth.
+  wide_t lead_top;
+
+  assign lead_top = wide_t'(in_priced) + wide_t'(in_priced >> 3);
+
   always_comb begin
     ceiling = in_max;
     if (!hold_max && in_clamp) begin
@@ -124,6 +130,9 @@ module msk_cap_pi_formal
     end else if (!hold_max && in_moves && !in_package) begin
       ceiling = (in_integ > in_priced) ? in_integ : in_priced;
       if (ceiling > in_max) ceiling = in_max;
+    end else if (!hold_max && !in_clamp && !in_package && !in_thermal && (in_kp != '0)) begin
+      if (wide_t'(in_integ) >= lead_top) ceiling = (in_integ > in_max) ? in_max : in_integ;
+      else if (lead_top < wide_t'(in_max)) ceiling = budget_t'(lead_top);
     end
   end
 
