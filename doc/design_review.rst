@@ -1441,3 +1441,94 @@ output differed in any of the 94 tests.
      - Not fixed: no test drives it, and no proof of the new form against the old was run; it rests on the arithmetic as written.
      - none
      - listed in the README
+
+Review of the rail lead bound
+-----------------------------
+
+After a mass wake under Power and Gradient a rail's integrator still wound
+up in the periods whose moves flag was clear: right after the wake, where
+the rail's budget is the priced sum of its gated cores and the water level
+binds a busy core, and after one allocation that gave up a rail lift, whose
+price drop made the next error several amperes positive. The ordinary step
+then took the integrator watts above what the cores could take, and the
+moves bound held it there until they had climbed back to it.
+``top_wake_rail_hot_*`` was written first and failed on the RTL before the
+change (small build 7.03% above the limit under Power and Gradient, large
+build 3.15%). The first form bounded every rail and core integrator whose
+flag was clear at its priced sum plus an eighth, and the package's climb at
+the set point less its proportional term. It was given with the
+requirements and the capping and allocator chapters to a reviewer who had
+no part in it. RV5-1 to RV5-9 are that review's cases, worked with a closed
+loop of its own on the testbench's op-point table; RV5-10 was found by the
+mass-wake tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 25 20 12
+
+   * - Case
+     - Failing case
+     - Severity
+     - Outcome
+     - Covered by
+     - Result
+   * - RV5-1
+     - The capping unit testbench's model, the reference model and the capping proofs still had the earlier rule, so ``cap_windup_*``, ``cap_random_*`` and ``cap_recover`` failed on the new RTL.
+     - high
+     - Fixed. Each of them carries the final rule.
+     - ``cap_*``, ``cap_recover``, ``control_model_checks``
+     - see the README
+   * - RV5-2
+     - A thermal scope with ``kp_therm = 0`` under the bound stays at the floor for good after a mass wake: a core's raise that lifts its rail costs 21% to 69% of its price, more than an eighth.
+     - high
+     - Fixed. Thermal scopes take no lead bound.
+     - ``cap_random_*``
+     - passes
+   * - RV5-3
+     - A rail with ``kp_rail = 0`` and its limit at the top stays at level 0 after a mass wake, because the budget is the integrator alone and the first lift costs 16.6% of the rail.
+     - high
+     - Fixed. The bound applies only to a rail with ``kp != 0``, whose proportional term follows its error.
+     - ``cap_random_*``
+     - passes
+   * - RV5-4
+     - With ``kp_rail`` 0x40, a rail whose next lift costs more than an eighth plus ``p`` rests below its limit, by 8% in the closed loop at a limit just above the lift; the rail averaged 4% to 6% below its limit at limits of 30% to 65% of full current, where the earlier rule overshot by 2.9% to 4.8%.
+     - medium
+     - Not fixed. It costs performance and violates no figure; the capping chapter states it.
+     - none; ``top_wake_rail_*`` print each rail's final level and check only the peak
+     - listed in the README
+   * - RV5-5
+     - Under equal share, priority, demand-weighted and hybrid the package integrator has no moves bound and winds up to its max while rail limits bind; raising the rail limits then overshoots the cap.
+     - medium
+     - Not fixed. It is not caused by the change; listed.
+     - none
+     - listed in the README
+   * - RV5-6
+     - Leaving the package's climb bound at an error just below an eighth, the ordinary step can lift the grant about 3% above the set point in one period.
+     - medium
+     - Not fixed for the package; the package keeps its earlier rule (RV5-10).
+     - ``top_wake_policy_*``
+     - see the README
+   * - RV5-7
+     - The chapter said the climb bound keeps the grant at the set point, which ``p`` contradicts for a large ``kp``.
+     - low
+     - Fixed in the capping chapter with RV5-10.
+     - none
+     - not tested
+   * - RV5-8
+     - With a priced sum below 8 codes an eighth is 0, and a scope without ``p`` cannot rise at all.
+     - low
+     - Fixed with RV5-3: a bounded rail has ``kp != 0``.
+     - none
+     - not tested
+   * - RV5-9
+     - A floored rail still recovers, because its priced sum is at least its floor price.
+     - low
+     - Checked, no fault. ``cap_floor`` assumes a priced sum of at least the floor, as the allocator prices it.
+     - ``cap_floor``
+     - passes
+   * - RV5-10
+     - The package's climb bound at the set point less its proportional term slowed the mass wake of the small build: Power at ``POL_COUNT`` 1 came within 1% after 46 periods and Gradient after 48, against 21 and 38 with the bound at the set point.
+     - high
+     - Fixed by keeping the package's bound at the set point.
+     - ``top_wake_policy_power_small``, ``top_wake_policy_gradient_small``
+     - see the README

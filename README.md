@@ -206,15 +206,21 @@ Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
 one `.ci/run` on a clean clone of commit a6e3151 with an empty HOME, on 8
-cores shared with layout runs; later commits change the documentation alone.
+cores shared with layout runs. Since then the capping loop's PI took the
+rail lead bound (RTL of 0470c0f, which later commits leave as it is); the
+rail mass-wake row, `make synth`, the `capping` layout and its
+equivalence, and the gate-level rows were measured again on that RTL, and
+the whole test list ran once on it with `make test` (every test passed or
+failed as `dv/known_issues.txt` lists it, after the model and testbench
+changes of the commits that follow).
 The settling and wake figures were read from the `.ci/run` of 6b2b078 and a
 run of the listed tests with `--misses` on that RTL; the same tests fail in
 the same listed form on a6e3151, and the top-level tests of the small build
 and six of the large build give the same outputs on every cycle as that RTL.
 The accuracy and latency figures of the rows that name no commit were read
 from the `.ci/run` of commit a117d94 and were not read again for this
-revision. The synthesis, layout, equivalence and gate-level figures come from
-the RTL of a6e3151 (the same RTL as b5e2862).
+revision. The synthesis, layout, equivalence and gate-level rows name the RTL they
+were run on.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -229,16 +235,16 @@ the RTL of a6e3151 (the same RTL as b5e2862).
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
-| Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | worst rail's peak above its limit, small / large build (`top_wake_rail_*`): Power at `POL_COUNT` 1 0.99% / 1.49%; Power at 16 / 63 4.12% / 1.76%; Gradient at 1 4.40% / 2.01%; Gradient at 16 / 63 1.02% / 1.59%; equal share 3.41% / 1.97%. The three small-build misses are one rail lift, about a tenth of a rail's power, across the limit (design review MS-6) | `make coverage` (`top_wake_rail_*`) |
+| Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | never more than 3% above the limit on every run. Worst rail's peak against its limit (a negative figure is below it), small / large build: from the testbench's climb (`top_wake_rail_*`) Power at `POL_COUNT` 1 0.68% / -0.31%; Power at 16 / 63 -6.18% / 1.77%; Gradient at 1 1.46% / 1.74%; Gradient at 16 / 63 0.77% / 0.90%; equal share -6.00% / 0.55%. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores and every die at code 400 (`top_wake_rail_direct_*`): Power at 1 -0.41% / -9.24%; Power at 16 -0.41% (small); Gradient at 1 -0.41% / -0.90%. With every die at code 400 and an equal load (`top_wake_rail_hot_*`): Power -4.15% / 1.26%; Gradient -4.11% (small); on the RTL of 757efe9 these three peaked 7.03%, 7.03% and 3.15% above. At the end of the run the rails rest from 0.5% above to 20.8% below their limits (Known issues) | `make test` (`top_wake_rail_*`), RTL of 0470c0f |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,103 of 1,111) and 99.3% of branch points (1,164 of 1,172); small build 99.3% (1,103 of 1,111) and 99.5% (1,166 of 1,172), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass in the `.ci/run` of a6e3151, whose formal lane took 1,211 s with the four proofs side by side; the times of each proof were read from the `.ci/run` of 6b2b078, where they took 67 s, 2 s, 99 s and 664 s of wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
 | CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,086 s (51.4 minutes) on 8 cores with 20,383 s of processor time, in two lanes (lint 122 s and coverage 2,631 s; elab 5 s, formal 1,211 s, sim-checks 364 s and mutants 1,506 s), on a6e3151, while two or three unit layouts of 4 threads each ran beside it; the run of 6b2b078 on a less loaded machine took 2,060 s with 12,023 s of processor time. Not measured pinned to 2 cores on this revision (see Known issues) | `.ci/run` |
-| Timing of the large build at the slow corner | 2.222 ns, no negative slack | met: worst slack +29.4 ps with ideal clocks (the estimator lanes' activity products) and +6.0 ps by the layout estimate, which synthesis counts against the 93% of the period that it aims at (`tools/README.rst`), 1,997,934 cells, no endpoint with negative slack and 47 below +100 ps, on the RTL of b5e2862 (one run). Earlier runs: -120.0 ps and -2.3 ps at 6b2b078, -339.8 ps and -10.2 ps at cf227dc | `make synth` |
-| Layout of every block, whole or unit by unit (22 units), at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 21 of 22 units met: every net routed, 0 DRC violations in all 22; `scan` (the allocator's demand scan, 16 cores) misses setup at WC by 27.7 ps on a path from its input port; worst hold +6.7 ps (`round`, BC); on the RTL of a6e3151, figures per unit in `syn/layout/README.rst` | `make pnr-<unit>` of every unit, `make pnr-report` |
-| Routed unit netlists against their RTL | equivalent | all 22 routed units equivalent to their RTL, on the same layouts | `make equiv` (in four calls that named the units) |
-| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 684,297 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of b5e2862. That synthesis, which is not timed against a target, reported -0.5 ps with ideal clocks and +12.6 ps by the layout estimate | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
+| Timing of the large build at the slow corner | 2.222 ns, no negative slack | missed on the RTL of 0470c0f: worst slack -0.4 ps with ideal clocks (an estimator lane's activity product) and +12.9 ps by the layout estimate, which synthesis counts against the 93% of the period that it aims at (`tools/README.rst`), 1,993,665 cells (one run). Earlier runs: +15.9 ps and +5.8 ps at 5ef8873, +29.4 ps and +6.0 ps on the RTL of b5e2862 (757efe9), -120.0 ps and -2.3 ps at 6b2b078 | `make synth` |
+| Layout of every block, whole or unit by unit (22 units), at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 21 of 22 units met: every net routed, 0 DRC violations in all 22; `scan` (the allocator's demand scan, 16 cores) misses setup at WC by 27.7 ps on a path from its input port; worst hold +6.7 ps (`round`, BC); on the RTL of a6e3151 for 21 units, whose sources are unchanged since, and of 0470c0f for `capping` (WC setup +500.5 ps, BC hold +7.1 ps), figures per unit in `syn/layout/README.rst` | `make pnr-<unit>` of every unit, `make pnr-report` |
+| Routed unit netlists against their RTL | equivalent | all 22 routed units equivalent to their RTL, on the same layouts (`capping` on 0470c0f, with `LAYOUT_UNITS=capping`) | `make equiv` (in four calls that named the units) |
+| Small build's synthesized netlist in `top_smoke_small`, and from unknown values | every output equal to the RTL's on every cycle; every control output known after reset | the small build synthesized into 684,495 cells; `top_smoke_small` passes with the netlist equal to the RTL on all 215 cycles compared, and every control output is known in the 64 cycles after a reset from unknown values, on the RTL of 0470c0f. That synthesis, which is not timed against a target, reported +28.9 ps with ideal clocks and +0.1 ps by the layout estimate | `make gate-netlist`, `make gate-test`, `make gate-xcheck` |
 
 `make synth SYNTH_UNITS=1` keeps each unit of the large build as a group and
 reports its cells. The table below comes from such a run on the RTL of
@@ -273,8 +279,9 @@ throttle-reason counters with their snapshots (195,000).
 This is not release 1.0. The layout of the allocator's demand scan misses
 setup by 27.7 ps, package settling misses its target on the steps
 counted under Known issues, a mass wake misses it under Power and Gradient
-on the large build and under priority and hybrid on the small build, three
-rail runs of the small build peak above 3% after a mass wake, a wake cut by a reset of the block alone waits for a ramp grant
+on the large build and under priority and hybrid on the small build, the
+package case of the mass wake with an unequal load was not reproduced in the
+testbench, `make synth` misses the clock by 0.4 ps on the present RTL, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
 run of `.ci/run` on two cores is estimated over its 90-minute aim, and the release
@@ -311,12 +318,33 @@ simulator or assertion error, hangs or times out fails the run
   allocation leaves up to 2.5 W of the grant unspent in one period and
   spends it in the next, a limit cycle of the allocation's price, not a
   windup (the moves flags do not apply to them).
-- After a mass wake with each rail limit at 60% of its current
-  (`top_wake_rail_*`), three runs of the small build peak 3.41% to 4.40%
-  above the rail limit, equal share among them: one rail lift costs about a
-  tenth of a rail's power, and the allocation alternates across the limit
-  (design review MS-6). The 1% band is printed but not checked for a rail,
-  for the same reason.
+- After a mass wake with each rail limit at 60% of its current, every rail
+  run stays within 3% above its limit, but several rails rest below it:
+  a rail whose next lift costs more than an eighth of its price plus the
+  proportional term waits below the limit (design review RV5-4), and one
+  rail lift costs 12% to 20% of a rail on the testbench's table. Those runs
+  are listed in the mass-wake row. The 1% band is printed but not checked
+  for a rail.
+- The package case of the mass wake reported against the RTL of 757efe9
+  (Power and Gradient at `POL_COUNT` 1 peaking 3.5% to 3.9% above the cap on
+  the small build, and late dips below the cap on the large build) was not
+  reproduced: on the testbench's tables and loads the same policies peak at
+  1.13% and 1.12% (`top_wake_policy_power_small`,
+  `top_wake_policy_gradient_small`). The package's rule is unchanged. A bound
+  of the climb at the set point less the proportional term, which keeps the
+  grant at the set point, was tried and slowed these two runs to 46 and 48
+  periods (design review RV5-10), and a bound at the priced sum within an
+  eighth of the set point stalls the package below the cap by up to one rail
+  lift (MS-3). The causes named for the large build, an allocation that
+  prices a newer commit than its demand bank and Gradient's fallback to
+  equal share, were not traced.
+- Under equal share, priority, demand-weighted and hybrid the package
+  integrator has no moves bound, and it winds up to its max while rail
+  limits bind; raising the rail limits then overshoots the cap (RV5-5).
+- A rail without a proportional gain and every thermal scope keep the
+  earlier rule (no lead bound), because the bound would stall them below
+  their limits (RV5-2, RV5-3); their integrators can still wind up in a
+  period whose moves flag is clear.
 - With the loop on and every core woken at once, package power never
   overshoots the cap but on the large build ends 1.06% below it after 50
   periods, against 1% within 40 (`top_wake_all_large`). The small build
@@ -333,7 +361,14 @@ simulator or assertion error, hangs or times out fails the run
   the top module, and the telemetry block only at one rail
   (`syn/layout/README.rst`). The allocator's units see the SDC's port delays
   on inputs that come from logic of another unit inside the block.
-- `make synth` meets 450 MHz with ideal clocks by 29.4 ps and by the layout
+- `make synth` of the present RTL (0470c0f) misses 450 MHz with ideal clocks:
+  worst slack -0.4 ps, on an estimator lane's activity product
+  (`u_estimator.g_lane[6].u_lane.product_low[21]`), which no change touched;
+  by the layout estimate it meets with 12.9 ps, 1,993,665 cells. The first
+  form of the rail bound (5ef8873) met with +15.9 ps and +5.8 ps. Both are
+  slower with ideal clocks than the +29.4 ps of 757efe9, which the change to
+  the capping loop (about 1,000 cells) was to keep; two attempts, listed.
+- `make synth` of 757efe9 met 450 MHz with ideal clocks by 29.4 ps and by the layout
   estimate by 6.0 ps, against the synthesis aim of 93% of the period. Both
   margins are small, and synthesis of the whole block moves single paths by
   tens of picoseconds, up to about 180 ps, from one RTL change elsewhere to
