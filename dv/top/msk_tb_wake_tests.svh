@@ -1,4 +1,4 @@
-// Mass-wake tests of the rail limits
+// Mass-wake tests of the rail and package limits
 
 // Share of each rail's steady current taken as its limit
 localparam real WAKE_RAIL_SHARE = 0.6;
@@ -349,11 +349,82 @@ task automatic test_wake_rail();
   end
 endtask
 
+// Mass wake with the package held by its cap and every rail limit at its top
+task automatic test_wake_pkg();
+  logic [31:0] power;
+  int unsigned count;
+  string load;
+  string label;
+  longint unsigned wake;
+  longint unsigned cap_code;
+  real cap_watts;
+  real average;
+  real peak;
+  int unsigned peak_period;
+  int unsigned limit_windows;
+  int unsigned settle_periods;
+  int unsigned periods;
+
+  wake_options(count, load);
+  label = $sformatf("wake_pkg under the %s policy, pol_count %0d, %s load", policy_name(test_policy),
+                    count, load);
+  $display("tb: %s", label);
+  wake_bring_up(count, load);
+
+  // Cap the package at 60 % of its estimate once power is steady
+  limit_windows = 24;
+  void'($value$plusargs("limit_windows=%d", limit_windows));
+  settle_periods = 30;
+  void'($value$plusargs("settle_periods=%d", settle_periods));
+  wait_windows(limit_windows);
+  u_apb.read(REG_PKG_POWER, power);
+  cap_code = longint'(real'(power[29:0]) * WAKE_RAIL_SHARE);
+  cap_watts = real'(cap_code) / 65536.0;
+  $display("tb: cycle %0d PKG_POWER %.2f W, plant %.2f W over the last 4 periods", cycle,
+           real'(power[29:0]) / 65536.0, recent_watts(4));
+  trace_watch = 1'b1;
+  u_apb.write(REG_CAP_PKG_LIMIT, 32'(cap_code));
+  pkg_cap_watts = cap_watts;
+  $display("tb: cycle %0d package cap %.2f W", cycle, cap_watts);
+
+  // Let the package loop settle
+  wait_periods(settle_periods);
+  $display("tb: cycle %0d package power %.2f W over the last 4 periods, %.2f %% from the cap", cycle,
+           recent_watts(4), 100.0 * (recent_watts(4) - cap_watts) / cap_watts);
+
+  // Wake every core at once and measure the package over the periods that follow
+  periods = (NUM_CORES > 16) ? 60 : 50;
+  wake_every_core(3 * PERIOD_CYCLES, wake);
+  while (cycle < wake + longint'(periods) * PERIOD_CYCLES) @(negedge clk);
+  wake_measuring = 1'b0;
+  peak = 0.0;
+  peak_period = 0;
+  for (int p = 0; p < int'(periods); p++) begin
+    average = average_power(wake + longint'(p) * PERIOD_CYCLES, PERIOD_CYCLES);
+    $display("wake_pkg: period %0d from cycle %0d, package power %.2f W, %.2f %% of the cap", p,
+             wake + longint'(p) * PERIOD_CYCLES, average, 100.0 * average / cap_watts);
+    if (p == 0 || average > peak) begin
+      peak = average;
+      peak_period = p;
+    end
+  end
+  $display("wake_pkg: cap %.2f W, highest period average %.2f W in period %0d, %.2f %% above the cap",
+           cap_watts, peak, peak_period, 100.0 * (peak - cap_watts) / cap_watts);
+
+  // At most 3 % over the cap, and within 1 % from period 40 on
+  measure_step(cap_watts, 0.0, wake, periods, label);
+  trace_watch = 1'b0;
+  $display("period: %0d periods traced, %0d grants off the testbench controller", trace_periods,
+           trace_mismatches);
+  if (trace_periods == 0) report_error("wake_pkg: no period traced");
+endtask
+
 // Run a wake test by name
 task automatic run_wake_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "wake_rail": test_wake_rail();
+    "wake_pkg": test_wake_pkg();
     default: known = 1'b0;
   endcase
 endtask
