@@ -54,7 +54,7 @@ module msk_cap_pi_chk
   assign track_priced = in_clamp && (step_wide >= 0);
   // A rail with a proportional gain and its moves not used up rises no
   // further than its priced sum plus an eighth
-  assign lead_top = wide_t'(in_priced) + wide_t'(in_priced >> 3);
+  assign lead_top = wide_t'(in_priced) + (wide_t'(in_priced) >>> 3);
   always_comb begin
     ceiling = in_max;
     if (!hold_max && in_clamp) begin
@@ -66,7 +66,7 @@ module msk_cap_pi_chk
       if (in_integ < in_priced) ceiling = (in_priced < in_max) ? in_priced : in_max;
       else if (in_integ < in_max) ceiling = in_integ;
     end else if (!hold_max && !in_package && !in_thermal && (in_kp != '0)) begin
-      if (in_integ < lead_top) ceiling = (lead_top < wide_t'(in_max)) ? budget_t'(lead_top) : in_max;
+      if (wide_t'(in_integ) < lead_top) ceiling = (lead_top < wide_t'(in_max)) ? budget_t'(lead_top) : in_max;
       else if (in_integ < in_max) ceiling = in_integ;
     end
   end
