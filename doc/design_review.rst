@@ -1460,7 +1460,8 @@ the set point less its proportional term. It was given with the
 requirements and the capping and allocator chapters to a reviewer who had
 no part in it. RV5-1 to RV5-9 are that review's cases, worked with a closed
 loop of its own on the testbench's op-point table; RV5-10 was found by the
-mass-wake tests.
+mass-wake tests. RV5-11 comes from a second review of the final rule by
+another reviewer, and RV5-12 from the direct package mass-wake tests.
 
 .. list-table::
    :header-rows: 1
@@ -1531,4 +1532,16 @@ mass-wake tests.
      - high
      - Fixed by keeping the package's bound at the set point.
      - ``top_wake_policy_power_small``, ``top_wake_policy_gradient_small``
+     - see the README
+   * - RV5-11
+     - A rail settled at 8 A (eight cores at level 3, priced 6.18 W at 0.76 V), ``ki_rail`` 0x80, its limit stepped to 12 to 30 A: with ``kp_rail`` 1 or 4 the rail stays at 8.13 A for good (integrator at nine eighths of the priced sum, next lift 19.7% of it), 11.9 A below a 20 A limit; with 0x10 it rests 6.2 to 6.4 A below; with 0x40 0.2 to 0.4 A. The rest below the limit is bounded by ``256 * (L - P/8) / kp``, not by one lift, whenever ``kp / V`` is below the share of the lift above an eighth. Worked with the control model's step in a closed loop of the reviewer's own, with its own allocator.
+     - medium
+     - Not fixed. A rail with a small ``kp_rail`` can rest far below its limit; the capping chapter states the bound, and the README lists it.
+     - none
+     - listed in the README
+   * - RV5-12
+     - The package's climb bound at the set point kept in every period whose moves flag is set (no eighth band), against the peak of ``top_wake_pkg_direct_power_max_large`` (3.10%, the integrator wound 7.4% above the set point once the error fell inside the eighth): the small build's settling runs overshot by up to 10.54% (Gradient, first cap) and 4.24% (Power), and ``top_wake_policy_power_small`` ended 2.60% below the cap after 50 periods.
+     - high
+     - Dropped; the package keeps the eighth band (MS-3).
+     - ``top_settle_power_small``, ``top_settle_gradient_small``, ``top_wake_policy_power_small``
      - see the README
