@@ -731,15 +731,11 @@ level while every raise of the fill round fits, so the binding limit counts
 as well. The package's share under these policies is the price of the
 present levels, so its binding limit says nothing, and ``mu`` reads the fill
 round alone.
-While a flag is set, the scope's integrator rises no further than the
-scope's priced sum, and the package's, more than an eighth below its set
-point, no further than the set point (see *Anti-windup* in the chapter
-*Capping loop*), so that no budget winds up while the cores climb one
-level at a time after a mass wake. A flag is also raised near a limit when the only raises left
-need a rail lift that waits for other cores of the rail, which is why it
-bounds the integrator instead of setting it to the priced sum. With a
-clear flag a rail's integrator still rises no further than its priced sum
-plus an eighth when its ``kp`` is not 0.
+A flag is also raised near a limit when the only raises left need a rail
+lift that waits for other cores of the rail. How the flags and the priced
+sums bound each integrator, so that no budget winds up while the cores
+climb one level at a time after a mass wake, is given in *Anti-windup* in
+the chapter *Capping loop*.
 
 The floored flags are judged with every core of the scope at its floor and
 each rail at its floors' own voltage ``kf[r]``, never at the voltage that the

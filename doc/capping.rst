@@ -322,17 +322,24 @@ Test                       Sequence and check
 ``cap_windup_kp_only_*``   Nonzero ``kp`` and ``ki`` = 0, saturated at low priced sums (12 W
                            for the package), then released. The output is ``p`` plus the
                            priced sum in both phases, never max.
-``cap_windup_moves_*``     ``kp`` = 0 and the package's moves flag set more than an eighth
-                           below the set point. An integrator above the set point is held,
-                           one below it falls on a negative error and rises to the set point
-                           and no further, and it rises past it once the flag clears. After
-                           a restart the package within an eighth of its set point, rail 0
-                           and core 0 run with their flags set. Each integrator above its
-                           priced sum is held, falls past it on a negative error, rises to it
-                           and no further, and rises past it once the flag clears. Rail 1
-                           and core 1 without the flag integrate as usual. Fails on a copy
-                           without the rail and core bound and on one whose package runs
-                           the ordinary rule within an eighth of its set point.
+``cap_windup_moves_*``     The package's moves flag set more than an eighth below the set
+                           point, first with ``kp`` = 0 and then with ``kp`` = 0.125. An
+                           integrator above the set point is held, one below it falls on a
+                           negative error and rises to the set point and no further, and
+                           with ``kp`` = 0.125 the grant is ``p`` above it. With ``kp`` = 0
+                           again the integrator rises past the set point once the flag
+                           clears. After a restart with ``kp`` = 0, rail 0 and core 0 run
+                           with their flags set, and each integrator above its priced sum is
+                           held, falls past it on a negative error, rises to it and no
+                           further, and rises past it once the flag clears. The package,
+                           flagged within an eighth of its set point, and rail 1 and core 1
+                           without the flag integrate as usual. After a further restart
+                           with ``kp`` 0.125 on the rails and 0.0625 on the cores and the
+                           flags clear, a rail above its priced sum plus an eighth is held,
+                           falls past that bound on a negative error and rises to it and no
+                           further, while a core rises past it. Fails on a copy without the
+                           rail and core bound and on one whose package runs the ordinary
+                           rule within an eighth of its set point.
 ``cap_random_*``           Random gains, flags and priced sums, every scope compared with the
                            testbench's own model of the step in every period.
 =========================  ==================================================================
@@ -354,43 +361,41 @@ round. While the flag of a rail or a core is set, its integrator may rise
 to the scope's priced sum and no further, and it is never pulled down to
 it. The flag never bounds a downward step.
 
-A rail with a nonzero ``kp`` whose flag is clear, under every policy, may
-rise to its priced sum plus an eighth of it, and is never pulled down to
-that bound. The flag is clear when the rail's budget refused a raise or
-bound a core, which also happens in the allocations right after a mass
-wake, where the budget is still the priced sum of the gated cores and the
-water level binds a busy core. The error of such a period lags the
-climbing cores or carries the price drop of one allocation that gave up a
-rail lift, and without the bound the step ``(ki * e) >>> 8`` took the
-integrator several watts above what the cores could take, where the moves
-bound then held it until the cores had climbed back to it. The bound
-leaves the lift to the proportional term: the budget is at most the
-priced sum plus an eighth plus ``p``, and a lift that fits under the limit
-leaves an error that pays for the part of it above an eighth when
-``kp / V`` is at least that part's share of the lift (``V`` the rail
-voltage). A lift that costs more than that waits, and the rail rests below
-its limit by up to one lift. A rail limit is a current, so a rail has no
-set point in the units of its budget, and the priced sum is the only bound
-that it can take.
+A rail with a nonzero ``kp`` whose moves flag is clear and which is not
+saturated may rise to its priced sum plus an eighth of it, under every
+policy, and is never pulled down to that lead bound. The flag is clear when
+the rail's budget refused a raise or bound a core, which also happens in the
+allocations right after a mass wake, where the budget is still the priced
+sum of the gated cores and the water level binds a busy core. The error of
+such a period lags the climbing cores or carries the price drop of one
+allocation that gave up a rail lift, so the ordinary step would take the
+integrator above what the cores can take. The lead bound leaves the lift to
+the proportional term. The budget is at most ``p`` plus the higher of the
+integrator before the step and the priced sum plus an eighth, and a lift
+that fits under the limit leaves an error that pays for the part of it above
+an eighth when ``kp / V`` is at least that part's share of the lift (``V``
+the rail voltage). A lift that costs more than that waits, and the rail
+rests below its limit by up to one lift. A rail limit is a current, so a
+rail has no set point in the units of its budget, and the priced sum is the
+only bound that it can take.
 
-The bound is left out where it would stall a scope. With ``kp = 0`` the
-budget is the integrator alone, and a rail whose next lift costs more than
-an eighth of its price (12% to 20% on the testbench's table) would stay
-below it for good, also with its limit at the top. A core's own raise that
-lifts its rail costs 21% to 69% of its price, so a thermal scope would
-stall the same way. These scopes run by the moves bound and the ordinary
-rule alone (design review RV5).
+Rails with ``kp = 0`` and thermal scopes have no lead bound and run by the
+moves bound and the ordinary rule alone. With ``kp = 0`` the budget is the
+integrator alone, so a rail or a core whose next lift costs more than an
+eighth of its price would never take that lift, and one rail lift costs
+12% to 20% of a rail on the testbench's op-point table (see RV5-2 and
+RV5-3 in the *Design review*, section "Review of the rail lead bound").
 
 The package's set point is in the units of its budget. While the package's
 flag is set and the package is more than an eighth below its set point, its
 integrator may rise to the set point and no further, so that the grant does
-not slow the climb. The grant is then at most the set point plus
-``(kp * e) >>> 8``. Within that eighth the package runs by the ordinary
-rule, because near the cap the flag is also raised when the only raise
-left is a rail lift that waits for other cores, and Power then alternates
-between a cut and a raise (design review MS-3). The flags are those of the
-allocation before the start, so after ``POLICY`` changes they act for one
-period under the new policy.
+not slow the climb. The grant is then at most ``p`` plus the higher of the
+integrator before the step and the set point. Within that eighth the package
+runs by the ordinary rule, because near the cap the flag is also raised when
+the only raise left is a rail lift that waits for other cores, and Power
+then alternates between a cut and a raise (design review MS-3). The flags
+are those of the allocation before the start, so after ``POLICY`` changes
+they act for one period under the new policy.
 
 The bounds hold an integrator only while it climbs. One that a scope
 carried up to its max while another limit bound, or that started at max
@@ -423,35 +428,41 @@ left by an output at max before the cap was lowered.
 The step rule is proved for ``msk_cap_pi`` by k-induction at depth 10
 (``cap_recover`` in ``make formal``), with every operand free and thermal
 operands limited to temperature codes as the loop issues them. The moves
-flag and ``in_package`` are free as well, so the moves bound is proved for
-the package, the rails and the cores. The proof checks every new integrator
-against the rule of *PI arithmetic* and within ``[0, top[s]]``. It fails
+flag, ``in_package``, ``in_thermal`` and ``kp`` are free as well, so the
+proof covers the moves bound of the package, the rails and the cores and
+the lead bound of the rails. It checks that every new integrator lies
+within ``[0, top[s]]``, that it takes the value of the rule of *PI
+arithmetic* wherever the rule sets or holds it, and that a step toward the
+range is never blocked. The bound checker ``msk_cap_pi_chk`` asserts the
+same rules in every simulation.
+
+On the harness as it was before the lead bound was added, the proof failed
 on a copy with the blocking rule of the planted fault of the design review
 (a step dropped whenever the scope is saturated or floored), on a copy
 without the priced-sum bound, on a copy that only clamps a saturated
 integrator to its priced sum, on a copy without the moves bound of rails
 and cores and on a copy whose package runs the ordinary rule within an
-eighth of its set point. The bound checker ``msk_cap_pi_chk`` asserts the
-same rules in every simulation.
+eighth of its set point.
 
 The bound over several periods is proved for one controller by ``cap_floor``
 in ``make formal``. Its harness keeps the integrator and the ``high`` and
 ``low`` flags of one package or rail scope as the loop does and feeds
 ``msk_cap_pi`` one step at a time, one step standing for one period, so any
-state that free steps reach can be the start. From then on every step has an error of at least ``E``, a ``ki``
-of at least ``ki_min``, no saturated flag and a max above a level ``F``,
-while ``kp`` and the floored flag stay free. A ghost counter of these steps
-shows that the output rises above ``F`` within ``K = 1 + ceil((F + 1) / S)``
-steps, where ``S = (ki_min * E) >>> 8``. The extra step is the one that a
-``high`` flag left by an output at max can block. Task ``positive`` proves ``K = 2`` for leaving 0
-(``ki_min`` 1, ``E`` 256 codes, ``F`` 0) and task ``gap`` proves ``K = 4``
-(``ki_min`` 32, ``E`` 2048 codes, ``F`` 767 codes), both by k-induction at depth 12 with
-smtbmc and bitwuzla. Their cover tasks reach ``K - 1`` steps still at or
-below ``F``, so neither bound can be lowered. The proof fails after 21
-cycles on a copy of ``msk_cap_pi.sv`` that drops every step while the scope
-is blocked upward or downward, because the floored flag or the ``low`` flag
-then holds the integrator at 0. Thermal scopes and the loop's scope order
-and period timer are not part of the proof.
+state that free steps reach can be the start. From then on every step has
+an error of at least ``E``, a ``ki`` of at least ``ki_min``, no saturated
+flag, a max above a level ``F`` and a priced sum of at least ``F``, while
+``kp``, the floored flag and the choice of package or rail stay free. The
+moves flag is held clear, so a rail with a nonzero ``kp`` is bounded by its
+lead bound. A ghost counter of these steps shows that the output rises
+above ``F`` within ``K = 1 + ceil((F + 1) / S)`` steps, where
+``S = (ki_min * E) >>> 8``. The extra step is the one that a ``high`` flag
+left by an output at max can block. Task ``positive`` proves ``K = 2`` for
+leaving 0 (``ki_min`` 1, ``E`` 256 codes, ``F`` 0) and task ``gap`` proves
+``K = 4`` (``ki_min`` 32, ``E`` 2048 codes, ``F`` 767 codes), both by
+k-induction at depth 12 with smtbmc and bitwuzla. Their cover tasks reach
+``K - 1`` steps still at or below ``F``, so neither bound can be lowered.
+Thermal scopes and the loop's scope order and period timer are not part of
+the proof.
 
 Loop model
 ----------
@@ -624,9 +635,11 @@ The stages below fix the timing of results, so they are listed for reference.
 Each stage holds at most one carry-propagate add or one compare-select. The
 32-bit adds of stages 1, 6 and 8 are split into two 16-bit halves that are
 added side by side, and the carry out of the lower half selects the upper sum,
-because a 32-bit ripple adder does not fit the cycle at the slow corner. Each
-multiply takes one 8-bit quarter of the 32-bit error and one 8-bit half of a
-gain, so every product is at most 9 x 9 bits. Stage 3 adds the four products
+because a 32-bit ripple adder does not fit the cycle at the slow corner.
+Stage 1 also adds an eighth of the priced sum to the priced sum for the
+rail's lead bound, in a 31-bit add that is not split. Each multiply takes
+one 8-bit quarter of the 32-bit error and one 8-bit half of a gain, so
+every product is at most 9 x 9 bits. Stage 3 adds the four products
 of each error half by two levels of full adders and one such split add.
 Stage 5 saturates p and step to
 the 31-bit signed range. This never changes a result, because max is below
@@ -639,10 +652,11 @@ Scope s enters in issue slot i, where rail r has slot r, core c has slot
 Stage  Work in cycle ``T + 1 + i + stage`` for the scope of slot i
 =====  ===========================================================
 0      select the scope's latched operands, the set point for the package
-1      error, integrator ceiling of the scope
+1      error, integrator ceiling of the scope, the rail's priced sum
+       plus an eighth
 2      sixteen partial products, error quarters times gain halves,
        integrator and ceiling set to max if ``kp`` and ``ki`` are 0,
-       the package's set-point ceiling
+       the package's set-point ceiling, the rail's lead ceiling
 3      add the partial products of each error half
 4      join the halves, scale to budget units
 5      saturate p and step, drop a blocked step, start a saturated

@@ -49,10 +49,12 @@ Testlist                  Tests  Content                                        
                                  ``alloc_scan_recip`` in the small build
 ``dv/unit/alloc_share``   5      ``alloc_share_vectors``, the share step and its reset in both
                                  builds
-``dv/unit/cap``           20     ``cap_hybrid_cases``, ``cap_pred_price``, then ``period``,      *Capping loop*
+``dv/unit/cap``           30     ``cap_hybrid_cases``, ``cap_pred_price``, then ``period``,      *Capping loop*
                                  ``step``, ``windup_high``, ``windup_low``,
-                                 ``windup_priced``, ``pred``, ``random``, ``carry`` and
-                                 ``hybrid`` in both builds
+                                 ``windup_moves``, ``windup_priced``, ``zero_gain``,
+                                 ``windup_release``, ``windup_follow``, ``windup_kp_only``,
+                                 ``pred``, ``random``, ``carry`` and ``hybrid`` in both
+                                 builds
 ``dv/unit/droop``         4      ``release_withdraw``, ``cap_charge``, ``random`` and            *Droop response*, section
                                  ``warm_throttle``, small build                                  "Verification"
 ``dv/unit/est``           19     ``est_model_checks``, ``est_characterize``, ``est_vectors``,    *Power estimator*, section
@@ -717,10 +719,11 @@ of the unit as well:
 Proof              Bound checker                   Assertions
 =================  ==============================  ================================================
 ``alloc_budget``   ``msk_budget_allocator_chk``    ``a_thermal_fit``, ``a_rail_fit``, ``a_pkg_fit``
-``cap_floor``      ``msk_cap_pi_chk``              ``integ_full_step_up``, ``integ_rises_up``
+``cap_floor``      ``msk_cap_pi_chk``              ``integ_never_falls_up``, ``integ_rises_up``
 ``cap_history``    ``msk_capping_loop_chk``        ``history_written_before_use``,
                                                    ``busy_after_start``
-``cap_recover``    ``msk_cap_pi_chk``              ``integ_never_falls_up``,
+``cap_recover``    ``msk_cap_pi_chk``              ``integ_follows_rule``,
+                                                   ``integ_never_falls_up``,
                                                    ``integ_never_rises_down``, ``integ_rises_up``,
                                                    ``integ_falls_down``, ``integ_within_max``
 ``seq_safety``     ``msk_opp_sequencer_chk``       ``rail_voltage_safe``
@@ -735,10 +738,11 @@ Proof              Bound checker                   Assertions
                                                    ``commit_after_window``
 =================  ==============================  ================================================
 
-For ``cap_floor`` the checker states the part that holds in each step: an
-upward step that is not blocked lands its whole integral step, or the max.
-The bound of ``K`` steps depends on the harness's constants and is left to
-the proof.
+For ``cap_floor`` the checker states the part that holds in each step. A
+positive error that is not blocked never leaves the integrator below its
+old value clamped to its ceiling, and an integral step of at least one code
+raises the integrator while it is below that ceiling. The bound of ``K``
+steps depends on the harness's constants and is left to the proof.
 ``rail_voltage_safe`` compares each rail with a worst-case regulator model,
 in which a lower code lands as soon as it is requested and a higher one
 slews at ``slew_step`` from its acknowledge. The helper assertions that the
@@ -759,7 +763,8 @@ Task                Mode                   Shows
 ``gap_cover``       cover, depth 46        ``K - 1`` steps at or below ``F`` can be reached
 ==================  =====================  =====================================================
 
-The cover tasks show that ``K`` is not larger than it needs to be. The
+The cover tasks show that ``K`` is not larger than it needs to be. On the
+harness as it was before the priced sum and the moves flag were added, the
 proof tasks were also run as bounded checks to depth 50 on a copy of
 ``msk_cap_pi.sv`` that drops every step while the scope is blocked upward or
 downward. Both failed in step 21, with the integrator held at 0 by the
