@@ -337,6 +337,7 @@ module msk_tb
   `include "msk_tb_control_tests.svh"
   `include "msk_tb_policy_tests.svh"
   `include "msk_tb_wake_tests.svh"
+  `include "msk_tb_wake_therm_tests.svh"
   `include "msk_tb_reset_cases.svh"
   `include "msk_tb_pricing_cases.svh"
   `include "msk_tb_sampling_cases.svh"

@@ -354,6 +354,7 @@ task automatic run_wake_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "wake_rail": test_wake_rail();
+    "wake_therm": test_wake_therm();
     default: known = 1'b0;
   endcase
 endtask
