@@ -425,6 +425,7 @@ task automatic run_wake_test(string name, output bit known);
   case (name)
     "wake_rail": test_wake_rail();
     "wake_pkg": test_wake_pkg();
+    "wake_therm": test_wake_therm();
     default: known = 1'b0;
   endcase
 endtask
