@@ -234,8 +234,8 @@ were run on.
 | Energy, residency and throttle-reason counters against the reference model | to the bit | to the bit on 20,615 reads (large) and 18,149 (small), snapshots in every phase of a window | `make coverage` |
 | Allocation latency after the capping result, every policy | 200 cycles | at most 188 (large) and 140 (small) in the unit tests, with an estimate commit 6 cycles after the result; 173 at the top (`top_latency_large`) | `make coverage` |
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
-| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`) |
-| Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | never more than 3% above the limit on every run. Worst rail's peak against its limit (a negative figure is below it), small / large build: from the testbench's climb (`top_wake_rail_*`) Power at `POL_COUNT` 1 0.68% / -0.31%; Power at 16 / 63 -6.18% / 1.77%; Gradient at 1 1.46% / 1.74%; Gradient at 16 / 63 0.77% / 0.90%; equal share -6.00% / 0.55%. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores and every die at code 400 (`top_wake_rail_direct_*`): Power at 1 -0.41% / -9.24%; Power at 16 -0.41% (small); Gradient at 1 -0.41% / -0.90%. With every die at code 400 and an equal load (`top_wake_rail_hot_*`): Power -4.15% / 1.26%; Gradient -4.11% (small); on the RTL of 757efe9 these three peaked 7.03%, 7.03% and 3.15% above. At the end of the run the rails rest from 0.5% above to 20.8% below their limits (Known issues) | `make test` (`top_wake_rail_*`), RTL of 0470c0f |
+| Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores, every die at code 400 and the cap at 60% of `PKG_POWER` (`top_wake_pkg_direct_*`, 50 periods small, 60 large): Power at 1 1.99% in 17 / 1.80%, within 1% only from period 59; Gradient at 1 2.95% in 21 / 2.35%, not within 1% for good after 60; Power at 16 / 63 2.95% in 22 / 3.10%, not within 1% for good after 60 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`); `make test` (`top_wake_pkg_direct_*`, run alone with `run_tests.py -k`), RTL of 0470c0f |
+| Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | never more than 3% above the limit on every run. Worst rail's peak against its limit (a negative figure is below it), small / large build: from the testbench's climb (`top_wake_rail_*`) Power at `POL_COUNT` 1 0.68% / -0.31%; Power at 16 / 63 -6.18% / 1.77%; Gradient at 1 1.46% / 1.74%; Gradient at 16 / 63 0.77% / 0.90%; equal share -6.00% / 0.55%. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores and every die at code 400 (`top_wake_rail_direct_*`): Power at 1 -0.41% / -9.24%; Power at 16 -0.41% (small); Gradient at 1 -0.41% / -0.90%. With every die at code 400 and an equal load (`top_wake_rail_hot_*`): Power -4.15% / 1.26%; Gradient -4.11% (small). At the end of the run the rails rest from 0.5% above to 20.8% below their limits (Known issues) | `make test` (`top_wake_rail_*`, run alone with `run_tests.py -k`), RTL of 0470c0f |
 | Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,103 of 1,111) and 99.3% of branch points (1,164 of 1,172); small build 99.3% (1,103 of 1,111) and 99.5% (1,166 of 1,172), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
 | Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass in the `.ci/run` of a6e3151, whose formal lane took 1,211 s with the four proofs side by side; the times of each proof were read from the `.ci/run` of 6b2b078, where they took 67 s, 2 s, 99 s and 664 s of wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
@@ -280,8 +280,7 @@ This is not release 1.0. The layout of the allocator's demand scan misses
 setup by 27.7 ps, package settling misses its target on the steps
 counted under Known issues, a mass wake misses it under Power and Gradient
 on the large build and under priority and hybrid on the small build, the
-package case of the mass wake with an unequal load was not reproduced in the
-testbench, `make synth` misses the clock by 0.4 ps on the present RTL, a wake cut by a reset of the block alone waits for a ramp grant
+direct package mass wake misses on the large build, `make synth` misses the clock by 0.4 ps on the present RTL, a wake cut by a reset of the block alone waits for a ramp grant
 instead of enabling its clock at once, the restart guard has the open review
 cases RV3-1 and RV3-2, two release proofs had no verdict with the guard, the
 run of `.ci/run` on two cores is estimated over its 90-minute aim, and the release
@@ -323,28 +322,34 @@ simulator or assertion error, hangs or times out fails the run
   a rail whose next lift costs more than an eighth of its price plus the
   proportional term waits below the limit (design review RV5-4), and one
   rail lift costs 12% to 20% of a rail on the testbench's table. Those runs
-  are listed in the mass-wake row. The 1% band is printed but not checked
+  are listed in the mass-wake row. With a small `kp_rail` the rest is not
+  bounded by one lift but by `256 * (L - P/8) / kp`: a rail at 8 A with
+  `kp_rail` 1 to 4 stays there under a limit raised to 20 A (RV5-11, a
+  closed loop of the control model, not a test). The 1% band is printed but not checked
   for a rail.
-- The package case of the mass wake reported against the RTL of 757efe9
-  (Power and Gradient at `POL_COUNT` 1 peaking 3.5% to 3.9% above the cap on
-  the small build, and late dips below the cap on the large build) was not
-  reproduced: on the testbench's tables and loads the same policies peak at
-  1.13% and 1.12% (`top_wake_policy_power_small`,
-  `top_wake_policy_gradient_small`). The package's rule is unchanged. A bound
-  of the climb at the set point less the proportional term, which keeps the
-  grant at the set point, was tried and slowed these two runs to 46 and 48
-  periods (design review RV5-10), and a bound at the priced sum within an
-  eighth of the set point stalls the package below the cap by up to one rail
-  lift (MS-3). The causes named for the large build, an allocation that
-  prices a newer commit than its demand bank and Gradient's fallback to
-  equal share, were not traced.
+- After a mass wake under a package cap at 60% of `PKG_POWER`, with the
+  policy from the enable, a quartered load and every die at code 400
+  (`top_wake_pkg_direct_*`), the small build meets both figures, but the
+  large build does not: Power at `POL_COUNT` 63 peaks 3.10% above the cap,
+  and Power and Gradient at 1 and Power at 63 are not within 1% for good
+  inside 40 periods. Once the error falls inside an eighth of the set point
+  the package runs by the ordinary rule, and its integrator rises 7.4%
+  above the set point while the measured power lags the priced sum; later
+  single allocations price 5% to 6% below the grant and swing the power
+  across the 1% band. A climb bound at the set point in every period whose
+  moves flag is set (RV5-12) and one at the set point less the
+  proportional term (RV5-10) were tried and made the settling and
+  mass-wake runs of the small build worse; the package rule stays as it
+  is. The same tests give the same figures on the RTL of 757efe9.
 - Under equal share, priority, demand-weighted and hybrid the package
   integrator has no moves bound, and it winds up to its max while rail
   limits bind; raising the rail limits then overshoots the cap (RV5-5).
-- A rail without a proportional gain and every thermal scope keep the
-  earlier rule (no lead bound), because the bound would stall them below
-  their limits (RV5-2, RV5-3); their integrators can still wind up in a
-  period whose moves flag is clear.
+- A rail without a proportional gain and every thermal scope have no lead
+  bound, because it would stall them below their limits (RV5-2, RV5-3);
+  their integrators can still wind up in a period whose moves flag is
+  clear. `top_wake_therm_*` (small build only) found no core's thermal
+  integrator more than one level's price above its priced sum after a mass
+  wake, but no copy of the RTL without the bound was run against it.
 - With the loop on and every core woken at once, package power never
   overshoots the cap but on the large build ends 1.06% below it after 50
   periods, against 1% within 40 (`top_wake_all_large`). The small build
@@ -373,8 +378,6 @@ simulator or assertion error, hangs or times out fails the run
   margins are small, and synthesis of the whole block moves single paths by
   tens of picoseconds, up to about 180 ps, from one RTL change elsewhere to
   the next; a changed RTL can miss again.
-- The small build's synthesis in `make gate-netlist`, which is not judged
-  by its slack, reports -0.5 ps with ideal clocks.
 - `.ci/run` pinned to two cores is estimated above the 90-minute aim,
   though below the 120-minute limit. The run of a6e3151 took 20,383 s of processor time
   beside layout runs that kept the machine oversubscribed, which may inflate that figure; the run of 6b2b078 took 12,023 s of processor time on
@@ -407,8 +410,15 @@ simulator or assertion error, hangs or times out fails the run
 
 Each of these is listed in `dv/known_issues.txt` with its failure lines.
 
-- The ten `top_settle_*` tests, `top_wake_all_large` and the eight
-  `top_wake_policy_*` tests of the missed targets above.
+- The ten `top_settle_*` tests, `top_wake_all_large`, the six
+  `top_wake_policy_*` tests and the three large `top_wake_pkg_direct_*`
+  tests of the missed targets above.
+- `top_wake_rail_direct_power_small`, `top_wake_rail_direct_gradient_small`
+  and `top_wake_pkg_direct_power_small`: the idle checker sees one or two
+  cores raised one clock level above the idle cap in the first cycles of
+  the gating request while Power or Gradient still climbs. Not traced; the
+  idle cap that reaches a frequency increase three cycles late (RV-5) is
+  the likely cause.
 - `top_control_hybrid_held`: nine windows of `hybrid_settle_small` that held
   their allocation's levels measure 1.42 to 1.47 W below the allocation's
   price, against the allocator chapter's bound of 2% of the price plus
