@@ -21,7 +21,7 @@ Test plan
 ---------
 
 ``python3 dv/run_tests.py --list`` prints every test with its testlist and
-the Verilator options of each file list. The 16 testlists hold 318 tests. A
+the Verilator options of each file list. The 17 testlists hold 415 tests. A
 ``py`` line runs a script that writes the inputs of the later tests of its
 testlist or checks what the earlier ones wrote. Every other line is a
 simulation, and most run in both builds, with names ending in ``_large`` and
@@ -30,21 +30,22 @@ simulation, and most run in both builds, with names ending in ``_large`` and
 ========================  =====  ==============================================================  ===========================
 Testlist                  Tests  Content                                                         Described in
 ========================  =====  ==============================================================  ===========================
-``dv/top``                136    ``characterize``, ``top_prepare``, 129 simulations of the       *Top-level testbench*,
-                                 block and five offline checks, in the table below               section "Tests"
-``dv/unit/seq``           46     23 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
+``dv/top``                199    ``characterize``, ``top_prepare``, 186 simulations of the       *Top-level testbench*,
+                                 block and 11 offline checks, in the table below                 section "Tests"
+``dv/unit/seq``           54     27 cases in both builds: ``init``, ``raise_lower``,             *Operating-point
                                  ``cap_in_slew``, ``vreg_no_ack``, ``clk_late_ack``,             sequencer*, section
                                  ``reset_mid``, ``stray_ack``, ``random``, ``init_wait``,        "Verification"
                                  ``vforce_down``, ``clk_ack_hold``, ``idle_latency``,
                                  ``cap_at_grant``, ``hold_raise``, ``init_caps``,
                                  ``init_faults``, ``init_volt_caps``, ``replace_queued``,
                                  ``ack_at_reset``, ``ack_clear_high``, ``floor_latency``,
-                                 ``vforce_reset`` and ``freq_down_race``
-``dv/unit/alloc``         13     ``alloc_cases``, then six tests in both builds: the directed    *Budget allocator*,
-                                 cases (``alloc_large``, ``alloc_small``), ``overlap``,          section "Verification"
-                                 ``random``, ``reset``, ``rotation`` and ``race``. The directed
-                                 cases include ``trim_hot_rail``, a trim pass that lifts a
-                                 rail holding a thermally floored core.
+                                 ``vforce_reset``, ``freq_down_race``, ``vhigh_reset``,
+                                 ``guard_drop``, ``guard_late_finish`` and ``guard_stuck``
+``dv/unit/alloc``         15     ``alloc_cases``, then seven tests in both builds: the           *Budget allocator*,
+                                 directed cases (``alloc_large``, ``alloc_small``),              section "Verification"
+                                 ``overlap``, ``random``, ``reset``, ``rotation``, ``race`` and
+                                 ``sampling``. The directed cases include ``trim_hot_rail``, a
+                                 trim pass that lifts a rail holding a thermally floored core.
 ``dv/unit/alloc_scan``    4      ``alloc_scan_vectors``, the demand scan in both builds and
                                  ``alloc_scan_recip`` in the small build
 ``dv/unit/alloc_share``   5      ``alloc_share_vectors``, the share step and its reset in both
@@ -71,7 +72,7 @@ Testlist                  Tests  Content                                        
 ``dv/unit/regs``          8      ``regmap_in_step``, ``regmap_expect``, then ``regblock``,       *Register block* below
                                  ``regblock_table_banks`` and ``regblock_crit_reset`` in both
                                  builds
-``dv/unit/tel``           12     six cases in both builds                                        *Telemetry* below
+``dv/unit/tel``           13     six cases in both builds and ``tel_halves_narrow``              *Telemetry* below
 ``dv/unit/therm``         20     ``therm_model_checks``, ``therm_vectors``, then ``filter``,     *Thermal manager*, section
                                  ``trip``, ``critical``, ``critical_warm``, ``hot``,             "Verification"
                                  ``hot_async``, ``reset``, ``random_s1`` and ``random_s2`` in
