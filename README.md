@@ -205,14 +205,10 @@ parameters `NUM_CORES`, `NUM_RAILS` and `NUM_EVENTS`.
 Each figure was measured by the make target named beside it, on the tests and
 seeds that the testlists fix. The targets are the specification's. The
 coverage, test counts, checker, proof, mutant and run-time figures come from
-one `.ci/run` on a clean clone of commit a6e3151 with an empty HOME, on 8
-cores shared with layout runs. Since then the capping loop's PI took the
-rail lead bound (RTL of 0470c0f, which later commits leave as it is); the
-rail mass-wake row, `make synth`, the `capping` layout and its
-equivalence, and the gate-level rows were measured again on that RTL, and
-the whole test list ran once on it with `make test` (every test passed or
-failed as `dv/known_issues.txt` lists it, after the model and testbench
-changes of the commits that follow).
+one `.ci/run` on a clean clone of commit 4f5fd57 with an empty HOME, on 8
+cores; later commits change the documentation alone. The RTL that is
+synthesized is that of 0470c0f (4f5fd57 differs from it only in the width
+of two expressions of a bound checker, which synthesis leaves out).
 The settling and wake figures were read from the `.ci/run` of 6b2b078 and a
 run of the listed tests with `--misses` on that RTL; the same tests fail in
 the same listed form on a6e3151, and the top-level tests of the small build
@@ -236,11 +232,11 @@ were run on.
 | Package settling after a stepped cap, each policy and build (equal and unequal load; first cap, step down and step up) | 1% within 40 periods, overshoot under 3% | met on all 6 steps by equal share and demand-weighted on the large build, priority on the small build, and the hybrid policy with a negative guard on the large build; the other steps miss, counted under Known issues and each listed with its figures in `dv/known_issues.txt` | `make coverage` (`top_settle_*`) |
 | Package power after every core wakes at once, loop on | within 1% of the cap within 40 periods, never more than 3% above | equal share with the wake-level hold (`top_wake_all_*`): never above the cap; within 1% inside 40 periods on the small build, 1.06% below the cap after 50 periods on the large build. From a cap at 60% of full power (`top_wake_policy_*`, peak above the cap and periods to within 1%, small / large build): equal share 0.33% in 20 / 0.19% in 21; demand-weighted 0.21% in 17 / 0.23% in 19; hybrid against its trimmed set point 3.70% in 50 / 0.21% in 22; priority 5.75% in 50 / 0.97% in 40; Power at `POL_COUNT` 1 1.13% in 21 / 1.15% in 50; Gradient at 1 1.12% in 38 / 1.79%, 0.83% below after 50; Power at 16 / 63 0.28% in 21 / 1.15% in 47; Gradient at 16 / 63 0.18% in 18 / 1.06% in 47. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores, every die at code 400 and the cap at 60% of `PKG_POWER` (`top_wake_pkg_direct_*`, 50 periods small, 60 large): Power at 1 1.99% in 17 / 1.80%, within 1% only from period 59; Gradient at 1 2.95% in 21 / 2.35%, not within 1% for good after 60; Power at 16 / 63 2.95% in 22 / 3.10%, not within 1% for good after 60 | `make coverage` (`top_wake_all_*`, `top_wake_policy_*`); `make test` (`top_wake_pkg_direct_*`, run alone with `run_tests.py -k`), RTL of 0470c0f |
 | Rail current after every core wakes at once, loop on, each rail limit at 60% of its current | never more than 3% above the limit (the mass-wake figure of the package) | never more than 3% above the limit on every run. Worst rail's peak against its limit (a negative figure is below it), small / large build: from the testbench's climb (`top_wake_rail_*`) Power at `POL_COUNT` 1 0.68% / -0.31%; Power at 16 / 63 -6.18% / 1.77%; Gradient at 1 1.46% / 1.74%; Gradient at 16 / 63 0.77% / 0.90%; equal share -6.00% / 0.55%. With the policy from the enable, a load of 1.0, 0.6, 0.3 and 0.1 in each group of four cores and every die at code 400 (`top_wake_rail_direct_*`): Power at 1 -0.41% / -9.24%; Power at 16 -0.41% (small); Gradient at 1 -0.41% / -0.90%. With every die at code 400 and an equal load (`top_wake_rail_hot_*`): Power -4.15% / 1.26%; Gradient -4.11% (small). At the end of the run the rails rest from 0.5% above to 20.8% below their limits (Known issues) | `make test` (`top_wake_rail_*`, run alone with `run_tests.py -k`), RTL of 0470c0f |
-| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,103 of 1,111) and 99.3% of branch points (1,164 of 1,172); small build 99.3% (1,103 of 1,111) and 99.5% (1,166 of 1,172), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 375 tests passed and 24 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
+| Line and branch coverage of the RTL, per build | 90% of line and of branch points, every cover point of the test plan | large build 99.3% of line points (1,105 of 1,113) and 99.3% of branch points (1,168 of 1,176); small build 99.3% (1,105 of 1,113) and 99.5% (1,170 of 1,176), after the exclusions in `dv/coverage/exclusions.txt`; 54 of 54 cover points hit; 388 tests passed and 27 failed as listed known issues, each only on the failure lines its entry names | `make coverage` |
 | Bound checkers in the team's simulator, design from a random two-state start | every assertion holds | 91 of 91 tests of `dv/sim_checks.txt` pass | `make sim-checks` |
-| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass in the `.ci/run` of a6e3151, whose formal lane took 1,211 s with the four proofs side by side; the times of each proof were read from the `.ci/run` of 6b2b078, where they took 67 s, 2 s, 99 s and 664 s of wall clock beside the other CI lane. `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
+| Proofs: budget sums, sequencer safety and handshake bound, energy count, capping step, floor recovery and history | each passes | `make formal`: `alloc_budget`, `cap_history`, `cap_recover` and `cap_floor` pass in the `.ci/run` of 4f5fd57, in 97 s, 9 s, 132 s and 411 s of wall clock, side by side (formal lane 411 s). `make formal-release` was not run on this revision; with the restart guard, on a machine loaded by other runs, both `seq_handshake` tasks and the `small_build` and `one_rail` tasks of `seq_safety` passed (50 to 60 minutes each), while the `two_rails` task of `seq_safety` and `seq_cover` had no verdict within 65 minutes; `tel_energy` was not run. All eight passed on commit a117d94 | `make formal`; `make formal-seq_handshake`, `make formal-seq_safety`, `make formal-seq_cover` |
 | Mutants of the units in `dv/mutants/enabled.txt` (deliberate test bugs applied to a copy) | each killed or proved equivalent, at most two waived | 52 rows: 38 killed, 12 proved equivalent, 2 waived (M002, M015) | `make mutants` |
-| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 3,086 s (51.4 minutes) on 8 cores with 20,383 s of processor time, in two lanes (lint 122 s and coverage 2,631 s; elab 5 s, formal 1,211 s, sim-checks 364 s and mutants 1,506 s), on a6e3151, while two or three unit layouts of 4 threads each ran beside it; the run of 6b2b078 on a less loaded machine took 2,060 s with 12,023 s of processor time. Not measured pinned to 2 cores on this revision (see Known issues) | `.ci/run` |
+| CI run time | 30 minutes on 8 cores, 90 minutes on 2 | 2,872 s (47.9 minutes) on 8 cores with 27,327 s of processor time, in two lanes (lint 109 s and coverage 2,763 s; sim-checks 361 s, elab 4 s, formal 411 s and mutants 1,930 s), on 4f5fd57. Not measured pinned to 2 cores on this revision (see Known issues) | `.ci/run` |
 | Timing of the large build at the slow corner | 2.222 ns, no negative slack | missed on the RTL of 0470c0f: worst slack -0.4 ps with ideal clocks (an estimator lane's activity product) and +12.9 ps by the layout estimate, which synthesis counts against the 93% of the period that it aims at (`tools/README.rst`), 1,993,665 cells (one run). Earlier runs: +15.9 ps and +5.8 ps at 5ef8873, +29.4 ps and +6.0 ps on the RTL of b5e2862 (757efe9), -120.0 ps and -2.3 ps at 6b2b078 | `make synth` |
 | Layout of every block, whole or unit by unit (22 units), at 450 MHz, corners WC and BC | every net routed, no DRC violation, no negative setup or hold slack | 21 of 22 units met: every net routed, 0 DRC violations in all 22; `scan` (the allocator's demand scan, 16 cores) misses setup at WC by 27.7 ps on a path from its input port; worst hold +6.7 ps (`round`, BC); on the RTL of a6e3151 for 21 units, whose sources are unchanged since, and of 0470c0f for `capping` (WC setup +500.5 ps, BC hold +7.1 ps), figures per unit in `syn/layout/README.rst` | `make pnr-<unit>` of every unit, `make pnr-report` |
 | Routed unit netlists against their RTL | equivalent | all 22 routed units equivalent to their RTL, on the same layouts (`capping` on 0470c0f, with `LAYOUT_UNITS=capping`) | `make equiv` (in four calls that named the units) |
